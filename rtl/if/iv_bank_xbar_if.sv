@@ -1,0 +1,82 @@
+// -----------------------------------------------------------------------------
+// iv_bank_xbar_if.sv : crossbar to bank channels
+// -----------------------------------------------------------------------------
+
+interface iv_bank_xbar_if;
+  import iv_pkg::*;
+
+  // requests in acceptance order
+  logic                 req_valid;
+  iv_req_beat_t         req_beat;
+  logic                 req_ready;
+
+  // responses
+  logic                 rsp_valid;
+  iv_rsp_beat_t         rsp_beat;
+  logic                 rsp_ready;
+
+  // delivery notices per engine port
+  logic [MAX_PORTS-1:0] delivered;
+
+  // snoop multicast and answers
+  logic                 snp_valid;
+  iv_snp_req_t          snp_req;
+  logic                 snp_ready;
+  logic                 snpr_valid;
+  iv_snp_rsp_beat_t     snpr_beat;
+  logic                 snpr_ready;
+
+  modport bank(
+      input req_valid,
+      input req_beat,
+      output req_ready,
+      output rsp_valid,
+      output rsp_beat,
+      input rsp_ready,
+      input delivered,
+      output snp_valid,
+      output snp_req,
+      input snp_ready,
+      input snpr_valid,
+      input snpr_beat,
+      output snpr_ready
+  );
+
+  // the bank pipeline's share
+  modport pipe(
+      input req_valid,
+      input req_beat,
+      output req_ready,
+      output rsp_valid,
+      output rsp_beat,
+      input rsp_ready
+  );
+
+  // the snoop engine's share
+  modport snoop(
+      input delivered,
+      output snp_valid,
+      output snp_req,
+      input snp_ready,
+      input snpr_valid,
+      input snpr_beat,
+      output snpr_ready
+  );
+
+  modport xbar(
+      output req_valid,
+      output req_beat,
+      input req_ready,
+      input rsp_valid,
+      input rsp_beat,
+      output rsp_ready,
+      output delivered,
+      input snp_valid,
+      input snp_req,
+      output snp_ready,
+      output snpr_valid,
+      output snpr_beat,
+      input snpr_ready
+  );
+
+endinterface
