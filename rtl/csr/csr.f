@@ -1,0 +1,1 @@
+rtl/csr/iv_csr.sv

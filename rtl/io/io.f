@@ -1,0 +1,1 @@
+rtl/io/iv_io.sv
