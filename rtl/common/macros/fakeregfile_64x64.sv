@@ -1,0 +1,28 @@
+// -----------------------------------------------------------------------------
+// fakeregfile_64x64.sv : simulation model of the 64 x 64 register file macro
+// -----------------------------------------------------------------------------
+
+module fakeregfile_64x64 (
+    input  logic        rclk,
+    input  logic        wclk,
+    input  logic        ren_in,
+    input  logic        wen_in,
+    input  logic [ 5:0] raddr_in,
+    input  logic [ 5:0] waddr_in,
+    input  logic [63:0] wdata_in,
+    input  logic [63:0] wmask_in,
+    output logic [63:0] rdata_out
+);
+
+  logic [63:0] mem[64];
+
+  // A read of the address being written returns the old word.
+  always_ff @(posedge rclk) begin
+    if (ren_in) rdata_out <= mem[raddr_in];
+  end
+
+  always_ff @(posedge wclk) begin
+    if (wen_in) mem[waddr_in] <= (mem[waddr_in] & ~wmask_in) | (wdata_in & wmask_in);
+  end
+
+endmodule

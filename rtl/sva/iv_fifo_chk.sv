@@ -1,0 +1,65 @@
+// -----------------------------------------------------------------------------
+// iv_fifo_chk.sv : FIFO occupancy and handshake assertions
+// -----------------------------------------------------------------------------
+
+module iv_fifo_chk #(
+    parameter int WIDTH = 8,
+    parameter int DEPTH = 2
+) (
+    input logic                       clk,
+    input logic                       rst_n,
+    input logic                       push_valid,
+    input logic                       push_ready,
+    input logic [          WIDTH-1:0] push_data,
+    input logic                       pop_valid,
+    input logic                       pop_ready,
+    input logic [          WIDTH-1:0] pop_data,
+    input logic [$clog2(DEPTH+1)-1:0] count
+);
+
+  localparam int CNT_W = $clog2(DEPTH + 1);
+
+  logic push;
+  logic pop;
+
+  assign push = push_valid && push_ready;
+  assign pop  = pop_valid && pop_ready;
+
+  // ---------------------------------------------------------------------------
+  // Occupancy
+  // ---------------------------------------------------------------------------
+  a_count_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) count <= CNT_W'(DEPTH));
+
+  a_no_overflow :
+  assert property (@(posedge clk) disable iff (!rst_n) (count == CNT_W'(DEPTH)) |-> !push_ready);
+
+  a_no_underflow :
+  assert property (@(posedge clk) disable iff (!rst_n) (count == '0) |-> !pop_valid);
+
+  // Reset is part of the antecedent, not a disable, so that an attempt that
+  // spans the edge of reset is never judged against the cleared state.
+  a_count_step :
+  assert property (@(posedge clk)
+      rst_n && $past(rst_n) |-> count == $past(count) + CNT_W'($past(push)) - CNT_W'($past(pop)));
+
+  // ---------------------------------------------------------------------------
+  // Output held under backpressure
+  // ---------------------------------------------------------------------------
+  // The push side is not constrained, because some producers withdraw an
+  // offer that was not taken.
+  a_pop_stable :
+  assert property (@(posedge clk)
+      rst_n && pop_valid && !pop_ready |=> !rst_n || (pop_valid && $stable(pop_data)));
+
+  // ---------------------------------------------------------------------------
+  // Coverage
+  // ---------------------------------------------------------------------------
+  c_full : cover property (@(posedge clk) disable iff (!rst_n) count == CNT_W'(DEPTH));
+  c_push_pop_full :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      count == CNT_W'(DEPTH) && pop && push_valid);
+
+  wire unused_data = ^push_data;
+
+endmodule
