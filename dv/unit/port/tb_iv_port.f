@@ -1,0 +1,15 @@
+rtl/iv_pkg.sv
+rtl/if/iv_cfg_if.sv
+rtl/if/iv_err_if.sv
+rtl/if/iv_port_xbar_if.sv
+rtl/common/iv_fifo.sv
+rtl/common/iv_crc32_bytes.sv
+rtl/port/iv_port_accept.sv
+rtl/port/iv_port_addr.sv
+rtl/port/iv_port_req_buf.sv
+rtl/port/iv_port_rsp.sv
+rtl/port/iv_port_snoop.sv
+rtl/port/iv_port.sv
+rtl/sva/iv_port_chk.sv
+rtl/sva/iv_port_bind.sv
+dv/unit/port/tb_iv_port.sv

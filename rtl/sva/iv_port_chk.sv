@@ -1,0 +1,190 @@
+// -----------------------------------------------------------------------------
+// iv_port_chk.sv : engine port assertions
+// -----------------------------------------------------------------------------
+
+module iv_port_chk
+  import iv_pkg::*;
+#(
+    parameter int NUM_BANKS = 8,
+    parameter int SLOTS     = REQ_CREDITS
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic block_ready,
+
+    // credits and buffers
+    input logic                       eng_req_credit,
+    input logic [$clog2(SLOTS+1)-1:0] engine_credits,
+    input logic [$clog2(SLOTS+1)-1:0] return_pending,
+    input logic [$clog2(SLOTS+1)-1:0] local_count,
+    input logic [          SLOTS-1:0] slot_busy,
+    input logic                       take,
+    input logic                       alloc_possible,
+    input logic                       local_overflow,
+    input logic [        NUM_IDS-1:0] id_in_use,
+
+    // requests to the crossbar
+    input logic         [NUM_BANKS-1:0] req_valid,
+    input iv_req_beat_t [NUM_BANKS-1:0] req_beat,
+    input logic         [NUM_BANKS-1:0] req_ready,
+    input logic         [NUM_BANKS-1:0] delivered,
+
+    // responses
+    input logic                      rsp_valid,
+    input iv_rsp_beat_t              rsp_beat,
+    input logic                      rsp_ready,
+    input logic                      eng_rsp_valid,
+    input logic                      eng_rsp_ready,
+    input logic         [  ID_W-1:0] eng_rsp_id,
+    input logic                      eng_rsp_last,
+    input logic         [BEAT_W-1:0] eng_rsp_data,
+
+    // snoops and answers
+    input logic                               snp_valid,
+    input iv_snp_msg_t                        snp,
+    input logic                               snp_ready,
+    input logic                               eng_snp_valid,
+    input logic                               eng_snp_ready,
+    input logic                               eng_snp_kind,
+    input logic             [LINE_ADDR_W-1:0] eng_snp_line,
+    input logic                               eng_snpr_valid,
+    input logic                               eng_snpr_ready,
+    input logic             [LINE_ADDR_W-1:0] eng_snpr_line,
+    input logic             [            1:0] eng_snpr_state,
+    input logic                               eng_snpr_last,
+    input logic                               snpr_valid,
+    input iv_snp_rsp_beat_t                   snpr_beat,
+    input logic                               snpr_ready
+);
+
+  localparam int SUM_W = $clog2(SLOTS + 1) + 3;
+
+  logic [SUM_W-1:0] credits_held;
+
+  always_comb begin
+    credits_held = SUM_W'(engine_credits) + SUM_W'(return_pending) + SUM_W'(local_count);
+    for (int i = 0; i < SLOTS; i++) credits_held = credits_held + SUM_W'(slot_busy[i]);
+  end
+
+  // ---------------------------------------------------------------------------
+  // Credits
+  // ---------------------------------------------------------------------------
+  a_credits_engine :
+  assert property (@(posedge clk) disable iff (!rst_n) engine_credits <= ($clog2(
+      SLOTS + 1
+  ))'(SLOTS));
+
+  a_credits_total :
+  assert property (@(posedge clk) disable iff (!rst_n) credits_held <= SUM_W'(SLOTS));
+
+  a_credit_after_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) !block_ready |-> !eng_req_credit);
+
+  // ---------------------------------------------------------------------------
+  // Buffers
+  // ---------------------------------------------------------------------------
+  a_slot_free_on_take :
+  assert property (@(posedge clk) disable iff (!rst_n) take |-> alloc_possible);
+
+  a_local_queue_room :
+  assert property (@(posedge clk) disable iff (!rst_n) !local_overflow);
+
+  // ---------------------------------------------------------------------------
+  // Request IDs
+  // ---------------------------------------------------------------------------
+  a_rsp_id_in_use :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rsp_valid && rsp_ready |-> id_in_use[rsp_beat.id]);
+
+  a_eng_rsp_id_in_use :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      eng_rsp_valid && eng_rsp_ready |-> id_in_use[eng_rsp_id]);
+
+  a_delivered_single :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(delivered));
+
+  // ---------------------------------------------------------------------------
+  // Handshake stability
+  // ---------------------------------------------------------------------------
+  for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank
+    a_req_stable :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        req_valid[b] && !req_ready[b] |=> req_valid[b] && $stable(
+        req_beat[b]
+    ));
+
+    // the second WriteBack beat is offered right behind the first
+    a_req_second_beat :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        req_valid[b] && req_ready[b] && !req_beat[b].last
+        |=> req_valid[b] && req_beat[b].beat);
+  end
+
+  a_rsp_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rsp_valid && !rsp_ready |=> rsp_valid && $stable(
+      rsp_beat
+  ));
+
+  a_eng_rsp_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      eng_rsp_valid && !eng_rsp_ready
+      |=> eng_rsp_valid && $stable(
+      eng_rsp_id
+  ) && $stable(
+      eng_rsp_last
+  ) && $stable(
+      eng_rsp_data
+  ));
+
+  a_snp_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      snp_valid && !snp_ready |=> snp_valid && $stable(
+      snp
+  ));
+
+  a_eng_snp_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      eng_snp_valid && !eng_snp_ready
+      |=> eng_snp_valid && $stable(
+      eng_snp_kind
+  ) && $stable(
+      eng_snp_line
+  ));
+
+  a_eng_snpr_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      eng_snpr_valid && !eng_snpr_ready
+      |=> eng_snpr_valid && $stable(
+      eng_snpr_line
+  ) && $stable(
+      eng_snpr_state
+  ) && $stable(
+      eng_snpr_last
+  ));
+
+  a_snpr_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      snpr_valid && !snpr_ready |=> snpr_valid && $stable(
+      snpr_beat
+  ));
+
+  a_snpr_second_beat :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      snpr_valid && snpr_ready && !snpr_beat.last |=> snpr_valid && snpr_beat.beat);
+
+  // ---------------------------------------------------------------------------
+  // Coverage
+  // ---------------------------------------------------------------------------
+  c_credits_all_out :
+  cover property (@(posedge clk) disable iff (!rst_n) engine_credits == ($clog2(
+      SLOTS + 1
+  ))'(SLOTS));
+
+  c_slots_full :
+  cover property (@(posedge clk) disable iff (!rst_n) &slot_busy);
+
+  c_req_blocked :
+  cover property (@(posedge clk) disable iff (!rst_n) |(req_valid & ~req_ready));
+
+endmodule
