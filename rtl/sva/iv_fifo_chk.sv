@@ -40,8 +40,15 @@ module iv_fifo_chk #(
   // Reset is part of the antecedent, not a disable, so that an attempt that
   // spans the edge of reset is never judged against the cleared state.
   a_count_step :
-  assert property (@(posedge clk)
-      rst_n && $past(rst_n) |-> count == $past(count) + CNT_W'($past(push)) - CNT_W'($past(pop)));
+  assert property (@(posedge clk) rst_n && $past(
+      rst_n
+  ) |-> count == $past(
+      count
+  ) + CNT_W'($past(
+      push
+  )) - CNT_W'($past(
+      pop
+  )));
 
   // ---------------------------------------------------------------------------
   // Output held under backpressure
@@ -50,15 +57,17 @@ module iv_fifo_chk #(
   // offer that was not taken.
   a_pop_stable :
   assert property (@(posedge clk)
-      rst_n && pop_valid && !pop_ready |=> !rst_n || (pop_valid && $stable(pop_data)));
+      rst_n && pop_valid && !pop_ready |=> !rst_n || (pop_valid && $stable(
+      pop_data
+  )));
 
   // ---------------------------------------------------------------------------
   // Coverage
   // ---------------------------------------------------------------------------
-  c_full : cover property (@(posedge clk) disable iff (!rst_n) count == CNT_W'(DEPTH));
+  c_full :
+  cover property (@(posedge clk) disable iff (!rst_n) count == CNT_W'(DEPTH));
   c_push_pop_full :
-  cover property (@(posedge clk) disable iff (!rst_n)
-      count == CNT_W'(DEPTH) && pop && push_valid);
+  cover property (@(posedge clk) disable iff (!rst_n) count == CNT_W'(DEPTH) && pop && push_valid);
 
   wire unused_data = ^push_data;
 

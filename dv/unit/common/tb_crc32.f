@@ -1,0 +1,2 @@
+-f rtl/common/common.f
+dv/unit/common/tb_crc32.sv

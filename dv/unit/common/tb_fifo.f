@@ -1,0 +1,4 @@
+-f rtl/common/common.f
+rtl/sva/iv_fifo_chk.sv
+rtl/sva/iv_fifo_bind.sv
+dv/unit/common/tb_fifo.sv
