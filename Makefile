@@ -63,7 +63,7 @@ test: test-unit test-top
 
 test-unit:
 	@mkdir -p $(BUILD_DIR)/unit
-	python3 dv/run_unit.py --build-dir $(BUILD_DIR)/unit
+	python3 tools/run_unit.py --build-dir $(BUILD_DIR)/unit
 
 test-top:
 	@mkdir -p $(BUILD_DIR)/top
