@@ -132,6 +132,7 @@ module tb_age_matrix;
     $display("tb_age_matrix: %0d age checks, %0d arbiter checks, %0d errors", age_checks,
              rr_checks, errors);
     if (errors != 0) $error("tb_age_matrix failed");
+    else $display("tb_age_matrix passed");
     $finish;
   end
 

@@ -100,6 +100,7 @@ module tb_crc32;
     $display("tb_crc32: %0d 8-byte and %0d 16-byte keys, %0d errors", checked[0], checked[1],
              errors);
     if (errors != 0) $error("tb_crc32 failed");
+    else $display("tb_crc32 passed");
     $finish;
   end
 

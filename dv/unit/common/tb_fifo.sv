@@ -161,6 +161,7 @@ module tb_fifo;
     $display("tb_fifo: %0d errors, transfers %0d %0d %0d %0d", total_errors, transfers[0],
              transfers[1], transfers[2], transfers[3]);
     if (total_errors != 0) $error("tb_fifo failed");
+    else $display("tb_fifo passed");
     $finish;
   end
 

@@ -260,6 +260,7 @@ module tb_ram;
     $display("tb_ram: reads %0d %0d %0d %0d %0d %0d, %0d errors", reads[0], reads[1], reads[2],
              reads[3], reads[4], reads[5], total);
     if (total != 0) $error("tb_ram failed");
+    else $display("tb_ram passed");
     $finish;
   end
 

@@ -283,6 +283,7 @@ module tb_mem
              write_events, stall_total);
     $display("tb_mem: %0d errors", errors);
     if (errors != 0) $error("tb_mem failed");
+    else $display("tb_mem passed");
     $finish;
   end
 

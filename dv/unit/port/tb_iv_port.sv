@@ -588,7 +588,7 @@ module tb_iv_port;
     test_bucket_index();
     test_snoops();
 
-    if (failures == 0) $display("port bench: 0 failures");
+    if (failures == 0) $display("tb_iv_port passed");
     else $error("port bench: %0d failures", failures);
     $finish;
   end

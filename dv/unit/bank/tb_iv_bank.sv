@@ -1,0 +1,654 @@
+// -----------------------------------------------------------------------------
+// tb_iv_bank.sv : self-checking bank testbench with L1 and memory models
+// -----------------------------------------------------------------------------
+
+module tb_iv_bank;
+  import iv_pkg::*;
+
+  // ===========================================================================
+  // Build and test settings
+  // ===========================================================================
+  localparam int NUM_PORTS  = 4;
+  localparam int NUM_BANKS  = 2;
+  localparam int NUM_WAYS   = 8;
+  localparam int NUM_MSHRS  = 4;
+  localparam int NUM_SETS   = 16;
+  localparam int BANK_INDEX = 0;
+
+  localparam int NUM_LINES  = 48;   // lines under test, spread over few sets
+  localparam int HOT_SETS   = 4;
+  localparam int MAX_OUT    = 4;    // outstanding requests per port
+  localparam int TIMEOUT    = 20000;
+
+  int cycles_stim;
+  int error_count;
+  int fill_error_pct;
+  int unsupported_pct;
+
+  typedef logic [2*BEAT_W-1:0] line_data_t;
+
+  // ===========================================================================
+  // Clock, reset and the unit under test
+  // ===========================================================================
+  logic clk;
+  logic rst_n;
+
+  initial clk = 1'b0;
+  always #5 clk = !clk;
+
+  iv_cfg_if cfg ();
+  iv_bank_xbar_if xbar ();
+  iv_bank_mem_if mem ();
+  iv_err_if err ();
+
+  logic init_done;
+
+  iv_bank #(
+      .BANK_INDEX(BANK_INDEX),
+      .NUM_PORTS (NUM_PORTS),
+      .NUM_BANKS (NUM_BANKS),
+      .NUM_WAYS  (NUM_WAYS),
+      .NUM_MSHRS (NUM_MSHRS),
+      .NUM_SETS  (NUM_SETS)
+  ) dut (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .init_done(init_done),
+      .cfg      (cfg),
+      .xbar     (xbar),
+      .mem      (mem),
+      .err      (err)
+  );
+
+  assign cfg.desc        = '0;
+  assign cfg.quota       = '0;
+  assign cfg.pf_enable   = 1'b0;
+  assign cfg.pf_distance = '0;
+  assign cfg.ovf_reset   = '0;
+  assign cfg.req_class   = '0;
+
+  logic [NUM_CLASSES-1:0][MAX_WAYS-1:0] part_mask;
+  assign cfg.part_mask = part_mask;
+
+  // ===========================================================================
+  // Lines under test
+  // ===========================================================================
+  localparam int SET_BITS = $clog2(NUM_SETS);
+  localparam int BANK_BITS = $clog2(NUM_BANKS);
+
+  logic [LINE_ADDR_W-1:0] line_addr [NUM_LINES];
+  line_data_t             ref_data  [NUM_LINES];  // coherent value
+  logic                   ref_poison[NUM_LINES];  // last fill of the line failed
+  line_data_t             backing   [NUM_LINES];  // memory contents
+
+  function automatic int line_index(logic [LINE_ADDR_W-1:0] line);
+    for (int i = 0; i < NUM_LINES; i++) if (line_addr[i] == line) return i;
+    return -1;
+  endfunction
+
+  function automatic line_data_t random_line();
+    line_data_t value;
+    for (int i = 0; i < 2 * BEAT_W / 32; i++) value[i*32+:32] = $urandom;
+    return value;
+  endfunction
+
+  // ===========================================================================
+  // L1 models
+  // ===========================================================================
+  iv_mesi_e   l1_state  [NUM_PORTS][NUM_LINES];
+  line_data_t l1_data   [NUM_PORTS][NUM_LINES];
+  bit         l1_busy   [NUM_PORTS][NUM_LINES];
+  bit         wb_pending[NUM_PORTS][NUM_LINES];
+  line_data_t wb_copy   [NUM_PORTS][NUM_LINES];
+
+  bit         id_used   [NUM_PORTS][NUM_IDS];
+  int         id_line   [NUM_PORTS][NUM_IDS];
+  iv_opcode_e id_op     [NUM_PORTS][NUM_IDS];
+  int         id_start  [NUM_PORTS][NUM_IDS];
+  int         outstanding[NUM_PORTS];
+
+  int         count_sent [NUM_PORTS];
+  int         count_done [NUM_PORTS];
+  int         count_error_rsp;
+  int         max_latency;
+  int         hit_latency_min;
+  int         now;
+
+  iv_req_beat_t req_queue[$];
+
+  // snoops to each port, processed after a random delay
+  typedef struct {
+    logic [LINE_ADDR_W-1:0] line;
+    iv_snoop_e              kind;
+    int                     due;
+  } snoop_t;
+
+  snoop_t           snoop_queue[NUM_PORTS][$];
+  iv_snp_rsp_beat_t answer_queue[$];
+
+  function automatic void check(bit condition, string message);
+    if (!condition) begin
+      error_count++;
+      $error("%0t: %s", $time, message);
+    end
+  endfunction
+
+  // single writer or many readers on one line
+  function automatic void check_exclusive(int lidx, string where);
+    int writers;
+    int readers;
+    writers = 0;
+    readers = 0;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      if (l1_state[p][lidx] == MESI_E || l1_state[p][lidx] == MESI_M) writers++;
+      else if (l1_state[p][lidx] == MESI_S) readers++;
+    end
+    check(writers <= 1 && !(writers == 1 && readers > 0),
+          $sformatf("%s: line %0d has %0d writers and %0d readers", where, lidx, writers,
+                    readers));
+  endfunction
+
+  function automatic int free_id(int port);
+    for (int i = 0; i < NUM_IDS; i++) if (!id_used[port][i]) return i;
+    return -1;
+  endfunction
+
+  // Build one request message and queue it for the crossbar.
+  task automatic send(int port, int lidx, iv_opcode_e op);
+    iv_req_beat_t beat;
+    int           id;
+    id = free_id(port);
+    id_used[port][id]  = 1'b1;
+    id_line[port][id]  = lidx;
+    id_op[port][id]    = op;
+    id_start[port][id] = now;
+    outstanding[port]++;
+    count_sent[port]++;
+    if (lidx >= 0) l1_busy[port][lidx] = 1'b1;
+
+    beat        = '0;
+    beat.src    = SRC_W'(port);
+    beat.id     = ID_W'(id);
+    beat.opcode = op;
+    beat.line   = (lidx >= 0) ? line_addr[lidx] : line_addr[0];
+    beat.last   = 1'b1;
+    if (op == OP_WRITE_BACK) begin
+      beat.last = 1'b0;
+      beat.data = wb_copy[port][lidx][BEAT_W-1:0];
+      req_queue.push_back(beat);
+      beat.beat = 1'b1;
+      beat.last = 1'b1;
+      beat.data = wb_copy[port][lidx][2*BEAT_W-1:BEAT_W];
+    end
+    req_queue.push_back(beat);
+  endtask
+
+  // Pick a line and an action for one port.
+  task automatic engine_step(int port);
+    int lidx;
+    int roll;
+    if (outstanding[port] >= MAX_OUT) return;
+    if (($urandom % 100) >= 30) return;
+
+    if (($urandom % 1000) < unsupported_pct * 10) begin
+      send(port, -1, OP_PROBE);
+      return;
+    end
+
+    lidx = $urandom % NUM_LINES;
+    if (l1_busy[port][lidx] || wb_pending[port][lidx]) return;
+    roll = $urandom % 100;
+
+    unique case (l1_state[port][lidx])
+      MESI_I: send(port, lidx, (roll < 60) ? OP_READ_SHARED : OP_READ_UNIQUE);
+      MESI_S: begin
+        if (roll < 35) send(port, lidx, OP_UPGRADE);
+        else if (roll < 65) begin
+          l1_state[port][lidx] = MESI_I;
+          send(port, lidx, OP_EVICT);
+        end else if (roll < 75) l1_state[port][lidx] = MESI_I;
+      end
+      MESI_E: begin
+        if (roll < 40) begin
+          l1_state[port][lidx] = MESI_M;
+          l1_data[port][lidx]  = random_line();
+          ref_data[lidx]       = l1_data[port][lidx];
+          ref_poison[lidx]     = 1'b0;
+        end else if (roll < 70) begin
+          l1_state[port][lidx] = MESI_I;
+          send(port, lidx, OP_EVICT);
+        end else if (roll < 80) l1_state[port][lidx] = MESI_I;
+      end
+      MESI_M: begin
+        if (roll < 40) begin
+          l1_data[port][lidx] = random_line();
+          ref_data[lidx]      = l1_data[port][lidx];
+        end else if (roll < 80) begin
+          wb_copy[port][lidx]    = l1_data[port][lidx];
+          wb_pending[port][lidx] = 1'b1;
+          l1_state[port][lidx]   = MESI_I;
+          send(port, lidx, OP_WRITE_BACK);
+        end
+      end
+      default: ;
+    endcase
+  endtask
+
+  // Apply one snoop and queue its answer.
+  task automatic answer_snoop(int port, snoop_t snoop);
+    int               lidx;
+    iv_snp_rsp_beat_t beat;
+    iv_mesi_e         held;
+    line_data_t       data;
+    lidx = line_index(snoop.line);
+    check(lidx >= 0, "snoop to an unknown line");
+    if (lidx < 0) return;
+
+    if (wb_pending[port][lidx]) begin
+      // the write-back buffer answers with the line until the acknowledge
+      held = MESI_M;
+      data = wb_copy[port][lidx];
+    end else begin
+      held = l1_state[port][lidx];
+      data = l1_data[port][lidx];
+      if (snoop.kind == SNP_INVALIDATE) l1_state[port][lidx] = MESI_I;
+      else if (held != MESI_I) l1_state[port][lidx] = MESI_S;
+    end
+
+    beat       = '0;
+    beat.port  = PORT_W'(port);
+    beat.line  = snoop.line;
+    beat.state = held;
+    beat.last  = (held != MESI_M);
+    if (held == MESI_M) begin
+      beat.data = data[BEAT_W-1:0];
+      answer_queue.push_back(beat);
+      beat.beat = 1'b1;
+      beat.last = 1'b1;
+      beat.data = data[2*BEAT_W-1:BEAT_W];
+    end
+    answer_queue.push_back(beat);
+  endtask
+
+  // ===========================================================================
+  // Crossbar model
+  // ===========================================================================
+  iv_rsp_beat_t rsp_first;
+  bit           rsp_have_first;
+  logic [MAX_PORTS-1:0] delivered_q;
+  int           rsp_ready_pct;
+
+  assign xbar.req_valid  = (req_queue.size() != 0);
+  assign xbar.req_beat   = (req_queue.size() != 0) ? req_queue[0] : '0;
+  assign xbar.delivered  = delivered_q;
+  assign xbar.snp_ready  = 1'b1;
+  assign xbar.snpr_valid = (answer_queue.size() != 0);
+  assign xbar.snpr_beat  = (answer_queue.size() != 0) ? answer_queue[0] : '0;
+
+  logic rsp_ready_q;
+  assign xbar.rsp_ready = rsp_ready_q;
+
+  task automatic finish_response(iv_rsp_beat_t first, iv_rsp_beat_t last, int beats);
+    int         port;
+    int         id;
+    int         lidx;
+    iv_opcode_e op;
+    line_data_t data;
+    port = int'(last.dst);
+    id   = int'(last.id);
+    check(port < NUM_PORTS && id_used[port][id],
+          $sformatf("response to port %0d id %0d with no request", port, id));
+    if (!(port < NUM_PORTS && id_used[port][id])) return;
+    lidx = id_line[port][id];
+    op   = id_op[port][id];
+    data = {last.data, first.data};
+    check(last.opcode == op, $sformatf("port %0d id %0d opcode mismatch", port, id));
+    check(last.bank == BANK_W'(BANK_INDEX), "response from the wrong bank");
+    if (now - id_start[port][id] > max_latency) max_latency = now - id_start[port][id];
+
+    if (op == OP_PROBE) begin
+      check(beats == 1 && last.result == RES_ERROR, "unsupported request not answered ERROR");
+      count_error_rsp++;
+    end else begin
+      check(last.result == RES_OK, $sformatf("port %0d line %0d result %0d", port, lidx,
+                                             last.result));
+      unique case (op)
+        OP_READ_SHARED, OP_READ_UNIQUE: begin
+          check(beats == 2, "read answered without data");
+          check(op == OP_READ_SHARED ? (last.state == MESI_S || last.state == MESI_E) :
+                last.state == MESI_E, $sformatf("read of line %0d granted %0d", lidx,
+                                                last.state));
+          if (ref_poison[lidx]) begin
+            check(first.poison != '0 && last.poison != '0, "poisoned line read clean");
+          end else begin
+            check(first.poison == '0 && last.poison == '0, "clean line read poisoned");
+            check(data == ref_data[lidx],
+                  $sformatf("port %0d line %0d read stale data", port, lidx));
+          end
+          l1_state[port][lidx] = last.state;
+          l1_data[port][lidx]  = data;
+        end
+        OP_UPGRADE: begin
+          check(last.state == MESI_E, "upgrade not granted E");
+          if (beats == 2) begin
+            if (!ref_poison[lidx]) check(data == ref_data[lidx], "upgrade read stale data");
+            l1_data[port][lidx] = data;
+          end else begin
+            check(l1_state[port][lidx] == MESI_S,
+                  $sformatf("port %0d line %0d upgrade without data from state %0d", port, lidx,
+                            l1_state[port][lidx]));
+            check(l1_data[port][lidx] == ref_data[lidx] || ref_poison[lidx],
+                  "upgrade kept a stale copy");
+          end
+          l1_state[port][lidx] = MESI_E;
+        end
+        OP_WRITE_BACK: begin
+          check(beats == 1, "write-back ack has data");
+          wb_pending[port][lidx] = 1'b0;
+        end
+        OP_EVICT: check(beats == 1, "evict ack has data");
+        default: check(1'b0, "unexpected opcode");
+      endcase
+      check_exclusive(lidx, "grant");
+      l1_busy[port][lidx] = 1'b0;
+    end
+    id_used[port][id] = 1'b0;
+    outstanding[port]--;
+    count_done[port]++;
+    delivered_q[port] <= 1'b1;
+  endtask
+
+  always @(posedge clk) begin
+    now <= now + 1;
+    delivered_q <= '0;
+    if (!rst_n) begin
+      rsp_have_first <= 1'b0;
+      rsp_ready_q    <= 1'b0;
+    end else begin
+      rsp_ready_q <= (($urandom % 100) < rsp_ready_pct);
+
+      // requests
+      if (xbar.req_valid && xbar.req_ready) void'(req_queue.pop_front());
+
+      // responses
+      if (xbar.rsp_valid && xbar.rsp_ready) begin
+        if (!xbar.rsp_beat.last) begin
+          check(!rsp_have_first, "response beats interleaved");
+          rsp_first      = xbar.rsp_beat;
+          rsp_have_first <= 1'b1;
+        end else if (rsp_have_first) begin
+          check(rsp_first.dst == xbar.rsp_beat.dst && rsp_first.id == xbar.rsp_beat.id,
+                "second beat belongs to another response");
+          check(xbar.rsp_beat.beat == 1'b1, "second beat numbered 0");
+          finish_response(rsp_first, xbar.rsp_beat, 2);
+          rsp_have_first <= 1'b0;
+        end else begin
+          finish_response(xbar.rsp_beat, xbar.rsp_beat, 1);
+        end
+      end
+
+      // snoops
+      if (xbar.snp_valid && xbar.snp_ready) begin
+        for (int p = 0; p < MAX_PORTS; p++) begin
+          if (xbar.snp_req.targets[p]) begin
+            snoop_t snoop;
+            check(p < NUM_PORTS, "snoop to a missing port");
+            snoop.line = xbar.snp_req.line;
+            snoop.kind = xbar.snp_req.kind;
+            snoop.due  = now + 1 + ($urandom % 12);
+            if (p < NUM_PORTS) snoop_queue[p].push_back(snoop);
+          end
+        end
+      end
+      if (xbar.snpr_valid && xbar.snpr_ready) void'(answer_queue.pop_front());
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        if (snoop_queue[p].size() != 0 && snoop_queue[p][0].due <= now) begin
+          answer_snoop(p, snoop_queue[p].pop_front());
+        end
+      end
+
+      // engines
+      if (now < cycles_stim && init_done) begin
+        for (int p = 0; p < NUM_PORTS; p++) engine_step(p);
+      end
+      for (int l = 0; l < NUM_LINES; l++) check_exclusive(l, "cycle");
+    end
+  end
+
+  // ===========================================================================
+  // Memory model
+  // ===========================================================================
+  // Reads see memory as of their acceptance, writes land at their response,
+  // so a read of a line with a write still open would return stale data.
+  typedef struct {
+    int             due;
+    iv_fill_beat_t  beat;
+  } fill_t;
+
+  typedef struct {
+    int         due;
+    logic [WB_W-1:0] wb;
+    int         lidx;
+    line_data_t data;
+  } write_t;
+
+  fill_t      fill_queue[$];
+  write_t     write_queue[$];
+  line_data_t wb_collect[WB_ENTRIES];
+  bit         wb_open   [NUM_LINES];
+  logic       rd_ready_q;
+  logic       wb_ready_q;
+  int         count_reads;
+  int         count_writes;
+
+  assign mem.rd_ready = rd_ready_q;
+  assign mem.wb_ready = wb_ready_q;
+  assign mem.pf_valid = 1'b0;
+  assign mem.pf_line  = '0;
+
+  logic          fill_valid_q;
+  iv_fill_beat_t fill_q;
+  logic          wb_done_valid_q;
+  iv_wb_done_t   wb_done_q;
+
+  assign mem.fill_valid    = fill_valid_q;
+  assign mem.fill          = fill_q;
+  assign mem.wb_done_valid = wb_done_valid_q;
+  assign mem.wb_done       = wb_done_q;
+
+  always @(posedge clk) begin
+    fill_valid_q    <= 1'b0;
+    wb_done_valid_q <= 1'b0;
+    if (!rst_n) begin
+      rd_ready_q <= 1'b0;
+      wb_ready_q <= 1'b0;
+    end else begin
+      rd_ready_q <= ($urandom % 100) < 70;
+      wb_ready_q <= ($urandom % 100) < 70;
+
+      if (mem.rd_valid && mem.rd_ready) begin
+        int lidx;
+        int due;
+        fill_t f;
+        bit bad;
+        lidx = line_index(mem.rd_req.line);
+        check(lidx >= 0, "read of an unknown line");
+        if (lidx >= 0) begin
+          check(!wb_open[lidx], $sformatf("line %0d read while its write-back is open", lidx));
+          count_reads++;
+          due = now + 10 + ($urandom % 40);
+          bad = ($urandom % 100) < fill_error_pct;
+          f.due        = due;
+          f.beat.entry = mem.rd_req.entry;
+          f.beat.error = bad;
+          f.beat.beat  = 1'b0;
+          f.beat.data  = backing[lidx][BEAT_W-1:0];
+          fill_queue.push_back(f);
+          f.beat.beat  = 1'b1;
+          f.beat.data  = backing[lidx][2*BEAT_W-1:BEAT_W];
+          fill_queue.push_back(f);
+          if (bad) begin
+            ref_poison[lidx] = 1'b1;
+            ref_data[lidx]   = backing[lidx];
+          end
+        end
+      end
+
+      // fills leave one beat per cycle once due, in order of request
+      if (fill_queue.size() != 0 && fill_queue[0].due <= now) begin
+        fill_valid_q <= 1'b1;
+        fill_q       <= fill_queue[0].beat;
+        void'(fill_queue.pop_front());
+      end
+
+      if (mem.wb_valid && mem.wb_ready) begin
+        if (!mem.wb_beat.last) begin
+          wb_collect[mem.wb_beat.wb][BEAT_W-1:0] = mem.wb_beat.data;
+        end else begin
+          write_t w;
+          int lidx;
+          lidx = line_index(mem.wb_beat.line);
+          check(lidx >= 0, "write-back of an unknown line");
+          check(mem.wb_beat.beat == 1'b1, "write-back beats out of order");
+          if (lidx >= 0) begin
+            check(!wb_open[lidx], $sformatf("two write-backs of line %0d open", lidx));
+            wb_open[lidx] = 1'b1;
+            w.due  = now + 5 + ($urandom % 30);
+            w.wb   = mem.wb_beat.wb;
+            w.lidx = lidx;
+            w.data = {mem.wb_beat.data, wb_collect[mem.wb_beat.wb][BEAT_W-1:0]};
+            write_queue.push_back(w);
+            count_writes++;
+          end
+        end
+      end
+
+      if (write_queue.size() != 0 && write_queue[0].due <= now) begin
+        backing[write_queue[0].lidx] = write_queue[0].data;
+        wb_open[write_queue[0].lidx] = 1'b0;
+        wb_done_valid_q <= 1'b1;
+        wb_done_q.wb    <= write_queue[0].wb;
+        wb_done_q.error <= 1'b0;
+        void'(write_queue.pop_front());
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Error events
+  // ===========================================================================
+  int count_err_events;
+
+  always @(posedge clk) begin
+    if (rst_n && err.valid) begin
+      count_err_events++;
+      if (fill_error_pct == 0) begin
+        check(1'b0, $sformatf("unexpected error event %0d at %h", err.event_data.code,
+                              err.event_data.addr));
+      end else begin
+        check(err.event_data.code == ERR_DATA_UNCORR,
+              $sformatf("error event %0d with only fill errors injected", err.event_data.code));
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Hang report
+  // ===========================================================================
+  task automatic dump_state();
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      for (int i = 0; i < NUM_IDS; i++) begin
+        if (id_used[p][i]) begin
+          $display("open: port %0d id %0d op %0d line %0d (%h) since %0d", p, i, id_op[p][i],
+                   id_line[p][i], line_addr[id_line[p][i] < 0 ? 0 : id_line[p][i]],
+                   id_start[p][i]);
+        end
+      end
+    end
+    for (int e = 0; e < NUM_MSHRS; e++) begin
+      $display("entry %0d: valid %0d locked %0d busy %0d kind %0d line %h set %0d way %0d fill %0d armed %0d jobp %0d joba %0d drained %0d",
+               e, dut.u_mshr.valid[e], dut.u_mshr.locked[e], dut.u_mshr.busy[e],
+               dut.u_mshr.kind[e], dut.u_mshr.line[e], dut.u_mshr.set[e], dut.u_mshr.way[e],
+               dut.u_mshr.fill_beats[e], dut.u_mshr.job_armed[e], dut.u_mshr.job_pending[e],
+               dut.u_mshr.job_active[e], dut.u_mshr.drain_issued[e]);
+    end
+    for (int l = 0; l < 2 * NUM_MSHRS + 1; l++) begin
+      $display("list %0d: filled %0d head %0d tail %0d inflight %0d", l,
+               dut.u_mshr.u_lists.filled[l], dut.u_mshr.u_lists.head[l],
+               dut.u_mshr.u_lists.tail[l], dut.u_mshr.u_lists.inflight[l]);
+    end
+    $display("res_armed %0d rp_valid %0d rb_free %0d", dut.u_mshr.u_lists.res_armed,
+             dut.u_mshr.u_lists.rp_valid, dut.u_mshr.u_lists.rb_free);
+  endtask
+
+  // ===========================================================================
+  // Test sequence
+  // ===========================================================================
+  initial begin
+    int tag;
+    int set;
+    bit idle;
+    if (!$value$plusargs("CYCLES=%d", cycles_stim)) cycles_stim = 20000;
+    if (!$value$plusargs("FILL_ERR=%d", fill_error_pct)) fill_error_pct = 0;
+    if (!$value$plusargs("UNSUP=%d", unsupported_pct)) unsupported_pct = 2;
+    if (!$value$plusargs("RSP_READY=%d", rsp_ready_pct)) rsp_ready_pct = 80;
+    error_count     = 0;
+    count_error_rsp = 0;
+    max_latency     = 0;
+    now             = 0;
+    part_mask       = '1;
+
+    for (int i = 0; i < NUM_LINES; i++) begin
+      set          = i % HOT_SETS;
+      tag          = 1 + i / HOT_SETS;
+      line_addr[i] = LINE_ADDR_W'({tag, SET_BITS'(set), BANK_BITS'(BANK_INDEX)});
+      backing[i]   = random_line();
+      ref_data[i]  = backing[i];
+      ref_poison[i] = 1'b0;
+      wb_open[i]   = 1'b0;
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        l1_state[p][i]   = MESI_I;
+        l1_busy[p][i]    = 1'b0;
+        wb_pending[p][i] = 1'b0;
+      end
+    end
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      outstanding[p] = 0;
+      count_sent[p]  = 0;
+      count_done[p]  = 0;
+      for (int i = 0; i < NUM_IDS; i++) id_used[p][i] = 1'b0;
+    end
+
+    rst_n = 1'b0;
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+
+    wait (init_done);
+    check(dut.u_queues.in_count == 0, "request taken during init");
+
+    // run, then drain
+    while (now < cycles_stim) @(posedge clk);
+    for (int t = 0; t < TIMEOUT; t++) begin
+      @(posedge clk);
+      idle = (req_queue.size() == 0) && (answer_queue.size() == 0);
+      for (int p = 0; p < NUM_PORTS; p++) idle = idle && (outstanding[p] == 0);
+      if (idle) break;
+    end
+    if (!idle) dump_state();
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      check(outstanding[p] == 0, $sformatf("port %0d has %0d requests unanswered",
+                                           p, outstanding[p]));
+    end
+
+    $display("tb_iv_bank: sent %0d %0d %0d %0d, reads %0d, writes %0d, errors answered %0d,",
+             count_sent[0], count_sent[1], count_sent[2], count_sent[3], count_reads,
+             count_writes, count_error_rsp);
+    $display("tb_iv_bank: max latency %0d cycles, error events %0d", max_latency,
+             count_err_events);
+    if (error_count == 0) $display("tb_iv_bank: PASS");
+    else $fatal(1, "tb_iv_bank: FAIL with %0d errors", error_count);
+    $finish;
+  end
+
+
+endmodule
