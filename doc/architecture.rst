@@ -1,0 +1,522 @@
+=============================
+Ivrea-L2 Microarchitecture
+=============================
+
+1 Design
+========
+
+Ivrea-L2 is built as a set of banks behind two crossbars. Each bank owns the lines whose low
+line-address bits equal its number and holds everything that acts on them: the lookup
+pipeline, the transaction table with its line locks, the directory, the hash engine, the pin
+table and the RAS logic. Engine ports and the host port reach the banks through the request
+crossbar, banks answer through the response crossbar, and snoops travel on a separate path so
+they never wait behind requests. Two AXI4 masters fetch and write back lines, the host slave
+enters as one more requester, and the register unit distributes the configuration.
+
+The whole block runs on ``clk``. ``rst_n`` is synchronized once by a two-flop wrapper with
+asynchronous assertion and then fanned out through one register per unit group. Every bank
+sweeps its tag and state arrays invalid after reset, and the registered AND of the banks'
+``init_done`` (``block_ready``) gates credit return at the engine ports and acceptance at the
+host port.
+
+The first release builds the main path: engine ports, crossbars, banks with their
+transaction tables and directory, and the memory masters. The hash engine, the pin table, the
+host port, scrubbing and sweeps, the prefetcher and the register file are described here as
+designed and are not yet built. The host port and register unit are present as idle shells.
+
+2 Units
+=======
+
+The units are listed below. Per-bank units are instantiated inside ``iv_bank``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 14 12 60
+
+   * - Unit
+     - Count
+     - Built
+     - Function
+   * - ``iv_port``
+     - one per engine
+     - yes
+     - credits, request IDs, opcode checks, descriptor lookup, two-stage CRC-32, bucket
+       address, bank select, response and snoop delivery
+   * - ``iv_xbar``
+     - one
+     - yes
+     - request crossbar in exact acceptance order per bank, response crossbar, snoop path
+   * - ``iv_bank``
+     - one per bank
+     - yes
+     - issue arbitration, lookup pipeline, tag, state, data and fill-buffer arrays,
+       pseudo-LRU, victim choice, replay buffer
+   * - ``iv_mshr``
+     - one per bank
+     - yes
+     - transaction table, line locks and wait lists, write-back buffer, memory hazards
+   * - ``iv_dir``
+     - one per bank
+     - yes
+     - coherence decisions, snoop issue and collection, back-invalidation, write-back race
+   * - ``iv_mem``
+     - one
+     - yes
+     - two AXI4 masters, interleave, read and write scheduling, fill routing, prefetcher (not
+       built)
+   * - ``iv_hash``
+     - one per bank
+     - no
+     - bucket parse and compare, chain walk, updates, atomics, bump pointers
+   * - ``iv_pin``
+     - one per bank
+     - no
+     - pin table, reference counts, two-unpinned-way rule, quotas
+   * - ``iv_ras``
+     - one per bank
+     - no
+     - error events, scrub queue, sweeps
+   * - ``iv_io``
+     - one
+     - shell
+     - host AXI4 slave, burst splitting, per-ID write ordering
+   * - ``iv_csr``
+     - one
+     - shell
+     - APB registers, error log, interrupt
+
+Shared modules (FIFOs, arbiters, age matrix, RAM wrappers, SECDED encoder and decoder, CRC-32,
+pseudo-LRU and the reset synchronizer) sit in ``rtl/common``. The RAM wrappers map arrays over
+4,096 bits onto the PDK's SRAM and register-file macros and keep smaller arrays in flops. The
+wrappers carry their own behavioural models for simulation.
+
+3 Engine Port and Crossbars
+===========================
+
+A port decodes each request in three cycles: opcode and ID checks, descriptor read and the
+first CRC stage, then the second CRC stage, the bucket-address add and bank select. Every port
+has the same fixed latency from acceptance to its request buffer. The buffer offers, to every
+bank, its oldest entry for that bank, so a request waiting for a busy bank never blocks one for
+another bank.
+
+The request crossbar keeps the global acceptance order. When a message enters a requester's
+buffer the requester pulses ``req_enq`` with the target bank. The crossbar records, per bank and
+per cycle, which requesters enqueued, and serves each bank's oldest cycle first and within it
+the lowest requester index first. Each bank therefore receives its requests in exactly the
+order they were accepted. A two-beat message is offered only when both beats are buffered and
+crosses as two consecutive transfers.
+
+Responses are single beats on the crossbar, and the beats of one response stay contiguous to
+one requester. When the engine accepts a response's last beat, the port sends a one-cycle
+delivery notice back to the bank that sent it. Snoops are multicast from a bank with a target
+mask and held stable until every target has taken them. Snoop answers return per port, and an
+M answer's two beats stay contiguous.
+
+4 Bank Pipeline
+===============
+
+4.1 Arrays
+----------
+
+Each bank performs one tag lookup and one 32-byte data access per cycle. Its arrays are listed
+below in the default build.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 26 18 40
+
+   * - Array
+     - Organization
+     - Port type
+     - Contents
+   * - Tag
+     - 256 x (16 x 25 bits)
+     - one-port SRAM
+     - tag, valid and parity per way
+   * - State
+     - 256 x (16 x 34 bits)
+     - 1R1W register file
+     - dirty, unique, sharers, pinned, pin index and SECDED per way
+   * - Fill buffer
+     - ``NUM_MSHRS`` lines
+     - 1R1W register file
+     - read data for each transaction entry
+   * - Data
+     - 8192 x 288 bits
+     - one-port SRAM
+     - one 32-byte beat and its SECDED check bytes, addressed by set, way and beat
+   * - PLRU
+     - 256 x 15 bits
+     - flops
+     - tree pseudo-LRU per set
+
+Tags are written only on fill and invalidate, and each write takes a lookup slot. The state is
+read with the tag and written three stages later. A younger lookup of the same set takes the
+newest state write still in flight through a bypass, so pinned bits, sharers and dirty bits are
+never read stale.
+
+4.2 Issue and Stages
+--------------------
+
+The issue stage selects one operation per cycle. Its fixed priority, highest first, is: fill and
+snoop-data drains, transaction replays and completions, hash recirculations, scrub and sweep
+steps, new requests, prefetches. A line read or write uses two consecutive data-array cycles at
+a fixed offset from issue. The issue stage keeps a reservation table of future data slots, so
+operations never collide on the data array. A probe reserves two read slots, an update two read
+and two write slots, and an atomic one of each.
+
+The stages are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 84
+
+   * - Stage
+     - Work
+   * - B0
+     - source select, data-slot reservation, replay and response-queue reservation
+   * - B1
+     - tag and state read, PLRU and pin state read
+   * - B2
+     - tag compare, parity check, state bypass, lock check against the transaction table,
+       parked requests and older stages
+   * - B3
+     - per-opcode decision, directory decision, transaction allocation, victim choice, state
+       write, commit of responses to ports, data read issue
+   * - B4, B5
+     - data array beats
+   * - B6
+     - SECDED decode and correction, then the response queue, the hash engine or the
+       write-back buffer
+
+4.3 Replay Buffer
+-----------------
+
+A request that cannot finish in one pass parks in the replay buffer (24 flits by default),
+linked to the lock or resource it waits for. New requests are admitted from the crossbar only
+while a replay slot is free for every flit in B0 to B3, so a parked request never lacks space.
+Write-backs and host writes park as two flits. The B2 lock check matches the lines of parked
+requests too, whatever they wait for, and a match parks behind them. A younger request to a line
+therefore never passes an older one.
+
+5 Transactions and Locks
+========================
+
+5.1 Transaction Table
+---------------------
+
+Each bank has ``NUM_MSHRS`` transaction entries, and every one of them can hold a miss. An entry
+is taken at B3 by every operation that spans more than one pass and by every operation whose data
+write follows its own read (atomics, hash updates, partial host writes, scrubs). It is held until
+the last write is done. The entry locks its line and, for a fill that evicts, the victim way. The
+entry kinds are listed below. One entry serves a line at a time and may change kind while it
+keeps the lock.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 84
+
+   * - Kind
+     - Use
+   * - FILL
+     - demand, prefetch or pin miss
+   * - COHERENT
+     - snoop collection for an engine request, a hash update or an atomic
+   * - HASH
+     - hash update, and Probe with the pin flag
+   * - ALLOC
+     - full-line allocation without fetch
+   * - IO
+     - host line operation
+   * - MAINT
+     - scrub and sweep steps
+
+5.2 Wait Lists
+--------------
+
+A request that finds its line locked joins the end of that lock's wait list. A lock is released
+only when its wait list is empty, and waiters replay in arrival order, so requests to one line
+are served in the order they entered the bank. Secondary misses merge in this way. A demand
+request that joins a prefetch fill raises the fill to demand priority in the bank and in the
+memory unit.
+
+A request that needs a victim way when every way of its set is pinned or locked waits on a
+separate list per set. This list never delays the release of a lock. When a way of the set is
+unlocked, the set's waiters replay in arrival order. The way-wait list per set replaces the
+earlier plan, in which way-waiters sat on a lock's list and kept that lock from being released.
+
+5.3 Hash Locks
+--------------
+
+A HASH entry holds two locks. The chain lock holds the head bucket's line address for the whole
+operation, and every request to that line waits behind it. It does not keep the head's way from
+being chosen as a victim. The line lock holds one bucket, address and way, only for the pass that
+reads and rewrites it, after every L1 copy has been recalled. A bucket that misses is filled by
+the same entry, and a new overflow bucket is allocated by the same entry without a fetch, so a
+hash update never holds a way while it waits for a victim and never needs a second entry.
+
+A walk that reaches a line on which an older request is parked for lack of an entry uses its own
+HASH entry to perform that request's fill or snoop first, and then continues. A Probe with the pin
+flag takes a HASH entry and locks each bucket it reads from B3 until the compare rejects the
+bucket or the pin's state write is done. While a table's free overflow lines in a bank do not
+exceed its unfinished inserts and upserts there, each new one is held before it takes an entry
+until every older one has finished. These three rules are not built in this release.
+
+5.4 Write-Back Buffer and Fills
+-------------------------------
+
+The write-back buffer holds eight lines per bank. A dirty victim or a cleaned line moves into it
+in two data cycles and stays until its AXI write response returns. A line is written into the
+buffer only while the buffer does not already hold it, and every allocation of a line, with or
+without a fetch, waits while the buffer holds that line. A re-fetch is therefore ordered behind
+the write-back, and two writes of one line are never outstanding together.
+
+A FILL sends its memory read when it is allocated, in parallel with the eviction of its victim.
+The read data lands in the entry's fill buffer, so AXI read data is always accepted. The line
+moves from the fill buffer into the data array, at the top issue priority, once the victim way is
+free.
+
+5.5 Ordering and Deadlock Freedom
+---------------------------------
+
+The request crossbar delivers to each bank in acceptance order, and within a bank requests to one
+line and operations on one chain take effect in arrival order. Lines and chains of different
+banks are disjoint. Acceptance order is therefore a valid serial order for every request and
+every hash operation.
+
+Deadlock freedom rests on four rules. Snoop answers, AXI read data, AXI write responses and
+delivery notices are always consumed without waiting on new requests. Every transaction completes
+with only these, data-array slots, victim ways freed by other transactions, its own write-back
+buffer entry and its recirculation slot. New requests are admitted only with their parking space
+reserved. The engines follow the rules of the interface specification.
+
+5.6 Changes from the Second Review
+----------------------------------
+
+A second review of the plan changed the points below. The first two bind this release, and the
+others bind units not yet built.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 54 16
+
+   * - Point
+     - Change
+     - Applies to
+   * - Response commit
+     - A response counts as committed to its port at B3, with the directory update, instead
+       of at entry to the response queue (section 6).
+     - this release
+   * - Way waiters
+     - Requests waiting for a victim way wait on a per-set list instead of a lock's wait list,
+       so lock release is never delayed (section 5.2).
+     - this release
+   * - Chain lock and parked requests
+     - A walk that meets a request parked for lack of an entry performs its fill or snoop with
+       the walk's own HASH entry, then continues (section 5.3).
+     - later units
+   * - Pinning probes
+     - A Probe with the pin flag takes an entry and locks each bucket it reads until the
+       compare rejects it or the pin is written (section 5.3).
+     - later units
+   * - Overflow exhaustion
+     - The TABLE_FULL exception to acceptance order is removed. Near exhaustion new inserts
+       and upserts wait for older ones (section 5.3).
+     - later units
+   * - Sweep completion
+     - Sweeps check transaction entries and write-back buffers and finish only after those
+       writes and fills are handled (section 10).
+     - later units
+
+6 Coherence
+===========
+
+The directory keeps, per L2 line in the state array, a sharer vector with one bit per port and a
+unique flag. ``iv_dir_decide`` is a combinational table evaluated at B3 on the state after bypass.
+It returns either a response that can be committed now, with the grant and the next state, or the
+snoop kind and targets that must be served first. In the second case the bank opens a COHERENT
+entry, hands a snoop job to the per-bank snoop engine, applies the job's outcome to the line
+state, and runs the request again.
+
+A snoop must never reach an engine ahead of an earlier response that it takes back. The bank
+counts a response as committed to its port at B3, in the same cycle as the directory update that
+grants it. For each job the snoop engine snapshots, per target port, the number of responses
+committed to that port, and sends the snoop only once that port's delivery count has reached the
+snapshot. Counting at B3 rather than at entry to the response queue closes the window in which an
+Invalidate created between the decision and the queue could overtake its grant.
+
+At most one snoop job per line is in flight, because the line is locked by the entry, so answers
+are matched by line. An answer of M supplies the data, which the bank drains into the line at the
+top issue priority. Ports that answered a Downgrade with S, E or M stay sharers.
+
+7 Hash Engine
+=============
+
+The port computes the bucket address, so the bank receives the head bucket's line. The hash
+engine takes the two beats of a bucket from B6, compares every slot's key in parallel and decides
+in one pass. A walk to the next bucket recirculates into the issue stage ahead of new requests,
+so passes over one bucket keep their arrival order. Probes take no entry unless they carry the pin
+flag. Updates take a HASH entry (section 5.3). A new overflow bucket comes from the bank's bump
+pointer for the table and is written before the tail is linked to it. One probe every two cycles
+per bank is the design rate, since a bucket is two data beats.
+
+8 Pinning and Replacement
+=========================
+
+Each bank's pin table has 256 entries of 16-bit counts, allocated from a free bitmap and pointed
+to by the way's pin index in the state array. The bank keeps a per-engine count of references for
+quotas. The victim is the pseudo-LRU choice among ways that are unpinned, unlocked and in the
+requester's class mask, widening to every unpinned, unlocked way when that set is empty. Pin
+changes and victim choices of one set are ordered by the pipeline and the state bypass, and the
+victim's line is locked, so a pin never lands on a line being evicted.
+
+9 Memory Masters
+================
+
+A line maps to master ``line[BANK_BITS]``. Reads are two-beat INCR bursts with
+``ARID = {1'b0, bank[2:0], entry[3:0]}``, so read data returns to its bank's fill buffer in any
+order. Write-backs use ``AWID = {2'b00, bank[2:0], wb[2:0]}`` and carry the poison bit of each
+beat in ``WUSER``. Demand reads go out before prefetch reads, and a promoted prefetch becomes a
+demand read. When both masters deliver to one bank in the same cycle, one beat waits in the
+memory unit for a cycle.
+
+10 Host Port, RAS and Registers
+===============================
+
+The host port splits INCR and WRAP bursts into line operations and enters the request crossbar
+as requester ``NUM_PORTS``. Writes with one AXI ID are issued only after every earlier write
+burst with that ID has completed, and responses return in acceptance order.
+
+Every 64 data bits carry eight SECDED check bits, and poison is a reserved check pattern (the
+encoder's check bits with the two low bits inverted) that always decodes as uncorrectable. Tags
+carry parity and state entries carry SECDED. Sweeps run per bank at low issue priority and open a
+MAINT entry for every valid line in scope. They also check transaction entries and the write-back
+buffer for lines in scope and finish only after those write responses and fills are handled.
+
+Error events from ports, banks, the memory unit and the host port reach the register unit through
+a registered collector. ``irq`` is the OR of the enabled interrupt status bits.
+
+11 Boundary Rules
+=================
+
+11.1 Requester to Crossbar
+--------------------------
+
+Each requester (every engine port, and the host port as index ``NUM_PORTS``) meets the crossbar
+under the rules below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Signal
+     - Rule
+   * - ``req_valid[b]``, ``req_beat[b]``
+     - the requester's oldest buffered beat for bank ``b``, taken by ``req_ready[b]``
+   * - two-beat messages
+     - offered only when both beats are buffered and taken on consecutive transfers to the bank
+   * - ``req_enq``, ``req_enq_bank``
+     - one pulse per message, in the cycle its first beat enters the buffer
+   * - ``rsp``
+     - one beat per transfer, the beats of one response contiguous
+   * - ``delivered[b]``
+     - one-cycle pulse when the engine accepts the last beat of a response from bank ``b``
+   * - ``snp``, ``snpr``
+     - snoop to the port (bank, line, kind), and answers (port, line, state, two contiguous
+       data beats for M)
+
+11.2 Crossbar to Bank
+---------------------
+
+The bank receives beats in exact acceptance order and a ``delivered`` bit per engine port. A snoop
+request is a multicast with a target mask, held stable until ``snp_ready``. The beats of one snoop
+answer are contiguous.
+
+11.3 Bank to Memory
+-------------------
+
+The bank-to-memory rules are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Channel
+     - Rule
+   * - ``rd_req``
+     - sent when a FILL is allocated
+   * - ``fill``
+     - two beats tagged with the entry, never back-pressured, ``error`` set on a read error
+   * - ``wb``
+     - beat 0 then beat 1, with the poison bit of each beat
+   * - ``wb_done``
+     - one per write-back entry, never back-pressured
+   * - ``promote``
+     - raises a queued prefetch read of the entry to demand priority
+   * - ``pf``
+     - prefetch into the bank, held low in this release
+
+11.4 Bank to Snoop Engine
+-------------------------
+
+The pipeline and the snoop engine inside a bank meet under the rules below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Signal
+     - Rule
+   * - ``commit``
+     - one pulse per response committed to an engine port, at B3, with the directory update
+   * - ``job``
+     - entry, line, kind and targets, sent to each target once its delivery count reaches the
+       snapshot of its committed count
+   * - ``data``
+     - the two beats of an M answer, back-pressure allowed
+   * - ``done``
+     - after the job's data, with the ports still holding the line, whether data was supplied
+       and by which port
+
+12 Budgets
+==========
+
+Cycle counts below run from the cycle a request beat is accepted at the port. The planned path
+of the two latency targets is listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 52 24 24
+
+   * - Segment
+     - Read hit
+     - Resident probe hit
+   * - Port decode, descriptor, CRC, address, bank select
+     - 3
+     - 3
+   * - Request crossbar to issue
+     - 1
+     - 1
+   * - Bank B0 to B6
+     - 6
+     - 7
+   * - Hash compare and result
+     - 0
+     - 2
+   * - Response crossbar and port output
+     - 2
+     - 2
+   * - Planned first response beat
+     - 12
+     - 15
+   * - Target
+     - 14
+     - 18
+
+One probe every two cycles per bank gives a peak of 4.0 probes per cycle in eight banks against
+the 3.0 target. The 160-cycle bound for pinned lines holds because pinned lines never miss, a
+ReadShared never leaves a pinned line unique in an L1, and a request waits only for older requests
+to its bank: (3 + 60 + 4) x 2 + 15 = 149 cycles with four credits per port. Streaming at 90% of
+64 bytes per cycle needs about 0.11 fills per cycle per bank. With the read sent at allocation an
+entry lives about 75 cycles, so about 9 of 16 entries per bank are busy. The clock is 2.5 ns, and
+the bucket-address add, the 64-bit upsert add and the atomic ALU each take a stage of their own.
