@@ -1,0 +1,3 @@
+rtl/hash/iv_hash_decide.sv
+rtl/hash/iv_hash_update.sv
+rtl/hash/iv_hash.sv
