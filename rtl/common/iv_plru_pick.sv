@@ -3,19 +3,26 @@
 // -----------------------------------------------------------------------------
 
 module iv_plru_pick #(
-    parameter int WAYS = 16
+    parameter  int WAYS      = 16,
+    localparam int LEAVES    = 1 << $clog2(WAYS),
+    localparam int TREE_BITS = LEAVES - 1
 ) (
-    input  logic [WAYS-2:0] bits_in,
-    input  logic [WAYS-1:0] candidates,
-    output logic [WAYS-1:0] victim,
-    output logic            any
+    input  logic [TREE_BITS-1:0] bits_in,
+    input  logic [     WAYS-1:0] candidates,
+    output logic [     WAYS-1:0] victim,
+    output logic                 any
 );
 
   // Node n of the heap-ordered tree has children 2n+1 and 2n+2, and level l
   // starts at node 2**l - 1. A set bit points the victim to the right half.
+  // A way count that is not a power of two uses the next larger tree, whose
+  // missing leaves are never candidates.
   localparam int LEVELS = $clog2(WAYS);
 
-  logic [WAYS-2:0] go_right;
+  logic [TREE_BITS-1:0] go_right;
+  logic [   LEAVES-1:0] leaf_candidates;
+
+  assign leaf_candidates = LEAVES'(candidates);
 
   // ---------------------------------------------------------------------------
   // Per-node direction
@@ -23,13 +30,13 @@ module iv_plru_pick #(
   // Each node follows its bit when that half holds a candidate, otherwise the
   // other half, so a candidate is always reached.
   for (genvar l = 0; l < LEVELS; l++) begin : g_level
-    localparam int SPAN = WAYS >> l;
+    localparam int SPAN = LEAVES >> l;
     for (genvar k = 0; k < (1 << l); k++) begin : g_node
       localparam int NODE = (1 << l) - 1 + k;
       logic has_left;
       logic has_right;
-      assign has_left       = |candidates[k*SPAN+:SPAN/2];
-      assign has_right      = |candidates[k*SPAN+SPAN/2+:SPAN/2];
+      assign has_left       = |leaf_candidates[k*SPAN+:SPAN/2];
+      assign has_right      = |leaf_candidates[k*SPAN+SPAN/2+:SPAN/2];
       assign go_right[NODE] = has_right && (bits_in[NODE] || !has_left);
     end
   end

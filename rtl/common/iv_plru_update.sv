@@ -3,11 +3,12 @@
 // -----------------------------------------------------------------------------
 
 module iv_plru_update #(
-    parameter int WAYS = 16
+    parameter  int WAYS      = 16,
+    localparam int TREE_BITS = (1 << $clog2(WAYS)) - 1
 ) (
-    input  logic [        WAYS-2:0] bits_in,
+    input  logic [   TREE_BITS-1:0] bits_in,
     input  logic [$clog2(WAYS)-1:0] touch_way,
-    output logic [        WAYS-2:0] bits_out
+    output logic [   TREE_BITS-1:0] bits_out
 );
 
   localparam int LEVELS = $clog2(WAYS);

@@ -281,6 +281,7 @@ module iv_port
   ) u_snoop (
       .clk           (clk),
       .rst_n         (rst_n),
+      .block_ready   (block_ready),
       .snp_valid     (snp_valid),
       .snp           (snp),
       .snp_ready     (snp_ready),

@@ -9,6 +9,7 @@ module iv_port_snoop
 ) (
     input logic clk,
     input logic rst_n,
+    input logic block_ready,
 
     // snoops from the crossbar
     input  logic        snp_valid,
@@ -76,6 +77,7 @@ module iv_port_snoop
   logic                           answer_head_valid;
   logic                           pop_fire;
   logic             [COUNT_W-1:0] whole_answers;
+  logic                           answer_room;
   /* verilator lint_off UNUSEDSIGNAL */
   logic             [COUNT_W-1:0] answer_count;  // occupancy not needed
   /* verilator lint_on UNUSEDSIGNAL */
@@ -96,8 +98,8 @@ module iv_port_snoop
   ) u_answer_queue (
       .clk       (clk),
       .rst_n     (rst_n),
-      .push_valid(eng_snpr_valid),
-      .push_ready(eng_snpr_ready),
+      .push_valid(eng_snpr_valid && block_ready),
+      .push_ready(answer_room),
       .push_data (push_beat),
       .pop_valid (answer_head_valid),
       .pop_ready (pop_fire),
@@ -105,9 +107,11 @@ module iv_port_snoop
       .count     (answer_count)
   );
 
-  assign push_fire  = eng_snpr_valid && eng_snpr_ready;
+  // no answer is taken in reset or during initialization
+  assign eng_snpr_ready = answer_room && block_ready;
+  assign push_fire = eng_snpr_valid && eng_snpr_ready;
   assign snpr_valid = answer_head_valid && (whole_answers != '0);
-  assign pop_fire   = snpr_valid && snpr_ready;
+  assign pop_fire = snpr_valid && snpr_ready;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
