@@ -1,0 +1,354 @@
+# -----------------------------------------------------------------------------
+# bench.py : cycle loop, scoreboard and watchdog of the top-level bench
+# -----------------------------------------------------------------------------
+
+import os
+import random
+
+import cocotb
+from cocotb.clock import Clock
+from cocotb.triggers import ReadOnly, RisingEdge
+
+from model.coherent import I, CardMemory, CoherentModel, E, M, STATE_NAMES
+
+from . import coverage
+from .axi_memory import AxiMemory, AxiMemoryConfig
+from .l1_bfm import OP_NAMES, SNP_NAMES, BfmConfig, L1Bfm
+from .pins import HdlPins
+
+
+class BuildParams:
+    NAMES = ("NUM_PORTS", "NUM_BANKS", "NUM_WAYS", "NUM_MSHRS", "NUM_SETS")
+
+    def __init__(self, ports=16, banks=8, ways=16, mshrs=16, sets=256):
+        self.ports, self.banks, self.ways, self.mshrs, self.sets = ports, banks, ways, mshrs, sets
+
+    @classmethod
+    def from_env(cls):
+        text = os.environ.get("IVTB_BUILD", "16,8,16,16,256")
+        return cls(*[int(v) for v in text.split(",")])
+
+    @property
+    def bank_bits(self):
+        return self.banks.bit_length() - 1
+
+    def bank_of(self, line):
+        return line & (self.banks - 1)
+
+    def set_of(self, line):
+        return (line >> self.bank_bits) & (self.sets - 1)
+
+    def line_at(self, bank, set_index, tag):
+        return (((tag * self.sets) + set_index) << self.bank_bits) | bank
+
+    def __str__(self):
+        return (f"{self.ports} ports, {self.banks} banks, {self.ways} ways, "
+                f"{self.mshrs} MSHRs, {self.sets} sets")
+
+
+class BenchError(AssertionError):
+    pass
+
+
+class L2Bench:
+    """Runs every agent once per clock: drive after the rising edge, sample in
+    the read-only phase, so a handshake seen there completes at the next edge.
+    The first check that fails ends the test."""
+
+    def __init__(self, dut, params, seed, pins=None, log=None):
+        self.dut = dut
+        self.params = params
+        self.seed = seed
+        self.log = log
+        self.rng = random.Random(seed)
+        self.errors = []
+        self.memory = CardMemory()
+        self.model = CoherentModel(params.ports, self.memory)
+        self.bfms = [L1Bfm(p, self.model, BfmConfig(), random.Random(self.rng.getrandbits(32)),
+                           self.fail, listener=self) for p in range(params.ports)]
+        self.mem_config = AxiMemoryConfig()
+        self.masters = [AxiMemory(m, self.memory, params.banks, params.mshrs, self.mem_config,
+                                  random.Random(self.rng.getrandbits(32)), self.fail)
+                        for m in range(2)]
+        for master in self.masters:
+            master.watchers.append(self._memory_event)
+        self.pins = pins if pins is not None else HdlPins(dut, params.ports, self.fail)
+        self.cycle = 0
+        self.rst_n = 0
+        self.in_reset = True
+        self.max_cycles = 200_000
+        self.stall_limit = 20_000
+        self.last_progress = 0
+        self.cycle_hooks = []
+        self.open_by_line = {}
+        self.back_invalidations = 0
+        self.coverage_on = True
+        self.trace_lines = {int(v, 16) for v in os.environ.get("IVTB_TRACE", "").split(",") if v}
+        self.ports_out = [dict() for _ in range(params.ports)]
+        self.masters_out = [dict() for _ in range(2)]
+        self.running = False
+        self.credit_deadline = None
+        self.release_cycle = 0
+        self.reset_cycle = 0
+
+    # -------------------------------------------------------------------------
+    # Errors
+    # -------------------------------------------------------------------------
+    def fail(self, message):
+        text = f"cycle {self.cycle}: {message}"
+        self.errors.append(text)
+        if self.log:
+            self.log.error(text)
+        raise BenchError(text)
+
+    def info(self, message):
+        if self.log:
+            self.log.info(message)
+
+    # -------------------------------------------------------------------------
+    # Configuration
+    # -------------------------------------------------------------------------
+    def configure_bfms(self, **settings):
+        for bfm in self.bfms:
+            for key, value in settings.items():
+                setattr(bfm.config, key, value)
+
+    def configure_memory(self, **settings):
+        for key, value in settings.items():
+            setattr(self.mem_config, key, value)
+
+    # -------------------------------------------------------------------------
+    # Clock, reset and the cycle loop
+    # -------------------------------------------------------------------------
+    def start(self, period_ns=2):
+        cocotb.start_soon(Clock(self.dut.clk, period_ns, unit="ns").start())
+        self.pins.write_idle_host()
+        self.running = True
+        return cocotb.start_soon(self._loop())
+
+    def assert_reset(self):
+        self.reset_cycle = self.cycle
+        self.rst_n = 0
+        self.in_reset = True
+        self.pins.check_known = False
+        for bfm in self.bfms:
+            bfm.reset()
+        for master in self.masters:
+            master.reset()
+        self.model.reset()
+        self.open_by_line.clear()
+
+    def release_reset(self):
+        self.rst_n = 1
+        self.in_reset = False
+        self.last_progress = self.cycle
+        self.release_cycle = self.cycle
+        self.credit_deadline = self.cycle + self.params.sets + 17
+
+    async def reset(self, cycles=16):
+        self.assert_reset()
+        await self.cycles(cycles)
+        self.release_reset()
+
+    async def cycles(self, count):
+        for _ in range(count):
+            await RisingEdge(self.dut.clk)
+
+    async def wait_until(self, predicate, limit=None, what="condition"):
+        start = self.cycle
+        while not predicate():
+            await RisingEdge(self.dut.clk)
+            if limit is not None and self.cycle - start > limit:
+                self.fail(f"{what} not reached within {limit} cycles")
+
+    async def _loop(self):
+        clk = self.dut.clk
+        while self.running:
+            await RisingEdge(clk)
+            self.cycle += 1
+            self._drive()
+            await ReadOnly()
+            self._sample()
+
+    def _drive(self):
+        cycle, in_reset = self.cycle, self.in_reset
+        ports = [bfm.drive(cycle, in_reset) for bfm in self.bfms]
+        mems = [master.drive(cycle, in_reset) for master in self.masters]
+        self.pins.write(self.rst_n, ports, mems)
+
+    def _sample(self):
+        cycle = self.cycle
+        irq = self.pins.read(self.ports_out, self.masters_out,
+                             [m.drive_values for m in self.masters])
+        if self.in_reset:
+            self._check_quiet_in_reset()
+            return
+        self.pins.check_known = True
+        if irq:
+            self.fail("irq raised")
+        for bfm, out in zip(self.bfms, self.ports_out):
+            bfm.sample(cycle, out)
+        for master, out in zip(self.masters, self.masters_out):
+            master.sample(cycle, out)
+        if self.coverage_on:
+            self._sample_backpressure()
+        if self.credit_deadline is not None and cycle >= self.credit_deadline:
+            late = [b.port for b in self.bfms if not b.credit_cycles
+                    or b.credit_cycles[-1] < self.release_cycle]
+            if late:
+                self.fail(f"ports {late} returned no credit within NUM_SETS + 16 cycles "
+                          f"of reset release")
+            self.credit_deadline = None
+        for hook in self.cycle_hooks:
+            hook(cycle)
+        if cycle > self.max_cycles:
+            self.fail(f"watchdog: test ran past {self.max_cycles} cycles")
+        if any(bfm.outstanding for bfm in self.bfms):
+            if cycle - self.last_progress > self.stall_limit:
+                self.fail("watchdog: no response for "
+                          f"{self.stall_limit} cycles; waiting: {self.pending_text()}")
+        else:
+            self.last_progress = cycle
+
+    def _check_quiet_in_reset(self):
+        # the internal reset follows rst_n through the synchronizer and fan-out
+        if self.cycle - self.reset_cycle < 4:
+            return
+        for port, out in enumerate(self.ports_out):
+            active = [f for f in ("req_credit", "rsp_valid", "snp_valid", "snpr_ready")
+                      if out.get(f)]
+            if active:
+                self.fail(f"port {port} raises {', '.join(active)} in reset")
+        for index, out in enumerate(self.masters_out):
+            active = [f for f in ("arvalid", "awvalid", "wvalid") if out.get(f)]
+            if active:
+                self.fail(f"memory master {index} raises {', '.join(active)} in reset")
+
+    def _sample_backpressure(self):
+        for bfm, out in zip(self.bfms, self.ports_out):
+            drv = bfm.drive_values
+            if out["rsp_valid"] and not drv["rsp_ready"]:
+                coverage.sample_backpressure("rsp_stall")
+            if out["snp_valid"] and not drv["snp_ready"]:
+                coverage.sample_backpressure("snp_stall")
+            if drv["snpr_valid"] and not out["snpr_ready"]:
+                coverage.sample_backpressure("snpr_stall")
+            if bfm.queue and bfm.credits == 0:
+                coverage.sample_backpressure("credit_wait")
+        for master, out in zip(self.masters, self.masters_out):
+            drv = master.drive_values
+            for valid, ready, name in (("arvalid", "arready", "ar_stall"),
+                                       ("awvalid", "awready", "aw_stall"),
+                                       ("wvalid", "wready", "w_stall")):
+                if out[valid] and not drv[ready]:
+                    coverage.sample_backpressure(name)
+            if drv["rvalid"] and not out["rready"]:
+                coverage.sample_backpressure("r_stall")
+            if drv["bvalid"] and not out["bready"]:
+                coverage.sample_backpressure("b_stall")
+
+    # -------------------------------------------------------------------------
+    # Listener: request and snoop events from the L1 models
+    # -------------------------------------------------------------------------
+    def trace(self, line, text):
+        if line in self.trace_lines:
+            self.info(f"trace {line:#x} cycle {self.cycle}: {text}")
+
+    def request_accepted(self, bfm, request, cycle):
+        self.trace(request.line, f"port {bfm.port} {OP_NAMES[request.opcode]} id {request.id} "
+                                 f"accepted, others hold {request.held_before}")
+        request.miss = False
+        request.snooped = False
+        self.open_by_line.setdefault(request.line, set()).add(request)
+
+    def request_done(self, bfm, request, cycle):
+        self.trace(request.line, f"port {bfm.port} {OP_NAMES[request.opcode]} id {request.id} "
+                                 f"done, state {STATE_NAMES[request.state]}, "
+                                 f"beats {len(request.beats)}, poison {request.poison:#x}")
+        self.last_progress = cycle
+        requests = self.open_by_line.get(request.line)
+        if requests is not None:
+            requests.discard(request)
+            if not requests:
+                del self.open_by_line[request.line]
+        if not self.coverage_on:
+            return
+        name = OP_NAMES[request.opcode]
+        if name in coverage.COHERENT_OPS:
+            coverage.sample_request(name, "miss" if request.miss else "hit",
+                                    self._directory_bin(request.held_before))
+        else:
+            coverage.sample_release(name, request.snooped)
+
+    @staticmethod
+    def _directory_bin(holders):
+        if not holders:
+            return "none"
+        states = set(holders.values())
+        if M in states:
+            return "owner_dirty"
+        if E in states:
+            return "owner_clean"
+        return "shared"
+
+    def snoop_received(self, bfm, kind, line, cycle):
+        self.trace(line, f"port {bfm.port} takes {SNP_NAMES[kind]}")
+        for request in self.open_by_line.get(line, ()):
+            if request.line == line and bfm.outstanding.get(request.id) is request:
+                request.snooped = True
+
+    def snoop_answered(self, bfm, kind, line, held, from_wb, cycle):
+        self.trace(line, f"port {bfm.port} answers {SNP_NAMES[kind]} with "
+                         f"{STATE_NAMES[held]}{' from its write-back buffer' if from_wb else ''}")
+        requesters = [r for r in self.open_by_line.get(line, ())
+                      if r.opcode in (0, 1, 2) and r not in bfm.outstanding.values()]
+        cause = "request" if requesters else "eviction"
+        if cause == "eviction" and held != I:
+            self.back_invalidations += 1
+        if not self.coverage_on:
+            return
+        coverage.sample_snoop(SNP_NAMES[kind], "M_wb" if from_wb else STATE_NAMES[held], cause)
+
+    def _memory_event(self, kind, master, line, cycle):
+        self.trace(line, f"memory master {master} {kind}")
+        if kind == "read":
+            requests = self.open_by_line.get(line, ())
+            for request in requests:
+                request.miss = True
+            readers = sum(1 for r in requests if r.opcode in (0, 1, 2))
+            if self.coverage_on and readers >= 2:
+                coverage.sample_merge(readers)
+            if self.coverage_on and self.memory.read_fails(line):
+                coverage.sample_memory_error("read_error")
+
+    # -------------------------------------------------------------------------
+    # End of test
+    # -------------------------------------------------------------------------
+    def idle(self):
+        return all(b.idle() for b in self.bfms) and all(m.idle() for m in self.masters)
+
+    async def drain(self, limit=20_000):
+        for bfm in self.bfms:
+            if bfm.traffic is not None:
+                bfm.traffic.remaining = 0
+        await self.wait_until(self.idle, limit, "drain (every request answered)")
+
+    def pending_text(self, limit=8):
+        items = []
+        for bfm in self.bfms:
+            for request in bfm.outstanding.values():
+                items.append(f"port {bfm.port} id {request.id} {OP_NAMES[request.opcode]} "
+                             f"{request.line:#x} since {request.accept_cycle}")
+        return "; ".join(items[:limit]) + (f" and {len(items) - limit} more"
+                                           if len(items) > limit else "")
+
+    def final_checks(self):
+        for bfm in self.bfms:
+            if bfm.outstanding:
+                self.fail(f"requests lost: {self.pending_text()}")
+        for master in self.masters:
+            if not master.idle():
+                self.fail(f"memory master {master.index} has transfers left")
+        if self.mem_config.write_error_rate and self.coverage_on:
+            if any(m.write_errors for m in self.masters):
+                coverage.sample_memory_error("write_error")

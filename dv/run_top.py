@@ -1,0 +1,215 @@
+#!/usr/bin/env python3
+# -----------------------------------------------------------------------------
+# run_top.py : runs the top-level cocotb tests and reads their results
+# -----------------------------------------------------------------------------
+
+import argparse
+import importlib.util
+import os
+import re
+import subprocess
+import sys
+import time
+import xml.etree.ElementTree as ElementTree
+from concurrent.futures import ThreadPoolExecutor
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parent.parent
+DV = ROOT / "dv"
+TOP = "iv_l2"
+FILE_LISTS = ["rtl/iv_l2.f", "rtl/sva/sva.f"]
+PARAMETER_NAMES = ("NUM_PORTS", "NUM_BANKS", "NUM_WAYS", "NUM_MSHRS", "NUM_SETS")
+
+sys.path.insert(0, str(DV))
+from tests.test_list import BUILDS, KNOWN_ISSUES, LISTS  # noqa: E402
+
+
+def load_backend(name):
+    path = ROOT / "tools" / "sim.py" if name == "default" else DV / "verilator_sim.py"
+    spec = importlib.util.spec_from_file_location(f"backend_{name}", path)
+    module = importlib.util.module_from_spec(spec)
+    spec.loader.exec_module(module)
+    return module
+
+
+# =============================================================================
+# File lists: nested lists are relative to the repository root
+# =============================================================================
+def flatten(list_file, out, seen):
+    path = ROOT / list_file
+    if not path.is_file():
+        raise FileNotFoundError(f"file list {list_file} is missing")
+    for raw in path.read_text().splitlines():
+        line = raw.split("//")[0].strip()
+        if not line or line.startswith("#"):
+            continue
+        if line.startswith("-f "):
+            flatten(line[3:].strip(), out, seen)
+        elif line.startswith("+incdir+"):
+            out.append("+incdir+" + str(ROOT / line[len("+incdir+"):]))
+        elif line.startswith("-") or line.startswith("+"):
+            out.append(line)
+        else:
+            source = ROOT / line
+            if not source.is_file():
+                raise FileNotFoundError(f"{line} named in {list_file} is missing")
+            if str(source) not in seen:
+                seen.add(str(source))
+                out.append(str(source))
+
+
+def write_file_list(build_dir, file_lists):
+    lines, seen = [], set()
+    for list_file in file_lists:
+        flatten(list_file, lines, seen)
+    target = build_dir / "files.f"
+    target.write_text("\n".join(lines) + "\n")
+    return str(target)
+
+
+# =============================================================================
+# Jobs
+# =============================================================================
+def job_name(entry):
+    name = f"{entry['build']}-{entry['test']}-s{entry['seed']}"
+    return name + ("-rinit" if entry["random_init"] is not None else "")
+
+
+def run_job(entry, prepared, backend, build_dir, timeout):
+    name = job_name(entry)
+    work = build_dir / name
+    work.mkdir(parents=True, exist_ok=True)
+    results = work / "results.xml"
+    if results.exists():
+        results.unlink()
+    argv, extra = backend.command(prepared[entry["build"]], entry["seed"], entry["random_init"])
+    env = dict(os.environ)
+    env.update(extra)
+    env.update({
+        "COCOTB_TEST_MODULES": "tests.test_top",
+        "COCOTB_TOPLEVEL": TOP,
+        "COCOTB_TEST_FILTER": f"(^|\\.){entry['test']}$",
+        "COCOTB_RESULTS_FILE": str(results),
+        "COCOTB_RANDOM_SEED": str(entry["seed"]),
+        "PYTHONPATH": os.pathsep.join([str(DV), env.get("PYTHONPATH", "")]),
+        "IVTB_BUILD": ",".join(str(v) for v in BUILDS[entry["build"]]),
+        "IVTB_SEED": str(entry["seed"]),
+        "IVTB_COVERAGE_FILE": str(work / "coverage.yml"),
+    })
+    env.update(entry["env"])
+    start = time.time()
+    with open(work / "log.txt", "w") as log:
+        try:
+            code = subprocess.run(argv, cwd=work, env=env, stdout=log, stderr=subprocess.STDOUT,
+                                  timeout=timeout).returncode
+            timed_out = False
+        except subprocess.TimeoutExpired:
+            code, timed_out = None, True
+    elapsed = time.time() - start
+    return judge(entry, work, results, code, timed_out, elapsed)
+
+
+def judge(entry, work, results, code, timed_out, elapsed):
+    log = (work / "log.txt").read_text(errors="replace")
+    metrics = re.findall(r"IVTB_METRIC (.*)", log)
+    outcome = {"entry": entry, "name": job_name(entry), "elapsed": elapsed,
+               "metrics": metrics, "log": str(work / "log.txt"), "message": ""}
+    if timed_out:
+        outcome.update(status="FAIL", message="time-out")
+        return outcome
+    if not results.exists():
+        outcome.update(status="FAIL", message=f"no results file (exit {code})")
+        return outcome
+    try:
+        cases = ElementTree.parse(results).getroot().iter("testcase")
+        cases = list(cases)
+    except ElementTree.ParseError as error:
+        outcome.update(status="FAIL", message=f"results unreadable: {error}")
+        return outcome
+    if not cases:
+        outcome.update(status="FAIL", message="no test ran")
+        return outcome
+    bad = [c for c in cases if c.find("failure") is not None or c.find("error") is not None]
+    skipped = [c for c in cases if c.find("skipped") is not None]
+    if bad:
+        node = bad[0].find("failure") if bad[0].find("failure") is not None else bad[0].find("error")
+        text = (node.get("message") or node.text or "").strip().splitlines()
+        errors = re.findall(r"(?:BenchError|ModelError|AssertionError): (.*)", log)
+        outcome.update(status="FAIL", message=(errors[0] if errors else (text[0] if text else "")))
+    elif skipped:
+        outcome.update(status="FAIL", message="skipped")
+    else:
+        outcome["status"] = "PASS"
+    return outcome
+
+
+# =============================================================================
+# Main
+# =============================================================================
+def main():
+    parser = argparse.ArgumentParser(description="top-level cocotb tests")
+    parser.add_argument("--build-dir", default="build/top")
+    parser.add_argument("--list", default="main", choices=sorted(LISTS))
+    parser.add_argument("--filter", default=None, help="regular expression on job names")
+    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
+    parser.add_argument("--timeout", type=int, default=1800)
+    parser.add_argument("--backend", default="default", choices=["default", "verilator"])
+    parser.add_argument("--file-list", action="append", default=None,
+                        help="file list relative to the repository root (repeatable)")
+    args = parser.parse_args()
+
+    build_dir = Path(args.build_dir).resolve()
+    build_dir.mkdir(parents=True, exist_ok=True)
+    entries = [e for e in LISTS[args.list]
+               if args.filter is None or re.search(args.filter, job_name(e))]
+    if not entries:
+        print("no test selected")
+        print("0 passed, 1 failed")
+        return 1
+
+    backend = load_backend(args.backend)
+    try:
+        files = write_file_list(build_dir, args.file_list or FILE_LISTS)
+    except FileNotFoundError as error:
+        print(f"FAIL {error}")
+        print("0 passed, 1 failed")
+        return 1
+    prepared = {}
+    for build in sorted({e["build"] for e in entries}):
+        parameters = dict(zip(PARAMETER_NAMES, BUILDS[build]))
+        try:
+            prepared[build] = backend.prepare(files, TOP, parameters, build_dir / f"build-{build}")
+        except Exception as error:  # a build that does not compile fails all of its jobs
+            print(f"FAIL build {build}: {error}")
+            prepared[build] = None
+    runnable = [e for e in entries if prepared[e["build"]] is not None]
+    failed_builds = [e for e in entries if prepared[e["build"]] is None]
+
+    with ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        outcomes = list(pool.map(
+            lambda e: run_job(e, prepared, backend, build_dir, args.timeout), runnable))
+    outcomes += [{"entry": e, "name": job_name(e), "status": "FAIL", "elapsed": 0.0,
+                  "metrics": [], "log": "", "message": "build failed"} for e in failed_builds]
+
+    passed = failed = known = 0
+    for outcome in outcomes:
+        reason = outcome["entry"]["known_issue"] or KNOWN_ISSUES.get(outcome["entry"]["test"])
+        status = outcome["status"]
+        if status == "FAIL" and reason:
+            status, known = "KNOWN", known + 1
+        elif status == "FAIL":
+            failed += 1
+        else:
+            passed += 1
+        print(f"{status:5} {outcome['name']:48} {outcome['elapsed']:7.1f} s  {outcome['message']}")
+        for metric in outcome["metrics"]:
+            print(f"      metric {metric}")
+        if status == "KNOWN":
+            print(f"      known issue: {reason}")
+    print(f"top-level: {len(outcomes)} jobs, {known} known issues")
+    print(f"{passed} passed, {failed} failed")
+    return 0 if failed == 0 and passed > 0 else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,74 @@
+# -----------------------------------------------------------------------------
+# test_list.py : top-level builds and test lists
+# -----------------------------------------------------------------------------
+
+# build: NUM_PORTS, NUM_BANKS, NUM_WAYS, NUM_MSHRS, NUM_SETS
+BUILDS = {
+    "default":     (16, 8, 16, 16, 256),
+    "performance": (16, 8, 16, 16, 32),
+    "small":       (4,  2, 8,  4,  16),
+    "mid":         (8,  4, 16, 8,  32),
+    "wide":        (16, 8, 16, 16, 16),
+    "narrow":      (4,  4, 12, 6,  16),
+}
+
+DIRECTED = [
+    "FirstCredit",
+    "ReadSharedNoHolder",
+    "ReadSharedSharers",
+    "ReadSharedOwner",
+    "ReadUniqueSharers",
+    "UpgradeSharer",
+    "UpgradeNonSharer",
+    "WriteBackOwner",
+    "WriteBackRace",
+    "ReviewCase1",
+    "BackInvalidation",
+    "WriteBackRefetch",
+    "MergedMisses",
+    "FullTransactionTable",
+    "ParkedOrder",
+]
+
+
+def entry(build, test, seed=1, env=None, random_init=None, known_issue=None):
+    return {"build": build, "test": test, "seed": seed, "env": env or {},
+            "random_init": random_init, "known_issue": known_issue}
+
+
+# known issues: test name -> reason; a failing test listed here does not fail the run
+KNOWN_ISSUES = {}
+
+MAIN = (
+    [entry("small", test) for test in DIRECTED]
+    + [entry("mid", test) for test in DIRECTED]
+    + [
+        entry("default", "OutstandingMisses"),
+        entry("small", "RandomMain", seed=1, env={"IVTB_OPS": "300"}),
+        entry("mid", "RandomMain", seed=2, env={"IVTB_OPS": "200"}),
+        entry("wide", "RandomMain", seed=3, env={"IVTB_OPS": "120"}),
+        entry("narrow", "RandomMain", seed=4, env={"IVTB_OPS": "200"}),
+        entry("small", "ResetMidTraffic", seed=5),
+        entry("wide", "ResetMidTraffic", seed=6),
+        entry("small", "RandomInitialState", seed=7, random_init=7),
+        entry("mid", "RandomInitialState", seed=8, random_init=8),
+        entry("performance", "ReadHitLatency"),
+        entry("performance", "StreamingMisses"),
+    ]
+)
+
+LONG = [
+    entry("small", "RandomMain", seed=seed, env={"IVTB_OPS": "3000"}) for seed in (11, 12, 13)
+] + [
+    entry("mid", "RandomMain", seed=seed, env={"IVTB_OPS": "2000"}) for seed in (21, 22)
+] + [
+    entry("wide", "RandomMain", seed=seed, env={"IVTB_OPS": "1000"}) for seed in (31, 32)
+] + [
+    entry("narrow", "RandomMain", seed=41, env={"IVTB_OPS": "2000"}),
+    entry("wide", "ResetMidTraffic", seed=51),
+    entry("default", "RandomMain", seed=61, env={"IVTB_OPS": "500"}),
+]
+
+SMOKE = [entry("small", test) for test in DIRECTED[:4]]
+
+LISTS = {"main": MAIN, "long": LONG, "smoke": SMOKE}

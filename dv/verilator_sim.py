@@ -1,0 +1,49 @@
+# -----------------------------------------------------------------------------
+# verilator_sim.py : Verilator build and run of the cocotb tests, with coverage
+# -----------------------------------------------------------------------------
+
+import os
+import subprocess
+from pathlib import Path
+
+
+def _config(*args):
+    return subprocess.run(["cocotb-config", *args], check=True, capture_output=True,
+                          text=True).stdout.strip()
+
+
+def prepare(files, top, parameters, work_dir):
+    """Builds one model per build with line and branch coverage; the jobs of
+    that build share it and each writes its own coverage file."""
+    work_dir = Path(work_dir)
+    work_dir.mkdir(parents=True, exist_ok=True)
+    libs = _config("--lib-dir")
+    share = Path(_config("--share"))
+    argv = [
+        "verilator", "--cc", "--exe", "-Mdir", str(work_dir), "--top-module", top,
+        "--vpi", "--public-flat-rw", "--prefix", "Vtop", "-o", top,
+        "-LDFLAGS", f"-Wl,-rpath,{libs} -L{libs} -lcocotbvpi_verilator",
+        "--timing", "--assert", "--coverage-line", "--timescale", "1ns/1ps",
+        "-Wno-fatal", "-Wno-lint", "-Wno-style", "-O2",
+        "-f", files,
+    ]
+    argv += [f"-G{name}={value}" for name, value in parameters.items()]
+    argv.append(str(share / "lib" / "verilator" / "verilator.cpp"))
+    with open(work_dir / "build.log", "w") as log:
+        subprocess.run(argv, check=True, stdout=log, stderr=subprocess.STDOUT)
+        jobs = str(max(1, (os.cpu_count() or 2) // 2))
+        subprocess.run(["make", "-j", jobs, "-C", str(work_dir), "-f", "Vtop.mk"],
+                       check=True, stdout=log, stderr=subprocess.STDOUT)
+    return {"binary": str(work_dir / top)}
+
+
+def command(prepared, seed, random_init=None):
+    argv = [prepared["binary"], "+verilator+coverage+file+coverage.dat",
+            f"+verilator+seed+{seed}"]
+    if random_init is not None:
+        argv += ["+verilator+rand+reset+2", f"+verilator+seed+{random_init}"]
+    env = {
+        "GPI_USERS": f"{_config('--libpython')};{_config('--pygpi-entry-point')}",
+        "PYGPI_PYTHON_BIN": _config("--python-bin"),
+    }
+    return argv, env

@@ -1,0 +1,15 @@
+rtl/sva/iv_fifo_chk.sv
+rtl/sva/iv_fifo_bind.sv
+rtl/sva/iv_port_chk.sv
+rtl/sva/iv_port_bind.sv
+rtl/sva/iv_xbar_chk.sv
+rtl/sva/iv_xbar_bind.sv
+rtl/sva/iv_dir_chk.sv
+rtl/sva/iv_dir_decide_chk.sv
+rtl/sva/iv_dir_bind.sv
+rtl/sva/iv_bank_chk.sv
+rtl/sva/iv_bank_bind.sv
+rtl/sva/iv_mshr_chk.sv
+rtl/sva/iv_mshr_bind.sv
+rtl/sva/iv_mem_chk.sv
+rtl/sva/iv_mem_bind.sv
