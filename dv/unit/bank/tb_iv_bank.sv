@@ -2,28 +2,31 @@
 // tb_iv_bank.sv : self-checking bank testbench with L1 and memory models
 // -----------------------------------------------------------------------------
 
-module tb_iv_bank;
+module tb_iv_bank
   import iv_pkg::*;
+#(
+    parameter int NUM_PORTS  = 4,
+    parameter int NUM_BANKS  = 2,
+    parameter int NUM_WAYS   = 8,
+    parameter int NUM_MSHRS  = 4,
+    parameter int NUM_SETS   = 16,
+    parameter int BANK_INDEX = 0
+);
 
   // ===========================================================================
-  // Build and test settings
+  // Test settings
   // ===========================================================================
-  localparam int NUM_PORTS  = 4;
-  localparam int NUM_BANKS  = 2;
-  localparam int NUM_WAYS   = 8;
-  localparam int NUM_MSHRS  = 4;
-  localparam int NUM_SETS   = 16;
-  localparam int BANK_INDEX = 0;
-
-  localparam int NUM_LINES  = 48;   // lines under test, spread over few sets
-  localparam int HOT_SETS   = 4;
-  localparam int MAX_OUT    = 4;    // outstanding requests per port
-  localparam int TIMEOUT    = 20000;
+  localparam int NUM_LINES = 48;  // lines under test, spread over few sets
+  localparam int MAX_OUT = 4;  // outstanding requests per port
+  localparam int TIMEOUT = 20000;
+  // bank share of the read hit budget: input queue and B0 to B6
+  localparam int HIT_LATENCY_MAX = 8;
 
   int cycles_stim;
   int error_count;
   int fill_error_pct;
   int unsupported_pct;
+  int hot_sets;
 
   typedef logic [2*BEAT_W-1:0] line_data_t;
 
@@ -76,10 +79,11 @@ module tb_iv_bank;
   localparam int SET_BITS = $clog2(NUM_SETS);
   localparam int BANK_BITS = $clog2(NUM_BANKS);
 
-  logic [LINE_ADDR_W-1:0] line_addr [NUM_LINES];
-  line_data_t             ref_data  [NUM_LINES];  // coherent value
-  logic                   ref_poison[NUM_LINES];  // last fill of the line failed
-  line_data_t             backing   [NUM_LINES];  // memory contents
+  logic       [LINE_ADDR_W-1:0] line_addr     [NUM_LINES];
+  line_data_t                   ref_data      [NUM_LINES];  // coherent value
+  logic                         ref_poison    [NUM_LINES];  // last fill of the line failed
+  line_data_t                   backing       [NUM_LINES];  // memory contents
+  logic                         backing_poison[NUM_LINES];
 
   function automatic int line_index(logic [LINE_ADDR_W-1:0] line);
     for (int i = 0; i < NUM_LINES; i++) if (line_addr[i] == line) return i;
@@ -95,26 +99,30 @@ module tb_iv_bank;
   // ===========================================================================
   // L1 models
   // ===========================================================================
-  iv_mesi_e   l1_state  [NUM_PORTS][NUM_LINES];
-  line_data_t l1_data   [NUM_PORTS][NUM_LINES];
-  bit         l1_busy   [NUM_PORTS][NUM_LINES];
-  bit         wb_pending[NUM_PORTS][NUM_LINES];
-  line_data_t wb_copy   [NUM_PORTS][NUM_LINES];
+  iv_mesi_e     l1_state        [NUM_PORTS] [NUM_LINES];
+  line_data_t   l1_data         [NUM_PORTS] [NUM_LINES];
+  bit           l1_busy         [NUM_PORTS] [NUM_LINES];
+  bit           wb_pending      [NUM_PORTS] [NUM_LINES];
+  line_data_t   wb_copy         [NUM_PORTS] [NUM_LINES];
 
-  bit         id_used   [NUM_PORTS][NUM_IDS];
-  int         id_line   [NUM_PORTS][NUM_IDS];
-  iv_opcode_e id_op     [NUM_PORTS][NUM_IDS];
-  int         id_start  [NUM_PORTS][NUM_IDS];
-  int         outstanding[NUM_PORTS];
+  bit           id_used         [NUM_PORTS] [  NUM_IDS];
+  int           id_line         [NUM_PORTS] [  NUM_IDS];
+  iv_opcode_e   id_op           [NUM_PORTS] [  NUM_IDS];
+  int           id_start        [NUM_PORTS] [  NUM_IDS];
+  int           id_accept       [NUM_PORTS] [  NUM_IDS];
+  int           id_first        [NUM_PORTS] [  NUM_IDS];
+  int           outstanding     [NUM_PORTS];
 
-  int         count_sent [NUM_PORTS];
-  int         count_done [NUM_PORTS];
-  int         count_error_rsp;
-  int         max_latency;
-  int         hit_latency_min;
-  int         now;
+  int           count_sent      [NUM_PORTS];
+  int           count_done      [NUM_PORTS];
+  int           count_error_rsp;
+  int           max_latency;
+  int           last_latency;
+  bit           stim_on;
+  int           hit_latency_min;
+  int           now;
 
-  iv_req_beat_t req_queue[$];
+  iv_req_beat_t req_queue       [        $];
 
   // snoops to each port, processed after a random delay
   typedef struct {
@@ -123,8 +131,8 @@ module tb_iv_bank;
     int                     due;
   } snoop_t;
 
-  snoop_t           snoop_queue[NUM_PORTS][$];
-  iv_snp_rsp_beat_t answer_queue[$];
+  snoop_t           snoop_queue [NUM_PORTS] [$];
+  iv_snp_rsp_beat_t answer_queue[        $];
 
   function automatic void check(bit condition, string message);
     if (!condition) begin
@@ -143,9 +151,8 @@ module tb_iv_bank;
       if (l1_state[p][lidx] == MESI_E || l1_state[p][lidx] == MESI_M) writers++;
       else if (l1_state[p][lidx] == MESI_S) readers++;
     end
-    check(writers <= 1 && !(writers == 1 && readers > 0),
-          $sformatf("%s: line %0d has %0d writers and %0d readers", where, lidx, writers,
-                    readers));
+    check(writers <= 1 && !(writers == 1 && readers > 0), $sformatf(
+          "%s: line %0d has %0d writers and %0d readers", where, lidx, writers, readers));
   endfunction
 
   function automatic int free_id(int port);
@@ -200,7 +207,7 @@ module tb_iv_bank;
     roll = $urandom % 100;
 
     unique case (l1_state[port][lidx])
-      MESI_I: send(port, lidx, (roll < 60) ? OP_READ_SHARED : OP_READ_UNIQUE);
+      MESI_I:  send(port, lidx, (roll < 60) ? OP_READ_SHARED : OP_READ_UNIQUE);
       MESI_S: begin
         if (roll < 35) send(port, lidx, OP_UPGRADE);
         else if (roll < 65) begin
@@ -273,17 +280,22 @@ module tb_iv_bank;
   // ===========================================================================
   // Crossbar model
   // ===========================================================================
-  iv_rsp_beat_t rsp_first;
-  bit           rsp_have_first;
-  logic [MAX_PORTS-1:0] delivered_q;
-  int           rsp_ready_pct;
+  iv_rsp_beat_t                 rsp_first;
+  bit                           rsp_have_first;
+  logic         [MAX_PORTS-1:0] delivered_q;
+  int                           rsp_ready_pct;
 
-  assign xbar.req_valid  = (req_queue.size() != 0);
-  assign xbar.req_beat   = (req_queue.size() != 0) ? req_queue[0] : '0;
-  assign xbar.delivered  = delivered_q;
-  assign xbar.snp_ready  = 1'b1;
-  assign xbar.snpr_valid = (answer_queue.size() != 0);
-  assign xbar.snpr_beat  = (answer_queue.size() != 0) ? answer_queue[0] : '0;
+  assign xbar.delivered = delivered_q;
+  assign xbar.snp_ready = 1'b1;
+
+  // Queue heads are driven on the falling edge, so the bench and the bank
+  // see the same values at the rising edge.
+  always @(negedge clk) begin
+    xbar.req_valid  = (req_queue.size() != 0);
+    xbar.req_beat   = (req_queue.size() != 0) ? req_queue[0] : '0;
+    xbar.snpr_valid = (answer_queue.size() != 0);
+    xbar.snpr_beat  = (answer_queue.size() != 0) ? answer_queue[0] : '0;
+  end
 
   logic rsp_ready_q;
   assign xbar.rsp_ready = rsp_ready_q;
@@ -296,8 +308,8 @@ module tb_iv_bank;
     line_data_t data;
     port = int'(last.dst);
     id   = int'(last.id);
-    check(port < NUM_PORTS && id_used[port][id],
-          $sformatf("response to port %0d id %0d with no request", port, id));
+    check(port < NUM_PORTS && id_used[port][id], $sformatf(
+          "response to port %0d id %0d with no request", port, id));
     if (!(port < NUM_PORTS && id_used[port][id])) return;
     lidx = id_line[port][id];
     op   = id_op[port][id];
@@ -305,25 +317,27 @@ module tb_iv_bank;
     check(last.opcode == op, $sformatf("port %0d id %0d opcode mismatch", port, id));
     check(last.bank == BANK_W'(BANK_INDEX), "response from the wrong bank");
     if (now - id_start[port][id] > max_latency) max_latency = now - id_start[port][id];
+    last_latency = id_first[port][id] - id_accept[port][id];
 
     if (op == OP_PROBE) begin
       check(beats == 1 && last.result == RES_ERROR, "unsupported request not answered ERROR");
       count_error_rsp++;
     end else begin
-      check(last.result == RES_OK, $sformatf("port %0d line %0d result %0d", port, lidx,
-                                             last.result));
+      check(last.result == RES_OK, $sformatf("port %0d line %0d result %0d", port, lidx, last.result
+            ));
       unique case (op)
         OP_READ_SHARED, OP_READ_UNIQUE: begin
           check(beats == 2, "read answered without data");
-          check(op == OP_READ_SHARED ? (last.state == MESI_S || last.state == MESI_E) :
-                last.state == MESI_E, $sformatf("read of line %0d granted %0d", lidx,
-                                                last.state));
+          check(
+              op == OP_READ_SHARED ? (last.state == MESI_S || last.state == MESI_E) :
+                last.state == MESI_E,
+              $sformatf("read of line %0d granted %0d", lidx, last.state));
           if (ref_poison[lidx]) begin
             check(first.poison != '0 && last.poison != '0, "poisoned line read clean");
           end else begin
             check(first.poison == '0 && last.poison == '0, "clean line read poisoned");
-            check(data == ref_data[lidx],
-                  $sformatf("port %0d line %0d read stale data", port, lidx));
+            check(data == ref_data[lidx], $sformatf("port %0d line %0d read stale data", port, lidx
+                  ));
           end
           l1_state[port][lidx] = last.state;
           l1_data[port][lidx]  = data;
@@ -334,9 +348,12 @@ module tb_iv_bank;
             if (!ref_poison[lidx]) check(data == ref_data[lidx], "upgrade read stale data");
             l1_data[port][lidx] = data;
           end else begin
-            check(l1_state[port][lidx] == MESI_S,
-                  $sformatf("port %0d line %0d upgrade without data from state %0d", port, lidx,
-                            l1_state[port][lidx]));
+            check(l1_state[port][lidx] == MESI_S, $sformatf(
+                  "port %0d line %0d upgrade without data from state %0d",
+                  port,
+                  lidx,
+                  l1_state[port][lidx]
+                  ));
             check(l1_data[port][lidx] == ref_data[lidx] || ref_poison[lidx],
                   "upgrade kept a stale copy");
           end
@@ -347,7 +364,7 @@ module tb_iv_bank;
           wb_pending[port][lidx] = 1'b0;
         end
         OP_EVICT: check(beats == 1, "evict ack has data");
-        default: check(1'b0, "unexpected opcode");
+        default:  check(1'b0, "unexpected opcode");
       endcase
       check_exclusive(lidx, "grant");
       l1_busy[port][lidx] = 1'b0;
@@ -368,13 +385,24 @@ module tb_iv_bank;
       rsp_ready_q <= (($urandom % 100) < rsp_ready_pct);
 
       // requests
-      if (xbar.req_valid && xbar.req_ready) void'(req_queue.pop_front());
+      if (xbar.req_valid && xbar.req_ready) begin
+        if (xbar.req_beat.src < NUM_PORTS) begin
+          id_accept[xbar.req_beat.src][xbar.req_beat.id] = now;
+          id_first[xbar.req_beat.src][xbar.req_beat.id]  = -1;
+        end
+        void'(req_queue.pop_front());
+      end
+      if (xbar.rsp_valid && xbar.rsp_beat.dst < NUM_PORTS) begin
+        if (id_first[xbar.rsp_beat.dst][xbar.rsp_beat.id] < 0) begin
+          id_first[xbar.rsp_beat.dst][xbar.rsp_beat.id] = now;
+        end
+      end
 
       // responses
       if (xbar.rsp_valid && xbar.rsp_ready) begin
         if (!xbar.rsp_beat.last) begin
           check(!rsp_have_first, "response beats interleaved");
-          rsp_first      = xbar.rsp_beat;
+          rsp_first = xbar.rsp_beat;
           rsp_have_first <= 1'b1;
         end else if (rsp_have_first) begin
           check(rsp_first.dst == xbar.rsp_beat.dst && rsp_first.id == xbar.rsp_beat.id,
@@ -408,7 +436,7 @@ module tb_iv_bank;
       end
 
       // engines
-      if (now < cycles_stim && init_done) begin
+      if (stim_on && now < cycles_stim) begin
         for (int p = 0; p < NUM_PORTS; p++) engine_step(p);
       end
       for (int l = 0; l < NUM_LINES; l++) check_exclusive(l, "cycle");
@@ -421,21 +449,23 @@ module tb_iv_bank;
   // Reads see memory as of their acceptance, writes land at their response,
   // so a read of a line with a write still open would return stale data.
   typedef struct {
-    int             due;
-    iv_fill_beat_t  beat;
+    int            due;
+    iv_fill_beat_t beat;
   } fill_t;
 
   typedef struct {
-    int         due;
+    int              due;
     logic [WB_W-1:0] wb;
-    int         lidx;
-    line_data_t data;
+    int              lidx;
+    line_data_t      data;
+    logic            poison;
   } write_t;
 
-  fill_t      fill_queue[$];
-  write_t     write_queue[$];
-  line_data_t wb_collect[WB_ENTRIES];
-  bit         wb_open   [NUM_LINES];
+  fill_t      fill_queue       [         $];
+  write_t     write_queue      [         $];
+  line_data_t wb_collect       [WB_ENTRIES];
+  logic       wb_collect_poison[WB_ENTRIES];
+  bit         wb_open          [ NUM_LINES];
   logic       rd_ready_q;
   logic       wb_ready_q;
   int         count_reads;
@@ -476,21 +506,20 @@ module tb_iv_bank;
         if (lidx >= 0) begin
           check(!wb_open[lidx], $sformatf("line %0d read while its write-back is open", lidx));
           count_reads++;
-          due = now + 10 + ($urandom % 40);
-          bad = ($urandom % 100) < fill_error_pct;
+          due          = now + 10 + ($urandom % 40);
+          bad          = ($urandom % 100) < fill_error_pct;
           f.due        = due;
           f.beat.entry = mem.rd_req.entry;
           f.beat.error = bad;
           f.beat.beat  = 1'b0;
           f.beat.data  = backing[lidx][BEAT_W-1:0];
           fill_queue.push_back(f);
-          f.beat.beat  = 1'b1;
-          f.beat.data  = backing[lidx][2*BEAT_W-1:BEAT_W];
+          f.beat.beat = 1'b1;
+          f.beat.data = backing[lidx][2*BEAT_W-1:BEAT_W];
           fill_queue.push_back(f);
-          if (bad) begin
-            ref_poison[lidx] = 1'b1;
-            ref_data[lidx]   = backing[lidx];
-          end
+          // the cache holds no copy while it fetches, so memory is current
+          ref_poison[lidx] = bad || backing_poison[lidx];
+          ref_data[lidx]   = backing[lidx];
         end
       end
 
@@ -504,6 +533,7 @@ module tb_iv_bank;
       if (mem.wb_valid && mem.wb_ready) begin
         if (!mem.wb_beat.last) begin
           wb_collect[mem.wb_beat.wb][BEAT_W-1:0] = mem.wb_beat.data;
+          wb_collect_poison[mem.wb_beat.wb] = mem.wb_beat.poison;
         end else begin
           write_t w;
           int lidx;
@@ -513,10 +543,11 @@ module tb_iv_bank;
           if (lidx >= 0) begin
             check(!wb_open[lidx], $sformatf("two write-backs of line %0d open", lidx));
             wb_open[lidx] = 1'b1;
-            w.due  = now + 5 + ($urandom % 30);
-            w.wb   = mem.wb_beat.wb;
+            w.due = now + 5 + ($urandom % 30);
+            w.wb = mem.wb_beat.wb;
             w.lidx = lidx;
             w.data = {mem.wb_beat.data, wb_collect[mem.wb_beat.wb][BEAT_W-1:0]};
+            w.poison = mem.wb_beat.poison || wb_collect_poison[mem.wb_beat.wb];
             write_queue.push_back(w);
             count_writes++;
           end
@@ -525,6 +556,7 @@ module tb_iv_bank;
 
       if (write_queue.size() != 0 && write_queue[0].due <= now) begin
         backing[write_queue[0].lidx] = write_queue[0].data;
+        backing_poison[write_queue[0].lidx] = write_queue[0].poison;
         wb_open[write_queue[0].lidx] = 1'b0;
         wb_done_valid_q <= 1'b1;
         wb_done_q.wb    <= write_queue[0].wb;
@@ -543,11 +575,42 @@ module tb_iv_bank;
     if (rst_n && err.valid) begin
       count_err_events++;
       if (fill_error_pct == 0) begin
-        check(1'b0, $sformatf("unexpected error event %0d at %h", err.event_data.code,
-                              err.event_data.addr));
+        check(1'b0, $sformatf(
+              "unexpected error event %0d at %h", err.event_data.code, err.event_data.addr));
       end else begin
-        check(err.event_data.code == ERR_DATA_UNCORR,
-              $sformatf("error event %0d with only fill errors injected", err.event_data.code));
+        check(err.event_data.code == ERR_DATA_UNCORR, $sformatf(
+              "error event %0d with only fill errors injected", err.event_data.code));
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Event counts inside the bank, to show what the run covered
+  // ===========================================================================
+  int cov_downgrade;
+  int cov_invalidate;
+  int cov_m_data;
+  int cov_snoop_write;
+  int cov_drain;
+  int cov_park_lock;
+  int cov_park_way;
+  int cov_park_res;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (dut.dir_if.job_valid && dut.dir_if.job_ready) begin
+        if (dut.dir_if.job.kind == SNP_DOWNGRADE) cov_downgrade++;
+        else cov_invalidate++;
+      end
+      if (dut.dir_if.done_valid && dut.dir_if.done.dirty) cov_m_data++;
+      if (dut.u_decide.snpwr_done) cov_snoop_write++;
+      if (dut.u_decide.drain_done) cov_drain++;
+      if (dut.u_decide.cmd.push) begin
+        case (dut.u_decide.cmd.to_list.kind)
+          iv_bank_pkg::LIST_LOCK: cov_park_lock++;
+          iv_bank_pkg::LIST_WAY:  cov_park_way++;
+          default:                cov_park_res++;
+        endcase
       end
     end
   end
@@ -560,17 +623,17 @@ module tb_iv_bank;
       for (int i = 0; i < NUM_IDS; i++) begin
         if (id_used[p][i]) begin
           $display("open: port %0d id %0d op %0d line %0d (%h) since %0d", p, i, id_op[p][i],
-                   id_line[p][i], line_addr[id_line[p][i] < 0 ? 0 : id_line[p][i]],
-                   id_start[p][i]);
+                   id_line[p][i], line_addr[id_line[p][i]<0?0 : id_line[p][i]], id_start[p][i]);
         end
       end
     end
     for (int e = 0; e < NUM_MSHRS; e++) begin
-      $display("entry %0d: valid %0d locked %0d busy %0d kind %0d line %h set %0d way %0d fill %0d armed %0d jobp %0d joba %0d drained %0d",
-               e, dut.u_mshr.valid[e], dut.u_mshr.locked[e], dut.u_mshr.busy[e],
-               dut.u_mshr.kind[e], dut.u_mshr.line[e], dut.u_mshr.set[e], dut.u_mshr.way[e],
-               dut.u_mshr.fill_beats[e], dut.u_mshr.job_armed[e], dut.u_mshr.job_pending[e],
-               dut.u_mshr.job_active[e], dut.u_mshr.drain_issued[e]);
+      $display(
+          "entry %0d: valid %0d locked %0d busy %0d kind %0d line %h set %0d way %0d fill %0d armed %0d jobp %0d joba %0d drained %0d",
+          e, dut.u_mshr.valid[e], dut.u_mshr.locked[e], dut.u_mshr.busy[e], dut.u_mshr.kind[e],
+          dut.u_mshr.line[e], dut.u_mshr.set[e], dut.u_mshr.way[e], dut.u_mshr.fill_beats[e],
+          dut.u_mshr.job_armed[e], dut.u_mshr.job_pending[e], dut.u_mshr.job_active[e],
+          dut.u_mshr.drain_issued[e]);
     end
     for (int l = 0; l < 2 * NUM_MSHRS + 1; l++) begin
       $display("list %0d: filled %0d head %0d tail %0d inflight %0d", l,
@@ -584,6 +647,17 @@ module tb_iv_bank;
   // ===========================================================================
   // Test sequence
   // ===========================================================================
+  task automatic wait_idle(int port, int lidx);
+    for (int t = 0; t < 2000 && l1_busy[port][lidx]; t++) @(posedge clk);
+    if (l1_busy[port][lidx]) begin
+      dump_state();
+      $fatal(1, "tb_iv_bank: directed request of port %0d not answered", port);
+    end
+  endtask
+
+  // ===========================================================================
+  // Main
+  // ===========================================================================
   initial begin
     int tag;
     int set;
@@ -592,20 +666,23 @@ module tb_iv_bank;
     if (!$value$plusargs("FILL_ERR=%d", fill_error_pct)) fill_error_pct = 0;
     if (!$value$plusargs("UNSUP=%d", unsupported_pct)) unsupported_pct = 2;
     if (!$value$plusargs("RSP_READY=%d", rsp_ready_pct)) rsp_ready_pct = 80;
+    if (!$value$plusargs("HOT_SETS=%d", hot_sets)) hot_sets = 4;
     error_count     = 0;
     count_error_rsp = 0;
     max_latency     = 0;
     now             = 0;
+    stim_on         = 1'b0;
     part_mask       = '1;
 
     for (int i = 0; i < NUM_LINES; i++) begin
-      set          = i % HOT_SETS;
-      tag          = 1 + i / HOT_SETS;
-      line_addr[i] = LINE_ADDR_W'({tag, SET_BITS'(set), BANK_BITS'(BANK_INDEX)});
-      backing[i]   = random_line();
-      ref_data[i]  = backing[i];
-      ref_poison[i] = 1'b0;
-      wb_open[i]   = 1'b0;
+      set               = i % hot_sets;
+      tag               = 1 + i / hot_sets;
+      line_addr[i]      = LINE_ADDR_W'({tag, SET_BITS'(set), BANK_BITS'(BANK_INDEX)});
+      backing[i]        = random_line();
+      backing_poison[i] = 1'b0;
+      ref_data[i]       = backing[i];
+      ref_poison[i]     = 1'b0;
+      wb_open[i]        = 1'b0;
       for (int p = 0; p < NUM_PORTS; p++) begin
         l1_state[p][i]   = MESI_I;
         l1_busy[p][i]    = 1'b0;
@@ -626,7 +703,21 @@ module tb_iv_bank;
     wait (init_done);
     check(dut.u_queues.in_count == 0, "request taken during init");
 
-    // run, then drain
+    // unloaded read hit: fill by port 0, evict, then a hit by port 1
+    send(0, 0, OP_READ_SHARED);
+    wait_idle(0, 0);
+    l1_state[0][0] = MESI_I;
+    send(0, 0, OP_EVICT);
+    wait_idle(0, 0);
+    repeat (20) @(posedge clk);
+    send(1, 0, OP_READ_SHARED);
+    wait_idle(1, 0);
+    $display("tb_iv_bank: unloaded read hit, first beat %0d cycles after acceptance", last_latency);
+    check(last_latency <= HIT_LATENCY_MAX, "read hit latency over budget");
+
+    // random traffic, then drain
+    cycles_stim = cycles_stim + now;
+    stim_on     = 1'b1;
     while (now < cycles_stim) @(posedge clk);
     for (int t = 0; t < TIMEOUT; t++) begin
       @(posedge clk);
@@ -636,16 +727,19 @@ module tb_iv_bank;
     end
     if (!idle) dump_state();
     for (int p = 0; p < NUM_PORTS; p++) begin
-      check(outstanding[p] == 0, $sformatf("port %0d has %0d requests unanswered",
-                                           p, outstanding[p]));
+      check(outstanding[p] == 0, $sformatf("port %0d has %0d requests unanswered", p, outstanding[p]
+            ));
     end
 
     $display("tb_iv_bank: sent %0d %0d %0d %0d, reads %0d, writes %0d, errors answered %0d,",
-             count_sent[0], count_sent[1], count_sent[2], count_sent[3], count_reads,
-             count_writes, count_error_rsp);
-    $display("tb_iv_bank: max latency %0d cycles, error events %0d", max_latency,
-             count_err_events);
-    if (error_count == 0) $display("tb_iv_bank: PASS");
+             count_sent[0], count_sent[1], count_sent[2], count_sent[3], count_reads, count_writes,
+             count_error_rsp);
+    $display("tb_iv_bank: max latency %0d cycles, error events %0d", max_latency, count_err_events);
+    $display("tb_iv_bank: downgrades %0d, invalidates %0d, M answers %0d, snoop writes %0d,",
+             cov_downgrade, cov_invalidate, cov_m_data, cov_snoop_write);
+    $display("tb_iv_bank: drains %0d, parked on lock %0d, on way %0d, on resources %0d", cov_drain,
+             cov_park_lock, cov_park_way, cov_park_res);
+    if (error_count == 0) $display("tb_iv_bank: passed");
     else $fatal(1, "tb_iv_bank: FAIL with %0d errors", error_count);
     $finish;
   end

@@ -1,0 +1,21 @@
+rtl/iv_pkg.sv
+rtl/if/iv_bank_xbar_if.sv
+rtl/if/iv_bank_mem_if.sv
+rtl/if/iv_cfg_if.sv
+rtl/if/iv_dir_if.sv
+rtl/if/iv_err_if.sv
+-f rtl/common/common.f
+-f rtl/dir/dir.f
+-f rtl/bank/bank.f
+rtl/sva/iv_dir_chk.sv
+rtl/sva/iv_dir_decide_chk.sv
+rtl/sva/iv_dir_bind.sv
+rtl/sva/iv_bank_chk.sv
+rtl/sva/iv_bank_bind.sv
+rtl/sva/iv_mshr_chk.sv
+rtl/sva/iv_mshr_bind.sv
+-G NUM_WAYS=16
+-G NUM_MSHRS=16
+-G NUM_SETS=32
++CYCLES=8000
+dv/unit/bank/tb_iv_bank.sv

@@ -1,0 +1,12 @@
+rtl/bank/iv_bank_pkg.sv
+rtl/bank/iv_bank_queues.sv
+rtl/bank/iv_bank_arrays.sv
+rtl/bank/iv_bank_issue.sv
+rtl/bank/iv_bank_lookup.sv
+rtl/bank/iv_bank_decide.sv
+rtl/bank/iv_bank_data.sv
+rtl/bank/iv_mshr_lists.sv
+rtl/bank/iv_mshr_wb.sv
+rtl/bank/iv_mshr.sv
+rtl/bank/iv_bank_err.sv
+rtl/bank/iv_bank.sv

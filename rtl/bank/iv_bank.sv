@@ -1,0 +1,440 @@
+// -----------------------------------------------------------------------------
+// iv_bank.sv : one cache bank
+// -----------------------------------------------------------------------------
+
+module iv_bank
+  import iv_pkg::*;
+  import iv_bank_pkg::*;
+#(
+    parameter int BANK_INDEX = 0,
+    parameter int NUM_PORTS  = 16,
+    parameter int NUM_BANKS  = 8,
+    parameter int NUM_WAYS   = 16,
+    parameter int NUM_MSHRS  = 16,
+    parameter int NUM_SETS   = 256
+) (
+    input  logic               clk,
+    input  logic               rst_n,
+    output logic               init_done,
+           iv_cfg_if.user      cfg,
+           iv_bank_xbar_if     xbar,
+           iv_bank_mem_if.bank mem,
+           iv_err_if.src       err
+);
+
+  localparam int BANK_BITS = $clog2(NUM_BANKS);
+  localparam int SET_BITS = $clog2(NUM_SETS);
+  localparam int TAG_W = LINE_ADDR_W - BANK_BITS - SET_BITS;
+  localparam int TAG_ROW_W = NUM_WAYS * (TAG_W + 2);
+  localparam int STATE_ROW_W = NUM_WAYS * STATE_CODE_W;
+  localparam int RB_SLOTS = NUM_MSHRS + 8;
+  localparam int IN_DEPTH = 4;
+  localparam int RSP_DEPTH = 8;
+
+  // ===========================================================================
+  // Directory engine
+  // ===========================================================================
+  iv_dir_if dir_if ();
+
+  iv_dir #(
+      .NUM_PORTS(NUM_PORTS),
+      .NUM_MSHRS(NUM_MSHRS)
+  ) u_dir (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .dir  (dir_if),
+      .xbar (xbar)
+  );
+
+  // ===========================================================================
+  // Input and response queues
+  // ===========================================================================
+  logic                                   in_valid;
+  iv_req_beat_t                           in_head;
+  logic         [ $clog2(IN_DEPTH+1)-1:0] in_count;
+  logic                                   in_pop;
+  logic         [$clog2(RSP_DEPTH+1)-1:0] rsp_credits;
+  logic         [                    1:0] rsp_reserve;
+  logic         [                    1:0] rsp_return;
+  logic                                   rsp_push;
+  iv_rsp_beat_t                           rsp_beat;
+
+  iv_bank_queues #(
+      .IN_DEPTH (IN_DEPTH),
+      .RSP_DEPTH(RSP_DEPTH)
+  ) u_queues (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .init_done  (init_done),
+      .xbar       (xbar),
+      .in_valid   (in_valid),
+      .in_head    (in_head),
+      .in_count   (in_count),
+      .in_pop     (in_pop),
+      .rsp_credits(rsp_credits),
+      .rsp_reserve(rsp_reserve),
+      .rsp_return (rsp_return),
+      .rsp_push   (rsp_push),
+      .rsp_beat   (rsp_beat)
+  );
+
+  // ===========================================================================
+  // B0 issue
+  // ===========================================================================
+  logic                         drain_valid;
+  bank_op_e                     drain_op;
+  logic       [     MSHR_W-1:0] drain_entry;
+  logic       [      WAY_W-1:0] drain_way;
+  logic       [LINE_ADDR_W-1:0] drain_line;
+  logic                         drain_take;
+  logic                         tagfix_req;
+  logic       [LINE_ADDR_W-1:0] tagfix_line;
+  logic       [      WAY_W-1:0] tagfix_way;
+  logic                         tagfix_done;
+  logic                         rp_valid;
+  bank_flit_t                   rp_flit;
+  logic                         rp_take;
+  logic       [         RB_W:0] rb_free;
+  logic                         rd_en;
+  logic       [   SET_BITS-1:0] rd_set;
+  logic                         b1_valid;
+  bank_flit_t                   b1_flit;
+  logic                         b2_new;
+  logic                         b3_new;
+
+  iv_bank_issue #(
+      .NUM_BANKS(NUM_BANKS),
+      .NUM_SETS (NUM_SETS),
+      .IN_DEPTH (IN_DEPTH),
+      .RSP_DEPTH(RSP_DEPTH)
+  ) u_issue (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .init_done  (init_done),
+      .in_valid   (in_valid),
+      .in_head    (in_head),
+      .in_count   (in_count),
+      .in_pop     (in_pop),
+      .drain_valid(drain_valid),
+      .drain_op   (drain_op),
+      .drain_entry(drain_entry),
+      .drain_way  (drain_way),
+      .drain_line (drain_line),
+      .drain_take (drain_take),
+      .tagfix_req (tagfix_req),
+      .tagfix_line(tagfix_line),
+      .tagfix_way (tagfix_way),
+      .tagfix_done(tagfix_done),
+      .rp_valid   (rp_valid),
+      .rp_flit    (rp_flit),
+      .rp_take    (rp_take),
+      .rb_free    (rb_free),
+      .rsp_credits(rsp_credits),
+      .rsp_reserve(rsp_reserve),
+      .rd_en      (rd_en),
+      .rd_set     (rd_set),
+      .b1_valid   (b1_valid),
+      .b1_flit    (b1_flit),
+      .b2_new     (b2_new),
+      .b3_new     (b3_new)
+  );
+
+  // ===========================================================================
+  // Tag and state arrays
+  // ===========================================================================
+  logic [  TAG_ROW_W-1:0] tag_row;
+  logic [STATE_ROW_W-1:0] state_row;
+  logic                   tag_we;
+  logic [   SET_BITS-1:0] tag_set;
+  logic [  TAG_ROW_W-1:0] tag_wrow;
+  logic                   state_we;
+  logic [   SET_BITS-1:0] state_set;
+  logic [STATE_ROW_W-1:0] state_wrow;
+
+  iv_bank_arrays #(
+      .NUM_SETS   (NUM_SETS),
+      .TAG_ROW_W  (TAG_ROW_W),
+      .STATE_ROW_W(STATE_ROW_W)
+  ) u_arrays (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .init_done (init_done),
+      .rd_en     (rd_en),
+      .rd_set    (rd_set),
+      .tag_row   (tag_row),
+      .state_row (state_row),
+      .tag_we    (tag_we),
+      .tag_set   (tag_set),
+      .tag_wrow  (tag_wrow),
+      .state_we  (state_we),
+      .state_set (state_set),
+      .state_wrow(state_wrow)
+  );
+
+  // ===========================================================================
+  // B1 and B2 lookup
+  // ===========================================================================
+  logic                         b3_valid;
+  bank_flit_t                   b3_flit;
+  logic       [  TAG_ROW_W-1:0] b3_tag_row;
+  logic       [STATE_ROW_W-1:0] b3_state_code;
+  logic       [   NUM_WAYS-1:0] b3_tag_valid;
+  logic       [   NUM_WAYS-1:0] b3_tag_error;
+  logic       [   NUM_WAYS-1:0] b3_state_single;
+  logic       [   NUM_WAYS-1:0] b3_state_double;
+  logic                         b3_hit;
+  logic       [      WAY_W-1:0] b3_hit_way;
+
+  iv_bank_lookup #(
+      .NUM_BANKS(NUM_BANKS),
+      .NUM_WAYS (NUM_WAYS),
+      .NUM_SETS (NUM_SETS),
+      .TAG_W    (TAG_W)
+  ) u_lookup (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .b1_valid       (b1_valid),
+      .b1_flit        (b1_flit),
+      .b1_tag_row     (tag_row),
+      .b1_state_row   (state_row),
+      .b3_tag_we      (tag_we),
+      .b3_tag_set     (tag_set),
+      .b3_tag_wrow    (tag_wrow),
+      .b3_state_we    (state_we),
+      .b3_state_set   (state_set),
+      .b3_state_wrow  (state_wrow),
+      .b2_new         (b2_new),
+      .b3_valid       (b3_valid),
+      .b3_flit        (b3_flit),
+      .b3_tag_row     (b3_tag_row),
+      .b3_state_code  (b3_state_code),
+      .b3_tag_valid   (b3_tag_valid),
+      .b3_tag_error   (b3_tag_error),
+      .b3_state_single(b3_state_single),
+      .b3_state_double(b3_state_double),
+      .b3_hit         (b3_hit),
+      .b3_hit_way     (b3_hit_way)
+  );
+
+  // ===========================================================================
+  // B3 decide
+  // ===========================================================================
+  logic           [NUM_MSHRS-1:0] lock_match;
+  logic           [ NUM_WAYS-1:0] way_locked;
+  logic                           way_owner_valid;
+  logic           [   MSHR_W-1:0] way_owner;
+  logic                           free_valid;
+  logic           [   MSHR_W-1:0] free_entry;
+  logic                           wb_free_valid;
+  logic           [     WB_W-1:0] wb_free;
+  logic                           wb_holds;
+  logic                           park_match;
+  list_id_t                       park_list;
+  logic                           token_done;
+  iv_snoop_job_t                  token_job;
+  iv_snoop_done_t                 token_outcome;
+  logic                           entry_poison;
+  b3_cmd_t                        cmd;
+  logic                           drain_done;
+  logic                           snpwr_done;
+  logic           [   MSHR_W-1:0] done_entry;
+  logic                           arm_valid;
+  logic           [   MSHR_W-1:0] arm_entry;
+  data_op_t                       b4_data_op;
+  rsp_op_t                        b4_rsp_op;
+  logic           [   BEAT_W-1:0] b4_write_data;
+  logic                           lookup_err_valid;
+  iv_err_event_t                  lookup_err_event;
+
+  iv_bank_decide #(
+      .BANK_INDEX(BANK_INDEX),
+      .NUM_PORTS (NUM_PORTS),
+      .NUM_BANKS (NUM_BANKS),
+      .NUM_WAYS  (NUM_WAYS),
+      .NUM_MSHRS (NUM_MSHRS),
+      .NUM_SETS  (NUM_SETS),
+      .TAG_W     (TAG_W)
+  ) u_decide (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .cfg            (cfg),
+      .b3_valid       (b3_valid),
+      .b3_flit        (b3_flit),
+      .b3_tag_row     (b3_tag_row),
+      .b3_state_code  (b3_state_code),
+      .b3_tag_valid   (b3_tag_valid),
+      .b3_tag_error   (b3_tag_error),
+      .b3_state_single(b3_state_single),
+      .b3_state_double(b3_state_double),
+      .b3_hit         (b3_hit),
+      .b3_hit_way     (b3_hit_way),
+      .lock_match     (lock_match),
+      .way_locked     (way_locked),
+      .way_owner_valid(way_owner_valid),
+      .way_owner      (way_owner),
+      .free_valid     (free_valid),
+      .free_entry     (free_entry),
+      .wb_free_valid  (wb_free_valid),
+      .wb_free        (wb_free),
+      .wb_holds       (wb_holds),
+      .park_match     (park_match),
+      .park_list      (park_list),
+      .token_done     (token_done),
+      .token_job      (token_job),
+      .token_outcome  (token_outcome),
+      .entry_poison   (entry_poison),
+      .cmd            (cmd),
+      .drain_done     (drain_done),
+      .snpwr_done     (snpwr_done),
+      .done_entry     (done_entry),
+      .arm_valid      (arm_valid),
+      .arm_entry      (arm_entry),
+      .tag_we         (tag_we),
+      .tag_set        (tag_set),
+      .tag_wrow       (tag_wrow),
+      .state_we       (state_we),
+      .state_set      (state_set),
+      .state_wrow     (state_wrow),
+      .b4_data_op     (b4_data_op),
+      .b4_rsp_op      (b4_rsp_op),
+      .b4_write_data  (b4_write_data),
+      .commit_valid   (dir_if.commit_valid),
+      .commit_port    (dir_if.commit_port),
+      .rsp_return     (rsp_return),
+      .b3_new         (b3_new),
+      .tagfix_req     (tagfix_req),
+      .tagfix_line    (tagfix_line),
+      .tagfix_way     (tagfix_way),
+      .tagfix_done    (tagfix_done),
+      .err_valid      (lookup_err_valid),
+      .err_event      (lookup_err_event)
+  );
+
+  // ===========================================================================
+  // B4 to B6 data
+  // ===========================================================================
+  logic                       fb_snoop_ready;
+  logic                       move_we;
+  logic          [  WB_W-1:0] move_index;
+  logic                       move_beat;
+  logic          [BEAT_W-1:0] move_data;
+  logic                       move_poison;
+  logic                       data_err_valid;
+  iv_err_event_t              data_err_event;
+  logic                       snoop_to_wb;
+  logic                       snoop_wb_ready;
+
+  iv_bank_data #(
+      .BANK_INDEX(BANK_INDEX),
+      .NUM_WAYS  (NUM_WAYS),
+      .NUM_MSHRS (NUM_MSHRS),
+      .NUM_SETS  (NUM_SETS)
+  ) u_data (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .b3_fill_read (b3_valid && (b3_flit.op == BOP_DRAIN || b3_flit.op == BOP_SNPWR)),
+      .b3_fill_entry(b3_flit.entry),
+      .b4_data_op   (b4_data_op),
+      .b4_rsp_op    (b4_rsp_op),
+      .b4_write_data(b4_write_data),
+      .fill_valid   (mem.fill_valid),
+      .fill         (mem.fill),
+      .snoop_valid  (dir_if.data_valid && !snoop_to_wb),
+      .snoop_data   (dir_if.data),
+      .snoop_ready  (fb_snoop_ready),
+      .rsp_push     (rsp_push),
+      .rsp_beat     (rsp_beat),
+      .wb_we        (move_we),
+      .wb_index     (move_index),
+      .wb_beat      (move_beat),
+      .wb_data      (move_data),
+      .wb_poison    (move_poison),
+      .err_valid    (data_err_valid),
+      .err_event    (data_err_event)
+  );
+
+  assign dir_if.data_ready = snoop_to_wb ? snoop_wb_ready : fb_snoop_ready;
+
+  // ===========================================================================
+  // Transaction table
+  // ===========================================================================
+  iv_mshr #(
+      .NUM_WAYS (NUM_WAYS),
+      .NUM_MSHRS(NUM_MSHRS),
+      .RB_SLOTS (RB_SLOTS)
+  ) u_mshr (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .cmd            (cmd),
+      .b3_flit        (b3_flit),
+      .lock_match     (lock_match),
+      .way_locked     (way_locked),
+      .way_owner_valid(way_owner_valid),
+      .way_owner      (way_owner),
+      .free_valid     (free_valid),
+      .free_entry     (free_entry),
+      .wb_free_valid  (wb_free_valid),
+      .wb_free        (wb_free),
+      .wb_holds       (wb_holds),
+      .park_match     (park_match),
+      .park_list      (park_list),
+      .token_done     (token_done),
+      .token_job      (token_job),
+      .token_outcome  (token_outcome),
+      .entry_poison   (entry_poison),
+      .drain_done     (drain_done),
+      .snpwr_done     (snpwr_done),
+      .done_entry     (done_entry),
+      .arm_valid      (arm_valid),
+      .arm_entry      (arm_entry),
+      .drain_valid    (drain_valid),
+      .drain_op       (drain_op),
+      .drain_entry    (drain_entry),
+      .drain_way      (drain_way),
+      .drain_line     (drain_line),
+      .drain_take     (drain_take),
+      .rp_valid       (rp_valid),
+      .rp_flit        (rp_flit),
+      .rp_take        (rp_take),
+      .rb_free        (rb_free),
+      .move_we        (move_we),
+      .move_index     (move_index),
+      .move_beat      (move_beat),
+      .move_data      (move_data),
+      .move_poison    (move_poison),
+      .job_valid      (dir_if.job_valid),
+      .job            (dir_if.job),
+      .job_ready      (dir_if.job_ready),
+      .done_valid     (dir_if.done_valid),
+      .done           (dir_if.done),
+      .snoop_valid    (dir_if.data_valid),
+      .snoop_data     (dir_if.data),
+      .snoop_to_wb    (snoop_to_wb),
+      .snoop_wb_ready (snoop_wb_ready),
+      .mem            (mem)
+  );
+
+  // ===========================================================================
+  // Error events
+  // ===========================================================================
+  // A dropped event only loses a log entry; the condition is seen again on
+  // the next access to the line.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic err_dropped;
+  logic [MAX_MSHRS-1:0] dir_busy;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign dir_busy = dir_if.busy;
+
+  iv_bank_err u_err (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .lookup_valid(lookup_err_valid),
+      .lookup_event(lookup_err_event),
+      .data_valid  (data_err_valid),
+      .data_event  (data_err_event),
+      .err         (err),
+      .dropped     (err_dropped)
+  );
+
+endmodule

@@ -1,0 +1,94 @@
+// -----------------------------------------------------------------------------
+// iv_bank_arrays.sv : tag and state arrays with init sweep
+// -----------------------------------------------------------------------------
+
+module iv_bank_arrays
+  import iv_pkg::*;
+#(
+    parameter int NUM_SETS = 256,
+    parameter int TAG_ROW_W = 400,
+    parameter int STATE_ROW_W = 544
+) (
+    input  logic clk,
+    input  logic rst_n,
+    output logic init_done,
+
+    // lookup read at issue
+    input  logic                        rd_en,
+    input  logic [$clog2(NUM_SETS)-1:0] rd_set,
+    output logic [       TAG_ROW_W-1:0] tag_row,
+    output logic [     STATE_ROW_W-1:0] state_row,
+
+    // row writes at decide
+    input logic                        tag_we,
+    input logic [$clog2(NUM_SETS)-1:0] tag_set,
+    input logic [       TAG_ROW_W-1:0] tag_wrow,
+    input logic                        state_we,
+    input logic [$clog2(NUM_SETS)-1:0] state_set,
+    input logic [     STATE_ROW_W-1:0] state_wrow
+);
+
+  localparam int SET_BITS = $clog2(NUM_SETS);
+
+  logic [SET_BITS-1:0] sweep_set;
+  logic                sweeping;
+
+  // ---------------------------------------------------------------------------
+  // Init sweep
+  // ---------------------------------------------------------------------------
+  // An all-zero row is an invalid tag with even parity and an empty state
+  // whose SECDED check bits are zero, so the sweep writes zeros.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      sweep_set <= '0;
+      sweeping  <= 1'b1;
+      init_done <= 1'b0;
+    end else if (sweeping) begin
+      sweep_set <= sweep_set + 1'b1;
+      if (sweep_set == SET_BITS'(NUM_SETS - 1)) begin
+        sweeping  <= 1'b0;
+        init_done <= 1'b1;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Tag array
+  // ---------------------------------------------------------------------------
+  logic                tag_en;
+  logic                tag_write;
+  logic [SET_BITS-1:0] tag_addr;
+
+  assign tag_en    = sweeping || rd_en || tag_we;
+  assign tag_write = sweeping || tag_we;
+  assign tag_addr  = sweeping ? sweep_set : (tag_we ? tag_set : rd_set);
+
+  iv_ram_1p #(
+      .WIDTH(TAG_ROW_W),
+      .DEPTH(NUM_SETS)
+  ) u_tag_ram (
+      .clk  (clk),
+      .en   (tag_en),
+      .we   (tag_write),
+      .addr (tag_addr),
+      .wdata(sweeping ? '0 : tag_wrow),
+      .rdata(tag_row)
+  );
+
+  // ---------------------------------------------------------------------------
+  // State array
+  // ---------------------------------------------------------------------------
+  iv_ram_1r1w #(
+      .WIDTH(STATE_ROW_W),
+      .DEPTH(NUM_SETS)
+  ) u_state_ram (
+      .clk  (clk),
+      .re   (rd_en),
+      .raddr(rd_set),
+      .rdata(state_row),
+      .we   (sweeping || state_we),
+      .waddr(sweeping ? sweep_set : state_set),
+      .wdata(sweeping ? '0 : state_wrow)
+  );
+
+endmodule

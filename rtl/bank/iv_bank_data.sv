@@ -1,0 +1,250 @@
+// -----------------------------------------------------------------------------
+// iv_bank_data.sv : B4 to B6 data array, fill buffer and ECC
+// -----------------------------------------------------------------------------
+
+module iv_bank_data
+  import iv_pkg::*;
+  import iv_bank_pkg::*;
+#(
+    parameter int BANK_INDEX = 0,
+    parameter int NUM_WAYS   = 16,
+    parameter int NUM_MSHRS  = 16,
+    parameter int NUM_SETS   = 256
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // fill buffer read for a drain or snoop data write now in B3
+    input logic              b3_fill_read,
+    // entry numbers are carried at full width, small builds use fewer bits
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic [MSHR_W-1:0] b3_fill_entry,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // stage B4 from the decide stage
+    input data_op_t              b4_data_op,
+    input rsp_op_t               b4_rsp_op,
+    input logic     [BEAT_W-1:0] b4_write_data,
+
+    // fill buffer writes: memory read data first, then snoop data
+    input  logic           fill_valid,
+    input  iv_fill_beat_t  fill,
+    input  logic           snoop_valid,
+    input  iv_snoop_data_t snoop_data,
+    output logic           snoop_ready,
+
+    // responses
+    output logic         rsp_push,
+    output iv_rsp_beat_t rsp_beat,
+
+    // victim lines into the write-back buffer
+    output logic              wb_we,
+    output logic [  WB_W-1:0] wb_index,
+    output logic              wb_beat,
+    output logic [BEAT_W-1:0] wb_data,
+    output logic              wb_poison,
+
+    // error event
+    output logic          err_valid,
+    output iv_err_event_t err_event
+);
+
+  localparam int SET_BITS = $clog2(NUM_SETS);
+  localparam int WAY_BITS = $clog2(NUM_WAYS);
+  localparam int ENTRY_BITS = $clog2(NUM_MSHRS);
+  localparam int DATA_DEPTH = NUM_SETS * NUM_WAYS * BEATS_PER_LINE;
+  localparam int DATA_ADDR_W = $clog2(DATA_DEPTH);
+  localparam int FILL_DEPTH = NUM_MSHRS * BEATS_PER_LINE;
+  localparam int FILL_ADDR_W = $clog2(FILL_DEPTH);
+  localparam int FILL_W = BEAT_W + 1;
+
+  // ===========================================================================
+  // Fill buffer
+  // ===========================================================================
+  logic                   fb_we;
+  logic [FILL_ADDR_W-1:0] fb_waddr;
+  logic [     FILL_W-1:0] fb_wdata;
+  logic                   fb_re;
+  logic [FILL_ADDR_W-1:0] fb_raddr;
+  logic [     FILL_W-1:0] fb_rdata;
+
+  // Memory read data is never back-pressured, so snoop data waits for it.
+  assign snoop_ready = !fill_valid;
+  assign fb_we = fill_valid || snoop_valid;
+  assign fb_waddr    = fill_valid ? {fill.entry[ENTRY_BITS-1:0], fill.beat} :
+      {snoop_data.entry[ENTRY_BITS-1:0], snoop_data.beat};
+  assign fb_wdata = fill_valid ? {fill.error, fill.data} : {1'b0, snoop_data.data};
+
+  assign fb_re = b3_fill_read || (b4_data_op.valid && b4_data_op.from_fill);
+  assign fb_raddr    = b3_fill_read ? {b3_fill_entry[ENTRY_BITS-1:0], 1'b0} :
+      {b4_data_op.entry[ENTRY_BITS-1:0], 1'b1};
+
+  iv_ram_1r1w #(
+      .WIDTH(FILL_W),
+      .DEPTH(FILL_DEPTH)
+  ) u_fill_buffer (
+      .clk  (clk),
+      .re   (fb_re),
+      .raddr(fb_raddr),
+      .rdata(fb_rdata),
+      .we   (fb_we),
+      .waddr(fb_waddr),
+      .wdata(fb_wdata)
+  );
+
+  // ===========================================================================
+  // Beat sequencing
+  // ===========================================================================
+  // Beat 0 goes to the array at B4 and beat 1 at B5. Read data returns a
+  // cycle later and is decoded at once.
+  data_op_t b5_data_op;
+  rsp_op_t  b5_rsp_op;
+  data_op_t b6_data_op;
+  // the second beat takes only the header of its response
+  /* verilator lint_off UNUSEDSIGNAL */
+  rsp_op_t  b6_rsp_op;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      b5_data_op <= '0;
+      b5_rsp_op  <= '0;
+      b6_data_op <= '0;
+      b6_rsp_op  <= '0;
+    end else begin
+      b5_data_op <= b4_data_op;
+      b5_rsp_op  <= b4_rsp_op;
+      b6_data_op <= b5_data_op;
+      b6_rsp_op  <= b5_rsp_op;
+    end
+  end
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  data_op_t access_op;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic     access_beat;
+
+  assign access_beat = !b4_data_op.valid;
+  assign access_op   = b4_data_op.valid ? b4_data_op : b5_data_op;
+
+  // ===========================================================================
+  // Data array write path
+  // ===========================================================================
+  logic [ BEAT_W-1:0] write_beat;
+  logic [DCODE_W-1:0] write_code;
+  logic               write_poison;
+
+  assign write_beat   = access_op.from_fill ? fb_rdata[BEAT_W-1:0] : b4_write_data;
+  assign write_poison = access_op.poison || (access_op.from_fill && fb_rdata[BEAT_W]);
+
+  for (genvar i = 0; i < WORDS_PER_BEAT; i++) begin : g_enc
+    logic [ECC8_W-1:0] check;
+
+    iv_secded_enc #(
+        .DATA_W(64)
+    ) u_enc (
+        .data (write_beat[i*64+:64]),
+        .check(check)
+    );
+
+    assign write_code[i*CODE_W+:CODE_W] = {
+      write_poison ? (check ^ u_enc.POISON_FLIP) : check, write_beat[i*64+:64]
+    };
+  end
+
+  // ===========================================================================
+  // Data array
+  // ===========================================================================
+  logic                   data_en;
+  logic [DATA_ADDR_W-1:0] data_addr;
+  logic [    DCODE_W-1:0] data_rdata;
+
+  assign data_en   = b4_data_op.valid || b5_data_op.valid;
+  assign data_addr = {access_op.set[SET_BITS-1:0], access_op.way[WAY_BITS-1:0], access_beat};
+
+  iv_ram_1p #(
+      .WIDTH(DCODE_W),
+      .DEPTH(DATA_DEPTH)
+  ) u_data_ram (
+      .clk  (clk),
+      .en   (data_en),
+      .we   (access_op.write),
+      .addr (data_addr),
+      .wdata(write_code),
+      .rdata(data_rdata)
+  );
+
+  // ===========================================================================
+  // Read return and decode
+  // ===========================================================================
+  /* verilator lint_off UNUSEDSIGNAL */
+  data_op_t                      return_op;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                          return_beat;
+  logic                          return_read;
+  logic     [        BEAT_W-1:0] read_beat;
+  logic     [WORDS_PER_BEAT-1:0] read_single;
+  logic     [WORDS_PER_BEAT-1:0] read_double;
+
+  assign return_beat = !b5_data_op.valid;
+  assign return_op = b5_data_op.valid ? b5_data_op : b6_data_op;
+  assign return_read = (b5_data_op.valid || b6_data_op.valid) && !return_op.write &&
+      (return_op.dest != DEST_NONE);
+
+  for (genvar i = 0; i < WORDS_PER_BEAT; i++) begin : g_dec
+    iv_secded_dec #(
+        .DATA_W(64)
+    ) u_dec (
+        .data_in     (data_rdata[i*CODE_W+:64]),
+        .check_in    (data_rdata[i*CODE_W+64+:ECC8_W]),
+        .data_out    (read_beat[i*64+:64]),
+        .single_error(read_single[i]),
+        .double_error(read_double[i])
+    );
+  end
+
+  // ---------------------------------------------------------------------------
+  // Responses
+  // ---------------------------------------------------------------------------
+  // A response without data leaves at B5 with its first beat slot.
+  logic first_rsp;
+  logic second_rsp;
+
+  assign first_rsp  = b5_rsp_op.valid;
+  assign second_rsp = !b5_rsp_op.valid && b6_rsp_op.valid && b6_rsp_op.two_beats;
+
+  always_comb begin
+    rsp_push = first_rsp || second_rsp;
+    rsp_beat = first_rsp ? b5_rsp_op.beat : b6_rsp_op.beat;
+    rsp_beat.beat = second_rsp;
+    rsp_beat.last = second_rsp || !b5_rsp_op.two_beats;
+    rsp_beat.data = '0;
+    rsp_beat.poison = '0;
+    if (return_read && return_op.dest == DEST_RSP) begin
+      rsp_beat.data   = read_beat;
+      rsp_beat.poison = read_double;
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Victim move
+  // ---------------------------------------------------------------------------
+  assign wb_we     = return_read && (return_op.dest == DEST_WB);
+  assign wb_index  = return_op.wb;
+  assign wb_beat   = return_beat;
+  assign wb_data   = read_beat;
+  assign wb_poison = |read_double;
+
+  // ---------------------------------------------------------------------------
+  // Error event
+  // ---------------------------------------------------------------------------
+  always_comb begin
+    err_valid      = return_read && ((read_single | read_double) != '0);
+    err_event      = '0;
+    err_event.unit = ERR_UNIT_BANK + 5'(BANK_INDEX);
+    err_event.code = (read_double != '0) ? ERR_DATA_UNCORR : ERR_DATA_CORRECTED;
+    err_event.addr = {return_op.line, LINE_OFF_W'(0)} + ADDR_W'({return_beat, 5'd0});
+    err_event.info = 16'({read_double, read_single});
+  end
+
+endmodule

@@ -1,0 +1,653 @@
+// -----------------------------------------------------------------------------
+// iv_bank_decide.sv : B3 hit, miss, allocation and state write
+// -----------------------------------------------------------------------------
+
+module iv_bank_decide
+  import iv_pkg::*;
+  import iv_bank_pkg::*;
+#(
+    parameter int BANK_INDEX = 0,
+    parameter int NUM_PORTS  = 16,
+    parameter int NUM_BANKS  = 8,
+    parameter int NUM_WAYS   = 16,
+    parameter int NUM_MSHRS  = 16,
+    parameter int NUM_SETS   = 256,
+    parameter int TAG_W      = 23
+) (
+    input logic clk,
+    input logic rst_n,
+
+    iv_cfg_if.user cfg,
+
+    // stage B3 from the lookup
+    input logic                                     b3_valid,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input bank_flit_t                               b3_flit,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic       [     NUM_WAYS*(TAG_W+2)-1:0] b3_tag_row,
+    input logic       [NUM_WAYS*(STATE_CODE_W)-1:0] b3_state_code,
+    input logic       [               NUM_WAYS-1:0] b3_tag_valid,
+    input logic       [               NUM_WAYS-1:0] b3_tag_error,
+    input logic       [               NUM_WAYS-1:0] b3_state_single,
+    input logic       [               NUM_WAYS-1:0] b3_state_double,
+    input logic                                     b3_hit,
+    input logic       [                  WAY_W-1:0] b3_hit_way,
+
+    // transaction table, looked up with the B3 line
+    input logic           [NUM_MSHRS-1:0] lock_match,
+    input logic           [ NUM_WAYS-1:0] way_locked,
+    input logic                           way_owner_valid,
+    input logic           [   MSHR_W-1:0] way_owner,
+    input logic                           free_valid,
+    input logic           [   MSHR_W-1:0] free_entry,
+    input logic                           wb_free_valid,
+    input logic           [     WB_W-1:0] wb_free,
+    input logic                           wb_holds,
+    input logic                           park_match,
+    input list_id_t                       park_list,
+    input logic                           token_done,
+    input iv_snoop_job_t                  token_job,
+    input iv_snoop_done_t                 token_outcome,
+    input logic                           entry_poison,
+
+    // transaction table commands
+    output b3_cmd_t              cmd,
+    output logic                 drain_done,
+    output logic                 snpwr_done,
+    output logic    [MSHR_W-1:0] done_entry,
+    output logic                 arm_valid,
+    output logic    [MSHR_W-1:0] arm_entry,
+
+    // array writes
+    output logic                               tag_we,
+    output logic [       $clog2(NUM_SETS)-1:0] tag_set,
+    output logic [     NUM_WAYS*(TAG_W+2)-1:0] tag_wrow,
+    output logic                               state_we,
+    output logic [       $clog2(NUM_SETS)-1:0] state_set,
+    output logic [NUM_WAYS*(STATE_CODE_W)-1:0] state_wrow,
+
+    // data stage
+    output data_op_t              b4_data_op,
+    output rsp_op_t               b4_rsp_op,
+    output logic     [BEAT_W-1:0] b4_write_data,
+
+    // directory engine and response accounting
+    output logic              commit_valid,
+    output logic [PORT_W-1:0] commit_port,
+    output logic [       1:0] rsp_return,
+    output logic              b3_new,
+
+    // tag repair
+    output logic                   tagfix_req,
+    output logic [LINE_ADDR_W-1:0] tagfix_line,
+    output logic [      WAY_W-1:0] tagfix_way,
+    output logic                   tagfix_done,
+
+    // error event
+    output logic          err_valid,
+    output iv_err_event_t err_event
+);
+
+  localparam int BANK_BITS = $clog2(NUM_BANKS);
+  localparam int SET_BITS = $clog2(NUM_SETS);
+  localparam int WAY_BITS = $clog2(NUM_WAYS);
+  localparam int TAG_E_W = TAG_W + 2;
+  localparam int ST_ROW_W = NUM_WAYS * STATE_CODE_W;
+  localparam int PLRU_W = (1 << $clog2(NUM_WAYS)) - 1;
+
+  // ===========================================================================
+  // State row bypass
+  // ===========================================================================
+  // The flit now in B4 wrote its row last cycle, after this flit's read.
+  logic                          b4_state_we;
+  logic           [SET_BITS-1:0] b4_state_set;
+  logic           [ST_ROW_W-1:0] b4_state_wrow;
+  logic           [SET_BITS-1:0] set;
+  logic           [ST_ROW_W-1:0] code_row;
+  logic                          row_bypassed;
+  iv_line_state_t                way_state     [NUM_WAYS];
+  logic           [NUM_WAYS-1:0] single_error;
+  logic           [NUM_WAYS-1:0] double_error;
+
+  assign set          = b3_flit.set[SET_BITS-1:0];
+  assign row_bypassed = b4_state_we && (b4_state_set == set);
+  assign code_row     = row_bypassed ? b4_state_wrow : b3_state_code;
+  assign single_error = row_bypassed ? '0 : b3_state_single;
+  assign double_error = row_bypassed ? '0 : b3_state_double;
+
+  for (genvar w = 0; w < NUM_WAYS; w++) begin : g_way_state
+    assign way_state[w] = iv_line_state_t'(code_row[w*STATE_CODE_W+:STATE_W]);
+  end
+
+  // ===========================================================================
+  // Request classification
+  // ===========================================================================
+  // hash, atomic and host fields of the request are not used by this stage
+  /* verilator lint_off UNUSEDSIGNAL */
+  iv_req_beat_t req;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic         is_req;
+  logic         is_lead;
+  logic         from_engine;
+  logic         supported;
+  logic         is_read;
+  logic         is_release;
+
+  assign req = b3_flit.req;
+  assign is_req = b3_valid && (b3_flit.op == BOP_REQ);
+  assign is_lead = is_req && !b3_flit.follower;
+  assign from_engine = (req.src < SRC_W'(NUM_PORTS));
+  assign is_read     = (req.opcode == OP_READ_SHARED) || (req.opcode == OP_READ_UNIQUE) ||
+      (req.opcode == OP_UPGRADE);
+  assign is_release = (req.opcode == OP_WRITE_BACK) || (req.opcode == OP_EVICT);
+  assign supported = from_engine && (is_read || is_release);
+
+  // ===========================================================================
+  // Locks and parked requests
+  // ===========================================================================
+  // A request that arrived after a parked one to the same line follows it,
+  // whatever it waits for, before any lock is considered. A head replayed by
+  // its own entry passes that entry's lock.
+  logic [NUM_MSHRS-1:0] lock_other;
+  logic                 locked;
+  logic [   MSHR_W-1:0] lock_entry;
+
+  always_comb begin
+    lock_other = lock_match;
+    if (b3_flit.token) lock_other[b3_flit.entry[$clog2(NUM_MSHRS)-1:0]] = 1'b0;
+    lock_entry = '0;
+    for (int e = NUM_MSHRS - 1; e >= 0; e--) begin
+      if (lock_other[e]) lock_entry = MSHR_W'(e);
+    end
+  end
+
+  assign locked = |lock_other;
+
+  // Every head of an entry's lock list passes that lock, but only a head for
+  // the entry's own line may convert the entry. Heads waiting for the
+  // entry's victim line take an entry of their own.
+  logic reuse;
+
+  assign reuse = b3_flit.token && (token_job.line == b3_flit.line);
+
+  // ===========================================================================
+  // Coherence decision on the hit line
+  // ===========================================================================
+  iv_line_state_t hit_state;
+  iv_line_state_t applied_state;
+  iv_line_state_t dir_state;
+  logic           applied;
+  iv_dir_in_t     dir_in;
+  // the snoop flag is implied by neither responding
+  /* verilator lint_off UNUSEDSIGNAL */
+  iv_dir_out_t    dir_out;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign hit_state = way_state[b3_hit_way[WAY_BITS-1:0]];
+  assign applied   = reuse && token_done;
+
+  iv_dir_apply u_apply (
+      .state(hit_state),
+      .job  (token_job),
+      .done (token_outcome),
+      .next (applied_state)
+  );
+
+  assign dir_state     = applied ? applied_state : hit_state;
+  assign dir_in.opcode = req.opcode;
+  assign dir_in.src    = req.src;
+  assign dir_in.hit    = b3_hit;
+  assign dir_in.state  = dir_state;
+
+  iv_dir_decide u_decide (
+      .in (dir_in),
+      .out(dir_out)
+  );
+
+  // ===========================================================================
+  // Victim choice
+  // ===========================================================================
+  logic [NUM_WAYS-1:0] pinned;
+  logic [NUM_WAYS-1:0] class_mask;
+  logic [NUM_WAYS-1:0] open_ways;
+  logic [NUM_WAYS-1:0] in_class;
+  logic [NUM_WAYS-1:0] candidates;
+  logic [NUM_WAYS-1:0] pick_from;
+  logic [NUM_WAYS-1:0] victim_onehot;
+  logic                victim_any;
+  logic                widened;
+  logic [   WAY_W-1:0] victim_way;
+  logic [  PLRU_W-1:0] plru_q        [NUM_SETS];
+  logic [  PLRU_W-1:0] plru_bits;
+
+  for (genvar w = 0; w < NUM_WAYS; w++) begin : g_pinned
+    assign pinned[w] = b3_tag_valid[w] && way_state[w].pinned;
+  end
+
+  logic [CLASS_W-1:0] req_class;
+
+  assign req_class = (req.src < SRC_W'(NUM_REQUESTERS)) ? cfg.req_class[req.src] : '0;
+  assign class_mask = cfg.part_mask[req_class][NUM_WAYS-1:0];
+  assign open_ways = ~pinned & ~way_locked;
+  assign in_class = open_ways & class_mask;
+  assign widened = (in_class == '0) && (open_ways != '0);
+  assign candidates = widened ? open_ways : in_class;
+  assign pick_from  = ((candidates & ~b3_tag_valid) != '0) ? (candidates & ~b3_tag_valid) :
+      candidates;
+  assign plru_bits = plru_q[set];
+
+  iv_plru_pick #(
+      .WAYS(NUM_WAYS)
+  ) u_pick (
+      .bits_in   (plru_bits),
+      .candidates(pick_from),
+      .victim    (victim_onehot),
+      .any       (victim_any)
+  );
+
+  always_comb begin
+    victim_way = '0;
+    for (int w = 0; w < NUM_WAYS; w++) begin
+      if (victim_onehot[w]) victim_way = victim_way | WAY_W'(w);
+    end
+  end
+
+  // pinned ways are never victims, so the pin fields are not read
+  /* verilator lint_off UNUSEDSIGNAL */
+  iv_line_state_t                   victim_state;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                             victim_valid;
+  logic           [LINE_ADDR_W-1:0] victim_line;
+  logic                             victim_wb;
+  logic                             victim_snoop;
+  logic           [      TAG_W-1:0] victim_tag;
+
+  assign victim_state = way_state[victim_way[WAY_BITS-1:0]];
+  assign victim_valid = b3_tag_valid[victim_way[WAY_BITS-1:0]];
+  assign victim_tag   = b3_tag_row[victim_way[WAY_BITS-1:0]*TAG_E_W+:TAG_W];
+  assign victim_line  = {victim_tag, set, BANK_BITS'(BANK_INDEX)};
+  assign victim_wb    = victim_valid && (victim_state.dirty || victim_state.exclusive);
+  assign victim_snoop = victim_valid && (victim_state.sharers != '0);
+
+  // ===========================================================================
+  // Outcome
+  // ===========================================================================
+  // The previous flit's list action, copied by a follower.
+  logic     prev_push;
+  list_id_t prev_list;
+  logic     prev_stay;
+
+  typedef enum logic [2:0] {
+    ACT_NONE,      // not a lookup of a request
+    ACT_RESPOND,   // response committed now
+    ACT_PARK,      // wait on a list
+    ACT_COHERENT,  // open or convert an entry for a snoop job, then wait
+    ACT_FILL       // open or convert an entry for a fill, then wait
+  } action_e;
+
+  action_e                 action;
+  list_id_t                park_to;
+  iv_result_e              result;
+  logic                    respond_data;
+  logic                    respond_state;
+  logic                    respond_write;
+  logic       [MSHR_W-1:0] alloc_entry;
+
+  always_comb begin
+    action        = ACT_NONE;
+    park_to       = '0;
+    result        = RES_OK;
+    respond_data  = 1'b0;
+    respond_state = 1'b0;
+    respond_write = 1'b0;
+    alloc_entry   = reuse ? b3_flit.entry : free_entry;
+
+    if (is_lead) begin
+      if (!supported) begin
+        action = ACT_RESPOND;
+        result = RES_ERROR;
+      end else if (park_match) begin
+        action  = ACT_PARK;
+        park_to = park_list;
+      end else if (locked) begin
+        action  = ACT_PARK;
+        park_to = '{kind: LIST_LOCK, index: lock_entry};
+      end else if (b3_hit) begin
+        if (dir_out.respond) begin
+          action        = ACT_RESPOND;
+          respond_data  = dir_out.with_data;
+          respond_write = dir_out.take_data;
+          respond_state = dir_out.state_write || applied;
+        end else if (reuse || free_valid) begin
+          action        = ACT_COHERENT;
+          respond_state = applied;
+        end else begin
+          action  = ACT_PARK;
+          park_to = '{kind: LIST_RES, index: '0};
+        end
+      end else if (is_release) begin
+        // a stale write-back or evict of a line the cache no longer holds
+        action = ACT_RESPOND;
+      end else if (wb_holds || (!reuse && !free_valid)) begin
+        action  = ACT_PARK;
+        park_to = '{kind: LIST_RES, index: '0};
+      end else if (!victim_any) begin
+        action = ACT_PARK;
+        park_to = way_owner_valid ?
+        '{kind: LIST_WAY, index: way_owner}
+        :
+        '{kind: LIST_RES, index: '0};
+      end else if (victim_wb && !wb_free_valid) begin
+        action  = ACT_PARK;
+        park_to = '{kind: LIST_RES, index: '0};
+      end else begin
+        action = ACT_FILL;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Transaction table command
+  // ---------------------------------------------------------------------------
+  logic     waits;
+  list_id_t wait_list;
+  logic     stays;
+
+  always_comb begin
+    waits     = 1'b0;
+    wait_list = park_to;
+    if (is_req && b3_flit.follower) begin
+      waits     = prev_push || prev_stay;
+      wait_list = prev_list;
+    end else if (action == ACT_PARK) begin
+      waits = 1'b1;
+    end else if (action == ACT_COHERENT || action == ACT_FILL) begin
+      waits     = 1'b1;
+      wait_list = '{kind: LIST_LOCK, index: alloc_entry};
+    end
+  end
+
+  // A replayed flit that waits again on its own list keeps its place, unless
+  // it waits for an older request to its line that was queued behind it
+  // there. It then moves to the tail, behind that request.
+  logic requeue;
+
+  assign requeue = (action == ACT_PARK) && park_match && b3_flit.replay &&
+      (park_list == b3_flit.list);
+  // a follower repeats exactly what its first flit did
+  assign stays   = b3_flit.follower ? prev_stay :
+      (waits && b3_flit.replay && (wait_list == b3_flit.list) && !requeue);
+
+  always_comb begin
+    cmd              = '0;
+    cmd.valid        = is_req;
+    cmd.from_list    = b3_flit.list;
+    cmd.to_list      = wait_list;
+    cmd.slot         = b3_flit.slot;
+    cmd.new_slot     = !b3_flit.replay;
+    cmd.stay         = is_req && stays;
+    cmd.pop          = is_req && b3_flit.replay && !stays;
+    cmd.push         = is_req && waits && !stays;
+    cmd.release_list = is_req && b3_flit.replay && b3_flit.last_flit;
+
+    cmd.alloc        = (action == ACT_COHERENT) || (action == ACT_FILL);
+    cmd.entry        = alloc_entry;
+    cmd.kind         = (action == ACT_FILL) ? KIND_FILL : KIND_COHERENT;
+    cmd.line         = b3_flit.line;
+    cmd.set          = b3_flit.set;
+    cmd.way          = (action == ACT_FILL) ? victim_way : b3_hit_way;
+    cmd.victim_valid = (action == ACT_FILL) && victim_valid;
+    cmd.victim_line  = victim_line;
+    cmd.job          = (action == ACT_COHERENT) || ((action == ACT_FILL) && victim_snoop);
+    cmd.job_kind     = (action == ACT_FILL) ? SNP_INVALIDATE : dir_out.snoop_kind;
+    cmd.job_targets  = (action == ACT_FILL) ? victim_state.sharers : dir_out.targets;
+    cmd.wb_alloc     = (action == ACT_FILL) && victim_wb;
+    cmd.wb           = wb_free;
+    cmd.wb_dirty     = victim_state.dirty;
+    cmd.consume_done = applied && (action == ACT_RESPOND || action == ACT_COHERENT);
+  end
+
+  assign b3_new = b3_valid && b3_flit.new_slot;
+
+  // ---------------------------------------------------------------------------
+  // Other operations
+  // ---------------------------------------------------------------------------
+  logic is_drain;
+  logic is_snpwr;
+  logic is_tagfix;
+  logic fix_now;
+
+  assign is_drain = b3_valid && (b3_flit.op == BOP_DRAIN);
+  assign is_snpwr = b3_valid && (b3_flit.op == BOP_SNPWR);
+  assign is_tagfix = b3_valid && (b3_flit.op == BOP_TAGFIX);
+  assign fix_now    = is_tagfix && b3_tag_error[b3_flit.way[WAY_BITS-1:0]] &&
+      !way_locked[b3_flit.way[WAY_BITS-1:0]];
+
+  assign drain_done = is_drain;
+  assign snpwr_done = is_snpwr;
+  assign done_entry = b3_flit.entry;
+  assign tagfix_done = is_tagfix;
+
+  // ===========================================================================
+  // Array writes
+  // ===========================================================================
+  logic           [   WAY_BITS-1:0] write_way;
+  iv_line_state_t                   write_state;
+  logic           [STATE_ECC_W-1:0] write_check;
+  logic           [    TAG_E_W-1:0] tag_entry;
+
+  always_comb begin
+    write_way   = b3_flit.way[WAY_BITS-1:0];
+    write_state = '0;
+    if (action == ACT_RESPOND && respond_state) begin
+      write_way   = b3_hit_way[WAY_BITS-1:0];
+      write_state = dir_out.state_write ? dir_out.next_state : applied_state;
+    end else if (action == ACT_COHERENT) begin
+      write_way   = b3_hit_way[WAY_BITS-1:0];
+      write_state = applied_state;
+    end
+  end
+
+  iv_secded_enc #(
+      .DATA_W(STATE_W)
+  ) u_state_enc (
+      .data (write_state),
+      .check(write_check)
+  );
+
+  assign state_we  = ((action == ACT_RESPOND || action == ACT_COHERENT) && respond_state) ||
+      is_drain || fix_now;
+  assign state_set = set;
+
+  always_comb begin
+    state_wrow = code_row;
+    state_wrow[write_way*STATE_CODE_W+:STATE_CODE_W] = {write_check, write_state};
+  end
+
+  assign tag_entry = is_drain ?
+      {^{1'b1, b3_flit.line[BANK_BITS+SET_BITS+:TAG_W]}, 1'b1,
+       b3_flit.line[BANK_BITS+SET_BITS+:TAG_W]} : '0;
+  assign tag_we = is_drain || fix_now;
+  assign tag_set = set;
+
+  always_comb begin
+    tag_wrow = b3_tag_row;
+    tag_wrow[b3_flit.way[WAY_BITS-1:0]*TAG_E_W+:TAG_E_W] = tag_entry;
+  end
+
+  // ===========================================================================
+  // Pseudo-LRU
+  // ===========================================================================
+  logic                plru_touch;
+  logic [WAY_BITS-1:0] plru_way;
+  logic [  PLRU_W-1:0] plru_next;
+
+  assign plru_touch = (action == ACT_RESPOND && is_read && b3_hit) || is_drain;
+  assign plru_way   = is_drain ? b3_flit.way[WAY_BITS-1:0] : b3_hit_way[WAY_BITS-1:0];
+
+  iv_plru_update #(
+      .WAYS(NUM_WAYS)
+  ) u_touch (
+      .bits_in  (plru_bits),
+      .touch_way(plru_way),
+      .bits_out (plru_next)
+  );
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int s = 0; s < NUM_SETS; s++) plru_q[s] <= '0;
+    end else if (plru_touch) begin
+      plru_q[set] <= plru_next;
+    end
+  end
+
+  // ===========================================================================
+  // Responses and directory commit
+  // ===========================================================================
+  logic [1:0] beats_used;
+
+  assign beats_used   = (action != ACT_RESPOND) ? 2'd0 : (respond_data ? 2'd2 : 2'd1);
+  assign rsp_return   = is_req ? (b3_flit.rsp_credits - beats_used) : 2'd0;
+  assign commit_valid = (action == ACT_RESPOND) && from_engine;
+  assign commit_port  = req.src[PORT_W-1:0];
+
+  rsp_op_t  rsp_op;
+  data_op_t data_op;
+
+  always_comb begin
+    rsp_op                 = '0;
+    rsp_op.valid           = (action == ACT_RESPOND);
+    rsp_op.two_beats       = respond_data;
+    rsp_op.with_data       = respond_data;
+    rsp_op.line            = b3_flit.line;
+    rsp_op.beat.dst        = req.src;
+    rsp_op.beat.bank       = BANK_W'(BANK_INDEX);
+    rsp_op.beat.id         = req.id;
+    rsp_op.beat.opcode     = req.opcode;
+    rsp_op.beat.result     = result;
+    rsp_op.beat.state      = (result == RES_OK) ? dir_out.grant : MESI_I;
+    rsp_op.beat.pin_status = PIN_STATUS_NONE;
+  end
+
+  always_comb begin
+    data_op          = '0;
+    data_op.set      = b3_flit.set;
+    data_op.entry    = b3_flit.entry;
+    data_op.wb       = wb_free;
+    data_op.wb_entry = alloc_entry;
+    data_op.line     = (action == ACT_FILL) ? victim_line : b3_flit.line;
+    if (action == ACT_RESPOND && respond_data) begin
+      data_op.valid = 1'b1;
+      data_op.way   = b3_hit_way;
+      data_op.dest  = DEST_RSP;
+    end else if (action == ACT_RESPOND && respond_write) begin
+      data_op.valid = 1'b1;
+      data_op.write = 1'b1;
+      data_op.way   = b3_hit_way;
+    end else if (action == ACT_FILL && victim_wb) begin
+      data_op.valid = 1'b1;
+      data_op.way   = victim_way;
+      data_op.dest  = DEST_WB;
+    end else if (is_drain || is_snpwr) begin
+      data_op.valid     = 1'b1;
+      data_op.write     = 1'b1;
+      data_op.from_fill = 1'b1;
+      data_op.poison    = is_drain && entry_poison;
+      data_op.way       = b3_flit.way;
+    end
+  end
+
+  // ===========================================================================
+  // Error events
+  // ===========================================================================
+  logic           [NUM_WAYS-1:0] any_tag_error;
+  logic           [   WAY_W-1:0] error_way;
+  /* verilator lint_off UNUSEDSIGNAL */
+  iv_line_state_t                error_state;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                          error_held;
+
+  assign any_tag_error = is_lead ? b3_tag_error : '0;
+
+  always_comb begin
+    error_way = '0;
+    for (int w = NUM_WAYS - 1; w >= 0; w--) begin
+      if (any_tag_error[w]) error_way = WAY_W'(w);
+    end
+  end
+
+  assign error_state = way_state[error_way[WAY_BITS-1:0]];
+  assign error_held  = (error_state.sharers != '0) || error_state.exclusive ||
+      error_state.dirty || error_state.pinned;
+
+  assign tagfix_req = (any_tag_error != '0);
+  assign tagfix_line = b3_flit.line;
+  assign tagfix_way = error_way;
+
+  always_comb begin
+    err_valid      = 1'b0;
+    err_event      = '0;
+    err_event.unit = ERR_UNIT_BANK + 5'(BANK_INDEX);
+    err_event.addr = {b3_flit.line, LINE_OFF_W'(0)};
+    err_event.code = ERR_TAG_PARITY;
+    if (any_tag_error != '0) begin
+      err_valid      = 1'b1;
+      err_event.code = error_held ? ERR_TAG_UNCORR : ERR_TAG_PARITY;
+      err_event.info = 16'(error_way);
+    end else if (is_lead && double_error != '0) begin
+      err_valid      = 1'b1;
+      err_event.code = ERR_STATE_UNCORR;
+    end else if (is_lead && single_error != '0) begin
+      err_valid      = 1'b1;
+      err_event.code = ERR_STATE_CORRECTED;
+    end else if (action == ACT_FILL && widened) begin
+      err_valid      = 1'b1;
+      err_event.code = ERR_PART_WIDENED;
+      err_event.info = 16'(req.src);
+    end
+  end
+
+  // ===========================================================================
+  // Stage B4 registers
+  // ===========================================================================
+  logic              arm_d1;
+  logic              arm_d2;
+  logic [MSHR_W-1:0] arm_entry_d1;
+  logic [MSHR_W-1:0] arm_entry_d2;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      b4_state_we <= 1'b0;
+      b4_data_op  <= '0;
+      b4_rsp_op   <= '0;
+      prev_push   <= 1'b0;
+      prev_stay   <= 1'b0;
+      prev_list   <= '0;
+      arm_d1      <= 1'b0;
+      arm_d2      <= 1'b0;
+      arm_valid   <= 1'b0;
+    end else begin
+      b4_state_we <= state_we;
+      b4_data_op  <= data_op;
+      b4_rsp_op   <= rsp_op;
+      prev_push   <= cmd.push;
+      prev_stay   <= cmd.stay;
+      prev_list   <= wait_list;
+      // a fill's victim job starts once its victim has moved to the
+      // write-back buffer, three cycles after allocation
+      arm_d1      <= (action == ACT_FILL);
+      arm_d2      <= arm_d1;
+      arm_valid   <= arm_d2;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    b4_state_set  <= state_set;
+    b4_state_wrow <= state_wrow;
+    b4_write_data <= req.data;
+    arm_entry_d1  <= alloc_entry;
+    arm_entry_d2  <= arm_entry_d1;
+    arm_entry     <= arm_entry_d2;
+  end
+
+endmodule

@@ -1,0 +1,212 @@
+// -----------------------------------------------------------------------------
+// iv_bank_lookup.sv : B1 read and B2 tag compare with bypass
+// -----------------------------------------------------------------------------
+
+module iv_bank_lookup
+  import iv_pkg::*;
+  import iv_bank_pkg::*;
+#(
+    parameter int NUM_BANKS = 8,
+    parameter int NUM_WAYS  = 16,
+    parameter int NUM_SETS  = 256,
+    parameter int TAG_W     = 23
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // stage B1
+    input logic                                     b1_valid,
+    input bank_flit_t                               b1_flit,
+    input logic       [     NUM_WAYS*(TAG_W+2)-1:0] b1_tag_row,
+    input logic       [NUM_WAYS*(STATE_CODE_W)-1:0] b1_state_row,
+
+    // row writes at decide, for the bypass
+    input logic                               b3_tag_we,
+    input logic [       $clog2(NUM_SETS)-1:0] b3_tag_set,
+    input logic [     NUM_WAYS*(TAG_W+2)-1:0] b3_tag_wrow,
+    input logic                               b3_state_we,
+    input logic [       $clog2(NUM_SETS)-1:0] b3_state_set,
+    input logic [NUM_WAYS*(STATE_CODE_W)-1:0] b3_state_wrow,
+
+    // stage B2, for parking-space accounting
+    output logic b2_new,
+
+    // stage B3
+    output logic                                     b3_valid,
+    output bank_flit_t                               b3_flit,
+    output logic       [     NUM_WAYS*(TAG_W+2)-1:0] b3_tag_row,
+    output logic       [NUM_WAYS*(STATE_CODE_W)-1:0] b3_state_code,
+    output logic       [               NUM_WAYS-1:0] b3_tag_valid,
+    output logic       [               NUM_WAYS-1:0] b3_tag_error,
+    output logic       [               NUM_WAYS-1:0] b3_state_single,
+    output logic       [               NUM_WAYS-1:0] b3_state_double,
+    output logic                                     b3_hit,
+    output logic       [                  WAY_W-1:0] b3_hit_way
+);
+
+  localparam int BANK_BITS = $clog2(NUM_BANKS);
+  localparam int SET_BITS = $clog2(NUM_SETS);
+  localparam int TAG_E_W = TAG_W + 2;
+  localparam int TAG_ROW_W = NUM_WAYS * TAG_E_W;
+  localparam int ST_ROW_W = NUM_WAYS * STATE_CODE_W;
+
+  // ---------------------------------------------------------------------------
+  // B1 to B2
+  // ---------------------------------------------------------------------------
+  logic                       b2_valid;
+  bank_flit_t                 b2_flit;
+  logic       [TAG_ROW_W-1:0] b2_tag_raw;
+  logic       [ ST_ROW_W-1:0] b2_state_raw;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      b2_valid <= 1'b0;
+      b2_flit  <= '0;
+    end else begin
+      b2_valid <= b1_valid;
+      b2_flit  <= b1_flit;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    b2_tag_raw   <= b1_tag_row;
+    b2_state_raw <= b1_state_row;
+  end
+
+  assign b2_new = b2_valid && b2_flit.new_slot;
+
+  // ---------------------------------------------------------------------------
+  // Write history for the bypass
+  // ---------------------------------------------------------------------------
+  logic                 b4_tag_we;
+  logic [ SET_BITS-1:0] b4_tag_set;
+  logic [TAG_ROW_W-1:0] b4_tag_wrow;
+  logic                 b4_state_we;
+  logic [ SET_BITS-1:0] b4_state_set;
+  logic [ ST_ROW_W-1:0] b4_state_wrow;
+  logic                 b5_state_we;
+  logic [ SET_BITS-1:0] b5_state_set;
+  logic [ ST_ROW_W-1:0] b5_state_wrow;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      b4_tag_we   <= 1'b0;
+      b4_state_we <= 1'b0;
+      b5_state_we <= 1'b0;
+    end else begin
+      b4_tag_we   <= b3_tag_we;
+      b4_state_we <= b3_state_we;
+      b5_state_we <= b4_state_we;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    b4_tag_set    <= b3_tag_set;
+    b4_tag_wrow   <= b3_tag_wrow;
+    b4_state_set  <= b3_state_set;
+    b4_state_wrow <= b3_state_wrow;
+    b5_state_set  <= b4_state_set;
+    b5_state_wrow <= b4_state_wrow;
+  end
+
+  // ---------------------------------------------------------------------------
+  // B2 bypass
+  // ---------------------------------------------------------------------------
+  // The tag row was read two cycles ago, so the writes of the flits now in B3
+  // and B4 are newer. The state write of the flit in B3 is taken at B3.
+  logic [ SET_BITS-1:0] b2_set;
+  logic [TAG_ROW_W-1:0] tag_row;
+  logic [ ST_ROW_W-1:0] state_row;
+
+  assign b2_set = b2_flit.set[SET_BITS-1:0];
+
+  always_comb begin
+    tag_row = b2_tag_raw;
+    if (b4_tag_we && b4_tag_set == b2_set) tag_row = b4_tag_wrow;
+    if (b3_tag_we && b3_tag_set == b2_set) tag_row = b3_tag_wrow;
+
+    state_row = b2_state_raw;
+    if (b5_state_we && b5_state_set == b2_set) state_row = b5_state_wrow;
+    if (b4_state_we && b4_state_set == b2_set) state_row = b4_state_wrow;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Tag compare and parity
+  // ---------------------------------------------------------------------------
+  logic [TAG_W-1:0]    line_tag;
+  logic [NUM_WAYS-1:0] way_valid;
+  logic [NUM_WAYS-1:0] way_error;
+  logic [NUM_WAYS-1:0] way_match;
+  logic [WAY_W-1:0]    match_way;
+
+  assign line_tag = b2_flit.line[BANK_BITS+SET_BITS+:TAG_W];
+
+  for (genvar w = 0; w < NUM_WAYS; w++) begin : g_tag
+    logic [TAG_E_W-1:0] entry;
+    logic               parity_ok;
+    assign entry        = tag_row[w*TAG_E_W+:TAG_E_W];
+    assign parity_ok    = (^entry) == 1'b0;
+    assign way_error[w] = !parity_ok;
+    assign way_valid[w] = parity_ok && entry[TAG_W];
+    assign way_match[w] = way_valid[w] && (entry[TAG_W-1:0] == line_tag);
+  end
+
+  always_comb begin
+    match_way = '0;
+    for (int w = 0; w < NUM_WAYS; w++) begin
+      if (way_match[w]) match_way = match_way | WAY_W'(w);
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // State check
+  // ---------------------------------------------------------------------------
+  logic [NUM_WAYS-1:0] state_single;
+  logic [NUM_WAYS-1:0] state_double;
+  logic [ST_ROW_W-1:0] state_fixed;
+
+  for (genvar w = 0; w < NUM_WAYS; w++) begin : g_state
+    logic [STATE_W-1:0] corrected;
+
+    iv_secded_dec #(
+        .DATA_W(STATE_W)
+    ) u_dec (
+        .data_in     (state_row[w*STATE_CODE_W+:STATE_W]),
+        .check_in    (state_row[w*STATE_CODE_W+STATE_W+:STATE_ECC_W]),
+        .data_out    (corrected),
+        .single_error(state_single[w]),
+        .double_error(state_double[w])
+    );
+
+    // Corrected data with the stored check bits; the check bits are only
+    // rewritten when the way itself is written.
+    assign state_fixed[w*STATE_CODE_W+:STATE_CODE_W] = {
+      state_row[w*STATE_CODE_W+STATE_W+:STATE_ECC_W], corrected
+    };
+  end
+
+  // ---------------------------------------------------------------------------
+  // B2 to B3
+  // ---------------------------------------------------------------------------
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      b3_valid <= 1'b0;
+      b3_flit  <= '0;
+    end else begin
+      b3_valid <= b2_valid;
+      b3_flit  <= b2_flit;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    b3_tag_row      <= tag_row;
+    b3_state_code   <= state_fixed;
+    b3_tag_valid    <= way_valid;
+    b3_tag_error    <= way_error;
+    b3_state_single <= state_single;
+    b3_state_double <= state_double;
+    b3_hit          <= |way_match;
+    b3_hit_way      <= match_way;
+  end
+
+endmodule

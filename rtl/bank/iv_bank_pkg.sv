@@ -1,0 +1,136 @@
+// -----------------------------------------------------------------------------
+// iv_bank_pkg.sv : bank pipeline flits and commands
+// -----------------------------------------------------------------------------
+
+package iv_bank_pkg;
+  import iv_pkg::*;
+
+  localparam int RB_W = 5;  // replay slot index, up to 32 slots
+  localparam int REQ_W = $bits(iv_req_beat_t);
+  localparam int RSP_W = $bits(iv_rsp_beat_t);
+  localparam int CODE_W = 72;  // one 64-bit word and its SECDED byte
+  localparam int DCODE_W = WORDS_PER_BEAT * CODE_W;
+  localparam int ECC8_W = 8;
+
+  // ---------------------------------------------------------------------------
+  // Operations through the lookup pipeline
+  // ---------------------------------------------------------------------------
+  typedef enum logic [2:0] {
+    BOP_NONE   = 3'd0,
+    BOP_REQ    = 3'd1,  // request flit, new or replayed
+    BOP_DRAIN  = 3'd2,  // fill buffer into the data array, tag and state write
+    BOP_SNPWR  = 3'd3,  // snoop data from the fill buffer into the data array
+    BOP_TAGFIX = 3'd4   // invalidate a way whose tag failed parity
+  } bank_op_e;
+
+  // ---------------------------------------------------------------------------
+  // Wait lists, linked through the replay buffer
+  // ---------------------------------------------------------------------------
+  typedef enum logic [1:0] {
+    LIST_LOCK = 2'd0,  // waiters on an entry's line lock
+    LIST_WAY  = 2'd1,  // waiters for a free way in the entry's set
+    LIST_RES  = 2'd2   // waiters for a free entry or write-back slot
+  } list_kind_e;
+
+  typedef struct packed {
+    list_kind_e        kind;
+    logic [MSHR_W-1:0] index;
+  } list_id_t;
+
+  // ---------------------------------------------------------------------------
+  // Transaction entry kinds
+  // ---------------------------------------------------------------------------
+  typedef enum logic [2:0] {
+    KIND_FILL     = 3'd0,
+    KIND_COHERENT = 3'd1,
+    KIND_HASH     = 3'd2,
+    KIND_ALLOC    = 3'd3,
+    KIND_IO       = 3'd4,
+    KIND_MAINT    = 3'd5
+  } entry_kind_e;
+
+  // ---------------------------------------------------------------------------
+  // Pipeline flit
+  // ---------------------------------------------------------------------------
+  typedef struct packed {
+    bank_op_e               op;
+    logic                   replay;       // came from the replay buffer
+    logic [RB_W-1:0]        slot;         // its replay slot
+    list_id_t               list;         // the list it is the head of
+    logic                   token;        // head of its own entry's lock list
+    logic                   pair;         // first flit of a two-beat message
+    logic                   follower;     // second flit of a two-beat message
+    logic                   last_flit;    // ends the replayed message
+    logic [1:0]             rsp_credits;  // response beats reserved at issue
+    logic                   new_slot;     // replay slot reserved at issue
+    logic [MSHR_W-1:0]      entry;        // drain, snoop data write, token
+    logic [WAY_W-1:0]       way;          // drain and tag fix
+    logic [SET_W-1:0]       set;
+    logic [LINE_ADDR_W-1:0] line;
+    iv_req_beat_t           req;
+  } bank_flit_t;
+
+  // ---------------------------------------------------------------------------
+  // Decide stage to transaction table
+  // ---------------------------------------------------------------------------
+  typedef struct packed {
+    logic                   valid;
+    // lists
+    logic                   pop;           // head of from_list leaves it
+    list_id_t               from_list;
+    logic                   push;          // flit parks at the tail of to_list
+    list_id_t               to_list;
+    logic                   new_slot;      // flit is written into a fresh slot
+    logic [RB_W-1:0]        slot;          // its slot when already parked
+    logic                   release_list;  // replayed message has passed
+    logic                   stay;          // replayed head waits in place
+    // entries
+    logic                   alloc;         // take a free entry or convert the token's
+    logic [MSHR_W-1:0]      entry;
+    entry_kind_e            kind;
+    logic [LINE_ADDR_W-1:0] line;
+    logic [SET_W-1:0]       set;
+    logic [WAY_W-1:0]       way;
+    logic                   victim_valid;
+    logic [LINE_ADDR_W-1:0] victim_line;
+    logic                   job;
+    iv_snoop_e              job_kind;
+    logic [MAX_PORTS-1:0]   job_targets;
+    logic                   wb_alloc;
+    logic [WB_W-1:0]        wb;
+    logic                   wb_dirty;
+    logic                   consume_done;  // token applied its job outcome
+  } b3_cmd_t;
+
+  // ---------------------------------------------------------------------------
+  // Data array operation, from the decide stage
+  // ---------------------------------------------------------------------------
+  typedef enum logic [1:0] {
+    DEST_NONE = 2'd0,
+    DEST_RSP  = 2'd1,
+    DEST_WB   = 2'd2
+  } data_dest_e;
+
+  typedef struct packed {
+    logic                   valid;
+    logic                   write;
+    logic                   from_fill;  // write data comes from the fill buffer
+    logic                   poison;     // write the poison pattern
+    logic [SET_W-1:0]       set;
+    logic [WAY_W-1:0]       way;
+    logic [MSHR_W-1:0]      entry;
+    data_dest_e             dest;
+    logic [WB_W-1:0]        wb;
+    logic [MSHR_W-1:0]      wb_entry;   // entry whose victim is moved
+    logic [LINE_ADDR_W-1:0] line;       // line moved or answered, for error events
+  } data_op_t;
+
+  typedef struct packed {
+    logic                   valid;
+    logic                   two_beats;
+    logic                   with_data;
+    logic [LINE_ADDR_W-1:0] line;
+    iv_rsp_beat_t           beat;       // header, data filled in later
+  } rsp_op_t;
+
+endpackage

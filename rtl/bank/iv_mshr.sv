@@ -1,0 +1,498 @@
+// -----------------------------------------------------------------------------
+// iv_mshr.sv : transaction table with line locks
+// -----------------------------------------------------------------------------
+
+module iv_mshr
+  import iv_pkg::*;
+  import iv_bank_pkg::*;
+#(
+    parameter int NUM_WAYS  = 16,
+    parameter int NUM_MSHRS = 16,
+    parameter int RB_SLOTS  = 24
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // decide stage
+    input  b3_cmd_t                        cmd,
+    // only the line, set, entry and request of the flit are looked at
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  bank_flit_t                     b3_flit,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic           [NUM_MSHRS-1:0] lock_match,
+    output logic           [ NUM_WAYS-1:0] way_locked,
+    output logic                           way_owner_valid,
+    output logic           [   MSHR_W-1:0] way_owner,
+    output logic                           free_valid,
+    output logic           [   MSHR_W-1:0] free_entry,
+    output logic                           wb_free_valid,
+    output logic           [     WB_W-1:0] wb_free,
+    output logic                           wb_holds,
+    output logic                           park_match,
+    output list_id_t                       park_list,
+    output logic                           token_done,
+    output iv_snoop_job_t                  token_job,
+    output iv_snoop_done_t                 token_outcome,
+    output logic                           entry_poison,
+    input  logic                           drain_done,
+    input  logic                           snpwr_done,
+    // entry numbers are carried at full width, small builds use fewer bits
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic           [   MSHR_W-1:0] done_entry,
+    input  logic                           arm_valid,
+    input  logic           [   MSHR_W-1:0] arm_entry,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // issue stage
+    output logic                         drain_valid,
+    output bank_op_e                     drain_op,
+    output logic       [     MSHR_W-1:0] drain_entry,
+    output logic       [      WAY_W-1:0] drain_way,
+    output logic       [LINE_ADDR_W-1:0] drain_line,
+    input  logic                         drain_take,
+    output logic                         rp_valid,
+    output bank_flit_t                   rp_flit,
+    input  logic                         rp_take,
+    output logic       [         RB_W:0] rb_free,
+
+    // victim beats from the data stage
+    input logic              move_we,
+    input logic [  WB_W-1:0] move_index,
+    input logic              move_beat,
+    input logic [BEAT_W-1:0] move_data,
+    input logic              move_poison,
+
+    // directory engine
+    output logic           job_valid,
+    output iv_snoop_job_t  job,
+    input  logic           job_ready,
+    input  logic           done_valid,
+    input  iv_snoop_done_t done,
+    input  logic           snoop_valid,
+    input  iv_snoop_data_t snoop_data,
+    output logic           snoop_to_wb,
+    output logic           snoop_wb_ready,
+
+    // memory ports
+    iv_bank_mem_if.bank mem
+);
+
+  localparam int WAY_BITS = $clog2(NUM_WAYS);
+  localparam int ENTRY_BITS = $clog2(NUM_MSHRS);
+
+  // ===========================================================================
+  // Entry state
+  // ===========================================================================
+  logic           [  NUM_MSHRS-1:0] valid;
+  logic           [  NUM_MSHRS-1:0] locked;
+  logic           [  NUM_MSHRS-1:0] busy;
+  entry_kind_e                      kind          [NUM_MSHRS];
+  logic           [LINE_ADDR_W-1:0] line          [NUM_MSHRS];
+  logic           [      SET_W-1:0] set           [NUM_MSHRS];
+  logic           [      WAY_W-1:0] way           [NUM_MSHRS];
+  logic           [  NUM_MSHRS-1:0] victim_valid;
+  logic           [LINE_ADDR_W-1:0] victim_line   [NUM_MSHRS];
+
+  // snoop job
+  logic           [  NUM_MSHRS-1:0] job_armed;
+  logic           [  NUM_MSHRS-1:0] job_pending;
+  logic           [  NUM_MSHRS-1:0] job_active;
+  iv_snoop_e                        job_kind      [NUM_MSHRS];
+  logic           [  MAX_PORTS-1:0] job_targets   [NUM_MSHRS];
+  logic           [  NUM_MSHRS-1:0] outcome_valid;
+  iv_snoop_done_t                   outcome       [NUM_MSHRS];
+
+  // fill
+  logic           [  NUM_MSHRS-1:0] rd_pending;
+  logic           [            1:0] fill_beats    [NUM_MSHRS];
+  logic           [  NUM_MSHRS-1:0] fill_error;
+  logic           [  NUM_MSHRS-1:0] has_wb;
+  logic           [       WB_W-1:0] wb_index      [NUM_MSHRS];
+  logic           [  NUM_MSHRS-1:0] drain_issued;
+
+  // snoop data write
+  logic           [  NUM_MSHRS-1:0] snpwr_needed;
+  logic           [  NUM_MSHRS-1:0] snpwr_issued;
+
+  // lists
+  logic           [  NUM_MSHRS-1:0] lock_empty;
+  logic           [  NUM_MSHRS-1:0] way_empty;
+  logic           [  NUM_MSHRS-1:0] lock_busy;
+  logic           [  NUM_MSHRS-1:0] way_busy;
+  logic           [  NUM_MSHRS-1:0] lock_push;
+  logic           [  NUM_MSHRS-1:0] way_push;
+  logic           [  NUM_MSHRS-1:0] lock_ready;
+  logic           [  NUM_MSHRS-1:0] way_ready;
+  logic                             res_event;
+
+  logic           [  NUM_MSHRS-1:0] release_lock;
+  logic           [  NUM_MSHRS-1:0] release_entry;
+  logic                             wb_freed;
+
+  // ===========================================================================
+  // Lookups for the decide stage
+  // ===========================================================================
+  logic           [      SET_W-1:0] query_set;
+  logic           [ ENTRY_BITS-1:0] query_entry;
+
+  assign query_set   = b3_flit.set;
+  assign query_entry = b3_flit.entry[ENTRY_BITS-1:0];
+
+  always_comb begin
+    way_locked      = '0;
+    way_owner_valid = 1'b0;
+    way_owner       = '0;
+    free_valid      = 1'b0;
+    free_entry      = '0;
+    for (int e = NUM_MSHRS - 1; e >= 0; e--) begin
+      lock_match[e] = locked[e] && ((line[e] == b3_flit.line) ||
+          (victim_valid[e] && victim_line[e] == b3_flit.line));
+      if (locked[e] && set[e] == query_set) begin
+        way_owner_valid = 1'b1;
+        way_owner       = MSHR_W'(e);
+      end
+      if (!valid[e] && way_empty[e] && !way_busy[e]) begin
+        free_valid = 1'b1;
+        free_entry = MSHR_W'(e);
+      end
+    end
+    for (int e = 0; e < NUM_MSHRS; e++) begin
+      if (locked[e] && set[e] == query_set) way_locked[way[e][WAY_BITS-1:0]] = 1'b1;
+    end
+  end
+
+  assign token_done        = outcome_valid[query_entry];
+  assign token_job.entry   = MSHR_W'(query_entry);
+  assign token_job.line    = line[query_entry];
+  assign token_job.kind    = job_kind[query_entry];
+  assign token_job.targets = job_targets[query_entry];
+  assign token_outcome     = outcome[query_entry];
+  assign entry_poison      = fill_error[query_entry];
+
+  // ===========================================================================
+  // Wait lists and replay buffer
+  // ===========================================================================
+  for (genvar e = 0; e < NUM_MSHRS; e++) begin : g_ready
+    assign lock_ready[e] = locked[e] && !busy[e];
+    assign way_ready[e]  = !locked[e];
+  end
+
+  iv_mshr_lists #(
+      .NUM_MSHRS(NUM_MSHRS),
+      .RB_SLOTS (RB_SLOTS)
+  ) u_lists (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .cmd       (cmd),
+      .b3_req    (b3_flit.req),
+      .b3_replay (b3_flit.replay),
+      .b3_line   (b3_flit.line),
+      .park_match(park_match),
+      .park_list (park_list),
+      .res_event (res_event),
+      .lock_ready(lock_ready),
+      .way_ready (way_ready),
+      .lock_empty(lock_empty),
+      .way_empty (way_empty),
+      .lock_busy (lock_busy),
+      .way_busy  (way_busy),
+      .lock_push (lock_push),
+      .way_push  (way_push),
+      .rb_free   (rb_free),
+      .rp_valid  (rp_valid),
+      .rp_flit   (rp_flit),
+      .rp_take   (rp_take)
+  );
+
+  // ===========================================================================
+  // Release
+  // ===========================================================================
+  // A lock ends once its work is done and its wait list is empty. The entry
+  // itself stays until requests waiting for a way in its set have replayed.
+  for (genvar e = 0; e < NUM_MSHRS; e++) begin : g_release
+    assign release_lock[e]  = locked[e] && !busy[e] && lock_empty[e] && !lock_busy[e] &&
+        !lock_push[e];
+    assign release_entry[e] = valid[e] && (!locked[e] || release_lock[e]) && way_empty[e] &&
+        !way_busy[e] && !way_push[e];
+  end
+
+  assign res_event = (|release_entry) || wb_freed;
+
+  // ===========================================================================
+  // Drain and snoop data write offers
+  // ===========================================================================
+  logic [NUM_MSHRS-1:0] drain_ready;
+  logic [NUM_MSHRS-1:0] snpwr_ready;
+
+  for (genvar e = 0; e < NUM_MSHRS; e++) begin : g_offer
+    assign drain_ready[e] = valid[e] && busy[e] && kind[e] == KIND_FILL && fill_beats[e] == 2'd2 &&
+        job_armed[e] && !job_pending[e] && !job_active[e] && !drain_issued[e];
+    assign snpwr_ready[e] = valid[e] && busy[e] && kind[e] == KIND_COHERENT &&
+        snpwr_needed[e] && !snpwr_issued[e];
+  end
+
+  always_comb begin
+    drain_valid = 1'b0;
+    drain_op    = BOP_DRAIN;
+    drain_entry = '0;
+    for (int e = NUM_MSHRS - 1; e >= 0; e--) begin
+      if (drain_ready[e] || snpwr_ready[e]) begin
+        drain_valid = 1'b1;
+        drain_op    = drain_ready[e] ? BOP_DRAIN : BOP_SNPWR;
+        drain_entry = MSHR_W'(e);
+      end
+    end
+    drain_way  = way[drain_entry[ENTRY_BITS-1:0]];
+    drain_line = line[drain_entry[ENTRY_BITS-1:0]];
+  end
+
+  // ===========================================================================
+  // Snoop jobs
+  // ===========================================================================
+  // An offer that was not taken is held until it is, as the handshake needs.
+  logic                  job_pick_valid;
+  logic [ENTRY_BITS-1:0] job_pick;
+  logic                  job_hold;
+  logic [ENTRY_BITS-1:0] job_hold_entry;
+
+  always_comb begin
+    job_pick_valid = 1'b0;
+    job_pick       = '0;
+    for (int e = NUM_MSHRS - 1; e >= 0; e--) begin
+      if (job_pending[e]) begin
+        job_pick_valid = 1'b1;
+        job_pick       = ENTRY_BITS'(e);
+      end
+    end
+    if (job_hold) begin
+      job_pick_valid = 1'b1;
+      job_pick       = job_hold_entry;
+    end
+  end
+
+  assign job_valid   = job_pick_valid;
+  assign job.entry   = MSHR_W'(job_pick);
+  assign job.line    = (kind[job_pick] == KIND_FILL) ? victim_line[job_pick] : line[job_pick];
+  assign job.kind    = job_kind[job_pick];
+  assign job.targets = job_targets[job_pick];
+
+  logic [ENTRY_BITS-1:0] done_index;
+  logic [ENTRY_BITS-1:0] snoop_index;
+
+  assign done_index  = done.entry[ENTRY_BITS-1:0];
+  assign snoop_index = snoop_data.entry[ENTRY_BITS-1:0];
+  assign snoop_to_wb = (kind[snoop_index] == KIND_FILL);
+
+  // ===========================================================================
+  // Memory reads
+  // ===========================================================================
+  logic                  rd_pick_valid;
+  logic [ENTRY_BITS-1:0] rd_pick;
+  logic                  rd_hold;
+  logic [ENTRY_BITS-1:0] rd_hold_entry;
+
+  always_comb begin
+    rd_pick_valid = 1'b0;
+    rd_pick       = '0;
+    for (int e = NUM_MSHRS - 1; e >= 0; e--) begin
+      if (rd_pending[e]) begin
+        rd_pick_valid = 1'b1;
+        rd_pick       = ENTRY_BITS'(e);
+      end
+    end
+    if (rd_hold) begin
+      rd_pick_valid = 1'b1;
+      rd_pick       = rd_hold_entry;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      rd_hold        <= 1'b0;
+      rd_hold_entry  <= '0;
+      job_hold       <= 1'b0;
+      job_hold_entry <= '0;
+    end else begin
+      rd_hold        <= mem.rd_valid && !mem.rd_ready;
+      rd_hold_entry  <= rd_pick;
+      job_hold       <= job_valid && !job_ready;
+      job_hold_entry <= job_pick;
+    end
+  end
+
+  assign mem.rd_valid        = rd_pick_valid;
+  assign mem.rd_req.line     = line[rd_pick];
+  assign mem.rd_req.entry    = MSHR_W'(rd_pick);
+  assign mem.rd_req.prefetch = 1'b0;
+  assign mem.promote_valid   = 1'b0;
+  assign mem.promote_entry   = '0;
+  assign mem.pf_ready        = 1'b0;
+
+  // ===========================================================================
+  // Write-back buffer
+  // ===========================================================================
+  logic wb_snoop_we;
+  logic wb_job_done;
+
+  assign wb_snoop_we = snoop_valid && snoop_to_wb;
+  assign wb_job_done = done_valid && kind[done_index] == KIND_FILL && has_wb[done_index];
+
+  iv_mshr_wb u_wb (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .alloc         (cmd.valid && cmd.alloc && cmd.wb_alloc),
+      .alloc_index   (cmd.wb),
+      .alloc_line    (cmd.victim_line),
+      .alloc_dirty   (cmd.wb_dirty),
+      .alloc_wait_job(cmd.job),
+      .free_valid    (wb_free_valid),
+      .free_index    (wb_free),
+      .query_line    (b3_flit.line),
+      .holds         (wb_holds),
+      .move_we       (move_we),
+      .move_index    (move_index),
+      .move_beat     (move_beat),
+      .move_data     (move_data),
+      .move_poison   (move_poison),
+      .moved         (arm_valid && has_wb[arm_entry[ENTRY_BITS-1:0]]),
+      .moved_index   (wb_index[arm_entry[ENTRY_BITS-1:0]]),
+      .snoop_we      (wb_snoop_we),
+      .snoop_index   (wb_index[snoop_index]),
+      .snoop_beat    (snoop_data.beat),
+      .snoop_data    (snoop_data.data),
+      .snoop_ready   (snoop_wb_ready),
+      .job_done      (wb_job_done),
+      .job_index     (wb_index[done_index]),
+      .job_dirty     (done.dirty),
+      .wb_valid      (mem.wb_valid),
+      .wb_beat       (mem.wb_beat),
+      .wb_ready      (mem.wb_ready),
+      .wb_done_valid (mem.wb_done_valid),
+      .wb_done       (mem.wb_done),
+      .freed         (wb_freed)
+  );
+
+  // ===========================================================================
+  // Entry updates
+  // ===========================================================================
+  logic [ENTRY_BITS-1:0] cmd_entry;
+  logic [ENTRY_BITS-1:0] fill_index;
+  logic [ENTRY_BITS-1:0] arm_index;
+  logic [ENTRY_BITS-1:0] done_op_index;
+
+  assign cmd_entry     = cmd.entry[ENTRY_BITS-1:0];
+  assign fill_index    = mem.fill.entry[ENTRY_BITS-1:0];
+  assign arm_index     = arm_entry[ENTRY_BITS-1:0];
+  assign done_op_index = done_entry[ENTRY_BITS-1:0];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      valid         <= '0;
+      locked        <= '0;
+      busy          <= '0;
+      victim_valid  <= '0;
+      job_armed     <= '0;
+      job_pending   <= '0;
+      job_active    <= '0;
+      outcome_valid <= '0;
+      rd_pending    <= '0;
+      fill_error    <= '0;
+      has_wb        <= '0;
+      drain_issued  <= '0;
+      snpwr_needed  <= '0;
+      snpwr_issued  <= '0;
+      for (int e = 0; e < NUM_MSHRS; e++) begin
+        kind[e]        <= KIND_FILL;
+        fill_beats[e]  <= '0;
+        job_kind[e]    <= SNP_INVALIDATE;
+        job_targets[e] <= '0;
+        outcome[e]     <= '0;
+        wb_index[e]    <= '0;
+        set[e]         <= '0;
+        way[e]         <= '0;
+      end
+    end else begin
+      for (int e = 0; e < NUM_MSHRS; e++) begin
+        if (release_lock[e]) locked[e] <= 1'b0;
+        if (release_entry[e]) valid[e] <= 1'b0;
+      end
+
+      // allocation, or conversion by the entry's own head
+      if (cmd.valid && cmd.alloc) begin
+        valid[cmd_entry]         <= 1'b1;
+        locked[cmd_entry]        <= 1'b1;
+        busy[cmd_entry]          <= 1'b1;
+        kind[cmd_entry]          <= cmd.kind;
+        set[cmd_entry]           <= cmd.set;
+        way[cmd_entry]           <= cmd.way;
+        victim_valid[cmd_entry]  <= cmd.victim_valid;
+        job_kind[cmd_entry]      <= cmd.job_kind;
+        job_targets[cmd_entry]   <= cmd.job_targets;
+        job_armed[cmd_entry]     <= (cmd.kind != KIND_FILL);
+        job_pending[cmd_entry]   <= cmd.job && (cmd.kind != KIND_FILL);
+        outcome_valid[cmd_entry] <= 1'b0;
+        rd_pending[cmd_entry]    <= (cmd.kind == KIND_FILL);
+        fill_beats[cmd_entry]    <= '0;
+        fill_error[cmd_entry]    <= 1'b0;
+        has_wb[cmd_entry]        <= cmd.wb_alloc;
+        wb_index[cmd_entry]      <= cmd.wb;
+        drain_issued[cmd_entry]  <= 1'b0;
+        snpwr_needed[cmd_entry]  <= 1'b0;
+        snpwr_issued[cmd_entry]  <= 1'b0;
+      end else if (cmd.valid && cmd.consume_done) begin
+        outcome_valid[b3_flit.entry[ENTRY_BITS-1:0]] <= 1'b0;
+      end
+
+      // victim moved: the back-invalidation may start
+      if (arm_valid) begin
+        job_armed[arm_index] <= 1'b1;
+        if (job_targets[arm_index] != '0 && victim_valid[arm_index]) begin
+          job_pending[arm_index] <= 1'b1;
+        end
+      end
+
+      if (job_valid && job_ready) begin
+        job_pending[job_pick] <= 1'b0;
+        job_active[job_pick]  <= 1'b1;
+      end
+
+      if (done_valid) begin
+        job_active[done_index] <= 1'b0;
+        if (kind[done_index] == KIND_COHERENT) begin
+          outcome_valid[done_index] <= 1'b1;
+          outcome[done_index]       <= done;
+          if (done.dirty) snpwr_needed[done_index] <= 1'b1;
+          else busy[done_index] <= 1'b0;
+        end
+      end
+
+      if (mem.rd_valid && mem.rd_ready) rd_pending[rd_pick] <= 1'b0;
+
+      if (mem.fill_valid) begin
+        fill_beats[fill_index] <= fill_beats[fill_index] + 1'b1;
+        if (mem.fill.error) fill_error[fill_index] <= 1'b1;
+      end
+
+      if (drain_take && drain_op == BOP_DRAIN) drain_issued[drain_entry[ENTRY_BITS-1:0]] <= 1'b1;
+      if (drain_take && drain_op == BOP_SNPWR) snpwr_issued[drain_entry[ENTRY_BITS-1:0]] <= 1'b1;
+      // Once the new line is in, the victim line is gone from the tags and its
+      // lock ends. Its waiters stay in order on this entry's list.
+      if (drain_done || snpwr_done) busy[done_op_index] <= 1'b0;
+      if (drain_done) victim_valid[done_op_index] <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (cmd.valid && cmd.alloc) begin
+      line[cmd_entry]        <= cmd.line;
+      victim_line[cmd_entry] <= cmd.victim_line;
+    end
+  end
+
+  // prefetches are not taken by this release
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic unused_prefetch;
+  assign unused_prefetch = mem.pf_valid ^ (^mem.pf_line);
+  /* verilator lint_on UNUSEDSIGNAL */
+
+endmodule

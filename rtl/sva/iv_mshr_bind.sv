@@ -1,0 +1,34 @@
+// -----------------------------------------------------------------------------
+// iv_mshr_bind.sv : attaches the transaction table checkers
+// -----------------------------------------------------------------------------
+
+bind iv_mshr iv_mshr_chk #(
+    .NUM_MSHRS(NUM_MSHRS),
+    .RB_SLOTS (RB_SLOTS)
+) u_mshr_chk (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .locked      (locked),
+    .line        (line),
+    .victim_valid(victim_valid),
+    .victim_line (victim_line),
+    .set         (set),
+    .way         (way),
+    .valid       (valid),
+    .cmd         (cmd),
+    .slot_valid  (u_lists.slot_valid),
+    .slot_list   (u_lists.slot_list),
+    .filled      (u_lists.filled),
+    .rb_free     (rb_free),
+    .wb_valid    (u_wb.valid),
+    .wb_line     (u_wb.line),
+    .job_valid   (job_valid),
+    .job         (job),
+    .job_ready   (job_ready),
+    .rd_valid    (mem.rd_valid),
+    .rd_req      (mem.rd_req),
+    .rd_ready    (mem.rd_ready),
+    .wbq_valid   (mem.wb_valid),
+    .wbq_beat    (mem.wb_beat),
+    .wbq_ready   (mem.wb_ready)
+);

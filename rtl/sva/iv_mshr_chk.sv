@@ -1,0 +1,165 @@
+// -----------------------------------------------------------------------------
+// iv_mshr_chk.sv : line lock, wait list and write-back checks
+// -----------------------------------------------------------------------------
+
+module iv_mshr_chk
+  import iv_pkg::*;
+  import iv_bank_pkg::*;
+#(
+    parameter int NUM_MSHRS = 16,
+    parameter int RB_SLOTS  = 24
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // transaction entries
+    input logic    [  NUM_MSHRS-1:0] locked,
+    input logic    [LINE_ADDR_W-1:0] line        [NUM_MSHRS],
+    input logic    [  NUM_MSHRS-1:0] victim_valid,
+    input logic    [LINE_ADDR_W-1:0] victim_line [NUM_MSHRS],
+    input logic    [      SET_W-1:0] set         [NUM_MSHRS],
+    input logic    [      WAY_W-1:0] way         [NUM_MSHRS],
+    input logic    [  NUM_MSHRS-1:0] valid,
+    // the checks read the allocation and list fields of the command
+    /* verilator lint_off UNUSEDSIGNAL */
+    input b3_cmd_t                   cmd,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // wait lists
+    input logic     [ RB_SLOTS-1:0] slot_valid,
+    input list_id_t                 slot_list [RB_SLOTS],
+    input logic     [2*NUM_MSHRS:0] filled,
+    input logic     [       RB_W:0] rb_free,
+
+    // write-back buffer
+    input logic [ WB_ENTRIES-1:0] wb_valid,
+    input logic [LINE_ADDR_W-1:0] wb_line [WB_ENTRIES],
+
+    // handshakes
+    input logic          job_valid,
+    input iv_snoop_job_t job,
+    input logic          job_ready,
+    input logic          rd_valid,
+    input iv_mem_rd_t    rd_req,
+    input logic          rd_ready,
+    input logic          wbq_valid,
+    input iv_wb_beat_t   wbq_beat,
+    input logic          wbq_ready
+);
+
+  function automatic int list_number(list_id_t id);
+    case (id.kind)
+      LIST_LOCK: return int'(id.index);
+      LIST_WAY:  return NUM_MSHRS + int'(id.index);
+      default:   return 2 * NUM_MSHRS;
+    endcase
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // One lock per line and per way
+  // ---------------------------------------------------------------------------
+  logic lock_conflict;
+  logic way_conflict;
+
+  always_comb begin
+    lock_conflict = 1'b0;
+    way_conflict  = 1'b0;
+    for (int e = 0; e < NUM_MSHRS; e++) begin
+      for (int f = 0; f < NUM_MSHRS; f++) begin
+        if (e != f && locked[e] && locked[f]) begin
+          if (line[e] == line[f]) lock_conflict = 1'b1;
+          if (victim_valid[f] && line[e] == victim_line[f]) lock_conflict = 1'b1;
+          if (victim_valid[e] && victim_valid[f] && victim_line[e] == victim_line[f]) begin
+            lock_conflict = 1'b1;
+          end
+          if (set[e] == set[f] && way[e] == way[f]) way_conflict = 1'b1;
+        end
+      end
+    end
+  end
+
+  a_one_lock_per_line :
+  assert property (@(posedge clk) disable iff (!rst_n) !lock_conflict);
+
+  a_one_lock_per_way :
+  assert property (@(posedge clk) disable iff (!rst_n) !way_conflict);
+
+  // an entry in use is only converted by the head of its own lock list
+  a_alloc_free_entry :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cmd.valid && cmd.alloc && valid[cmd.entry[$clog2(
+      NUM_MSHRS
+  )-1:0]] |-> locked[cmd.entry[$clog2(
+      NUM_MSHRS
+  )-1:0]] && cmd.from_list.kind == LIST_LOCK && cmd.from_list.index == cmd.entry);
+
+  // ---------------------------------------------------------------------------
+  // Wait lists well formed
+  // ---------------------------------------------------------------------------
+  logic orphan;
+  int   parked;
+
+  always_comb begin
+    orphan = 1'b0;
+    parked = 0;
+    for (int i = 0; i < RB_SLOTS; i++) begin
+      if (slot_valid[i]) begin
+        parked++;
+        if (!filled[list_number(slot_list[i])]) orphan = 1'b1;
+      end
+    end
+  end
+
+  a_parked_on_live_list :
+  assert property (@(posedge clk) disable iff (!rst_n) !orphan);
+
+  a_free_count :
+  assert property (@(posedge clk) disable iff (!rst_n) int'(rb_free) + parked == RB_SLOTS);
+
+  a_no_push_without_slot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      cmd.valid && cmd.push && cmd.new_slot |-> rb_free != '0);
+
+  // ---------------------------------------------------------------------------
+  // Write-back buffer holds a line once
+  // ---------------------------------------------------------------------------
+  logic wb_twice;
+
+  always_comb begin
+    wb_twice = 1'b0;
+    for (int i = 0; i < WB_ENTRIES; i++) begin
+      for (int j = i + 1; j < WB_ENTRIES; j++) begin
+        if (wb_valid[i] && wb_valid[j] && wb_line[i] == wb_line[j]) wb_twice = 1'b1;
+      end
+    end
+  end
+
+  a_wb_line_once :
+  assert property (@(posedge clk) disable iff (!rst_n) !wb_twice);
+
+  // ---------------------------------------------------------------------------
+  // Handshakes hold until taken
+  // ---------------------------------------------------------------------------
+  a_job_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      job_valid && !job_ready |=> job_valid && $stable(
+      job
+  ));
+
+  a_rd_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rd_valid && !rd_ready |=> rd_valid && $stable(
+      rd_req
+  ));
+
+  a_wb_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      wbq_valid && !wbq_ready |=> wbq_valid && $stable(
+      wbq_beat
+  ));
+
+  a_wb_beats_in_order :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      wbq_valid && wbq_ready && !wbq_beat.last |=> !wbq_valid || (wbq_beat.beat && wbq_beat.last));
+
+endmodule
