@@ -179,11 +179,11 @@ module iv_l2
     output logic                  irq
 );
 
-  localparam int NUM_SRCS     = NUM_PORTS + 1;
-  localparam int ERR_PORT0    = 0;
-  localparam int ERR_IO       = NUM_PORTS;
-  localparam int ERR_MEM      = NUM_PORTS + 1;
-  localparam int ERR_BANK0    = NUM_PORTS + 2;
+  localparam int NUM_SRCS = NUM_PORTS + 1;
+  localparam int ERR_PORT0 = 0;
+  localparam int ERR_IO = NUM_PORTS;
+  localparam int ERR_MEM = NUM_PORTS + 1;
+  localparam int ERR_BANK0 = NUM_PORTS + 2;
   localparam int NUM_ERR_SRCS = NUM_PORTS + 2 + NUM_BANKS;
 
   // ---------------------------------------------------------------------------
@@ -363,133 +363,137 @@ module iv_l2
   iv_csr #(
       .NUM_PORTS   (NUM_PORTS),
       .NUM_BANKS   (NUM_BANKS),
-      .NUM_ERR_SRCS(NUM_ERR_SRCS)
+      .NUM_ERR_SRCS(NUM_ERR_SRCS),
+      .NUM_WAYS    (NUM_WAYS),
+      .NUM_MSHRS   (NUM_MSHRS),
+      .NUM_SETS    (NUM_SETS)
   ) u_csr (
-      .clk  (clk),
-      .rst_n(rst_csr_n),
-      .apb  (apb),
-      .cfg  (cfg),
-      .err  (err),
-      .irq  (irq)
+      .clk        (clk),
+      .rst_n      (rst_csr_n),
+      .block_ready(block_ready),
+      .apb        (apb),
+      .cfg        (cfg),
+      .err        (err),
+      .irq        (irq)
   );
 
   // ---------------------------------------------------------------------------
   // Flat port mapping
   // ---------------------------------------------------------------------------
-  assign m0_axi_awvalid    = m_axi[0].awvalid;
-  assign m_axi[0].awready  = m0_axi_awready;
-  assign m0_axi_awid       = m_axi[0].awid;
-  assign m0_axi_awaddr     = m_axi[0].awaddr;
-  assign m0_axi_awlen      = m_axi[0].awlen;
-  assign m0_axi_awsize     = m_axi[0].awsize;
-  assign m0_axi_awburst    = m_axi[0].awburst;
-  assign m0_axi_awcache    = m_axi[0].awcache;
-  assign m0_axi_awprot     = m_axi[0].awprot;
-  assign m0_axi_wvalid     = m_axi[0].wvalid;
-  assign m_axi[0].wready   = m0_axi_wready;
-  assign m0_axi_wdata      = m_axi[0].wdata;
-  assign m0_axi_wstrb      = m_axi[0].wstrb;
-  assign m0_axi_wlast      = m_axi[0].wlast;
-  assign m0_axi_wuser      = m_axi[0].wuser;
-  assign m_axi[0].bvalid   = m0_axi_bvalid;
-  assign m0_axi_bready     = m_axi[0].bready;
-  assign m_axi[0].bid      = m0_axi_bid;
-  assign m_axi[0].bresp    = m0_axi_bresp;
-  assign m0_axi_arvalid    = m_axi[0].arvalid;
-  assign m_axi[0].arready  = m0_axi_arready;
-  assign m0_axi_arid       = m_axi[0].arid;
-  assign m0_axi_araddr     = m_axi[0].araddr;
-  assign m0_axi_arlen      = m_axi[0].arlen;
-  assign m0_axi_arsize     = m_axi[0].arsize;
-  assign m0_axi_arburst    = m_axi[0].arburst;
-  assign m0_axi_arcache    = m_axi[0].arcache;
-  assign m0_axi_arprot     = m_axi[0].arprot;
-  assign m_axi[0].rvalid   = m0_axi_rvalid;
-  assign m0_axi_rready     = m_axi[0].rready;
-  assign m_axi[0].rid      = m0_axi_rid;
-  assign m_axi[0].rdata    = m0_axi_rdata;
-  assign m_axi[0].rresp    = m0_axi_rresp;
-  assign m_axi[0].rlast    = m0_axi_rlast;
+  assign m0_axi_awvalid   = m_axi[0].awvalid;
+  assign m_axi[0].awready = m0_axi_awready;
+  assign m0_axi_awid      = m_axi[0].awid;
+  assign m0_axi_awaddr    = m_axi[0].awaddr;
+  assign m0_axi_awlen     = m_axi[0].awlen;
+  assign m0_axi_awsize    = m_axi[0].awsize;
+  assign m0_axi_awburst   = m_axi[0].awburst;
+  assign m0_axi_awcache   = m_axi[0].awcache;
+  assign m0_axi_awprot    = m_axi[0].awprot;
+  assign m0_axi_wvalid    = m_axi[0].wvalid;
+  assign m_axi[0].wready  = m0_axi_wready;
+  assign m0_axi_wdata     = m_axi[0].wdata;
+  assign m0_axi_wstrb     = m_axi[0].wstrb;
+  assign m0_axi_wlast     = m_axi[0].wlast;
+  assign m0_axi_wuser     = m_axi[0].wuser;
+  assign m_axi[0].bvalid  = m0_axi_bvalid;
+  assign m0_axi_bready    = m_axi[0].bready;
+  assign m_axi[0].bid     = m0_axi_bid;
+  assign m_axi[0].bresp   = m0_axi_bresp;
+  assign m0_axi_arvalid   = m_axi[0].arvalid;
+  assign m_axi[0].arready = m0_axi_arready;
+  assign m0_axi_arid      = m_axi[0].arid;
+  assign m0_axi_araddr    = m_axi[0].araddr;
+  assign m0_axi_arlen     = m_axi[0].arlen;
+  assign m0_axi_arsize    = m_axi[0].arsize;
+  assign m0_axi_arburst   = m_axi[0].arburst;
+  assign m0_axi_arcache   = m_axi[0].arcache;
+  assign m0_axi_arprot    = m_axi[0].arprot;
+  assign m_axi[0].rvalid  = m0_axi_rvalid;
+  assign m0_axi_rready    = m_axi[0].rready;
+  assign m_axi[0].rid     = m0_axi_rid;
+  assign m_axi[0].rdata   = m0_axi_rdata;
+  assign m_axi[0].rresp   = m0_axi_rresp;
+  assign m_axi[0].rlast   = m0_axi_rlast;
 
-  assign m1_axi_awvalid    = m_axi[1].awvalid;
-  assign m_axi[1].awready  = m1_axi_awready;
-  assign m1_axi_awid       = m_axi[1].awid;
-  assign m1_axi_awaddr     = m_axi[1].awaddr;
-  assign m1_axi_awlen      = m_axi[1].awlen;
-  assign m1_axi_awsize     = m_axi[1].awsize;
-  assign m1_axi_awburst    = m_axi[1].awburst;
-  assign m1_axi_awcache    = m_axi[1].awcache;
-  assign m1_axi_awprot     = m_axi[1].awprot;
-  assign m1_axi_wvalid     = m_axi[1].wvalid;
-  assign m_axi[1].wready   = m1_axi_wready;
-  assign m1_axi_wdata      = m_axi[1].wdata;
-  assign m1_axi_wstrb      = m_axi[1].wstrb;
-  assign m1_axi_wlast      = m_axi[1].wlast;
-  assign m1_axi_wuser      = m_axi[1].wuser;
-  assign m_axi[1].bvalid   = m1_axi_bvalid;
-  assign m1_axi_bready     = m_axi[1].bready;
-  assign m_axi[1].bid      = m1_axi_bid;
-  assign m_axi[1].bresp    = m1_axi_bresp;
-  assign m1_axi_arvalid    = m_axi[1].arvalid;
-  assign m_axi[1].arready  = m1_axi_arready;
-  assign m1_axi_arid       = m_axi[1].arid;
-  assign m1_axi_araddr     = m_axi[1].araddr;
-  assign m1_axi_arlen      = m_axi[1].arlen;
-  assign m1_axi_arsize     = m_axi[1].arsize;
-  assign m1_axi_arburst    = m_axi[1].arburst;
-  assign m1_axi_arcache    = m_axi[1].arcache;
-  assign m1_axi_arprot     = m_axi[1].arprot;
-  assign m_axi[1].rvalid   = m1_axi_rvalid;
-  assign m1_axi_rready     = m_axi[1].rready;
-  assign m_axi[1].rid      = m1_axi_rid;
-  assign m_axi[1].rdata    = m1_axi_rdata;
-  assign m_axi[1].rresp    = m1_axi_rresp;
-  assign m_axi[1].rlast    = m1_axi_rlast;
+  assign m1_axi_awvalid   = m_axi[1].awvalid;
+  assign m_axi[1].awready = m1_axi_awready;
+  assign m1_axi_awid      = m_axi[1].awid;
+  assign m1_axi_awaddr    = m_axi[1].awaddr;
+  assign m1_axi_awlen     = m_axi[1].awlen;
+  assign m1_axi_awsize    = m_axi[1].awsize;
+  assign m1_axi_awburst   = m_axi[1].awburst;
+  assign m1_axi_awcache   = m_axi[1].awcache;
+  assign m1_axi_awprot    = m_axi[1].awprot;
+  assign m1_axi_wvalid    = m_axi[1].wvalid;
+  assign m_axi[1].wready  = m1_axi_wready;
+  assign m1_axi_wdata     = m_axi[1].wdata;
+  assign m1_axi_wstrb     = m_axi[1].wstrb;
+  assign m1_axi_wlast     = m_axi[1].wlast;
+  assign m1_axi_wuser     = m_axi[1].wuser;
+  assign m_axi[1].bvalid  = m1_axi_bvalid;
+  assign m1_axi_bready    = m_axi[1].bready;
+  assign m_axi[1].bid     = m1_axi_bid;
+  assign m_axi[1].bresp   = m1_axi_bresp;
+  assign m1_axi_arvalid   = m_axi[1].arvalid;
+  assign m_axi[1].arready = m1_axi_arready;
+  assign m1_axi_arid      = m_axi[1].arid;
+  assign m1_axi_araddr    = m_axi[1].araddr;
+  assign m1_axi_arlen     = m_axi[1].arlen;
+  assign m1_axi_arsize    = m_axi[1].arsize;
+  assign m1_axi_arburst   = m_axi[1].arburst;
+  assign m1_axi_arcache   = m_axi[1].arcache;
+  assign m1_axi_arprot    = m_axi[1].arprot;
+  assign m_axi[1].rvalid  = m1_axi_rvalid;
+  assign m1_axi_rready    = m_axi[1].rready;
+  assign m_axi[1].rid     = m1_axi_rid;
+  assign m_axi[1].rdata   = m1_axi_rdata;
+  assign m_axi[1].rresp   = m1_axi_rresp;
+  assign m_axi[1].rlast   = m1_axi_rlast;
 
-  assign s_axi.awvalid     = s_axi_awvalid;
-  assign s_axi_awready     = s_axi.awready;
-  assign s_axi.awid        = s_axi_awid;
-  assign s_axi.awaddr      = s_axi_awaddr;
-  assign s_axi.awlen       = s_axi_awlen;
-  assign s_axi.awsize      = s_axi_awsize;
-  assign s_axi.awburst     = s_axi_awburst;
-  assign s_axi.awcache     = s_axi_awcache;
-  assign s_axi.awprot      = s_axi_awprot;
-  assign s_axi.wvalid      = s_axi_wvalid;
-  assign s_axi_wready      = s_axi.wready;
-  assign s_axi.wdata       = s_axi_wdata;
-  assign s_axi.wstrb       = s_axi_wstrb;
-  assign s_axi.wlast       = s_axi_wlast;
-  assign s_axi.wuser       = 1'b0;
-  assign s_axi_bvalid      = s_axi.bvalid;
-  assign s_axi.bready      = s_axi_bready;
-  assign s_axi_bid         = s_axi.bid;
-  assign s_axi_bresp       = s_axi.bresp;
-  assign s_axi.arvalid     = s_axi_arvalid;
-  assign s_axi_arready     = s_axi.arready;
-  assign s_axi.arid        = s_axi_arid;
-  assign s_axi.araddr      = s_axi_araddr;
-  assign s_axi.arlen       = s_axi_arlen;
-  assign s_axi.arsize      = s_axi_arsize;
-  assign s_axi.arburst     = s_axi_arburst;
-  assign s_axi.arcache     = s_axi_arcache;
-  assign s_axi.arprot      = s_axi_arprot;
-  assign s_axi_rvalid      = s_axi.rvalid;
-  assign s_axi.rready      = s_axi_rready;
-  assign s_axi_rid         = s_axi.rid;
-  assign s_axi_rdata       = s_axi.rdata;
-  assign s_axi_rresp       = s_axi.rresp;
-  assign s_axi_rlast       = s_axi.rlast;
+  assign s_axi.awvalid    = s_axi_awvalid;
+  assign s_axi_awready    = s_axi.awready;
+  assign s_axi.awid       = s_axi_awid;
+  assign s_axi.awaddr     = s_axi_awaddr;
+  assign s_axi.awlen      = s_axi_awlen;
+  assign s_axi.awsize     = s_axi_awsize;
+  assign s_axi.awburst    = s_axi_awburst;
+  assign s_axi.awcache    = s_axi_awcache;
+  assign s_axi.awprot     = s_axi_awprot;
+  assign s_axi.wvalid     = s_axi_wvalid;
+  assign s_axi_wready     = s_axi.wready;
+  assign s_axi.wdata      = s_axi_wdata;
+  assign s_axi.wstrb      = s_axi_wstrb;
+  assign s_axi.wlast      = s_axi_wlast;
+  assign s_axi.wuser      = 1'b0;
+  assign s_axi_bvalid     = s_axi.bvalid;
+  assign s_axi.bready     = s_axi_bready;
+  assign s_axi_bid        = s_axi.bid;
+  assign s_axi_bresp      = s_axi.bresp;
+  assign s_axi.arvalid    = s_axi_arvalid;
+  assign s_axi_arready    = s_axi.arready;
+  assign s_axi.arid       = s_axi_arid;
+  assign s_axi.araddr     = s_axi_araddr;
+  assign s_axi.arlen      = s_axi_arlen;
+  assign s_axi.arsize     = s_axi_arsize;
+  assign s_axi.arburst    = s_axi_arburst;
+  assign s_axi.arcache    = s_axi_arcache;
+  assign s_axi.arprot     = s_axi_arprot;
+  assign s_axi_rvalid     = s_axi.rvalid;
+  assign s_axi.rready     = s_axi_rready;
+  assign s_axi_rid        = s_axi.rid;
+  assign s_axi_rdata      = s_axi.rdata;
+  assign s_axi_rresp      = s_axi.rresp;
+  assign s_axi_rlast      = s_axi.rlast;
 
-  assign apb.psel          = apb_psel;
-  assign apb.penable       = apb_penable;
-  assign apb.pwrite        = apb_pwrite;
-  assign apb.paddr         = apb_paddr;
-  assign apb.pwdata        = apb_pwdata;
-  assign apb.pstrb         = apb_pstrb;
-  assign apb.pprot         = apb_pprot;
-  assign apb_prdata        = apb.prdata;
-  assign apb_pready        = apb.pready;
-  assign apb_pslverr       = apb.pslverr;
+  assign apb.psel         = apb_psel;
+  assign apb.penable      = apb_penable;
+  assign apb.pwrite       = apb_pwrite;
+  assign apb.paddr        = apb_paddr;
+  assign apb.pwdata       = apb_pwdata;
+  assign apb.pstrb        = apb_pstrb;
+  assign apb.pprot        = apb_pprot;
+  assign apb_prdata       = apb.prdata;
+  assign apb_pready       = apb.pready;
+  assign apb_pslverr      = apb.pslverr;
 
 endmodule

@@ -1,1 +1,4 @@
+rtl/csr/iv_csr_pkg.sv
+rtl/csr/iv_csr_err.sv
+rtl/csr/iv_csr_bump.sv
 rtl/csr/iv_csr.sv

@@ -1,54 +1,586 @@
 // -----------------------------------------------------------------------------
-// iv_csr.sv : register unit, reset values only in this release
+// iv_csr.sv : APB register unit
 // -----------------------------------------------------------------------------
 
 module iv_csr
   import iv_pkg::*;
+  import iv_csr_pkg::*;
 #(
     parameter int NUM_PORTS    = 16,
     parameter int NUM_BANKS    = 8,
-    parameter int NUM_ERR_SRCS = 26
+    parameter int NUM_ERR_SRCS = 26,
+    parameter int NUM_WAYS     = 16,
+    parameter int NUM_MSHRS    = 16,
+    parameter int NUM_SETS     = 256
 ) (
-    input  logic          clk,
-    input  logic          rst_n,
+    input  logic           clk,
+    input  logic           rst_n,
+    input  logic           block_ready,
            iv_apb_if.slave apb,
-           iv_cfg_if.csr  cfg,
-           iv_err_if.dst  err[NUM_ERR_SRCS],
-    output logic          irq
+           iv_cfg_if.csr   cfg,
+           iv_err_if.dst   err        [NUM_ERR_SRCS],
+    output logic           irq
 );
 
-  // The register file is not built yet. Every APB access completes in its
-  // access phase with PSLVERR and reads zero, and the units see reset values.
+  localparam logic [MAX_WAYS-1:0] WAY_MASK = MAX_WAYS'((33'd1 << NUM_WAYS) - 33'd1);
 
-  // ---------------------------------------------------------------------------
-  // APB
-  // ---------------------------------------------------------------------------
-  assign apb.pready  = 1'b1;
-  assign apb.pslverr = apb.psel & apb.penable;
-  assign apb.prdata  = '0;
+  // Initialization ends within NUM_SETS + 16 cycles of the external reset
+  // release, and this unit leaves reset two cycles after that release.
 
-  // ---------------------------------------------------------------------------
-  // Configuration at reset values
-  // ---------------------------------------------------------------------------
-  assign cfg.desc        = '0;
-  assign cfg.part_mask   = '1;
-  assign cfg.req_class   = '0;
-  assign cfg.quota       = '0;
-  assign cfg.pf_enable   = 1'b0;
-  assign cfg.pf_distance = '0;
-  assign cfg.ovf_reset   = '0;
+  typedef enum logic [5:0] {
+    REG_NONE,
+    REG_ID,
+    REG_VERSION,
+    REG_BUILD0,
+    REG_BUILD1,
+    REG_STATUS,
+    REG_DESC_CTRL,
+    REG_BASE_LO,
+    REG_BASE_HI,
+    REG_OVF_BASE_LO,
+    REG_OVF_BASE_HI,
+    REG_OVF_LINES_LO,
+    REG_OVF_LINES_HI,
+    REG_PART_MASK,
+    REG_REQ_CLASS0,
+    REG_REQ_CLASS1,
+    REG_QUOTA,
+    REG_PF_CTRL,
+    REG_MAINT_CTRL,
+    REG_MAINT_STATUS,
+    REG_MAINT_START_LO,
+    REG_MAINT_START_HI,
+    REG_MAINT_END_LO,
+    REG_MAINT_END_HI,
+    REG_MAINT_PINNED_COUNT,
+    REG_MAINT_PINNED_ADDR_LO,
+    REG_MAINT_PINNED_ADDR_HI,
+    REG_RAS_INJECT,
+    REG_ERR_COUNT,
+    REG_ERR_LOG_STATUS,
+    REG_ERR_LOG_OVERFLOW,
+    REG_ERR_LOG_CODE,
+    REG_ERR_LOG_INFO,
+    REG_ERR_LOG_ADDR_LO,
+    REG_ERR_LOG_ADDR_HI,
+    REG_ERR_LOG_POP,
+    REG_IRQ_STATUS,
+    REG_IRQ_ENABLE,
+    REG_BUMP_LO,
+    REG_BUMP_HI
+  } csr_reg_e;
 
-  assign irq             = 1'b0;
+  typedef struct packed {csr_reg_e kind;} csr_sel_t;
 
-  // verilator lint_off UNUSEDSIGNAL
-  // error events are collected once the register file is built
-  logic [NUM_ERR_SRCS-1:0] err_valid;
-  for (genvar s = 0; s < NUM_ERR_SRCS; s++) begin : g_err
-    assign err_valid[s] = err[s].valid ^ (^err[s].event_data);
+  // ===========================================================================
+  // Address decode
+  // ===========================================================================
+  function automatic csr_sel_t decode(logic [APB_ADDR_W-1:0] addr);
+    csr_sel_t sel;
+    sel.kind = REG_NONE;
+    if (addr[15:12] == 4'h1) begin
+      if (!addr[11] && !addr[3] && 32'(addr[10:8]) < NUM_BANKS) begin
+        sel.kind = addr[2] ? REG_BUMP_HI : REG_BUMP_LO;
+      end
+    end else if (addr[15:11] == 5'd0) begin
+      unique case (addr[10:8])
+        3'h0: begin
+          unique case (addr[7:0])
+            8'h00:   sel.kind = REG_ID;
+            8'h04:   sel.kind = REG_VERSION;
+            8'h08:   sel.kind = REG_BUILD0;
+            8'h0C:   sel.kind = REG_BUILD1;
+            8'h10:   sel.kind = REG_STATUS;
+            default: sel.kind = REG_NONE;
+          endcase
+        end
+        3'h1, 3'h2: begin
+          unique case (addr[4:2])
+            3'd0:    sel.kind = REG_DESC_CTRL;
+            3'd1:    sel.kind = REG_BASE_LO;
+            3'd2:    sel.kind = REG_BASE_HI;
+            3'd3:    sel.kind = REG_OVF_BASE_LO;
+            3'd4:    sel.kind = REG_OVF_BASE_HI;
+            3'd5:    sel.kind = REG_OVF_LINES_LO;
+            3'd6:    sel.kind = REG_OVF_LINES_HI;
+            default: sel.kind = REG_NONE;
+          endcase
+        end
+        3'h3: begin
+          if (addr[7:4] == 4'h0) begin
+            sel.kind = REG_PART_MASK;
+          end else if (addr[7:0] == 8'h10) begin
+            sel.kind = REG_REQ_CLASS0;
+          end else if (addr[7:0] == 8'h14) begin
+            sel.kind = REG_REQ_CLASS1;
+          end else if (addr[7:6] == 2'b01 && 32'(addr[5:2]) < NUM_PORTS) begin
+            sel.kind = REG_QUOTA;
+          end else if (addr[7:0] == 8'h80) begin
+            sel.kind = REG_PF_CTRL;
+          end
+        end
+        3'h4: begin
+          unique case (addr[7:0])
+            8'h00:   sel.kind = REG_MAINT_CTRL;
+            8'h04:   sel.kind = REG_MAINT_STATUS;
+            8'h08:   sel.kind = REG_MAINT_START_LO;
+            8'h0C:   sel.kind = REG_MAINT_START_HI;
+            8'h10:   sel.kind = REG_MAINT_END_LO;
+            8'h14:   sel.kind = REG_MAINT_END_HI;
+            8'h18:   sel.kind = REG_MAINT_PINNED_COUNT;
+            8'h1C:   sel.kind = REG_MAINT_PINNED_ADDR_LO;
+            8'h20:   sel.kind = REG_MAINT_PINNED_ADDR_HI;
+            8'h30:   sel.kind = REG_RAS_INJECT;
+            default: sel.kind = REG_NONE;
+          endcase
+        end
+        3'h5: begin
+          if (addr[7:2] != 6'd0 && 32'(addr[7:2]) <= NUM_ERR_CODES) begin
+            sel.kind = REG_ERR_COUNT;
+          end
+        end
+        3'h6: begin
+          unique case (addr[7:0])
+            8'h00:   sel.kind = REG_ERR_LOG_STATUS;
+            8'h04:   sel.kind = REG_ERR_LOG_OVERFLOW;
+            8'h08:   sel.kind = REG_ERR_LOG_CODE;
+            8'h0C:   sel.kind = REG_ERR_LOG_INFO;
+            8'h10:   sel.kind = REG_ERR_LOG_ADDR_LO;
+            8'h14:   sel.kind = REG_ERR_LOG_ADDR_HI;
+            8'h18:   sel.kind = REG_ERR_LOG_POP;
+            default: sel.kind = REG_NONE;
+          endcase
+        end
+        3'h7: begin
+          unique case (addr[7:0])
+            8'h00:   sel.kind = REG_IRQ_STATUS;
+            8'h04:   sel.kind = REG_IRQ_ENABLE;
+            default: sel.kind = REG_NONE;
+          endcase
+        end
+        default: sel.kind = REG_NONE;
+      endcase
+    end
+    return sel;
+  endfunction
+
+  // ===========================================================================
+  // APB slave
+  // ===========================================================================
+  // Decode and read data are registered in the setup cycle, so an access
+  // completes in its first cycle with prdata and pslverr straight from flops.
+  logic                      apb_psel;
+  logic                      apb_penable;
+  logic                      apb_pwrite;
+  logic     [APB_ADDR_W-1:0] apb_paddr;
+  logic     [          31:0] apb_pwdata;
+  logic     [           3:0] apb_pstrb;
+  logic                      apb_pready;
+  logic                      apb_pslverr;
+  logic     [          31:0] apb_prdata;
+
+  csr_sel_t                  sel;
+  logic                      access_error;
+  logic                      before_access;
+  logic                      write_fire;
+  logic     [          31:0] read_value;
+
+  assign apb_psel = apb.psel;
+  assign apb_penable = apb.penable;
+  assign apb_pwrite = apb.pwrite;
+  assign apb_paddr = apb.paddr;
+  assign apb_pwdata = apb.pwdata;
+  assign apb_pstrb = apb.pstrb;
+
+  assign sel = decode(apb_paddr);
+  assign access_error  = sel.kind == REG_NONE || apb_paddr[1:0] != 2'b00 ||
+      (apb_pwrite && apb_pstrb != 4'hF);
+  assign before_access = apb_psel && !(apb_penable && apb_pready);
+  assign write_fire = apb_psel && apb_penable && apb_pready && apb_pwrite && !apb_pslverr;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      apb_pready  <= 1'b0;
+      apb_pslverr <= 1'b0;
+      apb_prdata  <= '0;
+    end else begin
+      apb_pready  <= 1'b1;
+      apb_pslverr <= before_access && access_error;
+      apb_prdata  <= (before_access && !apb_pwrite && !access_error) ? read_value : '0;
+    end
   end
-  logic unused_inputs;
-  assign unused_inputs = ^{clk, rst_n, apb.pwrite, apb.paddr, apb.pwdata, apb.pstrb, apb.pprot,
-                           err_valid, NUM_PORTS[0], NUM_BANKS[0]};
-  // verilator lint_on UNUSEDSIGNAL
+
+  // protection attributes are ignored
+  logic unused_pprot;
+  assign unused_pprot = ^apb.pprot;
+
+  assign apb.pready   = apb_pready;
+  assign apb.pslverr  = apb_pslverr;
+  assign apb.prdata   = apb_prdata;
+
+  // ===========================================================================
+  // Write strobes
+  // ===========================================================================
+  logic                  write_desc;
+  logic [   TABLE_W-1:0] table_index;
+  logic [    PORT_W-1:0] port_index;
+  logic [   CLASS_W-1:0] class_index;
+  logic [           4:0] code_index;
+  logic [    BANK_W-1:0] bump_bank;
+  logic [   TABLE_W-1:0] bump_table;
+  logic [NUM_TABLES-1:0] ovf_write;
+  logic [NUM_TABLES-1:0] ovf_reset;
+
+  // Register numbers are taken from the address bits directly, so the wide
+  // read multiplexers start without waiting for the decode.
+  assign table_index = {apb_paddr[9], apb_paddr[7:5]};
+  assign port_index = apb_paddr[5:2];
+  assign class_index = apb_paddr[3:2];
+  assign code_index = apb_paddr[6:2];
+  assign bump_bank = apb_paddr[10:8];
+  assign bump_table = apb_paddr[7:4];
+  assign write_desc  = write_fire && sel.kind inside {
+      REG_DESC_CTRL, REG_BASE_LO, REG_BASE_HI, REG_OVF_BASE_LO, REG_OVF_BASE_HI,
+      REG_OVF_LINES_LO, REG_OVF_LINES_HI};
+
+  always_comb begin
+    ovf_write = '0;
+    if (write_fire && sel.kind inside {REG_OVF_BASE_LO, REG_OVF_BASE_HI, REG_OVF_LINES_LO,
+                                       REG_OVF_LINES_HI}) begin
+      ovf_write[table_index] = 1'b1;
+    end
+  end
+
+  // The restart pulse follows the write by a cycle, so the banks see it
+  // together with the new descriptor.
+  always_ff @(posedge clk) begin
+    if (!rst_n) ovf_reset <= '0;
+    else ovf_reset <= ovf_write;
+  end
+
+  // ===========================================================================
+  // Descriptors
+  // ===========================================================================
+  iv_desc_t [NUM_TABLES-1:0] desc;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      desc <= '0;
+    end else if (write_desc) begin
+      unique case (sel.kind)
+        REG_DESC_CTRL: begin
+          desc[table_index].enable         <= apb_pwdata[0];
+          desc[table_index].key16          <= apb_pwdata[1];
+          desc[table_index].chain_limit_m1 <= apb_pwdata[5:4];
+          desc[table_index].log2_buckets   <= apb_pwdata[12:8];
+        end
+        REG_BASE_LO:      desc[table_index].base_line[25:0] <= apb_pwdata[31:6];
+        REG_BASE_HI:      desc[table_index].base_line[33:26] <= apb_pwdata[7:0];
+        REG_OVF_BASE_LO:  desc[table_index].ovf_base_line[25:0] <= apb_pwdata[31:6];
+        REG_OVF_BASE_HI:  desc[table_index].ovf_base_line[33:26] <= apb_pwdata[7:0];
+        REG_OVF_LINES_LO: desc[table_index].ovf_lines[31:0] <= apb_pwdata;
+        REG_OVF_LINES_HI: desc[table_index].ovf_lines[33:32] <= apb_pwdata[1:0];
+        default:          ;
+      endcase
+    end
+  end
+
+  // ===========================================================================
+  // Partitions, classes, quotas and prefetch
+  // ===========================================================================
+  logic [NUM_CLASSES-1:0][   MAX_WAYS-1:0] part_mask;
+  logic [  NUM_PORTS-1:0][    CLASS_W-1:0] engine_class;
+  logic [    CLASS_W-1:0]                  host_class;
+  logic [    CLASS_W-1:0]                  prefetch_class;
+  logic [  NUM_PORTS-1:0][PIN_COUNT_W-1:0] quota;
+  logic                                    pf_enable;
+  logic [            3:0]                  pf_distance;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      part_mask      <= {NUM_CLASSES{WAY_MASK}};
+      engine_class   <= '0;
+      host_class     <= '0;
+      prefetch_class <= '0;
+      quota          <= '0;
+      pf_enable      <= 1'b0;
+      pf_distance    <= '0;
+    end else if (write_fire) begin
+      unique case (sel.kind)
+        REG_PART_MASK: part_mask[class_index] <= apb_pwdata[MAX_WAYS-1:0] & WAY_MASK;
+        REG_REQ_CLASS0: begin
+          for (int p = 0; p < NUM_PORTS; p++) engine_class[p] <= apb_pwdata[2*p+:CLASS_W];
+        end
+        REG_REQ_CLASS1: begin
+          host_class     <= apb_pwdata[1:0];
+          prefetch_class <= apb_pwdata[3:2];
+        end
+        REG_QUOTA: begin
+          for (int p = 0; p < NUM_PORTS; p++) begin
+            if (port_index == PORT_W'(p)) quota[p] <= apb_pwdata[PIN_COUNT_W-1:0];
+          end
+        end
+        REG_PF_CTRL: begin
+          pf_enable   <= apb_pwdata[0];
+          pf_distance <= apb_pwdata[7:4];
+        end
+        default:       ;
+      endcase
+    end
+  end
+
+  // ===========================================================================
+  // Maintenance and injection
+  // ===========================================================================
+  // Sweeps and injection are not built in this release. The fields hold what
+  // is written, START has no effect and the status reads idle.
+  logic [            1:0] maint_op;
+  logic                   maint_by_table;
+  logic [    TABLE_W-1:0] maint_table;
+  logic [LINE_ADDR_W-1:0] maint_start;
+  logic [LINE_ADDR_W-1:0] maint_end;
+  logic                   ras_arm;
+  logic [            1:0] ras_target;
+  logic                   ras_double;
+  logic [            2:0] ras_bank;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      maint_op       <= '0;
+      maint_by_table <= 1'b0;
+      maint_table    <= '0;
+      maint_start    <= '0;
+      maint_end      <= '0;
+      ras_arm        <= 1'b0;
+      ras_target     <= '0;
+      ras_double     <= 1'b0;
+      ras_bank       <= '0;
+    end else if (write_fire) begin
+      unique case (sel.kind)
+        REG_MAINT_CTRL: begin
+          maint_op       <= apb_pwdata[5:4];
+          maint_by_table <= apb_pwdata[8];
+          maint_table    <= apb_pwdata[15:12];
+        end
+        REG_MAINT_START_LO: maint_start[25:0] <= apb_pwdata[31:6];
+        REG_MAINT_START_HI: maint_start[33:26] <= apb_pwdata[7:0];
+        REG_MAINT_END_LO:   maint_end[25:0] <= apb_pwdata[31:6];
+        REG_MAINT_END_HI:   maint_end[33:26] <= apb_pwdata[7:0];
+        REG_RAS_INJECT: begin
+          ras_arm    <= apb_pwdata[0];
+          ras_target <= apb_pwdata[5:4];
+          ras_double <= apb_pwdata[8];
+          ras_bank   <= apb_pwdata[14:12];
+        end
+        default: ;
+      endcase
+    end
+  end
+
+  // ===========================================================================
+  // Status
+  // ===========================================================================
+  logic status_ready;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) status_ready <= 1'b0;
+    else status_ready <= block_ready;
+  end
+
+  // ===========================================================================
+  // Error log and interrupt
+  // ===========================================================================
+  logic          [NUM_ERR_SRCS-1:0]       src_valid;
+  iv_err_event_t [NUM_ERR_SRCS-1:0]       src_event;
+  logic          [ NUM_ERR_CODES:1]       count_clear;
+  logic          [ NUM_ERR_CODES:1][31:0] err_count;
+  logic                                   overflow_clear;
+  logic          [            31:0]       overflow_count;
+  logic                                   log_pop;
+  logic          [ LOG_COUNT_W-1:0]       log_count;
+  logic                                   log_valid;
+  logic          [             4:0]       log_unit;
+  logic          [             4:0]       log_code;
+  logic          [      ADDR_W-1:0]       log_addr;
+  logic          [            15:0]       log_info;
+  logic          [    IRQ_BITS-1:0]       irq_clear;
+  logic          [    IRQ_BITS-1:0]       irq_enable;
+  logic          [    IRQ_BITS-1:0]       irq_status;
+
+  for (genvar s = 0; s < NUM_ERR_SRCS; s++) begin : g_src
+    assign src_valid[s] = err[s].valid;
+    assign src_event[s] = err[s].event_data;
+  end
+
+  always_comb begin
+    for (int n = 1; n <= NUM_ERR_CODES; n++) begin
+      count_clear[n] = write_fire && sel.kind == REG_ERR_COUNT && code_index == 5'(n);
+    end
+  end
+
+  assign overflow_clear = write_fire && sel.kind == REG_ERR_LOG_OVERFLOW;
+  assign log_pop = write_fire && sel.kind == REG_ERR_LOG_POP;
+  assign irq_clear = (write_fire && sel.kind == REG_IRQ_STATUS) ? apb_pwdata[IRQ_BITS-1:0] : '0;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) irq_enable <= '0;
+    else if (write_fire && sel.kind == REG_IRQ_ENABLE) irq_enable <= apb_pwdata[IRQ_BITS-1:0];
+  end
+
+  iv_csr_err #(
+      .NUM_PORTS(NUM_PORTS),
+      .NUM_BANKS(NUM_BANKS),
+      .NUM_SRCS (NUM_ERR_SRCS)
+  ) u_err (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .src_valid     (src_valid),
+      .src_event     (src_event),
+      .count_clear   (count_clear),
+      .count         (err_count),
+      .overflow_clear(overflow_clear),
+      .overflow_count(overflow_count),
+      .log_pop       (log_pop),
+      .log_count     (log_count),
+      .log_valid     (log_valid),
+      .log_unit      (log_unit),
+      .log_code      (log_code),
+      .log_addr      (log_addr),
+      .log_info      (log_info),
+      .irq_clear     (irq_clear),
+      .irq_enable    (irq_enable),
+      .maint_done    (1'b0),
+      .irq_status    (irq_status),
+      .irq           (irq)
+  );
+
+  // ===========================================================================
+  // Bump pointers
+  // ===========================================================================
+  logic [NUM_TABLES-1:0][LINE_ADDR_W-1:0] ovf_base_lines;
+  logic [          31:0]                  bump_lo;
+  logic [          31:0]                  bump_hi;
+
+  always_comb begin
+    for (int t = 0; t < NUM_TABLES; t++) ovf_base_lines[t] = desc[t].ovf_base_line;
+  end
+
+  iv_csr_bump #(
+      .NUM_BANKS(NUM_BANKS)
+  ) u_bump (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .write_lo     (write_fire && sel.kind == REG_BUMP_LO),
+      .write_hi     (write_fire && sel.kind == REG_BUMP_HI),
+      .write_bank   (bump_bank),
+      .write_table  (bump_table),
+      .write_data   (apb_pwdata),
+      .restart      (ovf_reset),
+      .ovf_base_line(ovf_base_lines),
+      .read_bank    (bump_bank),
+      .read_table   (bump_table),
+      .read_lo      (bump_lo),
+      .read_hi      (bump_hi)
+  );
+
+  // ===========================================================================
+  // Read data
+  // ===========================================================================
+  iv_desc_t                   read_desc;
+  logic     [           31:0] class0;
+  logic     [PIN_COUNT_W-1:0] read_quota;
+  logic     [           31:0] read_count;
+
+  assign read_desc = desc[table_index];
+
+  always_comb begin
+    class0     = '0;
+    read_quota = '0;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      class0[2*p+:CLASS_W] = engine_class[p];
+      if (port_index == PORT_W'(p)) read_quota = quota[p];
+    end
+  end
+
+  always_comb begin
+    read_count = '0;
+    for (int n = 1; n <= NUM_ERR_CODES; n++) begin
+      if (code_index == 5'(n)) read_count = err_count[n];
+    end
+  end
+
+  always_comb begin
+    read_value = '0;
+    unique case (sel.kind)
+      REG_ID: read_value = CSR_ID;
+      REG_VERSION: read_value = CSR_VERSION;
+      REG_BUILD0:
+      read_value = {
+        3'd0, 5'(NUM_MSHRS), 3'd0, 5'(NUM_WAYS), 4'd0, 4'(NUM_BANKS), 3'd0, 5'(NUM_PORTS)
+      };
+      REG_BUILD1: read_value = {3'd0, 5'(NUM_TABLES), 4'd0, 4'(REQ_CREDITS), 7'd0, 9'(NUM_SETS)};
+      REG_STATUS: read_value = {31'd0, status_ready};
+      REG_DESC_CTRL:
+      read_value = {
+        19'd0,
+        read_desc.log2_buckets,
+        2'd0,
+        read_desc.chain_limit_m1,
+        2'd0,
+        read_desc.key16,
+        read_desc.enable
+      };
+      REG_BASE_LO: read_value = {read_desc.base_line[25:0], 6'd0};
+      REG_BASE_HI: read_value = {24'd0, read_desc.base_line[33:26]};
+      REG_OVF_BASE_LO: read_value = {read_desc.ovf_base_line[25:0], 6'd0};
+      REG_OVF_BASE_HI: read_value = {24'd0, read_desc.ovf_base_line[33:26]};
+      REG_OVF_LINES_LO: read_value = read_desc.ovf_lines[31:0];
+      REG_OVF_LINES_HI: read_value = {30'd0, read_desc.ovf_lines[33:32]};
+      REG_PART_MASK: read_value = 32'(part_mask[class_index]);
+      REG_REQ_CLASS0: read_value = class0;
+      REG_REQ_CLASS1: read_value = {28'd0, prefetch_class, host_class};
+      REG_QUOTA: read_value = 32'(read_quota);
+      REG_PF_CTRL: read_value = {24'd0, pf_distance, 3'd0, pf_enable};
+      REG_MAINT_CTRL: read_value = {16'd0, maint_table, 3'd0, maint_by_table, 2'd0, maint_op, 4'd0};
+      REG_MAINT_START_LO: read_value = {maint_start[25:0], 6'd0};
+      REG_MAINT_START_HI: read_value = {24'd0, maint_start[33:26]};
+      REG_MAINT_END_LO: read_value = {maint_end[25:0], 6'd0};
+      REG_MAINT_END_HI: read_value = {24'd0, maint_end[33:26]};
+      REG_RAS_INJECT:
+      read_value = {17'd0, ras_bank, 3'd0, ras_double, 2'd0, ras_target, 3'd0, ras_arm};
+      REG_ERR_COUNT: read_value = read_count;
+      REG_ERR_LOG_STATUS: read_value = 32'(log_count);
+      REG_ERR_LOG_OVERFLOW: read_value = overflow_count;
+      REG_ERR_LOG_CODE: read_value = {log_valid, 18'd0, log_unit, 3'd0, log_code};
+      REG_ERR_LOG_INFO: read_value = {16'd0, log_info};
+      REG_ERR_LOG_ADDR_LO: read_value = log_addr[31:0];
+      REG_ERR_LOG_ADDR_HI: read_value = {24'd0, log_addr[39:32]};
+      REG_IRQ_STATUS: read_value = {24'd0, irq_status};
+      REG_IRQ_ENABLE: read_value = {24'd0, irq_enable};
+      REG_BUMP_LO: read_value = bump_lo;
+      REG_BUMP_HI: read_value = bump_hi;
+      default: read_value = '0;
+    endcase
+  end
+
+  // ===========================================================================
+  // Configuration outputs
+  // ===========================================================================
+  always_comb begin
+    cfg.req_class = '0;
+    cfg.quota     = '0;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      cfg.req_class[p] = engine_class[p];
+      cfg.quota[p]     = quota[p];
+    end
+    cfg.req_class[SRC_IO]       = host_class;
+    cfg.req_class[SRC_PREFETCH] = prefetch_class;
+  end
+
+  assign cfg.desc        = desc;
+  assign cfg.part_mask   = part_mask;
+  assign cfg.pf_enable   = pf_enable;
+  assign cfg.pf_distance = pf_distance;
+  assign cfg.ovf_reset   = ovf_reset;
 
 endmodule

@@ -13,3 +13,5 @@ rtl/sva/iv_mshr_chk.sv
 rtl/sva/iv_mshr_bind.sv
 rtl/sva/iv_mem_chk.sv
 rtl/sva/iv_mem_bind.sv
+rtl/sva/iv_csr_chk.sv
+rtl/sva/iv_csr_bind.sv

@@ -1,0 +1,126 @@
+// -----------------------------------------------------------------------------
+// iv_csr_chk.sv : register bus and error log assertions
+// -----------------------------------------------------------------------------
+
+module iv_csr_chk
+  import iv_pkg::*;
+  import iv_csr_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // APB
+    input logic                  apb_psel,
+    input logic                  apb_penable,
+    input logic                  apb_pwrite,
+    input logic [APB_ADDR_W-1:0] apb_paddr,
+    input logic [          31:0] apb_pwdata,
+    input logic                  apb_pready,
+    input logic                  apb_pslverr,
+    input logic [          31:0] apb_prdata,
+
+    // error log
+    input logic [LOG_COUNT_W-1:0] log_count,
+    input logic [  LOG_PTR_W-1:0] wr_ptr,
+    input logic [  LOG_PTR_W-1:0] rd_ptr,
+    input logic                   pop_fire,
+    input logic [            5:0] num_loggable,
+    input logic [            5:0] num_written,
+    input logic [            5:0] num_overflow,
+    input logic [            5:0] space,
+
+    // interrupt
+    input logic [IRQ_BITS-1:0] irq_status,
+    input logic [IRQ_BITS-1:0] irq_enable,
+    input logic                irq
+);
+
+  // ===========================================================================
+  // APB handshake
+  // ===========================================================================
+  a_ready_in_reset :
+  assert property (@(posedge clk) !rst_n |=> !apb_pready);
+
+  a_zero_wait :
+  assert property (@(posedge clk) rst_n && $past(rst_n) |-> apb_pready);
+
+  a_setup_then_access :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      apb_psel && !apb_penable |=> apb_psel && apb_penable);
+
+  a_enable_needs_select :
+  assert property (@(posedge clk) disable iff (!rst_n) apb_penable |-> apb_psel);
+
+  a_request_stable :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      apb_psel && !(apb_penable && apb_pready) |=>
+      $stable(
+      apb_paddr
+  ) && $stable(
+      apb_pwrite
+  ) && (!apb_pwrite || $stable(
+      apb_pwdata
+  )));
+
+  a_error_in_access :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      apb_pslverr |-> apb_psel && apb_penable && apb_pready);
+
+  a_read_data_in_read :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      apb_prdata != '0 |-> apb_psel && apb_penable && !apb_pwrite && !apb_pslverr);
+
+  // ===========================================================================
+  // Error log
+  // ===========================================================================
+  a_log_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) log_count <= LOG_COUNT_W'(LOG_DEPTH));
+
+  a_log_pointers :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      log_count[LOG_PTR_W-1:0] == LOG_PTR_W'(wr_ptr - rd_ptr));
+
+  a_log_space :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      num_written <= space && num_written + num_overflow == num_loggable);
+
+  a_overflow_only_full :
+  assert property (@(posedge clk) disable iff (!rst_n) num_overflow != '0 |-> num_written == space);
+
+  a_pop_not_empty :
+  assert property (@(posedge clk) disable iff (!rst_n) pop_fire |-> log_count != '0);
+
+  a_log_step :
+  assert property (@(posedge clk) rst_n && $past(
+      rst_n
+  ) |-> log_count == $past(
+      log_count
+  ) + $past(
+      num_written[LOG_COUNT_W-1:0]
+  ) - LOG_COUNT_W'($past(
+      pop_fire
+  )));
+
+  // ===========================================================================
+  // Interrupt
+  // ===========================================================================
+  a_irq_level :
+  assert property (@(posedge clk) rst_n && $past(
+      rst_n
+  ) |-> irq == $past(
+      |(irq_status & irq_enable)
+  ));
+
+  // ===========================================================================
+  // Coverage
+  // ===========================================================================
+  c_log_full :
+  cover property (@(posedge clk) disable iff (!rst_n) log_count == LOG_COUNT_W'(LOG_DEPTH));
+  c_overflow :
+  cover property (@(posedge clk) disable iff (!rst_n) num_overflow != '0 && num_written != '0);
+  c_many_events :
+  cover property (@(posedge clk) disable iff (!rst_n) num_loggable > 6'd1);
+  c_error :
+  cover property (@(posedge clk) disable iff (!rst_n) apb_pslverr);
+
+endmodule
