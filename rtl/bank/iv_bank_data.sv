@@ -159,8 +159,11 @@ module iv_bank_data
   logic [DATA_ADDR_W-1:0] data_addr;
   logic [    DCODE_W-1:0] data_rdata;
 
-  assign data_en   = b4_data_op.valid || b5_data_op.valid;
-  assign data_addr = {access_op.set[SET_BITS-1:0], access_op.way[WAY_BITS-1:0], access_beat};
+  assign data_en = b4_data_op.valid || b5_data_op.valid;
+  // The set is scaled by the line count of a set, so a way count that is not a
+  // power of two leaves no hole in the array. For 8 or 16 ways it is a shift.
+  assign data_addr = DATA_ADDR_W'(access_op.set[SET_BITS-1:0]) * DATA_ADDR_W'(NUM_WAYS * BEATS_PER_LINE)
+                   + DATA_ADDR_W'({access_op.way[WAY_BITS-1:0], access_beat});
 
   iv_ram_1p #(
       .WIDTH(DCODE_W),

@@ -58,7 +58,7 @@ module iv_io
                            axi.wdata, axi.wstrb, axi.wlast, axi.wuser, axi.bready, axi.arvalid,
                            axi.arid, axi.araddr, axi.arlen, axi.arsize, axi.arburst, axi.arcache,
                            axi.arprot, axi.rready, xbar.req_ready, xbar.rsp_valid, xbar.rsp_beat,
-                           xbar.snp_valid, xbar.snp, xbar.snpr_ready};
+                           xbar.snp_valid, xbar.snp, xbar.snpr_ready, NUM_BANKS[0]};
   // verilator lint_on UNUSEDSIGNAL
 
 endmodule
