@@ -1,0 +1,200 @@
+# -----------------------------------------------------------------------------
+# synth.mk : synthesis, timing, layout and equivalence targets
+# -----------------------------------------------------------------------------
+
+BUILD_DIR      ?= build
+RTL_LIST       ?= rtl/iv_l2.f
+TOP            ?= iv_l2
+
+SYN_DIR        ?= $(BUILD_DIR)/syn
+SYN_SCRIPT     := tools/syn/synth.tcl
+SYN_SUMMARY    := python3 tools/syn/summary.py
+SYN_SDC        := syn/iv_l2.sdc
+SYN_EFFORT     ?= high
+SYN_THREADS    ?= $(shell nproc)
+SYNTH_TOOL     := gatesyn
+ROUTER         := $(shell command -v laypnr)
+EQUIV_TOOL     := eqcheck
+
+# -----------------------------------------------------------------------------
+# Libraries: ASAP7 slow corner, RVT
+# -----------------------------------------------------------------------------
+# FLOW_HOME comes from the environment of the flow's installation; without it
+# the library paths below do not exist and every synthesis run fails.
+ASAP7_DIR      := $(FLOW_HOME)/platforms/asap7
+ASAP7_LIB_DIR  := $(ASAP7_DIR)/lib/NLDM
+SYN_CELL_LIBS  := $(addprefix $(ASAP7_LIB_DIR)/asap7sc7p5t_, \
+                    AO_RVT_SS_nldm_211120.lib.gz \
+                    INVBUF_RVT_SS_nldm_220122.lib.gz \
+                    OA_RVT_SS_nldm_211120.lib.gz \
+                    SEQ_RVT_SS_nldm_220123.lib \
+                    SIMPLE_RVT_SS_nldm_211120.lib.gz)
+SYN_MACROS     := $(basename $(notdir $(wildcard rtl/common/macros/fake*.sv)))
+SYN_MACRO_LIBS := $(addprefix $(ASAP7_LIB_DIR)/,$(addsuffix .lib,$(SYN_MACROS)))
+SYN_LEFS       := $(ASAP7_DIR)/lef/asap7_tech_1x_201209.lef \
+                  $(ASAP7_DIR)/lef/asap7sc7p5t_28_R_1x_220121a.lef \
+                  $(addprefix $(ASAP7_DIR)/lef/,$(addsuffix .lef,$(SYN_MACROS)))
+
+# The macro libraries come last: the first library sets the time unit (ps).
+SYN_LIBS       := $(SYN_CELL_LIBS) $(SYN_MACRO_LIBS)
+
+# Package and interfaces, ahead of every unit's list
+SYN_BASE_FILES := $(shell grep -v -e '^-f' -e '$(TOP).sv' $(RTL_LIST))
+
+# -----------------------------------------------------------------------------
+# Units: file lists and representative parameters
+# -----------------------------------------------------------------------------
+SYN_COMMON            := rtl/common/common.f
+SYN_LISTS_iv_port     := $(SYN_COMMON) rtl/port/port.f
+SYN_LISTS_iv_xbar     := $(SYN_COMMON) rtl/xbar/xbar.f
+SYN_LISTS_iv_dir      := $(SYN_COMMON) rtl/dir/dir.f
+SYN_LISTS_iv_dir_decide := $(SYN_COMMON) rtl/dir/dir.f
+SYN_LISTS_iv_bank     := $(SYN_COMMON) rtl/dir/dir.f rtl/bank/bank.f
+SYN_LISTS_iv_mem      := $(SYN_COMMON) rtl/mem/mem.f
+SYN_LISTS_iv_csr      := $(SYN_COMMON) rtl/csr/csr.f
+SYN_LISTS_iv_io       := $(SYN_COMMON) rtl/io/io.f
+
+# name : top : parameters (commas between them)
+SYN_RUNS := \
+  iv_port:iv_port:NUM_BANKS=8 \
+  iv_dir:iv_dir:NUM_PORTS=16,NUM_MSHRS=16 \
+  iv_dir_decide:iv_dir_decide: \
+  iv_fifo-288x4:iv_fifo:WIDTH=288,DEPTH=4 \
+  iv_rr_arb-17:iv_rr_arb:N=17 \
+  iv_age_matrix-17:iv_age_matrix:N=17 \
+  iv_crc32_bytes-8:iv_crc32_bytes:BYTES=8 \
+  iv_secded_enc-64:iv_secded_enc:DATA_W=64 \
+  iv_secded_dec-64:iv_secded_dec:DATA_W=64 \
+  iv_plru_pick-16:iv_plru_pick:WAYS=16 \
+  iv_plru_update-16:iv_plru_update:WAYS=16 \
+  iv_ram_1p-288x8192:iv_ram_1p:WIDTH=288,DEPTH=8192 \
+  iv_ram_1r1w-544x256:iv_ram_1r1w:WIDTH=544,DEPTH=256 \
+  iv_xbar:iv_xbar:NUM_PORTS=16,NUM_BANKS=8 \
+  iv_mem:iv_mem:NUM_BANKS=8 \
+  iv_bank-small:iv_bank:NUM_PORTS=4,NUM_BANKS=2,NUM_WAYS=8,NUM_MSHRS=4,NUM_SETS=16 \
+  iv_bank-layout:iv_bank:NUM_PORTS=4,NUM_BANKS=2,NUM_WAYS=16,NUM_MSHRS=16,NUM_SETS=32 \
+  iv_bank-default:iv_bank:NUM_PORTS=16,NUM_BANKS=8,NUM_WAYS=16,NUM_MSHRS=16,NUM_SETS=256
+
+syn_gparams = $(patsubst -G%,%,$(1))
+
+# -----------------------------------------------------------------------------
+# One synthesis run
+# -----------------------------------------------------------------------------
+# $(1) name  $(2) top  $(3) parameters  $(4) sources and lists  $(5) folder
+define syn_run
+	@mkdir -p $(5)
+	@rm -rf $(5)/run.json $(5)/summary.txt $(5)/stages
+	@echo "synthesis of $(1) in $(5)"
+	@$(SYNTH_TOOL) --run-record $(5)/run.json $(SYN_SCRIPT) \
+	  top=$(2) "params=$(3)" "sources=$(4)" \
+	  defines=IV_ASAP7_MACROS "blackboxes=$(SYN_MACROS)" \
+	  "libs=$(SYN_LIBS)" "lefs=$(SYN_LEFS)" sdc=$(SYN_SDC) \
+	  netlist=$(5)/netlist.v stages=$(5)/stages \
+	  effort=$(SYN_EFFORT) threads=$(SYN_THREADS) \
+	  > $(5)/synth.log 2>&1 \
+	  || { tail -30 $(5)/synth.log; echo "FAIL synth $(1)"; exit 1; }
+	$(SYN_SUMMARY) $(5)/synth.log $(5)/run.json $(1) "$(3)" | tee $(5)/summary.txt
+endef
+
+.PHONY: synth synth-unit synth-units synth-layout synth-equiv pnr pnr-equiv equiv-unit
+
+# make synth-unit UNIT=iv_port [PARAMS="NUM_BANKS=8"] [TAG=name]
+UNIT   ?=
+PARAMS ?=
+TAG    ?=
+synth-unit:
+	@test -n "$(UNIT)" || { echo "FAIL synth-unit: UNIT is not set"; exit 1; }
+	$(call syn_run,$(UNIT)$(if $(TAG),-$(TAG)),$(UNIT),$(PARAMS),$(SYN_BASE_FILES) $(or $(SYN_LISTS_$(UNIT)),$(SYN_COMMON)),$(SYN_DIR)/unit/$(UNIT)$(if $(TAG),-$(TAG)))
+
+# every listed run, then one table
+synth-units:
+	@status=0; \
+	for run in $(SYN_RUNS); do \
+	  name=$${run%%:*}; rest=$${run#*:}; top=$${rest%%:*}; params=$${rest#*:}; \
+	  tag=$${name#$$top}; tag=$${tag#-}; \
+	  $(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) synth-unit UNIT=$$top TAG=$$tag "PARAMS=$$(echo $$params | tr , " ")" \
+	    > /dev/null 2>&1 || status=1; \
+	  summary=$(SYN_DIR)/unit/$$name/summary.txt; \
+	  if [ -s $$summary ] && grep -q "^clock" $$summary; then \
+	    printf "%-24s %s\n" "$$name" "$$(grep -E '^(cells|area|slack)' $$summary | awk -F'  +' '{printf "%s=%s  ", $$1, $$2}')"; \
+	  else echo "$$name: FAIL (no summary)"; status=1; fi; \
+	done; exit $$status
+
+# -----------------------------------------------------------------------------
+# Full default build (2 MiB), outside CI
+# -----------------------------------------------------------------------------
+synth:
+	$(call syn_run,$(TOP)-default,$(TOP),$(call syn_gparams,$(PARAMS_default)),$(RTL_LIST),$(SYN_DIR)/default)
+
+# -----------------------------------------------------------------------------
+# Layout build: synthesis, then the OpenROAD flow with the router
+# -----------------------------------------------------------------------------
+PNR_DIR        ?= $(BUILD_DIR)/pnr
+PNR_CONFIG     := $(abspath syn/config.mk)
+PNR_NETLIST    := $(abspath $(SYN_DIR)/layout/netlist.v)
+PNR_RESULTS    := $(abspath $(PNR_DIR))/results/asap7/iv_l2_layout/base
+PNR_TARGET     ?= finish
+
+# -o keeps the flow from synthesizing again over the given netlist.
+PNR_FLOW := $(MAKE) --no-print-directory -C $(PNR_DIR) -f $(FLOW_HOME)/Makefile \
+              DESIGN_CONFIG=$(PNR_CONFIG) WORK_HOME=$(abspath $(PNR_DIR)) \
+              OPENROAD_EXE=$(ROUTER) SYNTH_NETLIST_FILES=$(PNR_NETLIST) \
+              NUM_CORES=$(SYN_THREADS) \
+              -o $(PNR_RESULTS)/1_2_yosys.v -o $(PNR_RESULTS)/1_2_yosys.sdc
+
+synth-layout:
+	$(call syn_run,$(TOP)-layout,$(TOP),$(call syn_gparams,$(PARAMS_layout)),$(RTL_LIST),$(SYN_DIR)/layout)
+
+pnr: synth-layout
+	@mkdir -p $(PNR_RESULTS)
+	cp $(PNR_NETLIST) $(PNR_RESULTS)/1_2_yosys.v
+	cp syn/iv_l2.sdc $(PNR_RESULTS)/1_2_yosys.sdc
+	$(PNR_FLOW) $(PNR_TARGET) > $(PNR_DIR)/flow.log 2>&1 \
+	  || { tail -40 $(PNR_DIR)/flow.log; echo "FAIL pnr at $(PNR_TARGET)"; exit 1; }
+	python3 tools/syn/pnr_summary.py $(abspath $(PNR_DIR)) | tee $(PNR_DIR)/summary.txt
+
+# -----------------------------------------------------------------------------
+# Equivalence of a netlist with the RTL
+# -----------------------------------------------------------------------------
+EQUIV_WALL     ?= 3600
+syn_sources = $(foreach word,$(1),$(if $(filter %.f,$(word)),-f $(word),$(word)))
+
+# The checker refuses inputs in its own folder, so they go one folder below.
+# $(1) name  $(2) top  $(3) parameters  $(4) sources  $(5) netlist  $(6) stages  $(7) folder
+define equiv_run
+	@rm -rf $(7) && mkdir -p $(7)/in
+	@echo "equivalence of $(1) in $(7)"
+	@cp $(5) $(7)/in/netlist.v
+	@if [ -d "$(6)" ]; then cp -r $(6) $(7)/in/stages; fi
+	@$(SYNTH_TOOL) ref --top $(2) $(foreach param,$(3),-G $(param)) -D IV_ASAP7_MACROS \
+	  $(foreach box,$(SYN_MACROS),--blackbox $(box)) $(foreach lib,$(SYN_LIBS),--lib $(lib)) \
+	  -o $(7)/in/ref.v --findings $(7)/in/ref.found $(call syn_sources,$(4)) \
+	  > $(7)/ref.log 2>&1 || { tail -20 $(7)/ref.log; echo "FAIL equiv $(1): reference"; exit 1; }
+	@{ echo "input_paths:"; \
+	   echo "  - ['in/ref.v', 'in/ref.v.boxes']"; \
+	   echo "  - ['in/netlist.v', 'in/ref.v.boxes']"; \
+	   echo "verilog_design1_top: '$(2)'"; \
+	   echo "verilog_design2_top: '$(2)'"; \
+	   echo "liberty_files: [$$(printf "'%s', " $(SYN_LIBS) | sed 's/, $$//')]"; \
+	   echo "mode: replace"; \
+	   echo "golden_x: free"; \
+	   echo "coarse_cells: true"; \
+	   echo "clock: ['clk']"; \
+	   if [ -d $(7)/in/stages ]; then echo "hints: ['in/stages']"; fi; \
+	   echo "budget_wall_s: $(EQUIV_WALL)"; \
+	   echo "report_json: equiv.json"; } > $(7)/job.yaml
+	@cd $(7) && $(EQUIV_TOOL) --config job.yaml > equiv.log 2>&1; \
+	  code=$$?; tail -5 equiv.log; \
+	  if [ $$code -eq 0 ]; then echo "PASS equiv $(1)"; else echo "FAIL equiv $(1) (exit $$code)"; exit 1; fi
+endef
+
+equiv-unit:
+	@test -n "$(UNIT)" || { echo "FAIL equiv-unit: UNIT is not set"; exit 1; }
+	$(call equiv_run,$(UNIT)$(if $(TAG),-$(TAG)),$(UNIT),$(PARAMS),$(SYN_BASE_FILES) $(or $(SYN_LISTS_$(UNIT)),$(SYN_COMMON)),$(SYN_DIR)/unit/$(UNIT)$(if $(TAG),-$(TAG))/netlist.v,$(abspath $(SYN_DIR)/unit/$(UNIT)$(if $(TAG),-$(TAG))/stages),$(SYN_DIR)/unit/$(UNIT)$(if $(TAG),-$(TAG))/equiv)
+
+# routed netlist of the layout build against the RTL
+pnr-equiv:
+	$(call equiv_run,$(TOP)-layout-routed,$(TOP),$(call syn_gparams,$(PARAMS_layout)),$(RTL_LIST),$(PNR_RESULTS)/6_final.v,$(abspath $(SYN_DIR)/layout/stages),$(PNR_DIR)/equiv)
+
+synth-equiv:
+	$(call equiv_run,$(TOP)-layout,$(TOP),$(call syn_gparams,$(PARAMS_layout)),$(RTL_LIST),$(SYN_DIR)/layout/netlist.v,$(abspath $(SYN_DIR)/layout/stages),$(SYN_DIR)/layout/equiv)
