@@ -10,6 +10,7 @@ RTL_LIST     := rtl/iv_l2.f
 SVA_LIST     := rtl/sva/sva.f
 
 include tools/tools.mk
+include tools/synth.mk
 
 # -----------------------------------------------------------------------------
 # Builds

@@ -1,0 +1,53 @@
+# -----------------------------------------------------------------------------
+# config.mk : layout build settings for the OpenROAD flow on ASAP7
+# -----------------------------------------------------------------------------
+
+# The caller gives SYNTH_NETLIST_FILES, the synthesized netlist of the layout
+# build (4 ports, 2 banks, 16 ways, 16 MSHRs, 32 sets per bank).
+ifeq ($(strip $(SYNTH_NETLIST_FILES)),)
+$(error SYNTH_NETLIST_FILES must name the layout netlist)
+endif
+
+# -----------------------------------------------------------------------------
+# Design
+# -----------------------------------------------------------------------------
+export PLATFORM            = asap7
+export DESIGN_NAME         = iv_l2
+export DESIGN_NICKNAME     = iv_l2_layout
+export VERILOG_FILES       = $(SYNTH_NETLIST_FILES)
+export SDC_FILE            = $(DESIGN_DIR)/iv_l2.sdc
+
+# -----------------------------------------------------------------------------
+# Macros
+# -----------------------------------------------------------------------------
+IV_MACROS                  = $(basename $(notdir $(wildcard $(DESIGN_DIR)/../rtl/common/macros/fake*.sv)))
+export ADDITIONAL_LEFS     = $(foreach macro,$(IV_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS     = $(foreach macro,$(IV_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+export GDS_ALLOW_EMPTY     = fake.*
+
+# Halo in um on each side, as the RAM wrappers assume when they pick a tiling.
+export MACRO_PLACE_HALO    = 2 2
+
+# -----------------------------------------------------------------------------
+# Corners
+# -----------------------------------------------------------------------------
+export CORNER               = WC
+export CORNERS              = WC BC
+export WC_LIB_FILES         = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES         = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# -----------------------------------------------------------------------------
+# Floorplan and placement
+# -----------------------------------------------------------------------------
+export CORE_UTILIZATION     = 40
+export CORE_ASPECT_RATIO    = 1
+export CORE_MARGIN          = 2
+export PLACE_DENSITY        = 0.60
+
+# -----------------------------------------------------------------------------
+# Hooks
+# -----------------------------------------------------------------------------
+# The reset paths are cut in the constraints until the reset net is buffered.
+# From the timing repair after placement on, they are timed.
+export PRE_REPAIR_TIMING_POST_PLACE_TCL = $(DESIGN_DIR)/time_reset.tcl
+export PRE_CTS_TCL                      = $(DESIGN_DIR)/time_reset.tcl
