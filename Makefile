@@ -21,7 +21,7 @@ PARAMS_performance := -GNUM_PORTS=16 -GNUM_BANKS=8 -GNUM_WAYS=16 -GNUM_MSHRS=16 
 PARAMS_layout      := -GNUM_PORTS=4  -GNUM_BANKS=2 -GNUM_WAYS=16 -GNUM_MSHRS=16 -GNUM_SETS=32
 PARAMS_small       := -GNUM_PORTS=4  -GNUM_BANKS=2 -GNUM_WAYS=8  -GNUM_MSHRS=4  -GNUM_SETS=16
 
-.PHONY: all lint test elab model formal coverage mutants ci clean
+.PHONY: all lint test test-unit test-top elab model formal coverage mutants ci clean
 all: lint elab test
 
 # -----------------------------------------------------------------------------
@@ -71,6 +71,13 @@ test-top:
 	python3 dv/run_top.py --build-dir $(BUILD_DIR)/top
 
 # -----------------------------------------------------------------------------
+# Deliberate faults: each drawn fault against its own test
+# -----------------------------------------------------------------------------
+mutants:
+	@mkdir -p $(BUILD_DIR)/mutants
+	python3 dv/mutants/run.py --build-dir $(BUILD_DIR)/mutants --jobs 4
+
+# -----------------------------------------------------------------------------
 # Protocol and pipeline models (outside CI)
 # -----------------------------------------------------------------------------
 model:
@@ -85,5 +92,7 @@ clean:
 ci:
 	@mkdir -p $(BUILD_DIR)
 	@rm -f $(BUILD_DIR)/ci.log
-	-$(MAKE) --no-print-directory -k lint elab test 2>&1 | tee $(BUILD_DIR)/ci.log
+	-$(MAKE) --no-print-directory -k -j4 lint elab test-unit 2>&1 | tee $(BUILD_DIR)/ci.log
+	-$(MAKE) --no-print-directory -k test-top 2>&1 | tee -a $(BUILD_DIR)/ci.log
+	-$(MAKE) --no-print-directory -k mutants 2>&1 | tee -a $(BUILD_DIR)/ci.log
 	@python3 dv/ci_summary.py $(BUILD_DIR)/ci.log

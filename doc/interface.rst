@@ -45,13 +45,14 @@ release builds it.
      - ``s_axi_awready``, ``s_axi_wready`` and ``s_axi_arready`` are held low, and
        ``s_axi_bvalid`` and ``s_axi_rvalid`` stay low
    * - Registers, error log and interrupt
-     - not built
-     - every APB access completes with ``apb_pslverr`` high and reads zero, and ``irq``
-       stays low. The units run with the reset values of section 14.
+     - built
+     - as specified, except that the maintenance control, range and error-injection
+       registers and the bump pointers are plain storage: a maintenance start has no
+       effect, the maintenance status reads idle and no pointer reaches a bank
    * - Data SECDED, tag parity, state SECDED and poison
      - built with the bank
-     - poison reaches engines from memory read errors (section 11.3), and no error event is
-       visible because the error log is not built
+     - poison reaches engines from memory read errors (section 11.3), and error events
+       reach the error log
    * - Scrubbing, clean and invalidate sweeps, error injection
      - not built
      - none

@@ -8,7 +8,7 @@ import sys
 passed = failed = 0
 make_errors = 0
 for line in open(sys.argv[1], encoding="utf-8", errors="replace"):
-    match = re.match(r"^(PASS|FAIL) (\S+)", line)
+    match = re.match(r"^(PASS|FAIL)\s+(\S+)", line)
     if match:
         if match.group(1) == "PASS":
             passed += 1
