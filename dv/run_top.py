@@ -109,11 +109,40 @@ def run_job(entry, prepared, backend, build_dir, timeout):
     return judge(entry, work, results, code, timed_out, elapsed)
 
 
+# assertion reports of both simulators: "ERROR: file:line: [ProcAssertFail] ..."
+# followed by "Time: t  Scope: name", and "[t] %Error: file:line: Assertion failed in name"
+ASSERT_TIMED = re.compile(r"ERROR: (\S+): \[ProcAssertFail\].*\n\s*Time: (\d+)\s+Scope: (\S+)"
+                          r"|\[(\d+)\] %Error: (\S+) Assertion failed in (\S+)")
+ASSERT_UNTIMED = re.compile(r"^ERROR: (\S+\.sv:\d+): (?!\[ProcAssertFail\])", re.MULTILINE)
+
+
+def assertion_failures(log):
+    """Returns the assertion failures after time 0 and the number reported
+    at time 0 or without a time."""
+    late, early = [], 0
+    for match in ASSERT_TIMED.finditer(log):
+        where, time, scope = (match.group(1), match.group(2), match.group(3)) \
+            if match.group(1) else (match.group(5), match.group(4), match.group(6))
+        if int(time) > 0:
+            late.append(f"{scope.rstrip(':')} ({where.rstrip(':')}) at {time}")
+        else:
+            early += 1
+    early += len(ASSERT_UNTIMED.findall(log))
+    return late, early
+
+
 def judge(entry, work, results, code, timed_out, elapsed):
     log = (work / "log.txt").read_text(errors="replace")
     metrics = re.findall(r"IVTB_METRIC (.*)", log)
     outcome = {"entry": entry, "name": job_name(entry), "elapsed": elapsed,
                "metrics": metrics, "log": str(work / "log.txt"), "message": ""}
+    late, early = assertion_failures(log)
+    if early:
+        outcome["metrics"] = metrics + [f"assertion_failures_at_time_0={early}"]
+    if late:
+        outcome.update(status="FAIL", message=f"{len(late)} assertion failures, first "
+                                              f"{late[0]}")
+        return outcome
     if timed_out:
         outcome.update(status="FAIL", message="time-out")
         return outcome

@@ -2,6 +2,7 @@
 # verilator_sim.py : Verilator build and run of the cocotb tests, with coverage
 # -----------------------------------------------------------------------------
 
+import hashlib
 import os
 import subprocess
 from pathlib import Path
@@ -29,12 +30,30 @@ def prepare(files, top, parameters, work_dir):
     ]
     argv += [f"-G{name}={value}" for name, value in parameters.items()]
     argv.append(str(share / "lib" / "verilator" / "verilator.cpp"))
+    binary = work_dir / top
+    stamp = work_dir / "build.stamp"
+    signature = build_signature(argv, files)
+    if binary.is_file() and stamp.is_file() and stamp.read_text() == signature:
+        return {"binary": str(binary)}
+    stamp.unlink(missing_ok=True)
     with open(work_dir / "build.log", "w") as log:
         subprocess.run(argv, check=True, stdout=log, stderr=subprocess.STDOUT)
         jobs = str(max(1, (os.cpu_count() or 2) // 2))
         subprocess.run(["make", "-j", jobs, "-C", str(work_dir), "-f", "Vtop.mk"],
                        check=True, stdout=log, stderr=subprocess.STDOUT)
-    return {"binary": str(work_dir / top)}
+    stamp.write_text(signature)
+    return {"binary": str(binary)}
+
+
+def build_signature(argv, files):
+    """Command line and source modification times; a model whose signature
+    is unchanged is not rebuilt."""
+    digest = hashlib.sha256("\0".join(argv).encode())
+    for line in Path(files).read_text().splitlines():
+        source = Path(line)
+        if source.is_file():
+            digest.update(f"{line}:{source.stat().st_mtime_ns}".encode())
+    return digest.hexdigest()
 
 
 def command(prepared, seed, random_init=None):

@@ -48,6 +48,8 @@ class AxiMemory:
         self.rng = rng
         self.report = report
         self.held_lines = set()
+        self.held_reads = set()
+        self.error_beats = {}
         self.reset()
         self.max_reads_outstanding = 0
         self.reads_accepted = 0
@@ -128,13 +130,15 @@ class AxiMemory:
         cfg, rng = self.config, self.rng
         # with interleave, a burst may be left after its first beat for another
         if self.r_current is not None and cfg.interleave and self.r_current[4] == 1 \
-                and self.reads and self.reads[0][0] <= cycle and rng.random() < 0.5:
+                and self._read_due(cycle) is not None and rng.random() < 0.5:
             self.r_parked.append(self.r_current)
             self.r_current = None
         if self.r_current is None and self.r_parked and rng.random() < 0.5:
             self.r_current = self.r_parked.pop(0)
-        if self.r_current is None and self.reads and self.reads[0][0] <= cycle:
-            _, arid, line, beats, resp = self.reads.popleft()
+        position = self._read_due(cycle) if self.r_current is None else None
+        if position is not None:
+            _, arid, line, beats, resp = self.reads[position]
+            del self.reads[position]
             self.r_current = [arid, line, beats, resp, 0]
         if self.r_current is None and self.r_parked:
             self.r_current = self.r_parked.pop(0)
@@ -142,6 +146,15 @@ class AxiMemory:
             arid, _, beats, resp, beat = self.r_current
             out.update(rvalid=1, rid=arid, rdata=beats[beat], rresp=resp[beat],
                        rlast=int(beat == 1))
+
+    def _read_due(self, cycle):
+        # reads of lines in held_reads stay queued until the test lets them go
+        for position, entry in enumerate(self.reads):
+            if entry[0] > cycle:
+                return None
+            if entry[2] not in self.held_reads:
+                return position
+        return None
 
     # -------------------------------------------------------------------------
     # Sample: the transfers that the coming clock edge makes
@@ -195,7 +208,10 @@ class AxiMemory:
         self._check(line not in self.writes_by_line,
                     f"read of line {line:#x} while its write-back is outstanding")
         resp = [RESP_OKAY, RESP_OKAY]
-        if self.memory.read_fails(line):
+        if line in self.error_beats:
+            for beat in self.error_beats[line]:
+                resp[beat] = RESP_SLVERR
+        elif self.memory.read_fails(line):
             resp[self.rng.randrange(2)] = RESP_SLVERR
             if self.rng.random() < 0.5:
                 resp = [RESP_SLVERR, RESP_SLVERR]

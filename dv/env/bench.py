@@ -277,6 +277,8 @@ class L2Bench:
         if name in coverage.COHERENT_OPS:
             coverage.sample_request(name, "miss" if request.miss else "hit",
                                     self._directory_bin(request.held_before))
+            if request.poison:
+                coverage.sample_poison(name, "miss" if request.miss else "hit")
         else:
             coverage.sample_release(name, request.snooped)
 

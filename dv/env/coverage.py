@@ -52,6 +52,13 @@ def sample_memory_error(kind):
     pass
 
 
+@CoverPoint("top.poison.opcode", xf=lambda op, outcome: op, bins=COHERENT_OPS)
+@CoverPoint("top.poison.outcome", xf=lambda op, outcome: outcome, bins=OUTCOMES)
+@CoverCross("top.poison.cross", items=["top.poison.opcode", "top.poison.outcome"])
+def sample_poison(op, outcome):
+    pass
+
+
 @CoverPoint("top.merge.readers", xf=lambda count: min(count, 4), bins=[2, 3, 4])
 def sample_merge(count):
     pass

@@ -10,6 +10,7 @@ BUILDS = {
     "mid":         (8,  4, 16, 8,  32),
     "wide":        (16, 8, 16, 16, 16),
     "narrow":      (4,  4, 12, 6,  16),
+    "waywait":     (8,  2, 8,  16, 16),
 }
 
 DIRECTED = [
@@ -28,6 +29,8 @@ DIRECTED = [
     "MergedMisses",
     "FullTransactionTable",
     "ParkedOrder",
+    "ReadErrorPoison",
+    "WriteErrorNoHang",
 ]
 
 
@@ -37,13 +40,17 @@ def entry(build, test, seed=1, env=None, random_init=None, known_issue=None):
 
 
 # known issues: test name -> reason; a failing test listed here does not fail the run
-KNOWN_ISSUES = {}
+KNOWN_ISSUES = {
+    "WayWaitRelease": "requests waiting for a victim way are woken only when a fill drains, "
+                      "not when a lock releases its way, so they can starve (review case 4)",
+}
 
 MAIN = (
     [entry("small", test) for test in DIRECTED]
     + [entry("mid", test) for test in DIRECTED]
     + [
         entry("default", "OutstandingMisses"),
+        entry("waywait", "WayWaitRelease"),
         entry("small", "RandomMain", seed=1, env={"IVTB_OPS": "300"}),
         entry("mid", "RandomMain", seed=2, env={"IVTB_OPS": "200"}),
         entry("wide", "RandomMain", seed=3, env={"IVTB_OPS": "120"}),

@@ -614,3 +614,243 @@ class StreamingMisses(DirectedTest):
               f"r_stall_m0={stalls[0]} r_stall_m1={stalls[1]} target={self.target}")
         self.expect(ratio >= self.target,
                     f"streaming reached {ratio:.3f} of 64 bytes per cycle, target {self.target}")
+
+
+# =============================================================================
+# Victim-way waits (second review, case 4)
+# =============================================================================
+def hold_reads(bench, lines, held):
+    for master in bench.masters:
+        if held:
+            master.held_reads.update(lines)
+        else:
+            master.held_reads.difference_update(lines)
+
+
+@pyuvm.test()
+class WayWaitRelease(DirectedTest):
+    """Every way of one set is taken by a fill whose read data memory holds
+    back, with a second reader merged on each. Misses to the set from several
+    ports then find no way and wait. One fill is let go, and the waiters must
+    all pass through that one way while the other seven fills are still held;
+    then the rest are let go."""
+
+    max_cycles = 150_000
+    waiter_sends = [(2, "RS", 0), (3, "RS", 1), (4, "RU", 0), (5, "RS", 2),
+                    (6, "RS", 0), (7, "RU", 1), (0, "RS", 3), (1, "RU", 4),
+                    (2, "RS", 5)]
+
+    async def scenario(self):
+        p, bench = self.params, self.bench
+        self.start_memory_log()
+        bank, set_index = 0, 5
+        held = set_lines(p, bank, set_index, p.ways, first_tag=1)
+        waiting = set_lines(p, bank, set_index, 6, first_tag=p.ways + 1)
+        hold_reads(bench, held, True)
+
+        # every way taken by a held fill
+        fills = [await self.send(i % p.ports, "RS", line, wait=False)
+                 for i, line in enumerate(held)]
+        await bench.wait_until(lambda: all(self.reads_of(line) == 1 for line in held),
+                               3000, "every fill of the set sent to memory")
+        merged = [await self.send((i + 1) % p.ports, "RS", line, wait=False)
+                  for i, line in enumerate(held)]
+
+        # misses that find no way, one cycle apart
+        waiters = []
+        for port, kind, index in self.waiter_sends:
+            item = await self.send(port % p.ports, kind, waiting[index], wait=False)
+            item.port = port % p.ports
+            waiters.append((item, waiting[index]))
+            await RisingEdge(bench.dut.clk)
+        await bench.cycles(500)
+        early = [line for item, line in waiters if item.done.is_set()]
+        self.expect(not early, f"misses {[hex(x) for x in early]} completed while every "
+                               f"way of the set was held by a fill")
+        self.expect(not any(i.done.is_set() for i in fills + merged),
+                    "a held fill completed before its read data")
+
+        # one way comes free: every waiter must get through it
+        hold_reads(bench, held[:1], False)
+        for item in (fills[0], merged[0]):
+            await item.done.wait()
+        await self.wait_for_waiters(waiters, 20_000)
+        self.expect(not any(i.done.is_set() for i in fills[1:] + merged[1:]),
+                    "a fill completed while memory still held its data")
+        self.check_line_order(waiters)
+        firsts = {}
+        for item, line in waiters:
+            firsts.setdefault(line, item)
+        order = sorted(firsts.values(), key=lambda i: i.op.request.accept_cycle)
+        done = [i.op.request.done_cycle for i in order]
+        self.expect(done == sorted(done),
+                    "misses waiting for a way of one set were not served in arrival order "
+                    f"(done cycles {done})")
+
+        # the rest of the fills
+        hold_reads(bench, held, False)
+        for item in fills + merged:
+            await item.done.wait()
+        self.logger.info(f"back-invalidations {bench.back_invalidations}")
+
+        # read every line back from a port that does not hold it
+        for line in held + waiting:
+            reader = next(b.port for b in bench.bfms if b.state(line) == I
+                          and line not in b.line_busy)
+            await self.send(reader, "RS", line)
+
+    async def wait_for_waiters(self, waiters, limit):
+        bench = self.bench
+        start = bench.cycle
+        while not all(item.done.is_set() for item, _ in waiters):
+            if bench.cycle - start > limit:
+                text = ", ".join(f"port {item.port} {item.kind} {line:#x} "
+                                 f"{'done' if item.done.is_set() else 'waiting'}"
+                                 for item, line in waiters)
+                bench.fail(f"misses waiting for a way not all served through the one "
+                           f"free way within {limit} cycles: {text}")
+            await RisingEdge(bench.dut.clk)
+
+    def check_line_order(self, waiters):
+        """Two requests to one line of which one is a ReadUnique must be
+        answered in acceptance order, because the younger one has to take the
+        line back from the older one's L1 first."""
+        for first, (a, line_a) in enumerate(waiters):
+            for b, line_b in waiters[first + 1:]:
+                if line_a != line_b or "RU" not in (a.kind, b.kind):
+                    continue
+                ra, rb = a.op.request, b.op.request
+                self.expect(ra.done_cycle < rb.done_cycle,
+                            f"line {line_a:#x}: {b.kind} from port {b.port} (accepted "
+                            f"{rb.accept_cycle}, done {rb.done_cycle}) answered before the "
+                            f"older {a.kind} from port {a.port} (accepted {ra.accept_cycle}, "
+                            f"done {ra.done_cycle})")
+
+
+# =============================================================================
+# Memory errors on the main path
+# =============================================================================
+@pyuvm.test()
+class ReadErrorPoison(DirectedTest):
+    """A demand fill whose read has an error response on beat 0, beat 1 or
+    both must answer every requester with result OK and all eight poison bits
+    set, and the poison stays with the cached line. A WriteBack from the owner
+    clears it, and the clean line is written to memory without WUSER."""
+
+    max_cycles = 120_000
+
+    def error_line(self, line, beats):
+        self.bench.memory.error_lines.add(line)
+        for master in self.bench.masters:
+            master.error_beats[line] = beats
+
+    def clear_error(self, line):
+        self.bench.memory.error_lines.discard(line)
+        for master in self.bench.masters:
+            master.error_beats.pop(line, None)
+
+    def expect_poison(self, item, poison):
+        request = item.op.request
+        self.expect(request.result == 0, f"{item.kind} of {request.line:#x} answered result "
+                                         f"{request.result}, expected OK")
+        self.expect(request.poison == poison,
+                    f"{item.kind} of {request.line:#x} carried poison bits "
+                    f"{request.poison:#04x}, expected {poison:#04x}")
+
+    async def evict_set(self, bank, set_index, first_tag):
+        p = self.params
+        for index, line in enumerate(set_lines(p, bank, set_index, 2 * p.ways, first_tag)):
+            port = index % p.ports
+            await self.send(port, "RS", line)
+            await self.send(port, "EV", line)
+
+    async def scenario(self):
+        p, bench = self.params, self.bench
+        self.start_memory_log()
+        bank, set_index = 1 % p.banks, 10
+        first, second, both, merged, cleared = set_lines(p, bank, set_index, 5)
+        self.error_line(first, (0,))
+        self.error_line(second, (1,))
+        self.error_line(both, (0, 1))
+        self.error_line(merged, (0,))
+        self.error_line(cleared, (1,))
+
+        # one requester per fill, then hits on the poisoned lines
+        self.expect_poison(await self.send(0, "RS", first, expect=E), 0xFF)
+        self.expect_poison(await self.send(1, "RS", first, expect=S), 0xFF)
+        self.expect_poison(await self.send(1, "RU", second, expect=E), 0xFF)
+        self.expect_poison(await self.send(2, "RS", second, expect=S), 0xFF)
+        upgrade = await self.send(2, "UPG", second, expect=E)
+        self.expect(not upgrade.op.request.with_data, "Upgrade from a sharer carried data")
+        self.expect_poison(await self.send(3 % p.ports, "RU", both, expect=E), 0xFF)
+        self.expect_poison(await self.send(0, "RU", both, expect=E), 0xFF)
+
+        # an Upgrade overtaken by a ReadUnique comes back with the poisoned line
+        unique = await self.send(2, "RU", first, wait=False)
+        await RisingEdge(bench.dut.clk)
+        upgrade = await self.send(1, "UPG", first, wait=False)
+        await unique.done.wait()
+        await upgrade.done.wait()
+        self.expect(upgrade.op.request.with_data,
+                    "Upgrade from a port that was invalidated came back without data")
+        self.expect_poison(unique, 0xFF)
+        self.expect_poison(upgrade, 0xFF)
+
+        # every port merged on one failing fill
+        items = [await self.send(port, "RS", merged, wait=False) for port in range(p.ports)]
+        for item in items:
+            await item.done.wait()
+            self.expect_poison(item, 0xFF)
+        self.expect(self.reads_of(merged) == 1, f"line {merged:#x} read "
+                                                f"{self.reads_of(merged)} times")
+
+        # a full-line WriteBack from the owner clears the poison
+        self.expect_poison(await self.send(1, "RU", cleared, expect=E), 0xFF)
+        for word in range(8):
+            await self.store(1, cleared, word, 0xC1EA_0000 + word)
+        await self.send(1, "WB", cleared)
+        self.clear_error(cleared)
+        self.expect_poison(await self.send(2, "RS", cleared, expect=E), 0x00)
+        await self.send(2, "EV", cleared)
+
+        # evicted and fetched again: memory still fails the first four lines
+        await self.evict_set(bank, set_index, first_tag=20)
+        self.expect(any(e[0] == "write" and e[1] == cleared for m in bench.masters
+                        for e in m.log), f"dirty line {cleared:#x} was never written back")
+        reads_before = self.reads_of(first)
+        reader = next(b.port for b in bench.bfms if b.state(first) == I)
+        self.expect_poison(await self.send(reader, "RS", first), 0xFF)
+        self.expect(self.reads_of(first) == reads_before + 1,
+                    f"line {first:#x} was not fetched again after its eviction")
+        reader = next(b.port for b in bench.bfms if b.state(cleared) == I)
+        self.expect_poison(await self.send(reader, "RS", cleared), 0x00)
+
+
+@pyuvm.test()
+class WriteErrorNoHang(DirectedTest):
+    """Every write response is SLVERR. Dirty lines of one set are evicted
+    through the write-back buffer many times over its eight entries; nothing
+    may hang, and the lines read back as memory holds them."""
+
+    max_cycles = 150_000
+
+    def configure(self, bench):
+        bench.configure_memory(write_error_rate=1.0)
+
+    async def scenario(self):
+        p, bench = self.params, self.bench
+        self.start_memory_log()
+        lines = set_lines(p, 0, 8, 3 * p.ways)
+        for index, line in enumerate(lines):
+            port = index % p.ports
+            await self.send(port, "RU", line)
+            await self.store(port, line, index % 8, 0xE770_0000 + index)
+            await self.send(port, "WB", line)
+        writes = sum(1 for m in bench.masters for e in m.log if e[0] == "write")
+        errors = sum(m.write_errors for m in bench.masters)
+        self.logger.info(f"write-backs {writes}, error responses {errors}")
+        self.expect(writes >= 2 * p.ways, f"only {writes} write-backs for {len(lines)} dirty "
+                                          f"lines in a set of {p.ways} ways")
+        self.expect(errors >= 2 * p.ways, f"only {errors} write responses were errors")
+        for index, line in enumerate(lines):
+            await self.send((index + 1) % p.ports, "RS", line)

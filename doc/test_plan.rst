@@ -1,0 +1,754 @@
+========================
+Ivrea-L2 Test Plan
+========================
+
+1 Verification Environment
+==========================
+
+The block is verified at the top level by a cocotb testbench written from the interface
+specification and the ports of ``iv_l2`` alone. Every engine port is driven by an L1
+bus-functional model that keeps MESI state per line, issues requests under credits and
+request IDs, stores into lines it holds E or M, and answers snoops after a random delay,
+also from its write-back buffer. Both memory masters are answered by an AXI4 memory that
+keeps any number of reads outstanding with a fixed latency, adds random backpressure, jitter
+and read-data interleaving between IDs, and can hold back chosen reads or write responses and
+answer chosen beats with SLVERR. The reference model is a coherent line memory: the value of
+every line is its latest store in the global order, and the MESI state of every L1 is checked
+against the single-writer rule on each change. Expected values come only from this model and
+from the memory contents the test wrote.
+
+The tests are pyuvm tests with one agent per engine port. Each test starts the clock, resets
+the block, runs its scenario, drains every port and checks the end state. A runner builds each
+configuration once and runs every job with its own seed and results file. A job passes only
+when its results file exists, names at least one test and reports no failure or skip, and when
+no assertion of the bound checkers fails after time zero. Assertion reports at time zero, while
+the reset input is still unknown, are counted and printed with the job. Unit
+benches in SystemVerilog cover the hardest units alone and run beside the top-level suite.
+
+The components are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Component
+     - Function
+   * - L1 model
+     - MESI state per line, credits, request IDs, stores, silent drops, write-back buffer,
+       snoop answers after a random delay, response and snoop backpressure
+   * - AXI memory
+     - card memory per master, read latency pipeline, random ``ready`` and ``valid`` gaps,
+       interleaved read data, held reads and write responses, forced error responses
+   * - Coherent model
+     - value of every line, MESI state of every L1, single-writer check, data and poison
+       check of every data response
+   * - Bench loop
+     - drives every agent after the rising edge and samples in the read-only phase, watchdogs,
+       reset checks, cover-point sampling
+   * - Random traffic
+     - per-port generator that picks a pool line and a request that suits the state held
+
+2 Builds
+========
+
+The builds that the top-level suite runs are listed below. Each is named in the test list and
+built once per run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 10 10 10 10 10 34
+
+   * - Build
+     - Ports
+     - Banks
+     - Ways
+     - MSHRs
+     - Sets
+     - Use
+   * - default
+     - 16
+     - 8
+     - 16
+     - 16
+     - 256
+     - full size, 128 outstanding misses
+   * - performance
+     - 16
+     - 8
+     - 16
+     - 16
+     - 32
+     - performance targets
+   * - small
+     - 4
+     - 2
+     - 8
+     - 4
+     - 16
+     - directed tests at the smallest sizes
+   * - mid
+     - 8
+     - 4
+     - 16
+     - 8
+     - 32
+     - directed tests at a middle size
+   * - wide
+     - 16
+     - 8
+     - 16
+     - 16
+     - 16
+     - random traffic with every port, reset in mid-traffic
+   * - narrow
+     - 4
+     - 4
+     - 12
+     - 6
+     - 16
+     - way count that is not a power of two
+   * - waywait
+     - 8
+     - 2
+     - 8
+     - 16
+     - 16
+     - more transaction entries than ways, so fills alone can take every way of a set
+
+3 Checks on Every Test
+======================
+
+The checks below run on every cycle or event of every test. The first failing check ends the
+test.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 30 20
+
+   * - Check
+     - Rule
+     - Specification
+   * - Data of every data response equals the model's value of the line
+     - coherent line memory
+     - 5.4, 6.2
+   * - Poison bits of a line filled with a read error are all set, and no other response
+       carries poison
+     - poison propagation
+     - 11.3, 13.1
+   * - No writer beside another holder, no reader beside a writer
+     - single writer
+     - 6.1
+   * - Granted state is allowed for the opcode, Upgrade without data only from a sharer
+     - coherence table
+     - 4.4, 6.2
+   * - Response beats contiguous, opcode echoed, one or two beats as the opcode requires,
+       result OK for coherent requests
+     - response format
+     - 4.1, 5.4
+   * - Every request answered exactly once, no response without a request
+     - no lost or duplicated ID
+     - 5.2
+   * - At most ``REQ_CREDITS`` credits held, first credits within ``NUM_SETS`` + 16 cycles of
+       reset release
+     - credits
+     - 5.1, 15
+   * - No credit, response, snoop, snoop-answer ready or memory request while in reset
+     - reset quiet
+     - 15
+   * - Reads and writes are one INCR burst of two 32-byte beats at a line-aligned address on the
+       master of the line, with IDs that name the bank and an entry in range
+     - memory format
+     - 11.1, 11.2
+   * - No two writes, and no read beside a write, of one line outstanding
+     - memory ordering
+     - 7.4
+   * - Write-back carries poison only for a line that was filled poisoned
+     - WUSER
+     - 11.3
+   * - ``irq`` stays low
+     - registers not built
+     - 1
+   * - No response for 20,000 cycles while requests are outstanding, or the test past its cycle
+       limit
+     - watchdog
+     - none
+   * - At the end no request outstanding and both memory masters idle
+     - drain
+     - 5.2
+
+4 Top-Level Tests
+=================
+
+The directed tests run on the small and mid builds, and the others on the build named. The
+"Covers" column names the specification section, the row of the coherence table (section 6.2 of
+the specification), the finding of the design review (DR) or the case of the second review.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 12 44 24
+
+   * - Test
+     - Builds
+     - Checks
+     - Covers
+   * - ``FirstCredit``
+     - small, mid
+     - every port sends in the cycle after its first credit, the request is accepted then and
+       four credits arrive
+     - 5.1, 15
+   * - ``ReadSharedNoHolder``
+     - small, mid
+     - ReadShared of an absent line and of a present line with no holder are granted E
+     - ReadShared: line absent, no holder
+   * - ``ReadSharedSharers``
+     - small, mid
+     - later readers are granted S and the first holder is downgraded to S
+     - ReadShared: shared by others, exclusive in another L1
+   * - ``ReadSharedOwner``
+     - small, mid
+     - Downgrade of a clean and of a dirty owner, the M data is returned and survives the
+       owner's Evict
+     - ReadShared: exclusive in another L1
+   * - ``ReadUniqueSharers``
+     - small, mid
+     - ReadUnique invalidates every sharer, then a dirty owner
+     - ReadUnique: shared by others, exclusive in another L1
+   * - ``UpgradeSharer``
+     - small, mid
+     - Upgrade from a sharer is granted E without data and invalidates the other sharer
+     - Upgrade: shared by others
+   * - ``UpgradeNonSharer``
+     - small, mid
+     - an Upgrade accepted after a ReadUnique of the same line comes back with data
+     - Upgrade: exclusive in another L1, 6.3 upgrade race
+   * - ``WriteBackOwner``
+     - small, mid
+     - WriteBack from the unique owner writes the line, later readers see the data
+     - WriteBack: requester is a holder
+   * - ``WriteBackRace``
+     - small, mid
+     - stale WriteBack and stale Evict against an Invalidate in both orders, snoop answered
+       from the write-back buffer while the acknowledge is held
+     - 6.3 write-back race, Evict against a snoop
+   * - ``ReviewCase1``
+     - small, mid
+     - a ReadShared and an Upgrade of one line one to three cycles apart with the reader's
+       response channel stalled, the Invalidate never overtakes the grant
+     - 7.3, second review case 1
+   * - ``BackInvalidation``
+     - small, mid
+     - twice the ways of one set are read, some dirty, and the victims are taken back from the
+       L1s with their data
+     - 6.1
+   * - ``WriteBackRefetch``
+     - small, mid
+     - a refetch of a line whose write response memory holds back waits for it, twice
+     - 7.4, DR-6 on the main path
+   * - ``MergedMisses``
+     - small, mid
+     - every port reads one missing line in one cycle and memory sees one read
+     - 5.4, secondary misses
+   * - ``FullTransactionTable``
+     - small, mid
+     - three times ``NUM_MSHRS`` misses to one bank against a slow memory all complete, and
+       exactly ``NUM_MSHRS`` reads of the bank are outstanding at the peak
+     - 7.2 transaction entries
+   * - ``ParkedOrder``
+     - small, mid
+     - with every entry busy, a ReadUnique parks and a younger ReadShared of the line does not
+       pass it
+     - 7.2 one line, DR-2 on the main path
+   * - ``ReadErrorPoison``
+     - small, mid
+     - fills answered SLVERR on beat 0, beat 1 or both return result OK with all eight poison
+       bits set to every requester, merged requesters, later hits and an Upgrade served with
+       data after its port was invalidated included, a WriteBack
+       from the owner clears the poison, the clean line is written back without ``WUSER``, and
+       a refetch of an evicted poisoned line is poisoned again
+     - 11.3, 13.1
+   * - ``WriteErrorNoHang``
+     - small, mid
+     - every write response is SLVERR while three times the ways of one set are dirtied and
+       evicted through the write-back buffer, nothing hangs and every line reads back
+     - 11.3, 7.4
+   * - ``OutstandingMisses``
+     - default
+     - ``NUM_BANKS`` x ``NUM_MSHRS`` distinct misses outstanding at once on the read channels
+     - 2.1, DR-13
+   * - ``WayWaitRelease``
+     - waywait
+     - every way of one set is taken by a fill held in memory with a reader merged on each,
+       misses to the set from several ports wait and none completes, one fill is released and
+       every waiter passes through that way in arrival order while the other fills are still
+       held, two requests to one line of which one is a ReadUnique are answered in acceptance
+       order, then every line reads back
+     - 7.2 victim ways, second review case 4
+   * - ``RandomMain``
+     - small, mid, wide, narrow
+     - random requests, stores and drops on a pool of lines in four sets with backpressure on
+       every channel, random snoop delays, interleaved read data, read errors on two lines and
+       write errors on 5% of writes
+     - 6, 7, 11.3
+   * - ``RandomInitialState``
+     - small, mid
+     - short random run with every variable of the block starting from a random two-state value
+     - 15
+   * - ``ResetMidTraffic``
+     - small, wide
+     - reset twice in the middle of random traffic, then one read per port, and memory keeps
+       what was written back
+     - 15
+   * - ``ReadHitLatency``
+     - performance
+     - unloaded read hits in every bank deliver the first data beat within 14 cycles of
+       acceptance
+     - 16
+   * - ``StreamingMisses``
+     - performance
+     - every port streams new lines and keeps them, so victims are held in L1s, and both masters
+       deliver at least 90% of 64 bytes per cycle
+     - 16, DR-10, DR-14
+
+The runner also keeps a long list of random runs on more seeds and longer traffic, and a smoke
+list of the first four directed tests.
+
+The unit benches are listed below. They are SystemVerilog, self-checking and run by
+``make test`` beside the top-level suite.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Bench
+     - Scope
+   * - ``tb_iv_port``
+     - engine port
+   * - ``tb_iv_xbar``, ``tb_iv_xbar_full``
+     - request, response and snoop crossbars, small and default sizes
+   * - ``tb_iv_bank`` (base, layout, poison, random, ways)
+     - one bank with L1 and memory models
+   * - ``tb_dir``
+     - directory decisions and snoop engine against a reference coherence table
+   * - ``tb_mem``
+     - memory masters against an AXI memory with random latency and backpressure
+   * - ``tb_hash``
+     - hash engine bucket datapath against a bucket reference model
+   * - ``tb_csr``
+     - register unit over three builds
+   * - ``tb_age_matrix``, ``tb_crc32``, ``tb_fifo``, ``tb_plru``, ``tb_ram``, ``tb_secded``
+     - common library modules, CRC-32 against zlib vectors, SECDED exhaustively
+
+5 Cover Points
+==============
+
+The cover points are sampled by the bench on every test and merged over the run. They are
+listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 44 30
+
+   * - Cover point
+     - Bins
+     - Sampled when
+   * - ``top.request.cross``
+     - opcode (ReadShared, ReadUnique, Upgrade) x hit or miss x directory state before the
+       request (none, shared, owner clean, owner dirty), Upgrade with an owner ignored
+     - a coherent request completes
+   * - ``top.release.cross``
+     - WriteBack or Evict x stale (the port was snooped while it was in flight)
+     - a WriteBack or Evict is acknowledged
+   * - ``top.snoop.cross``
+     - Invalidate or Downgrade x state held (I, S, E, M, M from the write-back buffer)
+     - an L1 answers a snoop
+   * - ``top.snoop.eviction``
+     - cause (request or eviction) x state held
+     - an L1 answers a snoop
+   * - ``top.backpressure``
+     - response, snoop and snoop-answer stalls, credit waits, stalls on every AXI channel
+     - the condition is seen in a cycle
+   * - ``top.memory.read_error``
+     - read error, write error
+     - a read of a failing line is sent, a test ends with write errors seen
+   * - ``top.poison.cross``
+     - opcode x hit or miss for a response that carried poison
+     - a poisoned data response completes
+   * - ``top.merge.readers``
+     - 2, 3, 4 or more requests on one fill
+     - a read is sent while several requests to the line are open
+
+6 Coverage
+==========
+
+Line and branch coverage are measured under Verilator, because the simulator of the suite
+counts none. The whole cocotb suite runs unchanged on a Verilator build of each configuration
+with line coverage on, every job writes its own ``coverage.dat``, and the files are merged. A
+line is covered when any instance in any build executes it. A branch is one arm of an ``if``,
+``else`` or ``case`` item, counted once per source position. The flow runs from the repository
+root as below.
+
+``python3 dv/coverage_top.py --build-dir build/coverage [--list main] [--filter REGEX]``
+
+It writes ``merged.dat``, an annotated source tree and ``report.txt`` with the figure of every
+file and the hits and misses of every cover point. It fails when a test fails, when no coverage
+data is found, when the RTL is below 90% of its lines or branches, or when a cover-point bin is
+missed. ``--report-only`` merges the jobs already in the build folder without running them.
+
+The exclusions are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Path
+     - Reason
+   * - ``dv/``
+     - testbench
+   * - ``rtl/sva/``
+     - bound checker modules, assertions only and never synthesized
+   * - ``rtl/common/macros/``
+     - behavioral models of the PDK SRAM macros, replaced by the macros in layout
+
+7 Model-Checking Counterexamples
+================================
+
+Every counterexample of the protocol and pipeline models becomes a directed top-level test
+with the stimulus of the trace and the outcome that the specification states. None was
+reported when this plan was written.
+
+8 Planned Tests
+===============
+
+The functions below are not built in this release. Their tests are planned against the
+specification and run on the small build unless stated. Each test checks its responses against
+the reference model (sequential hash-table semantics with ``zlib.crc32`` for every bucket index,
+and pin counts) and the linearizability check of section 7.2 of the specification.
+
+8.1 Hash Operations
+-------------------
+
+The planned hash tests are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 50 24
+
+   * - Test
+     - Stimulus and expected outcome
+     - Covers
+   * - ``HashBasic``
+     - Insert, Probe, UpsertAdd and Delete on 8-byte and 16-byte tables, every result code,
+       payload and version checked against the model, bucket index against ``zlib.crc32``
+     - 8.2 to 8.5
+   * - ``HashChain``
+     - chains grown to each depth limit from one to four, CHAIN_LIMIT at the limit, slot reuse
+       after Delete
+     - 8.4, 8.5
+   * - ``ProbeModifiedBucket``
+     - an engine reads a bucket with ReadUnique and stores into it, another port probes a key in
+       it, and the Probe must Downgrade the owner and return the engine's stored payload
+     - 6.2 Probe row, requirement corner case
+   * - ``InsertTableFull``
+     - a bucket full to the chain limit less one while the bank's part of the overflow region
+       is used up, then Insert and UpsertAdd of new keys return TABLE_FULL with the table
+       unchanged, and CHAIN_LIMIT once the chain is at its limit
+     - 8.6, requirement corner case
+   * - ``ProbePoison``
+     - a double-bit error injected into one word of a probed bucket (head and overflow
+       bucket in turn), and every Probe, Insert, UpsertAdd and Delete that reads it returns
+       POISON, never MISS, with the table unchanged
+     - 8.4, 13.1, requirement corner case
+   * - ``CorruptChain``
+     - ``NEXT`` pointers misaligned, outside the region and in another bank return POISON
+     - 8.4
+   * - ``HashLinearizable``
+     - random probes and updates from every port on shared keys across banks, checked for an
+       order that respects acceptance order and every request-to-response interval
+     - 7.2, DR-9
+   * - ``HashParkedUpdate``
+     - with every entry of a bank busy, an UpsertAdd and then a Probe of the same key from one
+       port, and the Probe sees the update
+     - DR-2
+   * - ``HashWalkParkedMiss``
+     - a hash update walks onto a line where a miss is parked for lack of an entry, the walk
+       performs the miss's fill with its own entry and both complete in acceptance order
+     - 8.7, second review case 2
+   * - ``TableFullOrder``
+     - inserts on different chains of one bank race for the last overflow lines, and the
+       buckets and TABLE_FULL results follow acceptance order exactly
+     - 8.6, second review case 5
+   * - ``DescriptorRewrite``
+     - the chain limit is rewritten between inserts and the bump pointers stay, a write of the
+       overflow base resets them, pointers saved and restored over APB
+     - 8.6, DR-8
+   * - ``ChainsIntoPinnedSet``
+     - a set with all but two ways pinned and two concurrent inserts whose chains grow into it,
+       with a cycle watchdog
+     - DR-4
+   * - ``ProbeResidentLatency``
+     - unloaded resident probe hits respond within 18 cycles on the performance build
+     - 16
+
+8.2 Pins and Partitions
+-----------------------
+
+The planned pin tests are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 50 24
+
+   * - Test
+     - Stimulus and expected outcome
+     - Covers
+   * - ``PinBasic``
+     - PIN of absent and present lines, pin flag on ReadShared, ReadUnique and Probe, UNPIN to
+       zero, and a pinned line never evicted while its set is filled many times over
+     - 10.1
+   * - ``PinRefusals``
+     - set limit at ``NUM_WAYS`` - 2, quota, full pin table and saturated count each return
+       PIN_REFUSED or REFUSED and change nothing
+     - 10.1
+   * - ``UnpinErrors``
+     - UNPIN of an unpinned line and a cross-engine UNPIN with a zero count return ERROR and
+       change nothing
+     - 10.1, DR-5
+   * - ``UnpinAtVictimChoice``
+     - a set with all but two ways pinned, an UNPIN that takes effect in the same cycle as a
+       miss chooses a victim in that set, swept over relative offsets of a few cycles, and the
+       pinned lines never leave while the count equals pins minus unpins
+     - 10.1, requirement corner case
+   * - ``PinnedReadShared``
+     - ReadShared of a pinned line with no other holder is granted S, never E
+     - 6.2 pinned column, DR-11
+   * - ``PinningProbeVictim``
+     - a Probe with the pin flag hits a bucket in a set where a miss chooses a victim in the
+       same cycles, and the pin never lands on a way being evicted
+     - 8.7, second review case 3
+   * - ``PartitionClasses``
+     - class masks restrict victims, widening is counted as ``PART_WIDENED`` when no way
+       qualifies
+     - 10.2
+
+8.3 Atomics
+-----------
+
+The planned atomic tests are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 50 24
+
+   * - Test
+     - Stimulus and expected outcome
+     - Covers
+   * - ``AtomicOps``
+     - every operation of section 4.2 with edge operands (wrap, signed and unsigned limits, CAS
+       match and mismatch), old value and memory checked against the model
+     - 4.2, 9
+   * - ``AtomicContention``
+     - back-to-back Atomic ADD and UpsertAdd from many ports on one line, final value equals the
+       model's sum
+     - DR-1
+   * - ``AtomicErrors``
+     - misaligned address and unknown operation return ERROR, a poisoned word returns POISON
+       and is not written
+     - 5.6, 9
+
+8.4 Host Port
+-------------
+
+The planned host-port tests are listed below. The host master is the AXI master of the
+package named in the requirements.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 50 24
+
+   * - Test
+     - Stimulus and expected outcome
+     - Covers
+   * - ``HostReadWrite``
+     - INCR and WRAP bursts of every size with strobes, reads snoop a dirty owner, writes
+       invalidate sharers, full lines allocate without a fetch and partial lines merge
+     - 12, 6.2 host rows
+   * - ``HostWriteOrder``
+     - writes with one AWID become visible in order, responses in acceptance order
+     - 12, 7.2
+   * - ``HostWritePinned``
+     - a full-line host write to a pinned bucket allocates without a fetch, invalidates the L1
+       copies, leaves the line pinned with its count, and a later Probe sees the new data
+     - 12, requirement corner case
+   * - ``HostErrors``
+     - FIXED bursts answered SLVERR, reads of poisoned words answered SLVERR, a write over a
+       whole poisoned word clears it
+     - 12, 13.1
+
+8.5 RAS and Maintenance
+-----------------------
+
+The planned RAS tests are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 50 24
+
+   * - Test
+     - Stimulus and expected outcome
+     - Covers
+   * - ``DataErrors``
+     - single-bit errors corrected and scrubbed, double-bit errors poison the word, and poison
+       reaches engines, atomics, hash operations, the host and write-backs as section 13.1
+       lists
+     - 13.1, 13.3
+   * - ``TagStateErrors``
+     - tag and state errors on lines held E, M, shared and pinned are logged as the
+       specification lists, and the line is recalled before any request is served
+     - 13.2, DR-7
+   * - ``SweepCompletion``
+     - clean and clean-invalidate sweeps over lines whose write response is held back and
+       whose fills are in flight, and DONE is set only after memory holds every write
+     - 13.4, 13.5, second review case 6
+   * - ``SweepPinned``
+     - sweeps over pinned lines keep them, count them and report the first address
+     - 13.4
+
+8.6 Registers
+-------------
+
+The planned register tests are listed below. They drive the APB slave through the package named
+in the requirements.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 50 24
+
+   * - Test
+     - Stimulus and expected outcome
+     - Covers
+   * - ``RegisterAccess``
+     - reset values, access types, strobes and errors of every register
+     - 14.1 to 14.6
+   * - ``ErrorLog``
+     - every error code raised from its source, counters, log order, overflow and interrupt
+     - 14.7, 14.9
+   * - ``ProtocolErrors``
+     - beats without credit, duplicate IDs and unknown opcodes are dropped or refused and
+       logged as section 5.6 lists
+     - 5.6
+
+8.7 Prefetcher
+--------------
+
+The planned prefetch tests are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 50 24
+
+   * - Test
+     - Stimulus and expected outcome
+     - Covers
+   * - ``PrefetchStreams``
+     - eight ascending and descending streams are trained and prefetched to the programmed
+       distance, and a prefetch changes no data or state seen at a port
+     - 7.2, 11.1
+   * - ``PrefetchPromotion``
+     - a demand read merged into a pending prefetch under continuous demand-miss traffic
+       completes within a stated bound
+     - DR-3
+
+8.8 Saturation
+--------------
+
+The saturation test runs on the performance build with a resident table of single-bucket
+chains. Every port probes random keys with all credits in use while some ports also read and
+probe pinned buckets with ReadShared. It must sustain at least 3.0 probes per cycle over the
+measurement window, and no read or probe of a pinned line may take more than 160 cycles from
+acceptance to its first response beat. It also reports the worst wait of a request behind older
+requests to its bank (DR-11, DR-12).
+
+9 Design-Review Coverage
+========================
+
+The findings of the design reviews and the tests that cover them are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Finding
+     - Test
+   * - DR-1
+     - ``AtomicContention`` (planned)
+   * - DR-2
+     - ``ParkedOrder`` on the main path, ``HashParkedUpdate`` (planned)
+   * - DR-3
+     - ``PrefetchPromotion`` (planned)
+   * - DR-4
+     - ``ChainsIntoPinnedSet`` (planned)
+   * - DR-5
+     - ``UnpinErrors`` (planned)
+   * - DR-6
+     - ``WriteBackRefetch`` on the main path, ``SweepCompletion`` (planned)
+   * - DR-7
+     - ``TagStateErrors`` (planned)
+   * - DR-8
+     - ``DescriptorRewrite`` (planned)
+   * - DR-9
+     - ``HashLinearizable`` (planned)
+   * - DR-10, DR-14
+     - ``StreamingMisses``
+   * - DR-11, DR-12
+     - ``PinnedReadShared`` and the saturation test (planned)
+   * - DR-13
+     - ``OutstandingMisses``
+   * - Second review case 1
+     - ``ReviewCase1``
+   * - Second review case 2
+     - ``HashWalkParkedMiss`` (planned)
+   * - Second review case 3
+     - ``PinningProbeVictim`` (planned)
+   * - Second review case 4
+     - ``WayWaitRelease``
+   * - Second review case 5
+     - ``TableFullOrder`` (planned)
+   * - Second review case 6
+     - ``SweepCompletion`` (planned)
+
+10 Status
+=========
+
+The runs behind this plan are listed below. Every job not listed was not run for it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 18 48
+
+   * - Run
+     - Result
+     - Notes
+   * - ``ReadErrorPoison``, ``WriteErrorNoHang`` on small and mid
+     - pass
+     - simulator and Verilator
+   * - ``WayWaitRelease`` on waywait
+     - fail
+     - after one fill is released, the waiters for the set's ways are served once through
+       the freed way and are then not replayed, though the way is unlocked. They complete only
+       when further fills complete.
+   * - Main-list jobs of the small and mid builds under Verilator with coverage
+     - 36 of 39 pass
+     - ``RandomInitialState`` stops on a FIFO count assertion at time zero with random initial
+       state on both builds, and ``RandomMain`` on small stopped on the request crossbar's
+       wait-bound assertion on an earlier snapshot of the RTL
+
+Line and branch coverage were measured under Verilator on the small and on the mid build,
+each merged over its jobs of the main list and reported separately, because the RTL changed
+between the two builds. Both reached about 87.5% of the RTL's lines (small 1642 of 1877, mid
+1642 of 1873) and 92.0% of its branches (small 613 of 666, mid 609 of 662), short of the 90%
+line target. The register unit, whose tests are planned, is the largest gap (``iv_csr`` at 37%
+of its lines). The other files below 90% in lines or branches are ``iv_bank_decide``,
+``iv_bank_err``, ``iv_bank_issue``, ``iv_csr_bump``, ``iv_csr_err``, ``iv_dir_decide``,
+``iv_mem_bresp`` and ``iv_mem_rd_table``. Five cover points have missed bins on the mid build.
+The misses of ``top.request.cross`` and ``top.poison.cross`` are misses of lines that L1s held
+at acceptance, reachable only when the line is evicted between acceptance and service.

@@ -1,0 +1,230 @@
+#!/usr/bin/env python3
+# -----------------------------------------------------------------------------
+# coverage_top.py : code and cover-point coverage of the top-level suite
+# -----------------------------------------------------------------------------
+
+import argparse
+import re
+import subprocess
+import sys
+from collections import defaultdict
+from pathlib import Path
+
+import yaml
+
+ROOT = Path(__file__).resolve().parent.parent
+TARGET = 90.0
+
+# Each exclusion is a path prefix relative to the repository root, with its reason.
+EXCLUDED = [
+    ("dv/", "testbench, not design"),
+    ("rtl/sva/", "bound checker modules, assertions only and never synthesized"),
+    ("rtl/common/macros/", "behavioral models of the PDK SRAM macros, replaced by the "
+                           "macros in layout"),
+]
+
+# Verilator marks every arm of an if, case or conditional as a v_branch point
+# and straight-line blocks as v_line points.
+
+
+# =============================================================================
+# Runs and merge
+# =============================================================================
+def run_suite(args, top_dir):
+    argv = [sys.executable, str(ROOT / "dv" / "run_top.py"), "--backend", "verilator",
+            "--build-dir", str(top_dir), "--list", args.list, "--jobs", str(args.jobs)]
+    if args.filter:
+        argv += ["--filter", args.filter]
+    result = subprocess.run(argv, cwd=ROOT, capture_output=True, text=True)
+    (top_dir.parent / "suite.txt").write_text(result.stdout + result.stderr)
+    return result.returncode, result.stdout
+
+
+def merge_code_coverage(top_dir, out_dir):
+    files = sorted(str(p) for p in top_dir.glob("*/coverage.dat"))
+    if not files:
+        raise RuntimeError(f"no coverage.dat under {top_dir}")
+    merged = out_dir / "merged.dat"
+    subprocess.run(["verilator_coverage", "--write", str(merged), *files], check=True,
+                   capture_output=True, text=True)
+    annotate = out_dir / "annotated"
+    subprocess.run(["verilator_coverage", "--annotate", str(annotate), "--annotate-all",
+                    str(merged)], check=True, capture_output=True, text=True)
+    return merged, len(files)
+
+
+# =============================================================================
+# Code coverage
+# =============================================================================
+FIELD = re.compile("\x01([^\x02]+)\x02([^\x01]*)")
+
+
+def line_span(keys):
+    """Source lines that a point stands for: its S field lists them as
+    ranges (356-360,362), and a point without one stands for its own line."""
+    lines = set()
+    for part in keys.get("S", keys["l"]).split(","):
+        first, _, last = part.partition("-")
+        lines.update(range(int(first), int(last or first) + 1))
+    return lines
+
+
+def read_points(merged):
+    """Yields (file, line, column, page, comment, count, span) for every
+    point of every instance in a merged coverage file."""
+    for raw in merged.read_text(errors="replace").splitlines():
+        if not raw.startswith("C '"):
+            continue
+        body, _, count = raw[3:].rpartition("' ")
+        keys = dict(FIELD.findall(body))
+        if "f" not in keys or "l" not in keys:
+            raise ValueError(f"coverage point without file or line: {raw[:120]!r}")
+        yield (keys["f"], int(keys["l"]), keys.get("n", "0"), keys.get("page", ""),
+               keys.get("o", ""), int(count), line_span(keys))
+
+
+def relative(path):
+    try:
+        return str(Path(path).resolve().relative_to(ROOT))
+    except ValueError:
+        return path
+
+
+def code_coverage(merged):
+    lines = defaultdict(dict)
+    branches = defaultdict(dict)
+    excluded = defaultdict(int)
+    other_pages = set()
+    for name, line, column, page, comment, count, span in read_points(merged):
+        path = relative(name)
+        rule = next((prefix for prefix, _ in EXCLUDED if path.startswith(prefix)), None)
+        if rule:
+            excluded[rule] += 1
+            continue
+        if not path.startswith("rtl/"):
+            excluded["outside rtl/"] += 1
+            continue
+        kind = page.split("/")[0]
+        if kind not in ("v_line", "v_branch"):
+            other_pages.add(kind)
+            continue
+        for number in span:
+            lines[path][number] = lines[path].get(number, False) or count > 0
+        if kind == "v_branch":
+            key = (line, column, comment)
+            branches[path][key] = branches[path].get(key, False) or count > 0
+    return lines, branches, excluded, other_pages
+
+
+def percent(hit, total):
+    return 100.0 * hit / total if total else 100.0
+
+
+# =============================================================================
+# Cover points
+# =============================================================================
+def merge_cover_points(top_dir):
+    files = sorted(top_dir.glob("*/coverage.yml"))
+    if not files:
+        raise RuntimeError(f"no coverage.yml under {top_dir}")
+    points = {}
+    for path in files:
+        data = yaml.safe_load(path.read_text())
+        for name, item in data.items():
+            hits = item.get("bins:_hits")
+            if hits is None:
+                continue
+            merged = points.setdefault(name, {})
+            for bin_name, count in hits.items():
+                merged[str(bin_name)] = merged.get(str(bin_name), 0) + int(count)
+    return points, len(files)
+
+
+# =============================================================================
+# Report
+# =============================================================================
+def main():
+    parser = argparse.ArgumentParser(description="top-level coverage under Verilator")
+    parser.add_argument("--build-dir", default="build/coverage")
+    parser.add_argument("--list", default="main")
+    parser.add_argument("--filter", default=None, help="regular expression on job names")
+    parser.add_argument("--jobs", type=int, default=4)
+    parser.add_argument("--report-only", action="store_true",
+                        help="merge and report the jobs already run in the build folder")
+    args = parser.parse_args()
+
+    out_dir = Path(args.build_dir).resolve()
+    top_dir = out_dir / "top"
+    out_dir.mkdir(parents=True, exist_ok=True)
+    suite_code, suite_text = 0, ""
+    if not args.report_only:
+        suite_code, suite_text = run_suite(args, top_dir)
+        summary = [line for line in suite_text.splitlines()
+                   if re.match(r"(PASS|FAIL|KNOWN)\s|top-level:|\d+ passed", line)]
+        print("\n".join(summary))
+
+    report = []
+    try:
+        merged, jobs = merge_code_coverage(top_dir, out_dir)
+        lines, branches, excluded, other_pages = code_coverage(merged)
+        points, point_jobs = merge_cover_points(top_dir)
+    except (RuntimeError, ValueError, subprocess.CalledProcessError) as error:
+        print(f"FAIL coverage: {error}")
+        return 1
+    if not lines:
+        print("FAIL coverage: no RTL line coverage points found")
+        return 1
+
+    report.append(f"code coverage merged from {jobs} jobs, cover points from {point_jobs}")
+    report.append("")
+    report.append(f"{'file':44} {'lines':>15} {'branches':>15}")
+    total = [0, 0, 0, 0]
+    below = []
+    for path in sorted(lines):
+        line_hit, line_all = sum(lines[path].values()), len(lines[path])
+        branch_hit, branch_all = sum(branches[path].values()), len(branches[path])
+        total = [total[0] + line_hit, total[1] + line_all,
+                 total[2] + branch_hit, total[3] + branch_all]
+        line_pct, branch_pct = percent(line_hit, line_all), percent(branch_hit, branch_all)
+        report.append(f"{path:44} {line_pct:6.1f}% {line_hit:4}/{line_all:<4} "
+                      f"{branch_pct:6.1f}% {branch_hit:4}/{branch_all:<4}")
+        if line_pct < TARGET or branch_pct < TARGET:
+            below.append(path)
+    line_total, branch_total = percent(total[0], total[1]), percent(total[2], total[3])
+    report.append("")
+    report.append(f"RTL lines    {line_total:6.2f}%  ({total[0]}/{total[1]})  target {TARGET}%")
+    report.append(f"RTL branches {branch_total:6.2f}%  ({total[2]}/{total[3]})  target {TARGET}%")
+    report.append(f"files below target: {', '.join(below) if below else 'none'}")
+    report.append("exclusions:")
+    for prefix, reason in EXCLUDED:
+        report.append(f"  {prefix:22} {excluded.get(prefix, 0):6} points  {reason}")
+    if excluded.get("outside rtl/"):
+        report.append(f"  {'outside rtl/':22} {excluded['outside rtl/']:6} points  "
+                      f"not design source")
+    if other_pages:
+        report.append(f"  point kinds not counted: {', '.join(sorted(other_pages))}")
+
+    report.append("")
+    report.append("cover points (bins hit / bins, missed bins)")
+    missed_points = 0
+    for name in sorted(points):
+        bins = points[name]
+        hit = sum(1 for count in bins.values() if count > 0)
+        missed = [b for b, count in bins.items() if count == 0]
+        missed_points += int(bool(missed))
+        report.append(f"  {name:28} {hit:3}/{len(bins):<3} "
+                      + (f"missed: {'; '.join(missed)}" if missed else "all hit"))
+
+    text = "\n".join(report)
+    (out_dir / "report.txt").write_text(text + "\n")
+    print(text)
+    ok = suite_code == 0 and line_total >= TARGET and branch_total >= TARGET \
+        and missed_points == 0
+    print(f"coverage: {'PASS' if ok else 'FAIL'} (suite exit {suite_code}, lines "
+          f"{line_total:.2f}%, branches {branch_total:.2f}%, cover points with misses "
+          f"{missed_points})")
+    return 0 if ok else 1
+
+
+if __name__ == "__main__":
+    sys.exit(main())
