@@ -32,7 +32,8 @@ release builds it.
      - as specified
    * - Hash operations (Probe, Insert, UpsertAdd, Delete)
      - not built
-     - every table is disabled, so every hash operation is answered ERROR (section 5.6)
+     - every hash operation is answered with one ERROR beat: by the port when the table is
+       disabled (section 5.6), and by the bank when it is enabled, with memory unchanged
    * - Pinning (PIN, UNPIN, pin flag) and per-engine quotas
      - not built
      - PIN and UNPIN are answered with one ERROR beat by the bank, and the pin flag of a
