@@ -81,7 +81,7 @@ mutants:
 # Protocol and pipeline models (outside CI)
 # -----------------------------------------------------------------------------
 model:
-	bash model/run.sh $(BUILD_DIR)/model
+	BUILD_DIR=$(BUILD_DIR)/model bash model/run.sh
 
 clean:
 	rm -rf $(BUILD_DIR)

@@ -153,17 +153,21 @@ below in the default build.
 Tags are written only on fill and invalidate, and each write takes a lookup slot. The state is
 read with the tag and written three stages later. A younger lookup of the same set takes the
 newest state write still in flight through a bypass, so pinned bits, sharers and dirty bits are
-never read stale.
+never read stale. The register file returns the old entry when it is read in the cycle it is
+written, so the bypass must cover two cases: a B3 write in the cycle a younger operation reads
+at B1 (two stages behind), and a B3 write while it is at B2 (one stage behind).
 
 4.2 Issue and Stages
 --------------------
 
 The issue stage selects one operation per cycle. Its fixed priority, highest first, is: fill and
 snoop-data drains, transaction replays and completions, hash recirculations, scrub and sweep
-steps, new requests, prefetches. A line read or write uses two consecutive data-array cycles at
-a fixed offset from issue. The issue stage keeps a reservation table of future data slots, so
-operations never collide on the data array. A probe reserves two read slots, an update two read
-and two write slots, and an atomic one of each.
+steps, new requests, prefetches. A parked request whose wait condition clears replays in that
+same cycle, ahead of new requests and oldest first, because per-line order relies on a woken
+replay never being passed by a new request to its line. A line read or write uses two
+consecutive data-array cycles at a fixed offset from issue. The issue stage keeps a reservation
+table of future data slots, so operations never collide on the data array. A probe reserves two
+read slots, an update two read and two write slots, and an atomic one of each.
 
 The stages are listed below.
 
@@ -206,11 +210,14 @@ therefore never passes an older one.
 ---------------------
 
 Each bank has ``NUM_MSHRS`` transaction entries, and every one of them can hold a miss. An entry
-is taken at B3 by every operation that spans more than one pass and by every operation whose data
-write follows its own read (atomics, hash updates, partial host writes, scrubs). It is held until
-the last write is done. The entry locks its line and, for a fill that evicts, the victim way. The
-entry kinds are listed below. One entry serves a line at a time and may change kind while it
-keeps the lock.
+is taken at B3 by every operation that spans more than one pass and by every operation whose
+data write follows its own read (atomics, hash updates, partial host writes, scrubs). It is held
+until the last write is done. The entry locks its line and, for a fill that evicts, the victim
+way and the victim's line. A line lock also locks the way that holds the line, so a line under
+read-modify-write is never chosen as a victim. Requests to a victim line that arrive during its
+back-invalidation wait on the victim line's lock like requests behind any other lock. The entry
+kinds are listed below. One entry serves a line at a time and may change kind while it keeps the
+lock.
 
 .. list-table::
    :header-rows: 1
@@ -236,7 +243,13 @@ keeps the lock.
 
 A request that finds its line locked joins the end of that lock's wait list. A lock is released
 only when its wait list is empty, and waiters replay in arrival order, so requests to one line
-are served in the order they entered the bank. Secondary misses merge in this way. A demand
+are served in the order they entered the bank. Secondary misses merge in this way.
+
+The request that allocates a FILL parks at the head of its own entry's wait list and replays
+first once the fill has drained. If that request is a read-modify-write, the entry changes kind
+and keeps the lock. When an entry's own work is done and its wait list is not empty, the entry
+stays allocated and hands the lock to the oldest waiter. Only one waiter of a lock replays at a
+time, and the lock is released when the list is empty and no replay of it is in flight. A demand
 request that joins a prefetch fill raises the fill to demand priority in the bank and in the
 memory unit.
 
@@ -244,6 +257,8 @@ A request that needs a victim way when every way of its set is pinned or locked 
 separate list per set. This list never delays the release of a lock. When a way of the set is
 unlocked, the set's waiters replay in arrival order. The way-wait list per set replaces the
 earlier plan, in which way-waiters sat on a lock's list and kept that lock from being released.
+A fill whose victim is dirty while the write-back buffer is full parks until a write-back
+completes. It must not join the way-wait list, because only a way unlock wakes that list.
 
 5.3 Hash Locks
 --------------
@@ -266,10 +281,13 @@ until every older one has finished. These three rules are not built in this rele
 -------------------------------
 
 The write-back buffer holds eight lines per bank. A dirty victim or a cleaned line moves into it
-in two data cycles and stays until its AXI write response returns. A line is written into the
-buffer only while the buffer does not already hold it, and every allocation of a line, with or
-without a fetch, waits while the buffer holds that line. A re-fetch is therefore ordered behind
-the write-back, and two writes of one line are never outstanding together.
+in two data cycles and stays until its AXI write response returns. A dirty victim reserves its
+buffer entry at B3, in the same cycle its tag is invalidated, so from that cycle the buffer
+holds the line and a lookup of the victim line misses and waits on the buffer. A lookup between
+the tag invalidation and a later buffer write would otherwise fetch stale memory. A line is
+written into the buffer only while the buffer does not already hold it, and every allocation of
+a line, with or without a fetch, waits while the buffer holds that line. A re-fetch is therefore
+ordered behind the write-back, and two writes of one line are never outstanding together.
 
 A FILL sends its memory read when it is allocated, in parallel with the eviction of its victim.
 The read data lands in the entry's fill buffer, so AXI read data is always accepted. The line
@@ -341,9 +359,10 @@ state, and runs the request again.
 A snoop must never reach an engine ahead of an earlier response that it takes back. The bank
 counts a response as committed to its port at B3, in the same cycle as the directory update that
 grants it. For each job the snoop engine snapshots, per target port, the number of responses
-committed to that port, and sends the snoop only once that port's delivery count has reached the
-snapshot. Counting at B3 rather than at entry to the response queue closes the window in which an
-Invalidate created between the decision and the queue could overtake its grant.
+committed to that port by the bank, whatever their line, and sends the snoop only once that
+port's delivery count has reached the snapshot. Counting at B3 rather than at entry to the
+response queue closes the window in which an Invalidate created between the decision and the
+queue could overtake its grant.
 
 At most one snoop job per line is in flight, because the line is locked by the entry, so answers
 are matched by line. An answer of M supplies the data, which the bank drains into the line at the

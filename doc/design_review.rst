@@ -7,8 +7,9 @@ Ivrea-L2 Design Review
 
 The architecture plan was reviewed before design work by reviewers who saw only the
 requirements and the plan. Each finding below was shown with a failing case, and the plan was
-fixed before any RTL was written. A finding stays "not yet covered" until a test or run that
-reproduces its case passes.
+fixed before any RTL was written. The last column names the top-level tests, proofs and model
+runs that reproduce each case. A finding that nothing reproduces yet is marked "not yet covered"
+with the reason.
 
 .. list-table::
    :header-rows: 1
@@ -26,21 +27,22 @@ reproduces its case passes.
      - high
      - Every operation whose data write follows its own read takes a transaction entry from B3
        until the write is done, and the B2 lock check sees a lock taken in the same cycle.
-     - not yet covered
+     - not yet covered, atomics not built
    * - DR-2
      - With every entry busy, an UpsertAdd parks without a lock. A later Probe of the same key
        from the same port finds no lock and returns the old payload.
      - high
      - The B2 lock check also matches the lines of parked requests, and a match parks behind
        them.
-     - not yet covered
+     - ``ParkedOrder``, in the main-path form with ReadUnique and ReadShared in place of
+       UpsertAdd and Probe
    * - DR-3
      - A demand read merges into a prefetch fill that waits behind steady demand misses, so the
        demand read waits without bound.
      - medium
      - A demand request that joins a prefetch fill raises it to demand priority in the bank and
        in the memory unit.
-     - not yet covered
+     - not yet covered, prefetcher not built
    * - DR-4
      - A set has all but two ways pinned. Two inserts lock their chain heads in those two ways,
        both chains grow into the same set, and each waits for the other's way.
@@ -48,74 +50,76 @@ reproduces its case passes.
      - The chain lock holds only the head's line address and not its way. A bucket is locked
        with its way only for the pass that rewrites it, and one entry fills and allocates every
        bucket of its walk.
-     - not yet covered
+     - not yet covered, hash engine and pinning not built
    * - DR-5
      - Engine 3 pins a line and engine 7 unpins it. Either engine 7's count underflows or engine
        3 keeps a count it can never release.
      - medium
      - Every PIN and UNPIN is charged to the engine that sends it. An UNPIN from an engine whose
        count is zero returns ERROR and changes nothing.
-     - not yet covered
+     - not yet covered, pinning not built
    * - DR-6
      - A clean copies a dirty line into one write-back entry, the line is written again and
        evicted into another entry with another AXI ID, and memory ends with the older data.
      - high
      - A line enters the write-back buffer only while the buffer does not hold it, and every
        allocation of the line waits while it does.
-     - not yet covered
+     - ``WriteBackRefetch``, with an eviction in place of the clean (sweeps not built)
    * - DR-7
      - A tag parity error on a line that an L1 holds in M is treated as clean, and a later
        ReadUnique fetches stale memory. A flipped pinned bit lets a pinned line be evicted.
      - high
      - A tag error on a held, dirty or pinned line is logged as uncorrectable. State entries
        carry SECDED, and an uncorrectable state error recalls the line from every port first.
-     - not yet covered
+     - not yet covered, error injection not built
    * - DR-8
      - Software changes only a table's chain limit, the write resets the bump pointers, and the
        next allocation reuses a bucket already linked in another chain.
      - medium
      - Only a write of the overflow base or size resets the pointers, and every pointer is
        readable and writable over APB.
-     - not yet covered
+     - not yet covered, hash engine not built
    * - DR-9
      - Two ports probe two keys in opposite order in two banks while two others insert them.
        With unordered banks no serial order respects both ports' issue order.
      - high
      - Requests are stamped with their acceptance order and the request crossbar delivers to
        each bank in exactly that order.
-     - not yet covered
+     - crossbar proofs ``order_bmc`` (bounded, depth 8) and ``integrity`` (``formal/xbar``),
+       ``RandomMain``
    * - DR-10
      - Streamed lines are granted E, so victims are held in L1s. Sending the read only after the
        recall makes entries live 140 cycles and caps streaming near 80%.
      - high
      - A fill sends its read at allocation, in parallel with the eviction, into a per-entry fill
        buffer.
-     - not yet covered
+     - ``StreamingMisses``
    * - DR-11
      - An engine reads a pinned bucket and is granted E. A probe of it then waits for that
        engine's Downgrade answer, which the cache cannot bound.
      - high
      - A ReadShared to a pinned line is granted S, never E.
-     - not yet covered
+     - not yet covered, pinning not built
    * - DR-12
      - With eight credits per port the worst wait of a pinned-line read is about 277 cycles,
        beyond the 160-cycle target.
      - medium
      - ``REQ_CREDITS`` is 4, which gives 149 cycles.
-     - not yet covered
+     - in part, by the crossbar proof ``age``. The pinned-line bound is not measured, because
+       pinning is not built.
    * - DR-13
      - Two entries per bank reserved for hash walks left only 112 misses outstanding, short of
        the required 128.
      - medium
      - The reservation was removed with DR-4, so all 16 entries per bank can hold misses.
-     - not yet covered
+     - ``OutstandingMisses``
    * - DR-14
      - Both masters deliver beats for one bank in one cycle, and fills written straight into the
        data array stall the read channel in about 12.5% of cycles.
      - medium
      - Read data lands in the fill buffers at one beat per cycle per bank, and a colliding beat
        waits one cycle in the memory unit.
-     - not yet covered
+     - ``StreamingMisses``
 
 2 Second Review
 ===============
@@ -138,39 +142,39 @@ resolution.
      - high
      - Fixed. A response counts as committed to its port at B3, with the directory update that
        grants it.
-     - not yet covered
+     - ``ReviewCase1``, model run ``protocol_count_at_queue``
    * - 2
      - A hash update waits for an entry held by a parked miss, while the miss waits behind the
        update's chain lock.
      - high
      - A walk that meets a request parked for lack of an entry performs that request's fill or
        snoop with its own HASH entry first. Not built yet.
-     - not yet covered
+     - not yet covered, hash engine not built
    * - 3
      - A Probe with the pin flag hits a bucket whose way is chosen as a victim before the pin's
        state write, and the pin lands on a line being evicted.
      - high
      - A pinning Probe takes an entry and locks each bucket it reads from B3 until the compare
        rejects it or the pin is written. Not built yet.
-     - not yet covered
+     - not yet covered, pinning not built
    * - 4
      - Requests waiting for a victim way sat on a lock's wait list and kept the lock from being
        released, so the way they waited for was never freed.
      - high
      - Fixed. Way-waiters wait on a per-set list that never delays lock release and replay in
        arrival order when a way of the set is unlocked.
-     - not yet covered
+     - ``WayWaitRelease`` (fails, known issue), model run ``pipeline_way_wait_on_lock``
    * - 5
      - When an overflow region ran out, racing inserts on different chains of a bank got the last
        buckets in walk order, so TABLE_FULL broke linearizability in acceptance order.
      - medium
      - The exception is removed. Near exhaustion each new insert or upsert is held until older
        ones finish, so TABLE_FULL follows acceptance order. Not built yet.
-     - not yet covered
+     - not yet covered, hash engine not built
    * - 6
      - A clean or invalidate sweep finishes while a line in range is still in a write-back entry
        or an in-flight fill, so memory does not yet hold the line when software sees DONE.
      - medium
      - Sweeps also check transaction entries and write-back buffers, and finish only after those
        write responses and fills are handled. Not built yet.
-     - not yet covered
+     - not yet covered, sweeps not built

@@ -1038,6 +1038,12 @@ nothing about the block.
   cache. A line waiting in its write-back buffer stays there.
 * An engine that receives the response to an Upgrade with two data beats takes the line from
   the response, because its own copy was invalidated while the Upgrade was in flight.
+* An engine keeps its S copy of a line while its Upgrade of that line is outstanding, and loses
+  it only to an Invalidate. It must not drop the copy silently, because a grant without data
+  relies on the copy still being held.
+* An engine with a ReadShared or ReadUnique of a line outstanding answers a snoop of that line
+  with the state its cache holds (I when it holds no copy). The request stays outstanding, and
+  the engine installs the line granted by its response.
 
 6 Coherence
 ===========
@@ -1050,6 +1056,15 @@ line a sharer vector with one bit per engine port and a unique flag. When the un
 set the single sharer may hold E or M. The host port never caches. A line the L2 evicts is
 first taken back from every L1 that holds it with Invalidate (back-invalidation), and data
 returned in M joins the eviction and is written to memory.
+
+A Downgrade is sent only to a port listed with the unique flag. A port that answers a Downgrade
+with S, E or M stays listed as a sharer, and the unique flag is cleared. A port that answers an
+Invalidate, or answers any snoop with I, is removed from the sharer vector. A ReadShared,
+ReadUnique, Upgrade, WriteBack or Evict never snoops its own port.
+
+A line under a request's lock is never chosen as a victim. A request to a line that arrives
+while the line is being evicted, from the victim choice to the end of its back-invalidation,
+waits for the eviction and is then served as a miss.
 
 6.2 Outcome of Every Request
 ----------------------------
@@ -1170,14 +1185,23 @@ The block resolves the races below without help from the engine beyond section 5
   reaches the bank, a request from engine B makes the bank snoop A. A answers M with the data
   from its write-back buffer, the bank writes the data into the L2 line, and B is served. When
   A's WriteBack arrives, A is no longer the unique owner, so its data is dropped and it is
-  acknowledged. The line holds A's data in both orders.
+  acknowledged. The line holds A's data in both orders. When the snoop is a Downgrade, A stays
+  listed as a sharer after its M answer. A later snoop before the WriteBack arrives is answered
+  M again with the same data, and the WriteBack, dropped as above, removes A.
 * **Upgrade from a non-sharer.** Engines A and B hold a line in S and both send Upgrade. The
   first to arrive (A) invalidates B and is granted E without data. B's Upgrade then finds B no
   longer a sharer and is served as ReadUnique: A is invalidated and B is granted E with two
   data beats.
 * **Silent drop.** An engine that dropped a clean line silently is still listed as a sharer.
   A later snoop to it is answered I, and a later request from it is served as in the
-  "requester is a holder" column.
+  "requester is a holder" column without a snoop to its own port. A ReadShared from a port
+  still listed as unique owner is therefore granted E again.
+* **Snoop ahead of a read.** An engine that dropped a line silently may send ReadShared or
+  ReadUnique for it while the directory still lists it. A snoop made for another request can
+  reach the engine before its response. The engine answers I and keeps its request, the
+  directory removes the port, and the request is then served as one from a non-holder. Such a
+  snoop never takes back the grant the engine is waiting for, because a snoop is held until
+  every earlier grant of its bank to the port has been delivered (section 7.3).
 * **Evict against a snoop.** An Evict that meets a snoop of the same line is answered as above
   whichever arrives first. The snoop is answered I once the engine has dropped the line.
 
@@ -1220,8 +1244,8 @@ The outcome wherever requests can meet on one address or resource is listed belo
    * - Responses of one port
      - free, responses may return in any order
    * - Snoops and responses of one port
-     - a snoop to a port is sent only after every response committed to that port before the
-       snoop was created has been delivered (section 7.3)
+     - a snoop from a bank to a port is sent only after every response that the bank
+       committed to that port before the snoop was created has been delivered (section 7.3)
    * - Snoops of one port
      - free for different lines, at most one outstanding per line
    * - Transaction entries of one bank
@@ -1255,9 +1279,10 @@ order and each operation's request-to-response interval.
 ------------------------
 
 A response counts as committed to its port in the cycle the directory update that grants it
-is made, not when it is queued for delivery. A snoop created later to the same port waits
-until the engine has accepted the last beat of every response committed to that port before
-the snoop was created. An engine therefore never sees an Invalidate or a Downgrade before the
+is made, not when it is queued for delivery. A snoop created later by a bank to a port waits
+until the engine has accepted the last beat of every response that the same bank committed to
+that port before the snoop was created. Responses from other banks concern other lines and
+are not waited for. An engine therefore never sees an Invalidate or a Downgrade before the
 grant that it takes back.
 
 7.4 Memory Ordering
@@ -2480,7 +2505,220 @@ counts start in the cycle the request beat is accepted at the port.
 17 Model-Checking Results
 =========================
 
-The coherence protocol and the bank pipeline's read-then-write use of the line state are
-model-checked at the smallest sizes at which requests collide. The results and the decisions
-they forced are recorded here when the runs are complete. Until then this section states no
-result.
+The coherence protocol and the bank pipeline are model-checked in Murphi by explicit-state
+search (rumur, deadlock detection ``stuck``). ``make model`` builds and runs every configuration
+of section 17.2 under a limit of 300 s each. It fails when a model does not translate, compile
+or finish within the limit, when a checked configuration reports an error, or when a must-fail
+variant finishes without its expected counterexample. A must-fail
+variant puts back a fault found in review, and its counterexample shows that the model can see
+that fault.
+
+17.1 Models
+-----------
+
+The two models are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 46 42
+
+   * - Model
+     - Agents and sizes
+     - Properties
+   * - Protocol
+     - three L1 ports (symmetric), the host port, the directory of one bank with a line lock
+       and a FIFO wait list per line, and memory, over two lines. Every port has FIFO
+       channels for requests, responses, snoops and answers, so a snoop can overtake a
+       response unless section 7.3 holds it. Each L1 has one request outstanding.
+     - one writer or many readers across the L1s, no L1 copy left when a host write or hash
+       update writes, every valid L1 copy and every read served by the L2 holding the latest
+       write, inclusion with the port in the sharer vector, an absent line current in memory,
+       and every started transaction draining
+   * - Pipeline
+     - stages B0 to B3 stepped together, three requesters offering reads and read-modify-write
+       updates (one outstanding each), three lines, one set of two ways with way 0 pinned, two
+       transaction entries, one write-back buffer slot, two replay slots and a fill buffer per
+       entry. Memory read data and write responses arrive as separate events.
+     - one lock per line and per way, one way per line, the pinned line stays, one write-back
+       per line, a line in the write-back buffer is not resident, an absent line is current in
+       memory, reads, updates and fills see the latest data, requests to one line complete in
+       bank arrival order, and every request completes
+
+The protocol model issues ReadShared, ReadUnique, Upgrade, WriteBack, Evict, hash update, host
+read, full-line and partial host write, and L2 victims. An L1 also stores to a line in E or M
+(E to M silently) and drops a line in S or E silently. Data is reduced to one freshness bit per
+copy. Every write clears the bit in every other copy, including write-back buffer data,
+messages in flight, the L2 line and memory, so a stale read is always detected. Any message
+that a state does not expect is an error.
+
+Deadlock is checked by a rule that may stop all new work in any state. A stopped state with
+work left and no rule enabled is an error, so every transaction drains from every reachable
+state. The pipeline model also checks that every request completes as a liveness property.
+
+17.2 Runs
+---------
+
+The configurations run by ``make model`` are listed below with their results. Times were
+measured on a shared eight-core machine under load from other jobs and vary by about a factor
+of two between runs. The whole run takes 4 to 5.5 minutes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 27 33 16 12 12
+
+   * - Run
+     - Configuration
+     - Result
+     - States
+     - Time
+   * - ``protocol_one_line``
+     - three L1s, one line, host port, hash update, L2 victims
+     - pass
+     - 9,732,698
+     - 83 to 124 s
+   * - ``protocol_two_lines``
+     - two L1s, two lines, L2 victims, no host port or hash update
+     - pass
+     - 4,567,676
+     - 27 to 61 s
+   * - ``protocol_count_at_queue``
+     - as ``protocol_one_line``, responses counted as committed at queue entry
+     - counterexample, as required
+     - 1,873
+     - under 1 s
+   * - ``pipeline``
+     - as section 17.1
+     - pass
+     - 293,216
+     - 6 to 10 s
+   * - ``pipeline_way_wait_on_lock``
+     - as ``pipeline``, way-waiters on the wait list of a lock
+     - liveness counterexample, as required
+     - 309,048
+     - 13 s
+   * - ``pipeline_refetch_during_write_back``
+     - as ``pipeline`` with two requesters, a refetch not held while the write-back buffer
+       holds the line
+     - counterexample, as required
+     - 18,368
+     - under 1 s
+
+For a variant the state count is where the search stopped at the counterexample. It changes
+from run to run because the search is multithreaded, and so does the first property reported
+by ``protocol_count_at_queue`` (one writer, latest value or inclusion).
+
+The full protocol configuration (three L1s, two lines, every agent) does not finish within the
+five-minute limit. It was stopped past 19.8 million states with a million more queued, and
+three L1s with two lines and L2 victims only was stopped past 14.7 million. The protocol is
+therefore checked as the two cut-down configurations above.
+
+17.3 Limits
+-----------
+
+The behaviour that each model leaves out is listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 88
+
+   * - Model
+     - Left out
+   * - Protocol
+     - two requests of one port to different lines meeting in the request channel, because each
+       L1 has one request outstanding
+   * -
+     - a response for one line holding back a snoop for another line among three ports. The
+       one-line run has no second line, and the two-line run has two L1s and no host port or
+       hash update.
+   * -
+     - pinning, probes and atomics, which take the same directory paths as host read and hash
+       update
+   * -
+     - memory latency (a fill or memory write is one step) and the write-back buffer, which
+       the pipeline model covers
+   * -
+     - stores, WriteBack and Evict by an L1 to a line while its own hash update of that line is
+       outstanding
+   * -
+     - the gap between commit and entry to the response queue, which only
+       ``protocol_count_at_queue`` models. The delivery notice is taken when the L1 consumes
+       the response, and a later notice only delays snoops.
+   * - Pipeline
+     - stages B4 to B6, data-slot reservation and the state bypass itself. B3 sees every older
+       state write, so the bypass is assumed correct.
+   * -
+     - snoop jobs, hash chain locks, pin and unpin, prefetch, errors and scrubbing, two-flit
+       parking, and more than one set
+   * -
+     - a younger request passing a parked older one (review DR-2). With one request per
+       requester and woken replays issued ahead of new requests this cannot occur, and the model
+       passes with the parked-line match switched off. DR-2 is checked by a directed test.
+
+17.4 Counterexamples and Directed Tests
+---------------------------------------
+
+Each must-fail variant is listed below with the counterexample it produced and the outcome
+required instead.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 42 36
+
+   * - Variant
+     - Counterexample
+     - Required outcome
+   * - ``protocol_count_at_queue`` (review case 1)
+     - Ports 2 and 1 send ReadUnique of an absent line, port 2 first. Port 2's grant is not
+       counted while port 1 is served, so the Invalidate to port 2 is sent at once and reaches
+       it before the grant. Port 2 answers I with its request outstanding, then installs E,
+       and port 1 is granted E, so two ports hold the line in E. With an L2 victim in place of
+       port 1's ReadUnique, port 2 keeps E of a line that is not in the L2.
+     - The Invalidate waits until port 2 has its grant. Port 2 answers E, port 1 is granted E
+       and only port 1 holds the line.
+   * - ``pipeline_way_wait_on_lock`` (review case 4)
+     - One set has every way but one pinned. Requester 1 reads line A, a miss whose FILL locks
+       the free way, and requester 0 updates line B in the next cycle and finds no victim.
+       Requester 1 then sends another request to A. B joins the wait list of A's lock, so the
+       lock is never released. B replays at every handover, finds no victim and parks again,
+       and the second request to A waits for ever.
+     - B waits on the set's way-wait list. A's fill completes and releases its lock, B evicts
+       A and completes, and the second request to A misses and completes.
+   * - ``pipeline_refetch_during_write_back``
+     - One way is free. An update of line A misses, fills and leaves A dirty. A read of line B
+       misses and evicts A into the write-back buffer. A's write response is held, and a read
+       of A sends its fill while the buffer holds A, which returns stale memory data.
+     - The read of A waits for A's write response and then fetches the updated line.
+
+With three requesters ``pipeline_refetch_during_write_back`` first reports a request to one
+line served out of order. That trace has not been analysed, so ``make model`` runs the variant
+with two requesters.
+
+The directed top-level test of each case is listed below with what it covers.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 18 60
+
+   * - Variant
+     - Test
+     - Coverage
+   * - ``protocol_count_at_queue``
+     - ``ReviewCase1``
+     - in part. The gap between the directory update and the response queue is inside the
+       bank and cannot be held from the ports, so the test holds the grant at the port.
+       Port 0 reads a line shared by port 1 with its response channel stalled in 95% of cycles,
+       port 1 sends Upgrade 0 to 2 cycles later, and port 0 must end in I and port 1 in E. The
+       form with an L2 victim has no directed test.
+   * - ``pipeline_way_wait_on_lock``
+     - ``WayWaitRelease``
+     - in part. Pins are not built, so every way of the set is locked by a fill whose read data
+       memory holds back, and the waiting misses are reads and ReadUniques rather than an
+       update. One fill is released, and every waiting miss must pass through that way in
+       arrival order while the other fills are held. The test fails in this release and is
+       listed as a known issue.
+   * - ``pipeline_refetch_during_write_back``
+     - ``WriteBackRefetch``
+     - the whole case, with a WriteBack from the owner in place of the update. The dirty line
+       is evicted while its write response is held, its ReadUnique must not complete in 400
+       cycles of the hold, and after a second eviction the line is read back against the reference
+       model.
