@@ -45,14 +45,14 @@ module iv_csr_chk
   assert property (@(posedge clk) rst_n && $past(rst_n) |-> apb_pready);
 
   a_setup_then_access :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
       apb_psel && !apb_penable |=> apb_psel && apb_penable);
 
   a_enable_needs_select :
-  assert property (@(posedge clk) disable iff (!rst_n) apb_penable |-> apb_psel);
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) apb_penable |-> apb_psel);
 
   a_request_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
       apb_psel && !(apb_penable && apb_pready) |=>
       $stable(
       apb_paddr
@@ -63,32 +63,32 @@ module iv_csr_chk
   )));
 
   a_error_in_access :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
       apb_pslverr |-> apb_psel && apb_penable && apb_pready);
 
   a_read_data_in_read :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
       apb_prdata != '0 |-> apb_psel && apb_penable && !apb_pwrite && !apb_pslverr);
 
   // ===========================================================================
   // Error log
   // ===========================================================================
   a_log_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) log_count <= LOG_COUNT_W'(LOG_DEPTH));
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) log_count <= LOG_COUNT_W'(LOG_DEPTH));
 
   a_log_pointers :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
       log_count[LOG_PTR_W-1:0] == LOG_PTR_W'(wr_ptr - rd_ptr));
 
   a_log_space :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
       num_written <= space && num_written + num_overflow == num_loggable);
 
   a_overflow_only_full :
-  assert property (@(posedge clk) disable iff (!rst_n) num_overflow != '0 |-> num_written == space);
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) num_overflow != '0 |-> num_written == space);
 
   a_pop_not_empty :
-  assert property (@(posedge clk) disable iff (!rst_n) pop_fire |-> log_count != '0);
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) pop_fire |-> log_count != '0);
 
   a_log_step :
   assert property (@(posedge clk) rst_n && $past(
@@ -115,12 +115,12 @@ module iv_csr_chk
   // Coverage
   // ===========================================================================
   c_log_full :
-  cover property (@(posedge clk) disable iff (!rst_n) log_count == LOG_COUNT_W'(LOG_DEPTH));
+  cover property (@(posedge clk) disable iff (rst_n !== 1'b1) log_count == LOG_COUNT_W'(LOG_DEPTH));
   c_overflow :
-  cover property (@(posedge clk) disable iff (!rst_n) num_overflow != '0 && num_written != '0);
+  cover property (@(posedge clk) disable iff (rst_n !== 1'b1) num_overflow != '0 && num_written != '0);
   c_many_events :
-  cover property (@(posedge clk) disable iff (!rst_n) num_loggable > 6'd1);
+  cover property (@(posedge clk) disable iff (rst_n !== 1'b1) num_loggable > 6'd1);
   c_error :
-  cover property (@(posedge clk) disable iff (!rst_n) apb_pslverr);
+  cover property (@(posedge clk) disable iff (rst_n !== 1'b1) apb_pslverr);
 
 endmodule

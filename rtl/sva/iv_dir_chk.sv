@@ -176,60 +176,60 @@ module iv_dir_chk
   // Ordering and accounting
   // ---------------------------------------------------------------------------
   a_snoop_after_delivery :
-  assert property (@(posedge clk) disable iff (!rst_n) !snoop_early)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) !snoop_early)
   else $error("snoop issued before earlier responses were delivered");
 
   a_snoop_targets :
-  assert property (@(posedge clk) disable iff (!rst_n) !snoop_extra)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) !snoop_extra)
   else $error("snoop to a port that is not an unissued target of a live job");
 
   a_one_answer_per_target :
-  assert property (@(posedge clk) disable iff (!rst_n) !answer_unexpected)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) !answer_unexpected)
   else $error("snoop answer not expected by any live job");
 
   a_one_job_per_line :
-  assert property (@(posedge clk) disable iff (!rst_n) !job_line_taken)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) !job_line_taken)
   else $error("second job accepted for a line already in flight");
 
   a_done_after_answers :
-  assert property (@(posedge clk) disable iff (!rst_n) !done_early)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) !done_early)
   else $error("job outcome before every target answered");
 
   a_done_outcome :
-  assert property (@(posedge clk) disable iff (!rst_n) !done_wrong)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) !done_wrong)
   else $error("job outcome differs from the answers collected");
 
   a_single_m_answer :
-  assert property (@(posedge clk) disable iff (!rst_n) !two_m_answers)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) !two_m_answers)
   else $error("two M answers to one job");
 
   a_busy_matches :
-  assert property (@(posedge clk) disable iff (!rst_n) busy == live_mask)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) busy == live_mask)
   else $error("busy differs from the jobs in flight");
 
   // ---------------------------------------------------------------------------
   // Handshakes
   // ---------------------------------------------------------------------------
   a_snp_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) snp_valid && !snp_ready |=>
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) snp_valid && !snp_ready |=>
       snp_valid && $stable(
       snp_req
   ))
   else $error("snoop request changed before it was taken");
 
   a_data_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) data_valid && !data_ready |=>
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) data_valid && !data_ready |=>
       data_valid && $stable(
       data
   ))
   else $error("snoop data changed before it was taken");
 
   a_data_of_live_job :
-  assert property (@(posedge clk) disable iff (!rst_n) data_valid |-> live_mask[data.entry])
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) data_valid |-> live_mask[data.entry])
   else $error("snoop data for an entry with no job");
 
   a_no_answer_stall_without_data :
-  assert property (@(posedge clk) disable iff (!rst_n) snpr_valid && !snpr_ready |-> data_valid)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) snpr_valid && !snpr_ready |-> data_valid)
   else $error("answers stalled while no data waits for the bank");
 
 endmodule

@@ -29,13 +29,13 @@ module iv_fifo_chk #(
   // Occupancy
   // ---------------------------------------------------------------------------
   a_count_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) count <= CNT_W'(DEPTH));
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) count <= CNT_W'(DEPTH));
 
   a_no_overflow :
-  assert property (@(posedge clk) disable iff (!rst_n) (count == CNT_W'(DEPTH)) |-> !push_ready);
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) (count == CNT_W'(DEPTH)) |-> !push_ready);
 
   a_no_underflow :
-  assert property (@(posedge clk) disable iff (!rst_n) (count == '0) |-> !pop_valid);
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) (count == '0) |-> !pop_valid);
 
   // Reset is part of the antecedent, not a disable, so that an attempt that
   // spans the edge of reset is never judged against the cleared state.
@@ -65,9 +65,9 @@ module iv_fifo_chk #(
   // Coverage
   // ---------------------------------------------------------------------------
   c_full :
-  cover property (@(posedge clk) disable iff (!rst_n) count == CNT_W'(DEPTH));
+  cover property (@(posedge clk) disable iff (rst_n !== 1'b1) count == CNT_W'(DEPTH));
   c_push_pop_full :
-  cover property (@(posedge clk) disable iff (!rst_n) count == CNT_W'(DEPTH) && pop && push_valid);
+  cover property (@(posedge clk) disable iff (rst_n !== 1'b1) count == CNT_W'(DEPTH) && pop && push_valid);
 
   wire unused_data = ^push_data;
 
