@@ -228,7 +228,7 @@ module iv_port_accept
     local_opcode   <= eng_req_opcode;
     err_event.unit <= 5'(PORT_INDEX);
     err_event.addr <= eng_req_addr;
-    err_event.info <= {3'b000, eng_req_atomic_op, eng_req_opcode, eng_req_id};
+    err_event.info <= {eng_req_atomic_op, eng_req_opcode, 3'b000, eng_req_id};
     if (no_credit) err_event.code <= ERR_NO_CREDIT;
     else if (duplicate) err_event.code <= ERR_DUP_ID;
     else err_event.code <= local_code;

@@ -39,21 +39,61 @@ module iv_port_addr
   localparam int BANK_BITS = $clog2(NUM_BANKS);
   localparam int SLOT_W = $clog2(SLOTS);
   localparam logic [31:0] CRC_INIT = 32'hFFFF_FFFF;
+  localparam logic [31:0] CRC_POLY = 32'hEDB8_8320;
   localparam int INDEX_W = 32;
 
   // ---------------------------------------------------------------------------
-  // Stage 0: key bytes 0 to 7
+  // CRC-32 stage as constant XOR masks
   // ---------------------------------------------------------------------------
-  logic [31:0] crc_low;
+  // Each 8-byte stage is written as one XOR tree per output bit, because the
+  // byte-serial loop synthesizes into a chain too deep for one cycle.
+  typedef logic [31:0][31:0] crc_shift_t;
+  typedef logic [31:0][63:0] crc_data_t;
 
-  iv_crc32_bytes #(
-      .BYTES(8)
-  ) u_crc_low (
-      .crc_in (CRC_INIT),
-      .data   (take_key[63:0]),
-      .crc_out(crc_low)
-  );
+  function automatic logic [31:0] crc_serial(logic [31:0] crc_in, logic [63:0] data);
+    logic [31:0] crc;
+    crc = crc_in;
+    for (int b = 0; b < 8; b++) begin
+      crc = crc ^ {24'b0, data[8*b+:8]};
+      for (int k = 0; k < 8; k++) crc = crc[0] ? ((crc >> 1) ^ CRC_POLY) : (crc >> 1);
+    end
+    return crc;
+  endfunction
 
+  function automatic crc_shift_t crc_shift_masks();
+    crc_shift_t masks;
+    logic [31:0] column;
+    masks = '0;
+    for (int j = 0; j < 32; j++) begin
+      column = crc_serial(32'(1) << j, '0);
+      for (int i = 0; i < 32; i++) masks[i][j] = column[i];
+    end
+    return masks;
+  endfunction
+
+  function automatic crc_data_t crc_data_masks();
+    crc_data_t masks;
+    logic [31:0] column;
+    masks = '0;
+    for (int j = 0; j < 64; j++) begin
+      column = crc_serial('0, 64'(1) << j);
+      for (int i = 0; i < 32; i++) masks[i][j] = column[i];
+    end
+    return masks;
+  endfunction
+
+  localparam crc_shift_t CRC_SHIFT = crc_shift_masks();
+  localparam crc_data_t CRC_DATA = crc_data_masks();
+
+  function automatic logic [31:0] crc_stage(logic [31:0] crc_in, logic [63:0] data);
+    logic [31:0] crc;
+    for (int i = 0; i < 32; i++) crc[i] = (^(crc_in & CRC_SHIFT[i])) ^ (^(data & CRC_DATA[i]));
+    return crc;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Stage 0: checks and descriptor
+  // ---------------------------------------------------------------------------
   logic take_hash;
 
   assign take_hash = take_opcode inside {4'(OP_PROBE), 4'(OP_INSERT), 4'(OP_UPSERT_ADD),
@@ -77,12 +117,17 @@ module iv_port_addr
   logic [             1:0] s1_chain_limit_m1;
   logic [             4:0] s1_log2_buckets;
   logic [ LINE_ADDR_W-1:0] s1_base_line;
-  logic [            31:0] s1_crc_low;
-  logic [            63:0] s1_key_high;
+  logic [           127:0] s1_key;
 
   always_ff @(posedge clk) begin
     if (!rst_n) s1_valid <= 1'b0;
     else s1_valid <= take;
+  end
+
+  // The key is loaded without an enable so that the data pins see a register
+  // and nothing else.
+  always_ff @(posedge clk) begin
+    s1_key <= take_key;
   end
 
   always_ff @(posedge clk) begin
@@ -101,28 +146,21 @@ module iv_port_addr
       s1_chain_limit_m1 <= desc_chain_limit_m1;
       s1_log2_buckets   <= desc_log2_buckets;
       s1_base_line      <= desc_base_line;
-      s1_crc_low        <= crc_low;
-      s1_key_high       <= take_key[127:64];
     end
   end
 
   // ---------------------------------------------------------------------------
-  // Stage 1: key bytes 8 to 15, final inversion and bucket mask
+  // Stage 1: two CRC stages, final inversion and bucket mask
   // ---------------------------------------------------------------------------
+  logic [       31:0] crc_low;
   logic [       31:0] crc_high;
   logic [       31:0] crc_final;
   logic [INDEX_W-1:0] index_mask;
   logic [INDEX_W-1:0] bucket_index;
 
-  iv_crc32_bytes #(
-      .BYTES(8)
-  ) u_crc_high (
-      .crc_in (s1_crc_low),
-      .data   (s1_key_high),
-      .crc_out(crc_high)
-  );
-
-  assign crc_final    = (s1_key16 ? crc_high : s1_crc_low) ^ CRC_INIT;
+  assign crc_low      = crc_stage(CRC_INIT, s1_key[63:0]);
+  assign crc_high     = crc_stage(crc_low, s1_key[127:64]);
+  assign crc_final    = (s1_key16 ? crc_high : crc_low) ^ CRC_INIT;
   assign index_mask   = ~({INDEX_W{1'b1}} << s1_log2_buckets);
   assign bucket_index = crc_final & index_mask;
 

@@ -169,9 +169,12 @@ module iv_port_req_buf
   // ---------------------------------------------------------------------------
   // Acceptance order notice
   // ---------------------------------------------------------------------------
-  // Raised in the cycle the first beat is written, one cycle before it can be
-  // offered, so the crossbar has recorded the order by the time it is.
-  assign req_enq      = commit_valid && !commit_header.beat;
+  // Raised when the last beat of a message is written, one cycle before the
+  // message can be offered. A WriteBack therefore takes its place in the order
+  // when its second beat arrives, and a late second beat never holds up the
+  // bank for other requesters. No other beat of this port comes between the
+  // two, so the port's own order is unchanged.
+  assign req_enq      = commit_valid && commit_header.last;
   assign req_enq_bank = commit_bank;
 
 endmodule

@@ -28,6 +28,10 @@ module iv_xbar_chk
     input logic         [NUM_BANKS-1:0] rsp_valid,
     input iv_rsp_beat_t [NUM_BANKS-1:0] rsp_beat,
     input logic         [NUM_BANKS-1:0] rsp_ready,
+    input logic         [NUM_BANKS-1:0] rsp_skid_valid,
+    input logic         [NUM_BANKS-1:0] rsp_head_valid,
+    input iv_rsp_beat_t [NUM_BANKS-1:0] rsp_head_beat,
+    input logic         [NUM_BANKS-1:0] rsp_head_taken,
     input logic         [  NUM_PORTS:0] out_rsp_valid,
     input iv_rsp_beat_t [  NUM_PORTS:0] out_rsp_beat,
     input logic         [  NUM_PORTS:0] out_rsp_ready,
@@ -41,6 +45,9 @@ module iv_xbar_chk
     input logic        [NUM_PORTS-1:0]                out_snp_valid,
     input iv_snp_msg_t [NUM_PORTS-1:0]                out_snp,
     input logic        [NUM_PORTS-1:0]                out_snp_ready,
+    input logic        [NUM_BANKS-1:0]                snp_held_valid,
+    input iv_snp_req_t [NUM_BANKS-1:0]                snp_held_req,
+    input logic        [NUM_BANKS-1:0]                snp_held_done,
     input logic        [NUM_BANKS-1:0][NUM_PORTS-1:0] snp_take,
 
     input logic             [NUM_PORTS-1:0] snpr_valid,
@@ -230,11 +237,37 @@ module iv_xbar_chk
         rsp_beat[b]
     ));
 
-    // beats the destination took from other banks while this one waited
+    // beats the destination took from other banks while this bank's head
+    // beat waited
     always_ff @(posedge clk) begin
-      if (!rst_n || !rsp_valid[b] || rsp_ready[b]) waited <= '0;
-      else if (dst_loaded(src_index(rsp_beat[b].dst))) waited <= waited + 1;
+      if (!rst_n || !rsp_head_valid[b] || rsp_head_taken[b]) waited <= '0;
+      else if (dst_loaded(src_index(rsp_head_beat[b].dst))) waited <= waited + 1;
     end
+
+    // the skid register keeps a beat that was not taken, ahead of the next
+    a_rsp_ready_registered :
+    assert property (@(posedge clk) disable iff (!rst_n) rsp_ready[b] == !rsp_skid_valid[b]);
+
+    a_rsp_skid_load :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        rsp_valid[b] && rsp_ready[b] && !rsp_head_taken[b]
+        |=> rsp_skid_valid[b] && rsp_head_beat[b] == $past(
+        rsp_beat[b]
+    ));
+
+    a_rsp_skid_hold :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        rsp_skid_valid[b] && !rsp_head_taken[b] |=> rsp_skid_valid[b] && $stable(
+        rsp_head_beat[b]
+    ));
+
+    c_rsp_skid_wait :
+    cover property (@(posedge clk) disable iff (!rst_n)
+        rsp_skid_valid[b] && !rsp_head_taken[b] && rsp_valid[b]);
+
+    a_rsp_head_source :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        rsp_head_taken[b] && !rsp_skid_valid[b] |-> rsp_valid[b] && rsp_ready[b]);
 
     a_rsp_wait_bound :
     assert property (@(posedge clk) disable iff (!rst_n) waited <= RSP_WAIT_BOUND);
@@ -251,8 +284,8 @@ module iv_xbar_chk
     logic         [     ID_W-1:0] message_id;
 
     for (genvar b = 0; b < NUM_BANKS; b++) begin : g_in
-      assign in_fire[b] = rsp_valid[b] && rsp_ready[b] && src_index(
-          rsp_beat[b].dst
+      assign in_fire[b] = rsp_head_valid[b] && rsp_head_taken[b] && src_index(
+          rsp_head_beat[b].dst
       ) == SRC_IDX_W'(s);
     end
 
@@ -262,7 +295,7 @@ module iv_xbar_chk
     always_comb begin
       in_beat = '0;
       for (int b = 0; b < NUM_BANKS; b++) begin
-        if (in_fire[b]) in_beat = rsp_beat[b];
+        if (in_fire[b]) in_beat = rsp_head_beat[b];
       end
     end
 
@@ -339,13 +372,29 @@ module iv_xbar_chk
     assign port_mask = MAX_PORTS'((33'd1 << NUM_PORTS) - 1);
 
     always_ff @(posedge clk) begin
-      if (!rst_n || (snp_valid[b] && snp_ready[b])) taken <= '0;
+      if (!rst_n || snp_held_done[b]) taken <= '0;
       else taken <= taken | snp_take[b];
     end
 
+    // the bank's snoop is loaded into the hold register behind a registered ready
+    a_snp_ready_registered :
+    assert property (@(posedge clk) disable iff (!rst_n) snp_ready[b] == !snp_held_valid[b]);
+
+    a_snp_held_load :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        snp_valid[b] && snp_ready[b] |=> snp_held_valid[b] && snp_held_req[b] == $past(
+        snp_req[b]
+    ));
+
+    a_snp_held_stable :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        snp_held_valid[b] && !snp_held_done[b] |=> snp_held_valid[b] && $stable(
+        snp_held_req[b]
+    ));
+
     a_snp_targets_legal :
     assert property (@(posedge clk) disable iff (!rst_n)
-        snp_valid[b] |-> (snp_req[b].targets & ~port_mask) == '0);
+        snp_held_valid[b] |-> (snp_held_req[b].targets & ~port_mask) == '0);
 
     // every target takes the snoop exactly once, and nobody else does
     a_snp_take_once :
@@ -353,15 +402,22 @@ module iv_xbar_chk
 
     a_snp_take_target :
     assert property (@(posedge clk) disable iff (!rst_n)
-        (snp_take[b] & ~({NUM_PORTS{snp_valid[b]}} & snp_req[b].targets[NUM_PORTS-1:0])) == '0);
+        (snp_take[b] & ~({NUM_PORTS{snp_held_valid[b]}} &
+                          snp_held_req[b].targets[NUM_PORTS-1:0])) == '0);
 
-    a_snp_ready_all :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        snp_valid[b] && snp_ready[b] |-> (taken | snp_take[b]) == snp_req[b].targets[NUM_PORTS-1:0]);
+    c_snp_held_wait :
+    cover property (@(posedge clk) disable iff (!rst_n)
+        snp_held_valid[b] && !snp_held_done[b] && snp_valid[b]);
 
-    a_snp_ready_early :
+    a_snp_done_all :
     assert property (@(posedge clk) disable iff (!rst_n)
-        snp_valid[b] && (taken | snp_take[b]) == snp_req[b].targets[NUM_PORTS-1:0] |-> snp_ready[b]);
+        snp_held_done[b] |->
+        snp_held_valid[b] && (taken | snp_take[b]) == snp_held_req[b].targets[NUM_PORTS-1:0]);
+
+    a_snp_done_early :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        snp_held_valid[b] && (taken | snp_take[b]) == snp_held_req[b].targets[NUM_PORTS-1:0]
+        |-> snp_held_done[b]);
 
     a_snp_in_stable :
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -388,8 +444,8 @@ module iv_xbar_chk
       for (int b = 0; b < NUM_BANKS; b++) begin
         if (in_fire[b]) begin
           in_msg.bank = BANK_W'(b);
-          in_msg.line = snp_req[b].line;
-          in_msg.kind = snp_req[b].kind;
+          in_msg.line = snp_held_req[b].line;
+          in_msg.kind = snp_held_req[b].kind;
         end
       end
     end
@@ -408,7 +464,8 @@ module iv_xbar_chk
       logic [31:0] waited;
 
       always_ff @(posedge clk) begin
-        if (!rst_n || !snp_valid[b] || !snp_req[b].targets[p] || snp_taken[b][p] || snp_take[b][p])
+        if (!rst_n || !snp_held_valid[b] || !snp_held_req[b].targets[p] || snp_taken[b][p] ||
+            snp_take[b][p])
           waited <= '0;
         else if (in_fire != '0) waited <= waited + 1;
       end

@@ -45,6 +45,12 @@ module iv_xbar
   iv_rsp_beat_t     [ NUM_SRCS-1:0]                out_rsp_beat;
   logic             [ NUM_SRCS-1:0]                out_rsp_ready;
 
+  logic             [NUM_BANKS-1:0]                rsp_skid_valid;
+  iv_rsp_beat_t     [NUM_BANKS-1:0]                rsp_skid_beat;
+  logic             [NUM_BANKS-1:0]                rsp_head_valid;
+  iv_rsp_beat_t     [NUM_BANKS-1:0]                rsp_head_beat;
+  logic             [NUM_BANKS-1:0]                rsp_head_taken;
+
   logic             [NUM_BANKS-1:0]                snp_valid;
   iv_snp_req_t      [NUM_BANKS-1:0]                snp_req;
   logic             [NUM_BANKS-1:0]                snp_ready;
@@ -54,6 +60,9 @@ module iv_xbar
   // watched by the bound checker only
   /* verilator lint_off UNUSEDSIGNAL */
   logic             [NUM_BANKS-1:0][NUM_PORTS-1:0] snp_take;
+  logic             [NUM_BANKS-1:0]                snp_held_valid;
+  iv_snp_req_t      [NUM_BANKS-1:0]                snp_held_req;
+  logic             [NUM_BANKS-1:0]                snp_held_done;
   /* verilator lint_on UNUSEDSIGNAL */
 
   logic             [NUM_PORTS-1:0]                snpr_valid;
@@ -147,6 +156,28 @@ module iv_xbar
   end
 
   // ---------------------------------------------------------------------------
+  // Response skid registers
+  // ---------------------------------------------------------------------------
+  // A bank's beat that its destination does not take at once waits in a skid
+  // register, so rsp_ready is a register output. A beat in the skid register
+  // goes ahead of the bank's next one, and the bank loses no cycle while its
+  // beats are taken as they come.
+  for (genvar b = 0; b < NUM_BANKS; b++) begin : g_rsp_skid
+    assign rsp_ready[b]      = !rsp_skid_valid[b];
+    assign rsp_head_valid[b] = rsp_skid_valid[b] || rsp_valid[b];
+    assign rsp_head_beat[b]  = rsp_skid_valid[b] ? rsp_skid_beat[b] : rsp_beat[b];
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) rsp_skid_valid[b] <= 1'b0;
+      else rsp_skid_valid[b] <= rsp_head_valid[b] && !rsp_head_taken[b];
+    end
+
+    always_ff @(posedge clk) begin
+      if (!rsp_skid_valid[b]) rsp_skid_beat[b] <= rsp_beat[b];
+    end
+  end
+
+  // ---------------------------------------------------------------------------
   // Response crossbar
   // ---------------------------------------------------------------------------
   logic [NUM_BANKS-1:0][ NUM_SRCS-1:0] rsp_route;
@@ -155,7 +186,7 @@ module iv_xbar
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_rsp_route
     for (genvar s = 0; s < NUM_SRCS; s++) begin : g_dst
       localparam logic [SRC_W-1:0] DST_ID = (s == IO_INDEX) ? SRC_IO : SRC_W'(s);
-      assign rsp_route[b][s] = rsp_valid[b] && (rsp_beat[b].dst == DST_ID);
+      assign rsp_route[b][s] = rsp_head_valid[b] && (rsp_head_beat[b].dst == DST_ID);
     end
   end
 
@@ -167,8 +198,8 @@ module iv_xbar
 
     for (genvar b = 0; b < NUM_BANKS; b++) begin : g_in
       assign in_valid[b] = rsp_route[b][s];
-      assign in_last[b]  = rsp_beat[b].last;
-      assign in_data[b]  = rsp_beat[b];
+      assign in_last[b]  = rsp_head_beat[b].last;
+      assign in_data[b]  = rsp_head_beat[b];
     end
 
     iv_xbar_merge #(
@@ -190,8 +221,8 @@ module iv_xbar
   end
 
   always_comb begin
-    rsp_ready = '0;
-    for (int s = 0; s < NUM_SRCS; s++) rsp_ready = rsp_ready | rsp_grant[s];
+    rsp_head_taken = '0;
+    for (int s = 0; s < NUM_SRCS; s++) rsp_head_taken = rsp_head_taken | rsp_grant[s];
   end
 
   // ---------------------------------------------------------------------------
@@ -223,13 +254,17 @@ module iv_xbar
       .port_valid(out_snp_valid),
       .port_msg  (out_snp),
       .port_ready(out_snp_ready),
+      .held_valid(snp_held_valid),
+      .held_req  (snp_held_req),
+      .held_done (snp_held_done),
       .take      (snp_take)
   );
 
   // ---------------------------------------------------------------------------
   // Snoop answers
   // ---------------------------------------------------------------------------
-  // An answer goes to the bank that owns its line.
+  // An answer goes to the bank that owns its line. The grant is registered, so
+  // snpr_ready does not depend on any port's answer in the same cycle.
   logic [NUM_BANKS-1:0][NUM_PORTS-1:0] snpr_grant;
 
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_snpr
@@ -245,8 +280,9 @@ module iv_xbar
     end
 
     iv_xbar_merge #(
-        .NUM_IN(NUM_PORTS),
-        .WIDTH (SNPR_W)
+        .NUM_IN   (NUM_PORTS),
+        .WIDTH    (SNPR_W),
+        .GRANT_REG(1'b1)
     ) u_merge (
         .clk      (clk),
         .rst_n    (rst_n),

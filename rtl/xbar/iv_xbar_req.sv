@@ -27,58 +27,42 @@ module iv_xbar_req
 );
 
   localparam int REQ_W = $bits(iv_req_beat_t);
-  localparam int COUNT_W = $clog2(ORDER_DEPTH + 1);
+  // the head register holds one recorded cycle, the queue the others
+  localparam int QUEUE_DEPTH = (ORDER_DEPTH > 2) ? ORDER_DEPTH - 1 : 2;
+  localparam int COUNT_W = $clog2(QUEUE_DEPTH + 1);
 
-  logic                        order_valid;
-  logic         [NUM_SRCS-1:0] order_head;
-  logic                        order_pop;
-  logic         [NUM_SRCS-1:0] served;
-  logic         [NUM_SRCS-1:0] remaining;
+  logic         [NUM_SRCS-1:0] head;
+  logic                        head_single;
+  logic                        head_clear;
+  logic                        queue_valid;
+  logic         [NUM_SRCS-1:0] queue_head;
+  logic                        queue_push;
+  logic                        queue_push_ready;
+  logic                        queue_pop;
   logic         [NUM_SRCS-1:0] select;
   logic                        load_en;
   logic                        fire;
+  logic                        done;
   logic         [   REQ_W-1:0] select_beat;
   iv_req_beat_t                select_fields;
 
-  logic                        order_push_ready;
-
   // occupancy is not needed here
   /* verilator lint_off UNUSEDSIGNAL */
-  logic         [ COUNT_W-1:0] order_count;
+  logic         [ COUNT_W-1:0] queue_count;
   /* verilator lint_on UNUSEDSIGNAL */
-
-  // ---------------------------------------------------------------------------
-  // Order FIFO
-  // ---------------------------------------------------------------------------
-  // One entry per cycle in which any requester enqueued for this bank. It is
-  // sized for every requester's full share, so a push is never refused.
-  iv_fifo #(
-      .WIDTH(NUM_SRCS),
-      .DEPTH(ORDER_DEPTH)
-  ) u_order (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .push_valid(|enq),
-      .push_ready(order_push_ready),
-      .push_data (enq),
-      .pop_valid (order_valid),
-      .pop_ready (order_pop),
-      .pop_data  (order_head),
-      .count     (order_count)
-  );
-
-  assign order_refused = (|enq) && !order_push_ready;
 
   // ---------------------------------------------------------------------------
   // Select within the oldest cycle
   // ---------------------------------------------------------------------------
-  // Lowest requester index first. A two-beat message keeps its bit until its
-  // last beat, so the second beat follows the first with nothing between.
-  assign remaining     = order_valid ? (order_head & ~served) : '0;
-  assign select        = remaining & (~remaining + NUM_SRCS'(1));
-  assign load_en       = !out_valid || out_ready;
-  assign in_ready      = select & {NUM_SRCS{load_en}};
-  assign fire          = |(in_ready & in_valid);
+  // The head register holds the requesters of the oldest recorded cycle that
+  // are still to be served, so the ready outputs come from a register through
+  // one priority pick. Lowest requester index first. A two-beat message keeps
+  // its bit until its last beat, so the second beat follows the first with
+  // nothing between.
+  assign select   = head & (~head + NUM_SRCS'(1));
+  assign load_en  = !out_valid || out_ready;
+  assign in_ready = select & {NUM_SRCS{load_en}};
+  assign fire     = |(in_ready & in_valid);
 
   always_comb begin
     select_beat = '0;
@@ -88,13 +72,42 @@ module iv_xbar_req
   end
 
   assign select_fields = iv_req_beat_t'(select_beat);
-  assign order_pop = fire && select_fields.last && ((remaining & ~select) == '0);
+  assign done          = fire && select_fields.last;
+
+  // ---------------------------------------------------------------------------
+  // Head register and order queue
+  // ---------------------------------------------------------------------------
+  // One entry per cycle in which any requester enqueued for this bank. The
+  // head and queue together hold every requester's full share, so a push is
+  // never refused. An enqueue goes straight to the head when the head empties
+  // in that cycle and the queue is empty.
+  assign head_single   = (head & (head - NUM_SRCS'(1))) == '0;
+  assign head_clear    = (head == '0) || (done && head_single);
+  assign queue_pop     = head_clear && queue_valid;
+  assign queue_push    = (|enq) && !(head_clear && !queue_valid);
 
   always_ff @(posedge clk) begin
-    if (!rst_n) served <= '0;
-    else if (order_pop) served <= '0;
-    else if (fire && select_fields.last) served <= served | select;
+    if (!rst_n) head <= '0;
+    else if (head_clear) head <= queue_valid ? queue_head : enq;
+    else if (done) head <= head & ~select;
   end
+
+  iv_fifo #(
+      .WIDTH(NUM_SRCS),
+      .DEPTH(QUEUE_DEPTH)
+  ) u_order (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(queue_push),
+      .push_ready(queue_push_ready),
+      .push_data (enq),
+      .pop_valid (queue_valid),
+      .pop_ready (queue_pop),
+      .pop_data  (queue_head),
+      .count     (queue_count)
+  );
+
+  assign order_refused = queue_push && !queue_push_ready;
 
   // ---------------------------------------------------------------------------
   // Output register

@@ -19,8 +19,11 @@ module iv_xbar_snp
     output iv_snp_msg_t [NUM_PORTS-1:0] port_msg,
     input  logic        [NUM_PORTS-1:0] port_ready,
 
-    // per bank, the ports that load its snoop this cycle
-    output logic [NUM_BANKS-1:0][NUM_PORTS-1:0] take
+    // per bank, the held snoop and the ports that load it this cycle
+    output logic        [NUM_BANKS-1:0]                held_valid,
+    output iv_snp_req_t [NUM_BANKS-1:0]                held_req,
+    output logic        [NUM_BANKS-1:0]                held_done,
+    output logic        [NUM_BANKS-1:0][NUM_PORTS-1:0] take
 );
 
   localparam int MSG_W = $bits(iv_snp_msg_t);
@@ -34,26 +37,41 @@ module iv_xbar_snp
   // ---------------------------------------------------------------------------
   // Per-bank multicast state
   // ---------------------------------------------------------------------------
+  // The bank's snoop is first loaded into a hold register, so bank_ready is a
+  // register output and never depends on the bank's own valid or on the port
+  // arbiters. A bank can start one snoop every two cycles.
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank
     iv_snp_msg_t msg;
 
-    assign targets[b]    = bank_req[b].targets[NUM_PORTS-1:0];
-    assign msg.bank      = BANK_W'(b);
-    assign msg.line      = bank_req[b].line;
-    assign msg.kind      = bank_req[b].kind;
-    assign bank_msg[b]   = msg;
+    assign bank_ready[b] = !held_valid[b];
 
-    // The request completes in the cycle its last target loads it.
-    assign bank_ready[b] = bank_valid[b] && ((targets[b] & ~taken[b] & ~take[b]) == '0);
+    always_ff @(posedge clk) begin
+      if (!rst_n) held_valid[b] <= 1'b0;
+      else if (held_valid[b]) held_valid[b] <= !held_done[b];
+      else held_valid[b] <= bank_valid[b];
+    end
+
+    always_ff @(posedge clk) begin
+      if (!held_valid[b]) held_req[b] <= bank_req[b];
+    end
+
+    assign targets[b]   = held_req[b].targets[NUM_PORTS-1:0];
+    assign msg.bank     = BANK_W'(b);
+    assign msg.line     = held_req[b].line;
+    assign msg.kind     = held_req[b].kind;
+    assign bank_msg[b]  = msg;
+
+    // The snoop leaves the hold register in the cycle its last target loads it.
+    assign held_done[b] = held_valid[b] && ((targets[b] & ~taken[b] & ~take[b]) == '0);
 
     always_ff @(posedge clk) begin
       if (!rst_n) taken[b] <= '0;
-      else if (bank_ready[b]) taken[b] <= '0;
+      else if (held_done[b]) taken[b] <= '0;
       else taken[b] <= taken[b] | take[b];
     end
 
     for (genvar p = 0; p < NUM_PORTS; p++) begin : g_cross
-      assign want_by_port[p][b] = bank_valid[b] && targets[b][p] && !taken[b][p];
+      assign want_by_port[p][b] = held_valid[b] && targets[b][p] && !taken[b][p];
       assign take[b][p]         = take_by_port[p][b];
     end
   end

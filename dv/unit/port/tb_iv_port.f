@@ -3,7 +3,6 @@ rtl/if/iv_cfg_if.sv
 rtl/if/iv_err_if.sv
 rtl/if/iv_port_xbar_if.sv
 rtl/common/iv_fifo.sv
-rtl/common/iv_crc32_bytes.sv
 rtl/port/iv_port_accept.sv
 rtl/port/iv_port_addr.sv
 rtl/port/iv_port_req_buf.sv

@@ -464,6 +464,9 @@ module tb_iv_port;
     step(6);
     check(taken.size() == 2, "both WriteBack beats taken");
     check(enq_cycle.size() == 1, "one enqueue notice per WriteBack");
+    if (taken.size() == 2 && enq_cycle.size() == 1) begin
+      check(enq_cycle[0] == taken[0].cycle - 1, "enqueue notice sent with the second beat");
+    end
     if (taken.size() == 2) begin
       check(taken[1].cycle == taken[0].cycle + 1, "WriteBack beats back to back");
       check(!taken[0].beat.last && taken[1].beat.last && taken[1].beat.beat, "beat fields");
