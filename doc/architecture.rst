@@ -93,14 +93,17 @@ wrappers carry their own behavioural models for simulation.
 3 Engine Port and Crossbars
 ===========================
 
-A port decodes each request in three cycles: opcode and ID checks, descriptor read and the
-first CRC stage, then the second CRC stage, the bucket-address add and bank select. Every port
+A port decodes each request in three cycles. The first holds the opcode and ID checks, the
+descriptor read and a plain register of the key bytes, so the data pins see no logic. The
+second runs both CRC stages and the bucket mask, each output bit as one XOR tree. The third
+holds the bucket-address add and bank select. Every port
 has the same fixed latency from acceptance to its request buffer. The buffer offers, to every
 bank, its oldest entry for that bank, so a request waiting for a busy bank never blocks one for
 another bank.
 
-The request crossbar keeps the global acceptance order. When a message enters a requester's
-buffer the requester pulses ``req_enq`` with the target bank. The crossbar records, per bank and
+The request crossbar keeps the global acceptance order. When a message's last beat enters a
+requester's buffer the requester pulses ``req_enq`` with the target bank, so a WriteBack whose
+second beat is late never holds up a bank for other ports. The crossbar records, per bank and
 per cycle, which requesters enqueued, and serves each bank's oldest cycle first and within it
 the lowest requester index first. Each bank therefore receives its requests in exactly the
 order they were accepted. A two-beat message is offered only when both beats are buffered and
@@ -448,8 +451,9 @@ under the rules below.
 ---------------------
 
 The bank receives beats in exact acceptance order and a ``delivered`` bit per engine port. A snoop
-request is a multicast with a target mask, held stable until ``snp_ready``. The beats of one snoop
-answer are contiguous.
+request is a multicast with a target mask, held stable until ``snp_ready``, which means that
+the crossbar has taken it into its own hold register. The beats of one snoop answer are
+contiguous.
 
 11.3 Bank to Memory
 -------------------

@@ -857,11 +857,13 @@ uses the credit.
 A beat sent while the engine holds no credit is dropped and logged as ``NO_CREDIT``
 (section 14.7). No credit is returned for it.
 
-A request is accepted in the cycle its first beat is taken with a credit. The two beats of a
-WriteBack must be sent as consecutive beats of the port, with any number of idle cycles
-between them but no other beat. Beat 1 repeats the opcode, ID and address of beat 0, and the
-port uses those of beat 0. When beat 1 is dropped for lack of a credit, the whole WriteBack
-is dropped, its first credit is returned and it gets no response.
+A request is accepted in the cycle its first beat is taken with a credit. It takes its place
+in the global order (section 7.1) in the cycle its last beat is taken with a credit, which for
+a one-beat request is the same cycle. The two beats of a WriteBack must be sent as consecutive
+beats of the port, with any number of idle cycles between them but no other beat, so the
+port's issue order is unchanged. Beat 1 repeats the opcode, ID and address of beat 0, and the
+port uses those of beat 0. A beat sent without a credit between them is dropped and logged as
+any other, and the WriteBack still waits for its second credited beat.
 
 5.2 Request IDs
 ---------------
@@ -1211,7 +1213,7 @@ The block resolves the races below without help from the engine beyond section 5
 7.1 Acceptance Order
 --------------------
 
-Every request is stamped with its acceptance cycle (section 5.1). Requests accepted in the
+Every request is stamped with the cycle in which its last beat is accepted (section 5.1). Requests accepted in the
 same cycle at different ports are ordered by port index, lowest first, and the host port
 comes after every engine port. A host line operation is accepted when it enters the host
 port's request buffer (section 12), which can be later than the address handshake of its
@@ -2381,8 +2383,8 @@ The log registers are listed below. They read the oldest entry, and reading does
    * - ``ERR_LOG_INFO``
      - 15:0
      - ``INFO``
-     - for engine port events, request ID in bits 4:0 and opcode in bits 11:8, otherwise
-       diagnostic only
+     - for engine port events, request ID in bits 4:0, opcode in bits 11:8 and atomic
+       operation in bits 15:12, otherwise diagnostic only
    * - ``ERR_LOG_ADDR_LO``
      - 31:0
      - ``ADDR[31:0]``
@@ -2447,9 +2449,12 @@ after any bit of ``IRQ_STATUS & IRQ_ENABLE`` is set and low in the cycle after n
 15 Reset and Initialization
 ===========================
 
-``rst_n`` may be asserted at any time, asynchronously. Its release is synchronized inside the
-block, and every control register is reset synchronously. It must be held low for at least 8
-cycles of a running ``clk``. The block has one clock domain, so this reset is the only one.
+``rst_n`` may be asserted at any time, asynchronously. It passes through a synchronizer and one
+register stage of fan-out inside the block, and every control register is reset synchronously.
+The internal reset therefore takes effect at the second rising edge of ``clk`` after ``rst_n``
+falls. A transfer that completes in those two cycles is taken by logic that is not yet in
+reset, and the reset then discards it. ``rst_n`` must be held low for at least 8 cycles of a
+running ``clk``. The block has one clock domain, so this reset is the only one.
 
 While the internal reset is asserted, and during the initialization sweep that follows it, no
 port accepts a transfer. The engine ports return no credit and ``eng_rsp_valid``,
