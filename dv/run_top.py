@@ -21,7 +21,7 @@ FILE_LISTS = ["rtl/iv_l2.f", "rtl/sva/sva.f"]
 PARAMETER_NAMES = ("NUM_PORTS", "NUM_BANKS", "NUM_WAYS", "NUM_MSHRS", "NUM_SETS")
 
 sys.path.insert(0, str(DV))
-from tests.test_list import BUILDS, KNOWN_ISSUES, LISTS  # noqa: E402
+from tests.test_list import BUILDS, KNOWN_ISSUES, LISTS, TEST_MODULES  # noqa: E402
 
 
 def load_backend(name):
@@ -86,7 +86,7 @@ def run_job(entry, prepared, backend, build_dir, timeout):
     env = dict(os.environ)
     env.update(extra)
     env.update({
-        "COCOTB_TEST_MODULES": "tests.test_top",
+        "COCOTB_TEST_MODULES": ",".join(TEST_MODULES),
         "COCOTB_TOPLEVEL": TOP,
         "COCOTB_TEST_FILTER": f"(^|\\.){entry['test']}$",
         "COCOTB_RESULTS_FILE": str(results),

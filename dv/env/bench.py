@@ -90,6 +90,8 @@ class L2Bench:
         self.credit_deadline = None
         self.release_cycle = 0
         self.reset_cycle = 0
+        self.irq = 0
+        self.irq_allowed = False
 
     # -------------------------------------------------------------------------
     # Errors
@@ -180,11 +182,12 @@ class L2Bench:
         cycle = self.cycle
         irq = self.pins.read(self.ports_out, self.masters_out,
                              [m.drive_values for m in self.masters])
+        self.irq = irq
         if self.in_reset:
             self._check_quiet_in_reset()
             return
         self.pins.check_known = True
-        if irq:
+        if irq and not self.irq_allowed:
             self.fail("irq raised")
         for bfm, out in zip(self.bfms, self.ports_out):
             bfm.sample(cycle, out)

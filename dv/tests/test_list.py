@@ -34,6 +34,18 @@ DIRECTED = [
 ]
 
 
+REGISTERS = [
+    "RegisterMap",
+    "ErrorCodes",
+    "ErrorBurst",
+    "DescriptorEnable",
+    "PartitionClasses",
+]
+
+# cocotb modules that hold the tests above
+TEST_MODULES = ["tests.test_top", "tests.test_regs"]
+
+
 def entry(build, test, seed=1, env=None, random_init=None, known_issue=None):
     return {"build": build, "test": test, "seed": seed, "env": env or {},
             "random_init": random_init, "known_issue": known_issue}
@@ -61,6 +73,13 @@ MAIN = (
         entry("mid", "RandomInitialState", seed=8, random_init=8),
         entry("performance", "ReadHitLatency"),
         entry("performance", "StreamingMisses"),
+    ]
+    + [entry("small", test) for test in REGISTERS]
+    + [
+        entry("default", "RegisterMap"),
+        entry("default", "ErrorBurst"),
+        entry("mid", "ErrorCodes"),
+        entry("mid", "PartitionClasses"),
     ]
 )
 
