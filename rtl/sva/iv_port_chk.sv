@@ -70,64 +70,64 @@ module iv_port_chk
   // Credits
   // ---------------------------------------------------------------------------
   a_credits_engine :
-  assert property (@(posedge clk) disable iff (!rst_n) engine_credits <= ($clog2(
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) engine_credits <= ($clog2(
       SLOTS + 1
   ))'(SLOTS));
 
   a_credits_total :
-  assert property (@(posedge clk) disable iff (!rst_n) credits_held <= SUM_W'(SLOTS));
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) credits_held <= SUM_W'(SLOTS));
 
   a_credit_after_ready :
-  assert property (@(posedge clk) disable iff (!rst_n) !block_ready |-> !eng_req_credit);
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) !block_ready |-> !eng_req_credit);
 
   // ---------------------------------------------------------------------------
   // Buffers
   // ---------------------------------------------------------------------------
   a_slot_free_on_take :
-  assert property (@(posedge clk) disable iff (!rst_n) take |-> alloc_possible);
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) take |-> alloc_possible);
 
   a_local_queue_room :
-  assert property (@(posedge clk) disable iff (!rst_n) !local_overflow);
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) !local_overflow);
 
   // ---------------------------------------------------------------------------
   // Request IDs
   // ---------------------------------------------------------------------------
   a_rsp_id_in_use :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
       rsp_valid && rsp_ready |-> id_in_use[rsp_beat.id]);
 
   a_eng_rsp_id_in_use :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
       eng_rsp_valid && eng_rsp_ready |-> id_in_use[eng_rsp_id]);
 
   a_delivered_single :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(delivered));
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) $onehot0(delivered));
 
   // ---------------------------------------------------------------------------
   // Handshake stability
   // ---------------------------------------------------------------------------
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank
     a_req_stable :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
         req_valid[b] && !req_ready[b] |=> req_valid[b] && $stable(
         req_beat[b]
     ));
 
     // the second WriteBack beat is offered right behind the first
     a_req_second_beat :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
         req_valid[b] && req_ready[b] && !req_beat[b].last
         |=> req_valid[b] && req_beat[b].beat);
   end
 
   a_rsp_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
       rsp_valid && !rsp_ready |=> rsp_valid && $stable(
       rsp_beat
   ));
 
   a_eng_rsp_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
       eng_rsp_valid && !eng_rsp_ready
       |=> eng_rsp_valid && $stable(
       eng_rsp_id
@@ -138,13 +138,13 @@ module iv_port_chk
   ));
 
   a_snp_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
       snp_valid && !snp_ready |=> snp_valid && $stable(
       snp
   ));
 
   a_eng_snp_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
       eng_snp_valid && !eng_snp_ready
       |=> eng_snp_valid && $stable(
       eng_snp_kind
@@ -153,7 +153,7 @@ module iv_port_chk
   ));
 
   a_eng_snpr_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
       eng_snpr_valid && !eng_snpr_ready
       |=> eng_snpr_valid && $stable(
       eng_snpr_line
@@ -164,27 +164,27 @@ module iv_port_chk
   ));
 
   a_snpr_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
       snpr_valid && !snpr_ready |=> snpr_valid && $stable(
       snpr_beat
   ));
 
   a_snpr_second_beat :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
       snpr_valid && snpr_ready && !snpr_beat.last |=> snpr_valid && snpr_beat.beat);
 
   // ---------------------------------------------------------------------------
   // Coverage
   // ---------------------------------------------------------------------------
   c_credits_all_out :
-  cover property (@(posedge clk) disable iff (!rst_n) engine_credits == ($clog2(
+  cover property (@(posedge clk) disable iff (rst_n !== 1'b1) engine_credits == ($clog2(
       SLOTS + 1
   ))'(SLOTS));
 
   c_slots_full :
-  cover property (@(posedge clk) disable iff (!rst_n) &slot_busy);
+  cover property (@(posedge clk) disable iff (rst_n !== 1'b1) &slot_busy);
 
   c_req_blocked :
-  cover property (@(posedge clk) disable iff (!rst_n) |(req_valid & ~req_ready));
+  cover property (@(posedge clk) disable iff (rst_n !== 1'b1) |(req_valid & ~req_ready));
 
 endmodule
