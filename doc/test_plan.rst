@@ -413,8 +413,10 @@ The exclusions are listed below.
 ================================
 
 Every counterexample of the protocol and pipeline models becomes a directed top-level test
-with the stimulus of the trace and the outcome that the specification states. None was
-reported when this plan was written.
+with the stimulus of the trace and the outcome that the specification states. The three
+counterexamples and their tests are listed in section 17.4 of the interface specification:
+``ReviewCase1`` (review case 1, in part), ``WayWaitRelease`` (review case 4, with ways locked
+by fills because pins are not built) and ``WriteBackRefetch`` (refetch during a write-back).
 
 8 Planned Tests
 ===============
@@ -616,8 +618,9 @@ The planned RAS tests are listed below.
 8.6 Registers
 -------------
 
-The planned register tests are listed below. They drive the APB slave through the package named
-in the requirements.
+The register unit is built, and its tests run in the main list (``dv/tests/test_regs.py``).
+They drive the APB slave through cocotbext-apb and check a register model written from the
+map. The tests are listed below.
 
 .. list-table::
    :header-rows: 1
@@ -626,16 +629,26 @@ in the requirements.
    * - Test
      - Stimulus and expected outcome
      - Covers
-   * - ``RegisterAccess``
-     - reset values, access types, strobes and errors of every register
-     - 14.1 to 14.6
-   * - ``ErrorLog``
-     - every error code raised from its source, counters, log order, overflow and interrupt
-     - 14.7, 14.9
-   * - ``ProtocolErrors``
-     - beats without credit, duplicate IDs and unknown opcodes are dropped or refused and
-       logged as section 5.6 lists
-     - 5.6
+   * - ``RegisterMap``
+     - reset values, walking patterns on every read-write field, read-only registers, PSLVERR
+       on unmapped, misaligned and partial-strobe accesses, STATUS.READY timing and an access
+       held across a reset
+     - 14.1 to 14.6, 15
+   * - ``ErrorCodes``
+     - every error code that the engine ports and memory masters raise in this release, with
+       the log fields, counters, interrupt status, ``irq`` and write-one-to-clear
+     - 5.6, 14.7, 14.9
+   * - ``ErrorBurst``
+     - the same fault on every port in one cycle: log order, overflow count and refill
+     - 14.7
+   * - ``DescriptorEnable``
+     - hash operations to a disabled and to an enabled table, PIN and Atomic, each answered
+       ERROR as section 1 states
+     - 1, 5.6, 8.1
+   * - ``PartitionClasses``
+     - partition masks and requester classes, widening on an empty mask and eviction within a
+       one-way mask
+     - 10.2
 
 8.7 Prefetcher
 --------------
