@@ -27,6 +27,7 @@ module iv_bank
   localparam int TAG_W = LINE_ADDR_W - BANK_BITS - SET_BITS;
   localparam int TAG_ROW_W = NUM_WAYS * (TAG_W + 2);
   localparam int STATE_ROW_W = NUM_WAYS * STATE_CODE_W;
+  localparam int PLRU_W = (1 << $clog2(NUM_WAYS)) - 1;
   localparam int RB_SLOTS = NUM_MSHRS + 8;
   localparam int IN_DEPTH = 4;
   localparam int RSP_DEPTH = 8;
@@ -144,17 +145,20 @@ module iv_bank
   // ===========================================================================
   logic [  TAG_ROW_W-1:0] tag_row;
   logic [STATE_ROW_W-1:0] state_row;
+  logic [     PLRU_W-1:0] plru_row;
   logic                   tag_we;
   logic [   SET_BITS-1:0] tag_set;
   logic [  TAG_ROW_W-1:0] tag_wrow;
   logic                   state_we;
   logic [   SET_BITS-1:0] state_set;
   logic [STATE_ROW_W-1:0] state_wrow;
+  logic [     PLRU_W-1:0] plru_wrow;
 
   iv_bank_arrays #(
       .NUM_SETS   (NUM_SETS),
       .TAG_ROW_W  (TAG_ROW_W),
-      .STATE_ROW_W(STATE_ROW_W)
+      .STATE_ROW_W(STATE_ROW_W),
+      .PLRU_W     (PLRU_W)
   ) u_arrays (
       .clk       (clk),
       .rst_n     (rst_n),
@@ -163,12 +167,14 @@ module iv_bank
       .rd_set    (rd_set),
       .tag_row   (tag_row),
       .state_row (state_row),
+      .plru_row  (plru_row),
       .tag_we    (tag_we),
       .tag_set   (tag_set),
       .tag_wrow  (tag_wrow),
       .state_we  (state_we),
       .state_set (state_set),
-      .state_wrow(state_wrow)
+      .state_wrow(state_wrow),
+      .plru_wrow (plru_wrow)
   );
 
   // ===========================================================================
@@ -178,6 +184,12 @@ module iv_bank
   bank_flit_t                   b3_flit;
   logic       [  TAG_ROW_W-1:0] b3_tag_row;
   logic       [STATE_ROW_W-1:0] b3_state_code;
+  logic       [     PLRU_W-1:0] b3_plru;
+  logic                         b3_same_set;
+  logic       [      SRC_W-1:0] b2_src;
+  logic                         b2_fill_read;
+  logic       [     MSHR_W-1:0] b2_fill_entry;
+  logic                         b3_fill_read;
   logic       [   NUM_WAYS-1:0] b3_tag_valid;
   logic       [   NUM_WAYS-1:0] b3_tag_error;
   logic       [   NUM_WAYS-1:0] b3_state_single;
@@ -189,7 +201,8 @@ module iv_bank
       .NUM_BANKS(NUM_BANKS),
       .NUM_WAYS (NUM_WAYS),
       .NUM_SETS (NUM_SETS),
-      .TAG_W    (TAG_W)
+      .TAG_W    (TAG_W),
+      .PLRU_W   (PLRU_W)
   ) u_lookup (
       .clk            (clk),
       .rst_n          (rst_n),
@@ -197,17 +210,24 @@ module iv_bank
       .b1_flit        (b1_flit),
       .b1_tag_row     (tag_row),
       .b1_state_row   (state_row),
+      .b1_plru_row    (plru_row),
       .b3_tag_we      (tag_we),
       .b3_tag_set     (tag_set),
       .b3_tag_wrow    (tag_wrow),
       .b3_state_we    (state_we),
       .b3_state_set   (state_set),
       .b3_state_wrow  (state_wrow),
+      .b3_plru_wrow   (plru_wrow),
       .b2_new         (b2_new),
+      .b2_src         (b2_src),
+      .b2_fill_read   (b2_fill_read),
+      .b2_fill_entry  (b2_fill_entry),
       .b3_valid       (b3_valid),
       .b3_flit        (b3_flit),
       .b3_tag_row     (b3_tag_row),
       .b3_state_code  (b3_state_code),
+      .b3_plru        (b3_plru),
+      .b3_same_set    (b3_same_set),
       .b3_tag_valid   (b3_tag_valid),
       .b3_tag_error   (b3_tag_error),
       .b3_state_single(b3_state_single),
@@ -242,7 +262,6 @@ module iv_bank
   logic           [   MSHR_W-1:0] arm_entry;
   data_op_t                       b4_data_op;
   rsp_op_t                        b4_rsp_op;
-  logic           [   BEAT_W-1:0] b4_write_data;
   logic                           lookup_err_valid;
   iv_err_event_t                  lookup_err_event;
 
@@ -253,15 +272,19 @@ module iv_bank
       .NUM_WAYS  (NUM_WAYS),
       .NUM_MSHRS (NUM_MSHRS),
       .NUM_SETS  (NUM_SETS),
-      .TAG_W     (TAG_W)
+      .TAG_W     (TAG_W),
+      .PLRU_W    (PLRU_W)
   ) u_decide (
       .clk            (clk),
       .rst_n          (rst_n),
       .cfg            (cfg),
+      .b2_src         (b2_src),
       .b3_valid       (b3_valid),
       .b3_flit        (b3_flit),
       .b3_tag_row     (b3_tag_row),
       .b3_state_code  (b3_state_code),
+      .b3_plru        (b3_plru),
+      .b3_same_set    (b3_same_set),
       .b3_tag_valid   (b3_tag_valid),
       .b3_tag_error   (b3_tag_error),
       .b3_state_single(b3_state_single),
@@ -295,9 +318,9 @@ module iv_bank
       .state_we       (state_we),
       .state_set      (state_set),
       .state_wrow     (state_wrow),
+      .plru_wrow      (plru_wrow),
       .b4_data_op     (b4_data_op),
       .b4_rsp_op      (b4_rsp_op),
-      .b4_write_data  (b4_write_data),
       .commit_valid   (dir_if.commit_valid),
       .commit_port    (dir_if.commit_port),
       .rsp_return     (rsp_return),
@@ -324,33 +347,38 @@ module iv_bank
   logic                       snoop_to_wb;
   logic                       snoop_wb_ready;
 
+  assign b3_fill_read = b3_valid && (b3_flit.op == BOP_DRAIN || b3_flit.op == BOP_SNPWR);
+
   iv_bank_data #(
       .BANK_INDEX(BANK_INDEX),
       .NUM_WAYS  (NUM_WAYS),
       .NUM_MSHRS (NUM_MSHRS),
       .NUM_SETS  (NUM_SETS)
   ) u_data (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .b3_fill_read (b3_valid && (b3_flit.op == BOP_DRAIN || b3_flit.op == BOP_SNPWR)),
-      .b3_fill_entry(b3_flit.entry),
-      .b4_data_op   (b4_data_op),
-      .b4_rsp_op    (b4_rsp_op),
-      .b4_write_data(b4_write_data),
-      .fill_valid   (mem.fill_valid),
-      .fill         (mem.fill),
-      .snoop_valid  (dir_if.data_valid && !snoop_to_wb),
-      .snoop_data   (dir_if.data),
-      .snoop_ready  (fb_snoop_ready),
-      .rsp_push     (rsp_push),
-      .rsp_beat     (rsp_beat),
-      .wb_we        (move_we),
-      .wb_index     (move_index),
-      .wb_beat      (move_beat),
-      .wb_data      (move_data),
-      .wb_poison    (move_poison),
-      .err_valid    (data_err_valid),
-      .err_event    (data_err_event)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .b2_fill_read  (b2_fill_read),
+      .b2_fill_entry (b2_fill_entry),
+      .b3_fill_read  (b3_fill_read),
+      .b3_fill_entry (b3_flit.entry),
+      .b3_fill_poison(b3_fill_read && b3_flit.op == BOP_DRAIN && entry_poison),
+      .b3_write_data (b3_flit.req.data),
+      .b4_data_op    (b4_data_op),
+      .b4_rsp_op     (b4_rsp_op),
+      .fill_valid    (mem.fill_valid),
+      .fill          (mem.fill),
+      .snoop_valid   (dir_if.data_valid && !snoop_to_wb),
+      .snoop_data    (dir_if.data),
+      .snoop_ready   (fb_snoop_ready),
+      .rsp_push      (rsp_push),
+      .rsp_beat      (rsp_beat),
+      .wb_we         (move_we),
+      .wb_index      (move_index),
+      .wb_beat       (move_beat),
+      .wb_data       (move_data),
+      .wb_poison     (move_poison),
+      .err_valid     (data_err_valid),
+      .err_event     (data_err_event)
   );
 
   assign dir_if.data_ready = snoop_to_wb ? snoop_wb_ready : fb_snoop_ready;

@@ -7,7 +7,8 @@ module iv_bank_arrays
 #(
     parameter int NUM_SETS = 256,
     parameter int TAG_ROW_W = 400,
-    parameter int STATE_ROW_W = 544
+    parameter int STATE_ROW_W = 544,
+    parameter int PLRU_W = 15
 ) (
     input  logic clk,
     input  logic rst_n,
@@ -18,6 +19,7 @@ module iv_bank_arrays
     input  logic [$clog2(NUM_SETS)-1:0] rd_set,
     output logic [       TAG_ROW_W-1:0] tag_row,
     output logic [     STATE_ROW_W-1:0] state_row,
+    output logic [          PLRU_W-1:0] plru_row,
 
     // row writes at decide
     input logic                        tag_we,
@@ -25,7 +27,8 @@ module iv_bank_arrays
     input logic [       TAG_ROW_W-1:0] tag_wrow,
     input logic                        state_we,
     input logic [$clog2(NUM_SETS)-1:0] state_set,
-    input logic [     STATE_ROW_W-1:0] state_wrow
+    input logic [     STATE_ROW_W-1:0] state_wrow,
+    input logic [          PLRU_W-1:0] plru_wrow
 );
 
   localparam int SET_BITS = $clog2(NUM_SETS);
@@ -76,19 +79,21 @@ module iv_bank_arrays
   );
 
   // ---------------------------------------------------------------------------
-  // State array
+  // State and pseudo-LRU array
   // ---------------------------------------------------------------------------
+  // The pseudo-LRU bits share the state row, so they ride on the state
+  // bypass and fill spare columns of the macros. Every write carries both.
   iv_ram_1r1w #(
-      .WIDTH(STATE_ROW_W),
+      .WIDTH(PLRU_W + STATE_ROW_W),
       .DEPTH(NUM_SETS)
   ) u_state_ram (
       .clk  (clk),
       .re   (rd_en),
       .raddr(rd_set),
-      .rdata(state_row),
+      .rdata({plru_row, state_row}),
       .we   (sweeping || state_we),
       .waddr(sweeping ? sweep_set : state_set),
-      .wdata(sweeping ? '0 : state_wrow)
+      .wdata(sweeping ? '0 : {plru_wrow, state_wrow})
   );
 
 endmodule

@@ -14,17 +14,20 @@ module iv_bank_data
     input logic clk,
     input logic rst_n,
 
-    // fill buffer read for a drain or snoop data write now in B3
+    // fill buffer reads for a drain or snoop data write now in B2 and B3
+    input logic              b2_fill_read,
     input logic              b3_fill_read,
     // entry numbers are carried at full width, small builds use fewer bits
     /* verilator lint_off UNUSEDSIGNAL */
+    input logic [MSHR_W-1:0] b2_fill_entry,
     input logic [MSHR_W-1:0] b3_fill_entry,
     /* verilator lint_on UNUSEDSIGNAL */
+    input logic              b3_fill_poison,
+    input logic [BEAT_W-1:0] b3_write_data,
 
     // stage B4 from the decide stage
-    input data_op_t              b4_data_op,
-    input rsp_op_t               b4_rsp_op,
-    input logic     [BEAT_W-1:0] b4_write_data,
+    input data_op_t b4_data_op,
+    input rsp_op_t  b4_rsp_op,
 
     // fill buffer writes: memory read data first, then snoop data
     input  logic           fill_valid,
@@ -75,9 +78,12 @@ module iv_bank_data
       {snoop_data.entry[ENTRY_BITS-1:0], snoop_data.beat};
   assign fb_wdata = fill_valid ? {fill.error, fill.data} : {1'b0, snoop_data.data};
 
-  assign fb_re = b3_fill_read || (b4_data_op.valid && b4_data_op.from_fill);
-  assign fb_raddr    = b3_fill_read ? {b3_fill_entry[ENTRY_BITS-1:0], 1'b0} :
-      {b4_data_op.entry[ENTRY_BITS-1:0], 1'b1};
+  // Each beat is read a stage before its array write, so that it can be
+  // encoded and registered. Data operations are at least two cycles apart,
+  // so the two reads never meet.
+  assign fb_re = b2_fill_read || b3_fill_read;
+  assign fb_raddr    = b2_fill_read ? {b2_fill_entry[ENTRY_BITS-1:0], 1'b0} :
+      {b3_fill_entry[ENTRY_BITS-1:0], 1'b1};
 
   iv_ram_1r1w #(
       .WIDTH(FILL_W),
@@ -130,12 +136,18 @@ module iv_bank_data
   // ===========================================================================
   // Data array write path
   // ===========================================================================
+  // The beat written in the next cycle is encoded now: beat 0 of a drain in
+  // B3, beat 1 of a drain in B4, or the request data of the flit in B3.
   logic [ BEAT_W-1:0] write_beat;
+  logic [DCODE_W-1:0] next_code;
   logic [DCODE_W-1:0] write_code;
+  logic               fill_next;
   logic               write_poison;
 
-  assign write_beat   = access_op.from_fill ? fb_rdata[BEAT_W-1:0] : b4_write_data;
-  assign write_poison = access_op.poison || (access_op.from_fill && fb_rdata[BEAT_W]);
+  assign fill_next = b3_fill_read || (b4_data_op.valid && b4_data_op.from_fill);
+  assign write_beat = fill_next ? fb_rdata[BEAT_W-1:0] : b3_write_data;
+  assign write_poison = fill_next &&
+      (fb_rdata[BEAT_W] || (b3_fill_read ? b3_fill_poison : b4_data_op.poison));
 
   for (genvar i = 0; i < WORDS_PER_BEAT; i++) begin : g_enc
     logic [ECC8_W-1:0] check;
@@ -147,9 +159,13 @@ module iv_bank_data
         .check(check)
     );
 
-    assign write_code[i*CODE_W+:CODE_W] = {
+    assign next_code[i*CODE_W+:CODE_W] = {
       write_poison ? (check ^ u_enc.POISON_FLIP) : check, write_beat[i*64+:64]
     };
+  end
+
+  always_ff @(posedge clk) begin
+    write_code <= next_code;
   end
 
   // ===========================================================================

@@ -12,12 +12,16 @@ module iv_bank_decide
     parameter int NUM_WAYS   = 16,
     parameter int NUM_MSHRS  = 16,
     parameter int NUM_SETS   = 256,
-    parameter int TAG_W      = 23
+    parameter int TAG_W      = 23,
+    parameter int PLRU_W     = 15
 ) (
     input logic clk,
     input logic rst_n,
 
     iv_cfg_if.user cfg,
+
+    // stage B2 requester, for its class mask
+    input logic [SRC_W-1:0] b2_src,
 
     // stage B3 from the lookup
     input logic                                     b3_valid,
@@ -26,6 +30,8 @@ module iv_bank_decide
     /* verilator lint_on UNUSEDSIGNAL */
     input logic       [     NUM_WAYS*(TAG_W+2)-1:0] b3_tag_row,
     input logic       [NUM_WAYS*(STATE_CODE_W)-1:0] b3_state_code,
+    input logic       [                 PLRU_W-1:0] b3_plru,
+    input logic                                     b3_same_set,
     input logic       [               NUM_WAYS-1:0] b3_tag_valid,
     input logic       [               NUM_WAYS-1:0] b3_tag_error,
     input logic       [               NUM_WAYS-1:0] b3_state_single,
@@ -65,11 +71,11 @@ module iv_bank_decide
     output logic                               state_we,
     output logic [       $clog2(NUM_SETS)-1:0] state_set,
     output logic [NUM_WAYS*(STATE_CODE_W)-1:0] state_wrow,
+    output logic [                 PLRU_W-1:0] plru_wrow,
 
     // data stage
-    output data_op_t              b4_data_op,
-    output rsp_op_t               b4_rsp_op,
-    output logic     [BEAT_W-1:0] b4_write_data,
+    output data_op_t b4_data_op,
+    output rsp_op_t  b4_rsp_op,
 
     // directory engine and response accounting
     output logic              commit_valid,
@@ -93,27 +99,32 @@ module iv_bank_decide
   localparam int WAY_BITS = $clog2(NUM_WAYS);
   localparam int TAG_E_W = TAG_W + 2;
   localparam int ST_ROW_W = NUM_WAYS * STATE_CODE_W;
-  localparam int PLRU_W = (1 << $clog2(NUM_WAYS)) - 1;
+  localparam logic [MAX_PORTS-1:0] ALL_PORTS = MAX_PORTS'((1 << NUM_PORTS) - 1);
 
   // ===========================================================================
   // State row bypass
   // ===========================================================================
-  // The flit now in B4 wrote its row last cycle, after this flit's read.
+  // The flit now in B4 wrote its row last cycle, after this flit's read. The
+  // written row keeps the stored check bits of the ways it did not rewrite,
+  // so their uncorrectable flags travel with it.
   logic                          b4_state_we;
-  logic           [SET_BITS-1:0] b4_state_set;
   logic           [ST_ROW_W-1:0] b4_state_wrow;
+  logic           [  PLRU_W-1:0] b4_plru_wrow;
+  logic           [NUM_WAYS-1:0] b4_double;
   logic           [SET_BITS-1:0] set;
   logic           [ST_ROW_W-1:0] code_row;
+  logic           [  PLRU_W-1:0] plru_bits;
   logic                          row_bypassed;
   iv_line_state_t                way_state     [NUM_WAYS];
   logic           [NUM_WAYS-1:0] single_error;
   logic           [NUM_WAYS-1:0] double_error;
 
   assign set          = b3_flit.set[SET_BITS-1:0];
-  assign row_bypassed = b4_state_we && (b4_state_set == set);
+  assign row_bypassed = b4_state_we && b3_same_set;
   assign code_row     = row_bypassed ? b4_state_wrow : b3_state_code;
+  assign plru_bits    = row_bypassed ? b4_plru_wrow : b3_plru;
   assign single_error = row_bypassed ? '0 : b3_state_single;
-  assign double_error = row_bypassed ? '0 : b3_state_double;
+  assign double_error = row_bypassed ? b4_double : b3_state_double;
 
   for (genvar w = 0; w < NUM_WAYS; w++) begin : g_way_state
     assign way_state[w] = iv_line_state_t'(code_row[w*STATE_CODE_W+:STATE_W]);
@@ -183,8 +194,11 @@ module iv_bank_decide
   iv_dir_out_t    dir_out;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign hit_state = way_state[b3_hit_way[WAY_BITS-1:0]];
-  assign applied   = reuse && token_done;
+  logic           hit_double;
+
+  assign hit_state  = way_state[b3_hit_way[WAY_BITS-1:0]];
+  assign hit_double = double_error[b3_hit_way[WAY_BITS-1:0]];
+  assign applied    = reuse && token_done;
 
   iv_dir_apply u_apply (
       .state(hit_state),
@@ -217,24 +231,26 @@ module iv_bank_decide
   logic                victim_any;
   logic                widened;
   logic [   WAY_W-1:0] victim_way;
-  logic [  PLRU_W-1:0] plru_q        [NUM_SETS];
-  logic [  PLRU_W-1:0] plru_bits;
 
   for (genvar w = 0; w < NUM_WAYS; w++) begin : g_pinned
     assign pinned[w] = b3_tag_valid[w] && way_state[w].pinned;
   end
 
-  logic [CLASS_W-1:0] req_class;
+  // The class mask is looked up a stage early to keep it off the victim path.
+  logic [CLASS_W-1:0] b2_class;
 
-  assign req_class = (req.src < SRC_W'(NUM_REQUESTERS)) ? cfg.req_class[req.src] : '0;
-  assign class_mask = cfg.part_mask[req_class][NUM_WAYS-1:0];
+  assign b2_class = (b2_src < SRC_W'(NUM_REQUESTERS)) ? cfg.req_class[b2_src] : '0;
+
+  always_ff @(posedge clk) begin
+    class_mask <= cfg.part_mask[b2_class][NUM_WAYS-1:0];
+  end
+
   assign open_ways = ~pinned & ~way_locked;
   assign in_class = open_ways & class_mask;
   assign widened = (in_class == '0) && (open_ways != '0);
   assign candidates = widened ? open_ways : in_class;
   assign pick_from  = ((candidates & ~b3_tag_valid) != '0) ? (candidates & ~b3_tag_valid) :
       candidates;
-  assign plru_bits = plru_q[set];
 
   iv_plru_pick #(
       .WAYS(NUM_WAYS)
@@ -252,22 +268,45 @@ module iv_bank_decide
     end
   end
 
-  // pinned ways are never victims, so the pin fields are not read
-  /* verilator lint_off UNUSEDSIGNAL */
-  iv_line_state_t                   victim_state;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic                             victim_valid;
-  logic           [LINE_ADDR_W-1:0] victim_line;
-  logic                             victim_wb;
-  logic                             victim_snoop;
-  logic           [      TAG_W-1:0] victim_tag;
+  // Victim attributes are formed per way and selected by the one-hot pick,
+  // which is shorter than encoding the way and muxing its state. A way whose
+  // state is uncorrectable is recalled from every port and written back.
+  logic [ NUM_WAYS-1:0] way_wb;
+  logic [ NUM_WAYS-1:0] way_dirty;
+  logic [ NUM_WAYS-1:0] way_snoop;
+  logic [MAX_PORTS-1:0] way_targets[NUM_WAYS];
 
-  assign victim_state = way_state[victim_way[WAY_BITS-1:0]];
-  assign victim_valid = b3_tag_valid[victim_way[WAY_BITS-1:0]];
-  assign victim_tag   = b3_tag_row[victim_way[WAY_BITS-1:0]*TAG_E_W+:TAG_W];
+  for (genvar w = 0; w < NUM_WAYS; w++) begin : g_victim_way
+    assign way_dirty[w]   = way_state[w].dirty || double_error[w];
+    assign way_wb[w]      = b3_tag_valid[w] && (way_dirty[w] || way_state[w].exclusive);
+    assign way_snoop[w]   = b3_tag_valid[w] && (double_error[w] || way_state[w].sharers != '0);
+    assign way_targets[w] = double_error[w] ? ALL_PORTS : way_state[w].sharers;
+  end
+
+  logic                   victim_valid;
+  logic [LINE_ADDR_W-1:0] victim_line;
+  logic                   victim_wb;
+  logic                   victim_dirty;
+  logic                   victim_snoop;
+  logic [  MAX_PORTS-1:0] victim_targets;
+  logic [      TAG_W-1:0] victim_tag;
+
+  always_comb begin
+    victim_targets = '0;
+    victim_tag     = '0;
+    for (int w = 0; w < NUM_WAYS; w++) begin
+      if (victim_onehot[w]) begin
+        victim_targets = victim_targets | way_targets[w];
+        victim_tag     = victim_tag | b3_tag_row[w*TAG_E_W+:TAG_W];
+      end
+    end
+  end
+
+  assign victim_valid = (victim_onehot & b3_tag_valid) != '0;
+  assign victim_wb    = (victim_onehot & way_wb) != '0;
+  assign victim_dirty = (victim_onehot & way_dirty) != '0;
+  assign victim_snoop = (victim_onehot & way_snoop) != '0;
   assign victim_line  = {victim_tag, set, BANK_BITS'(BANK_INDEX)};
-  assign victim_wb    = victim_valid && (victim_state.dirty || victim_state.exclusive);
-  assign victim_snoop = victim_valid && (victim_state.sharers != '0);
 
   // ===========================================================================
   // Outcome
@@ -289,16 +328,31 @@ module iv_bank_decide
   list_id_t                park_to;
   iv_result_e              result;
   logic                    respond_data;
-  logic                    respond_state;
   logic                    respond_write;
   logic       [MSHR_W-1:0] alloc_entry;
+
+  // Whether the flit responds, and whether a hit rewrites its way, are formed
+  // apart from the victim choice so that the response, the state write and
+  // the list push do not wait for it.
+  logic                    lead_clear;
+  logic                    responds;
+  logic                    hit_entry;
+  logic                    hit_write;
+  logic                    recall;
+
+  assign lead_clear = is_lead && supported && !park_match && !locked;
+  assign recall = lead_clear && b3_hit && hit_double;
+  assign hit_entry = reuse || free_valid;
+  assign responds   = is_lead && (!supported ||
+      (lead_clear && (b3_hit ? (!hit_double && dir_out.respond) : is_release)));
+  assign hit_write  = lead_clear && b3_hit && (hit_double ? hit_entry :
+      (dir_out.respond ? (dir_out.state_write || applied) : (hit_entry && applied)));
 
   always_comb begin
     action        = ACT_NONE;
     park_to       = '0;
     result        = RES_OK;
     respond_data  = 1'b0;
-    respond_state = 1'b0;
     respond_write = 1'b0;
     alloc_entry   = reuse ? b3_flit.entry : free_entry;
 
@@ -313,14 +367,16 @@ module iv_bank_decide
         action  = ACT_PARK;
         park_to = '{kind: LIST_LOCK, index: lock_entry};
       end else if (b3_hit) begin
-        if (dir_out.respond) begin
+        if (hit_double) begin
+          // an uncorrectable state is recalled before any request is served
+          action  = hit_entry ? ACT_COHERENT : ACT_PARK;
+          park_to = '{kind: LIST_RES, index: '0};
+        end else if (dir_out.respond) begin
           action        = ACT_RESPOND;
           respond_data  = dir_out.with_data;
           respond_write = dir_out.take_data;
-          respond_state = dir_out.state_write || applied;
         end else if (reuse || free_valid) begin
-          action        = ACT_COHERENT;
-          respond_state = applied;
+          action = ACT_COHERENT;
         end else begin
           action  = ACT_PARK;
           park_to = '{kind: LIST_RES, index: '0};
@@ -354,15 +410,12 @@ module iv_bank_decide
   logic     stays;
 
   always_comb begin
-    waits     = 1'b0;
+    waits     = is_lead && !responds;
     wait_list = park_to;
     if (is_req && b3_flit.follower) begin
       waits     = prev_push || prev_stay;
       wait_list = prev_list;
-    end else if (action == ACT_PARK) begin
-      waits = 1'b1;
     end else if (action == ACT_COHERENT || action == ACT_FILL) begin
-      waits     = 1'b1;
       wait_list = '{kind: LIST_LOCK, index: alloc_entry};
     end
   end
@@ -379,31 +432,33 @@ module iv_bank_decide
       (waits && b3_flit.replay && (wait_list == b3_flit.list) && !requeue);
 
   always_comb begin
-    cmd              = '0;
-    cmd.valid        = is_req;
-    cmd.from_list    = b3_flit.list;
-    cmd.to_list      = wait_list;
-    cmd.slot         = b3_flit.slot;
-    cmd.new_slot     = !b3_flit.replay;
-    cmd.stay         = is_req && stays;
-    cmd.pop          = is_req && b3_flit.replay && !stays;
-    cmd.push         = is_req && waits && !stays;
+    cmd = '0;
+    cmd.valid = is_req;
+    cmd.from_list = b3_flit.list;
+    cmd.to_list = wait_list;
+    cmd.slot = b3_flit.slot;
+    cmd.new_slot = !b3_flit.replay;
+    cmd.stay = is_req && stays;
+    cmd.pop = is_req && b3_flit.replay && !stays;
+    cmd.push = is_req && waits && !stays;
+    cmd.push_new = is_req && waits && !b3_flit.replay;
     cmd.release_list = is_req && b3_flit.replay && b3_flit.last_flit;
 
-    cmd.alloc        = (action == ACT_COHERENT) || (action == ACT_FILL);
-    cmd.entry        = alloc_entry;
-    cmd.kind         = (action == ACT_FILL) ? KIND_FILL : KIND_COHERENT;
-    cmd.line         = b3_flit.line;
-    cmd.set          = b3_flit.set;
-    cmd.way          = (action == ACT_FILL) ? victim_way : b3_hit_way;
+    cmd.alloc = (action == ACT_COHERENT) || (action == ACT_FILL);
+    cmd.entry = alloc_entry;
+    cmd.kind = (action == ACT_FILL) ? KIND_FILL : KIND_COHERENT;
+    cmd.line = b3_flit.line;
+    cmd.set = b3_flit.set;
+    cmd.way = (action == ACT_FILL) ? victim_way : b3_hit_way;
     cmd.victim_valid = (action == ACT_FILL) && victim_valid;
-    cmd.victim_line  = victim_line;
-    cmd.job          = (action == ACT_COHERENT) || ((action == ACT_FILL) && victim_snoop);
-    cmd.job_kind     = (action == ACT_FILL) ? SNP_INVALIDATE : dir_out.snoop_kind;
-    cmd.job_targets  = (action == ACT_FILL) ? victim_state.sharers : dir_out.targets;
-    cmd.wb_alloc     = (action == ACT_FILL) && victim_wb;
-    cmd.wb           = wb_free;
-    cmd.wb_dirty     = victim_state.dirty;
+    cmd.victim_line = victim_line;
+    cmd.job = (action == ACT_COHERENT) || ((action == ACT_FILL) && victim_snoop);
+    cmd.job_kind = (action == ACT_FILL || recall) ? SNP_INVALIDATE : dir_out.snoop_kind;
+    cmd.job_targets  = (action == ACT_FILL) ? victim_targets :
+        (recall ? ALL_PORTS : dir_out.targets);
+    cmd.wb_alloc = (action == ACT_FILL) && victim_wb;
+    cmd.wb = wb_free;
+    cmd.wb_dirty = victim_dirty;
     cmd.consume_done = applied && (action == ACT_RESPOND || action == ACT_COHERENT);
   end
 
@@ -429,22 +484,48 @@ module iv_bank_decide
   assign tagfix_done = is_tagfix;
 
   // ===========================================================================
+  // Pseudo-LRU
+  // ===========================================================================
+  logic                plru_touch;
+  logic [WAY_BITS-1:0] plru_way;
+  logic [  PLRU_W-1:0] plru_next;
+
+  assign plru_touch = (responds && is_read && b3_hit) || is_drain;
+  assign plru_way   = is_drain ? b3_flit.way[WAY_BITS-1:0] : b3_hit_way[WAY_BITS-1:0];
+
+  iv_plru_update #(
+      .WAYS(NUM_WAYS)
+  ) u_touch (
+      .bits_in  (plru_bits),
+      .touch_way(plru_way),
+      .bits_out (plru_next)
+  );
+
+  // ===========================================================================
   // Array writes
   // ===========================================================================
+  // A recalled line restarts clean with no sharers and is treated as dirty,
+  // so its data reaches memory on eviction.
   logic           [   WAY_BITS-1:0] write_way;
+  logic                             way_write;
   iv_line_state_t                   write_state;
+  iv_line_state_t                   recall_state;
   logic           [STATE_ECC_W-1:0] write_check;
   logic           [    TAG_E_W-1:0] tag_entry;
 
   always_comb begin
+    recall_state       = '0;
+    recall_state.dirty = 1'b1;
+  end
+
+  always_comb begin
     write_way   = b3_flit.way[WAY_BITS-1:0];
     write_state = '0;
-    if (action == ACT_RESPOND && respond_state) begin
-      write_way   = b3_hit_way[WAY_BITS-1:0];
-      write_state = dir_out.state_write ? dir_out.next_state : applied_state;
-    end else if (action == ACT_COHERENT) begin
-      write_way   = b3_hit_way[WAY_BITS-1:0];
-      write_state = applied_state;
+    if (hit_write) begin
+      write_way = b3_hit_way[WAY_BITS-1:0];
+      if (recall) write_state = recall_state;
+      else if (dir_out.respond && dir_out.state_write) write_state = dir_out.next_state;
+      else write_state = applied_state;
     end
   end
 
@@ -455,14 +536,17 @@ module iv_bank_decide
       .check(write_check)
   );
 
-  assign state_we  = ((action == ACT_RESPOND || action == ACT_COHERENT) && respond_state) ||
-      is_drain || fix_now;
+  // A pseudo-LRU touch alone rewrites the row with its ways unchanged.
+  assign way_write = hit_write || is_drain || fix_now;
+  assign state_we  = way_write || plru_touch;
   assign state_set = set;
 
   always_comb begin
     state_wrow = code_row;
-    state_wrow[write_way*STATE_CODE_W+:STATE_CODE_W] = {write_check, write_state};
+    if (way_write) state_wrow[write_way*STATE_CODE_W+:STATE_CODE_W] = {write_check, write_state};
   end
+
+  assign plru_wrow = plru_touch ? plru_next : plru_bits;
 
   assign tag_entry = is_drain ?
       {^{1'b1, b3_flit.line[BANK_BITS+SET_BITS+:TAG_W]}, 1'b1,
@@ -476,39 +560,13 @@ module iv_bank_decide
   end
 
   // ===========================================================================
-  // Pseudo-LRU
-  // ===========================================================================
-  logic                plru_touch;
-  logic [WAY_BITS-1:0] plru_way;
-  logic [  PLRU_W-1:0] plru_next;
-
-  assign plru_touch = (action == ACT_RESPOND && is_read && b3_hit) || is_drain;
-  assign plru_way   = is_drain ? b3_flit.way[WAY_BITS-1:0] : b3_hit_way[WAY_BITS-1:0];
-
-  iv_plru_update #(
-      .WAYS(NUM_WAYS)
-  ) u_touch (
-      .bits_in  (plru_bits),
-      .touch_way(plru_way),
-      .bits_out (plru_next)
-  );
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      for (int s = 0; s < NUM_SETS; s++) plru_q[s] <= '0;
-    end else if (plru_touch) begin
-      plru_q[set] <= plru_next;
-    end
-  end
-
-  // ===========================================================================
   // Responses and directory commit
   // ===========================================================================
   logic [1:0] beats_used;
 
-  assign beats_used   = (action != ACT_RESPOND) ? 2'd0 : (respond_data ? 2'd2 : 2'd1);
+  assign beats_used   = !responds ? 2'd0 : (respond_data ? 2'd2 : 2'd1);
   assign rsp_return   = is_req ? (b3_flit.rsp_credits - beats_used) : 2'd0;
-  assign commit_valid = (action == ACT_RESPOND) && from_engine;
+  assign commit_valid = responds && from_engine;
   assign commit_port  = req.src[PORT_W-1:0];
 
   rsp_op_t  rsp_op;
@@ -516,7 +574,7 @@ module iv_bank_decide
 
   always_comb begin
     rsp_op                 = '0;
-    rsp_op.valid           = (action == ACT_RESPOND);
+    rsp_op.valid           = responds;
     rsp_op.two_beats       = respond_data;
     rsp_op.with_data       = respond_data;
     rsp_op.line            = b3_flit.line;
@@ -536,11 +594,11 @@ module iv_bank_decide
     data_op.wb       = wb_free;
     data_op.wb_entry = alloc_entry;
     data_op.line     = (action == ACT_FILL) ? victim_line : b3_flit.line;
-    if (action == ACT_RESPOND && respond_data) begin
+    if (responds && respond_data) begin
       data_op.valid = 1'b1;
       data_op.way   = b3_hit_way;
       data_op.dest  = DEST_RSP;
-    end else if (action == ACT_RESPOND && respond_write) begin
+    end else if (responds && respond_write) begin
       data_op.valid = 1'b1;
       data_op.write = 1'b1;
       data_op.way   = b3_hit_way;
@@ -642,9 +700,9 @@ module iv_bank_decide
   end
 
   always_ff @(posedge clk) begin
-    b4_state_set  <= state_set;
     b4_state_wrow <= state_wrow;
-    b4_write_data <= req.data;
+    b4_double     <= double_error & ~(way_write ? NUM_WAYS'(1) << write_way : '0);
+    b4_plru_wrow  <= plru_wrow;
     arm_entry_d1  <= alloc_entry;
     arm_entry_d2  <= arm_entry_d1;
     arm_entry     <= arm_entry_d2;

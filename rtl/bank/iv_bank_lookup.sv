@@ -9,7 +9,8 @@ module iv_bank_lookup
     parameter int NUM_BANKS = 8,
     parameter int NUM_WAYS  = 16,
     parameter int NUM_SETS  = 256,
-    parameter int TAG_W     = 23
+    parameter int TAG_W     = 23,
+    parameter int PLRU_W    = 15
 ) (
     input logic clk,
     input logic rst_n,
@@ -19,6 +20,7 @@ module iv_bank_lookup
     input bank_flit_t                               b1_flit,
     input logic       [     NUM_WAYS*(TAG_W+2)-1:0] b1_tag_row,
     input logic       [NUM_WAYS*(STATE_CODE_W)-1:0] b1_state_row,
+    input logic       [                 PLRU_W-1:0] b1_plru_row,
 
     // row writes at decide, for the bypass
     input logic                               b3_tag_we,
@@ -27,15 +29,21 @@ module iv_bank_lookup
     input logic                               b3_state_we,
     input logic [       $clog2(NUM_SETS)-1:0] b3_state_set,
     input logic [NUM_WAYS*(STATE_CODE_W)-1:0] b3_state_wrow,
+    input logic [                 PLRU_W-1:0] b3_plru_wrow,
 
-    // stage B2, for parking-space accounting
-    output logic b2_new,
+    // stage B2, for parking-space accounting and the class mask
+    output logic              b2_new,
+    output logic [ SRC_W-1:0] b2_src,
+    output logic              b2_fill_read,
+    output logic [MSHR_W-1:0] b2_fill_entry,
 
     // stage B3
     output logic                                     b3_valid,
     output bank_flit_t                               b3_flit,
     output logic       [     NUM_WAYS*(TAG_W+2)-1:0] b3_tag_row,
     output logic       [NUM_WAYS*(STATE_CODE_W)-1:0] b3_state_code,
+    output logic       [                 PLRU_W-1:0] b3_plru,
+    output logic                                     b3_same_set,
     output logic       [               NUM_WAYS-1:0] b3_tag_valid,
     output logic       [               NUM_WAYS-1:0] b3_tag_error,
     output logic       [               NUM_WAYS-1:0] b3_state_single,
@@ -57,6 +65,7 @@ module iv_bank_lookup
   bank_flit_t                 b2_flit;
   logic       [TAG_ROW_W-1:0] b2_tag_raw;
   logic       [ ST_ROW_W-1:0] b2_state_raw;
+  logic       [   PLRU_W-1:0] b2_plru_raw;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -71,9 +80,13 @@ module iv_bank_lookup
   always_ff @(posedge clk) begin
     b2_tag_raw   <= b1_tag_row;
     b2_state_raw <= b1_state_row;
+    b2_plru_raw  <= b1_plru_row;
   end
 
   assign b2_new = b2_valid && b2_flit.new_slot;
+  assign b2_src = b2_flit.req.src;
+  assign b2_fill_read = b2_valid && (b2_flit.op == BOP_DRAIN || b2_flit.op == BOP_SNPWR);
+  assign b2_fill_entry = b2_flit.entry;
 
   // ---------------------------------------------------------------------------
   // Write history for the bypass
@@ -84,9 +97,11 @@ module iv_bank_lookup
   logic                 b4_state_we;
   logic [ SET_BITS-1:0] b4_state_set;
   logic [ ST_ROW_W-1:0] b4_state_wrow;
+  logic [   PLRU_W-1:0] b4_plru_wrow;
   logic                 b5_state_we;
   logic [ SET_BITS-1:0] b5_state_set;
   logic [ ST_ROW_W-1:0] b5_state_wrow;
+  logic [   PLRU_W-1:0] b5_plru_wrow;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -105,18 +120,22 @@ module iv_bank_lookup
     b4_tag_wrow   <= b3_tag_wrow;
     b4_state_set  <= b3_state_set;
     b4_state_wrow <= b3_state_wrow;
+    b4_plru_wrow  <= b3_plru_wrow;
     b5_state_set  <= b4_state_set;
     b5_state_wrow <= b4_state_wrow;
+    b5_plru_wrow  <= b4_plru_wrow;
   end
 
   // ---------------------------------------------------------------------------
   // B2 bypass
   // ---------------------------------------------------------------------------
   // The tag row was read two cycles ago, so the writes of the flits now in B3
-  // and B4 are newer. The state write of the flit in B3 is taken at B3.
+  // and B4 are newer. The state write of the flit in B3 is taken at B3, with
+  // the set comparison made here so that it stays off the decide path.
   logic [ SET_BITS-1:0] b2_set;
   logic [TAG_ROW_W-1:0] tag_row;
   logic [ ST_ROW_W-1:0] state_row;
+  logic [   PLRU_W-1:0] plru_row;
 
   assign b2_set = b2_flit.set[SET_BITS-1:0];
 
@@ -126,8 +145,15 @@ module iv_bank_lookup
     if (b3_tag_we && b3_tag_set == b2_set) tag_row = b3_tag_wrow;
 
     state_row = b2_state_raw;
-    if (b5_state_we && b5_state_set == b2_set) state_row = b5_state_wrow;
-    if (b4_state_we && b4_state_set == b2_set) state_row = b4_state_wrow;
+    plru_row  = b2_plru_raw;
+    if (b5_state_we && b5_state_set == b2_set) begin
+      state_row = b5_state_wrow;
+      plru_row  = b5_plru_wrow;
+    end
+    if (b4_state_we && b4_state_set == b2_set) begin
+      state_row = b4_state_wrow;
+      plru_row  = b4_plru_wrow;
+    end
   end
 
   // ---------------------------------------------------------------------------
@@ -201,6 +227,8 @@ module iv_bank_lookup
   always_ff @(posedge clk) begin
     b3_tag_row      <= tag_row;
     b3_state_code   <= state_fixed;
+    b3_plru         <= plru_row;
+    b3_same_set     <= b3_flit.set[SET_BITS-1:0] == b2_set;
     b3_tag_valid    <= way_valid;
     b3_tag_error    <= way_error;
     b3_state_single <= state_single;

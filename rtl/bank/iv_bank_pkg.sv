@@ -81,6 +81,7 @@ package iv_bank_pkg;
     logic                   push;          // flit parks at the tail of to_list
     list_id_t               to_list;
     logic                   new_slot;      // flit is written into a fresh slot
+    logic                   push_new;      // push of a new flit, free of the victim
     logic [RB_W-1:0]        slot;          // its slot when already parked
     logic                   release_list;  // replayed message has passed
     logic                   stay;          // replayed head waits in place

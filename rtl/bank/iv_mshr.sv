@@ -123,6 +123,7 @@ module iv_mshr
   logic           [  NUM_MSHRS-1:0] way_push;
   logic           [  NUM_MSHRS-1:0] lock_ready;
   logic           [  NUM_MSHRS-1:0] way_ready;
+  logic           [  NUM_MSHRS-1:0] way_wake;
   logic                             res_event;
 
   logic           [  NUM_MSHRS-1:0] release_lock;
@@ -192,6 +193,7 @@ module iv_mshr
       .res_event (res_event),
       .lock_ready(lock_ready),
       .way_ready (way_ready),
+      .way_wake  (way_wake),
       .lock_empty(lock_empty),
       .way_empty (way_empty),
       .lock_busy (lock_busy),
@@ -217,6 +219,16 @@ module iv_mshr
   end
 
   assign res_event = (|release_entry) || wb_freed;
+
+  // Requests waiting for a way park on the list of one locked entry of their
+  // set, but any lock released in that set may free the way they need.
+  for (genvar e = 0; e < NUM_MSHRS; e++) begin : g_wake
+    logic [NUM_MSHRS-1:0] same_set;
+    for (genvar f = 0; f < NUM_MSHRS; f++) begin : g_set
+      assign same_set[f] = (set[f] == set[e]);
+    end
+    assign way_wake[e] = (release_lock & same_set) != '0;
+  end
 
   // ===========================================================================
   // Drain and snoop data write offers

@@ -27,6 +27,7 @@ module iv_mshr_lists
     input  logic                 res_event,
     input  logic [NUM_MSHRS-1:0] lock_ready,
     input  logic [NUM_MSHRS-1:0] way_ready,
+    input  logic [NUM_MSHRS-1:0] way_wake,
     output logic [NUM_MSHRS-1:0] lock_empty,
     output logic [NUM_MSHRS-1:0] way_empty,
     output logic [NUM_MSHRS-1:0] lock_busy,
@@ -44,48 +45,54 @@ module iv_mshr_lists
   localparam int NUM_LISTS = 2 * NUM_MSHRS + 1;
   localparam int RES_LIST = 2 * NUM_MSHRS;
   localparam int SLOT_BITS = $clog2(RB_SLOTS);
-  localparam int ENTRY_BITS = $clog2(NUM_MSHRS);
+  localparam int SLOT_DEPTH = 1 << SLOT_BITS;
 
   typedef logic [SLOT_BITS-1:0] slot_t;
+  typedef logic [NUM_LISTS-1:0] list_set_t;
 
-  function automatic int list_number(list_id_t id);
+  // Lists are handled as one-hot selects, so that no list or slot array is
+  // indexed past its end and the late target list of decide only meets
+  // parallel compares.
+  function automatic list_set_t list_select(list_id_t id);
+    list_set_t select;
+    select = '0;
     case (id.kind)
-      LIST_LOCK: return int'(id.index);
-      LIST_WAY:  return NUM_MSHRS + int'(id.index);
-      default:   return RES_LIST;
+      LIST_LOCK: for (int e = 0; e < NUM_MSHRS; e++) select[e] = (id.index == MSHR_W'(e));
+      LIST_WAY:  for (int e = 0; e < NUM_MSHRS; e++) select[NUM_MSHRS+e] = (id.index == MSHR_W'(e));
+      default:   select[RES_LIST] = 1'b1;
     endcase
+    return select;
   endfunction
 
-  function automatic list_id_t list_id(int number);
+  function automatic list_id_t list_id(list_set_t select);
     list_id_t id;
-    if (number == RES_LIST) begin
-      id.kind  = LIST_RES;
-      id.index = '0;
-    end else if (number >= NUM_MSHRS) begin
-      id.kind  = LIST_WAY;
-      id.index = MSHR_W'(number - NUM_MSHRS);
-    end else begin
-      id.kind  = LIST_LOCK;
-      id.index = MSHR_W'(number);
+    id = '0;
+    for (int e = 0; e < NUM_MSHRS; e++) begin
+      if (select[e]) id = '{kind: LIST_LOCK, index: MSHR_W'(e)};
+      if (select[NUM_MSHRS+e]) id = '{kind: LIST_WAY, index: MSHR_W'(e)};
     end
+    if (select[RES_LIST]) id = '{kind: LIST_RES, index: '0};
     return id;
   endfunction
 
   // ===========================================================================
   // Slot and list state
   // ===========================================================================
-  logic     [   RB_SLOTS-1:0] slot_valid;
-  logic     [LINE_ADDR_W-1:0] slot_line  [ RB_SLOTS];
-  list_id_t                   slot_list  [ RB_SLOTS];
-  slot_t                      slot_next  [ RB_SLOTS];
+  // Slot arrays have a power-of-two depth; slots from RB_SLOTS up are never
+  // written and stay empty.
+  logic      [ SLOT_DEPTH-1:0] slot_valid;
+  logic      [ SLOT_DEPTH-1:0] slot_tail;
+  logic      [LINE_ADDR_W-1:0] slot_line  [SLOT_DEPTH];
+  list_id_t                    slot_list  [SLOT_DEPTH];
+  slot_t                       slot_next  [SLOT_DEPTH];
   // older[i][j]: slot i arrived before slot j
-  logic     [   RB_SLOTS-1:0] older      [ RB_SLOTS];
+  logic      [ SLOT_DEPTH-1:0] older      [SLOT_DEPTH];
 
-  slot_t                      head       [NUM_LISTS];
-  slot_t                      tail       [NUM_LISTS];
-  logic     [  NUM_LISTS-1:0] filled;
-  logic     [  NUM_LISTS-1:0] inflight;
-  logic                       res_armed;
+  slot_t                       head       [ NUM_LISTS];
+  list_set_t                   filled;
+  list_set_t                   inflight;
+  logic                        res_armed;
+  logic      [  NUM_MSHRS-1:0] way_armed;
 
   // ===========================================================================
   // Parked request match
@@ -93,43 +100,42 @@ module iv_mshr_lists
   // Only requests that arrived before this flit count. The flit follows the
   // youngest of them, so requests to one line keep their arrival order
   // however the older ones move between lists.
-  logic     [   RB_SLOTS-1:0] same_line;
-  logic     [   RB_SLOTS-1:0] ahead;
-  logic     [   RB_SLOTS-1:0] youngest;
-  slot_t                      own_slot;
+  logic      [ SLOT_DEPTH-1:0] same_line;
+  logic      [ SLOT_DEPTH-1:0] ahead;
+  logic      [ SLOT_DEPTH-1:0] youngest;
+  slot_t                       own_slot;
 
   assign own_slot = cmd.slot[SLOT_BITS-1:0];
 
-  for (genvar i = 0; i < RB_SLOTS; i++) begin : g_match
+  for (genvar i = 0; i < SLOT_DEPTH; i++) begin : g_match
     assign same_line[i] = slot_valid[i] && (slot_line[i] == b3_line);
     assign ahead[i]     = same_line[i] && (!b3_replay || older[i][own_slot]);
-  end
-
-  for (genvar i = 0; i < RB_SLOTS; i++) begin : g_youngest
-    assign youngest[i] = ahead[i] && ((ahead & older[i]) == '0);
+    assign youngest[i]  = ahead[i] && ((ahead & older[i]) == '0);
   end
 
   always_comb begin
     park_match = |ahead;
     park_list  = '0;
-    for (int i = 0; i < RB_SLOTS; i++) begin
-      if (youngest[i]) park_list = slot_list[i];
+    for (int i = 0; i < SLOT_DEPTH; i++) begin
+      if (youngest[i]) park_list = park_list | slot_list[i];
     end
   end
 
   // ===========================================================================
   // List update
   // ===========================================================================
-  logic  res_pop;
-  logic  do_pop;
-  logic  do_push;
-  int    pop_number;
-  /* verilator lint_off UNUSEDSIGNAL */
-  int    push_number;
-  /* verilator lint_on UNUSEDSIGNAL */
-  slot_t free_slot;
-  slot_t push_slot;
-  logic  rb_write;
+  logic                       res_pop;
+  logic                       do_pop;
+  logic                       do_push;
+  list_set_t                  pop_select;
+  list_set_t                  push_select;
+  slot_t                      free_slot;
+  slot_t                      push_slot;
+  logic                       rb_write;
+  logic      [SLOT_DEPTH-1:0] push_onehot;
+  logic      [SLOT_DEPTH-1:0] new_onehot;
+  logic      [SLOT_DEPTH-1:0] tail_hit;
+  logic                       own_tail;
 
   always_comb begin
     free_slot = '0;
@@ -140,45 +146,52 @@ module iv_mshr_lists
 
   assign do_pop      = cmd.valid && cmd.pop;
   assign do_push     = cmd.valid && cmd.push;
-  assign pop_number  = list_number(cmd.from_list);
-  assign push_number = list_number(cmd.to_list);
+  assign pop_select  = list_select(cmd.from_list);
+  assign push_select = do_push ? list_select(cmd.to_list) : '0;
   assign push_slot   = cmd.new_slot ? free_slot : own_slot;
-  assign rb_write    = do_push && cmd.new_slot;
+  assign rb_write    = cmd.valid && cmd.push_new;
+  assign own_tail    = slot_tail[own_slot];
 
-  always_comb begin
-    lock_push = '0;
-    way_push  = '0;
-    if (do_push && cmd.to_list.kind == LIST_LOCK) begin
-      lock_push[cmd.to_list.index[ENTRY_BITS-1:0]] = 1'b1;
-    end
-    if (do_push && cmd.to_list.kind == LIST_WAY) begin
-      way_push[cmd.to_list.index[ENTRY_BITS-1:0]] = 1'b1;
+  // The slot that is the tail of the target list takes the new link.
+  for (genvar i = 0; i < SLOT_DEPTH; i++) begin : g_push
+    if (i < RB_SLOTS) begin : g_used
+      assign push_onehot[i] = do_push && (push_slot == slot_t'(i));
+      assign new_onehot[i] = rb_write && (free_slot == slot_t'(i));
+      assign tail_hit[i]    = do_push && slot_valid[i] && slot_tail[i] &&
+          (slot_list[i] == cmd.to_list);
+    end else begin : g_unused
+      assign push_onehot[i] = 1'b0;
+      assign new_onehot[i]  = 1'b0;
+      assign tail_hit[i]    = 1'b0;
     end
   end
 
-  assign res_pop = do_pop && (pop_number == RES_LIST);
+  assign lock_push = push_select[NUM_MSHRS-1:0];
+  assign way_push  = push_select[2*NUM_MSHRS-1:NUM_MSHRS];
+  assign res_pop   = do_pop && pop_select[RES_LIST];
 
   // ---------------------------------------------------------------------------
   // Replay launch
   // ---------------------------------------------------------------------------
-  logic         [NUM_LISTS-1:0] eligible;
-  logic         [NUM_LISTS-1:0] grant;
-  logic                         launch;
-  logic                         launch_follower;
-  logic                         rp_from_ram;
-  logic                         rp_held;
-  bank_flit_t                   rp_hold;
-  slot_t                        rp_slot_q;
-  list_id_t                     rp_list_q;
-  slot_t                        read_slot;
-  iv_req_beat_t                 read_req;
-  int                           launch_number;
+  list_set_t    eligible;
+  list_set_t    grant;
+  logic         launch;
+  logic         launch_follower;
+  logic         rp_from_ram;
+  logic         rp_held;
+  bank_flit_t   rp_hold;
+  slot_t        rp_slot_q;
+  list_id_t     rp_list_q;
+  slot_t        read_slot;
+  slot_t        grant_head;
+  iv_req_beat_t read_req;
 
   always_comb begin
     eligible = '0;
     for (int e = 0; e < NUM_MSHRS; e++) begin
-      eligible[e]           = filled[e] && !inflight[e] && lock_ready[e];
-      eligible[NUM_MSHRS+e] = filled[NUM_MSHRS+e] && !inflight[NUM_MSHRS+e] && way_ready[e];
+      eligible[e] = filled[e] && !inflight[e] && lock_ready[e];
+      eligible[NUM_MSHRS+e] = filled[NUM_MSHRS+e] && !inflight[NUM_MSHRS+e] &&
+          (way_ready[e] || way_armed[e]);
     end
     eligible[RES_LIST] = filled[RES_LIST] && !inflight[RES_LIST] && res_armed;
   end
@@ -194,9 +207,9 @@ module iv_mshr_lists
   );
 
   always_comb begin
-    launch_number = 0;
+    grant_head = '0;
     for (int l = 0; l < NUM_LISTS; l++) begin
-      if (grant[l]) launch_number = l;
+      if (grant[l]) grant_head = grant_head | head[l];
     end
   end
 
@@ -204,7 +217,7 @@ module iv_mshr_lists
   // next cycle as the issue stage expects.
   assign launch_follower = rp_take && rp_flit.pair;
   assign launch = !launch_follower && (|eligible) && (!rp_valid || rp_take);
-  assign read_slot = launch_follower ? slot_next[rp_flit.slot[SLOT_BITS-1:0]] : head[launch_number];
+  assign read_slot = launch_follower ? slot_next[rp_flit.slot[SLOT_BITS-1:0]] : grant_head;
 
   // ===========================================================================
   // Registers
@@ -212,60 +225,80 @@ module iv_mshr_lists
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       slot_valid <= '0;
+      slot_tail  <= '0;
       filled     <= '0;
       inflight   <= '0;
       res_armed  <= 1'b0;
+      way_armed  <= '0;
       rb_free    <= (RB_W + 1)'(RB_SLOTS);
-      for (int l = 0; l < NUM_LISTS; l++) begin
-        head[l] <= '0;
-        tail[l] <= '0;
-      end
-      for (int i = 0; i < RB_SLOTS; i++) begin
+      for (int l = 0; l < NUM_LISTS; l++) head[l] <= '0;
+      for (int i = 0; i < SLOT_DEPTH; i++) begin
         slot_next[i] <= '0;
         slot_list[i] <= '0;
         older[i]     <= '0;
       end
     end else begin
-      // pop the head of the list the flit was replayed from
+      // pop the head of the list the flit was replayed from, which is the
+      // flit's own slot
       if (do_pop) begin
-        if (head[pop_number] == tail[pop_number]) filled[pop_number] <= 1'b0;
-        else head[pop_number] <= slot_next[head[pop_number]];
+        for (int l = 0; l < NUM_LISTS; l++) begin
+          if (pop_select[l]) begin
+            if (own_tail) filled[l] <= 1'b0;
+            else head[l] <= slot_next[own_slot];
+          end
+        end
         if (!do_push) slot_valid[own_slot] <= 1'b0;
       end
 
       // append at the tail of the target list
-      if (do_push) begin
-        if (!filled[push_number]) begin
-          head[push_number]   <= push_slot;
-          filled[push_number] <= 1'b1;
-        end else begin
-          slot_next[tail[push_number]] <= push_slot;
+      for (int l = 0; l < NUM_LISTS; l++) begin
+        if (push_select[l] && !filled[l]) begin
+          head[l]   <= push_slot;
+          filled[l] <= 1'b1;
         end
-        tail[push_number]     <= push_slot;
-        slot_valid[push_slot] <= 1'b1;
-        slot_list[push_slot]  <= cmd.to_list;
-        if (cmd.new_slot) begin
-          for (int i = 0; i < RB_SLOTS; i++) begin
-            older[i][push_slot] <= slot_valid[i];
-            older[push_slot][i] <= 1'b0;
-          end
+      end
+      for (int i = 0; i < RB_SLOTS; i++) begin
+        if (tail_hit[i]) begin
+          slot_next[i] <= push_slot;
+          slot_tail[i] <= 1'b0;
+        end
+        if (push_onehot[i]) begin
+          slot_valid[i] <= 1'b1;
+          slot_tail[i]  <= 1'b1;
+          slot_list[i]  <= cmd.to_list;
+        end
+      end
+      for (int i = 0; i < RB_SLOTS; i++) begin
+        for (int j = 0; j < RB_SLOTS; j++) begin
+          if (new_onehot[j]) older[i][j] <= slot_valid[i];
+          if (new_onehot[i]) older[i][j] <= 1'b0;
         end
       end
 
       // replay in flight from launch until its last flit passes decide
-      if (cmd.valid && cmd.release_list) inflight[pop_number] <= 1'b0;
-      if (launch) inflight[launch_number] <= 1'b1;
+      inflight <= (inflight & ~((cmd.valid && cmd.release_list) ? pop_select : '0)) |
+          (launch ? grant : '0);
 
       // the resource list replays once per freed resource or departure
       if (res_event || res_pop) res_armed <= 1'b1;
-      else if (launch && launch_number == RES_LIST) res_armed <= 1'b0;
+      else if (launch && grant[RES_LIST]) res_armed <= 1'b0;
 
-      rb_free <= rb_free - (RB_W + 1)'(rb_write) + (RB_W + 1)'(do_pop && !do_push);
+      // a way list also replays once per lock released in its set
+      way_armed <= (way_armed & ~(launch ? grant[2*NUM_MSHRS-1:NUM_MSHRS] : '0)) | way_wake;
+
+      rb_free   <= rb_free - (RB_W + 1)'(rb_write) + (RB_W + 1)'(do_pop && !do_push);
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (do_push) slot_line[push_slot] <= b3_line;
+  // A flit parked again keeps its slot and line, so only new flits write it.
+  for (genvar i = 0; i < SLOT_DEPTH; i++) begin : g_line
+    if (i < RB_SLOTS) begin : g_used
+      always_ff @(posedge clk) begin
+        if (new_onehot[i]) slot_line[i] <= b3_line;
+      end
+    end else begin : g_unused
+      assign slot_line[i] = '0;
+    end
   end
 
   // ===========================================================================
@@ -273,7 +306,7 @@ module iv_mshr_lists
   // ===========================================================================
   iv_ram_1r1w #(
       .WIDTH(REQ_W),
-      .DEPTH(RB_SLOTS)
+      .DEPTH(SLOT_DEPTH)
   ) u_replay_ram (
       .clk  (clk),
       .re   (launch || launch_follower),
@@ -321,7 +354,7 @@ module iv_mshr_lists
         rp_from_ram <= 1'b1;
         rp_held     <= 1'b0;
         rp_slot_q   <= read_slot;
-        rp_list_q   <= launch_follower ? rp_flit.list : list_id(launch_number);
+        rp_list_q   <= launch_follower ? rp_flit.list : list_id(grant);
       end else if (rp_take) begin
         rp_valid <= 1'b0;
         rp_held  <= 1'b0;

@@ -55,20 +55,11 @@ module iv_mshr_wb
 
   localparam int BEAT_ADDR_W = WB_W + 1;
 
-  typedef enum logic [2:0] {
-    SEND_IDLE,
-    SEND_LOAD0,
-    SEND_BEAT0,
-    SEND_LOAD1,
-    SEND_BEAT1
-  } send_state_e;
-
   logic [ WB_ENTRIES-1:0] valid;
   logic [LINE_ADDR_W-1:0] line     [WB_ENTRIES];
   logic [ WB_ENTRIES-1:0] dirty;
   logic [ WB_ENTRIES-1:0] is_moved;
   logic [ WB_ENTRIES-1:0] job_wait;
-  logic [ WB_ENTRIES-1:0] sent;
   logic [            1:0] poison   [WB_ENTRIES];
 
   // ---------------------------------------------------------------------------
@@ -119,18 +110,32 @@ module iv_mshr_wb
   );
 
   // ---------------------------------------------------------------------------
-  // Send to memory, one line at a time
+  // Send to memory
   // ---------------------------------------------------------------------------
-  send_state_e                  state;
-  logic        [      WB_W-1:0] sending;
+  // Beats are read one cycle ahead into a two-beat output queue, so a line's
+  // beats and the next line follow back to back while memory takes them. A
+  // read is started only when its beat has room even if nothing leaves.
   logic        [WB_ENTRIES-1:0] ready_send;
   logic        [WB_ENTRIES-1:0] ready_drop;
+  logic        [WB_ENTRIES-1:0] started;
   logic                         pick_valid;
   logic        [      WB_W-1:0] pick;
+  logic                         second_due;
+  logic        [      WB_W-1:0] second_index;
+  logic                         read_pending;
+  logic                         read_beat;
+  logic        [      WB_W-1:0] read_index;
+  logic                         out_valid;
   iv_wb_beat_t                  out_beat;
+  logic                         skid_valid;
+  iv_wb_beat_t                  skid_beat;
+  iv_wb_beat_t                  read_out;
+  logic                         out_pop;
+  logic        [           1:0] held;
+  logic                         room;
 
   for (genvar i = 0; i < WB_ENTRIES; i++) begin : g_ready
-    assign ready_send[i] = valid[i] && is_moved[i] && !job_wait[i] && dirty[i] && !sent[i];
+    assign ready_send[i] = valid[i] && is_moved[i] && !job_wait[i] && dirty[i] && !started[i];
     assign ready_drop[i] = valid[i] && is_moved[i] && !job_wait[i] && !dirty[i];
   end
 
@@ -145,39 +150,60 @@ module iv_mshr_wb
     end
   end
 
-  assign ram_re    = (state == SEND_IDLE && pick_valid) || (state == SEND_BEAT0 && wb_ready);
-  assign ram_raddr = (state == SEND_IDLE) ? {pick, 1'b0} : {sending, 1'b1};
+  assign out_pop   = out_valid && wb_ready;
+  assign held      = 2'(out_valid) + 2'(skid_valid) + 2'(read_pending);
+  assign room      = (held - 2'(out_pop)) < 2'd2;
+  assign ram_re    = room && (second_due || pick_valid);
+  assign ram_raddr = second_due ? {second_index, 1'b1} : {pick, 1'b0};
+
+  always_comb begin
+    read_out        = '0;
+    read_out.line   = line[read_index];
+    read_out.wb     = read_index;
+    read_out.beat   = read_beat;
+    read_out.last   = read_beat;
+    read_out.poison = poison[read_index][read_beat];
+    read_out.data   = ram_rdata;
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      state    <= SEND_IDLE;
-      sending  <= '0;
-      out_beat <= '0;
+      second_due   <= 1'b0;
+      second_index <= '0;
+      read_pending <= 1'b0;
+      read_beat    <= 1'b0;
+      read_index   <= '0;
+      out_valid    <= 1'b0;
+      skid_valid   <= 1'b0;
     end else begin
-      unique case (state)
-        SEND_IDLE: begin
-          if (pick_valid) begin
-            state   <= SEND_LOAD0;
-            sending <= pick;
-          end
-        end
-        SEND_LOAD0, SEND_LOAD1: begin
-          state           <= (state == SEND_LOAD0) ? SEND_BEAT0 : SEND_BEAT1;
-          out_beat.line   <= line[sending];
-          out_beat.wb     <= sending;
-          out_beat.beat   <= (state == SEND_LOAD1);
-          out_beat.last   <= (state == SEND_LOAD1);
-          out_beat.poison <= poison[sending][state==SEND_LOAD1];
-          out_beat.data   <= ram_rdata;
-        end
-        SEND_BEAT0: if (wb_ready) state <= SEND_LOAD1;
-        SEND_BEAT1: if (wb_ready) state <= SEND_IDLE;
-        default: state <= SEND_IDLE;
-      endcase
+      read_pending <= ram_re;
+      if (ram_re) begin
+        read_beat  <= second_due;
+        read_index <= second_due ? second_index : pick;
+        second_due <= !second_due;
+        if (!second_due) second_index <= pick;
+      end
+
+      // output queue: out_beat is the head, skid_beat the beat behind it
+      if (out_valid && !out_pop) begin
+        if (!skid_valid) skid_valid <= read_pending;
+      end else begin
+        out_valid  <= skid_valid || read_pending;
+        skid_valid <= skid_valid && read_pending;
+      end
     end
   end
 
-  assign wb_valid = (state == SEND_BEAT0) || (state == SEND_BEAT1);
+  always_ff @(posedge clk) begin
+    if (out_valid && !out_pop) begin
+      if (!skid_valid) skid_beat <= read_out;
+    end else begin
+      out_beat  <= skid_valid ? skid_beat : read_out;
+      skid_beat <= read_out;
+    end
+  end
+
+  assign wb_valid = out_valid;
   assign wb_beat  = out_beat;
 
   // ---------------------------------------------------------------------------
@@ -189,7 +215,7 @@ module iv_mshr_wb
       dirty    <= '0;
       is_moved <= '0;
       job_wait <= '0;
-      sent     <= '0;
+      started  <= '0;
       for (int i = 0; i < WB_ENTRIES; i++) poison[i] <= '0;
     end else begin
       for (int i = 0; i < WB_ENTRIES; i++) begin
@@ -198,7 +224,7 @@ module iv_mshr_wb
           dirty[i]    <= alloc_dirty;
           is_moved[i] <= 1'b0;
           job_wait[i] <= alloc_wait_job;
-          sent[i]     <= 1'b0;
+          started[i]  <= 1'b0;
           poison[i]   <= '0;
         end else begin
           if (move_we && move_index == WB_W'(i)) poison[i][move_beat] <= move_poison;
@@ -208,7 +234,7 @@ module iv_mshr_wb
             job_wait[i] <= 1'b0;
             if (job_dirty) dirty[i] <= 1'b1;
           end
-          if (state == SEND_BEAT1 && wb_ready && sending == WB_W'(i)) sent[i] <= 1'b1;
+          if (ram_re && !second_due && pick == WB_W'(i)) started[i] <= 1'b1;
           if (ready_drop[i] || (wb_done_valid && wb_done.wb == WB_W'(i))) valid[i] <= 1'b0;
         end
       end

@@ -19,6 +19,8 @@ bind iv_bank iv_bank_chk #(
     .tag_write          (tag_we),
     .b4_data_valid      (b4_data_op.valid),
     .b5_data_valid      (u_data.b5_data_op.valid),
+    .b2_fill_read       (b2_fill_read),
+    .b3_fill_read       (b3_fill_read),
     .rsp_push           (rsp_push),
     .rsp_push_beat      (rsp_beat.beat),
     .rsp_push_last      (rsp_beat.last),

@@ -26,6 +26,8 @@ module iv_bank_chk
     input logic tag_write,
     input logic b4_data_valid,
     input logic b5_data_valid,
+    input logic b2_fill_read,
+    input logic b3_fill_read,
 
     // response queue
     input logic                           rsp_push,
@@ -39,35 +41,38 @@ module iv_bank_chk
   // Reservation table
   // ---------------------------------------------------------------------------
   a_data_slot_once :
-  assert property (@(posedge clk) disable iff (!rst_n) !(b4_data_valid && b5_data_valid));
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) !(b4_data_valid && b5_data_valid));
 
   a_tag_port_once :
-  assert property (@(posedge clk) disable iff (!rst_n) !(tag_read && tag_write));
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) !(tag_read && tag_write));
+
+  a_fill_read_once :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) !(b2_fill_read && b3_fill_read));
 
   a_follower_ready :
-  assert property (@(posedge clk) disable iff (!rst_n) issue_follow_replay |-> rp_valid);
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) issue_follow_replay |-> rp_valid);
 
   // ---------------------------------------------------------------------------
   // Response queue
   // ---------------------------------------------------------------------------
   a_rsp_no_overflow :
-  assert property (@(posedge clk) disable iff (!rst_n) rsp_push |-> rsp_push_ready);
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) rsp_push |-> rsp_push_ready);
 
   a_rsp_credits_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) 32'(rsp_credits) <= RSP_DEPTH);
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) 32'(rsp_credits) <= RSP_DEPTH);
 
   a_rsp_beats_together :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
       rsp_push && !rsp_push_last |=> rsp_push && rsp_push_last && rsp_push_beat);
 
   // ---------------------------------------------------------------------------
   // Crossbar handshakes
   // ---------------------------------------------------------------------------
   a_no_request_before_init :
-  assert property (@(posedge clk) disable iff (!rst_n) req_ready |-> init_done);
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) req_ready |-> init_done);
 
   a_rsp_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
       rsp_valid && !rsp_ready |=> rsp_valid && $stable(
       rsp_beat
   ));

@@ -18,6 +18,7 @@ bind iv_mshr iv_mshr_chk #(
     .cmd         (cmd),
     .slot_valid  (u_lists.slot_valid),
     .slot_list   (u_lists.slot_list),
+    .head        (u_lists.head),
     .filled      (u_lists.filled),
     .rb_free     (rb_free),
     .wb_valid    (u_wb.valid),

@@ -6,8 +6,9 @@ module iv_mshr_chk
   import iv_pkg::*;
   import iv_bank_pkg::*;
 #(
-    parameter int NUM_MSHRS = 16,
-    parameter int RB_SLOTS  = 24
+    parameter int NUM_MSHRS  = 16,
+    parameter int RB_SLOTS   = 24,
+    parameter int SLOT_DEPTH = 1 << $clog2(RB_SLOTS)
 ) (
     input logic clk,
     input logic rst_n,
@@ -26,10 +27,11 @@ module iv_mshr_chk
     /* verilator lint_on UNUSEDSIGNAL */
 
     // wait lists
-    input logic     [ RB_SLOTS-1:0] slot_valid,
-    input list_id_t                 slot_list [RB_SLOTS],
-    input logic     [2*NUM_MSHRS:0] filled,
-    input logic     [       RB_W:0] rb_free,
+    input logic     [      SLOT_DEPTH-1:0] slot_valid,
+    input list_id_t                        slot_list [   SLOT_DEPTH],
+    input logic     [$clog2(RB_SLOTS)-1:0] head      [2*NUM_MSHRS+1],
+    input logic     [       2*NUM_MSHRS:0] filled,
+    input logic     [              RB_W:0] rb_free,
 
     // write-back buffer
     input logic [ WB_ENTRIES-1:0] wb_valid,
@@ -79,14 +81,14 @@ module iv_mshr_chk
   end
 
   a_one_lock_per_line :
-  assert property (@(posedge clk) disable iff (!rst_n) !lock_conflict);
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) !lock_conflict);
 
   a_one_lock_per_way :
-  assert property (@(posedge clk) disable iff (!rst_n) !way_conflict);
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) !way_conflict);
 
   // an entry in use is only converted by the head of its own lock list
   a_alloc_free_entry :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
       cmd.valid && cmd.alloc && valid[cmd.entry[$clog2(
       NUM_MSHRS
   )-1:0]] |-> locked[cmd.entry[$clog2(
@@ -102,7 +104,7 @@ module iv_mshr_chk
   always_comb begin
     orphan = 1'b0;
     parked = 0;
-    for (int i = 0; i < RB_SLOTS; i++) begin
+    for (int i = 0; i < SLOT_DEPTH; i++) begin
       if (slot_valid[i]) begin
         parked++;
         if (!filled[list_number(slot_list[i])]) orphan = 1'b1;
@@ -111,13 +113,23 @@ module iv_mshr_chk
   end
 
   a_parked_on_live_list :
-  assert property (@(posedge clk) disable iff (!rst_n) !orphan);
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) !orphan);
 
   a_free_count :
-  assert property (@(posedge clk) disable iff (!rst_n) int'(rb_free) + parked == RB_SLOTS);
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) int'(rb_free) + parked == RB_SLOTS);
+
+  a_unused_slots_empty :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) (slot_valid >> RB_SLOTS) == '0);
+
+  // a replayed flit leaves its list only from the head
+  a_pop_from_head :
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+      cmd.valid && cmd.pop |-> 32'(head[list_number(
+      cmd.from_list
+  )]) == 32'(cmd.slot));
 
   a_no_push_without_slot :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
       cmd.valid && cmd.push && cmd.new_slot |-> rb_free != '0);
 
   // ---------------------------------------------------------------------------
@@ -135,31 +147,31 @@ module iv_mshr_chk
   end
 
   a_wb_line_once :
-  assert property (@(posedge clk) disable iff (!rst_n) !wb_twice);
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) !wb_twice);
 
   // ---------------------------------------------------------------------------
   // Handshakes hold until taken
   // ---------------------------------------------------------------------------
   a_job_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
       job_valid && !job_ready |=> job_valid && $stable(
       job
   ));
 
   a_rd_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
       rd_valid && !rd_ready |=> rd_valid && $stable(
       rd_req
   ));
 
   a_wb_stable :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
       wbq_valid && !wbq_ready |=> wbq_valid && $stable(
       wbq_beat
   ));
 
   a_wb_beats_in_order :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      wbq_valid && wbq_ready && !wbq_beat.last |=> !wbq_valid || (wbq_beat.beat && wbq_beat.last));
+  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+      wbq_valid && wbq_ready && !wbq_beat.last |=> wbq_valid && wbq_beat.beat && wbq_beat.last);
 
 endmodule

@@ -375,6 +375,18 @@ module tb_iv_bank
     delivered_q[port] <= 1'b1;
   endtask
 
+  // first cycle with init_done high after each reset
+  int init_cycle;
+  bit init_seen;
+
+  always @(posedge clk) begin
+    if (!rst_n) init_seen <= 1'b0;
+    else if (init_done && !init_seen) begin
+      init_seen  <= 1'b1;
+      init_cycle <= now;
+    end
+  end
+
   always @(posedge clk) begin
     now <= now + 1;
     delivered_q <= '0;
@@ -470,6 +482,7 @@ module tb_iv_bank
   logic       wb_ready_q;
   int         count_reads;
   int         count_writes;
+  bit         wb_second_due;
 
   assign mem.rd_ready = rd_ready_q;
   assign mem.wb_ready = wb_ready_q;
@@ -492,6 +505,7 @@ module tb_iv_bank
     if (!rst_n) begin
       rd_ready_q <= 1'b0;
       wb_ready_q <= 1'b0;
+      wb_second_due = 1'b0;
     end else begin
       rd_ready_q <= ($urandom % 100) < 70;
       wb_ready_q <= ($urandom % 100) < 70;
@@ -529,6 +543,11 @@ module tb_iv_bank
         fill_q       <= fill_queue[0].beat;
         void'(fill_queue.pop_front());
       end
+
+      // a line's second beat follows its first at once
+      if (wb_second_due)
+        check(mem.wb_valid && mem.wb_beat.beat, "write-back beats not back to back");
+      wb_second_due = mem.wb_valid && mem.wb_ready && !mem.wb_beat.last;
 
       if (mem.wb_valid && mem.wb_ready) begin
         if (!mem.wb_beat.last) begin
@@ -570,11 +589,15 @@ module tb_iv_bank
   // Error events
   // ===========================================================================
   int count_err_events;
+  int count_state_uncorr;
+  bit state_err_expected;
 
   always @(posedge clk) begin
     if (rst_n && err.valid) begin
       count_err_events++;
-      if (fill_error_pct == 0) begin
+      if (state_err_expected && err.event_data.code == ERR_STATE_UNCORR) begin
+        count_state_uncorr++;
+      end else if (fill_error_pct == 0) begin
         check(1'b0, $sformatf(
               "unexpected error event %0d at %h", err.event_data.code, err.event_data.addr));
       end else begin
@@ -595,6 +618,7 @@ module tb_iv_bank
   int cov_park_lock;
   int cov_park_way;
   int cov_park_res;
+  logic [WAY_W-1:0] last_drain_way;
 
   always @(posedge clk) begin
     if (rst_n) begin
@@ -604,7 +628,10 @@ module tb_iv_bank
       end
       if (dut.dir_if.done_valid && dut.dir_if.done.dirty) cov_m_data++;
       if (dut.u_decide.snpwr_done) cov_snoop_write++;
-      if (dut.u_decide.drain_done) cov_drain++;
+      if (dut.u_decide.drain_done) begin
+        cov_drain++;
+        last_drain_way = dut.u_decide.b3_flit.way;
+      end
       if (dut.u_decide.cmd.push) begin
         case (dut.u_decide.cmd.to_list.kind)
           iv_bank_pkg::LIST_LOCK: cov_park_lock++;
@@ -636,12 +663,83 @@ module tb_iv_bank
           dut.u_mshr.drain_issued[e]);
     end
     for (int l = 0; l < 2 * NUM_MSHRS + 1; l++) begin
-      $display("list %0d: filled %0d head %0d tail %0d inflight %0d", l,
-               dut.u_mshr.u_lists.filled[l], dut.u_mshr.u_lists.head[l],
-               dut.u_mshr.u_lists.tail[l], dut.u_mshr.u_lists.inflight[l]);
+      $display("list %0d: filled %0d head %0d inflight %0d", l, dut.u_mshr.u_lists.filled[l],
+               dut.u_mshr.u_lists.head[l], dut.u_mshr.u_lists.inflight[l]);
     end
     $display("res_armed %0d rp_valid %0d rb_free %0d", dut.u_mshr.u_lists.res_armed,
              dut.u_mshr.u_lists.rp_valid, dut.u_mshr.u_lists.rb_free);
+  endtask
+
+  // ===========================================================================
+  // Reset under traffic
+  // ===========================================================================
+  // Writes that memory accepted complete there. Everything else in flight is
+  // lost with the bank and the L1s, so every line reads as memory holds it.
+  task automatic reset_models();
+    while (write_queue.size() != 0) begin
+      backing[write_queue[0].lidx]        = write_queue[0].data;
+      backing_poison[write_queue[0].lidx] = write_queue[0].poison;
+      void'(write_queue.pop_front());
+    end
+    req_queue.delete();
+    answer_queue.delete();
+    fill_queue.delete();
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      snoop_queue[p].delete();
+      outstanding[p] = 0;
+      for (int i = 0; i < NUM_IDS; i++) id_used[p][i] = 1'b0;
+    end
+    for (int i = 0; i < NUM_LINES; i++) begin
+      ref_data[i]   = backing[i];
+      ref_poison[i] = backing_poison[i];
+      wb_open[i]    = 1'b0;
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        l1_state[p][i]   = MESI_I;
+        l1_busy[p][i]    = 1'b0;
+        wb_pending[p][i] = 1'b0;
+      end
+    end
+  endtask
+
+  // A request waits at the bank while the init sweep runs and must be taken
+  // in the first cycle that init_done is high.
+  task automatic first_cycle_access(int port, int lidx);
+    int id;
+    id = free_id(port);
+    send(port, lidx, OP_READ_SHARED);
+    wait (init_done);
+    check(dut.u_queues.in_count == 0, "request taken during init");
+    wait_idle(port, lidx);
+    $display("tb_iv_bank: init done at %0d, first request taken at %0d", init_cycle,
+             id_accept[port][id]);
+    check(id_accept[port][id] == init_cycle, "request not taken in the first cycle after init");
+  endtask
+
+  // ===========================================================================
+  // Uncorrectable line state
+  // ===========================================================================
+  // Two state bits of a line held by one port are flipped in the array. The
+  // next request must recall the line from every port, log the error, answer
+  // with the line's data and leave the line dirty.
+  task automatic state_error(int holder, int port, int lidx, int way);
+    int set;
+    int base;
+    set  = lidx % hot_sets;
+    base = way * STATE_CODE_W;
+    check(l1_state[holder][lidx] != MESI_I, "state error test: line not held");
+    dut.u_arrays.u_state_ram.g_array.mem[set][base+2] ^= 1'b1;
+    dut.u_arrays.u_state_ram.g_array.mem[set][base+9] ^= 1'b1;
+    state_err_expected = 1'b1;
+    send(port, lidx, OP_READ_SHARED);
+    wait_idle(port, lidx);
+    repeat (20) @(posedge clk);
+    state_err_expected = 1'b0;
+    $display("tb_iv_bank: state error, %0d events, holder now %0d, dirty %0d", count_state_uncorr,
+             l1_state[holder][lidx], dut.u_arrays.u_state_ram.g_array.mem[set][base+STATE_W-1]);
+    check(count_state_uncorr == 1, "uncorrectable state not logged once");
+    check(l1_state[holder][lidx] == MESI_I, "line with a bad state not recalled");
+    check(dut.u_arrays.u_state_ram.g_array.mem[set][base+STATE_W-1] == 1'b1,
+          "recalled line not dirty");
   endtask
 
   // ===========================================================================
@@ -662,17 +760,21 @@ module tb_iv_bank
     int tag;
     int set;
     bit idle;
+    int half_stim;
+    int busy_at_reset;
     if (!$value$plusargs("CYCLES=%d", cycles_stim)) cycles_stim = 20000;
     if (!$value$plusargs("FILL_ERR=%d", fill_error_pct)) fill_error_pct = 0;
     if (!$value$plusargs("UNSUP=%d", unsupported_pct)) unsupported_pct = 2;
     if (!$value$plusargs("RSP_READY=%d", rsp_ready_pct)) rsp_ready_pct = 80;
     if (!$value$plusargs("HOT_SETS=%d", hot_sets)) hot_sets = 4;
-    error_count     = 0;
-    count_error_rsp = 0;
-    max_latency     = 0;
-    now             = 0;
-    stim_on         = 1'b0;
-    part_mask       = '1;
+    error_count        = 0;
+    count_error_rsp    = 0;
+    max_latency        = 0;
+    now                = 0;
+    stim_on            = 1'b0;
+    part_mask          = '1;
+    state_err_expected = 1'b0;
+    count_state_uncorr = 0;
 
     for (int i = 0; i < NUM_LINES; i++) begin
       set               = i % hot_sets;
@@ -700,12 +802,9 @@ module tb_iv_bank
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
 
-    wait (init_done);
-    check(dut.u_queues.in_count == 0, "request taken during init");
-
-    // unloaded read hit: fill by port 0, evict, then a hit by port 1
-    send(0, 0, OP_READ_SHARED);
-    wait_idle(0, 0);
+    // unloaded read hit: fill by port 0 in the first cycle after init, evict,
+    // then a hit by port 1
+    first_cycle_access(0, 0);
     l1_state[0][0] = MESI_I;
     send(0, 0, OP_EVICT);
     wait_idle(0, 0);
@@ -714,10 +813,26 @@ module tb_iv_bank
     wait_idle(1, 0);
     $display("tb_iv_bank: unloaded read hit, first beat %0d cycles after acceptance", last_latency);
     check(last_latency <= HIT_LATENCY_MAX, "read hit latency over budget");
+    state_error(1, 2, 0, int'(last_drain_way));
 
-    // random traffic, then drain
+    // random traffic with a reset halfway, then drain
+    half_stim   = now + cycles_stim / 2;
     cycles_stim = cycles_stim + now;
     stim_on     = 1'b1;
+    while (now < half_stim) @(posedge clk);
+    busy_at_reset = 0;
+    for (int p = 0; p < NUM_PORTS; p++) busy_at_reset += outstanding[p];
+    check(busy_at_reset != 0, "no traffic in flight at the reset");
+    $display("tb_iv_bank: reset at %0d with %0d requests in flight", now, busy_at_reset);
+    stim_on = 1'b0;
+    rst_n <= 1'b0;
+    repeat (3) @(posedge clk);
+    reset_models();
+    @(posedge clk);
+    rst_n <= 1'b1;
+    first_cycle_access(1, 1);
+    stim_on = 1'b1;
+    cycles_stim = cycles_stim + (now - half_stim);
     while (now < cycles_stim) @(posedge clk);
     for (int t = 0; t < TIMEOUT; t++) begin
       @(posedge clk);
