@@ -78,12 +78,16 @@ def mutate(text, seed):
 
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("--units", required=True, help="unit=test,... e.g. port=top_smoke")
+    parser.add_argument("--units", required=True,
+                        help="unit=test,... where test is unit:<bench list> or top:<job name>")
+    parser.add_argument("--file-tests", default="",
+                        help="file=test,... overriding the unit's test for one source file")
     parser.add_argument("--count", type=int, default=30)
     parser.add_argument("--seed", type=int, default=2027)
     args = parser.parse_args()
 
     units = dict(item.split("=", 1) for item in args.units.split(","))
+    file_tests = dict(item.split("=", 1) for item in args.file_tests.split(",") if item)
     rows = []
     if TABLE.exists():
         rows = [line.split("\t") for line in TABLE.read_text().splitlines()[1:] if line.strip()]
@@ -104,7 +108,7 @@ def main():
         if operator is None:
             continue
         rows.append([f"M{next_id:02d}", unit, kind, path, str(number), operator,
-                     text.strip(), new.strip(), units[unit]])
+                     text.strip(), new.strip(), file_tests.get(path, units[unit])])
         next_id += 1
 
     with TABLE.open("w") as handle:

@@ -52,10 +52,7 @@ def entry(build, test, seed=1, env=None, random_init=None, known_issue=None):
 
 
 # known issues: test name -> reason; a failing test listed here does not fail the run
-KNOWN_ISSUES = {
-    "WayWaitRelease": "requests waiting for a victim way are woken only when a fill drains, "
-                      "not when a lock releases its way, so they can starve (review case 4)",
-}
+KNOWN_ISSUES = {}
 
 MAIN = (
     [entry("small", test) for test in DIRECTED]
