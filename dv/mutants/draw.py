@@ -14,6 +14,8 @@ import sys
 
 TABLE = pathlib.Path(__file__).with_name("mutants.tsv")
 HEADER = ["id", "unit", "kind", "file", "line", "operator", "old", "new", "test"]
+NOTE = ("# Deliberate test bugs: each row is one fault, applied only to a copy of the tree "
+        "by run.py, never to the design itself.")
 
 # fixed operator list: (name, pattern, replacement), tried in this order
 OPERATORS = [
@@ -90,7 +92,8 @@ def main():
     file_tests = dict(item.split("=", 1) for item in args.file_tests.split(",") if item)
     rows = []
     if TABLE.exists():
-        rows = [line.split("\t") for line in TABLE.read_text().splitlines()[1:] if line.strip()]
+        lines = [line for line in TABLE.read_text().splitlines() if not line.startswith("#")]
+        rows = [line.split("\t") for line in lines[1:] if line.strip()]
     taken = {(row[3], row[4]) for row in rows}
     next_id = len(rows) + 1
 
@@ -112,6 +115,7 @@ def main():
         next_id += 1
 
     with TABLE.open("w") as handle:
+        handle.write(NOTE + "\n")
         handle.write("\t".join(HEADER) + "\n")
         for row in rows:
             handle.write("\t".join(row) + "\n")

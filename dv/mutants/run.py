@@ -25,7 +25,7 @@ BUILD_ERROR_RE = re.compile(r"^\S+\.s?v:\d+:(\d+:)? (error|Error)|^%Error|compil
 
 
 def read_rows():
-    lines = TABLE.read_text().splitlines()
+    lines = [line for line in TABLE.read_text().splitlines() if not line.startswith("#")]
     header = lines[0].split("\t")
     return [dict(zip(header, line.split("\t"))) for line in lines[1:] if line.strip()]
 
@@ -34,7 +34,8 @@ def read_waivers():
     if not WAIVERS.exists():
         return {}
     waived = {}
-    for line in WAIVERS.read_text().splitlines()[1:]:
+    lines = [line for line in WAIVERS.read_text().splitlines() if not line.startswith("#")]
+    for line in lines[1:]:
         if line.strip():
             ident, reason = line.split("\t", 1)
             waived[ident] = reason
