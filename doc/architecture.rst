@@ -137,9 +137,10 @@ below in the default build.
      - one-port SRAM
      - tag, valid and parity per way
    * - State
-     - 256 x (16 x 34 bits)
+     - 256 x (16 x 34 + 15 bits)
      - 1R1W register file
-     - dirty, unique, sharers, pinned, pin index and SECDED per way
+     - dirty, unique, sharers, pinned, pin index and SECDED per way, and the set's tree
+       pseudo-LRU bits
    * - Fill buffer
      - ``NUM_MSHRS`` lines
      - 1R1W register file
@@ -148,12 +149,10 @@ below in the default build.
      - 8192 x 288 bits
      - one-port SRAM
      - one 32-byte beat and its SECDED check bytes, addressed by set, way and beat
-   * - PLRU
-     - 256 x 15 bits
-     - flops
-     - tree pseudo-LRU per set
 
-Tags are written only on fill and invalidate, and each write takes a lookup slot. The state is
+The pseudo-LRU bits of a set share the state row, so they use spare macro columns and the
+state bypass, at the cost of a state write on every read hit. Tags are written only on fill and
+invalidate, and each write takes a lookup slot. The state is
 read with the tag and written three stages later. A younger lookup of the same set takes the
 newest state write still in flight through a bypass, so pinned bits, sharers and dirty bits are
 never read stale. The register file returns the old entry when it is read in the cycle it is
