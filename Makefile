@@ -78,6 +78,20 @@ mutants:
 	python3 dv/mutants/run.py --build-dir $(BUILD_DIR)/mutants --jobs 4
 
 # -----------------------------------------------------------------------------
+# Coverage (outside CI in this release) and the crossbar's formal proofs
+# -----------------------------------------------------------------------------
+coverage:
+	@mkdir -p $(BUILD_DIR)/coverage
+	python3 dv/coverage_top.py --build-dir $(BUILD_DIR)/coverage --list main
+
+formal:
+	@mkdir -p $(BUILD_DIR)/formal
+	sby -f formal/xbar/xbar_order.sby --prefix $(BUILD_DIR)/formal/xbar \
+	  integrity hol order_bmc hol_bmc age_bmc > $(BUILD_DIR)/formal/xbar.log 2>&1 \
+	  || { tail -20 $(BUILD_DIR)/formal/xbar.log; echo "FAIL formal-xbar"; exit 1; }
+	@echo "PASS formal-xbar"
+
+# -----------------------------------------------------------------------------
 # Protocol and pipeline models (outside CI)
 # -----------------------------------------------------------------------------
 model:
@@ -92,7 +106,7 @@ clean:
 ci:
 	@mkdir -p $(BUILD_DIR)
 	@rm -f $(BUILD_DIR)/ci.log
-	-$(MAKE) --no-print-directory -k -j4 lint elab test-unit 2>&1 | tee $(BUILD_DIR)/ci.log
+	-$(MAKE) --no-print-directory -k -j4 lint elab test-unit formal 2>&1 | tee $(BUILD_DIR)/ci.log
 	-$(MAKE) --no-print-directory -k test-top 2>&1 | tee -a $(BUILD_DIR)/ci.log
 	-$(MAKE) --no-print-directory -k mutants 2>&1 | tee -a $(BUILD_DIR)/ci.log
 	@python3 dv/ci_summary.py $(BUILD_DIR)/ci.log
