@@ -37,42 +37,66 @@ module iv_bank_chk
     input logic [$clog2(RSP_DEPTH+1)-1:0] rsp_credits
 );
 
+  // Every property waits for a first reset of at least four cycles. A run from
+  // a random initial state can show a short low pulse on reset while the
+  // synchronizer flushes its random bits, and the state behind it is not reset.
+  logic       reset_seen;
+  logic [2:0] reset_cycles;
+
+  initial begin
+    reset_seen   = 1'b0;
+    reset_cycles = '0;
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst_n !== 1'b1) begin
+      if (reset_cycles != 3'd4) reset_cycles <= reset_cycles + 3'd1;
+      if (reset_cycles == 3'd3) reset_seen <= 1'b1;
+    end else begin
+      reset_cycles <= '0;
+    end
+  end
+
+  logic active;
+
+  assign active = reset_seen && (rst_n === 1'b1);
+
   // ---------------------------------------------------------------------------
   // Reservation table
   // ---------------------------------------------------------------------------
   a_data_slot_once :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) !(b4_data_valid && b5_data_valid));
+  assert property (@(posedge clk) disable iff (!active) !(b4_data_valid && b5_data_valid));
 
   a_tag_port_once :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) !(tag_read && tag_write));
+  assert property (@(posedge clk) disable iff (!active) !(tag_read && tag_write));
 
   a_fill_read_once :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) !(b2_fill_read && b3_fill_read));
+  assert property (@(posedge clk) disable iff (!active) !(b2_fill_read && b3_fill_read));
 
   a_follower_ready :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) issue_follow_replay |-> rp_valid);
+  assert property (@(posedge clk) disable iff (!active) issue_follow_replay |-> rp_valid);
 
   // ---------------------------------------------------------------------------
   // Response queue
   // ---------------------------------------------------------------------------
   a_rsp_no_overflow :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) rsp_push |-> rsp_push_ready);
+  assert property (@(posedge clk) disable iff (!active) rsp_push |-> rsp_push_ready);
 
   a_rsp_credits_bound :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) 32'(rsp_credits) <= RSP_DEPTH);
+  assert property (@(posedge clk) disable iff (!active) 32'(rsp_credits) <= RSP_DEPTH);
 
   a_rsp_beats_together :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+  assert property (@(posedge clk) disable iff (!active)
       rsp_push && !rsp_push_last |=> rsp_push && rsp_push_last && rsp_push_beat);
 
   // ---------------------------------------------------------------------------
   // Crossbar handshakes
   // ---------------------------------------------------------------------------
   a_no_request_before_init :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) req_ready |-> init_done);
+  assert property (@(posedge clk) disable iff (!active) req_ready |-> init_done);
 
   a_rsp_stable :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+  assert property (@(posedge clk) disable iff (!active)
       rsp_valid && !rsp_ready |=> rsp_valid && $stable(
       rsp_beat
   ));

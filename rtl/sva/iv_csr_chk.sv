@@ -35,6 +35,30 @@ module iv_csr_chk
     input logic                irq
 );
 
+  // Every property waits for a first reset of at least four cycles. A run from
+  // a random initial state can show a short low pulse on reset while the
+  // synchronizer flushes its random bits, and the state behind it is not reset.
+  logic       reset_seen;
+  logic [2:0] reset_cycles;
+
+  initial begin
+    reset_seen   = 1'b0;
+    reset_cycles = '0;
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst_n !== 1'b1) begin
+      if (reset_cycles != 3'd4) reset_cycles <= reset_cycles + 3'd1;
+      if (reset_cycles == 3'd3) reset_seen <= 1'b1;
+    end else begin
+      reset_cycles <= '0;
+    end
+  end
+
+  logic active;
+
+  assign active = reset_seen && (rst_n === 1'b1);
+
   // ===========================================================================
   // APB handshake
   // ===========================================================================
@@ -42,17 +66,17 @@ module iv_csr_chk
   assert property (@(posedge clk) !rst_n |=> !apb_pready);
 
   a_zero_wait :
-  assert property (@(posedge clk) rst_n && $past(rst_n) |-> apb_pready);
+  assert property (@(posedge clk) active && $past(rst_n) |-> apb_pready);
 
   a_setup_then_access :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+  assert property (@(posedge clk) disable iff (!active)
       apb_psel && !apb_penable |=> apb_psel && apb_penable);
 
   a_enable_needs_select :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) apb_penable |-> apb_psel);
+  assert property (@(posedge clk) disable iff (!active) apb_penable |-> apb_psel);
 
   a_request_stable :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+  assert property (@(posedge clk) disable iff (!active)
       apb_psel && !(apb_penable && apb_pready) |=>
       $stable(
       apb_paddr
@@ -63,35 +87,35 @@ module iv_csr_chk
   )));
 
   a_error_in_access :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+  assert property (@(posedge clk) disable iff (!active)
       apb_pslverr |-> apb_psel && apb_penable && apb_pready);
 
   a_read_data_in_read :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+  assert property (@(posedge clk) disable iff (!active)
       apb_prdata != '0 |-> apb_psel && apb_penable && !apb_pwrite && !apb_pslverr);
 
   // ===========================================================================
   // Error log
   // ===========================================================================
   a_log_bound :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) log_count <= LOG_COUNT_W'(LOG_DEPTH));
+  assert property (@(posedge clk) disable iff (!active) log_count <= LOG_COUNT_W'(LOG_DEPTH));
 
   a_log_pointers :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+  assert property (@(posedge clk) disable iff (!active)
       log_count[LOG_PTR_W-1:0] == LOG_PTR_W'(wr_ptr - rd_ptr));
 
   a_log_space :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+  assert property (@(posedge clk) disable iff (!active)
       num_written <= space && num_written + num_overflow == num_loggable);
 
   a_overflow_only_full :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) num_overflow != '0 |-> num_written == space);
+  assert property (@(posedge clk) disable iff (!active) num_overflow != '0 |-> num_written == space);
 
   a_pop_not_empty :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) pop_fire |-> log_count != '0);
+  assert property (@(posedge clk) disable iff (!active) pop_fire |-> log_count != '0);
 
   a_log_step :
-  assert property (@(posedge clk) rst_n && $past(
+  assert property (@(posedge clk) active && $past(
       rst_n
   ) |-> log_count == $past(
       log_count
@@ -105,7 +129,7 @@ module iv_csr_chk
   // Interrupt
   // ===========================================================================
   a_irq_level :
-  assert property (@(posedge clk) rst_n && $past(
+  assert property (@(posedge clk) active && $past(
       rst_n
   ) |-> irq == $past(
       |(irq_status & irq_enable)
@@ -115,12 +139,12 @@ module iv_csr_chk
   // Coverage
   // ===========================================================================
   c_log_full :
-  cover property (@(posedge clk) disable iff (rst_n !== 1'b1) log_count == LOG_COUNT_W'(LOG_DEPTH));
+  cover property (@(posedge clk) disable iff (!active) log_count == LOG_COUNT_W'(LOG_DEPTH));
   c_overflow :
-  cover property (@(posedge clk) disable iff (rst_n !== 1'b1) num_overflow != '0 && num_written != '0);
+  cover property (@(posedge clk) disable iff (!active) num_overflow != '0 && num_written != '0);
   c_many_events :
-  cover property (@(posedge clk) disable iff (rst_n !== 1'b1) num_loggable > 6'd1);
+  cover property (@(posedge clk) disable iff (!active) num_loggable > 6'd1);
   c_error :
-  cover property (@(posedge clk) disable iff (rst_n !== 1'b1) apb_pslverr);
+  cover property (@(posedge clk) disable iff (!active) apb_pslverr);
 
 endmodule

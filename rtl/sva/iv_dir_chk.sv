@@ -33,6 +33,30 @@ module iv_dir_chk
     input logic                             snpr_ready
 );
 
+  // Every property waits for a first reset of at least four cycles. A run from
+  // a random initial state can show a short low pulse on reset while the
+  // synchronizer flushes its random bits, and the state behind it is not reset.
+  logic       reset_seen;
+  logic [2:0] reset_cycles;
+
+  initial begin
+    reset_seen   = 1'b0;
+    reset_cycles = '0;
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst_n !== 1'b1) begin
+      if (reset_cycles != 3'd4) reset_cycles <= reset_cycles + 3'd1;
+      if (reset_cycles == 3'd3) reset_seen <= 1'b1;
+    end else begin
+      reset_cycles <= '0;
+    end
+  end
+
+  logic active;
+
+  assign active = reset_seen && (rst_n === 1'b1);
+
   // Shadow counts are wide so that no wrap needs reasoning about here.
   typedef logic [31:0] wide_t;
   typedef logic [NUM_PORTS-1:0] ports_t;
@@ -176,60 +200,60 @@ module iv_dir_chk
   // Ordering and accounting
   // ---------------------------------------------------------------------------
   a_snoop_after_delivery :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) !snoop_early)
+  assert property (@(posedge clk) disable iff (!active) !snoop_early)
   else $error("snoop issued before earlier responses were delivered");
 
   a_snoop_targets :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) !snoop_extra)
+  assert property (@(posedge clk) disable iff (!active) !snoop_extra)
   else $error("snoop to a port that is not an unissued target of a live job");
 
   a_one_answer_per_target :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) !answer_unexpected)
+  assert property (@(posedge clk) disable iff (!active) !answer_unexpected)
   else $error("snoop answer not expected by any live job");
 
   a_one_job_per_line :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) !job_line_taken)
+  assert property (@(posedge clk) disable iff (!active) !job_line_taken)
   else $error("second job accepted for a line already in flight");
 
   a_done_after_answers :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) !done_early)
+  assert property (@(posedge clk) disable iff (!active) !done_early)
   else $error("job outcome before every target answered");
 
   a_done_outcome :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) !done_wrong)
+  assert property (@(posedge clk) disable iff (!active) !done_wrong)
   else $error("job outcome differs from the answers collected");
 
   a_single_m_answer :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) !two_m_answers)
+  assert property (@(posedge clk) disable iff (!active) !two_m_answers)
   else $error("two M answers to one job");
 
   a_busy_matches :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) busy == live_mask)
+  assert property (@(posedge clk) disable iff (!active) busy == live_mask)
   else $error("busy differs from the jobs in flight");
 
   // ---------------------------------------------------------------------------
   // Handshakes
   // ---------------------------------------------------------------------------
   a_snp_stable :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) snp_valid && !snp_ready |=>
+  assert property (@(posedge clk) disable iff (!active) snp_valid && !snp_ready |=>
       snp_valid && $stable(
       snp_req
   ))
   else $error("snoop request changed before it was taken");
 
   a_data_stable :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) data_valid && !data_ready |=>
+  assert property (@(posedge clk) disable iff (!active) data_valid && !data_ready |=>
       data_valid && $stable(
       data
   ))
   else $error("snoop data changed before it was taken");
 
   a_data_of_live_job :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) data_valid |-> live_mask[data.entry])
+  assert property (@(posedge clk) disable iff (!active) data_valid |-> live_mask[data.entry])
   else $error("snoop data for an entry with no job");
 
   a_no_answer_stall_without_data :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) snpr_valid && !snpr_ready |-> data_valid)
+  assert property (@(posedge clk) disable iff (!active) snpr_valid && !snpr_ready |-> data_valid)
   else $error("answers stalled while no data waits for the bank");
 
 endmodule

@@ -19,6 +19,30 @@ module iv_fifo_chk #(
 
   localparam int CNT_W = $clog2(DEPTH + 1);
 
+  // Every property waits for a first reset of at least four cycles. A run from
+  // a random initial state can show a short low pulse on reset while the
+  // synchronizer flushes its random bits, and the state behind it is not reset.
+  logic       reset_seen;
+  logic [2:0] reset_cycles;
+
+  initial begin
+    reset_seen   = 1'b0;
+    reset_cycles = '0;
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst_n !== 1'b1) begin
+      if (reset_cycles != 3'd4) reset_cycles <= reset_cycles + 3'd1;
+      if (reset_cycles == 3'd3) reset_seen <= 1'b1;
+    end else begin
+      reset_cycles <= '0;
+    end
+  end
+
+  logic active;
+
+  assign active = reset_seen && (rst_n === 1'b1);
+
   logic push;
   logic pop;
 
@@ -29,18 +53,18 @@ module iv_fifo_chk #(
   // Occupancy
   // ---------------------------------------------------------------------------
   a_count_bound :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) count <= CNT_W'(DEPTH));
+  assert property (@(posedge clk) disable iff (!active) count <= CNT_W'(DEPTH));
 
   a_no_overflow :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) (count == CNT_W'(DEPTH)) |-> !push_ready);
+  assert property (@(posedge clk) disable iff (!active) (count == CNT_W'(DEPTH)) |-> !push_ready);
 
   a_no_underflow :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) (count == '0) |-> !pop_valid);
+  assert property (@(posedge clk) disable iff (!active) (count == '0) |-> !pop_valid);
 
   // Reset is part of the antecedent, not a disable, so that an attempt that
   // spans the edge of reset is never judged against the cleared state.
   a_count_step :
-  assert property (@(posedge clk) rst_n && $past(
+  assert property (@(posedge clk) active && $past(
       rst_n
   ) |-> count == $past(
       count
@@ -57,7 +81,7 @@ module iv_fifo_chk #(
   // offer that was not taken.
   a_pop_stable :
   assert property (@(posedge clk)
-      rst_n && pop_valid && !pop_ready |=> !rst_n || (pop_valid && $stable(
+      active && pop_valid && !pop_ready |=> !rst_n || (pop_valid && $stable(
       pop_data
   )));
 
@@ -65,9 +89,9 @@ module iv_fifo_chk #(
   // Coverage
   // ---------------------------------------------------------------------------
   c_full :
-  cover property (@(posedge clk) disable iff (rst_n !== 1'b1) count == CNT_W'(DEPTH));
+  cover property (@(posedge clk) disable iff (!active) count == CNT_W'(DEPTH));
   c_push_pop_full :
-  cover property (@(posedge clk) disable iff (rst_n !== 1'b1) count == CNT_W'(DEPTH) && pop && push_valid);
+  cover property (@(posedge clk) disable iff (!active) count == CNT_W'(DEPTH) && pop && push_valid);
 
   wire unused_data = ^push_data;
 

@@ -21,6 +21,30 @@ module iv_hash_chk
     /* verilator lint_on UNUSEDSIGNAL */
 );
 
+  // Every property waits for a first reset of at least four cycles. A run from
+  // a random initial state can show a short low pulse on reset while the
+  // synchronizer flushes its random bits, and the state behind it is not reset.
+  logic       reset_seen;
+  logic [2:0] reset_cycles;
+
+  initial begin
+    reset_seen   = 1'b0;
+    reset_cycles = '0;
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst_n !== 1'b1) begin
+      if (reset_cycles != 3'd4) reset_cycles <= reset_cycles + 3'd1;
+      if (reset_cycles == 3'd3) reset_seen <= 1'b1;
+    end else begin
+      reset_cycles <= '0;
+    end
+  end
+
+  logic active;
+
+  assign active = reset_seen && (rst_n === 1'b1);
+
   localparam int RESERVED_LSB = BKT_NEXT_LSB + BKT_NEXT_W;
   localparam int RESERVED_W = BKT_VERSION_LSB - RESERVED_LSB;
 
@@ -51,85 +75,85 @@ module iv_hash_chk
   // ---------------------------------------------------------------------------
   // Pass contract
   // ---------------------------------------------------------------------------
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+  assert property (@(posedge clk) disable iff (!active)
       pass_valid |-> (pass.opcode == OP_PROBE) || (pass.opcode == OP_INSERT) ||
                      (pass.opcode == OP_UPSERT_ADD) || (pass.opcode == OP_DELETE));
 
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+  assert property (@(posedge clk) disable iff (!active)
       pass_valid && (pass.mode != HASH_WALK) |->
       ((pass.opcode == OP_INSERT) || (pass.opcode == OP_UPSERT_ADD)) &&
       ((pass.mode == HASH_FILL) || (pass.mode == HASH_LINK)));
 
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+  assert property (@(posedge clk) disable iff (!active)
       pass_valid && (pass.mode == HASH_WALK) |-> pass.depth <= pass.chain_limit_m1);
 
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+  assert property (@(posedge clk) disable iff (!active)
       pass_valid && ((pass.mode == HASH_FILL) || pass.free_valid) |->
       pass.free_slot < (pass.key16 ? HASH_SLOT_W'(BKT_SLOTS16) : HASH_SLOT_W'(BKT_SLOTS8)));
 
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+  assert property (@(posedge clk) disable iff (!active)
       pass_valid && (pass.mode == HASH_FILL) |-> pass.free_line == pass.line);
 
   // ---------------------------------------------------------------------------
   // Fixed latency, no stall
   // ---------------------------------------------------------------------------
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) pass_valid |-> ##LATENCY dec_valid);
+  assert property (@(posedge clk) disable iff (!active) pass_valid |-> ##LATENCY dec_valid);
 
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+  assert property (@(posedge clk) disable iff (!active)
       dec_valid |-> history_valid[LATENCY-1] && (dec.tag == passed.tag));
 
   // ---------------------------------------------------------------------------
   // Decision rules
   // ---------------------------------------------------------------------------
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+  assert property (@(posedge clk) disable iff (!active)
       dec_valid && (dec.kind == HASH_NEXT) |->
       (dec.result == RES_OK) && (dec.write_beats == '0) &&
       (dec.depth == passed.depth + HASH_DEPTH_W'(1)) && (passed.mode == HASH_WALK));
 
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+  assert property (@(posedge clk) disable iff (!active)
       dec_valid && (dec.kind == HASH_REVISIT) |->
       passed.free_valid && (dec.line == passed.free_line) && (dec.write_beats == '0) &&
       was_update);
 
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+  assert property (@(posedge clk) disable iff (!active)
       dec_valid && (dec.kind == HASH_NEW_BUCKET) |->
       was_update && (dec.write_beats == 2'b11) &&
       (dec.data[BKT_VERSION_LSB+:HASH_VER_W] == HASH_VER_W'(1)) &&
       (dec.data[BKT_NEXT_LSB+:BKT_NEXT_W] == '0));
 
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+  assert property (@(posedge clk) disable iff (!active)
       dec_valid && (dec.write_beats != '0) |-> dec.write_beats[0]);
 
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+  assert property (@(posedge clk) disable iff (!active)
       dec_valid && (passed.opcode == OP_PROBE) |-> (dec.write_beats == '0));
 
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+  assert property (@(posedge clk) disable iff (!active)
       dec_valid && (passed.poison != '0) |-> (dec.result == RES_POISON));
 
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+  assert property (@(posedge clk) disable iff (!active)
       dec_valid && (dec.result == RES_POISON) |->
       (dec.kind == HASH_DONE) && (dec.write_beats == '0) &&
       (dec.payload == '0) && (dec.version == '0));
 
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+  assert property (@(posedge clk) disable iff (!active)
       dec_valid && written |->
       (dec.data[BKT_VERSION_LSB+:HASH_VER_W] == old_version + HASH_VER_W'(1)) &&
       (dec.data[RESERVED_LSB+:RESERVED_W] == passed.data[RESERVED_LSB+:RESERVED_W]) &&
       (dec.data[BKT_OCC_LSB+BKT_SLOTS8+:32-BKT_SLOTS8] ==
        passed.data[BKT_OCC_LSB+BKT_SLOTS8+:32-BKT_SLOTS8]));
 
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+  assert property (@(posedge clk) disable iff (!active)
       err_valid |-> dec_valid && (dec.result == RES_POISON) &&
       (err.code == ERR_CORRUPT_CHAIN) && (err.addr[LINE_OFF_W-1:0] == '0));
 
   // ---------------------------------------------------------------------------
   // Coverage
   // ---------------------------------------------------------------------------
-  cover property (@(posedge clk) disable iff (rst_n !== 1'b1) dec_valid && (dec.kind == HASH_NEXT));
-  cover property (@(posedge clk) disable iff (rst_n !== 1'b1) dec_valid && (dec.kind == HASH_REVISIT));
-  cover property (@(posedge clk) disable iff (rst_n !== 1'b1) dec_valid && (dec.kind == HASH_NEW_BUCKET));
-  cover property (@(posedge clk) disable iff (rst_n !== 1'b1) err_valid);
-  cover property (@(posedge clk) disable iff (rst_n !== 1'b1) dec_valid && written && (old_version == '1));
-  cover property (@(posedge clk) disable iff (rst_n !== 1'b1) pass_valid ##1 pass_valid ##1 pass_valid);
+  cover property (@(posedge clk) disable iff (!active) dec_valid && (dec.kind == HASH_NEXT));
+  cover property (@(posedge clk) disable iff (!active) dec_valid && (dec.kind == HASH_REVISIT));
+  cover property (@(posedge clk) disable iff (!active) dec_valid && (dec.kind == HASH_NEW_BUCKET));
+  cover property (@(posedge clk) disable iff (!active) err_valid);
+  cover property (@(posedge clk) disable iff (!active) dec_valid && written && (old_version == '1));
+  cover property (@(posedge clk) disable iff (!active) pass_valid ##1 pass_valid ##1 pass_valid);
 
 endmodule

@@ -37,6 +37,30 @@ module iv_mem_chk
     input logic        [NUM_BANKS-1:0] fill_valid
 );
 
+  // Every property waits for a first reset of at least four cycles. A run from
+  // a random initial state can show a short low pulse on reset while the
+  // synchronizer flushes its random bits, and the state behind it is not reset.
+  logic       reset_seen;
+  logic [2:0] reset_cycles;
+
+  initial begin
+    reset_seen   = 1'b0;
+    reset_cycles = '0;
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst_n !== 1'b1) begin
+      if (reset_cycles != 3'd4) reset_cycles <= reset_cycles + 3'd1;
+      if (reset_cycles == 3'd3) reset_seen <= 1'b1;
+    end else begin
+      reset_cycles <= '0;
+    end
+  end
+
+  logic active;
+
+  assign active = reset_seen && (rst_n === 1'b1);
+
   localparam int BANK_BITS = $clog2(NUM_BANKS);
   localparam int MASTER_BIT = LINE_OFF_W + BANK_BITS;
 
@@ -49,7 +73,7 @@ module iv_mem_chk
     // -------------------------------------------------------------------------
     a_ar_hold :
     assert property (@(posedge clk)
-        rst_n && arvalid[m] && !arready[m] |=> !rst_n ||
+        active && arvalid[m] && !arready[m] |=> !rst_n ||
             (arvalid[m] && $stable(
         arid[m]
     ) && $stable(
@@ -58,7 +82,7 @@ module iv_mem_chk
 
     a_aw_hold :
     assert property (@(posedge clk)
-        rst_n && awvalid[m] && !awready[m] |=> !rst_n ||
+        active && awvalid[m] && !awready[m] |=> !rst_n ||
             (awvalid[m] && $stable(
         awid[m]
     ) && $stable(
@@ -67,7 +91,7 @@ module iv_mem_chk
 
     a_w_hold :
     assert property (@(posedge clk)
-        rst_n && wvalid[m] && !wready[m] |=> !rst_n ||
+        active && wvalid[m] && !wready[m] |=> !rst_n ||
             (wvalid[m] && $stable(
         wdata[m]
     ) && $stable(
@@ -81,7 +105,7 @@ module iv_mem_chk
     // -------------------------------------------------------------------------
     a_r_hold :
     assert property (@(posedge clk)
-        rst_n && rvalid[m] && !rready[m] |=> !rst_n ||
+        active && rvalid[m] && !rready[m] |=> !rst_n ||
             (rvalid[m] && $stable(
         rid[m]
     ) && $stable(
@@ -90,7 +114,7 @@ module iv_mem_chk
 
     a_b_hold :
     assert property (@(posedge clk)
-        rst_n && bvalid[m] && !bready[m] |=> !rst_n || (bvalid[m] && $stable(
+        active && bvalid[m] && !bready[m] |=> !rst_n || (bvalid[m] && $stable(
         bid[m]
     )));
 
@@ -98,31 +122,31 @@ module iv_mem_chk
     // Interleave and ID format
     // -------------------------------------------------------------------------
     a_ar_master :
-    assert property (@(posedge clk) rst_n && arvalid[m] |-> araddr[m][MASTER_BIT] == 1'(m));
+    assert property (@(posedge clk) active && arvalid[m] |-> araddr[m][MASTER_BIT] == 1'(m));
 
     a_aw_master :
-    assert property (@(posedge clk) rst_n && awvalid[m] |-> awaddr[m][MASTER_BIT] == 1'(m));
+    assert property (@(posedge clk) active && awvalid[m] |-> awaddr[m][MASTER_BIT] == 1'(m));
 
     a_ar_id :
     assert property (@(posedge clk)
-        rst_n && arvalid[m] |-> !arid[m][M_AXI_ID_W-1] &&
+        active && arvalid[m] |-> !arid[m][M_AXI_ID_W-1] &&
             arid[m][MSHR_W+:BANK_BITS] == araddr[m][LINE_OFF_W+:BANK_BITS] &&
             32'(arid[m][MSHR_W+:BANK_W]) < NUM_BANKS);
 
     a_aw_id :
     assert property (@(posedge clk)
-        rst_n && awvalid[m] |-> awid[m][M_AXI_ID_W-1-:2] == 2'b00 &&
+        active && awvalid[m] |-> awid[m][M_AXI_ID_W-1-:2] == 2'b00 &&
             awid[m][WB_W+:BANK_BITS] == awaddr[m][LINE_OFF_W+:BANK_BITS] &&
             32'(awid[m][WB_W+:BANK_W]) < NUM_BANKS);
 
     a_ar_aligned :
-    assert property (@(posedge clk) rst_n && arvalid[m] |-> araddr[m][LINE_OFF_W-1:0] == '0);
+    assert property (@(posedge clk) active && arvalid[m] |-> araddr[m][LINE_OFF_W-1:0] == '0);
 
     a_aw_aligned :
-    assert property (@(posedge clk) rst_n && awvalid[m] |-> awaddr[m][LINE_OFF_W-1:0] == '0);
+    assert property (@(posedge clk) active && awvalid[m] |-> awaddr[m][LINE_OFF_W-1:0] == '0);
 
     c_r_stall :
-    cover property (@(posedge clk) rst_n && rvalid[m] && !rready[m]);
+    cover property (@(posedge clk) active && rvalid[m] && !rready[m]);
   end
 
   // ---------------------------------------------------------------------------
@@ -131,18 +155,18 @@ module iv_mem_chk
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank
     a_wb_hold :
     assert property (@(posedge clk)
-        rst_n && wb_valid[b] && !wb_ready[b] |=> !rst_n ||
+        active && wb_valid[b] && !wb_ready[b] |=> !rst_n ||
             (wb_valid[b] && $stable(
         wb_beat[b]
     )));
 
     a_wb_ready_valid :
-    assert property (@(posedge clk) rst_n && wb_ready[b] |-> wb_valid[b]);
+    assert property (@(posedge clk) active && wb_ready[b] |-> wb_valid[b]);
 
     // the second beat of a line follows its first, same line and entry
     a_wb_pair :
     assert property (@(posedge clk)
-        rst_n && wb_valid[b] && wb_ready[b] && !wb_beat[b].beat |=> !rst_n ||
+        active && wb_valid[b] && wb_ready[b] && !wb_beat[b].beat |=> !rst_n ||
             (!(wb_valid[b] && wb_ready[b]) || (wb_beat[b].beat &&
             wb_beat[b].line == $past(
         wb_beat[b].line
@@ -151,7 +175,7 @@ module iv_mem_chk
     ))));
 
     c_fill :
-    cover property (@(posedge clk) rst_n && fill_valid[b]);
+    cover property (@(posedge clk) active && fill_valid[b]);
   end
 
 

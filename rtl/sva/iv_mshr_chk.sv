@@ -49,6 +49,30 @@ module iv_mshr_chk
     input logic          wbq_ready
 );
 
+  // Every property waits for a first reset of at least four cycles. A run from
+  // a random initial state can show a short low pulse on reset while the
+  // synchronizer flushes its random bits, and the state behind it is not reset.
+  logic       reset_seen;
+  logic [2:0] reset_cycles;
+
+  initial begin
+    reset_seen   = 1'b0;
+    reset_cycles = '0;
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst_n !== 1'b1) begin
+      if (reset_cycles != 3'd4) reset_cycles <= reset_cycles + 3'd1;
+      if (reset_cycles == 3'd3) reset_seen <= 1'b1;
+    end else begin
+      reset_cycles <= '0;
+    end
+  end
+
+  logic active;
+
+  assign active = reset_seen && (rst_n === 1'b1);
+
   function automatic int list_number(list_id_t id);
     case (id.kind)
       LIST_LOCK: return int'(id.index);
@@ -81,14 +105,14 @@ module iv_mshr_chk
   end
 
   a_one_lock_per_line :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) !lock_conflict);
+  assert property (@(posedge clk) disable iff (!active) !lock_conflict);
 
   a_one_lock_per_way :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) !way_conflict);
+  assert property (@(posedge clk) disable iff (!active) !way_conflict);
 
   // an entry in use is only converted by the head of its own lock list
   a_alloc_free_entry :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+  assert property (@(posedge clk) disable iff (!active)
       cmd.valid && cmd.alloc && valid[cmd.entry[$clog2(
       NUM_MSHRS
   )-1:0]] |-> locked[cmd.entry[$clog2(
@@ -113,23 +137,23 @@ module iv_mshr_chk
   end
 
   a_parked_on_live_list :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) !orphan);
+  assert property (@(posedge clk) disable iff (!active) !orphan);
 
   a_free_count :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) int'(rb_free) + parked == RB_SLOTS);
+  assert property (@(posedge clk) disable iff (!active) int'(rb_free) + parked == RB_SLOTS);
 
   a_unused_slots_empty :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) (slot_valid >> RB_SLOTS) == '0);
+  assert property (@(posedge clk) disable iff (!active) (slot_valid >> RB_SLOTS) == '0);
 
   // a replayed flit leaves its list only from the head
   a_pop_from_head :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+  assert property (@(posedge clk) disable iff (!active)
       cmd.valid && cmd.pop |-> 32'(head[list_number(
       cmd.from_list
   )]) == 32'(cmd.slot));
 
   a_no_push_without_slot :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+  assert property (@(posedge clk) disable iff (!active)
       cmd.valid && cmd.push && cmd.new_slot |-> rb_free != '0);
 
   // ---------------------------------------------------------------------------
@@ -147,31 +171,31 @@ module iv_mshr_chk
   end
 
   a_wb_line_once :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) !wb_twice);
+  assert property (@(posedge clk) disable iff (!active) !wb_twice);
 
   // ---------------------------------------------------------------------------
   // Handshakes hold until taken
   // ---------------------------------------------------------------------------
   a_job_stable :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+  assert property (@(posedge clk) disable iff (!active)
       job_valid && !job_ready |=> job_valid && $stable(
       job
   ));
 
   a_rd_stable :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+  assert property (@(posedge clk) disable iff (!active)
       rd_valid && !rd_ready |=> rd_valid && $stable(
       rd_req
   ));
 
   a_wb_stable :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+  assert property (@(posedge clk) disable iff (!active)
       wbq_valid && !wbq_ready |=> wbq_valid && $stable(
       wbq_beat
   ));
 
   a_wb_beats_in_order :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+  assert property (@(posedge clk) disable iff (!active)
       wbq_valid && wbq_ready && !wbq_beat.last |=> wbq_valid && wbq_beat.beat && wbq_beat.last);
 
 endmodule

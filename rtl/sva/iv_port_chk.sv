@@ -57,6 +57,30 @@ module iv_port_chk
     input logic                               snpr_ready
 );
 
+  // Every property waits for a first reset of at least four cycles. A run from
+  // a random initial state can show a short low pulse on reset while the
+  // synchronizer flushes its random bits, and the state behind it is not reset.
+  logic       reset_seen;
+  logic [2:0] reset_cycles;
+
+  initial begin
+    reset_seen   = 1'b0;
+    reset_cycles = '0;
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst_n !== 1'b1) begin
+      if (reset_cycles != 3'd4) reset_cycles <= reset_cycles + 3'd1;
+      if (reset_cycles == 3'd3) reset_seen <= 1'b1;
+    end else begin
+      reset_cycles <= '0;
+    end
+  end
+
+  logic active;
+
+  assign active = reset_seen && (rst_n === 1'b1);
+
   localparam int SUM_W = $clog2(SLOTS + 1) + 3;
 
   logic [SUM_W-1:0] credits_held;
@@ -70,64 +94,64 @@ module iv_port_chk
   // Credits
   // ---------------------------------------------------------------------------
   a_credits_engine :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) engine_credits <= ($clog2(
+  assert property (@(posedge clk) disable iff (!active) engine_credits <= ($clog2(
       SLOTS + 1
   ))'(SLOTS));
 
   a_credits_total :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) credits_held <= SUM_W'(SLOTS));
+  assert property (@(posedge clk) disable iff (!active) credits_held <= SUM_W'(SLOTS));
 
   a_credit_after_ready :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) !block_ready |-> !eng_req_credit);
+  assert property (@(posedge clk) disable iff (!active) !block_ready |-> !eng_req_credit);
 
   // ---------------------------------------------------------------------------
   // Buffers
   // ---------------------------------------------------------------------------
   a_slot_free_on_take :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) take |-> alloc_possible);
+  assert property (@(posedge clk) disable iff (!active) take |-> alloc_possible);
 
   a_local_queue_room :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) !local_overflow);
+  assert property (@(posedge clk) disable iff (!active) !local_overflow);
 
   // ---------------------------------------------------------------------------
   // Request IDs
   // ---------------------------------------------------------------------------
   a_rsp_id_in_use :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+  assert property (@(posedge clk) disable iff (!active)
       rsp_valid && rsp_ready |-> id_in_use[rsp_beat.id]);
 
   a_eng_rsp_id_in_use :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+  assert property (@(posedge clk) disable iff (!active)
       eng_rsp_valid && eng_rsp_ready |-> id_in_use[eng_rsp_id]);
 
   a_delivered_single :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1) $onehot0(delivered));
+  assert property (@(posedge clk) disable iff (!active) $onehot0(delivered));
 
   // ---------------------------------------------------------------------------
   // Handshake stability
   // ---------------------------------------------------------------------------
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank
     a_req_stable :
-    assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+    assert property (@(posedge clk) disable iff (!active)
         req_valid[b] && !req_ready[b] |=> req_valid[b] && $stable(
         req_beat[b]
     ));
 
     // the second WriteBack beat is offered right behind the first
     a_req_second_beat :
-    assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+    assert property (@(posedge clk) disable iff (!active)
         req_valid[b] && req_ready[b] && !req_beat[b].last
         |=> req_valid[b] && req_beat[b].beat);
   end
 
   a_rsp_stable :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+  assert property (@(posedge clk) disable iff (!active)
       rsp_valid && !rsp_ready |=> rsp_valid && $stable(
       rsp_beat
   ));
 
   a_eng_rsp_stable :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+  assert property (@(posedge clk) disable iff (!active)
       eng_rsp_valid && !eng_rsp_ready
       |=> eng_rsp_valid && $stable(
       eng_rsp_id
@@ -138,13 +162,13 @@ module iv_port_chk
   ));
 
   a_snp_stable :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+  assert property (@(posedge clk) disable iff (!active)
       snp_valid && !snp_ready |=> snp_valid && $stable(
       snp
   ));
 
   a_eng_snp_stable :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+  assert property (@(posedge clk) disable iff (!active)
       eng_snp_valid && !eng_snp_ready
       |=> eng_snp_valid && $stable(
       eng_snp_kind
@@ -153,7 +177,7 @@ module iv_port_chk
   ));
 
   a_eng_snpr_stable :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+  assert property (@(posedge clk) disable iff (!active)
       eng_snpr_valid && !eng_snpr_ready
       |=> eng_snpr_valid && $stable(
       eng_snpr_line
@@ -164,27 +188,27 @@ module iv_port_chk
   ));
 
   a_snpr_stable :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+  assert property (@(posedge clk) disable iff (!active)
       snpr_valid && !snpr_ready |=> snpr_valid && $stable(
       snpr_beat
   ));
 
   a_snpr_second_beat :
-  assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+  assert property (@(posedge clk) disable iff (!active)
       snpr_valid && snpr_ready && !snpr_beat.last |=> snpr_valid && snpr_beat.beat);
 
   // ---------------------------------------------------------------------------
   // Coverage
   // ---------------------------------------------------------------------------
   c_credits_all_out :
-  cover property (@(posedge clk) disable iff (rst_n !== 1'b1) engine_credits == ($clog2(
+  cover property (@(posedge clk) disable iff (!active) engine_credits == ($clog2(
       SLOTS + 1
   ))'(SLOTS));
 
   c_slots_full :
-  cover property (@(posedge clk) disable iff (rst_n !== 1'b1) &slot_busy);
+  cover property (@(posedge clk) disable iff (!active) &slot_busy);
 
   c_req_blocked :
-  cover property (@(posedge clk) disable iff (rst_n !== 1'b1) |(req_valid & ~req_ready));
+  cover property (@(posedge clk) disable iff (!active) |(req_valid & ~req_ready));
 
 endmodule

@@ -58,6 +58,30 @@ module iv_xbar_chk
     input logic             [NUM_BANKS-1:0] out_snpr_ready
 );
 
+  // Every property waits for a first reset of at least four cycles. A run from
+  // a random initial state can show a short low pulse on reset while the
+  // synchronizer flushes its random bits, and the state behind it is not reset.
+  logic       reset_seen;
+  logic [2:0] reset_cycles;
+
+  initial begin
+    reset_seen   = 1'b0;
+    reset_cycles = '0;
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst_n !== 1'b1) begin
+      if (reset_cycles != 3'd4) reset_cycles <= reset_cycles + 3'd1;
+      if (reset_cycles == 3'd3) reset_seen <= 1'b1;
+    end else begin
+      reset_cycles <= '0;
+    end
+  end
+
+  logic active;
+
+  assign active = reset_seen && (rst_n === 1'b1);
+
   localparam int NUM_SRCS = NUM_PORTS + 1;
   localparam int IO_INDEX = NUM_PORTS;
   localparam int BANK_BITS = $clog2(NUM_BANKS);
@@ -153,50 +177,50 @@ module iv_xbar_chk
 
     // order per bank equals enqueue order
     a_req_order :
-    assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+    assert property (@(posedge clk) disable iff (!active)
         out_fire && !out_req_beat[b].beat |->
         expect_count != '0 && src_index(
         out_req_beat[b].src
     ) == expect_src[expect_head]);
 
     a_req_order_room :
-    assert property (@(posedge clk) disable iff (rst_n !== 1'b1) !order_refused[b]);
+    assert property (@(posedge clk) disable iff (!active) !order_refused[b]);
 
     a_req_no_overflow :
-    assert property (@(posedge clk) disable iff (rst_n !== 1'b1) 32'(expect_count) <= ORDER_MSGS);
+    assert property (@(posedge clk) disable iff (!active) 32'(expect_count) <= ORDER_MSGS);
 
     // no beat lost, duplicated or changed
     a_req_one_in :
-    assert property (@(posedge clk) disable iff (rst_n !== 1'b1) $onehot0(in_fire));
+    assert property (@(posedge clk) disable iff (!active) $onehot0(in_fire));
 
     a_req_not_lost :
-    assert property (@(posedge clk) disable iff (rst_n !== 1'b1) in_fire != '0 |-> !hold_valid || out_fire);
+    assert property (@(posedge clk) disable iff (!active) in_fire != '0 |-> !hold_valid || out_fire);
 
     a_req_not_made :
-    assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+    assert property (@(posedge clk) disable iff (!active)
         out_fire |-> hold_valid && out_req_beat[b] == hold_beat);
 
     a_req_enqueued :
-    assert property (@(posedge clk) disable iff (rst_n !== 1'b1) out_fire |-> expect_count != '0);
+    assert property (@(posedge clk) disable iff (!active) out_fire |-> expect_count != '0);
 
     // two-beat messages stay contiguous
     a_req_second_beat :
-    assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+    assert property (@(posedge clk) disable iff (!active)
         out_fire && in_message |->
         out_req_beat[b].beat && out_req_beat[b].last &&
         out_req_beat[b].src == message_src && out_req_beat[b].id == message_id);
 
     a_req_first_beat :
-    assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+    assert property (@(posedge clk) disable iff (!active)
         out_fire && !in_message |-> !out_req_beat[b].beat);
 
     // wait bound, in cycles in which the bank is ready
     a_req_wait_bound :
-    assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+    assert property (@(posedge clk) disable iff (!active)
         expect_count != '0 |-> (ready_cycles - expect_stamp[expect_head]) <= WAIT_BOUND);
 
     a_req_out_stable :
-    assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+    assert property (@(posedge clk) disable iff (!active)
         out_req_valid[b] && !out_req_ready[b] |=> out_req_valid[b] && $stable(
         out_req_beat[b]
     ));
@@ -206,7 +230,7 @@ module iv_xbar_chk
   for (genvar s = 0; s < NUM_SRCS; s++) begin : g_req_src
     for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank
       a_req_in_stable :
-      assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+      assert property (@(posedge clk) disable iff (!active)
           req_valid[s][b] && !req_ready[s][b] |=> req_valid[s][b] && $stable(
           req_beat[s][b]
       ));
@@ -227,12 +251,12 @@ module iv_xbar_chk
     logic [31:0] waited;
 
     a_rsp_dst_legal :
-    assert property (@(posedge clk) disable iff (rst_n !== 1'b1) rsp_valid[b] |-> src_index(
+    assert property (@(posedge clk) disable iff (!active) rsp_valid[b] |-> src_index(
         rsp_beat[b].dst
     ) < SRC_IDX_W'(NUM_SRCS));
 
     a_rsp_in_stable :
-    assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+    assert property (@(posedge clk) disable iff (!active)
         rsp_valid[b] && !rsp_ready[b] |=> rsp_valid[b] && $stable(
         rsp_beat[b]
     ));
@@ -246,31 +270,31 @@ module iv_xbar_chk
 
     // the skid register keeps a beat that was not taken, ahead of the next
     a_rsp_ready_registered :
-    assert property (@(posedge clk) disable iff (rst_n !== 1'b1) rsp_ready[b] == !rsp_skid_valid[b]);
+    assert property (@(posedge clk) disable iff (!active) rsp_ready[b] == !rsp_skid_valid[b]);
 
     a_rsp_skid_load :
-    assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+    assert property (@(posedge clk) disable iff (!active)
         rsp_valid[b] && rsp_ready[b] && !rsp_head_taken[b]
         |=> rsp_skid_valid[b] && rsp_head_beat[b] == $past(
         rsp_beat[b]
     ));
 
     a_rsp_skid_hold :
-    assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+    assert property (@(posedge clk) disable iff (!active)
         rsp_skid_valid[b] && !rsp_head_taken[b] |=> rsp_skid_valid[b] && $stable(
         rsp_head_beat[b]
     ));
 
     c_rsp_skid_wait :
-    cover property (@(posedge clk) disable iff (rst_n !== 1'b1)
+    cover property (@(posedge clk) disable iff (!active)
         rsp_skid_valid[b] && !rsp_head_taken[b] && rsp_valid[b]);
 
     a_rsp_head_source :
-    assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+    assert property (@(posedge clk) disable iff (!active)
         rsp_head_taken[b] && !rsp_skid_valid[b] |-> rsp_valid[b] && rsp_ready[b]);
 
     a_rsp_wait_bound :
-    assert property (@(posedge clk) disable iff (rst_n !== 1'b1) waited <= RSP_WAIT_BOUND);
+    assert property (@(posedge clk) disable iff (!active) waited <= RSP_WAIT_BOUND);
   end
 
   for (genvar s = 0; s < NUM_SRCS; s++) begin : g_rsp_dst
@@ -316,27 +340,27 @@ module iv_xbar_chk
     end
 
     a_rsp_routed :
-    assert property (@(posedge clk) disable iff (rst_n !== 1'b1) out_rsp_valid[s] |-> src_index(
+    assert property (@(posedge clk) disable iff (!active) out_rsp_valid[s] |-> src_index(
         out_rsp_beat[s].dst
     ) == SRC_IDX_W'(s));
 
     a_rsp_one_in :
-    assert property (@(posedge clk) disable iff (rst_n !== 1'b1) $onehot0(in_fire));
+    assert property (@(posedge clk) disable iff (!active) $onehot0(in_fire));
 
     a_rsp_not_lost :
-    assert property (@(posedge clk) disable iff (rst_n !== 1'b1) in_fire != '0 |-> !hold_valid || out_fire);
+    assert property (@(posedge clk) disable iff (!active) in_fire != '0 |-> !hold_valid || out_fire);
 
     a_rsp_not_made :
-    assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+    assert property (@(posedge clk) disable iff (!active)
         out_fire |-> hold_valid && out_rsp_beat[s] == hold_beat);
 
     a_rsp_contiguous :
-    assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+    assert property (@(posedge clk) disable iff (!active)
         out_fire && in_message |->
         out_rsp_beat[s].bank == message_bank && out_rsp_beat[s].id == message_id);
 
     a_rsp_out_stable :
-    assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+    assert property (@(posedge clk) disable iff (!active)
         out_rsp_valid[s] && !out_rsp_ready[s] |=> out_rsp_valid[s] && $stable(
         out_rsp_beat[s]
     ));
@@ -349,10 +373,10 @@ module iv_xbar_chk
     for (genvar p = 0; p < MAX_PORTS; p++) begin : g_port
       if (p < NUM_PORTS) begin : g_used
         a_delivered_passed :
-        assert property (@(posedge clk) disable iff (rst_n !== 1'b1) bank_delivered[b][p] == delivered[p][b]);
+        assert property (@(posedge clk) disable iff (!active) bank_delivered[b][p] == delivered[p][b]);
       end else begin : g_unused
         a_delivered_unused :
-        assert property (@(posedge clk) disable iff (rst_n !== 1'b1) !bank_delivered[b][p]);
+        assert property (@(posedge clk) disable iff (!active) !bank_delivered[b][p]);
       end
     end
   end
@@ -378,49 +402,49 @@ module iv_xbar_chk
 
     // the bank's snoop is loaded into the hold register behind a registered ready
     a_snp_ready_registered :
-    assert property (@(posedge clk) disable iff (rst_n !== 1'b1) snp_ready[b] == !snp_held_valid[b]);
+    assert property (@(posedge clk) disable iff (!active) snp_ready[b] == !snp_held_valid[b]);
 
     a_snp_held_load :
-    assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+    assert property (@(posedge clk) disable iff (!active)
         snp_valid[b] && snp_ready[b] |=> snp_held_valid[b] && snp_held_req[b] == $past(
         snp_req[b]
     ));
 
     a_snp_held_stable :
-    assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+    assert property (@(posedge clk) disable iff (!active)
         snp_held_valid[b] && !snp_held_done[b] |=> snp_held_valid[b] && $stable(
         snp_held_req[b]
     ));
 
     a_snp_targets_legal :
-    assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+    assert property (@(posedge clk) disable iff (!active)
         snp_held_valid[b] |-> (snp_held_req[b].targets & ~port_mask) == '0);
 
     // every target takes the snoop exactly once, and nobody else does
     a_snp_take_once :
-    assert property (@(posedge clk) disable iff (rst_n !== 1'b1) (snp_take[b] & taken) == '0);
+    assert property (@(posedge clk) disable iff (!active) (snp_take[b] & taken) == '0);
 
     a_snp_take_target :
-    assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+    assert property (@(posedge clk) disable iff (!active)
         (snp_take[b] & ~({NUM_PORTS{snp_held_valid[b]}} &
                           snp_held_req[b].targets[NUM_PORTS-1:0])) == '0);
 
     c_snp_held_wait :
-    cover property (@(posedge clk) disable iff (rst_n !== 1'b1)
+    cover property (@(posedge clk) disable iff (!active)
         snp_held_valid[b] && !snp_held_done[b] && snp_valid[b]);
 
     a_snp_done_all :
-    assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+    assert property (@(posedge clk) disable iff (!active)
         snp_held_done[b] |->
         snp_held_valid[b] && (taken | snp_take[b]) == snp_held_req[b].targets[NUM_PORTS-1:0]);
 
     a_snp_done_early :
-    assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+    assert property (@(posedge clk) disable iff (!active)
         snp_held_valid[b] && (taken | snp_take[b]) == snp_held_req[b].targets[NUM_PORTS-1:0]
         |-> snp_held_done[b]);
 
     a_snp_in_stable :
-    assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+    assert property (@(posedge clk) disable iff (!active)
         snp_valid[b] && !snp_ready[b] |=> snp_valid[b] && $stable(
         snp_req[b]
     ));
@@ -471,21 +495,21 @@ module iv_xbar_chk
       end
 
       a_snp_wait_bound :
-      assert property (@(posedge clk) disable iff (rst_n !== 1'b1) waited <= SNP_WAIT_BOUND);
+      assert property (@(posedge clk) disable iff (!active) waited <= SNP_WAIT_BOUND);
     end
 
     a_snp_one_in :
-    assert property (@(posedge clk) disable iff (rst_n !== 1'b1) $onehot0(in_fire));
+    assert property (@(posedge clk) disable iff (!active) $onehot0(in_fire));
 
     a_snp_not_lost :
-    assert property (@(posedge clk) disable iff (rst_n !== 1'b1) in_fire != '0 |-> !hold_valid || out_fire);
+    assert property (@(posedge clk) disable iff (!active) in_fire != '0 |-> !hold_valid || out_fire);
 
     a_snp_not_made :
-    assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+    assert property (@(posedge clk) disable iff (!active)
         out_fire |-> hold_valid && out_snp[p] == hold_msg);
 
     a_snp_out_stable :
-    assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+    assert property (@(posedge clk) disable iff (!active)
         out_snp_valid[p] && !out_snp_ready[p] |=> out_snp_valid[p] && $stable(
         out_snp[p]
     ));
@@ -507,10 +531,10 @@ module iv_xbar_chk
     end
 
     a_snpr_wait_bound :
-    assert property (@(posedge clk) disable iff (rst_n !== 1'b1) waited <= SNPR_WAIT_BOUND);
+    assert property (@(posedge clk) disable iff (!active) waited <= SNPR_WAIT_BOUND);
 
     a_snpr_in_stable :
-    assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+    assert property (@(posedge clk) disable iff (!active)
         snpr_valid[p] && !snpr_ready[p] |=> snpr_valid[p] && $stable(
         snpr_beat[p]
     ));
@@ -558,27 +582,27 @@ module iv_xbar_chk
     end
 
     a_snpr_routed :
-    assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+    assert property (@(posedge clk) disable iff (!active)
         out_snpr_valid[b] |-> out_snpr_beat[b].line[BANK_BITS-1:0] == BANK_BITS'(b));
 
     a_snpr_one_in :
-    assert property (@(posedge clk) disable iff (rst_n !== 1'b1) $onehot0(in_fire));
+    assert property (@(posedge clk) disable iff (!active) $onehot0(in_fire));
 
     a_snpr_not_lost :
-    assert property (@(posedge clk) disable iff (rst_n !== 1'b1) in_fire != '0 |-> !hold_valid || out_fire);
+    assert property (@(posedge clk) disable iff (!active) in_fire != '0 |-> !hold_valid || out_fire);
 
     a_snpr_not_made :
-    assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+    assert property (@(posedge clk) disable iff (!active)
         out_fire |-> hold_valid && out_snpr_beat[b] == hold_beat);
 
     a_snpr_contiguous :
-    assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+    assert property (@(posedge clk) disable iff (!active)
         out_fire && in_message |->
         out_snpr_beat[b].port == message_port && out_snpr_beat[b].line == message_line &&
         out_snpr_beat[b].beat && out_snpr_beat[b].last);
 
     a_snpr_out_stable :
-    assert property (@(posedge clk) disable iff (rst_n !== 1'b1)
+    assert property (@(posedge clk) disable iff (!active)
         out_snpr_valid[b] && !out_snpr_ready[b] |=> out_snpr_valid[b] && $stable(
         out_snpr_beat[b]
     ));
