@@ -590,13 +590,17 @@ module tb_iv_bank
   // ===========================================================================
   int count_err_events;
   int count_state_uncorr;
+  int count_state_corr;
   bit state_err_expected;
+  bit state_corr_expected;
 
   always @(posedge clk) begin
     if (rst_n && err.valid) begin
       count_err_events++;
       if (state_err_expected && err.event_data.code == ERR_STATE_UNCORR) begin
         count_state_uncorr++;
+      end else if (state_corr_expected && err.event_data.code == ERR_STATE_CORRECTED) begin
+        count_state_corr++;
       end else if (fill_error_pct == 0) begin
         check(1'b0, $sformatf(
               "unexpected error event %0d at %h", err.event_data.code, err.event_data.addr));
@@ -716,6 +720,37 @@ module tb_iv_bank
   endtask
 
   // ===========================================================================
+  // Correctable line state
+  // ===========================================================================
+  // One state bit of a line held by one port is flipped in the array. The next
+  // request must log one corrected state error and find the holder unchanged.
+  task automatic state_single_error(int holder, int port, int lidx, int way);
+    int set;
+    int base;
+    int corrected_before;
+    set  = lidx % hot_sets;
+    base = way * STATE_CODE_W;
+    check(l1_state[holder][lidx] != MESI_I, "single state error test: line not held");
+    dut.u_arrays.u_state_ram.g_array.mem[set][base+2] ^= 1'b1;
+    state_corr_expected = 1'b1;
+    send(port, lidx, OP_READ_SHARED);
+    wait_idle(port, lidx);
+    repeat (20) @(posedge clk);
+    $display("tb_iv_bank: single state error, %0d events", count_state_corr);
+    check(count_state_corr >= 1, "corrected state error not logged");
+    check(l1_state[holder][lidx] != MESI_I, "line with a corrected state lost its holder");
+
+    // the request's own state write stores the corrected state, so a second
+    // access finds nothing to correct
+    corrected_before = count_state_corr;
+    send(port, lidx, OP_READ_SHARED);
+    wait_idle(port, lidx);
+    repeat (20) @(posedge clk);
+    state_corr_expected = 1'b0;
+    check(count_state_corr == corrected_before, "corrected state was not written back");
+  endtask
+
+  // ===========================================================================
   // Uncorrectable line state
   // ===========================================================================
   // Two state bits of a line held by one port are flipped in the array. The
@@ -775,6 +810,8 @@ module tb_iv_bank
     part_mask          = '1;
     state_err_expected = 1'b0;
     count_state_uncorr = 0;
+    state_corr_expected = 1'b0;
+    count_state_corr = 0;
 
     for (int i = 0; i < NUM_LINES; i++) begin
       set               = i % hot_sets;
@@ -813,6 +850,7 @@ module tb_iv_bank
     wait_idle(1, 0);
     $display("tb_iv_bank: unloaded read hit, first beat %0d cycles after acceptance", last_latency);
     check(last_latency <= HIT_LATENCY_MAX, "read hit latency over budget");
+    state_single_error(1, 3, 0, int'(last_drain_way));
     state_error(1, 2, 0, int'(last_drain_way));
 
     // random traffic with a reset halfway, then drain

@@ -19,6 +19,8 @@ module tb_axi_mem
     input  logic [           7:0] awlen,
     input  logic [           2:0] awsize,
     input  logic [           1:0] awburst,
+    input  logic [           3:0] awcache,
+    input  logic [           2:0] awprot,
     input  logic                  wvalid,
     output logic                  wready,
     input  logic [    BEAT_W-1:0] wdata,
@@ -36,6 +38,8 @@ module tb_axi_mem
     input  logic [           7:0] arlen,
     input  logic [           2:0] arsize,
     input  logic [           1:0] arburst,
+    input  logic [           3:0] arcache,
+    input  logic [           2:0] arprot,
     output logic                  rvalid,
     input  logic                  rready,
     output logic [M_AXI_ID_W-1:0] rid,
@@ -104,6 +108,11 @@ module tb_axi_mem
       // -----------------------------------------------------------------------
       if (arvalid && arready) begin
         burst_t burst;
+        // memory attributes fixed by the specification: normal, bufferable, data access
+        if (arcache != 4'b0011 || arprot != 3'b000) begin
+          $error("master %0d: read cache %b prot %b", MASTER, arcache, arprot);
+          errors++;
+        end
         if (arlen != 8'd1 || arsize != 3'd5 || arburst != 2'b01) begin
           $error("master %0d: read burst len %0d size %0d type %0d", MASTER, arlen, arsize,
                  arburst);
@@ -155,6 +164,10 @@ module tb_axi_mem
       // -----------------------------------------------------------------------
       if (awvalid && awready) begin
         burst_t burst;
+        if (awcache != 4'b0011 || awprot != 3'b000) begin
+          $error("master %0d: write cache %b prot %b", MASTER, awcache, awprot);
+          errors++;
+        end
         if (awlen != 8'd1 || awsize != 3'd5 || awburst != 2'b01) begin
           $error("master %0d: write burst len %0d size %0d type %0d", MASTER, awlen, awsize,
                  awburst);
