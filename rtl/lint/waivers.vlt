@@ -19,10 +19,3 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/if/iv_cfg_if.sv" -match "*'ovf_reset'*"
 // prefetch handshake
 // The prefetcher is not built, so nothing waits on the bank's prefetch ready.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/if/iv_bank_mem_if.sv" -match "*'pf_ready'*"
-
-// checker reset flag
-// Bound checkers are never synthesized. Their reset-seen flag and reset-cycle
-// count start at zero in an initial block, so that no property is judged
-// before the first real reset, even from a random initial state.
-lint_off -rule MULTIDRIVEN -file "*rtl/sva/*" -match "*'reset_seen'*"
-lint_off -rule MULTIDRIVEN -file "*rtl/sva/*" -match "*'reset_cycles'*"

@@ -44,7 +44,7 @@ module iv_dir_chk
     reset_cycles = '0;
   end
 
-  always_ff @(posedge clk) begin
+  always @(posedge clk) begin
     if (rst_n !== 1'b1) begin
       if (reset_cycles != 3'd4) reset_cycles <= reset_cycles + 3'd1;
       if (reset_cycles == 3'd3) reset_seen <= 1'b1;
