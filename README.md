@@ -4,14 +4,15 @@ Ivrea-L2 is an inclusive, directory-based coherent L2 cache for up to sixteen qu
 caches, written in SystemVerilog. The default build holds 2 MiB in eight banks of 256 sets by
 16 ways, with 16 transaction entries per bank and two 256-bit AXI4 memory masters. The full
 design also walks hash-table buckets inside the cache, pins lines with reference counts,
-performs 64-bit atomics and serves host DMA.
+performs 64-bit atomics and serves host DMA. This release builds the coherent main path and
+the registers; the rest is specified and listed under Known issues.
 
 ```
    engine ports 0..15                          host AXI4 slave     APB
   req  rsp  snp  snpr                            (iv_io)         (iv_csr) --> irq
    |    ^    ^    |                                 |               |
  +-v----+----+----v---------------------------+     |          configuration,
- |        iv_port x16: credits, IDs, CRC      |     |          error events
+ |        iv_port x16: credits, IDs, CRC      |     |          error log
  +-----+-------------------^--------^---------+     |
        |                   |        |               |
  +-----v-------------------+--------+---------------v-+
@@ -21,13 +22,12 @@ performs 64-bit atomics and serves host DMA.
        |                   |        |
  +-----v-------------------+--------+--------------+
  |  iv_bank x8: pipeline, tag/state/data arrays,   |
- |  iv_mshr (locks, write-back buffer), iv_dir,    |
- |  iv_hash, iv_pin, iv_ras                        |
+ |  iv_mshr (locks, write-back buffer), iv_dir     |
  +-----+-------------------^-----------------------+
        |                   |
  +-----v-------------------+-----+
  |  iv_mem: interleave, fills,   |
- |  write-backs, prefetcher      |
+ |  write-backs                  |
  +-----+---------------------+---+
        |                     |
    AXI4 master 0        AXI4 master 1      (card memory)
@@ -35,58 +35,91 @@ performs 64-bit atomics and serves host DMA.
 
 ## Features in this release
 
-This release builds the main path, end to end:
+- Sixteen engine ports with credits, 32 request IDs each, protocol checks with local ERROR
+  answers, descriptor lookup and the two-stage CRC-32 bucket address.
+- Request and response crossbars that deliver to each bank in global acceptance order, and a
+  separate snoop path with multicast.
+- Banks with tag (parity), state (SECDED) and data (SECDED per 64 bits, poison) arrays,
+  pseudo-LRU replacement within the requester's partition class, transaction entries with line
+  locks, ordered wait lists and merging of secondary misses, per-set way-wait lists, and an
+  eight-line write-back buffer ordered against re-fetches.
+- A MESI directory per bank with snoop issue and collection, back-invalidation of victims, the
+  write-back race, and snoops held until earlier grants to that port are delivered.
+- Two AXI4 memory masters with line interleave, demand-before-prefetch ordering, per-entry fill
+  buffers and the WUSER poison bit.
+- APB registers: descriptors, partition masks, requester classes, quotas, the error log with
+  per-code counters and overflow count, and the interrupt.
+- The hash engine's bucket datapath (`rtl/hash`) is built and passes its unit bench, but is not
+  yet attached to the banks.
 
-- sixteen engine ports with credits, 32 request IDs each and protocol checks
-- request and response crossbars that deliver to each bank in global acceptance order, and a
-  separate snoop path
-- banks with tag, state and data arrays, pseudo-LRU replacement,
-  transaction entries with line locks and merging, and an eight-line write-back buffer
-- a MESI directory with snoop issue and collection, back-invalidation and the write-back race
-- two AXI4 memory masters with line interleave and per-entry fill buffers.
-
-The hash engine, pin table, atomics, host port, scrubbing and maintenance sweeps, prefetcher and
-register file are specified but not yet built (see Known issues). The specification of the whole
-block is in `doc/interface.rst`, the microarchitecture in `doc/architecture.rst` and the review
-record in `doc/design_review.rst`. Software sees the registers through `include/iv_l2_regs.h`.
+The specification is `doc/interface.rst`, the microarchitecture `doc/architecture.rst`, the
+review record `doc/design_review.rst` and the test plan `doc/test_plan.rst`. Software sees the
+registers through `include/iv_l2_regs.h`.
 
 ## Build and test
 
-The targets below run from the repository root.
+The test command is `make ci`, which `.ci/run` calls after installing the Python packages of
+`dv/requirements.txt`. It runs the targets below and ends with one line of passed and failed
+checks. The targets run from the repository root.
 
-| Target       | What it runs                                                          |
-|--------------|-----------------------------------------------------------------------|
-| `make lint`  | lint of every shipped build with two SystemVerilog front ends         |
-| `make elab`  | elaboration of the whole design, checked for latches, loops and nets  |
-| `make test`  | unit benches and the top-level testbench, with assertions on          |
-| `make model` | the protocol and pipeline models (outside CI)                         |
+| Target          | What it runs                                                               |
+|-----------------|----------------------------------------------------------------------------|
+| `make lint`     | Verilator `-Wall` and slang on the default, performance, layout and small builds |
+| `make elab`     | elaboration of the whole design, refusing latches, loops and bad nets      |
+| `make test`     | SystemVerilog unit benches and the cocotb top-level tests, assertions on   |
+| `make formal`   | the crossbar's SymbiYosys proofs                                           |
+| `make mutants`  | the thirty deliberate faults of `dv/mutants/mutants.tsv`, each on a copy   |
+| `make coverage` | line and branch coverage of the top-level tests under Verilator (not in CI)|
+| `make model`    | the protocol and pipeline models in rumur (not in CI)                      |
+| `make synth`, `make pnr` | synthesis of the default build, layout of the layout build (not in CI) |
 
-The simulator, synthesis and layout tools, their versions and the step each one runs are
-described in `tools/README.rst`. The four builds (default, performance, layout, small) are
-defined in the `Makefile`.
+The simulator, synthesis, layout and equivalence tools, their versions and the step each one
+runs are described in `tools/README.rst`. The four builds are defined in the `Makefile`.
 
 ## Measured results
 
-The results below are measured by the make target named in each row.
+The results below were measured by the make target named in each row, on the performance build
+(16 ports, 8 banks, 16 ways, 16 entries, 32 sets) unless stated.
 
-| Result                                          | Make target  | Measured         | Required               |
-|-------------------------------------------------|--------------|------------------|------------------------|
-| Unloaded read hit, first data beat              | `make test`  | not measured yet | at most 14 cycles      |
-| Unloaded resident probe hit                     | `make test`  | not measured yet | at most 18 cycles      |
-| Probe throughput, all ports, resident table     | `make test`  | not measured yet | at least 3.0 per cycle |
-| Worst read or probe of a pinned line, saturated | `make test`  | not measured yet | at most 160 cycles     |
-| Streaming misses, 60-cycle memory               | `make test`  | not measured yet | at least 90% of 64 B per cycle |
-| Full-size synthesis, area and timing            | `make synth` | not measured yet | 2.5 ns clock           |
-| Layout build, routing and timing                | `make pnr`   | not measured yet | 2.5 ns clock           |
+| Result                                          | Make target     | Measured                 | Required                 |
+|-------------------------------------------------|-----------------|--------------------------|--------------------------|
+| Unloaded read hit, first data beat              | `make test`     | 13 cycles                | at most 14 cycles        |
+| Streaming misses, 60-cycle memory, victims in L1s | `make test`   | 97.3% of 64 B per cycle  | at least 90%             |
+| Misses outstanding at once (default build)      | `make test`     | 128                      | 128                      |
+| Unloaded resident probe hit                     | `make test`     | not measured (hash engine not attached) | at most 18 cycles |
+| Probe throughput, all ports, resident table     | `make test`     | not measured (hash engine not attached) | at least 3.0 per cycle |
+| Worst read or probe of a pinned line, saturated | `make test`     | not measured (pin table not built) | at most 160 cycles |
+| Line and branch coverage (small and mid builds) | `make coverage` | 87.5% lines, 92.0% branches, measured before the register tests | 90% each |
+| Deliberate faults caught                        | `make mutants`  | 28 of 30 caught, 2 waived with reasons | at most 2 waived |
+| Unit timing at 2.5 ns, slow corner              | `make synth-unit` | every unit meets it by the synthesis estimate | 2.5 ns |
+| Full-size synthesis                             | `make synth`    | not completed            | 2.5 ns clock             |
+| Layout build, routed and timed                  | `make pnr`      | not completed            | 2.5 ns, both corners     |
 
 ## Known issues
 
-- Hash engine: not yet built. Every table is disabled, so hash operations are answered ERROR.
-- Pin table: not yet built. PIN, UNPIN and the pin flag must not be used.
-- Atomics: not yet built. Atomic requests must not be sent.
-- Host port: not yet built. Its AXI ready signals are held low.
-- RAS scrubbing and maintenance sweeps: not yet built.
-- Prefetcher: not yet built. No prefetch reads are issued.
-- Registers: not yet built. Every APB access completes with an error and reads zero, and the
-  interrupt stays low.
-- Layout flow: not yet run.
+- Hash engine: the bucket datapath is built but not attached to the banks. Hash operations are
+  answered ERROR (by the port for a disabled table, by the bank for an enabled one).
+- Pin table and quotas: not built. PIN and UNPIN are answered ERROR and the pin flag is ignored.
+- Atomics: not built. Atomic requests are answered ERROR.
+- Host DMA port: not built. Its AXI ready signals are held low.
+- RAS scrubbing, clean and invalidate sweeps, and error injection: not built. Their registers
+  and the bump-pointer registers are plain storage.
+- Prefetcher: not built. No prefetch reads are issued.
+- The probe-latency, probe-throughput and pinned-line targets are not measured, because the
+  hash engine and the pin table are not in the datapath.
+- Coverage is below the 90% line target (87.5% on the small and mid builds, measured before
+  the register tests were added), and some cover-point bins are missed. It is not re-measured.
+- `make synth` of the full 2 MiB build did not finish: one run was stopped after 27 minutes,
+  before the pseudo-LRU bits moved out of flops, and it has not been run again.
+- `make pnr` on the layout build stopped after detailed placement. Global placement showed
+  -125 ps worst slack before repair. Clock tree, routing, DRC, both-corner timing and the
+  equivalence check of the routed netlist were not reached.
+- Timing with ideal clocks still shows negative slack on the bank's data-array row select
+  (one register drives 49 loads before buffering) and on the tag bypass into the hit decision.
+  The crossbar's snoop-answer ready is a pin-to-pin path with 21 ps of margin by the estimate.
+- The crossbar's formal ordering and age proofs are bounded (depths 8 and 13). The unbounded
+  forms did not converge. Line-lock exclusivity and count-underflow proofs are not written.
+- The full three-L1, two-line protocol model does not finish within five minutes and is checked
+  as two cut-down configurations. Review finding DR-2 cannot occur at the pipeline model's size.
+- The synthesis tool warns that reads of the 24-entry register-file wrapper and of non-power-of-two
+  FIFOs can pass the end of the array; the indices are in range by construction but not asserted.
