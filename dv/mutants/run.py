@@ -111,7 +111,7 @@ def main():
     parser.add_argument("--build-dir", default="build/mutants")
     parser.add_argument("--units", default=None, help="comma list; default every row")
     parser.add_argument("--jobs", type=int, default=4)
-    parser.add_argument("--timeout", type=int, default=900)
+    parser.add_argument("--timeout", type=int, default=600)
     args = parser.parse_args()
 
     build_dir = pathlib.Path(args.build_dir).resolve()

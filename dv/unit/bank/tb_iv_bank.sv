@@ -387,6 +387,16 @@ module tb_iv_bank
     end
   end
 
+  // cycle watchdog: a hang anywhere ends the run as a failure
+  localparam int WATCHDOG_CYCLES = 200000;
+
+  always @(posedge clk) begin
+    if (now == WATCHDOG_CYCLES) begin
+      $error("tb_iv_bank: cycle watchdog fired at cycle %0d", now);
+      $finish;
+    end
+  end
+
   always @(posedge clk) begin
     now <= now + 1;
     delivered_q <= '0;
