@@ -257,12 +257,14 @@ module tb_iv_port;
   logic [ 35:0] vec_line [VECTORS];
 
   task automatic load_vectors();
-    int fd;
-    int n;
+    int    fd;
+    int    n;
+    string header;
     fd = $fopen("dv/tests/cases/port_crc_vectors.txt", "r");
     if (fd == 0) begin
       $fatal(1, "vector file dv/tests/cases/port_crc_vectors.txt not found");
     end
+    n = $fgets(header, fd);
     for (int i = 0; i < VECTORS; i++) begin
       n = $fscanf(fd, "%h %h %h %h %h\n", vec_key16[i], vec_log2[i], vec_base[i], vec_key[i],
                   vec_line[i]);
