@@ -37,29 +37,14 @@ module iv_bank_chk
     input logic [$clog2(RSP_DEPTH+1)-1:0] rsp_credits
 );
 
-  // Every property waits for a first reset of at least four cycles. A run from
-  // a random initial state can show a short low pulse on reset while the
-  // synchronizer flushes its random bits, and the state behind it is not reset.
-  logic       reset_seen;
-  logic [2:0] reset_cycles;
-
-  initial begin
-    reset_seen   = 1'b0;
-    reset_cycles = '0;
-  end
-
-  always @(posedge clk) begin
-    if (rst_n !== 1'b1) begin
-      if (reset_cycles != 3'd4) reset_cycles <= reset_cycles + 3'd1;
-      if (reset_cycles == 3'd3) reset_seen <= 1'b1;
-    end else begin
-      reset_cycles <= '0;
-    end
-  end
-
+  // properties are judged only after a first real reset
   logic active;
 
-  assign active = reset_seen && (rst_n === 1'b1);
+  iv_chk_reset u_reset (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .active(active)
+  );
 
   // ---------------------------------------------------------------------------
   // Reservation table

@@ -1,3 +1,4 @@
+rtl/sva/iv_chk_reset.sv
 rtl/sva/iv_fifo_chk.sv
 rtl/sva/iv_fifo_bind.sv
 rtl/sva/iv_port_chk.sv

@@ -7,6 +7,7 @@ rtl/if/iv_err_if.sv
 -f rtl/common/common.f
 -f rtl/dir/dir.f
 -f rtl/bank/bank.f
+rtl/sva/iv_chk_reset.sv
 rtl/sva/iv_dir_chk.sv
 rtl/sva/iv_dir_decide_chk.sv
 rtl/sva/iv_dir_bind.sv

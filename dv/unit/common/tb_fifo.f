@@ -1,4 +1,5 @@
 -f rtl/common/common.f
+rtl/sva/iv_chk_reset.sv
 rtl/sva/iv_fifo_chk.sv
 rtl/sva/iv_fifo_bind.sv
 dv/unit/common/tb_fifo.sv

@@ -3,6 +3,7 @@ rtl/if/iv_apb_if.sv
 rtl/if/iv_cfg_if.sv
 rtl/if/iv_err_if.sv
 -f rtl/csr/csr.f
+rtl/sva/iv_chk_reset.sv
 rtl/sva/iv_csr_chk.sv
 rtl/sva/iv_csr_bind.sv
 dv/unit/csr/tb_csr_run.sv

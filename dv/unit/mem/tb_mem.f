@@ -5,6 +5,7 @@ rtl/if/iv_cfg_if.sv
 rtl/if/iv_err_if.sv
 -f rtl/common/common.f
 -f rtl/mem/mem.f
+rtl/sva/iv_chk_reset.sv
 rtl/sva/iv_fifo_chk.sv
 rtl/sva/iv_fifo_bind.sv
 rtl/sva/iv_mem_chk.sv

@@ -9,6 +9,7 @@ rtl/port/iv_port_req_buf.sv
 rtl/port/iv_port_rsp.sv
 rtl/port/iv_port_snoop.sv
 rtl/port/iv_port.sv
+rtl/sva/iv_chk_reset.sv
 rtl/sva/iv_port_chk.sv
 rtl/sva/iv_port_bind.sv
 dv/unit/port/tb_iv_port.sv

@@ -3,6 +3,7 @@ rtl/if/iv_port_xbar_if.sv
 rtl/if/iv_bank_xbar_if.sv
 -f rtl/common/common.f
 -f rtl/xbar/xbar.f
+rtl/sva/iv_chk_reset.sv
 rtl/sva/iv_fifo_chk.sv
 rtl/sva/iv_fifo_bind.sv
 rtl/sva/iv_xbar_chk.sv
