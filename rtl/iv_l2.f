@@ -7,6 +7,7 @@ rtl/if/iv_port_xbar_if.sv
 rtl/if/iv_bank_xbar_if.sv
 rtl/if/iv_bank_mem_if.sv
 rtl/if/iv_dir_if.sv
+rtl/if/iv_bump_if.sv
 -f rtl/common/common.f
 -f rtl/port/port.f
 -f rtl/xbar/xbar.f
