@@ -21,7 +21,7 @@ PARAMS_performance := -GNUM_PORTS=16 -GNUM_BANKS=8 -GNUM_WAYS=16 -GNUM_MSHRS=16 
 PARAMS_layout      := -GNUM_PORTS=4  -GNUM_BANKS=2 -GNUM_WAYS=16 -GNUM_MSHRS=16 -GNUM_SETS=32
 PARAMS_small       := -GNUM_PORTS=4  -GNUM_BANKS=2 -GNUM_WAYS=8  -GNUM_MSHRS=4  -GNUM_SETS=16
 
-.PHONY: all lint test test-unit test-top elab model formal coverage mutants ci clean
+.PHONY: all lint test test-unit test-model test-top elab model formal coverage mutants ci clean
 all: lint elab test
 
 # -----------------------------------------------------------------------------
@@ -60,7 +60,14 @@ elab-%:
 # -----------------------------------------------------------------------------
 # Tests: unit benches and the top-level cocotb suite
 # -----------------------------------------------------------------------------
-test: test-unit test-top
+test: test-unit test-model test-top
+
+# reference model self-tests, including the checkers' rejection of wrong runs
+test-model:
+	@mkdir -p $(BUILD_DIR)
+	cd dv && python3 -m pytest -q -p no:cacheprovider model > $(abspath $(BUILD_DIR))/model-tests.log 2>&1 \
+	  || { cat $(abspath $(BUILD_DIR))/model-tests.log; echo "FAIL model-tests"; exit 1; }
+	@echo "PASS model-tests"
 
 test-unit:
 	@mkdir -p $(BUILD_DIR)/unit
@@ -106,7 +113,7 @@ clean:
 ci:
 	@mkdir -p $(BUILD_DIR)
 	@rm -f $(BUILD_DIR)/ci.log
-	-$(MAKE) --no-print-directory -k -j4 lint elab test-unit formal 2>&1 | tee $(BUILD_DIR)/ci.log
+	-$(MAKE) --no-print-directory -k -j4 lint elab test-unit test-model formal 2>&1 | tee $(BUILD_DIR)/ci.log
 	-$(MAKE) --no-print-directory -k test-top 2>&1 | tee -a $(BUILD_DIR)/ci.log
 	-$(MAKE) --no-print-directory -k mutants 2>&1 | tee -a $(BUILD_DIR)/ci.log
 	@python3 dv/ci_summary.py $(BUILD_DIR)/ci.log
