@@ -1,0 +1,3 @@
+rtl/pin/iv_pin_pkg.sv
+rtl/pin/iv_pin_free.sv
+rtl/pin/iv_pin.sv
