@@ -46,6 +46,33 @@ lint-%:
 	@echo "PASS lint-slang-$*"
 
 # -----------------------------------------------------------------------------
+# Pin table alone, until the bank instantiates it (default and small sizes)
+# -----------------------------------------------------------------------------
+PIN_LIST   := rtl/iv_pkg.sv -f rtl/pin/pin.f rtl/if/iv_pin_if.sv rtl/common/iv_ram_1r1w.sv \
+              rtl/sva/iv_chk_reset.sv rtl/sva/iv_pin_chk.sv rtl/sva/iv_pin_bind.sv \
+              formal/pin/iv_pin_flat.sv
+PIN_SIZES  := default small
+PIN_default :=
+PIN_small   := -GNUM_PORTS=4 -GNUM_WAYS=8
+
+.PHONY: lint-pin formal-pin
+lint-pin:
+	@mkdir -p $(BUILD_DIR)/lint
+	@for size in $(PIN_SIZES); do \
+	  if [ "$$size" = small ]; then params="$(PIN_small)"; else params="$(PIN_default)"; fi; \
+	  $(VERILATOR_LINT) $(PIN_LIST) --top-module iv_pin_flat $$params \
+	    > $(BUILD_DIR)/lint/verilator-pin-$$size.log 2>&1 \
+	    || { cat $(BUILD_DIR)/lint/verilator-pin-$$size.log; echo "FAIL lint-verilator-pin-$$size"; exit 1; }; \
+	  echo "PASS lint-verilator-pin-$$size"; \
+	  $(SLANG_LINT) $(PIN_LIST) --top iv_pin_flat $$params \
+	    > $(BUILD_DIR)/lint/slang-pin-$$size.log 2>&1 \
+	    || { cat $(BUILD_DIR)/lint/slang-pin-$$size.log; echo "FAIL lint-slang-pin-$$size"; exit 1; }; \
+	  if grep -q "warning:" $(BUILD_DIR)/lint/slang-pin-$$size.log; then \
+	    cat $(BUILD_DIR)/lint/slang-pin-$$size.log; echo "FAIL lint-slang-pin-$$size"; exit 1; fi; \
+	  echo "PASS lint-slang-pin-$$size"; \
+	done
+
+# -----------------------------------------------------------------------------
 # Elaboration check: no latch, loop, undriven or multiply driven net
 # -----------------------------------------------------------------------------
 elab: $(addprefix elab-,default small)
@@ -90,6 +117,15 @@ formal:
 	  integrity hol order_bmc hol_bmc age_bmc > $(BUILD_DIR)/formal/xbar.log 2>&1 \
 	  || { tail -20 $(BUILD_DIR)/formal/xbar.log; echo "FAIL formal-xbar"; exit 1; }
 	@echo "PASS formal-xbar"
+
+# Pin table count proofs, outside CI; a task that times out fails
+formal-pin:
+	@mkdir -p $(BUILD_DIR)/formal
+	sby -f formal/pin/pin_counts.sby --prefix $(BUILD_DIR)/formal/pin \
+	  counts reach > $(BUILD_DIR)/formal/pin.log 2>&1 \
+	  || { grep -E "DONE|summary" $(BUILD_DIR)/formal/pin.log | tail -20; echo "FAIL formal-pin"; exit 1; }
+	@grep -E "DONE" $(BUILD_DIR)/formal/pin.log
+	@echo "PASS formal-pin"
 
 # -----------------------------------------------------------------------------
 # Protocol and pipeline models (outside CI)
