@@ -384,9 +384,230 @@ per bank is the design rate, since a bucket is two data beats.
 8 Pinning and Replacement
 =========================
 
-Each bank's pin table has 256 entries of 16-bit counts, allocated from a free bitmap and pointed
-to by the way's pin index in the state array. The bank keeps a per-engine count of references for
-quotas. The victim is the pseudo-LRU choice among ways that are unpinned, unlocked and in the
+8.1 Pin Table
+-------------
+
+Each bank has one pin table (``iv_pin``) of 256 entries with 16-bit reference counts, a free
+bitmap, and a count per engine of the references that engine holds in the bank. A pinned line's
+state entry holds the pinned bit and the index of its table entry, so the table keeps no line
+addresses and is never searched. The decide stage is the only user, once per cycle, so PIN, UNPIN
+and pin-flag operations change the counts in the order in which they pass B3.
+
+The table's storage is listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 22 54
+
+   * - Storage
+     - Size
+     - Implementation
+   * - Reference counts
+     - 256 x 16 bits
+     - 1R1W RAM wrapper, read at B3 and written at B4. At 4,096 bits the wrapper keeps the
+       array in flops.
+   * - Count flags
+     - 2 x 256 bits
+     - flops, set when an entry's count is 65535 and when it is 1
+   * - Free bitmap
+     - 256 bits
+     - flops, the free entries other than the held one
+   * - Held entry
+     - valid and index
+     - flops, the entry that the next allocation takes
+   * - Engine counts
+     - ``NUM_PORTS`` x 16 bits
+     - flops
+   * - Update in flight
+     - kind and index
+     - flops, the B4 stage of the count write
+
+A free entry's word is never read. An allocation writes a count of 1 without a read and the last
+unpin writes 0, so the array needs no clearing after reset and the initialization sweep is not
+lengthened. Reset clears the bitmap, the flags and the engine counts.
+
+8.2 Decisions
+-------------
+
+The unit answers every operation from the request fields and its registers. The conditions are
+tested in the order below, and the first that holds refuses the operation and changes nothing.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 44 18 20
+
+   * - Operation
+     - Condition
+     - Cause
+     - Result
+   * - PIN, pinned line
+     - count is 65535
+     - ``SATURATED``
+     - PIN_REFUSED
+   * -
+     - engine count is at least its quota
+     - ``QUOTA``
+     - PIN_REFUSED
+   * -
+     - otherwise one reference is added
+     -
+     - OK, PINNED
+   * - PIN, unpinned line
+     - the set holds ``NUM_WAYS`` - 2 pinned ways
+     - ``SET_LIMIT``
+     - PIN_REFUSED
+   * -
+     - no entry is held, so all 256 are in use
+     - ``TABLE_FULL``
+     - PIN_REFUSED
+   * -
+     - engine count is at least its quota
+     - ``QUOTA``
+     - PIN_REFUSED
+   * -
+     - otherwise the held entry is allocated with count 1
+     -
+     - OK, PINNED
+   * - UNPIN
+     - the line is not pinned or not present
+     - ``UNPINNED``
+     - ERROR, ``UNPIN_UNPINNED``
+   * -
+     - engine count is zero
+     - ``UNDERFLOW``
+     - ERROR, ``QUOTA_UNDERFLOW``
+   * -
+     - otherwise one reference is removed, and at count 1 the entry is freed and the line
+       unpinned
+     -
+     - OK
+
+The quota is compared as "at least" rather than "equal", so a quota that software lowers below
+an engine's count refuses that engine's pins until its count falls below the new quota. A pin
+flag uses the PIN row and reports only the pin status.
+
+8.3 Interface and Timing
+------------------------
+
+The decide stage reaches the table through ``iv_pin_if``. The request is presented at B3 and the
+answer returns in the same cycle. Its signals are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 14 64
+
+   * - Signal
+     - Direction
+     - Meaning
+   * - ``valid``
+     - to table
+     - the operation takes effect, and may be the last signal of B3 to settle
+   * - ``op``, ``engine``, ``line``
+     - to table
+     - PIN (also for a pin flag) or UNPIN, the sending engine, the line address
+   * - ``pinned``, ``pin_index``
+     - to table
+     - the hit way's fields from the bypassed state row, ``pinned`` low for a missing line
+   * - ``set_pinned``
+     - to table
+     - pinned ways of the set in the bypassed state row
+   * - ``granted``, ``cause``
+     - to bank
+     - the operation is taken, or why not
+   * - ``result``, ``status``
+     - to bank
+     - response result and pin status (section 8.2)
+   * - ``state_write``, ``new_pinned``, ``new_pin_index``
+     - to bank
+     - the way's pinned bit and pin index must be written with the state row
+   * - ``err_valid``, ``err``
+     - to bank
+     - an error event to log when ``valid`` is set
+
+No answer signal depends on ``valid``. The bank can use the answer while its lock and parking
+checks settle, and ``valid`` only enables the updates at the end of the cycle.
+
+The work of one operation is listed below by stage.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 88
+
+   * - Stage
+     - Work
+   * - B3
+     - read both flags of the entry by pin index, compare the engine count with its quota,
+       decide and answer. At the end of the cycle, when ``valid`` is set and the operation is
+       taken, update the engine count, take or return an entry, read the count word and
+       register the update.
+   * - B4
+     - add or subtract one from the count word (or write 1 for a new entry), write the word
+       and the flags of the new count
+
+Engine counts and the free entries change at the end of B3, so the next operation reads them
+directly. The count of an entry is still in B4 when the next operation decides, so B4 forms the
+flags of its new count and B3 takes them when the indexes match. The array returns the old word
+when it is read in the cycle it is written, so B4 forwards its own previous write. Operations on
+one entry or one engine in consecutive cycles therefore see each other.
+
+The B3 path starts at the pin index, which comes from the row bypass and the hit-way select, and
+runs through a 256-to-1 select of two flag bits and a few levels of decision logic. The quota
+compare and the held entry come from registers. The free-entry pick is a two-level priority
+encoder (16 groups of 16) between the bitmap and the held-entry register, so only the late take
+and return signals reach it, as a final select. The count add at B4 starts from registers.
+
+8.4 Attachment to the Bank
+--------------------------
+
+The unit is built and verified alone and is not yet instantiated in ``iv_bank``. The work each
+stage has to add is listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 88
+
+   * - Stage
+     - Bank work
+   * - B1, B2
+     - none beyond today's state read and bypass. The pinned-way count may be formed at B2
+       from the B2 row and corrected at B3 for the B4 bypass, to keep a popcount off B3.
+   * - B3
+     - present the request from the hit way of the bypassed row, set ``valid`` on the pass
+       that commits the response, write ``new_pinned`` and ``new_pin_index`` into the way's
+       state with the directory's next state, put ``result`` and ``status`` in the response
+       and pass ``err`` to the error merge
+   * - B4
+     - none, the count write is inside the unit
+
+The operations meet the rest of the pipeline as follows.
+
+* A PIN that hits is pinned without a snoop. A PIN that misses opens a FILL and is decided when
+  it replays, so a refused PIN of a missing line leaves the line cached. An UNPIN of a missing
+  line is presented with ``pinned`` low and answered ``UNPIN_UNPINNED``.
+* A ReadShared or ReadUnique with the pin flag presents PIN on the pass that commits its
+  response. A pass that must first snoop leaves ``valid`` low, and the replay after the snoop
+  presents it again. The directory decision takes the line as pinned when it is pinned or when
+  the flag's pin is granted, so a ReadShared that pins the line is granted S and never E.
+* A Probe with the pin flag holds a HASH entry that locks each bucket it reads from B3. When the
+  compare hits, the entry replays one pass for the bucket that hit, and that pass presents PIN
+  with the probe's engine and commits the HIT response with the pin status. The bucket stays
+  locked from its read to this pass, so no request changes its state or evicts it in between.
+* The victim choice excludes ways whose bypassed state is pinned, the same row that gives
+  ``set_pinned``. A pin or unpin at B3 and a victim choice of the same set in the next cycle
+  therefore see each other, and the set limit keeps two unpinned ways in every set. A victim's
+  line is locked, so no pin reaches B3 for a line being evicted.
+* The decide stage raises one error event per cycle today. An UNPIN error can meet a state or
+  tag event of the same flit, so the error merge must take both.
+* The design file list must name the pin package before ``iv_pin_if``, and the checker list
+  must add ``iv_pin_chk`` and its bind file.
+
+A tag error that invalidates a pinned way, or an uncorrectable state entry, loses the pin index.
+The entry and the engine counts charged to it then stay allocated until reset.
+
+8.5 Replacement
+---------------
+
+The victim is the pseudo-LRU choice among ways that are unpinned, unlocked and in the
 requester's class mask, widening to every unpinned, unlocked way when that set is empty. Pin
 changes and victim choices of one set are ordered by the pipeline and the state bypass, and the
 victim's line is locked, so a pin never lands on a line being evicted.
