@@ -140,6 +140,7 @@ module iv_pin_formal
   logic                                    update_valid;
   pin_update_e                             update_kind;
   logic [    ENTRY_W-1:0]                  update_index;
+  logic [   ENGINE_W-1:0]                  update_engine;
   logic [    COUNT_W-1:0]                  old_count;
   logic                                    wrote_valid;
   logic [    ENTRY_W-1:0]                  wrote_index;
@@ -156,6 +157,7 @@ module iv_pin_formal
   assign update_valid = u_dut.u_pin.update_valid;
   assign update_kind  = u_dut.u_pin.update_kind;
   assign update_index = u_dut.u_pin.update_index;
+  assign update_engine = u_dut.u_pin.update_engine;
   assign old_count    = u_dut.u_pin.old_count;
   assign wrote_valid  = u_dut.u_pin.wrote_valid;
   assign wrote_index  = u_dut.u_pin.wrote_index;
@@ -174,8 +176,8 @@ module iv_pin_formal
   // ---------------------------------------------------------------------------
   // Sum of counts
   // ---------------------------------------------------------------------------
-  // Engine counts against the entry words written since reset, with the
-  // update still in flight.
+  // Engine counts against the entry words written since reset. Both are
+  // written together at B4.
   logic [SUM_W-1:0] engine_sum;
   logic [SUM_W-1:0] entry_sum;
 
@@ -184,9 +186,15 @@ module iv_pin_formal
     entry_sum  = '0;
     for (int p = 0; p < NUM_PORTS; p++) engine_sum = engine_sum + SUM_W'(engine_count[p]);
     for (int i = 0; i < NUM_ENTRIES; i++) if (written[i]) entry_sum = entry_sum + SUM_W'(counts[i]);
-    if (update_valid) begin
-      if (update_kind == PIN_UPD_DEC) entry_sum = entry_sum - 1'b1;
-      else entry_sum = entry_sum + 1'b1;
+  end
+
+  // references each engine holds, with the update in flight
+  logic [PIN_COUNT_W-1:0] engine_refs;
+
+  always_comb begin
+    engine_refs = engine_count[engine_index];
+    if (update_valid && update_engine == engine_index) begin
+      engine_refs = (update_kind == PIN_UPD_DEC) ? engine_refs - 1'b1 : engine_refs + 1'b1;
     end
   end
 
@@ -258,8 +266,10 @@ module iv_pin_formal
       // no count underflow or overflow
       if (update_valid && update_kind == PIN_UPD_DEC) assert (old_count != '0);
       if (update_valid && update_kind == PIN_UPD_INC) assert (old_count != COUNT_MAX);
-      if (commit && op == PIN_OP_UNPIN) assert (engine_count[engine_index] != '0);
-      if (commit && op == PIN_OP_PIN) assert (engine_count[engine_index] < quota[engine_index]);
+      if (update_valid && update_kind == PIN_UPD_DEC) assert (engine_count[update_engine] != '0);
+      if (update_valid && update_kind != PIN_UPD_DEC) assert (engine_count[update_engine] != '1);
+      if (commit && op == PIN_OP_UNPIN) assert (engine_refs != '0);
+      if (commit && op == PIN_OP_PIN) assert (engine_refs < quota[engine_index]);
 
       // sum of engine counts equals sum of entry counts
       assert (engine_sum == entry_sum);

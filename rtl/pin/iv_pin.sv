@@ -46,20 +46,49 @@ module iv_pin
   assign is_pin       = (pin.op == PIN_OP_PIN);
 
   // ===========================================================================
+  // Update in flight
+  // ===========================================================================
+  // A taken operation is registered at the end of B3 and applied to both the
+  // engine count and the entry count at B4, so the late valid reaches only
+  // these registers.
+  logic                update_valid;
+  pin_update_e         update_kind;
+  logic [ ENTRY_W-1:0] update_index;
+  logic [ENGINE_W-1:0] update_engine;
+
+  // ===========================================================================
   // Engine counts
   // ===========================================================================
-  // Counts change at the end of B3, so the next operation reads them
-  // directly. The next count is formed before valid settles.
+  // The count of the engine in flight is one off at B3. Its three possible
+  // comparisons run side by side and the in-flight update picks one.
   logic [NUM_PORTS-1:0][PIN_COUNT_W-1:0] engine_count;
   logic [PIN_COUNT_W-1:0] engine_now;
-  logic [PIN_COUNT_W-1:0] engine_next;
+  logic [PIN_COUNT_W-1:0] engine_quota;
+  logic                   same_engine;
+  logic                   count_at_quota;
+  logic                   count_over_quota;
+  logic                   count_below_quota;
   logic                   over_quota;
   logic                   engine_empty;
 
-  assign engine_now   = engine_count[engine];
-  assign engine_next  = is_pin ? engine_now + 1'b1 : engine_now - 1'b1;
-  assign over_quota   = engine_now >= quota[engine];
-  assign engine_empty = (engine_now == '0);
+  assign engine_now        = engine_count[engine];
+  assign engine_quota      = quota[engine];
+  assign same_engine       = update_valid && (update_engine == engine);
+  assign count_at_quota    = (engine_now == engine_quota);
+  assign count_over_quota  = (engine_now > engine_quota);
+  assign count_below_quota = (engine_now + 1'b1 == engine_quota);
+
+  always_comb begin
+    over_quota   = count_at_quota || count_over_quota;
+    engine_empty = (engine_now == '0);
+    if (same_engine && update_kind == PIN_UPD_DEC) begin
+      over_quota   = count_over_quota;
+      engine_empty = (engine_now == PIN_COUNT_W'(1));
+    end else if (same_engine) begin
+      over_quota   = count_at_quota || count_over_quota || count_below_quota;
+      engine_empty = 1'b0;
+    end
+  end
 
   // ===========================================================================
   // Entry state seen at B3
@@ -69,9 +98,6 @@ module iv_pin
   // its own flags when it is for the same entry.
   logic [NUM_ENTRIES-1:0] at_max;
   logic [NUM_ENTRIES-1:0] at_one;
-  logic                   update_valid;
-  pin_update_e            update_kind;
-  logic [    ENTRY_W-1:0] update_index;
   logic                   update_max;
   logic                   update_one;
   logic                   same_entry;
@@ -182,14 +208,6 @@ module iv_pin
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      engine_count <= '0;
-    end else if (commit) begin
-      engine_count[engine] <= engine_next;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
       update_valid <= 1'b0;
     end else begin
       update_valid <= commit;
@@ -197,8 +215,26 @@ module iv_pin
   end
 
   always_ff @(posedge clk) begin
-    update_kind  <= !is_pin ? PIN_UPD_DEC : (pin.pinned ? PIN_UPD_INC : PIN_UPD_ALLOC);
-    update_index <= take ? held_index : entry;
+    update_kind   <= !is_pin ? PIN_UPD_DEC : (pin.pinned ? PIN_UPD_INC : PIN_UPD_ALLOC);
+    update_index  <= take ? held_index : entry;
+    update_engine <= engine;
+  end
+
+  // ===========================================================================
+  // Engine count write at B4
+  // ===========================================================================
+  logic [PIN_COUNT_W-1:0] engine_old;
+  logic [PIN_COUNT_W-1:0] engine_new;
+
+  assign engine_old = engine_count[update_engine];
+  assign engine_new = (update_kind == PIN_UPD_DEC) ? engine_old - 1'b1 : engine_old + 1'b1;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      engine_count <= '0;
+    end else if (update_valid) begin
+      engine_count[update_engine] <= engine_new;
+    end
   end
 
   // ===========================================================================

@@ -20,29 +20,48 @@ module iv_pin_free #(
     output logic               held_valid,
     output logic [ENTRY_W-1:0] held_index,
 
-    // free entries other than the held one
+    // free entries other than the held one, with last cycle's events applied
     output logic [NUM_ENTRIES-1:0] free
 );
 
-  // The held entry is never in the bitmap, and the bitmap is empty whenever no
-  // entry is held, so the table is full exactly when held_valid is low. Only
-  // take and give arrive late in the cycle. The pick itself runs between
-  // registers.
+  // The held entry is never in the free set, and the free set is empty
+  // whenever no entry is held, so the table is full exactly when held_valid
+  // is low. The late take and give signals reach only the held entry and two
+  // event registers. The bitmap applies those events a cycle later, from
+  // registers, so no late signal fans out to its 256 flops.
   localparam int GROUP = (NUM_ENTRIES >= 16) ? 16 : NUM_ENTRIES;
   localparam int NUM_GROUPS = NUM_ENTRIES / GROUP;
   localparam int LOCAL_W = $clog2(GROUP);
   localparam int GROUP_W = (NUM_GROUPS > 1) ? $clog2(NUM_GROUPS) : 1;
 
   // ---------------------------------------------------------------------------
+  // Free set
+  // ---------------------------------------------------------------------------
+  // An entry moved into the held register last cycle leaves the bitmap now,
+  // and an entry returned last cycle joins it now.
+  logic [NUM_ENTRIES-1:0] bitmap;
+  logic                   moved;
+  logic                   returned;
+  logic [    ENTRY_W-1:0] returned_index;
+  logic [NUM_ENTRIES-1:0] moved_onehot;
+  logic [NUM_ENTRIES-1:0] returned_onehot;
+
+  always_comb begin
+    moved_onehot                    = '0;
+    moved_onehot[held_index]        = moved;
+    returned_onehot                 = '0;
+    returned_onehot[returned_index] = returned;
+  end
+
+  assign free = (bitmap | returned_onehot) & ~moved_onehot;
+
+  // ---------------------------------------------------------------------------
   // Lowest free entry, two levels
   // ---------------------------------------------------------------------------
-  logic [ NUM_GROUPS-1:0]              group_any;
-  logic [ NUM_GROUPS-1:0]              group_first;
-  logic [ NUM_GROUPS-1:0][  GROUP-1:0] local_first;
-  logic [ NUM_GROUPS-1:0][LOCAL_W-1:0] local_index;
-  logic [NUM_ENTRIES-1:0]              first_onehot;
-  logic                                first_valid;
-  logic [    ENTRY_W-1:0]              first_index;
+  logic [NUM_GROUPS-1:0]              group_any;
+  logic [NUM_GROUPS-1:0][LOCAL_W-1:0] local_index;
+  logic                               first_valid;
+  logic [   ENTRY_W-1:0]              first_index;
 
   for (genvar g = 0; g < NUM_GROUPS; g++) begin : g_group
     logic [GROUP-1:0] bits;
@@ -50,14 +69,9 @@ module iv_pin_free #(
     assign group_any[g] = |bits;
 
     always_comb begin
-      local_first[g] = '0;
       local_index[g] = '0;
       for (int i = GROUP - 1; i >= 0; i--) begin
-        if (bits[i]) begin
-          local_first[g]    = '0;
-          local_first[g][i] = 1'b1;
-          local_index[g]    = LOCAL_W'(i);
-        end
+        if (bits[i]) local_index[g] = LOCAL_W'(i);
       end
     end
   end
@@ -66,60 +80,47 @@ module iv_pin_free #(
     logic [GROUP_W-1:0] first_group;
 
     always_comb begin
-      group_first = '0;
       first_group = '0;
       for (int g = NUM_GROUPS - 1; g >= 0; g--) begin
-        if (group_any[g]) begin
-          group_first    = '0;
-          group_first[g] = 1'b1;
-          first_group    = GROUP_W'(g);
-        end
+        if (group_any[g]) first_group = GROUP_W'(g);
       end
     end
 
     assign first_index = {first_group, local_index[first_group]};
   end else begin : g_narrow
-    assign group_first = 1'b1;
     assign first_index = local_index[0];
-  end
-
-  for (genvar g = 0; g < NUM_GROUPS; g++) begin : g_onehot
-    assign first_onehot[g*GROUP+:GROUP] = group_first[g] ? local_first[g] : '0;
   end
 
   assign first_valid = |group_any;
 
   // ---------------------------------------------------------------------------
-  // Held entry and bitmap
+  // Held entry
   // ---------------------------------------------------------------------------
-  logic [NUM_ENTRIES-1:0] give_onehot;
-  logic [NUM_ENTRIES-1:0] free_next;
-  logic                   held_valid_next;
-  logic [    ENTRY_W-1:0] held_index_next;
+  // The held entry is refilled when it is taken or empty. A returned entry
+  // goes straight to the held register when nothing else can refill it, and
+  // to the bitmap otherwise.
+  logic               refill;
+  logic               held_valid_next;
+  logic [ENTRY_W-1:0] held_index_next;
+  logic               moved_next;
+  logic               returned_next;
+
+  assign refill = take || !held_valid;
 
   always_comb begin
-    give_onehot             = '0;
-    give_onehot[give_index] = give;
-  end
-
-  always_comb begin
-    free_next       = free;
     held_valid_next = held_valid;
     held_index_next = held_index;
-    if (take) begin
+    moved_next      = 1'b0;
+    returned_next   = give;
+    if (refill) begin
       if (first_valid) begin
+        held_valid_next = 1'b1;
         held_index_next = first_index;
-        free_next       = (free & ~first_onehot) | give_onehot;
+        moved_next      = 1'b1;
       end else begin
         held_valid_next = give;
-        held_index_next = give_index;
-      end
-    end else if (give) begin
-      if (held_valid) begin
-        free_next = free | give_onehot;
-      end else begin
-        held_valid_next = 1'b1;
-        held_index_next = give_index;
+        returned_next   = 1'b0;
+        if (give) held_index_next = give_index;
       end
     end
   end
@@ -128,12 +129,20 @@ module iv_pin_free #(
     if (!rst_n) begin
       held_valid <= 1'b1;
       held_index <= '0;
-      free       <= {{(NUM_ENTRIES - 1) {1'b1}}, 1'b0};
+      moved      <= 1'b0;
+      returned   <= 1'b0;
+      bitmap     <= {{(NUM_ENTRIES - 1) {1'b1}}, 1'b0};
     end else begin
       held_valid <= held_valid_next;
       held_index <= held_index_next;
-      free       <= free_next;
+      moved      <= moved_next;
+      returned   <= returned_next;
+      bitmap     <= free;
     end
+  end
+
+  always_ff @(posedge clk) begin
+    returned_index <= give_index;
   end
 
 endmodule

@@ -33,6 +33,7 @@ bind iv_pin iv_pin_chk #(
     .update_valid(update_valid),
     .update_kind (update_kind),
     .update_index(update_index),
+    .update_engine(PORT_W'(update_engine)),
     .old_count   (old_count),
     .at_max      (at_max),
     .at_one      (at_one),

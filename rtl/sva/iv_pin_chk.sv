@@ -44,6 +44,7 @@ module iv_pin_chk
     input logic                                         update_valid,
     input pin_update_e                                  update_kind,
     input logic        [    ENTRY_W-1:0]                update_index,
+    input logic        [     PORT_W-1:0]                update_engine,
     input logic        [    COUNT_W-1:0]                old_count,
     input logic        [NUM_ENTRIES-1:0]                at_max,
     input logic        [NUM_ENTRIES-1:0]                at_one,
@@ -69,20 +70,30 @@ module iv_pin_chk
   logic [NUM_ENTRIES-1:0] allocated;
   logic [NUM_ENTRIES-1:0] entry_ok;
   logic [NUM_ENTRIES-1:0] flags_ok;
-  logic [   PORT_W-1:0] engine_index;
-  logic [PIN_COUNT_W-1:0] engine_now;
-  logic [PIN_COUNT_W-1:0] quota_now;
-  longint                 engine_sum;
-  longint                 entry_sum;
-  longint                 pending;
+  logic [     PORT_W-1:0]                engine_index;
+  logic [NUM_PORTS-1:0][PIN_COUNT_W-1:0] engine_refs;
+  logic [PIN_COUNT_W-1:0]                engine_now;
+  logic [PIN_COUNT_W-1:0]                quota_now;
+  longint                                engine_sum;
+  longint                                entry_sum;
 
   always_ff @(posedge clk) begin
     if (!rst_n) written <= '0;
     else if (update_valid) written[update_index] <= 1'b1;
   end
 
+  // Engine counts are written at B4 with the entry count, so the references
+  // an engine holds include the update in flight.
+  always_comb begin
+    engine_refs = engine_count;
+    if (update_valid && 32'(update_engine) < NUM_PORTS) begin
+      engine_refs[update_engine] = (update_kind == PIN_UPD_DEC) ?
+          engine_count[update_engine] - 1'b1 : engine_count[update_engine] + 1'b1;
+    end
+  end
+
   assign engine_index = (32'(engine) < NUM_PORTS) ? engine : '0;
-  assign engine_now   = engine_count[engine_index];
+  assign engine_now   = engine_refs[engine_index];
   assign quota_now    = quota[engine_index];
 
   always_comb begin
@@ -111,7 +122,6 @@ module iv_pin_chk
     entry_sum  = 0;
     for (int p = 0; p < NUM_PORTS; p++) engine_sum += longint'(engine_count[p]);
     for (int i = 0; i < NUM_ENTRIES; i++) if (written[i]) entry_sum += longint'(counts[i]);
-    pending = !update_valid ? 0 : ((update_kind == PIN_UPD_DEC) ? -1 : 1);
   end
 
   // ---------------------------------------------------------------------------
@@ -153,7 +163,8 @@ module iv_pin_chk
     assert property (@(posedge clk) disable iff (!active) flags_ok[i]);
   end
 
-  assert property (@(posedge clk) disable iff (!active) engine_sum == entry_sum + pending);
+  // both sides are written together at B4
+  assert property (@(posedge clk) disable iff (!active) engine_sum == entry_sum);
 
   // ---------------------------------------------------------------------------
   // A refusal or an operation not taken changes nothing
@@ -162,7 +173,7 @@ module iv_pin_chk
   // between the two cycles clears the check along with the unit.
   logic                                  taken_last;
   logic                                  idle_last;
-  logic [NUM_PORTS-1:0][PIN_COUNT_W-1:0] engine_count_last;
+  logic [NUM_PORTS-1:0][PIN_COUNT_W-1:0] engine_refs_last;
   logic [NUM_ENTRIES-1:0]                free_last;
   logic                                  held_valid_last;
   logic [    ENTRY_W-1:0]                held_index_last;
@@ -175,14 +186,14 @@ module iv_pin_chk
       taken_last <= valid && granted;
       idle_last  <= !(valid && granted);
     end
-    engine_count_last <= engine_count;
+    engine_refs_last  <= engine_refs;
     free_last         <= free;
     held_valid_last   <= held_valid;
     held_index_last   <= held_index;
   end
 
   assert property (@(posedge clk) disable iff (!active)
-      idle_last |-> !update_valid && (engine_count == engine_count_last) &&
+      idle_last |-> !update_valid && (engine_refs == engine_refs_last) &&
       (free == free_last) && (held_valid == held_valid_last) &&
       (held_index == held_index_last));
 
