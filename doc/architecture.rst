@@ -417,10 +417,10 @@ The table's storage is listed below.
      - flops, the entry that the next allocation takes
    * - Engine counts
      - ``NUM_PORTS`` x 16 bits
-     - flops
+     - flops, written at B4
    * - Update in flight
-     - kind and index
-     - flops, the B4 stage of the count write
+     - kind, entry and engine
+     - flops, the B4 stage of both count writes
 
 A free entry's word is never read. An allocation writes a count of 1 without a read and the last
 unpin writes 0, so the array needs no clearing after reset and the initialization sweep is not
@@ -538,23 +538,29 @@ The work of one operation is listed below by stage.
    * - B3
      - read both flags of the entry by pin index, compare the engine count with its quota,
        decide and answer. At the end of the cycle, when ``valid`` is set and the operation is
-       taken, update the engine count, take or return an entry, read the count word and
-       register the update.
+       taken, take or return an entry, read the count word and register the update.
    * - B4
-     - add or subtract one from the count word (or write 1 for a new entry), write the word
-       and the flags of the new count
+     - add or subtract one from the engine count and from the count word (or write 1 for a
+       new entry), write both and the flags of the new count
 
-Engine counts and the free entries change at the end of B3, so the next operation reads them
-directly. The count of an entry is still in B4 when the next operation decides, so B4 forms the
-flags of its new count and B3 takes them when the indexes match. The array returns the old word
-when it is read in the cycle it is written, so B4 forwards its own previous write. Operations on
-one entry or one engine in consecutive cycles therefore see each other.
+The held entry changes at the end of B3, so the next operation sees it directly. Both counts of
+an operation are still in B4 when the next operation decides. B4 forms the flags of the new
+entry count, and B3 takes them when the entry indexes match. For the engine count, B3 compares
+the count with the quota, with the quota minus one and with the quota plus one side by side, and
+the update in flight picks the comparison when the engines match. The array returns the old
+word when it is read in the cycle it is written, so B4 forwards its own previous write.
+Operations on one entry or one engine in consecutive cycles therefore see each other.
 
-The B3 path starts at the pin index, which comes from the row bypass and the hit-way select, and
-runs through a 256-to-1 select of two flag bits and a few levels of decision logic. The quota
-compare and the held entry come from registers. The free-entry pick is a two-level priority
-encoder (16 groups of 16) between the bitmap and the held-entry register, so only the late take
-and return signals reach it, as a final select. The count add at B4 starts from registers.
+The B3 path starts at the engine field and the pin index. The pin index comes from the row
+bypass and the hit-way select and runs through a 256-to-1 select of two flag bits, and the
+engine field selects its count and quota for the comparisons. A few levels of decision logic
+follow. ``valid`` reaches only the update register, the array's read enable and the held entry,
+about twenty flops, so it may settle late in the cycle. The free-entry pick is a two-level
+priority encoder (16 groups of 16) from the bitmap to the held-entry register. An entry taken or
+returned is applied to the bitmap a cycle later from registers, and the pick masks it until
+then, so no late signal reaches the 256 bitmap flops. With the unit alone under the block's port
+budgets (30 % of the cycle for the sender and for the receiver), the worst path, from the engine
+field to the answer, meets the 2.5 ns clock at the slow corner with about 90 ps to spare.
 
 8.4 Attachment to the Bank
 --------------------------
