@@ -554,8 +554,8 @@ Operations on one entry or one engine in consecutive cycles therefore see each o
 The B3 path starts at the engine field and the pin index. The pin index comes from the row
 bypass and the hit-way select and runs through a 256-to-1 select of two flag bits, and the
 engine field selects its count and quota for the comparisons. A few levels of decision logic
-follow. ``valid`` reaches only the update register, the array's read enable and the held entry,
-about twenty flops, so it may settle late in the cycle. The free-entry pick is a two-level
+follow. ``valid`` reaches only the update register, the array's read register and the held
+entry, under thirty flops, so it may settle late in the cycle. The free-entry pick is a two-level
 priority encoder (16 groups of 16) from the bitmap to the held-entry register. An entry taken or
 returned is applied to the bitmap a cycle later from registers, and the pick masks it until
 then, so no late signal reaches the 256 bitmap flops. With the unit alone under the block's port

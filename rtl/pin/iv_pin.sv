@@ -216,7 +216,7 @@ module iv_pin
 
   always_ff @(posedge clk) begin
     update_kind   <= !is_pin ? PIN_UPD_DEC : (pin.pinned ? PIN_UPD_INC : PIN_UPD_ALLOC);
-    update_index  <= take ? held_index : entry;
+    update_index  <= (is_pin && !pin.pinned) ? held_index : entry;
     update_engine <= engine;
   end
 
