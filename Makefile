@@ -30,7 +30,7 @@ all: lint elab test
 VERILATOR_LINT := verilator --lint-only -Wall --timing rtl/lint/waivers.vlt
 SLANG_LINT     := slang --error-limit=50
 
-lint: $(addprefix lint-,$(BUILDS))
+lint: $(addprefix lint-,$(BUILDS)) lint-pin
 
 lint-%:
 	@mkdir -p $(BUILD_DIR)/lint

@@ -1573,7 +1573,8 @@ REFUSED. A refused pin flag leaves the request's own result unchanged and report
      - the line is not pinned and its set already holds ``NUM_WAYS`` - 2 pinned lines, because
        every set keeps at least two unpinned ways
    * - Quota
-     - the engine's count in the bank equals its quota (section 14.5)
+     - the engine's count in the bank is at or above its quota (section 14.5), which also
+       refuses every pin after a quota is lowered below the count
    * - Pin table full
      - the line is not pinned and the bank's 256 entries are in use
    * - Count saturated
