@@ -123,6 +123,8 @@ module tb_pin;
   function automatic void fail(string what);
     errors++;
     if (errors <= 20) $display("tb_pin: MISMATCH at cycle %0d: %s", cycles, what);
+    // a broken unit floods the log with checker reports, so stop early
+    if (errors == 20) $fatal(1, "tb_pin: 0 passed, 1 failed (stopped after %0d mismatches)", errors);
   endfunction
 
   // Causes that apply to a request, one bit per pin_cause_e value.
