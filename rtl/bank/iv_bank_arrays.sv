@@ -71,6 +71,7 @@ module iv_bank_arrays
       .DEPTH(NUM_SETS)
   ) u_tag_ram (
       .clk  (clk),
+      .rst_n(rst_n),
       .en   (tag_en),
       .we   (tag_write),
       .addr (tag_addr),
@@ -88,6 +89,7 @@ module iv_bank_arrays
       .DEPTH(NUM_SETS)
   ) u_state_ram (
       .clk  (clk),
+      .rst_n(rst_n),
       .re   (rd_en),
       .raddr(rd_set),
       .rdata({plru_row, state_row}),

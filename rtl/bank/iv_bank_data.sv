@@ -90,6 +90,7 @@ module iv_bank_data
       .DEPTH(FILL_DEPTH)
   ) u_fill_buffer (
       .clk  (clk),
+      .rst_n(rst_n),
       .re   (fb_re),
       .raddr(fb_raddr),
       .rdata(fb_rdata),
@@ -186,6 +187,7 @@ module iv_bank_data
       .DEPTH(DATA_DEPTH)
   ) u_data_ram (
       .clk  (clk),
+      .rst_n(rst_n),
       .en   (data_en),
       .we   (access_op.write),
       .addr (data_addr),

@@ -309,6 +309,7 @@ module iv_mshr_lists
       .DEPTH(SLOT_DEPTH)
   ) u_replay_ram (
       .clk  (clk),
+      .rst_n(rst_n),
       .re   (launch || launch_follower),
       .raddr(read_slot),
       .rdata(read_req),

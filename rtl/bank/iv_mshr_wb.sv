@@ -101,6 +101,7 @@ module iv_mshr_wb
       .DEPTH(WB_ENTRIES * BEATS_PER_LINE)
   ) u_line_ram (
       .clk  (clk),
+      .rst_n(rst_n),
       .re   (ram_re),
       .raddr(ram_raddr),
       .rdata(ram_rdata),

@@ -7,6 +7,8 @@ module iv_ram_1p #(
     parameter int DEPTH = 64
 ) (
     input  logic                     clk,
+    // read only by the bound index checker
+    input  logic                     rst_n,
     input  logic                     en,
     input  logic                     we,
     input  logic [$clog2(DEPTH)-1:0] addr,

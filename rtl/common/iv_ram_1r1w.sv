@@ -7,6 +7,8 @@ module iv_ram_1r1w #(
     parameter int DEPTH = 64
 ) (
     input  logic                     clk,
+    // read only by the bound index checker
+    input  logic                     rst_n,
     input  logic                     re,
     input  logic [$clog2(DEPTH)-1:0] raddr,
     output logic [        WIDTH-1:0] rdata,

@@ -4,7 +4,8 @@
 
 bind iv_fifo iv_fifo_chk #(
     .WIDTH(WIDTH),
-    .DEPTH(DEPTH)
+    .DEPTH(DEPTH),
+    .PTR_W(PTR_W)
 ) u_fifo_chk (
     .clk       (clk),
     .rst_n     (rst_n),
@@ -14,5 +15,7 @@ bind iv_fifo iv_fifo_chk #(
     .pop_valid (pop_valid),
     .pop_ready (pop_ready),
     .pop_data  (pop_data),
-    .count     (count)
+    .count     (count),
+    .read_ptr  (read_ptr),
+    .write_ptr (write_ptr)
 );

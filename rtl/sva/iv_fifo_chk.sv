@@ -4,7 +4,8 @@
 
 module iv_fifo_chk #(
     parameter int WIDTH = 8,
-    parameter int DEPTH = 2
+    parameter int DEPTH = 2,
+    parameter int PTR_W = 1
 ) (
     input logic                       clk,
     input logic                       rst_n,
@@ -14,7 +15,9 @@ module iv_fifo_chk #(
     input logic                       pop_valid,
     input logic                       pop_ready,
     input logic [          WIDTH-1:0] pop_data,
-    input logic [$clog2(DEPTH+1)-1:0] count
+    input logic [$clog2(DEPTH+1)-1:0] count,
+    input logic [          PTR_W-1:0] read_ptr,
+    input logic [          PTR_W-1:0] write_ptr
 );
 
   localparam int CNT_W = $clog2(DEPTH + 1);
@@ -58,6 +61,21 @@ module iv_fifo_chk #(
   )) - CNT_W'($past(
       pop
   )));
+
+  // ---------------------------------------------------------------------------
+  // Pointer range
+  // ---------------------------------------------------------------------------
+  // The head entry is read in every cycle, so both pointers must stay inside a
+  // depth that does not fill their range.
+  if (DEPTH < (1 << PTR_W)) begin : g_ptr_range
+    a_read_ptr_range :
+    assert property (@(posedge clk) disable iff (!active) read_ptr < PTR_W'(DEPTH));
+
+    a_write_ptr_range :
+    assert property (@(posedge clk) disable iff (!active) write_ptr < PTR_W'(DEPTH));
+  end else begin : g_ptr_full
+    wire unused_ptr = ^{read_ptr, write_ptr};
+  end
 
   // ---------------------------------------------------------------------------
   // Output held under backpressure

@@ -15,5 +15,7 @@ rtl/sva/iv_bank_chk.sv
 rtl/sva/iv_bank_bind.sv
 rtl/sva/iv_mshr_chk.sv
 rtl/sva/iv_mshr_bind.sv
+rtl/sva/iv_ram_chk.sv
+rtl/sva/iv_ram_bind.sv
 +CYCLES=8000
 dv/unit/bank/tb_iv_bank.sv

@@ -15,6 +15,8 @@ rtl/sva/iv_bank_chk.sv
 rtl/sva/iv_bank_bind.sv
 rtl/sva/iv_mshr_chk.sv
 rtl/sva/iv_mshr_bind.sv
+rtl/sva/iv_ram_chk.sv
+rtl/sva/iv_ram_bind.sv
 +CYCLES=8000
 +FILL_ERR=5
 +RSP_READY=30

@@ -146,7 +146,7 @@ module tb_fifo;
   initial begin
     int total_errors;
     rst_n = 1'b0;
-    repeat (3) @(posedge clk);
+    repeat (6) @(posedge clk);
     rst_n <= 1'b1;
     repeat (4000) @(posedge clk);
     rst_n <= 1'b0;

@@ -7,6 +7,7 @@ module tb_ram_1p_lane #(
     parameter int DEPTH = 64
 ) (
     input  logic clk,
+    input  logic rst_n,
     input  logic run,
     output int   errors,
     output int   reads
@@ -29,6 +30,7 @@ module tb_ram_1p_lane #(
       .DEPTH(DEPTH)
   ) u_dut (
       .clk  (clk),
+      .rst_n(rst_n),
       .en   (en),
       .we   (we),
       .addr (addr),
@@ -88,6 +90,7 @@ module tb_ram_1r1w_lane #(
     parameter int DEPTH = 64
 ) (
     input  logic clk,
+    input  logic rst_n,
     input  logic run,
     output int   errors,
     output int   reads
@@ -111,6 +114,7 @@ module tb_ram_1r1w_lane #(
       .DEPTH(DEPTH)
   ) u_dut (
       .clk  (clk),
+      .rst_n(rst_n),
       .re   (re),
       .raddr(raddr),
       .rdata(rdata),
@@ -170,10 +174,13 @@ endmodule
 
 module tb_ram;
 
+  localparam int LANES = 8;
+
   logic clk;
+  logic rst_n;
   logic run;
-  int   errors[6];
-  int   reads [6];
+  int   errors[LANES];
+  int   reads [LANES];
 
   // bank arrays at the default size, and one small array kept in flops
   tb_ram_1p_lane #(
@@ -181,6 +188,7 @@ module tb_ram;
       .DEPTH(8192)
   ) u_data (
       .clk   (clk),
+      .rst_n (rst_n),
       .run   (run),
       .errors(errors[0]),
       .reads (reads[0])
@@ -191,6 +199,7 @@ module tb_ram;
       .DEPTH(256)
   ) u_tag (
       .clk   (clk),
+      .rst_n (rst_n),
       .run   (run),
       .errors(errors[1]),
       .reads (reads[1])
@@ -201,6 +210,7 @@ module tb_ram;
       .DEPTH(256)
   ) u_state (
       .clk   (clk),
+      .rst_n (rst_n),
       .run   (run),
       .errors(errors[2]),
       .reads (reads[2])
@@ -211,6 +221,7 @@ module tb_ram;
       .DEPTH(16)
   ) u_fill (
       .clk   (clk),
+      .rst_n (rst_n),
       .run   (run),
       .errors(errors[3]),
       .reads (reads[3])
@@ -221,6 +232,7 @@ module tb_ram;
       .DEPTH(32)
   ) u_layout_tag (
       .clk   (clk),
+      .rst_n (rst_n),
       .run   (run),
       .errors(errors[4]),
       .reads (reads[4])
@@ -231,9 +243,34 @@ module tb_ram;
       .DEPTH(16)
   ) u_small (
       .clk   (clk),
+      .rst_n (rst_n),
       .run   (run),
       .errors(errors[5]),
       .reads (reads[5])
+  );
+
+  // depths that do not fill their index range, as the replay buffer and a
+  // data array of twelve ways have
+  tb_ram_1r1w_lane #(
+      .WIDTH(300),
+      .DEPTH(24)
+  ) u_replay (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .run   (run),
+      .errors(errors[6]),
+      .reads (reads[6])
+  );
+
+  tb_ram_1p_lane #(
+      .WIDTH(288),
+      .DEPTH(384)
+  ) u_twelve_ways (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .run   (run),
+      .errors(errors[7]),
+      .reads (reads[7])
   );
 
   initial begin
@@ -243,22 +280,24 @@ module tb_ram;
 
   initial begin
     int total;
-    run = 1'b0;
-    repeat (2) @(posedge clk);
-    run <= 1'b1;
+    rst_n = 1'b0;
+    run   = 1'b0;
+    repeat (6) @(posedge clk);
+    rst_n <= 1'b1;
+    run   <= 1'b1;
     repeat (5000) @(posedge clk);
     run <= 1'b0;
     repeat (2) @(posedge clk);
     total = 0;
-    for (int i = 0; i < 6; i++) begin
+    for (int i = 0; i < LANES; i++) begin
       total += errors[i];
       if (reads[i] < 500) begin
         $error("lane %0d checked only %0d reads", i, reads[i]);
         total++;
       end
     end
-    $display("tb_ram: reads %0d %0d %0d %0d %0d %0d, %0d errors", reads[0], reads[1], reads[2],
-             reads[3], reads[4], reads[5], total);
+    $display("tb_ram: reads %0d %0d %0d %0d %0d %0d %0d %0d, %0d errors", reads[0], reads[1],
+             reads[2], reads[3], reads[4], reads[5], reads[6], reads[7], total);
     if (total != 0) $error("tb_ram failed");
     else $display("tb_ram passed");
     $finish;

@@ -1,4 +1,7 @@
 +define+IV_ASAP7_MACROS
 -f rtl/common/common.f
 -f rtl/common/macros/macros.f
+rtl/sva/iv_chk_reset.sv
+rtl/sva/iv_ram_chk.sv
+rtl/sva/iv_ram_bind.sv
 dv/unit/common/tb_ram.sv
