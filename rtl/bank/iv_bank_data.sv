@@ -126,13 +126,35 @@ module iv_bank_data
     end
   end
 
-  /* verilator lint_off UNUSEDSIGNAL */
-  data_op_t access_op;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic     access_beat;
+  // The array serves beat 0 of the operation in B4 or beat 1 of the one in B5,
+  // never both. The choice is made by local copies of the B5 valid bit, one
+  // per group of address and control pins, instead of by the decide stage's
+  // B4 valid register, which drove every pin of the array. The copies are kept
+  // apart in synthesis, which would otherwise join equal registers.
+  localparam int ACCESS_BEAT = 0;
+  localparam int ACCESS_WRITE = 1;
+  localparam int ACCESS_WAY = 2;
+  localparam int ACCESS_SET = 3;
+  localparam int ACCESS_COPIES = 4;
 
-  assign access_beat = !b4_data_op.valid;
-  assign access_op   = b4_data_op.valid ? b4_data_op : b5_data_op;
+  (* dont_touch = "true" *)
+  logic [ACCESS_COPIES-1:0] access_b5;
+  logic                     access_beat;
+  logic                     access_write;
+  logic [     SET_BITS-1:0] access_set;
+  logic [     WAY_BITS-1:0] access_way;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) access_b5 <= '0;
+    else access_b5 <= {ACCESS_COPIES{b4_data_op.valid}};
+  end
+
+  assign access_beat = access_b5[ACCESS_BEAT];
+  assign access_write = access_b5[ACCESS_WRITE] ? b5_data_op.write : b4_data_op.write;
+  assign access_way   = access_b5[ACCESS_WAY] ?
+      b5_data_op.way[WAY_BITS-1:0] : b4_data_op.way[WAY_BITS-1:0];
+  assign access_set   = access_b5[ACCESS_SET] ?
+      b5_data_op.set[SET_BITS-1:0] : b4_data_op.set[SET_BITS-1:0];
 
   // ===========================================================================
   // Data array write path
@@ -179,8 +201,8 @@ module iv_bank_data
   assign data_en = b4_data_op.valid || b5_data_op.valid;
   // The set is scaled by the line count of a set, so a way count that is not a
   // power of two leaves no hole in the array. For 8 or 16 ways it is a shift.
-  assign data_addr = DATA_ADDR_W'(access_op.set[SET_BITS-1:0]) * DATA_ADDR_W'(NUM_WAYS * BEATS_PER_LINE)
-                   + DATA_ADDR_W'({access_op.way[WAY_BITS-1:0], access_beat});
+  assign data_addr = DATA_ADDR_W'(access_set) * DATA_ADDR_W'(NUM_WAYS * BEATS_PER_LINE)
+                   + DATA_ADDR_W'({access_way, access_beat});
 
   iv_ram_1p #(
       .WIDTH(DCODE_W),
@@ -189,7 +211,7 @@ module iv_bank_data
       .clk  (clk),
       .rst_n(rst_n),
       .en   (data_en),
-      .we   (access_op.write),
+      .we   (access_write),
       .addr (data_addr),
       .wdata(write_code),
       .rdata(data_rdata)
