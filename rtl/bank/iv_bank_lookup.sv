@@ -133,6 +133,8 @@ module iv_bank_lookup
   // and B4 are newer. The state write of the flit in B3 is taken at B3, with
   // the set comparison made here so that it stays off the decide path.
   logic [ SET_BITS-1:0] b2_set;
+  logic [TAG_ROW_W-1:0] early_row;
+  logic                 b3_tag_bypass;
   logic [TAG_ROW_W-1:0] tag_row;
   logic [ ST_ROW_W-1:0] state_row;
   logic [   PLRU_W-1:0] plru_row;
@@ -140,9 +142,8 @@ module iv_bank_lookup
   assign b2_set = b2_flit.set[SET_BITS-1:0];
 
   always_comb begin
-    tag_row = b2_tag_raw;
-    if (b4_tag_we && b4_tag_set == b2_set) tag_row = b4_tag_wrow;
-    if (b3_tag_we && b3_tag_set == b2_set) tag_row = b3_tag_wrow;
+    early_row = b2_tag_raw;
+    if (b4_tag_we && b4_tag_set == b2_set) early_row = b4_tag_wrow;
 
     state_row = b2_state_raw;
     plru_row  = b2_plru_raw;
@@ -156,33 +157,62 @@ module iv_bank_lookup
     end
   end
 
+  assign b3_tag_bypass = b3_tag_we && b3_tag_set == b2_set;
+  assign tag_row       = b3_tag_bypass ? b3_tag_wrow : early_row;
+
   // ---------------------------------------------------------------------------
   // Tag compare and parity
   // ---------------------------------------------------------------------------
-  logic [TAG_W-1:0]    line_tag;
+  // The B3 tag write is known late in its cycle, so both candidate rows are
+  // checked in full and the bypass picks between the results.
+  logic [   TAG_W-1:0] line_tag;
+  logic [NUM_WAYS-1:0] early_valid;
+  logic [NUM_WAYS-1:0] early_error;
+  logic [NUM_WAYS-1:0] early_match;
+  logic [NUM_WAYS-1:0] late_valid;
+  logic [NUM_WAYS-1:0] late_error;
+  logic [NUM_WAYS-1:0] late_match;
+  logic [   WAY_W-1:0] early_way;
+  logic [   WAY_W-1:0] late_way;
   logic [NUM_WAYS-1:0] way_valid;
   logic [NUM_WAYS-1:0] way_error;
-  logic [NUM_WAYS-1:0] way_match;
-  logic [WAY_W-1:0]    match_way;
+  logic                match_any;
+  logic [   WAY_W-1:0] match_way;
 
   assign line_tag = b2_flit.line[BANK_BITS+SET_BITS+:TAG_W];
 
   for (genvar w = 0; w < NUM_WAYS; w++) begin : g_tag
-    logic [TAG_E_W-1:0] entry;
-    logic               parity_ok;
-    assign entry        = tag_row[w*TAG_E_W+:TAG_E_W];
-    assign parity_ok    = (^entry) == 1'b0;
-    assign way_error[w] = !parity_ok;
-    assign way_valid[w] = parity_ok && entry[TAG_W];
-    assign way_match[w] = way_valid[w] && (entry[TAG_W-1:0] == line_tag);
+    logic [TAG_E_W-1:0] early_entry;
+    logic [TAG_E_W-1:0] late_entry;
+    logic               early_ok;
+    logic               late_ok;
+
+    assign early_entry    = early_row[w*TAG_E_W+:TAG_E_W];
+    assign early_ok       = (^early_entry) == 1'b0;
+    assign early_error[w] = !early_ok;
+    assign early_valid[w] = early_ok && early_entry[TAG_W];
+    assign early_match[w] = early_valid[w] && (early_entry[TAG_W-1:0] == line_tag);
+
+    assign late_entry     = b3_tag_wrow[w*TAG_E_W+:TAG_E_W];
+    assign late_ok        = (^late_entry) == 1'b0;
+    assign late_error[w]  = !late_ok;
+    assign late_valid[w]  = late_ok && late_entry[TAG_W];
+    assign late_match[w]  = late_valid[w] && (late_entry[TAG_W-1:0] == line_tag);
   end
 
   always_comb begin
-    match_way = '0;
+    early_way = '0;
+    late_way  = '0;
     for (int w = 0; w < NUM_WAYS; w++) begin
-      if (way_match[w]) match_way = match_way | WAY_W'(w);
+      if (early_match[w]) early_way = early_way | WAY_W'(w);
+      if (late_match[w]) late_way = late_way | WAY_W'(w);
     end
   end
+
+  assign way_valid = b3_tag_bypass ? late_valid : early_valid;
+  assign way_error = b3_tag_bypass ? late_error : early_error;
+  assign match_any = b3_tag_bypass ? (|late_match) : (|early_match);
+  assign match_way = b3_tag_bypass ? late_way : early_way;
 
   // ---------------------------------------------------------------------------
   // State check
@@ -233,7 +263,7 @@ module iv_bank_lookup
     b3_tag_error    <= way_error;
     b3_state_single <= state_single;
     b3_state_double <= state_double;
-    b3_hit          <= |way_match;
+    b3_hit          <= match_any;
     b3_hit_way      <= match_way;
   end
 
