@@ -529,8 +529,9 @@ module iv_xbar_chk
     logic             [  NUM_PORTS-1:0] in_fire;
     logic                               out_fire;
     iv_snp_rsp_beat_t                   in_beat;
-    iv_snp_rsp_beat_t                   hold_beat;
-    logic                               hold_valid;
+    // the merge holds up to two beats, in its output and skid registers
+    iv_snp_rsp_beat_t [            1:0] hold_beat;
+    logic             [            1:0] hold_count;
     logic                               in_message;
     logic             [     PORT_W-1:0] message_port;
     logic             [LINE_ADDR_W-1:0] message_line;
@@ -552,12 +553,12 @@ module iv_xbar_chk
 
     always_ff @(posedge clk) begin
       if (!rst_n) begin
-        hold_valid <= 1'b0;
+        hold_count <= '0;
         in_message <= 1'b0;
       end else begin
-        if (in_fire != '0) hold_beat <= in_beat;
-        if (in_fire != '0) hold_valid <= 1'b1;
-        else if (out_fire) hold_valid <= 1'b0;
+        if (out_fire) hold_beat[0] <= hold_beat[1];
+        if (in_fire != '0) hold_beat[hold_count-2'(out_fire)] <= in_beat;
+        hold_count <= hold_count + 2'(in_fire != '0) - 2'(out_fire);
         if (out_fire) begin
           in_message   <= !out_snpr_beat[b].last;
           message_port <= out_snpr_beat[b].port;
@@ -574,11 +575,16 @@ module iv_xbar_chk
     assert property (@(posedge clk) disable iff (!active) $onehot0(in_fire));
 
     a_snpr_not_lost :
-    assert property (@(posedge clk) disable iff (!active) in_fire != '0 |-> !hold_valid || out_fire);
+    assert property (@(posedge clk) disable iff (!active)
+        in_fire != '0 |-> hold_count < 2'd2 || out_fire);
 
     a_snpr_not_made :
     assert property (@(posedge clk) disable iff (!active)
-        out_fire |-> hold_valid && out_snpr_beat[b] == hold_beat);
+        out_fire |-> hold_count != '0 && out_snpr_beat[b] == hold_beat[0]);
+
+    a_snpr_held_order :
+    assert property (@(posedge clk) disable iff (!active)
+        hold_count != '0 |-> out_snpr_valid[b] && out_snpr_beat[b] == hold_beat[0]);
 
     a_snpr_contiguous :
     assert property (@(posedge clk) disable iff (!active)

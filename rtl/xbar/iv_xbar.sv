@@ -263,8 +263,9 @@ module iv_xbar
   // ---------------------------------------------------------------------------
   // Snoop answers
   // ---------------------------------------------------------------------------
-  // An answer goes to the bank that owns its line. The grant is registered, so
-  // snpr_ready does not depend on any port's answer in the same cycle.
+  // An answer goes to the bank that owns its line. The grant is registered and
+  // the output has a skid register, so snpr_ready depends neither on any
+  // port's answer nor on the bank's ready in the same cycle.
   logic [NUM_BANKS-1:0][NUM_PORTS-1:0] snpr_grant;
 
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_snpr
@@ -282,7 +283,8 @@ module iv_xbar
     iv_xbar_merge #(
         .NUM_IN   (NUM_PORTS),
         .WIDTH    (SNPR_W),
-        .GRANT_REG(1'b1)
+        .GRANT_REG(1'b1),
+        .SKID     (1'b1)
     ) u_merge (
         .clk      (clk),
         .rst_n    (rst_n),

@@ -7,7 +7,10 @@ module iv_xbar_merge #(
     parameter int WIDTH     = 32,
     // 1: the grant is chosen a cycle ahead and held in a register, so in_ready
     // does not depend on in_valid or in_data
-    parameter bit GRANT_REG = 1'b0
+    parameter bit GRANT_REG = 1'b0,
+    // 1: a second output register takes the beat that arrives while the first
+    // is stalled, so in_ready does not depend on out_ready
+    parameter bit SKID      = 1'b0
 ) (
     input logic clk,
     input logic rst_n,
@@ -100,15 +103,19 @@ module iv_xbar_merge #(
     end
   end
 
-  assign load_en  = !out_valid || out_ready;
-  assign in_ready = grant & {NUM_IN{load_en}};
+  logic accept_en;
+  logic skid_valid;
+
+  assign load_en   = !out_valid || out_ready;
+  assign accept_en = SKID ? !skid_valid : load_en;
+  assign in_ready  = grant & {NUM_IN{accept_en}};
 
   // Without the registered grant, some input is granted whenever any input
   // requests, so the transfer does not wait for the pick.
   if (GRANT_REG) begin : g_fire_reg
     assign fire = |(in_ready & in_valid);
   end else begin : g_fire_now
-    assign fire = load_en && (|arb_req);
+    assign fire = accept_en && (|arb_req);
   end
 
   always_comb begin
@@ -130,15 +137,42 @@ module iv_xbar_merge #(
   // ---------------------------------------------------------------------------
   // Output register
   // ---------------------------------------------------------------------------
-  always_ff @(posedge clk) begin
-    if (!rst_n) out_valid <= 1'b0;
-    else if (load_en) out_valid <= fire;
-  end
+  if (SKID) begin : g_skid
+    logic [WIDTH-1:0] skid_data;
 
-  // Loaded on every free cycle rather than on fire, to keep the pick out of
-  // the enable of the wide data register.
-  always_ff @(posedge clk) begin
-    if (load_en) out_data <= grant_data;
+    // The skid register fills only while the output is stalled, and it empties
+    // into the output register before any new input is taken.
+    always_ff @(posedge clk) begin
+      if (!rst_n) skid_valid <= 1'b0;
+      else if (skid_valid) skid_valid <= !out_ready;
+      else skid_valid <= fire && !load_en;
+    end
+
+    always_ff @(posedge clk) begin
+      if (!skid_valid) skid_data <= grant_data;
+    end
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) out_valid <= 1'b0;
+      else if (load_en) out_valid <= skid_valid || fire;
+    end
+
+    always_ff @(posedge clk) begin
+      if (load_en) out_data <= skid_valid ? skid_data : grant_data;
+    end
+  end else begin : g_single
+    assign skid_valid = 1'b0;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) out_valid <= 1'b0;
+      else if (load_en) out_valid <= fire;
+    end
+
+    // Loaded on every free cycle rather than on fire, to keep the pick out of
+    // the enable of the wide data register.
+    always_ff @(posedge clk) begin
+      if (load_en) out_data <= grant_data;
+    end
   end
 
 endmodule
