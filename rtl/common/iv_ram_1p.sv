@@ -108,7 +108,6 @@ module iv_ram_1p #(
     // -------------------------------------------------------------------------
     logic [MACRO_ADDR_W-1:0] macro_addr;
     logic [ROW_W-1:0] row;
-    logic [ROW_W-1:0] read_row;
     logic [COLS*MACRO_WIDTH-1:0] wide_wdata;
     logic [ROWS-1:0][COLS*MACRO_WIDTH-1:0] row_rdata;
 
@@ -122,11 +121,19 @@ module iv_ram_1p #(
 
     assign wide_wdata = (COLS * MACRO_WIDTH)'(wdata);
 
-    always_ff @(posedge clk) begin
-      if (en && !we) read_row <= row;
-    end
+    // A single row needs no read mux, and its row register would be read
+    // before its first load.
+    if (ROWS > 1) begin : g_read_mux
+      logic [ROW_W-1:0] read_row;
 
-    assign rdata = row_rdata[read_row][WIDTH-1:0];
+      always_ff @(posedge clk) begin
+        if (en && !we) read_row <= row;
+      end
+
+      assign rdata = row_rdata[read_row][WIDTH-1:0];
+    end else begin : g_read_one
+      assign rdata = row_rdata[0][WIDTH-1:0];
+    end
 
     // -------------------------------------------------------------------------
     // Macro tiles

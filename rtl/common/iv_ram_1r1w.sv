@@ -92,7 +92,6 @@ module iv_ram_1r1w #(
     logic [MACRO_ADDR_W-1:0] macro_waddr;
     logic [ROW_W-1:0] read_row;
     logic [ROW_W-1:0] write_row;
-    logic [ROW_W-1:0] read_row_q;
     logic [COLS*MACRO_WIDTH-1:0] wide_wdata;
     logic [ROWS-1:0][COLS*MACRO_WIDTH-1:0] row_rdata;
 
@@ -110,11 +109,19 @@ module iv_ram_1r1w #(
 
     assign wide_wdata = (COLS * MACRO_WIDTH)'(wdata);
 
-    always_ff @(posedge clk) begin
-      if (re) read_row_q <= read_row;
-    end
+    // A single row needs no read mux, and its row register would be read
+    // before its first load.
+    if (ROWS > 1) begin : g_read_mux
+      logic [ROW_W-1:0] read_row_q;
 
-    assign rdata = row_rdata[read_row_q][WIDTH-1:0];
+      always_ff @(posedge clk) begin
+        if (re) read_row_q <= read_row;
+      end
+
+      assign rdata = row_rdata[read_row_q][WIDTH-1:0];
+    end else begin : g_read_one
+      assign rdata = row_rdata[0][WIDTH-1:0];
+    end
 
     // -------------------------------------------------------------------------
     // Macro tiles
