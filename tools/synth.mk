@@ -96,7 +96,7 @@ define syn_run
 	$(SYN_SUMMARY) $(5)/synth.log $(5)/run.json $(1) "$(3)" | tee $(5)/summary.txt
 endef
 
-.PHONY: synth synth-unit synth-units synth-layout synth-equiv pnr pnr-equiv equiv-unit
+.PHONY: synth synth-unit synth-units synth-paths synth-layout synth-equiv pnr pnr-equiv equiv-unit
 
 # make synth-unit UNIT=iv_port [PARAMS="NUM_BANKS=8"] [TAG=name]
 UNIT   ?=
@@ -119,6 +119,20 @@ synth-units:
 	    printf "%-24s %s\n" "$$name" "$$(grep -E '^(cells|area|slack)' $$summary | awk -F'  +' '{printf "%s=%s  ", $$1, $$2}')"; \
 	  else echo "$$name: FAIL (no summary)"; status=1; fi; \
 	done; exit $$status
+
+# worst path into each endpoint group of one unit run, by ideal clocks
+# make synth-paths UNIT=iv_bank TAG=default ENDPOINTS="u_lookup.b3_hit*/D port:src*"
+ENDPOINTS ?=
+SYN_RUN_DIR = $(SYN_DIR)/unit/$(UNIT)$(if $(TAG),-$(TAG))
+synth-paths:
+	@test -n "$(UNIT)" || { echo "FAIL synth-paths: UNIT is not set"; exit 1; }
+	@test -n "$(ENDPOINTS)" || { echo "FAIL synth-paths: ENDPOINTS is not set"; exit 1; }
+	@test -s $(SYN_RUN_DIR)/netlist.v || { echo "FAIL synth-paths: no netlist in $(SYN_RUN_DIR)"; exit 1; }
+	@$(SYNTH_TOOL) tools/syn/paths.tcl netlist=$(SYN_RUN_DIR)/netlist.v top=$(UNIT) \
+	  "libs=$(SYN_LIBS)" sdc=$(SYN_SDC) "groups=$(ENDPOINTS)" > $(SYN_RUN_DIR)/paths.txt 2>&1 \
+	  || { tail -5 $(SYN_RUN_DIR)/paths.txt; echo "FAIL synth-paths $(UNIT)"; exit 1; }
+	@grep -q "^@@ end" $(SYN_RUN_DIR)/paths.txt || { echo "FAIL synth-paths: report incomplete"; exit 1; }
+	@grep -E "^(@@ group|Endpoint|Startpoint)" $(SYN_RUN_DIR)/paths.txt
 
 # -----------------------------------------------------------------------------
 # Full default build (2 MiB), outside CI
