@@ -254,6 +254,7 @@ module iv_pin
       .DEPTH(NUM_ENTRIES)
   ) u_counts (
       .clk  (clk),
+      .rst_n(rst_n),
       .re   (commit),
       .raddr(entry),
       .rdata(read_count),
