@@ -13,13 +13,25 @@ include tools/tools.mk
 include tools/synth.mk
 
 # -----------------------------------------------------------------------------
-# Builds
+# Builds: every build's parameters come from the build table
 # -----------------------------------------------------------------------------
-BUILDS             := default performance layout small
-PARAMS_default     := -GNUM_PORTS=16 -GNUM_BANKS=8 -GNUM_WAYS=16 -GNUM_MSHRS=16 -GNUM_SETS=256
-PARAMS_performance := -GNUM_PORTS=16 -GNUM_BANKS=8 -GNUM_WAYS=16 -GNUM_MSHRS=16 -GNUM_SETS=32
-PARAMS_layout      := -GNUM_PORTS=4  -GNUM_BANKS=2 -GNUM_WAYS=16 -GNUM_MSHRS=16 -GNUM_SETS=32
-PARAMS_small       := -GNUM_PORTS=4  -GNUM_BANKS=2 -GNUM_WAYS=8  -GNUM_MSHRS=4  -GNUM_SETS=16
+BUILD_TABLE  := builds.txt
+ifeq ($(wildcard $(BUILD_TABLE)),)
+$(error build table $(BUILD_TABLE) is missing)
+endif
+
+# rows without comments; the first is the header of parameter names
+build_rows    = awk '!/^[[:space:]]*(\#|$$)/' $(BUILD_TABLE)
+ALL_BUILDS   := $(shell $(build_rows) | awk 'NR > 1 {print $$1}')
+BUILDS       := $(shell $(build_rows) | awk 'NR > 1 && $$NF == "yes" {print $$1}')
+build_params  = $(shell $(build_rows) | awk -v build=$(1) \
+                  'NR == 1 {for (i = 2; i < NF; i++) name[i] = $$i} \
+                   NR > 1 && $$1 == build {for (i = 2; i < NF; i++) printf "-G%s=%s ", name[i], $$i}')
+$(foreach build,$(ALL_BUILDS),$(eval PARAMS_$(build) := $(call build_params,$(build))))
+
+ifeq ($(strip $(PARAMS_default)),)
+$(error build table $(BUILD_TABLE) has no default build)
+endif
 
 .PHONY: all lint test test-unit test-top elab model formal coverage mutants ci clean
 all: lint elab test

@@ -18,10 +18,10 @@ ROOT = Path(__file__).resolve().parent.parent
 DV = ROOT / "dv"
 TOP = "iv_l2"
 FILE_LISTS = ["rtl/iv_l2.f", "rtl/sva/sva.f"]
-PARAMETER_NAMES = ("NUM_PORTS", "NUM_BANKS", "NUM_WAYS", "NUM_MSHRS", "NUM_SETS")
 
 sys.path.insert(0, str(DV))
-from tests.test_list import BUILDS, KNOWN_ISSUES, LISTS, TEST_MODULES  # noqa: E402
+from builds import BUILDS  # noqa: E402
+from tests.test_list import KNOWN_ISSUES, LISTS, TEST_MODULES  # noqa: E402
 
 
 def load_backend(name):
@@ -92,7 +92,8 @@ def run_job(entry, prepared, backend, build_dir, timeout):
         "COCOTB_RESULTS_FILE": str(results),
         "COCOTB_RANDOM_SEED": str(entry["seed"]),
         "PYTHONPATH": os.pathsep.join([str(DV), env.get("PYTHONPATH", "")]),
-        "IVTB_BUILD": ",".join(str(v) for v in BUILDS[entry["build"]]),
+        "IVTB_BUILD": ",".join(f"{name}={value}"
+                               for name, value in BUILDS[entry["build"]].items()),
         "IVTB_SEED": str(entry["seed"]),
         "IVTB_COVERAGE_FILE": str(work / "coverage.yml"),
     })
@@ -205,7 +206,11 @@ def main():
         return 1
     prepared = {}
     for build in sorted({e["build"] for e in entries}):
-        parameters = dict(zip(PARAMETER_NAMES, BUILDS[build]))
+        if build not in BUILDS:
+            print(f"FAIL build {build}: not in the build table")
+            prepared[build] = None
+            continue
+        parameters = dict(BUILDS[build])
         try:
             prepared[build] = backend.prepare(files, TOP, parameters, build_dir / f"build-{build}")
         except Exception as error:  # a build that does not compile fails all of its jobs

@@ -9,6 +9,7 @@ import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import ReadOnly, RisingEdge
 
+from builds import BUILDS
 from model.coherent import I, CardMemory, CoherentModel, E, M, STATE_NAMES
 
 from . import coverage
@@ -25,8 +26,18 @@ class BuildParams:
 
     @classmethod
     def from_env(cls):
-        text = os.environ.get("IVTB_BUILD", "16,8,16,16,256")
-        return cls(*[int(v) for v in text.split(",")])
+        """IVTB_BUILD names each parameter (NUM_PORTS=4,...); without it the
+        default build of the build table is taken."""
+        text = os.environ.get("IVTB_BUILD")
+        if text:
+            values = dict(item.split("=") for item in text.split(","))
+            values = {name: int(value) for name, value in values.items()}
+        else:
+            values = BUILDS["default"]
+        missing = [name for name in cls.NAMES if name not in values]
+        if missing:
+            raise ValueError(f"build parameters {', '.join(missing)} not given")
+        return cls(*[values[name] for name in cls.NAMES])
 
     @property
     def bank_bits(self):

@@ -1,17 +1,6 @@
 # -----------------------------------------------------------------------------
-# test_list.py : top-level builds and test lists
+# test_list.py : top-level test lists
 # -----------------------------------------------------------------------------
-
-# build: NUM_PORTS, NUM_BANKS, NUM_WAYS, NUM_MSHRS, NUM_SETS
-BUILDS = {
-    "default":     (16, 8, 16, 16, 256),
-    "performance": (16, 8, 16, 16, 32),
-    "small":       (4,  2, 8,  4,  16),
-    "mid":         (8,  4, 16, 8,  32),
-    "wide":        (16, 8, 16, 16, 16),
-    "narrow":      (4,  4, 12, 6,  16),
-    "waywait":     (8,  2, 8,  16, 16),
-}
 
 DIRECTED = [
     "FirstCredit",
@@ -46,6 +35,7 @@ REGISTERS = [
 TEST_MODULES = ["tests.test_top", "tests.test_regs"]
 
 
+# builds are named as in the build table
 def entry(build, test, seed=1, env=None, random_init=None, known_issue=None):
     return {"build": build, "test": test, "seed": seed, "env": env or {},
             "random_init": random_init, "known_issue": known_issue}

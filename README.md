@@ -74,7 +74,10 @@ checks. The targets run from the repository root.
 | `make synth`, `make pnr` | synthesis of the default build, layout of the layout build (not in CI) |
 
 The simulator, synthesis, layout and equivalence tools, their versions and the step each one
-runs are described in `tools/README.rst`. The four builds are defined in the `Makefile`.
+runs are described in `tools/README.rst`. Every build is defined once, in `builds.txt`, which the
+`Makefile` and the top-level test runners read. The four shipped builds (default, performance,
+layout and small) are linted, and the other rows are sizes that only the
+top-level tests run.
 
 ## Measured results
 
