@@ -1,8 +1,11 @@
 # -----------------------------------------------------------------------------
-# axi_memory.py : AXI4 memory slave with latency pipeline
+# axi_memory.py : AXI4 memory slave on cocotbext-axi channels
 # -----------------------------------------------------------------------------
 
 from collections import deque
+
+from cocotbext.axi import AxiARBus, AxiAWBus, AxiBBus, AxiRBus, AxiWBus
+from cocotbext.axi.axi_channels import AxiARSink, AxiAWSink, AxiBSource, AxiRSource, AxiWSink
 
 from model.coherent import join_beats, split_beats
 
@@ -17,6 +20,7 @@ class AxiMemoryConfig:
         self.write_latency = 20
         self.latency_jitter = 0
         self.ar_stall = 0.0
+        self.ar_interval = 1
         self.aw_stall = 0.0
         self.w_stall = 0.0
         self.r_gap = 0.0
@@ -29,16 +33,44 @@ class AxiMemoryConfig:
             setattr(self, key, value)
 
 
-class AxiMemory:
-    """One AXI4 slave of the card memory, cycle by cycle.
+# The package's sources drive X on their payload until the first transfer,
+# which a two-state simulator cannot take, so they start at zero instead.
+class ReadDataSource(AxiRSource):
+    _init_x = False
 
-    The package's RAM model serves one burst at a time, so reads are kept in
-    a pipeline of their own: every read is answered read_latency cycles after
-    its address is accepted, with any number outstanding. Read data is taken
-    from the shared memory when the address is accepted.
+
+class WriteResponseSource(AxiBSource):
+    _init_x = False
+
+
+class ReadBurst:
+    def __init__(self, ready, arid, line, beats, resp):
+        self.ready = ready
+        self.arid = arid
+        self.line = line
+        self.beats = beats
+        self.resp = resp
+        self.sent = 0
+
+
+class AxiMemory:
+    """One AXI4 slave of the card memory on the package's channel sinks and
+    sources. The AR, AW and W sinks accept addresses and data, the R and B
+    sources return data and responses, and this class holds what lies
+    between: any number of reads outstanding, each answered read_latency
+    cycles after its address, with jitter, stalls, held transfers and
+    injected errors.
+
+    Each sink records a transfer at the clock edge that makes it, and
+    sample() collects them in the read-only phase of the same cycle. Each
+    source is kept one item ahead of its bus, so a read burst goes out one
+    beat per cycle. An item queued in cycle c is on the bus from edge c + 1
+    at the earliest and transfers at edge c + 2, so reads and responses are
+    queued two cycles before their due edge. Read data is taken from the
+    shared memory when the address is accepted.
     """
 
-    def __init__(self, index, memory, num_banks, num_mshrs, config, rng, report):
+    def __init__(self, index, memory, num_banks, num_mshrs, config, rng, report, dut):
         self.index = index
         self.memory = memory
         self.num_banks = num_banks
@@ -47,6 +79,22 @@ class AxiMemory:
         self.config = config
         self.rng = rng
         self.report = report
+
+        # channels, held in reset by the bench until the block's reset ends
+        prefix = f"m{index}_axi"
+        self.ar = AxiARSink(AxiARBus.from_prefix(dut, prefix), dut.clk)
+        self.r = ReadDataSource(AxiRBus.from_prefix(dut, prefix), dut.clk)
+        self.aw = AxiAWSink(AxiAWBus.from_prefix(dut, prefix), dut.clk)
+        self.w = AxiWSink(AxiWBus.from_prefix(dut, prefix), dut.clk)
+        self.b = WriteResponseSource(AxiBBus.from_prefix(dut, prefix), dut.clk)
+        self.channels = (self.ar, self.r, self.aw, self.w, self.b)
+        for source in (self.r, self.b):
+            for signal in source.bus._signals.values():
+                if signal is not source.valid:
+                    signal.setimmediatevalue(0)
+        for channel in self.channels:
+            channel.log.setLevel("WARNING")
+
         self.held_lines = set()
         self.held_reads = set()
         self.error_beats = {}
@@ -64,22 +112,28 @@ class AxiMemory:
         self.reads = deque()
         self.read_ids = {}
         self.reads_by_line = {}
-        self.r_current = None
-        self.r_parked = []
+        self.r_open = []
+        self.r_queued = deque()
         self.aw_queue = deque()
         self.w_beats = []
         self.w_complete = deque()
         self.writes_by_line = {}
         self.b_queue = []
+        self.b_queued = deque()
+        for channel in self.channels:
+            channel.assert_reset(True)
+        self.r.clear()
+        self.b.clear()
         self.drive_values = self._idle()
-        self.r_hold = False
-        self.b_hold = False
+        self.stale = True
+
+    def release(self):
+        for channel in self.channels:
+            channel.assert_reset(False)
 
     @staticmethod
     def _idle():
-        return {"awready": 0, "wready": 0, "bvalid": 0, "bid": 0, "bresp": 0,
-                "arready": 0, "rvalid": 0, "rid": 0, "rdata": 0, "rresp": 0,
-                "rlast": 0}
+        return {"awready": 0, "wready": 0, "bvalid": 0, "arready": 0, "rvalid": 0}
 
     # -------------------------------------------------------------------------
     # Queries for tests
@@ -88,8 +142,8 @@ class AxiMemory:
         return len(self.read_ids)
 
     def idle(self):
-        return not (self.read_ids or self.r_parked or self.aw_queue or self.w_beats
-                    or self.writes_by_line or self.b_queue)
+        return not (self.read_ids or self.r_open or self.aw_queue or self.w_beats
+                    or self.writes_by_line or self.b_queue or self.b_queued)
 
     def line_of(self, addr):
         return addr >> 6
@@ -98,91 +152,153 @@ class AxiMemory:
         return (line >> self.bank_bits) & 1
 
     # -------------------------------------------------------------------------
-    # Drive
-    # -------------------------------------------------------------------------
-    def drive(self, cycle, in_reset):
-        if in_reset:
-            self.drive_values = self._idle()
-            return self.drive_values
-        cfg, rng = self.config, self.rng
-        out = self._idle()
-        out["arready"] = int(rng.random() >= cfg.ar_stall)
-        out["awready"] = int(rng.random() >= cfg.aw_stall)
-        out["wready"] = int(rng.random() >= cfg.w_stall)
-
-        # a presented beat or response stays until taken
-        previous = self.drive_values
-        if self.r_hold:
-            out.update({k: previous[k] for k in ("rvalid", "rid", "rdata", "rresp", "rlast")})
-        if self.b_hold:
-            out.update({k: previous[k] for k in ("bvalid", "bid", "bresp")})
-        if not self.r_hold:
-            self._pick_read(cycle, out)
-        if not self.b_hold:
-            ready = [b for b in self.b_queue if b[0] <= cycle and b[3] not in self.held_lines]
-            if ready and rng.random() >= cfg.b_gap:
-                first = min(ready, key=lambda b: (b[0], b[4]))
-                out.update(bvalid=1, bid=first[1], bresp=first[2])
-        self.drive_values = out
-        return out
-
-    def _pick_read(self, cycle, out):
-        cfg, rng = self.config, self.rng
-        # with interleave, a burst may be left after its first beat for another
-        if self.r_current is not None and cfg.interleave and self.r_current[4] == 1 \
-                and self._read_due(cycle) is not None and rng.random() < 0.5:
-            self.r_parked.append(self.r_current)
-            self.r_current = None
-        if self.r_current is None and self.r_parked and rng.random() < 0.5:
-            self.r_current = self.r_parked.pop(0)
-        position = self._read_due(cycle) if self.r_current is None else None
-        if position is not None:
-            _, arid, line, beats, resp = self.reads[position]
-            del self.reads[position]
-            self.r_current = [arid, line, beats, resp, 0]
-        if self.r_current is None and self.r_parked:
-            self.r_current = self.r_parked.pop(0)
-        if self.r_current is not None and rng.random() >= cfg.r_gap:
-            arid, _, beats, resp, beat = self.r_current
-            out.update(rvalid=1, rid=arid, rdata=beats[beat], rresp=resp[beat],
-                       rlast=int(beat == 1))
-
-    def _read_due(self, cycle):
-        # reads of lines in held_reads stay queued until the test lets them go
-        for position, entry in enumerate(self.reads):
-            if entry[0] > cycle:
-                return None
-            if entry[2] not in self.held_reads:
-                return position
-        return None
-
-    # -------------------------------------------------------------------------
-    # Sample: the transfers that the coming clock edge makes
+    # Sample: read-only phase of every cycle out of reset
     # -------------------------------------------------------------------------
     def sample(self, cycle, sig):
-        drv = self.drive_values
-        self.r_hold = bool(drv["rvalid"] and not sig["rready"])
-        self.b_hold = bool(drv["bvalid"] and not sig["bready"])
+        # transfers taken before the reset ended belong to no transaction
+        if self.stale:
+            for sink in (self.ar, self.aw, self.w):
+                sink.clear()
+            self.stale = False
+
+        drv = {
+            "arready": self._bit(self.ar.ready),
+            "awready": self._bit(self.aw.ready),
+            "wready": self._bit(self.w.ready),
+            "rvalid": self._bit(self.r.valid),
+            "bvalid": self._bit(self.b.valid),
+        }
+        self.drive_values = drv
+
+        # beats and responses that transfer at the coming edge
         if drv["rvalid"]:
             if sig["rready"]:
                 self._read_beat_taken(cycle)
             else:
                 self.r_stall_cycles += 1
-        if self.r_current is not None or self.reads or self.r_parked:
+        if self.r_queued or self.reads or self.r_open:
             self.r_busy_cycles += 1
         if drv["bvalid"] and sig["bready"]:
-            self._write_response_taken(cycle, drv["bid"])
-        if sig["arvalid"] and drv["arready"]:
-            self._address_read(cycle, sig)
-        if sig["awvalid"] and drv["awready"]:
-            self._address_write(cycle, sig)
-        if sig["wvalid"] and drv["wready"]:
-            self._write_beat(cycle, sig)
+            self._write_response_taken(cycle)
+
+        # transfers made at the edge that began this cycle
+        while not self.ar.empty():
+            self._address_read(cycle, self.ar.recv_nowait())
+        while not self.aw.empty():
+            self._address_write(cycle, self.aw.recv_nowait())
+        while not self.w.empty():
+            self._write_beat(cycle, self.w.recv_nowait())
+
+        # backpressure and gaps from the next edge on
+        cfg, rng = self.config, self.rng
+        # with ar_interval, arready opens about once an interval, never more than
+        # interval + 1 cycles apart
+        stall = rng.random() < cfg.ar_stall
+        self.ar.pause = stall or (cfg.ar_interval > 1 and cycle % cfg.ar_interval != 0)
+        self.aw.pause = rng.random() < cfg.aw_stall
+        self.w.pause = rng.random() < cfg.w_stall
+        self.r.pause = rng.random() < cfg.r_gap
+        self.b.pause = rng.random() < cfg.b_gap
+
+        if self.r.empty():
+            self._queue_read_beat(cycle)
+        if self.b.empty():
+            self._queue_response(cycle)
+
+    def _bit(self, handle):
+        try:
+            return int(handle.value)
+        except ValueError:
+            self.report(f"memory master {self.index}: {handle._name} is unknown")
+            return 0
+
+    def _field(self, transaction, name):
+        try:
+            return int(getattr(transaction, name))
+        except ValueError:
+            self.report(f"memory master {self.index}: m{self.index}_axi_{name} is unknown "
+                        f"in a transfer ({getattr(transaction, name)})")
+            return 0
 
     def _check(self, ok, message):
         if not ok:
             self.report(f"memory master {self.index}: {message}")
 
+    # -------------------------------------------------------------------------
+    # Read data
+    # -------------------------------------------------------------------------
+    def _queue_read_beat(self, cycle):
+        burst = None
+        due = self._read_due(cycle)
+        # with interleave, a burst may be left after its first beat for another
+        if self.r_open and not (self.config.interleave and due is not None
+                                and self.rng.random() < 0.5):
+            burst = self.r_open.pop(0)
+        elif due is not None:
+            burst = self.reads[due]
+            del self.reads[due]
+        elif self.r_open:
+            burst = self.r_open.pop(0)
+        if burst is None:
+            return
+        beat = burst.sent
+        item = self.r._transaction_obj()
+        item.rid = burst.arid
+        item.rdata = burst.beats[beat]
+        item.rresp = burst.resp[beat]
+        item.rlast = int(beat == 1)
+        self.r.send_nowait(item)
+        self.r_queued.append((burst, beat))
+        burst.sent += 1
+        if burst.sent < 2:
+            self.r_open.append(burst)
+
+    def _read_due(self, cycle):
+        # reads of lines in held_reads stay queued until the test lets them go
+        for position, burst in enumerate(self.reads):
+            if burst.ready - 2 > cycle:
+                return None
+            if burst.line not in self.held_reads:
+                return position
+        return None
+
+    def _read_beat_taken(self, cycle):
+        if not self.r_queued:
+            self._check(False, "read data valid with no beat queued")
+            return
+        burst, beat = self.r_queued.popleft()
+        self.read_beats += 1
+        if beat == 1:
+            del self.read_ids[burst.arid]
+            del self.reads_by_line[burst.line]
+
+    # -------------------------------------------------------------------------
+    # Write responses
+    # -------------------------------------------------------------------------
+    def _queue_response(self, cycle):
+        ready = [b for b in self.b_queue if b[0] - 2 <= cycle and b[3] not in self.held_lines]
+        if not ready:
+            return
+        first = min(ready, key=lambda b: (b[0], b[4]))
+        self.b_queue.remove(first)
+        item = self.b._transaction_obj()
+        item.bid = first[1]
+        item.bresp = first[2]
+        self.b.send_nowait(item)
+        self.b_queued.append(first)
+
+    def _write_response_taken(self, cycle):
+        if not self.b_queued:
+            self._check(False, "write response valid with no response queued")
+            return
+        _, _, _, line, _ = self.b_queued.popleft()
+        self.writes_by_line.pop(line, None)
+        for watcher in self.watchers:
+            watcher("write_done", self.index, line, cycle)
+
+    # -------------------------------------------------------------------------
+    # Addresses and write data
+    # -------------------------------------------------------------------------
     def _check_line_master(self, kind, line, axi_id, bank_lsb, entry_bits, entry_limit):
         bank = line & (self.num_banks - 1)
         self._check(self.master_of(line) == self.index,
@@ -193,13 +309,14 @@ class AxiMemory:
         self._check(axi_id & ((1 << entry_bits) - 1) < entry_limit,
                     f"{kind} id {axi_id:#x} names entry beyond {entry_limit - 1}")
 
-    def _address_read(self, cycle, sig):
-        addr, arid = sig["araddr"], sig["arid"]
+    def _address_read(self, cycle, ar):
+        addr, arid = self._field(ar, "araddr"), self._field(ar, "arid")
+        arlen, arsize, arburst = (self._field(ar, name) for name in ("arlen", "arsize", "arburst"))
         line = self.line_of(addr)
         self._check(addr & 0x3F == 0, f"read address {addr:#x} not line aligned")
-        self._check(sig["arlen"] == 1 and sig["arsize"] == 5 and sig["arburst"] == BURST_INCR,
+        self._check(arlen == 1 and arsize == 5 and arburst == BURST_INCR,
                     f"read of {addr:#x} is not one INCR burst of two 32-byte beats "
-                    f"(len {sig['arlen']}, size {sig['arsize']}, burst {sig['arburst']})")
+                    f"(len {arlen}, size {arsize}, burst {arburst})")
         self._check_line_master("read", line, arid, 4, 4, self.num_mshrs)
         self._check(arid not in self.read_ids,
                     f"read id {arid:#x} reused while outstanding (line {line:#x})")
@@ -217,15 +334,14 @@ class AxiMemory:
                 resp = [RESP_SLVERR, RESP_SLVERR]
         beats = split_beats(self.memory.peek(line))
         jitter = self.rng.randint(0, self.config.latency_jitter) if self.config.latency_jitter else 0
-        ready = cycle + self.config.read_latency + jitter
-        entry = (ready, arid, line, beats, resp)
+        burst = ReadBurst(cycle + self.config.read_latency + jitter, arid, line, beats, resp)
         if jitter:
             position = len(self.reads)
-            while position and self.reads[position - 1][0] > ready:
+            while position and self.reads[position - 1].ready > burst.ready:
                 position -= 1
-            self.reads.insert(position, entry)
+            self.reads.insert(position, burst)
         else:
-            self.reads.append(entry)
+            self.reads.append(burst)
         self.read_ids[arid] = line
         self.reads_by_line[line] = arid
         self.reads_accepted += 1
@@ -233,21 +349,12 @@ class AxiMemory:
         for watcher in self.watchers:
             watcher("read", self.index, line, cycle)
 
-    def _read_beat_taken(self, cycle):
-        arid, line, _, _, beat = self.r_current
-        self.read_beats += 1
-        if beat == 1:
-            self.r_current = None
-            del self.read_ids[arid]
-            del self.reads_by_line[line]
-        else:
-            self.r_current[4] = 1
-
-    def _address_write(self, cycle, sig):
-        addr, awid = sig["awaddr"], sig["awid"]
+    def _address_write(self, cycle, aw):
+        addr, awid = self._field(aw, "awaddr"), self._field(aw, "awid")
+        awlen, awsize, awburst = (self._field(aw, name) for name in ("awlen", "awsize", "awburst"))
         line = self.line_of(addr)
         self._check(addr & 0x3F == 0, f"write address {addr:#x} not line aligned")
-        self._check(sig["awlen"] == 1 and sig["awsize"] == 5 and sig["awburst"] == BURST_INCR,
+        self._check(awlen == 1 and awsize == 5 and awburst == BURST_INCR,
                     f"write of {addr:#x} is not one INCR burst of two 32-byte beats")
         self._check_line_master("write", line, awid, 3, 3, 8)
         self._check(line not in self.writes_by_line,
@@ -263,13 +370,15 @@ class AxiMemory:
             watcher("write", self.index, line, cycle)
         self._pair_writes(cycle)
 
-    def _write_beat(self, cycle, sig):
-        self._check(sig["wstrb"] == (1 << 32) - 1, f"write strobes {sig['wstrb']:#x} not full")
-        self.w_beats.append((sig["wdata"], sig["wuser"], sig["wlast"]))
+    def _write_beat(self, cycle, w):
+        wdata, wstrb, wlast, wuser = (self._field(w, name)
+                                      for name in ("wdata", "wstrb", "wlast", "wuser"))
+        self._check(wstrb == (1 << 32) - 1, f"write strobes {wstrb:#x} not full")
+        self.w_beats.append((wdata, wuser, wlast))
         if len(self.w_beats) == 1:
-            self._check(not sig["wlast"], "write beat 0 carries wlast")
+            self._check(not wlast, "write beat 0 carries wlast")
         else:
-            self._check(sig["wlast"], "write beat 1 lacks wlast")
+            self._check(wlast, "write beat 1 lacks wlast")
             self.w_complete.append(self.w_beats)
             self.w_beats = []
         self._pair_writes(cycle)
@@ -286,13 +395,3 @@ class AxiMemory:
             self.write_errors += int(error)
             self.b_queue.append((cycle + self.config.write_latency, awid,
                                  RESP_SLVERR if error else RESP_OKAY, line, cycle))
-
-    def _write_response_taken(self, cycle, bid):
-        for position, entry in enumerate(self.b_queue):
-            if entry[1] == bid:
-                del self.b_queue[position]
-                self.writes_by_line.pop(entry[3], None)
-                for watcher in self.watchers:
-                    watcher("write_done", self.index, entry[3], cycle)
-                return
-        self._check(False, f"write response {bid:#x} has no write")

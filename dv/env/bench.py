@@ -79,7 +79,7 @@ class L2Bench:
                            self.fail, listener=self) for p in range(params.ports)]
         self.mem_config = AxiMemoryConfig()
         self.masters = [AxiMemory(m, self.memory, params.banks, params.mshrs, self.mem_config,
-                                  random.Random(self.rng.getrandbits(32)), self.fail)
+                                  random.Random(self.rng.getrandbits(32)), self.fail, dut)
                         for m in range(2)]
         for master in self.masters:
             master.watchers.append(self._memory_event)
@@ -154,6 +154,8 @@ class L2Bench:
     def release_reset(self):
         self.rst_n = 1
         self.in_reset = False
+        for master in self.masters:
+            master.release()
         self.last_progress = self.cycle
         self.release_cycle = self.cycle
         self.credit_deadline = self.cycle + self.params.sets + 17
@@ -186,13 +188,11 @@ class L2Bench:
     def _drive(self):
         cycle, in_reset = self.cycle, self.in_reset
         ports = [bfm.drive(cycle, in_reset) for bfm in self.bfms]
-        mems = [master.drive(cycle, in_reset) for master in self.masters]
-        self.pins.write(self.rst_n, ports, mems)
+        self.pins.write(self.rst_n, ports)
 
     def _sample(self):
         cycle = self.cycle
-        irq = self.pins.read(self.ports_out, self.masters_out,
-                             [m.drive_values for m in self.masters])
+        irq = self.pins.read(self.ports_out, self.masters_out)
         self.irq = irq
         if self.in_reset:
             self._check_quiet_in_reset()

@@ -44,12 +44,8 @@ ENG_SNP_FIELDS = [
     ("snp_line", "eng_snp_line", 34),
 ]
 
-AXI_INPUTS = ["awready", "wready", "bvalid", "bid", "bresp", "arready",
-              "rvalid", "rid", "rdata", "rresp", "rlast"]
+# the memory slaves own the other AXI signals through their channel objects
 AXI_CONTROL_OUTPUTS = ["awvalid", "wvalid", "bready", "arvalid", "rready"]
-AXI_AR_FIELDS = ["arid", "araddr", "arlen", "arsize", "arburst"]
-AXI_AW_FIELDS = ["awid", "awaddr", "awlen", "awsize", "awburst"]
-AXI_W_FIELDS = ["wdata", "wstrb", "wlast", "wuser"]
 
 HOST_IDLE_INPUTS = {
     "s_axi_awvalid": 0, "s_axi_awid": 0, "s_axi_awaddr": 0, "s_axi_awlen": 0,
@@ -130,19 +126,16 @@ class HdlPins:
             result[field] = values
         return result
 
-    def write(self, rst_n, ports, masters):
+    def write(self, rst_n, ports):
         self.put("rst_n", rst_n)
         for field, name, width in ENG_INPUTS:
             self.put(name, pack([p[field] for p in ports], width))
-        for index, mem in enumerate(masters):
-            for field in AXI_INPUTS:
-                self.put(f"m{index}_axi_{field}", mem[field])
 
     def write_idle_host(self):
         for name, value in HOST_IDLE_INPUTS.items():
             self.put(name, value)
 
-    def read(self, ports_out, masters_out, drives_mem):
+    def read(self, ports_out, masters_out):
         n = self.num_ports
         control = {field: unpack(self.get(name), 1, n) for field, name in ENG_CONTROL_OUTPUTS}
         any_rsp = any(control["rsp_valid"])
@@ -163,14 +156,4 @@ class HdlPins:
             prefix = f"m{index}_axi_"
             for field in AXI_CONTROL_OUTPUTS:
                 out[field] = self.get(prefix + field)
-            drive = drives_mem[index]
-            if out["arvalid"] and drive["arready"]:
-                for field in AXI_AR_FIELDS:
-                    out[field] = self.get(prefix + field)
-            if out["awvalid"] and drive["awready"]:
-                for field in AXI_AW_FIELDS:
-                    out[field] = self.get(prefix + field)
-            if out["wvalid"] and drive["wready"]:
-                for field in AXI_W_FIELDS:
-                    out[field] = self.get(prefix + field)
         return self.get("irq")

@@ -79,6 +79,14 @@ runs are described in `tools/README.rst`. Every build is defined once, in `build
 layout and small) are linted, and the other rows are sizes that only the
 top-level tests run.
 
+The top-level testbench models each card-memory port with an AXI4 slave built on the AXI
+channel sinks and sources of cocotbext-axi (AR, AW and W sinks, R and B sources). The package's
+own RAM model (`AxiRam`) takes one read burst at a time and answers it at once, so it can neither
+keep many reads outstanding nor hold them for the 60-cycle latency. The testbench keeps that part
+itself: every read is answered 60 cycles after its address with any number outstanding, with
+optional latency jitter, backpressure on every channel, interleaved read bursts, read and write
+error responses, held transfers and per-master statistics.
+
 ## Measured results
 
 The results below were measured by the make target named in each row, on the performance build
