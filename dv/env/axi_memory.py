@@ -97,6 +97,7 @@ class AxiMemory:
 
         self.held_lines = set()
         self.held_reads = set()
+        self.ar_closed = False
         self.error_beats = {}
         self.reset()
         self.max_reads_outstanding = 0
@@ -194,7 +195,8 @@ class AxiMemory:
         # with ar_interval, arready opens about once an interval, never more than
         # interval + 1 cycles apart
         stall = rng.random() < cfg.ar_stall
-        self.ar.pause = stall or (cfg.ar_interval > 1 and cycle % cfg.ar_interval != 0)
+        self.ar.pause = stall or self.ar_closed or \
+            (cfg.ar_interval > 1 and cycle % cfg.ar_interval != 0)
         self.aw.pause = rng.random() < cfg.aw_stall
         self.w.pause = rng.random() < cfg.w_stall
         self.r.pause = rng.random() < cfg.r_gap

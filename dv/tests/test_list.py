@@ -31,8 +31,15 @@ REGISTERS = [
     "PartitionClasses",
 ]
 
+PREFETCH = [
+    "PrefetchScan",
+    "PrefetchPromotion",
+    "PrefetchStreamingOn",
+    "PrefetchStreamingOff",
+]
+
 # cocotb modules that hold the tests above
-TEST_MODULES = ["tests.test_top", "tests.test_regs"]
+TEST_MODULES = ["tests.test_top", "tests.test_regs", "tests.test_prefetch"]
 
 
 # builds are named as in the build table
@@ -42,7 +49,13 @@ def entry(build, test, seed=1, env=None, random_init=None, known_issue=None):
 
 
 # known issues: test name -> reason; a failing test listed here does not fail the run
-KNOWN_ISSUES = {}
+KNOWN_ISSUES = {
+    "PrefetchScan": "prefetcher not built in this release, so no line is read ahead of demand",
+    "PrefetchPromotion": "prefetcher not built in this release, so no stream is confirmed",
+    "PrefetchStreamingOn": "prefetcher not built in this release, so no line is read ahead of "
+                           "demand",
+    "PrefetchRandom": "prefetcher not built in this release, so no line is read ahead of demand",
+}
 
 MAIN = (
     [entry("small", test) for test in DIRECTED]
@@ -67,6 +80,11 @@ MAIN = (
         entry("default", "ErrorBurst"),
         entry("mid", "ErrorCodes"),
         entry("mid", "PartitionClasses"),
+    ]
+    + [entry("performance", test) for test in PREFETCH]
+    + [
+        entry("mid", "PrefetchRandom", seed=71, env={"IVTB_OPS": "200"}),
+        entry("wide", "PrefetchRandom", seed=72, env={"IVTB_OPS": "120"}),
     ]
 )
 
