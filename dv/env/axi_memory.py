@@ -62,7 +62,8 @@ class AxiMemory:
     injected errors.
 
     Each sink records a transfer at the clock edge that makes it, and
-    sample() collects them in the read-only phase of the same cycle. Each
+    sample() collects them in the read-only phase of the same cycle (a read
+    address held back by pacing keeps the cycle it arrived in). Each
     source is kept one item ahead of its bus, so a read burst goes out one
     beat per cycle. An item queued in cycle c is on the bus from edge c + 1
     at the earliest and transfers at edge c + 2, so reads and responses are
@@ -125,6 +126,7 @@ class AxiMemory:
             channel.assert_reset(True)
         self.r.clear()
         self.b.clear()
+        self.ar_arrivals = deque()
         self.drive_values = self._idle()
         self.stale = True
 
@@ -143,8 +145,8 @@ class AxiMemory:
         return len(self.read_ids)
 
     def idle(self):
-        return not (self.read_ids or self.r_open or self.aw_queue or self.w_beats
-                    or self.writes_by_line or self.b_queue or self.b_queued)
+        return not (self.read_ids or self.r_open or self.ar_arrivals or self.aw_queue
+                    or self.w_beats or self.writes_by_line or self.b_queue or self.b_queued)
 
     def line_of(self, addr):
         return addr >> 6
@@ -160,6 +162,7 @@ class AxiMemory:
         if self.stale:
             for sink in (self.ar, self.aw, self.w):
                 sink.clear()
+            self.ar_arrivals.clear()
             self.stale = False
 
         drv = {
@@ -183,20 +186,27 @@ class AxiMemory:
             self._write_response_taken(cycle)
 
         # transfers made at the edge that began this cycle
-        while not self.ar.empty():
-            self._address_read(cycle, self.ar.recv_nowait())
+        while len(self.ar_arrivals) < self.ar.count():
+            self.ar_arrivals.append(cycle)
+        cfg = self.config
+        paced = cfg.ar_interval > 1
+        if not paced or cycle % cfg.ar_interval == 0:
+            while not self.ar.empty():
+                self._address_read(self.ar_arrivals.popleft(), self.ar.recv_nowait())
         while not self.aw.empty():
             self._address_write(cycle, self.aw.recv_nowait())
         while not self.w.empty():
             self._write_beat(cycle, self.w.recv_nowait())
 
+        # Pacing holds at most one read address in the sink, which drops arready
+        # until the address is taken out in the next cycle that is a multiple of
+        # ar_interval. Pause alone cannot do this, since the sink applies a
+        # pause one or two edges late, which opens arready for two cycles.
+        self.ar.queue_occupancy_limit = 1 if paced else -1
+
         # backpressure and gaps from the next edge on
-        cfg, rng = self.config, self.rng
-        # with ar_interval, arready opens about once an interval, never more than
-        # interval + 1 cycles apart
-        stall = rng.random() < cfg.ar_stall
-        self.ar.pause = stall or self.ar_closed or \
-            (cfg.ar_interval > 1 and cycle % cfg.ar_interval != 0)
+        rng = self.rng
+        self.ar.pause = rng.random() < cfg.ar_stall or self.ar_closed
         self.aw.pause = rng.random() < cfg.aw_stall
         self.w.pause = rng.random() < cfg.w_stall
         self.r.pause = rng.random() < cfg.r_gap

@@ -248,28 +248,29 @@ class PrefetchPromotion(PrefetchTest):
     read becomes the stream's last read, and the prefetches of S+17 to S+20
     stay inside the block behind it. Background ports then keep four misses
     each outstanding on master 0, in banks other than bank 1, and master 0
-    opens again, taking about one read address every 4 cycles. Demand reads
-    go first, so the prefetches wait as long as this traffic lasts. Port 0
+    opens again, taking one read address every 4 cycles. Demand reads go
+    first, so the prefetches wait as long as this traffic lasts. Port 0
     then reads S+17 (bank 1), which joins its prefetch fill, and must see
-    its first data beat within 340 cycles.
+    its first data beat within 290 cycles.
 
     The bound follows from the memory and the queueing:
       10   acceptance to the join in the bank (port 3, crossbar 1, bank
            stages to the lock check 4, a replay 2)
-      245  the raised read waits behind at most the 48 demand reads of the
+      198  the raised read waits behind at most the 48 demand reads of the
            background (12 ports with 4 each) and goes out at the 49th
-           opening of arready, which opens at most 5 cycles apart
+           opening of arready, which opens every 4 cycles, 2 cycles after
+           the memory takes the previous address out
       60   memory read latency
       4    read data beats of reads issued just before it
       14   fill buffer to the first response beat, the read-hit budget
-    or 333 cycles, rounded up to 340. Without the raise to demand priority
+    or 286 cycles, rounded up to 290. Without the raise to demand priority
     the read would wait until the background stops, which this test holds
     off for four times the bound."""
 
     distance = 4
     read_interval = 4
     background_depth = 4
-    bound = 340
+    bound = 290
 
     async def body(self):
         bench, p = self.bench, self.params
@@ -325,7 +326,7 @@ class PrefetchPromotion(PrefetchTest):
                     f"precondition: line S+16 ({last:#x}) was not read on its own demand")
         window_start = bench.cycle - 200
         taken = sum(1 for c, m, _, _ in self.reads.reads if m == 0 and c >= window_start)
-        self.expect(taken >= 0.9 * 200 / (self.read_interval + 1),
+        self.expect(taken >= 0.9 * 200 / self.read_interval,
                     f"precondition: master 0 took only {taken} read addresses in 200 cycles")
         self.expect(not self.reads.reads_of(target),
                     f"precondition: line S+17 ({target:#x}) was read before its demand, so "
