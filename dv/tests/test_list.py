@@ -33,6 +33,7 @@ REGISTERS = [
 
 PREFETCH = [
     "PrefetchScan",
+    "PrefetchScanDescending",
     "PrefetchPromotion",
     "PrefetchStreamingOn",
     "PrefetchStreamingOff",
@@ -51,6 +52,8 @@ def entry(build, test, seed=1, env=None, random_init=None, known_issue=None):
 # known issues: test name -> reason; a failing test listed here does not fail the run
 KNOWN_ISSUES = {
     "PrefetchScan": "prefetcher not built in this release, so no line is read ahead of demand",
+    "PrefetchScanDescending": "prefetcher not built in this release, so no line is read ahead "
+                              "of demand",
     "PrefetchPromotion": "prefetcher not built in this release, so no stream is confirmed",
     "PrefetchStreamingOn": "prefetcher not built in this release, so no line is read ahead of "
                            "demand",

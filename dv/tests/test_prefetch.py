@@ -64,14 +64,16 @@ class ReadLog:
         cycles = [c for c, _ in self.reads_of(line, since)]
         return min(cycles) if cycles else None
 
-    def window_faults(self, distance, since=0, descending=False):
-        """Prefetch reads of a line L with no demand of a line L - d (or
-        L + d for descending streams), 1 <= d <= distance, accepted before
-        the read."""
+    def window_faults(self, distance, since=0, direction=1):
+        """Prefetch reads of a line L with no demand of a line L - d accepted
+        before the read, 1 <= d <= distance, taking d as L - M for ascending
+        streams (direction 1), M - L for descending ones (-1) and either for
+        both (0)."""
         faults = []
         for cycle, master, line in self.prefetches(since):
-            anchored = any(1 <= (abs(line - other) if descending else line - other) <= distance
-                           and accepted < cycle for accepted, other, _ in self.demands)
+            anchored = any(1 <= ((line - other) * direction if direction else abs(line - other))
+                           <= distance and accepted < cycle
+                           for accepted, other, _ in self.demands)
             if not anchored:
                 faults.append((cycle, master, line))
         return faults
@@ -127,7 +129,7 @@ class PrefetchScan(PrefetchTest):
     lines must find their line already read ahead (a prefetcher that trains
     on misses alone still covers DISTANCE of every DISTANCE + 1 lines), every
     prefetch
-    must lie within DISTANCE lines above a demand accepted before it, no
+    must lie within DISTANCE lines ahead of a demand accepted before it, no
     line may be read twice, lines the cache already held must not be read
     at all, and the mean demand latency must fall below that of the phase
     without prefetch. Lines prefetched past the end of a run must then be
@@ -140,11 +142,13 @@ class PrefetchScan(PrefetchTest):
     distance = 6
     training = 8
     min_prefetched = 0.5
+    direction = 1
 
     def run_of(self, phase, engine):
         # runs of different engines and phases start in different sets
         base = 0x20000 + phase * 0x4030 + engine * 0x440
-        return [base + offset for offset in range(self.run_lines)]
+        lines = [base + offset for offset in range(self.run_lines)]
+        return lines if self.direction > 0 else lines[::-1]
 
     def read_ahead(self, request, since):
         first = self.reads.first_read(request.line, since)
@@ -203,9 +207,9 @@ class PrefetchScan(PrefetchTest):
         self.expect(fraction >= self.min_prefetched,
                     f"only {len(early)} of {len(counted)} demands after training found their "
                     f"line read ahead, expected at least {self.min_prefetched:.0%}")
-        faults = self.reads.window_faults(self.distance, start)
+        faults = self.reads.window_faults(self.distance, start, self.direction)
         self.expect(not faults, f"{len(faults)} prefetch reads lie more than DISTANCE "
-                                f"{self.distance} lines above every earlier demand, first "
+                                f"{self.distance} lines ahead of every earlier demand, first "
                                 f"line {faults[0][2]:#x} at cycle {faults[0][0]}"
                                 if faults else "")
         counts = Counter(line for cycle, _, line, _ in self.reads.reads if cycle >= start)
@@ -222,7 +226,7 @@ class PrefetchScan(PrefetchTest):
         # lines prefetched past the end of each run
         await self.set_prefetch(False, self.distance)
         beyond = sorted(line for _, _, line in prefetches
-                        if any(run[-1].line < line <= run[-1].line + self.distance
+                        if any(0 < (line - run[-1].line) * self.direction <= self.distance
                                for run in on))
         self.expect(bool(beyond), "no line past the end of a run was prefetched")
         snoops = sum(b.snoop_count for b in bench.bfms)
@@ -234,6 +238,14 @@ class PrefetchScan(PrefetchTest):
             self.expect(not item.op.request.miss, f"prefetched line {line:#x} missed")
         self.expect(sum(b.snoop_count for b in bench.bfms) == snoops,
                     "a demand for a prefetched line snooped an L1")
+
+
+@pyuvm.test()
+class PrefetchScanDescending(PrefetchScan):
+    """PrefetchScan with every run read from its highest line down, so each
+    stream is confirmed as descending and prefetches below its last read."""
+
+    direction = -1
 
 
 # =============================================================================
@@ -489,14 +501,14 @@ class PrefetchRandom(RandomBase):
         await bench.wait_until(lambda: all(s.traffic.done() for s in seqs))
 
         prefetches = reads.prefetches()
-        faults = reads.window_faults(distance, descending=True)
+        faults = reads.window_faults(distance, direction=0)
         print(f"IVTB_METRIC prefetch_reads={len(prefetches)} distance={distance}")
         apb.stop()
         if not prefetches:
             bench.fail("prefetcher on, but no line was read ahead of demand")
         if faults:
             bench.fail(f"{len(faults)} prefetch reads lie more than DISTANCE {distance} lines "
-                       f"above every earlier demand, first line {faults[0][2]:#x}")
+                       f"from every earlier demand, first line {faults[0][2]:#x}")
 
     async def scan(self, port, lines):
         gap_rng = random.Random(self.seed * 31 + port)
