@@ -34,6 +34,7 @@ REGISTERS = [
 PREFETCH = [
     "PrefetchScan",
     "PrefetchScanDescending",
+    "PrefetchResetMidScan",
     "PrefetchPromotion",
     "PrefetchStreamingOn",
     "PrefetchStreamingOff",
@@ -54,6 +55,8 @@ KNOWN_ISSUES = {
     "PrefetchScan": "prefetcher not built in this release, so no line is read ahead of demand",
     "PrefetchScanDescending": "prefetcher not built in this release, so no line is read ahead "
                               "of demand",
+    "PrefetchResetMidScan": "prefetcher not built in this release, so no line is read ahead "
+                            "of demand",
     "PrefetchPromotion": "prefetcher not built in this release, so no stream is confirmed",
     "PrefetchStreamingOn": "prefetcher not built in this release, so no line is read ahead of "
                            "demand",

@@ -102,6 +102,10 @@ class PrefetchTest(DirectedTest):
     def latency(self, request):
         return request.first_beat_cycle - request.accept_cycle
 
+    def read_ahead(self, request, since):
+        first = self.reads.first_read(request.line, since)
+        return first is not None and first < request.accept_cycle
+
     async def scan(self, port, lines, gap):
         """Reads the lines in order, each after the previous one completed and
         gap cycles passed; returns the requests."""
@@ -149,10 +153,6 @@ class PrefetchScan(PrefetchTest):
         base = 0x20000 + phase * 0x4030 + engine * 0x440
         lines = [base + offset for offset in range(self.run_lines)]
         return lines if self.direction > 0 else lines[::-1]
-
-    def read_ahead(self, request, since):
-        first = self.reads.first_read(request.line, since)
-        return first is not None and first < request.accept_cycle
 
     def after_training(self, requests):
         return [r for run in requests for r in run[self.training:]]
@@ -246,6 +246,63 @@ class PrefetchScanDescending(PrefetchScan):
     stream is confirmed as descending and prefetches below its last read."""
 
     direction = -1
+
+
+@pyuvm.test()
+class PrefetchResetMidScan(PrefetchTest):
+    """Four engines scan with the prefetcher at DISTANCE 8 and the block is
+    reset while prefetch reads are outstanding. After the reset PF_CTRL
+    reads 0 and a new scan reads no line ahead of its demand, so nothing
+    trained or queued before the reset survives it. With the prefetcher
+    enabled again, a third scan is prefetched as in PrefetchScan."""
+
+    engines = 4
+    run_lines = 48
+    distance = 8
+    min_prefetched = 0.5
+
+    def run_of(self, phase, engine):
+        base = 0x60000 + phase * 0x4030 + engine * 0x440
+        return [base + offset for offset in range(self.run_lines)]
+
+    async def body(self):
+        bench, p = self.bench, self.params
+        engines = range(min(self.engines, p.ports - 1))
+
+        await self.set_prefetch(True, self.distance)
+        tasks = [cocotb.start_soon(self.scan(e, self.run_of(0, e), 4)) for e in engines]
+        await bench.wait_until(lambda: len(self.reads.prefetches()) >= 12, 3000,
+                               "twelve prefetch reads before the reset")
+        await bench.cycles(20)
+        outstanding = sum(m.outstanding_reads() for m in bench.masters)
+        for task in tasks:
+            task.cancel()
+        await bench.reset(12)
+        await bench.cycles(p.sets + 20)
+
+        value = await self.apb.read(regs.PF_CTRL)
+        self.expect(value == 0, f"PF_CTRL reads {value:#x} after the reset, expected 0")
+        start = bench.cycle
+        await self.scan_together([(e, self.run_of(1, e)) for e in engines], 8)
+        ahead = self.reads.prefetches(start)
+        self.expect(not ahead, f"after the reset {len(ahead)} lines were read ahead of demand, "
+                               f"first {ahead[0][2]:#x}" if ahead else "")
+
+        await self.set_prefetch(True, self.distance)
+        start = bench.cycle
+        runs = await self.scan_together([(e, self.run_of(2, e)) for e in engines], 8)
+        counted = [r for run in runs for r in run[8:]]
+        early = [r for r in counted if self.read_ahead(r, start)]
+        fraction = len(early) / len(counted)
+        print(f"IVTB_METRIC reads_outstanding_at_reset={outstanding} "
+              f"prefetched_ahead_after_reset={fraction:.3f}")
+        self.expect(fraction >= self.min_prefetched,
+                    f"after the reset only {len(early)} of {len(counted)} demands found their "
+                    f"line read ahead, expected at least {self.min_prefetched:.0%}")
+        faults = self.reads.window_faults(self.distance, start)
+        self.expect(not faults, f"{len(faults)} prefetch reads lie more than DISTANCE "
+                                f"{self.distance} lines ahead of every earlier demand"
+                                if faults else "")
 
 
 # =============================================================================

@@ -116,8 +116,8 @@ The results below were measured by the make target named in each row, on the per
 - RAS scrubbing, clean and invalidate sweeps, and error injection: not built. Their registers
   and the bump-pointer registers are plain storage.
 - Prefetcher: not built. No prefetch reads are issued, so the prefetch tests `PrefetchScan`,
-  `PrefetchScanDescending`, `PrefetchPromotion`, `PrefetchStreamingOn` and `PrefetchRandom`
-  fail and are listed as known issues of the test list.
+  `PrefetchScanDescending`, `PrefetchResetMidScan`, `PrefetchPromotion`, `PrefetchStreamingOn`
+  and `PrefetchRandom` fail and are listed as known issues of the test list.
 - The probe-latency, probe-throughput and pinned-line targets are not measured, because the
   hash engine and the pin table are not in the datapath.
 - Coverage is below the 90% line target (87.5% on the small and mid builds, measured before
