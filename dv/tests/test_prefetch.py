@@ -215,7 +215,7 @@ class PrefetchScan(PrefetchTest):
         counts = Counter(line for cycle, _, line, _ in self.reads.reads if cycle >= start)
         twice = sorted(line for line, count in counts.items() if count > 1)
         self.expect(not twice, f"line {twice[0]:#x} read {counts[twice[0]]} times from memory "
-                               f"while the cache held it" if twice else "")
+                               f"in one scan" if twice else "")
         for line in resident:
             self.expect(not self.reads.reads_of(line, start),
                         f"line {line:#x}, present in the cache, was read from memory")
