@@ -1,9 +1,10 @@
 // -----------------------------------------------------------------------------
-// iv_io.sv : host DMA port, held idle in this release
+// iv_io.sv : host DMA port, AXI4 slave to line operations
 // -----------------------------------------------------------------------------
 
 module iv_io
   import iv_pkg::*;
+  import iv_io_pkg::*;
 #(
     parameter int NUM_BANKS = 8
 ) (
@@ -16,49 +17,265 @@ module iv_io
           iv_err_if.src   err
 );
 
-  // The host port is not built yet. Its AXI ready signals stay low so that no
-  // transfer is ever accepted, and it offers nothing to the banks.
+  // write bursts, read bursts, read line slots and buffered line operations;
+  // SLOTS matches the crossbar's room for host messages per bank
+  localparam int W_BURSTS = 8;
+  localparam int R_BURSTS = 8;
+  localparam int R_LINES = 16;
+  localparam int SLOTS = 8;
+  localparam int W_INDEX_W = $clog2(W_BURSTS);
+  localparam int R_SLOT_W = $clog2(R_LINES);
 
   // ---------------------------------------------------------------------------
-  // AXI slave
+  // Acceptance gate
   // ---------------------------------------------------------------------------
-  assign axi.awready = 1'b0;
-  assign axi.wready  = 1'b0;
-  assign axi.arready = 1'b0;
-  assign axi.bvalid  = 1'b0;
-  assign axi.bid     = '0;
-  assign axi.bresp   = 2'b00;
-  assign axi.rvalid  = 1'b0;
-  assign axi.rid     = '0;
-  assign axi.rdata   = '0;
-  assign axi.rresp   = 2'b00;
-  assign axi.rlast   = 1'b0;
+  // Nothing is accepted in reset or before the block is ready. A refused
+  // burst waits for its error event to leave before the next address of its
+  // channel is taken.
+  logic open;
+  logic aw_error_pending;
+  logic ar_error_pending;
 
-  // ---------------------------------------------------------------------------
-  // Crossbar side
-  // ---------------------------------------------------------------------------
-  assign xbar.req_valid    = '0;
-  assign xbar.req_beat     = '0;
-  assign xbar.req_enq      = 1'b0;
-  assign xbar.req_enq_bank = '0;
-  assign xbar.rsp_ready    = 1'b1;
-  assign xbar.delivered    = '0;
-  assign xbar.snp_ready    = 1'b1;
-  assign xbar.snpr_valid   = 1'b0;
-  assign xbar.snpr_beat    = '0;
+  assign open = rst_n && block_ready;
 
-  assign err.valid         = 1'b0;
-  assign err.event_data    = '0;
+  // ===========================================================================
+  // Write side
+  // ===========================================================================
+  logic                   wr_op_valid;
+  logic                   wr_op_ready;
+  logic [LINE_ADDR_W-1:0] wr_op_line;
+  logic [ 2*BEAT_W-1:0]   wr_op_data;
+  logic [ LINE_BYTES-1:0] wr_op_strobe;
+  logic [  W_INDEX_W-1:0] wr_op_burst;
+  logic                   ack_valid;
+  logic [  W_INDEX_W-1:0] ack_burst;
+  logic                   ack_error;
+  logic                   aw_fixed;
+  logic [     ADDR_W-1:0] aw_fixed_addr;
+  logic [ S_AXI_ID_W-1:0] aw_fixed_id;
+  logic                   bvalid;
 
-  // verilator lint_off UNUSEDSIGNAL
-  // inputs of the host port are read once the port is built
-  logic unused_inputs;
-  assign unused_inputs = ^{clk, rst_n, block_ready, cfg.desc, axi.awvalid, axi.awid, axi.awaddr,
-                           axi.awlen, axi.awsize, axi.awburst, axi.awcache, axi.awprot, axi.wvalid,
-                           axi.wdata, axi.wstrb, axi.wlast, axi.wuser, axi.bready, axi.arvalid,
-                           axi.arid, axi.araddr, axi.arlen, axi.arsize, axi.arburst, axi.arcache,
-                           axi.arprot, axi.rready, xbar.req_ready, xbar.rsp_valid, xbar.rsp_beat,
-                           xbar.snp_valid, xbar.snp, xbar.snpr_ready, NUM_BANKS[0]};
-  // verilator lint_on UNUSEDSIGNAL
+  // Read only by the bound checker.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [   W_BURSTS-1:0] w_burst_valid;
+  logic [   W_BURSTS-1:0] w_burst_complete;
+  logic [   W_BURSTS-1:0] w_burst_blocked;
+  logic                   r_out_overflow;
+  logic [    R_LINES-1:0] r_slot_busy;
+  logic [    R_LINES-1:0] r_slot_filled;
+  logic [   R_BURSTS-1:0] r_burst_valid;
+  logic [      SLOTS-1:0] req_slot_valid;
+  logic [    NUM_IDS-1:0] id_busy;
+  logic [    NUM_IDS-1:0] id_write;
+  logic                   take;
+  logic [       ID_W-1:0] take_id;
+  logic                   take_write;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  iv_io_wr #(
+      .BURSTS(W_BURSTS)
+  ) u_wr (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .aw_open       (open && !aw_error_pending),
+      .w_open        (open),
+      .awvalid       (axi.awvalid),
+      .awready       (axi.awready),
+      .awid          (axi.awid),
+      .awaddr        (axi.awaddr),
+      .awlen         (axi.awlen),
+      .awsize        (axi.awsize),
+      .awburst       (axi.awburst),
+      .wvalid        (axi.wvalid),
+      .wready        (axi.wready),
+      .wdata         (axi.wdata),
+      .wstrb         (axi.wstrb),
+      .bvalid        (bvalid),
+      .bready        (axi.bready),
+      .bid           (axi.bid),
+      .bresp         (axi.bresp),
+      .op_valid      (wr_op_valid),
+      .op_ready      (wr_op_ready),
+      .op_line       (wr_op_line),
+      .op_data       (wr_op_data),
+      .op_strobe     (wr_op_strobe),
+      .op_burst      (wr_op_burst),
+      .ack_valid     (ack_valid),
+      .ack_burst     (ack_burst),
+      .ack_error     (ack_error),
+      .fixed_seen    (aw_fixed),
+      .fixed_addr    (aw_fixed_addr),
+      .fixed_id      (aw_fixed_id),
+      .burst_valid   (w_burst_valid),
+      .burst_complete(w_burst_complete),
+      .burst_blocked (w_burst_blocked)
+  );
+
+  assign axi.bvalid = bvalid && rst_n;
+
+  // ===========================================================================
+  // Read side
+  // ===========================================================================
+  logic                      rd_op_valid;
+  logic                      rd_op_ready;
+  logic [   LINE_ADDR_W-1:0] rd_op_line;
+  logic [      R_SLOT_W-1:0] rd_op_slot;
+  logic                      fill_valid;
+  logic [      R_SLOT_W-1:0] fill_slot;
+  logic                      fill_beat;
+  logic                      fill_last;
+  logic                      fill_error;
+  logic [WORDS_PER_BEAT-1:0] fill_poison;
+  logic [        BEAT_W-1:0] fill_data;
+  logic                      ar_fixed;
+  logic [        ADDR_W-1:0] ar_fixed_addr;
+  logic [    S_AXI_ID_W-1:0] ar_fixed_id;
+  logic                      rvalid;
+
+  iv_io_rd #(
+      .BURSTS(R_BURSTS),
+      .LINES (R_LINES)
+  ) u_rd (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .ar_open     (open && !ar_error_pending),
+      .r_open      (rst_n),
+      .arvalid     (axi.arvalid),
+      .arready     (axi.arready),
+      .arid        (axi.arid),
+      .araddr      (axi.araddr),
+      .arlen       (axi.arlen),
+      .arsize      (axi.arsize),
+      .arburst     (axi.arburst),
+      .rvalid      (rvalid),
+      .rready      (axi.rready),
+      .rid         (axi.rid),
+      .rdata       (axi.rdata),
+      .rresp       (axi.rresp),
+      .rlast       (axi.rlast),
+      .op_valid    (rd_op_valid),
+      .op_ready    (rd_op_ready),
+      .op_line     (rd_op_line),
+      .op_slot     (rd_op_slot),
+      .fill_valid  (fill_valid),
+      .fill_slot   (fill_slot),
+      .fill_beat   (fill_beat),
+      .fill_last   (fill_last),
+      .fill_error  (fill_error),
+      .fill_poison (fill_poison),
+      .fill_data   (fill_data),
+      .fixed_seen  (ar_fixed),
+      .fixed_addr  (ar_fixed_addr),
+      .fixed_id    (ar_fixed_id),
+      .out_overflow(r_out_overflow),
+      .slot_busy   (r_slot_busy),
+      .slot_filled (r_slot_filled),
+      .burst_valid (r_burst_valid)
+  );
+
+  assign axi.rvalid = rvalid && rst_n;
+
+  // ===========================================================================
+  // Line operations to the banks
+  // ===========================================================================
+  iv_io_req #(
+      .NUM_BANKS(NUM_BANKS),
+      .SLOTS    (SLOTS),
+      .BURSTS   (W_BURSTS),
+      .LINES    (R_LINES)
+  ) u_req (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .rd_valid    (rd_op_valid),
+      .rd_ready    (rd_op_ready),
+      .rd_line     (rd_op_line),
+      .rd_slot     (rd_op_slot),
+      .wr_valid    (wr_op_valid),
+      .wr_ready    (wr_op_ready),
+      .wr_line     (wr_op_line),
+      .wr_data     (wr_op_data),
+      .wr_strobe   (wr_op_strobe),
+      .wr_burst    (wr_op_burst),
+      .req_valid   (xbar.req_valid),
+      .req_beat    (xbar.req_beat),
+      .req_ready   (xbar.req_ready),
+      .req_enq     (xbar.req_enq),
+      .req_enq_bank(xbar.req_enq_bank),
+      .rsp_valid   (xbar.rsp_valid),
+      .rsp_beat    (xbar.rsp_beat),
+      .rsp_ready   (xbar.rsp_ready),
+      .delivered   (xbar.delivered),
+      .fill_valid  (fill_valid),
+      .fill_slot   (fill_slot),
+      .fill_beat   (fill_beat),
+      .fill_last   (fill_last),
+      .fill_error  (fill_error),
+      .fill_poison (fill_poison),
+      .fill_data   (fill_data),
+      .ack_valid   (ack_valid),
+      .ack_burst   (ack_burst),
+      .ack_error   (ack_error),
+      .slot_valid  (req_slot_valid),
+      .id_busy     (id_busy),
+      .take        (take),
+      .take_id     (take_id),
+      .take_write  (take_write),
+      .id_write    (id_write)
+  );
+
+  // The host port caches nothing, so it takes every snoop it might be sent
+  // and never answers one.
+  assign xbar.snp_ready  = 1'b1;
+  assign xbar.snpr_valid = 1'b0;
+  assign xbar.snpr_beat  = '0;
+
+  // ===========================================================================
+  // FIXED burst events
+  // ===========================================================================
+  // A write event goes first when both channels refuse a burst together,
+  // and the read event follows in the next cycle.
+  logic [    ADDR_W-1:0] aw_error_addr;
+  logic [S_AXI_ID_W-1:0] aw_error_id;
+  logic [    ADDR_W-1:0] ar_error_addr;
+  logic [S_AXI_ID_W-1:0] ar_error_id;
+  logic                  send_aw;
+  logic                  send_ar;
+
+  assign send_aw = aw_error_pending;
+  assign send_ar = ar_error_pending && !aw_error_pending;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      aw_error_pending <= 1'b0;
+      ar_error_pending <= 1'b0;
+      err.valid        <= 1'b0;
+    end else begin
+      aw_error_pending <= aw_fixed || (aw_error_pending && !send_aw);
+      ar_error_pending <= ar_fixed || (ar_error_pending && !send_ar);
+      err.valid        <= send_aw || send_ar;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (aw_fixed) begin
+      aw_error_addr <= aw_fixed_addr;
+      aw_error_id   <= aw_fixed_id;
+    end
+    if (ar_fixed) begin
+      ar_error_addr <= ar_fixed_addr;
+      ar_error_id   <= ar_fixed_id;
+    end
+    if (send_aw || send_ar) begin
+      err.event_data.unit <= ERR_UNIT_IO;
+      err.event_data.code <= ERR_IO_FIXED_BURST;
+      err.event_data.addr <= send_aw ? aw_error_addr : ar_error_addr;
+      err.event_data.info <= {7'd0, send_ar, send_aw ? aw_error_id : ar_error_id};
+    end
+  end
+
+  // configuration is not used by the host port
+  logic unused_cfg;
+  assign unused_cfg = ^{cfg.desc, axi.awcache, axi.awprot, axi.arcache, axi.arprot, axi.wlast,
+                        axi.wuser, xbar.snp_valid, xbar.snp, xbar.snpr_ready};
 
 endmodule
