@@ -226,7 +226,7 @@ module iv_io_req
       slot_bank[slot_free]   <= take_bank;
       slot_id[slot_free]     <= id_free;
       slot_line[slot_free]   <= take_line;
-      slot_data[slot_free]   <= wr_data;
+      slot_data[slot_free]   <= wr_take ? wr_data : '0;
       slot_strobe[slot_free] <= wr_take ? wr_strobe : '0;
     end
   end
