@@ -95,3 +95,29 @@ LONG = [
 SMOKE = [entry("small", test) for test in DIRECTED[:4]]
 
 LISTS = {"main": MAIN, "long": LONG, "smoke": SMOKE}
+
+# -----------------------------------------------------------------------------
+# cocotb unit benches: bench, file list, top, test module, parameters
+# -----------------------------------------------------------------------------
+UNIT_BENCHES = {
+    "io": {"files": "dv/unit/io/io_unit.f", "top": "tb_io", "module": "test_io",
+           "dir": "dv/unit/io"},
+}
+
+
+def unit_entry(bench, test, parameters, seed=1, env=None, known_issue=None):
+    return {"bench": bench, "test": test, "parameters": parameters, "seed": seed,
+            "env": env or {}, "known_issue": known_issue}
+
+
+IO_TESTS = ["RandomTraffic", "SameIdWrites", "PoisonAndErrors", "Backpressure",
+            "ResetMidTraffic", "AxiMasterTraffic"]
+
+UNIT_COCOTB = (
+    [unit_entry("io", test, {"NUM_BANKS": 2}) for test in IO_TESTS]
+    + [unit_entry("io", test, {"NUM_BANKS": 8}, seed=2) for test in IO_TESTS]
+    + [unit_entry("io", "RandomTraffic", {"NUM_BANKS": 4}, seed=3, env={"IVTB_OPS": "1500"})]
+)
+
+# known issues of the unit benches: "bench.test" -> reason
+UNIT_KNOWN_ISSUES = {}
