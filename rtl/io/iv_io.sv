@@ -70,6 +70,7 @@ module iv_io
   logic                   take;
   logic [       ID_W-1:0] take_id;
   logic                   take_write;
+  logic                   wr_take;
   /* verilator lint_on UNUSEDSIGNAL */
 
   iv_io_wr #(
@@ -112,6 +113,7 @@ module iv_io
   );
 
   assign axi.bvalid = bvalid && rst_n;
+  assign wr_take    = wr_op_valid && wr_op_ready;
 
   // ===========================================================================
   // Read side

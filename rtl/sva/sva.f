@@ -16,3 +16,5 @@ rtl/sva/iv_mem_chk.sv
 rtl/sva/iv_mem_bind.sv
 rtl/sva/iv_csr_chk.sv
 rtl/sva/iv_csr_bind.sv
+rtl/sva/iv_io_chk.sv
+rtl/sva/iv_io_bind.sv

@@ -9,4 +9,6 @@ rtl/common/iv_ram_1r1w.sv
 rtl/sva/iv_chk_reset.sv
 rtl/sva/iv_fifo_chk.sv
 rtl/sva/iv_fifo_bind.sv
+rtl/sva/iv_io_chk.sv
+rtl/sva/iv_io_bind.sv
 dv/unit/io/tb_io.sv
