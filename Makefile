@@ -21,7 +21,7 @@ PARAMS_performance := -GNUM_PORTS=16 -GNUM_BANKS=8 -GNUM_WAYS=16 -GNUM_MSHRS=16 
 PARAMS_layout      := -GNUM_PORTS=4  -GNUM_BANKS=2 -GNUM_WAYS=16 -GNUM_MSHRS=16 -GNUM_SETS=32
 PARAMS_small       := -GNUM_PORTS=4  -GNUM_BANKS=2 -GNUM_WAYS=8  -GNUM_MSHRS=4  -GNUM_SETS=16
 
-.PHONY: all lint test test-unit test-top elab model formal coverage mutants ci clean
+.PHONY: all lint test test-unit test-unit-cocotb test-top elab model formal coverage mutants ci clean
 all: lint elab test
 
 # -----------------------------------------------------------------------------
@@ -62,9 +62,17 @@ elab-%:
 # -----------------------------------------------------------------------------
 test: test-unit test-top
 
+# SystemVerilog unit benches, then the cocotb unit benches; both always run
 test-unit:
-	@mkdir -p $(BUILD_DIR)/unit
-	python3 tools/run_unit.py --build-dir $(BUILD_DIR)/unit
+	@mkdir -p $(BUILD_DIR)/unit $(BUILD_DIR)/unit-cocotb
+	status=0; \
+	python3 tools/run_unit.py --build-dir $(BUILD_DIR)/unit || status=1; \
+	python3 dv/unit/run_cocotb.py --build-dir $(BUILD_DIR)/unit-cocotb --jobs 2 || status=1; \
+	exit $$status
+
+test-unit-cocotb:
+	@mkdir -p $(BUILD_DIR)/unit-cocotb
+	python3 dv/unit/run_cocotb.py --build-dir $(BUILD_DIR)/unit-cocotb --jobs 2
 
 test-top:
 	@mkdir -p $(BUILD_DIR)/top

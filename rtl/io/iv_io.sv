@@ -17,8 +17,8 @@ module iv_io
           iv_err_if.src   err
 );
 
-  // write bursts, read bursts, read line slots and buffered line operations;
-  // SLOTS matches the crossbar's room for host messages per bank
+  // Buffered line operations are limited to the crossbar's room for host
+  // messages per bank.
   localparam int W_BURSTS = 8;
   localparam int R_BURSTS = 8;
   localparam int R_LINES = 16;

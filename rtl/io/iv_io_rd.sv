@@ -335,7 +335,6 @@ module iv_io_rd
   logic                flight_valid;
   logic [S_AXI_ID_W-1:0] flight_id;
   logic                flight_last;
-  logic                flight_zero;
   logic                flight_error;
   logic [WORDS_PER_BEAT-1:0] flight_words;
   logic [$clog2(OUT_DEPTH+1)-1:0] out_count;
@@ -372,7 +371,6 @@ module iv_io_rd
     if (beat_go) begin
       flight_id    <= ret_info.id;
       flight_last  <= ret_burst_end;
-      flight_zero  <= ret_info.fixed || slot_error[beat_slot];
       flight_error <= ret_info.fixed || slot_error[beat_slot];
       flight_words <= beat_words;
     end
@@ -384,7 +382,7 @@ module iv_io_rd
 
   assign flight_poison = ram_rdata[BEAT_W+:WORDS_PER_BEAT];
   assign flight_resp   = (flight_error || |(flight_poison & flight_words)) ? AXI_SLVERR : AXI_OKAY;
-  assign flight_data   = flight_zero ? '0 : ram_rdata[BEAT_W-1:0];
+  assign flight_data   = flight_error ? '0 : ram_rdata[BEAT_W-1:0];
 
   iv_fifo #(
       .WIDTH(OUT_W),
