@@ -10,9 +10,9 @@ from cocotb.clock import Clock
 from cocotb.triggers import RisingEdge
 from cocotbext.axi import AxiBurstType, AxiBus, AxiMaster, AxiResp
 
-from io_bench import (FIXED, INCR, LINE, WRAP, Banks, BenchError, Host, LineMemory,
-                      PlainBoard, Scoreboard, check, closed_monitor, random_burst, reset,
-                      response_monitor, tie_off, wait_idle)
+from io_bench import (INCR, LINE, NUM_IDS, Banks, Burst, Host, LineMemory, PlainBoard,
+                      Scoreboard, check, closed_monitor, random_burst, reset, response_monitor,
+                      tie_off, wait_idle)
 
 NUM_BANKS = int(os.environ.get("IVTB_NUM_BANKS", "2"))
 PAGES = [0x0000, 0x1000, 0x7000, 0x3_2100_0000]
@@ -223,3 +223,30 @@ async def AxiMasterTraffic(dut):
         await task
     dut._log.info(f"IVTB_METRIC line_ops={banks.ops} max_outstanding={banks.max_outstanding}")
     check(banks.ops > 0, "no line operation reached the banks")
+
+
+@cocotb.test()
+async def IdPoolFull(dut):
+    """Long bursts against slow banks fill every request ID of the pool."""
+    rng = random.Random(seed() + 600)
+    host, banks, board = await start(dut, rng, ready_rate=1.0, max_delay=400)
+    for index in range(48):
+        write = index % 3 != 2
+        axi_id = (index % 4) if write else 8 + (index % 2)
+        beats = rng.choice([16, 32, 64])
+        addr = rng.choice(PAGES) + rng.randrange(0, 4096 // (beats * 32)) * beats * 32
+        data = [rng.getrandbits(256) for _ in range(beats)] if write else None
+        strobes = [(1 << 32) - 1] * beats if write else None
+        burst = Burst(write, axi_id, addr, beats, 5, INCR, strobes, data)
+        while len(board.write_bursts) + len(board.read_bursts) >= 24:
+            await RisingEdge(dut.clk)
+        if write:
+            board.add_write(burst)
+            host.send_write(burst)
+        else:
+            board.add_read(burst)
+            host.send_read(burst)
+    await wait_idle(dut, board)
+    report(dut, board, banks)
+    check(banks.max_outstanding == NUM_IDS,
+          f"at most {banks.max_outstanding} of {NUM_IDS} request IDs were ever in use")
