@@ -6,7 +6,7 @@ import random
 from collections import deque
 
 import cocotb
-from cocotb.triggers import ReadOnly, RisingEdge, Timer
+from cocotb.triggers import ReadOnly, RisingEdge
 from cocotbext.axi import AxiBus
 from cocotbext.axi.axi_channels import (AxiARSource, AxiAWSource, AxiBSink, AxiRSink,
                                         AxiWSource)
@@ -124,6 +124,11 @@ class Burst:
     @property
     def fixed(self):
         return self.burst == FIXED
+
+    @property
+    def revisit(self):
+        """A WRAP burst that ends in the line it started in, after other lines."""
+        return self.burst == WRAP and len(self.lines) > 1 and self.beat_lines[-1] == self.lines[0]
 
     def op_count(self):
         return 0 if self.fixed else len(self.lines)
@@ -498,7 +503,7 @@ class Scoreboard:
         self.read_beats = 0
         self.slverr_beats = 0
         self.fixed_events = 0
-        self.errors_seen = 0
+        self.kinds = {}
 
     def clear(self):
         self.write_bursts = []       # AW order, until the write response
@@ -509,7 +514,14 @@ class Scoreboard:
         self.read_beat_index = 0
 
     # ---- issue --------------------------------------------------------------
+    def count_kind(self, burst):
+        kind = ("W" if burst.write else "R",
+                {FIXED: "fixed", INCR: "incr", WRAP: "wrap"}[burst.burst],
+                "revisit" if burst.revisit else ("narrow" if burst.size < 5 else "full"))
+        self.kinds[kind] = self.kinds.get(kind, 0) + 1
+
     def add_write(self, burst):
+        self.count_kind(burst)
         burst.pending_ops = dict(burst.expected_ops)
         burst.claims = []
         burst.completed_cycle = -1
@@ -518,6 +530,7 @@ class Scoreboard:
             self.expected_events.append(burst.addr)
 
     def add_read(self, burst):
+        self.count_kind(burst)
         burst.unclaimed = list(burst.lines) if not burst.fixed else []
         burst.claims = []
         burst.snapshots = {}
@@ -701,7 +714,3 @@ async def wait_idle(dut, board, limit=200000):
             return
     raise BenchError(f"traffic did not drain in {limit} cycles: "
                      f"{len(board.write_bursts)} writes, {len(board.read_bursts)} reads left")
-
-
-async def settle():
-    await Timer(1, "ns")

@@ -80,7 +80,11 @@ async def RandomTraffic(dut):
     await traffic(dut, rng, host, board, ops(), write_ids=[1, 2, 3, 0x80], read_ids=[4, 5, 0xFF])
     await wait_idle(dut, board)
     report(dut, board, banks)
-    check(board.writes_done > 0 and board.reads_done > 0, "no traffic completed")
+    dut._log.info(f"burst kinds {sorted(board.kinds.items())}")
+    for write in ("W", "R"):
+        for kind in (("incr", "narrow"), ("incr", "full"), ("wrap", "narrow"), ("wrap", "full"),
+                     ("wrap", "revisit")):
+            check(board.kinds.get((write, *kind), 0) > 0, f"no {write} {kind} burst was sent")
 
 
 @cocotb.test()
