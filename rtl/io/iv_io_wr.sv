@@ -197,6 +197,7 @@ module iv_io_wr
   // ---------------------------------------------------------------------------
   // Merge of one beat into the line
   // ---------------------------------------------------------------------------
+  // Bytes without a strobe are sent as zero, so no stale data reaches a bank.
   logic [ BEAT_BYTES-1:0] lanes;
   logic [ BEAT_BYTES-1:0] beat_strobe;
   logic [ 2*BEAT_W-1:0]   line_data;
@@ -209,7 +210,9 @@ module iv_io_wr
     for (int i = 0; i < LINE_BYTES; i++) begin
       logic take_byte;
       take_byte = (w_offset[5] == 1'(i / BEAT_BYTES)) && beat_strobe[i%BEAT_BYTES];
-      line_data[i*8+:8] = take_byte ? wdata[(i%BEAT_BYTES)*8+:8] : merge_data[i*8+:8];
+      if (take_byte) line_data[i*8+:8] = wdata[(i%BEAT_BYTES)*8+:8];
+      else if (merge_strobe[i]) line_data[i*8+:8] = merge_data[i*8+:8];
+      else line_data[i*8+:8] = '0;
       line_strobe[i]    = take_byte || merge_strobe[i];
     end
   end

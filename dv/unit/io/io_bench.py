@@ -390,16 +390,16 @@ class Banks:
             self.sample_delivered = int(dut.delivered.value)
 
     def read_beats(self):
-        """Offered beats, with unknown bits of unstrobed data read as zero.
-        Header bits of an offered beat must be known."""
+        """Offered beats. Every bit of an offered beat must be known."""
         text = str(self.dut.req_beats.value)
-        header = REQ_W - 32 - 256 - 2
         beats = []
         for b in range(self.num_banks):
             field = text[len(text) - REQ_W * (b + 1):len(text) - REQ_W * b]
             if (self.sample_valid >> b) & 1:
-                check(all(c in "01" for c in field[:header]), f"unknown header bits on bank {b}")
-            beats.append(int("".join(c if c in "01" else "0" for c in field), 2))
+                check(all(c in "01" for c in field), f"unknown bits in the beat for bank {b}")
+                beats.append(int(field, 2))
+            else:
+                beats.append(0)
         return beats
 
     sample_valid = 0
