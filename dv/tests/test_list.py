@@ -111,7 +111,7 @@ def unit_entry(bench, test, parameters, seed=1, env=None, known_issue=None):
 
 
 IO_TESTS = ["RandomTraffic", "SameIdWrites", "PoisonAndErrors", "Backpressure",
-            "ResetMidTraffic", "AxiMasterTraffic", "IdPoolFull"]
+            "ResetMidTraffic", "AxiMasterTraffic", "IdPoolFull", "FastBanks"]
 
 UNIT_COCOTB = (
     [unit_entry("io", test, {"NUM_BANKS": 2}) for test in IO_TESTS]

@@ -254,3 +254,18 @@ async def IdPoolFull(dut):
     report(dut, board, banks)
     check(banks.max_outstanding == NUM_IDS,
           f"at most {banks.max_outstanding} of {NUM_IDS} request IDs were ever in use")
+
+
+@cocotb.test()
+async def FastBanks(dut):
+    """Answers in the cycle after each line operation, with no stall on either side."""
+    rng = random.Random(seed() + 700)
+    host, banks, board = await start(dut, rng, ready_rate=1.0, max_delay=1)
+    host.set_stall(0.0)
+    start_cycle = banks.cycle
+    await traffic(dut, rng, host, board, ops(), write_ids=[1, 2, 3], read_ids=[4, 5])
+    await wait_idle(dut, board)
+    report(dut, board, banks)
+    cycles = banks.cycle - start_cycle
+    dut._log.info(f"IVTB_METRIC cycles={cycles} read_beats_per_cycle="
+                  f"{board.read_beats / cycles:.2f}")
