@@ -177,8 +177,29 @@ module iv_io_wr
 
   assign w_next_offset = next_offset(w_info.size, w_info.wrap, w_info.cmask, w_offset);
   assign w_burst_end   = (w_left == '0);
-  assign w_segment_end = w_burst_end
-                       || (w_next_offset[OFF_W-1:LINE_OFF_W] != w_offset[OFF_W-1:LINE_OFF_W]);
+
+  // Whether a beat ends its line segment is worked out one beat ahead, so the
+  // write ready and the issue choice do not wait for the offset add.
+  logic                   w_segment_end_q;
+  logic                   w_after_end;
+  logic                   w_load_end;
+  // only the line bits of these offsets are compared
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [      OFF_W-1:0] w_after_offset;
+  logic [      OFF_W-1:0] w_load_offset;
+  /* verilator lint_on UNUSEDSIGNAL */
+  io_burst_t              w_load_info;
+
+  assign w_after_offset = next_offset(w_info.size, w_info.wrap, w_info.cmask, w_next_offset);
+  assign w_after_end    = (w_left == LEN_W'(1))
+                        || (w_after_offset[OFF_W-1:LINE_OFF_W] != w_next_offset[OFF_W-1:LINE_OFF_W]);
+  assign w_load_info    = info[w_load_ptr];
+  assign w_load_offset  = next_offset(w_load_info.size, w_load_info.wrap, w_load_info.cmask,
+                                      w_load_info.offset);
+  assign w_load_end     = (w_load_info.len == '0)
+                        || (w_load_offset[OFF_W-1:LINE_OFF_W]
+                            != w_load_info.offset[OFF_W-1:LINE_OFF_W]);
+  assign w_segment_end  = w_segment_end_q;
   assign w_park        = w_info.revisit && w_first_segment && !w_burst_end;
   assign w_send        = w_segment_end && !w_park && !w_info.fixed;
 
@@ -235,6 +256,7 @@ module iv_io_wr
       w_loaded        <= 1'b0;
       w_ptr           <= '0;
       w_first_segment <= 1'b0;
+      w_segment_end_q <= 1'b0;
       merge_strobe    <= '0;
       hold_strobe     <= '0;
     end else begin
@@ -251,10 +273,12 @@ module iv_io_wr
         w_ptr        <= w_ptr_next;
         merge_strobe <= '0;
       end
+      if (w_fire) w_segment_end_q <= w_after_end;
       if (w_load) begin
         w_loaded        <= 1'b1;
         w_ptr           <= w_load_ptr;
         w_first_segment <= 1'b1;
+        w_segment_end_q <= w_load_end;
       end else if (w_last_fire) begin
         w_loaded <= 1'b0;
       end
@@ -274,10 +298,10 @@ module iv_io_wr
       if (w_to_hold) hold_data <= line_data;
     end
     if (w_load) begin
-      w_info   <= info[w_load_ptr];
-      w_offset <= info[w_load_ptr].offset;
-      w_left   <= info[w_load_ptr].len;
-      w_line   <= info[w_load_ptr].line;
+      w_info   <= w_load_info;
+      w_offset <= w_load_info.offset;
+      w_left   <= w_load_info.len;
+      w_line   <= w_load_info.line;
     end
   end
 
