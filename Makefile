@@ -33,7 +33,7 @@ ifeq ($(strip $(PARAMS_default)),)
 $(error build table $(BUILD_TABLE) has no default build)
 endif
 
-.PHONY: all lint test test-unit test-model test-top elab model formal coverage mutants ci clean
+.PHONY: all lint test test-unit test-unit-cocotb test-model test-top elab model formal coverage mutants ci clean
 all: lint elab test
 
 # -----------------------------------------------------------------------------
@@ -108,9 +108,17 @@ test-model:
 	  || { cat $(abspath $(BUILD_DIR))/model-tests.log; echo "FAIL model-tests"; exit 1; }
 	@echo "PASS model-tests"
 
+# SystemVerilog unit benches, then the cocotb unit benches; both always run
 test-unit:
-	@mkdir -p $(BUILD_DIR)/unit
-	python3 tools/run_unit.py --build-dir $(BUILD_DIR)/unit
+	@mkdir -p $(BUILD_DIR)/unit $(BUILD_DIR)/unit-cocotb
+	status=0; \
+	python3 tools/run_unit.py --build-dir $(BUILD_DIR)/unit || status=1; \
+	python3 dv/unit/run_cocotb.py --build-dir $(BUILD_DIR)/unit-cocotb --jobs 2 || status=1; \
+	exit $$status
+
+test-unit-cocotb:
+	@mkdir -p $(BUILD_DIR)/unit-cocotb
+	python3 dv/unit/run_cocotb.py --build-dir $(BUILD_DIR)/unit-cocotb --jobs 2
 
 test-top:
 	@mkdir -p $(BUILD_DIR)/top
