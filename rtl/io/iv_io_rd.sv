@@ -354,6 +354,7 @@ module iv_io_rd
       .DEPTH(2 * LINES)
   ) u_lines (
       .clk  (clk),
+      .rst_n(rst_n),
       .re   (beat_go && !ret_info.fixed),
       .raddr({beat_slot, ret_offset[5]}),
       .rdata(ram_rdata),
