@@ -42,9 +42,10 @@ release builds it.
      - not built
      - Atomic is answered with one ERROR beat by the bank, and memory is unchanged
    * - Host DMA port
-     - not built
-     - ``s_axi_awready``, ``s_axi_wready`` and ``s_axi_arready`` are held low, and
-       ``s_axi_bvalid`` and ``s_axi_rvalid`` stay low
+     - port built, banks do not serve host line operations
+     - the host slave accepts bursts and splits them into line operations as in section 12,
+       but the banks answer every host line operation ERROR: every write response and every
+       read beat is SLVERR with read data zero, and memory and the cache are unchanged
    * - Registers, error log and interrupt
      - built
      - as specified, except that the maintenance control, range and error-injection
