@@ -6,7 +6,7 @@ module iv_mem
   import iv_pkg::*;
 #(
     parameter int NUM_BANKS = 8,
-    // sized for the prefetcher, which is not in this release
+    // given by the top level, the prefetcher does not depend on it
     // verilator lint_off UNUSEDPARAM
     parameter int NUM_SETS  = 256
     // verilator lint_on UNUSEDPARAM
@@ -45,21 +45,27 @@ module iv_mem
   // ---------------------------------------------------------------------------
   // Flattened bank channels
   // ---------------------------------------------------------------------------
-  logic          [NUM_BANKS-1:0]             rd_valid;
-  iv_mem_rd_t    [NUM_BANKS-1:0]             rd_req;
-  logic          [NUM_BANKS-1:0]             promote_valid;
-  logic          [NUM_BANKS-1:0][MSHR_W-1:0] promote_entry;
-  logic          [NUM_BANKS-1:0]             fill_valid;
-  iv_fill_beat_t [NUM_BANKS-1:0]             fill;
-  logic          [NUM_BANKS-1:0]             wb_valid;
-  iv_wb_beat_t   [NUM_BANKS-1:0]             wb_beat;
-  logic          [NUM_BANKS-1:0]             wb_ready;
-  logic          [NUM_BANKS-1:0]             wb_done_valid;
-  iv_wb_done_t   [NUM_BANKS-1:0]             wb_done;
+  logic          [NUM_BANKS-1:0]                  rd_valid;
+  iv_mem_rd_t    [NUM_BANKS-1:0]                  rd_req;
+  logic          [NUM_BANKS-1:0]                  promote_valid;
+  logic          [NUM_BANKS-1:0][     MSHR_W-1:0] promote_entry;
+  logic          [NUM_BANKS-1:0]                  fill_valid;
+  iv_fill_beat_t [NUM_BANKS-1:0]                  fill;
+  logic          [NUM_BANKS-1:0]                  wb_valid;
+  iv_wb_beat_t   [NUM_BANKS-1:0]                  wb_beat;
+  logic          [NUM_BANKS-1:0]                  wb_ready;
+  logic          [NUM_BANKS-1:0]                  wb_done_valid;
+  iv_wb_done_t   [NUM_BANKS-1:0]                  wb_done;
+  logic          [NUM_BANKS-1:0]                  miss_valid;
+  logic          [NUM_BANKS-1:0][LINE_ADDR_W-1:0] miss_line;
+  logic          [NUM_BANKS-1:0]                  pf_valid;
+  logic          [NUM_BANKS-1:0][LINE_ADDR_W-1:0] pf_line;
+  logic          [NUM_BANKS-1:0]                  pf_ready;
 
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank_if
     assign rd_valid[b]           = bank[b].rd_valid && running;
     assign rd_req[b]             = bank[b].rd_req;
+    assign miss_line[b]          = bank[b].rd_req.line;
     assign bank[b].rd_ready      = running;
     assign promote_valid[b]      = bank[b].promote_valid && running;
     assign promote_entry[b]      = bank[b].promote_entry;
@@ -71,14 +77,28 @@ module iv_mem
     assign bank[b].wb_done_valid = wb_done_valid[b];
     assign bank[b].wb_done       = wb_done[b];
 
-    // -------------------------------------------------------------------------
-    // Prefetcher
-    // -------------------------------------------------------------------------
-    // The stream prefetcher drives these when it is built. Until then no
-    // prefetch is offered to the banks.
-    assign bank[b].pf_valid      = 1'b0;
-    assign bank[b].pf_line       = '0;
+    assign bank[b].pf_valid      = pf_valid[b];
+    assign bank[b].pf_line       = pf_line[b];
+    assign pf_ready[b]           = bank[b].pf_ready;
+    assign miss_valid[b]         = rd_valid[b] && !rd_req[b].prefetch;
   end
+
+  // ---------------------------------------------------------------------------
+  // Prefetcher
+  // ---------------------------------------------------------------------------
+  iv_mem_prefetch #(
+      .NUM_BANKS(NUM_BANKS)
+  ) u_prefetch (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .enable    (cfg.pf_enable),
+      .distance  (cfg.pf_distance),
+      .miss_valid(miss_valid),
+      .miss_line (miss_line),
+      .pf_valid  (pf_valid),
+      .pf_line   (pf_line),
+      .pf_ready  (pf_ready)
+  );
 
   // ---------------------------------------------------------------------------
   // Read requests

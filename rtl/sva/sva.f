@@ -14,5 +14,7 @@ rtl/sva/iv_mshr_chk.sv
 rtl/sva/iv_mshr_bind.sv
 rtl/sva/iv_mem_chk.sv
 rtl/sva/iv_mem_bind.sv
+rtl/sva/iv_mem_prefetch_chk.sv
+rtl/sva/iv_mem_prefetch_bind.sv
 rtl/sva/iv_csr_chk.sv
 rtl/sva/iv_csr_bind.sv

@@ -10,6 +10,8 @@ rtl/sva/iv_fifo_chk.sv
 rtl/sva/iv_fifo_bind.sv
 rtl/sva/iv_mem_chk.sv
 rtl/sva/iv_mem_bind.sv
+rtl/sva/iv_mem_prefetch_chk.sv
+rtl/sva/iv_mem_prefetch_bind.sv
 dv/unit/mem/tb_mem_pkg.sv
 dv/unit/mem/tb_mem_bank.sv
 dv/unit/mem/tb_axi_mem.sv

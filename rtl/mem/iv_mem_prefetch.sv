@@ -1,0 +1,367 @@
+// -----------------------------------------------------------------------------
+// iv_mem_prefetch.sv : eight-stream scan prefetcher
+// -----------------------------------------------------------------------------
+
+module iv_mem_prefetch
+  import iv_pkg::*;
+#(
+    parameter int NUM_BANKS   = 8,
+    parameter int QUEUE_DEPTH = 2
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // PF_CTRL
+    input logic       enable,
+    input logic [3:0] distance,
+
+    // demand reads sent by the banks
+    input logic [NUM_BANKS-1:0]                  miss_valid,
+    input logic [NUM_BANKS-1:0][LINE_ADDR_W-1:0] miss_line,
+
+    // prefetches offered to the owning banks
+    output logic [NUM_BANKS-1:0]                  pf_valid,
+    output logic [NUM_BANKS-1:0][LINE_ADDR_W-1:0] pf_line,
+    input  logic [NUM_BANKS-1:0]                  pf_ready
+);
+
+  localparam int BANK_BITS = $clog2(NUM_BANKS);
+  localparam int STREAMS = PF_STREAMS;
+  localparam int STREAM_W = $clog2(STREAMS);
+  localparam int AHEAD_W = 4;
+  localparam int DELTA_W = 6;
+  localparam int STEP_W = DELTA_W + 1;
+  localparam int QCOUNT_W = $clog2(QUEUE_DEPTH + 1);
+
+  // Match windows, in lines from a stream's last miss. A new stream is
+  // confirmed by a miss at most TRAIN_REACH lines away. A confirmed stream
+  // takes misses from REACH_BACK lines behind to REACH_AHEAD lines ahead,
+  // which covers a full DISTANCE of prefetched lines plus out-of-order
+  // arrival across the banks.
+  localparam logic signed [DELTA_W-1:0] TRAIN_REACH = 6'sd3;
+  localparam logic signed [DELTA_W-1:0] REACH_BACK = 6'sd8;
+  localparam logic signed [DELTA_W-1:0] REACH_AHEAD = 6'sd24;
+
+  // ===========================================================================
+  // Stream table
+  // ===========================================================================
+  logic [    STREAMS-1:0]                  valid;
+  logic [    STREAMS-1:0]                  confirmed;
+  logic [    STREAMS-1:0]                  descending;
+  logic [    STREAMS-1:0][LINE_ADDR_W-1:0] anchor;
+  logic [    STREAMS-1:0][LINE_ADDR_W-1:0] next;
+  logic [    STREAMS-1:0][    AHEAD_W-1:0] ahead;
+  logic [    STREAMS-1:0][   STREAM_W-1:0] age;
+
+  // ===========================================================================
+  // Miss samples, one per bank
+  // ===========================================================================
+  // Each bank keeps only its newest demand miss. One sample per cycle enters
+  // training, so samples that are overwritten before their turn are lost.
+  logic [  NUM_BANKS-1:0]                  sample_valid;
+  logic [  NUM_BANKS-1:0][LINE_ADDR_W-1:0] sample_line;
+  logic [  NUM_BANKS-1:0]                  sample_grant;
+  logic [LINE_ADDR_W-1:0]                  sample_pick;
+  logic                                    train_load;
+
+  iv_rr_arb #(
+      .N(NUM_BANKS)
+  ) u_sample_arb (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .req    (sample_valid),
+      .grant  (sample_grant),
+      .advance(train_load)
+  );
+
+  always_comb begin
+    sample_pick = '0;
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      sample_pick = sample_pick | (sample_grant[b] ? sample_line[b] : '0);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || !enable) begin
+      sample_valid <= '0;
+    end else begin
+      for (int b = 0; b < NUM_BANKS; b++) begin
+        if (miss_valid[b]) sample_valid[b] <= 1'b1;
+        else if (train_load && sample_grant[b]) sample_valid[b] <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      if (miss_valid[b]) sample_line[b] <= miss_line[b];
+    end
+  end
+
+  // ===========================================================================
+  // Match stage
+  // ===========================================================================
+  logic                          train_valid;
+  logic        [LINE_ADDR_W-1:0] train_line;
+  logic        [    STREAMS-1:0] match;
+  logic signed [    DELTA_W-1:0] delta         [STREAMS];
+  logic                          any_match;
+  logic        [   STREAM_W-1:0] match_stream;
+  logic signed [    DELTA_W-1:0] match_delta;
+  logic        [   STREAM_W-1:0] victim;
+  logic                          hold;
+
+  logic                          update_valid;
+  logic                          update_alloc;
+  logic        [   STREAM_W-1:0] update_stream;
+  logic signed [    DELTA_W-1:0] update_delta;
+  logic        [LINE_ADDR_W-1:0] update_line;
+  logic        [LINE_ADDR_W-1:0] update_up;
+  logic        [LINE_ADDR_W-1:0] update_down;
+
+  // distance to every stream's last miss, all streams in parallel
+  for (genvar s = 0; s < STREAMS; s++) begin : g_match
+    logic [LINE_ADDR_W-1:0] diff;
+    logic                   near;
+    logic                   in_window;
+
+    assign diff = train_line - anchor[s];
+    assign near = (diff[LINE_ADDR_W-1:DELTA_W-1] == '0) || (diff[LINE_ADDR_W-1:DELTA_W-1] == '1);
+    assign delta[s] = $signed(diff[DELTA_W-1:0]);
+
+    always_comb begin
+      if (!confirmed[s]) begin
+        in_window = (delta[s] >= -TRAIN_REACH) && (delta[s] <= TRAIN_REACH);
+      end else if (descending[s]) begin
+        in_window = (delta[s] >= -REACH_AHEAD) && (delta[s] <= REACH_BACK);
+      end else begin
+        in_window = (delta[s] >= -REACH_BACK) && (delta[s] <= REACH_AHEAD);
+      end
+    end
+
+    assign match[s] = train_valid && valid[s] && near && in_window;
+  end
+
+  // first matching stream, else the first free one, else the least recent
+  always_comb begin
+    any_match    = 1'b0;
+    match_stream = '0;
+    match_delta  = '0;
+    for (int s = STREAMS - 1; s >= 0; s--) begin
+      if (match[s]) begin
+        any_match    = 1'b1;
+        match_stream = STREAM_W'(s);
+        match_delta  = delta[s];
+      end
+    end
+  end
+
+  always_comb begin
+    logic found;
+    found  = 1'b0;
+    victim = '0;
+    for (int s = 0; s < STREAMS; s++) begin
+      if (!found && !valid[s]) begin
+        found  = 1'b1;
+        victim = STREAM_W'(s);
+      end
+    end
+    for (int s = 0; s < STREAMS; s++) begin
+      if (!found && age[s] == STREAM_W'(STREAMS - 1)) begin
+        found  = 1'b1;
+        victim = STREAM_W'(s);
+      end
+    end
+  end
+
+  // A miss waits one cycle when the update stage is rewriting a stream its
+  // match or victim choice was based on, so no update works on a stale copy.
+  assign hold = update_valid && (update_alloc || match[update_stream] ||
+      (!any_match && victim == update_stream));
+  assign train_load = !hold;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || !enable) begin
+      train_valid  <= 1'b0;
+      update_valid <= 1'b0;
+    end else begin
+      if (train_load) train_valid <= |sample_valid;
+      update_valid <= train_valid && !hold;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (train_load) train_line <= sample_pick;
+    update_alloc  <= !any_match;
+    update_stream <= any_match ? match_stream : victim;
+    update_delta  <= match_delta;
+    update_line   <= train_line;
+    update_up     <= train_line + 1'b1;
+    update_down   <= train_line - 1'b1;
+  end
+
+  // ===========================================================================
+  // Update stage
+  // ===========================================================================
+  logic signed [STEP_W-1:0] forward;
+  logic signed [STEP_W-1:0] ahead_wide;
+  logic                     update_confirm;
+  logic                     update_advance;
+  logic                     update_restart;
+
+  always_comb begin
+    forward = STEP_W'(update_delta);
+    if (descending[update_stream]) forward = -forward;
+  end
+
+  assign ahead_wide = $signed(STEP_W'(ahead[update_stream]));
+  assign update_confirm = update_valid && !update_alloc && !confirmed[update_stream] &&
+      (update_delta != '0);
+  assign update_advance = update_valid && !update_alloc && confirmed[update_stream] &&
+      (forward > 0);
+  assign update_restart = update_advance && (ahead_wide < forward);
+
+  // ===========================================================================
+  // Prefetch issue
+  // ===========================================================================
+  // One prefetch per cycle, round robin over confirmed streams that are
+  // fewer than DISTANCE lines ahead of their last miss. The stream in the
+  // update stage sits out the cycle.
+  logic [    STREAMS-1:0] issue_ready;
+  logic [    STREAMS-1:0] issue_grant;
+  logic                   issue;
+  logic [   STREAM_W-1:0] issue_stream;
+  logic [LINE_ADDR_W-1:0] issue_line;
+  logic [LINE_ADDR_W-1:0] issue_step;
+  logic                   out_valid;
+  logic [LINE_ADDR_W-1:0] out_line;
+
+  for (genvar s = 0; s < STREAMS; s++) begin : g_ready
+    assign issue_ready[s] = enable && valid[s] && confirmed[s] &&
+        (ahead[s] < distance) && !(update_valid && update_stream == STREAM_W'(s));
+  end
+
+  iv_rr_arb #(
+      .N(STREAMS)
+  ) u_issue_arb (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .req    (issue_ready),
+      .grant  (issue_grant),
+      .advance(1'b1)
+  );
+
+  always_comb begin
+    issue_stream = '0;
+    issue_line   = '0;
+    for (int s = 0; s < STREAMS; s++) begin
+      if (issue_grant[s]) begin
+        issue_stream = issue_stream | STREAM_W'(s);
+        issue_line   = issue_line | next[s];
+      end
+    end
+  end
+
+  assign issue      = |issue_ready;
+  assign issue_step = descending[issue_stream] ? issue_line - 1'b1 : issue_line + 1'b1;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || !enable) out_valid <= 1'b0;
+    else out_valid <= issue;
+  end
+
+  always_ff @(posedge clk) begin
+    if (issue) out_line <= issue_line;
+  end
+
+  // ===========================================================================
+  // Stream table writes
+  // ===========================================================================
+  always_ff @(posedge clk) begin
+    if (!rst_n || !enable) begin
+      valid      <= '0;
+      confirmed  <= '0;
+      descending <= '0;
+      ahead      <= '0;
+      for (int s = 0; s < STREAMS; s++) age[s] <= STREAM_W'(s);
+    end else begin
+      if (issue) begin
+        next[issue_stream]  <= issue_step;
+        ahead[issue_stream] <= ahead[issue_stream] + 1'b1;
+      end
+
+      if (update_valid) begin
+        for (int s = 0; s < STREAMS; s++) begin
+          if (age[s] < age[update_stream]) age[s] <= age[s] + 1'b1;
+        end
+        age[update_stream] <= '0;
+      end
+
+      if (update_valid && update_alloc) begin
+        valid[update_stream]      <= 1'b1;
+        confirmed[update_stream]  <= 1'b0;
+        descending[update_stream] <= 1'b0;
+        anchor[update_stream]     <= update_line;
+        ahead[update_stream]      <= '0;
+      end
+
+      if (update_confirm) begin
+        confirmed[update_stream]  <= 1'b1;
+        descending[update_stream] <= update_delta < 0;
+        anchor[update_stream]     <= update_line;
+        ahead[update_stream]      <= '0;
+        next[update_stream]       <= (update_delta < 0) ? update_down : update_up;
+      end
+
+      if (update_advance) begin
+        anchor[update_stream] <= update_line;
+        if (update_restart) begin
+          ahead[update_stream] <= '0;
+          next[update_stream]  <= descending[update_stream] ? update_down : update_up;
+        end else begin
+          ahead[update_stream] <= AHEAD_W'(ahead_wide - forward);
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Queues per bank
+  // ===========================================================================
+  // A prefetch for a bank whose queue is full is dropped, never waited for.
+  logic [NUM_BANKS-1:0]               push_valid;
+  logic [NUM_BANKS-1:0]               push_ready;
+  logic [NUM_BANKS-1:0]               queue_valid;
+  logic [NUM_BANKS-1:0][QCOUNT_W-1:0] queue_count;
+
+  for (genvar b = 0; b < NUM_BANKS; b++) begin : g_queue
+    assign push_valid[b] = out_valid && (out_line[BANK_BITS-1:0] == BANK_BITS'(b));
+
+    iv_fifo #(
+        .WIDTH(LINE_ADDR_W),
+        .DEPTH(QUEUE_DEPTH)
+    ) u_queue (
+        .clk       (clk),
+        .rst_n     (rst_n),
+        .push_valid(push_valid[b]),
+        .push_ready(push_ready[b]),
+        .push_data (out_line),
+        .pop_valid (queue_valid[b]),
+        .pop_ready (pf_ready[b] || !enable),
+        .pop_data  (pf_line[b]),
+        .count     (queue_count[b])
+    );
+
+    assign pf_valid[b] = queue_valid[b] && enable;
+  end
+
+  // Prefetches lost to a full queue, read through the hierarchy by the
+  // testbench and by the bound checker.
+  logic [31:0] drop_count;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) drop_count <= '0;
+    else if ((push_valid & ~push_ready) != '0) drop_count <= drop_count + 1'b1;
+  end
+
+endmodule
