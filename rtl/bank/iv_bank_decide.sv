@@ -221,92 +221,45 @@ module iv_bank_decide
   // ===========================================================================
   // Victim choice
   // ===========================================================================
-  logic [NUM_WAYS-1:0] pinned;
-  logic [NUM_WAYS-1:0] class_mask;
-  logic [NUM_WAYS-1:0] open_ways;
-  logic [NUM_WAYS-1:0] in_class;
-  logic [NUM_WAYS-1:0] candidates;
-  logic [NUM_WAYS-1:0] pick_from;
-  logic [NUM_WAYS-1:0] victim_onehot;
-  logic                victim_any;
-  logic                widened;
-  logic [   WAY_W-1:0] victim_way;
-
-  for (genvar w = 0; w < NUM_WAYS; w++) begin : g_pinned
-    assign pinned[w] = b3_tag_valid[w] && way_state[w].pinned;
-  end
-
-  // The class mask is looked up a stage early to keep it off the victim path.
-  logic [CLASS_W-1:0] b2_class;
-
-  assign b2_class = (b2_src < SRC_W'(NUM_REQUESTERS)) ? cfg.req_class[b2_src] : '0;
-
-  always_ff @(posedge clk) begin
-    class_mask <= cfg.part_mask[b2_class][NUM_WAYS-1:0];
-  end
-
-  assign open_ways = ~pinned & ~way_locked;
-  assign in_class = open_ways & class_mask;
-  assign widened = (in_class == '0) && (open_ways != '0);
-  assign candidates = widened ? open_ways : in_class;
-  assign pick_from  = ((candidates & ~b3_tag_valid) != '0) ? (candidates & ~b3_tag_valid) :
-      candidates;
-
-  iv_plru_pick #(
-      .WAYS(NUM_WAYS)
-  ) u_pick (
-      .bits_in   (plru_bits),
-      .candidates(pick_from),
-      .victim    (victim_onehot),
-      .any       (victim_any)
-  );
-
-  always_comb begin
-    victim_way = '0;
-    for (int w = 0; w < NUM_WAYS; w++) begin
-      if (victim_onehot[w]) victim_way = victim_way | WAY_W'(w);
-    end
-  end
-
-  // Victim attributes are formed per way and selected by the one-hot pick,
-  // which is shorter than encoding the way and muxing its state. A way whose
-  // state is uncorrectable is recalled from every port and written back.
-  logic [ NUM_WAYS-1:0] way_wb;
-  logic [ NUM_WAYS-1:0] way_dirty;
-  logic [ NUM_WAYS-1:0] way_snoop;
-  logic [MAX_PORTS-1:0] way_targets[NUM_WAYS];
-
-  for (genvar w = 0; w < NUM_WAYS; w++) begin : g_victim_way
-    assign way_dirty[w]   = way_state[w].dirty || double_error[w];
-    assign way_wb[w]      = b3_tag_valid[w] && (way_dirty[w] || way_state[w].exclusive);
-    assign way_snoop[w]   = b3_tag_valid[w] && (double_error[w] || way_state[w].sharers != '0);
-    assign way_targets[w] = double_error[w] ? ALL_PORTS : way_state[w].sharers;
-  end
-
+  logic                   victim_any;
+  logic                   widened;
+  logic [      WAY_W-1:0] victim_way;
   logic                   victim_valid;
   logic [LINE_ADDR_W-1:0] victim_line;
   logic                   victim_wb;
   logic                   victim_dirty;
   logic                   victim_snoop;
   logic [  MAX_PORTS-1:0] victim_targets;
-  logic [      TAG_W-1:0] victim_tag;
 
-  always_comb begin
-    victim_targets = '0;
-    victim_tag     = '0;
-    for (int w = 0; w < NUM_WAYS; w++) begin
-      if (victim_onehot[w]) begin
-        victim_targets = victim_targets | way_targets[w];
-        victim_tag     = victim_tag | b3_tag_row[w*TAG_E_W+:TAG_W];
-      end
-    end
-  end
-
-  assign victim_valid = (victim_onehot & b3_tag_valid) != '0;
-  assign victim_wb    = (victim_onehot & way_wb) != '0;
-  assign victim_dirty = (victim_onehot & way_dirty) != '0;
-  assign victim_snoop = (victim_onehot & way_snoop) != '0;
-  assign victim_line  = {victim_tag, set, BANK_BITS'(BANK_INDEX)};
+  iv_bank_victim #(
+      .BANK_INDEX(BANK_INDEX),
+      .NUM_PORTS (NUM_PORTS),
+      .NUM_BANKS (NUM_BANKS),
+      .NUM_WAYS  (NUM_WAYS),
+      .NUM_SETS  (NUM_SETS),
+      .TAG_W     (TAG_W),
+      .PLRU_W    (PLRU_W)
+  ) u_victim (
+      .clk           (clk),
+      .cfg           (cfg),
+      .b2_src        (b2_src),
+      .set           (set),
+      .tag_row       (b3_tag_row),
+      .tag_valid     (b3_tag_valid),
+      .way_state     (way_state),
+      .double_error  (double_error),
+      .plru_bits     (plru_bits),
+      .way_locked    (way_locked),
+      .victim_any    (victim_any),
+      .widened       (widened),
+      .victim_way    (victim_way),
+      .victim_valid  (victim_valid),
+      .victim_line   (victim_line),
+      .victim_wb     (victim_wb),
+      .victim_dirty  (victim_dirty),
+      .victim_snoop  (victim_snoop),
+      .victim_targets(victim_targets)
+  );
 
   // ===========================================================================
   // Outcome
