@@ -126,6 +126,9 @@ module iv_bank
       .tagfix_line(tagfix_line),
       .tagfix_way (tagfix_way),
       .tagfix_done(tagfix_done),
+      .pf_valid   (mem.pf_valid),
+      .pf_line    (mem.pf_line),
+      .pf_ready   (mem.pf_ready),
       .rp_valid   (rp_valid),
       .rp_flit    (rp_flit),
       .rp_take    (rp_take),
@@ -254,6 +257,7 @@ module iv_bank
   iv_snoop_job_t                  token_job;
   iv_snoop_done_t                 token_outcome;
   logic                           entry_poison;
+  logic                           pf_room;
   b3_cmd_t                        cmd;
   logic                           drain_done;
   logic                           snpwr_done;
@@ -306,6 +310,7 @@ module iv_bank
       .token_job      (token_job),
       .token_outcome  (token_outcome),
       .entry_poison   (entry_poison),
+      .pf_room        (pf_room),
       .cmd            (cmd),
       .drain_done     (drain_done),
       .snpwr_done     (snpwr_done),
@@ -410,6 +415,7 @@ module iv_bank
       .token_job      (token_job),
       .token_outcome  (token_outcome),
       .entry_poison   (entry_poison),
+      .pf_room        (pf_room),
       .drain_done     (drain_done),
       .snpwr_done     (snpwr_done),
       .done_entry     (done_entry),

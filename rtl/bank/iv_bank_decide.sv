@@ -55,6 +55,7 @@ module iv_bank_decide
     input iv_snoop_job_t                  token_job,
     input iv_snoop_done_t                 token_outcome,
     input logic                           entry_poison,
+    input logic                           pf_room,
 
     // transaction table commands
     output b3_cmd_t              cmd,
@@ -262,6 +263,18 @@ module iv_bank_decide
   );
 
   // ===========================================================================
+  // Prefetch
+  // ===========================================================================
+  // A prefetch opens a fill only on a clean miss with four entries free.
+  // Otherwise it is dropped: it parks nowhere and sends no response.
+  logic is_prefetch;
+  logic prefetch_fill;
+
+  assign is_prefetch = is_lead && (req.opcode == OP_PREFETCH) && (req.src == SRC_PREFETCH);
+  assign prefetch_fill = is_prefetch && pf_room && !park_match && !locked && !b3_hit &&
+      !wb_holds && free_valid && victim_any && !(victim_wb && !wb_free_valid);
+
+  // ===========================================================================
   // Outcome
   // ===========================================================================
   // The previous flit's list action, copied by a follower.
@@ -296,7 +309,7 @@ module iv_bank_decide
   assign lead_clear = is_lead && supported && !park_match && !locked;
   assign recall = lead_clear && b3_hit && hit_double;
   assign hit_entry = reuse || free_valid;
-  assign responds   = is_lead && (!supported ||
+  assign responds   = is_lead && !is_prefetch && (!supported ||
       (lead_clear && (b3_hit ? (!hit_double && dir_out.respond) : is_release)));
   assign hit_write  = lead_clear && b3_hit && (hit_double ? hit_entry :
       (dir_out.respond ? (dir_out.state_write || applied) : (hit_entry && applied)));
@@ -309,7 +322,9 @@ module iv_bank_decide
     respond_write = 1'b0;
     alloc_entry   = reuse ? b3_flit.entry : free_entry;
 
-    if (is_lead) begin
+    if (is_prefetch) begin
+      if (prefetch_fill) action = ACT_FILL;
+    end else if (is_lead) begin
       if (!supported) begin
         action = ACT_RESPOND;
         result = RES_ERROR;
@@ -363,7 +378,7 @@ module iv_bank_decide
   logic     stays;
 
   always_comb begin
-    waits     = is_lead && !responds;
+    waits     = is_lead && !responds && !is_prefetch;
     wait_list = park_to;
     if (is_req && b3_flit.follower) begin
       waits     = prev_push || prev_stay;
@@ -413,6 +428,7 @@ module iv_bank_decide
     cmd.wb = wb_free;
     cmd.wb_dirty = victim_dirty;
     cmd.consume_done = applied && (action == ACT_RESPOND || action == ACT_COHERENT);
+    cmd.prefetch = is_prefetch;
   end
 
   assign b3_new = b3_valid && b3_flit.new_slot;

@@ -35,6 +35,11 @@ module iv_bank_issue
     input logic [      WAY_W-1:0] tagfix_way,
     input logic                   tagfix_done,
 
+    // prefetches from the memory unit
+    input  logic                   pf_valid,
+    input  logic [LINE_ADDR_W-1:0] pf_line,
+    output logic                   pf_ready,
+
     // replays and completions
     input  logic       rp_valid,
     input  bank_flit_t rp_flit,
@@ -92,6 +97,7 @@ module iv_bank_issue
   logic                         pick_tagfix;
   logic                         pick_replay;
   logic                         pick_new;
+  logic                         pick_prefetch;
 
   bank_flit_t                   flit;
   logic                         issue;
@@ -159,6 +165,26 @@ module iv_bank_issue
   end
 
   // ---------------------------------------------------------------------------
+  // Prefetch holding register
+  // ---------------------------------------------------------------------------
+  // The ready is registered so no issue decision reaches the memory unit in
+  // the same cycle. A held prefetch waits for a free lookup slot.
+  logic                   prefetch_held;
+  logic [LINE_ADDR_W-1:0] prefetch_line;
+
+  assign pf_ready = !prefetch_held;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) prefetch_held <= 1'b0;
+    else if (!prefetch_held) prefetch_held <= pf_valid;
+    else if (pick_prefetch) prefetch_held <= 1'b0;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!prefetch_held && pf_valid) prefetch_line <= pf_line;
+  end
+
+  // ---------------------------------------------------------------------------
   // Source select in fixed priority
   // ---------------------------------------------------------------------------
   // The second flit of a two-beat message always issues in the cycle after
@@ -171,6 +197,7 @@ module iv_bank_issue
     pick_tagfix        = 1'b0;
     pick_replay        = 1'b0;
     pick_new           = 1'b0;
+    pick_prefetch      = 1'b0;
     blocked            = 1'b0;
 
     if (follower_queue_q) begin
@@ -207,13 +234,17 @@ module iv_bank_issue
         rsp_credits >= RSP_CNT_W'(2) && (rb_free >= rb_reserved + new_need) &&
         (!new_pair || in_count >= 2)) begin
       pick_new = 1'b1;
+      blocked  = 1'b1;
     end
 
-    // prefetches attach here
+    // prefetches
+    if (!blocked && init_done && prefetch_held && data_free && tag_read_free) begin
+      pick_prefetch = 1'b1;
+    end
   end
 
   assign issue       = pick_follow_queue || pick_follow_replay || pick_drain || pick_tagfix ||
-      pick_replay || pick_new;
+      pick_replay || pick_new || pick_prefetch;
   assign in_pop = pick_new || pick_follow_queue;
   assign rp_take = pick_replay || pick_follow_replay;
   assign drain_take = pick_drain;
@@ -244,12 +275,22 @@ module iv_bank_issue
       flit.op   = BOP_TAGFIX;
       flit.way  = tagfix_way_q;
       flit.line = tagfix_line_q;
+    end else if (pick_prefetch) begin
+      flit.op         = BOP_REQ;
+      flit.last_flit  = 1'b1;
+      flit.req.src    = SRC_PREFETCH;
+      flit.req.opcode = OP_PREFETCH;
+      flit.req.line   = prefetch_line;
+      flit.req.last   = 1'b1;
+      flit.line       = prefetch_line;
     end
     flit.set = SET_W'(flit.line[BANK_BITS+:SET_BITS]);
 
     // a request may answer with a line; the write-back ack needs one beat
     flit.rsp_credits = 2'd0;
-    if (flit.op == BOP_REQ && !flit.follower) flit.rsp_credits = flit.pair ? 2'd1 : 2'd2;
+    if (flit.op == BOP_REQ && !flit.follower && !pick_prefetch) begin
+      flit.rsp_credits = flit.pair ? 2'd1 : 2'd2;
+    end
   end
 
   assign uses_data   = (flit.op != BOP_NONE && flit.op != BOP_TAGFIX && !flit.follower);

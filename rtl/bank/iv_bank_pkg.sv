@@ -101,6 +101,7 @@ package iv_bank_pkg;
     logic [WB_W-1:0]        wb;
     logic                   wb_dirty;
     logic                   consume_done;  // token applied its job outcome
+    logic                   prefetch;      // fill opened by a prefetch
   } b3_cmd_t;
 
   // ---------------------------------------------------------------------------

@@ -34,6 +34,7 @@ module iv_mshr
     output iv_snoop_job_t                  token_job,
     output iv_snoop_done_t                 token_outcome,
     output logic                           entry_poison,
+    output logic                           pf_room,
     input  logic                           drain_done,
     input  logic                           snpwr_done,
     // entry numbers are carried at full width, small builds use fewer bits
@@ -109,6 +110,7 @@ module iv_mshr
   logic           [  NUM_MSHRS-1:0] has_wb;
   logic           [       WB_W-1:0] wb_index      [NUM_MSHRS];
   logic           [  NUM_MSHRS-1:0] drain_issued;
+  logic           [  NUM_MSHRS-1:0] prefetch;
 
   // snoop data write
   logic           [  NUM_MSHRS-1:0] snpwr_needed;
@@ -160,6 +162,26 @@ module iv_mshr
     for (int e = 0; e < NUM_MSHRS; e++) begin
       if (locked[e] && set[e] == query_set) way_locked[way[e][WAY_BITS-1:0]] = 1'b1;
     end
+  end
+
+  // A prefetch needs at least four free entries. The count is
+  // registered, less an allocation in the same cycle, and misses only
+  // releases, so it never overstates the room.
+  localparam int COUNT_W = $clog2(NUM_MSHRS + 1);
+  localparam int PF_SPARE = 4;
+
+  logic [COUNT_W-1:0] free_count;
+
+  always_comb begin
+    free_count = '0;
+    for (int e = 0; e < NUM_MSHRS; e++) begin
+      free_count = free_count + COUNT_W'(!valid[e] && way_empty[e] && !way_busy[e]);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) pf_room <= 1'b0;
+    else pf_room <= 32'(free_count) >= PF_SPARE + 32'(cmd.valid && cmd.alloc);
   end
 
   assign token_done        = outcome_valid[query_entry];
@@ -302,12 +324,18 @@ module iv_mshr
   logic [ENTRY_BITS-1:0] rd_pick;
   logic                  rd_hold;
   logic [ENTRY_BITS-1:0] rd_hold_entry;
+  logic [ NUM_MSHRS-1:0] rd_demand;
+  logic [ NUM_MSHRS-1:0] rd_choice;
+
+  // demand reads before prefetch reads
+  assign rd_demand = rd_pending & ~prefetch;
+  assign rd_choice = (rd_demand != '0) ? rd_demand : rd_pending;
 
   always_comb begin
     rd_pick_valid = 1'b0;
     rd_pick       = '0;
     for (int e = NUM_MSHRS - 1; e >= 0; e--) begin
-      if (rd_pending[e]) begin
+      if (rd_choice[e]) begin
         rd_pick_valid = 1'b1;
         rd_pick       = ENTRY_BITS'(e);
       end
@@ -335,10 +363,34 @@ module iv_mshr
   assign mem.rd_valid        = rd_pick_valid;
   assign mem.rd_req.line     = line[rd_pick];
   assign mem.rd_req.entry    = MSHR_W'(rd_pick);
-  assign mem.rd_req.prefetch = 1'b0;
-  assign mem.promote_valid   = 1'b0;
-  assign mem.promote_entry   = '0;
-  assign mem.pf_ready        = 1'b0;
+  assign mem.rd_req.prefetch = prefetch[rd_pick];
+
+  // ===========================================================================
+  // Promotion
+  // ===========================================================================
+  // A request that parks on the lock of a prefetch fill raises the fill to
+  // demand priority, here and in the memory unit's read queue.
+  logic                  promote;
+  logic [ENTRY_BITS-1:0] promote_index;
+  logic                  promote_q;
+  logic [ENTRY_BITS-1:0] promote_index_q;
+
+  assign promote_index = cmd.to_list.index[ENTRY_BITS-1:0];
+  assign promote = cmd.valid && cmd.push && cmd.to_list.kind == LIST_LOCK &&
+      valid[promote_index] && prefetch[promote_index];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      promote_q       <= 1'b0;
+      promote_index_q <= '0;
+    end else begin
+      promote_q       <= promote;
+      promote_index_q <= promote_index;
+    end
+  end
+
+  assign mem.promote_valid = promote_q;
+  assign mem.promote_entry = MSHR_W'(promote_index_q);
 
   // ===========================================================================
   // Write-back buffer
@@ -413,6 +465,7 @@ module iv_mshr
       drain_issued  <= '0;
       snpwr_needed  <= '0;
       snpwr_issued  <= '0;
+      prefetch      <= '0;
       for (int e = 0; e < NUM_MSHRS; e++) begin
         kind[e]        <= KIND_FILL;
         fill_beats[e]  <= '0;
@@ -429,8 +482,11 @@ module iv_mshr
         if (release_entry[e]) valid[e] <= 1'b0;
       end
 
+      if (promote) prefetch[promote_index] <= 1'b0;
+
       // allocation, or conversion by the entry's own head
       if (cmd.valid && cmd.alloc) begin
+        prefetch[cmd_entry]      <= cmd.prefetch;
         valid[cmd_entry]         <= 1'b1;
         locked[cmd_entry]        <= 1'b1;
         busy[cmd_entry]          <= 1'b1;
@@ -500,11 +556,5 @@ module iv_mshr
       victim_line[cmd_entry] <= cmd.victim_line;
     end
   end
-
-  // prefetches are not taken by this release
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic unused_prefetch;
-  assign unused_prefetch = mem.pf_valid ^ (^mem.pf_line);
-  /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

@@ -25,6 +25,7 @@ module tb_iv_bank
   int cycles_stim;
   int error_count;
   int fill_error_pct;
+  int prefetch_pct;
   int unsupported_pct;
   int hot_sets;
 
@@ -496,8 +497,63 @@ module tb_iv_bank
 
   assign mem.rd_ready = rd_ready_q;
   assign mem.wb_ready = wb_ready_q;
-  assign mem.pf_valid = 1'b0;
-  assign mem.pf_line  = '0;
+
+  // ---------------------------------------------------------------------------
+  // Prefetches
+  // ---------------------------------------------------------------------------
+  // Random lines under test are offered as prefetches. A prefetch read must
+  // be of a line no L1 holds, and a promotion must name an entry whose read
+  // went out as a prefetch and was not promoted before.
+  logic                   pf_valid_q;
+  logic [LINE_ADDR_W-1:0] pf_line_q;
+  bit                     pf_read_open     [MAX_MSHRS];
+  int                     count_pf_offered;
+  int                     count_pf_taken;
+  int                     count_pf_reads;
+  int                     count_promotes;
+
+  assign mem.pf_valid = pf_valid_q;
+  assign mem.pf_line  = pf_line_q;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      pf_valid_q <= 1'b0;
+      for (int e = 0; e < MAX_MSHRS; e++) pf_read_open[e] = 1'b0;
+    end else begin
+      if (pf_valid_q && mem.pf_ready) count_pf_taken++;
+      if (!pf_valid_q || mem.pf_ready) begin
+        pf_valid_q <= 1'b0;
+        if (stim_on && ($urandom % 100) < prefetch_pct) begin
+          pf_valid_q <= 1'b1;
+          pf_line_q  <= line_addr[$urandom % NUM_LINES];
+          count_pf_offered++;
+        end
+      end
+
+      if (mem.rd_valid && mem.rd_ready) begin
+        int lidx;
+        lidx = line_index(mem.rd_req.line);
+        pf_read_open[mem.rd_req.entry] = mem.rd_req.prefetch;
+        if (mem.rd_req.prefetch) begin
+          count_pf_reads++;
+          check(prefetch_pct > 0, "prefetch read with no prefetch offered");
+          for (int p = 0; p < NUM_PORTS; p++) begin
+            if (lidx >= 0) begin
+              check(l1_state[p][lidx] == MESI_I, $sformatf(
+                    "prefetch read of line %0d held by port %0d", lidx, p));
+            end
+          end
+        end
+      end
+
+      if (mem.promote_valid) begin
+        count_promotes++;
+        check(pf_read_open[mem.promote_entry], $sformatf(
+              "promotion of entry %0d with no prefetch read", mem.promote_entry));
+        pf_read_open[mem.promote_entry] = 1'b0;
+      end
+    end
+  end
 
   logic          fill_valid_q;
   iv_fill_beat_t fill_q;
@@ -812,6 +868,7 @@ module tb_iv_bank
     if (!$value$plusargs("UNSUP=%d", unsupported_pct)) unsupported_pct = 2;
     if (!$value$plusargs("RSP_READY=%d", rsp_ready_pct)) rsp_ready_pct = 80;
     if (!$value$plusargs("HOT_SETS=%d", hot_sets)) hot_sets = 4;
+    if (!$value$plusargs("PF=%d", prefetch_pct)) prefetch_pct = 0;
     error_count        = 0;
     count_error_rsp    = 0;
     max_latency        = 0;
@@ -902,6 +959,11 @@ module tb_iv_bank
              cov_downgrade, cov_invalidate, cov_m_data, cov_snoop_write);
     $display("tb_iv_bank: drains %0d, parked on lock %0d, on way %0d, on resources %0d", cov_drain,
              cov_park_lock, cov_park_way, cov_park_res);
+    if (prefetch_pct > 0) begin
+      $display("tb_iv_bank: prefetches offered %0d, taken %0d, read %0d, promoted %0d",
+               count_pf_offered, count_pf_taken, count_pf_reads, count_promotes);
+      check(count_pf_reads != 0, "no prefetch reached memory");
+    end
     if (error_count == 0) $display("tb_iv_bank: passed");
     else $fatal(1, "tb_iv_bank: FAIL with %0d errors", error_count);
     $finish;

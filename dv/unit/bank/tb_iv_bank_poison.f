@@ -13,6 +13,8 @@ rtl/sva/iv_dir_decide_chk.sv
 rtl/sva/iv_dir_bind.sv
 rtl/sva/iv_bank_chk.sv
 rtl/sva/iv_bank_bind.sv
+rtl/sva/iv_bank_pf_chk.sv
+rtl/sva/iv_bank_pf_bind.sv
 rtl/sva/iv_mshr_chk.sv
 rtl/sva/iv_mshr_bind.sv
 +CYCLES=8000

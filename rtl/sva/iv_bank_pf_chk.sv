@@ -1,0 +1,123 @@
+// -----------------------------------------------------------------------------
+// iv_bank_pf_chk.sv : bank prefetch drop, fill and promotion checks
+// -----------------------------------------------------------------------------
+
+module iv_bank_pf_chk
+  import iv_pkg::*;
+  import iv_bank_pkg::*;
+#(
+    parameter int NUM_MSHRS = 16
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // issue
+    input logic       pick_prefetch,
+    input logic [1:0] rsp_reserve,
+
+    // decide stage
+    input logic                       b3_valid,
+    // the opcode, source and list fields of the flit are looked at
+    /* verilator lint_off UNUSEDSIGNAL */
+    input bank_flit_t                 b3_flit,
+    input b3_cmd_t                    cmd,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic                       b3_hit,
+    input logic       [NUM_MSHRS-1:0] lock_match,
+    input logic                       park_match,
+    input logic                       wb_holds,
+    input logic                       pf_room,
+    input logic                       b4_rsp_valid,
+    input logic                       commit_valid,
+
+    // transaction table
+    input logic        [NUM_MSHRS-1:0] entry_valid,
+    input logic        [NUM_MSHRS-1:0] entry_prefetch,
+    input entry_kind_e                 entry_kind    [NUM_MSHRS],
+
+    // memory unit, entries at full width while small builds use fewer bits
+    input logic                    rd_valid,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input iv_mem_rd_t              rd_req,
+    input logic                    promote_valid,
+    input logic       [MSHR_W-1:0] promote_entry
+    /* verilator lint_on UNUSEDSIGNAL */
+);
+
+  // properties are judged only after a first real reset
+  logic active;
+
+  iv_chk_reset u_reset (
+      .clk   (clk),
+      .rst_n (rst_n),
+      .active(active)
+  );
+
+  localparam int ENTRY_BITS = $clog2(NUM_MSHRS);
+
+  logic is_prefetch;
+  logic must_drop;
+
+  assign is_prefetch = b3_valid && b3_flit.op == BOP_REQ && b3_flit.req.opcode == OP_PREFETCH;
+  assign must_drop   = b3_hit || (lock_match != '0) || park_match || wb_holds || !pf_room;
+
+  // ---------------------------------------------------------------------------
+  // Prefetch at the decide stage
+  // ---------------------------------------------------------------------------
+  a_pf_no_credits :
+  assert property (@(posedge clk) disable iff (!active) pick_prefetch |-> rsp_reserve == 2'd0);
+
+  // a dropped prefetch allocates nothing and waits on no list
+  a_pf_drop :
+  assert property (@(posedge clk) disable iff (!active)
+      is_prefetch && must_drop |-> !cmd.alloc && !cmd.push);
+
+  a_pf_never_waits :
+  assert property (@(posedge clk) disable iff (!active)
+      is_prefetch |-> !cmd.push && !cmd.pop && !cmd.stay);
+
+  a_pf_silent :
+  assert property (@(posedge clk)
+      active && is_prefetch |-> !commit_valid ##1 (!rst_n || !b4_rsp_valid));
+
+  a_pf_fill :
+  assert property (@(posedge clk) disable iff (!active)
+      is_prefetch && cmd.alloc |-> cmd.kind == KIND_FILL && cmd.prefetch);
+
+  a_pf_flag_source :
+  assert property (@(posedge clk) disable iff (!active)
+      cmd.valid && cmd.alloc && cmd.prefetch |-> is_prefetch);
+
+  // ---------------------------------------------------------------------------
+  // Reads and promotion
+  // ---------------------------------------------------------------------------
+  logic [NUM_MSHRS-1:0] prefetch_fill_q;
+
+  always_ff @(posedge clk) begin
+    for (int e = 0; e < NUM_MSHRS; e++) begin
+      prefetch_fill_q[e] <= entry_valid[e] && entry_prefetch[e] && entry_kind[e] == KIND_FILL;
+    end
+  end
+
+  a_pf_read_entry :
+  assert property (@(posedge clk) disable iff (!active)
+      rd_valid && rd_req.prefetch |-> entry_valid[rd_req.entry[ENTRY_BITS-1:0]] &&
+          entry_kind[rd_req.entry[ENTRY_BITS-1:0]] == KIND_FILL);
+
+  // a promotion names a prefetch fill, one registered cycle after its join
+  a_promote_prefetch :
+  assert property (@(posedge clk) active && $past(
+      rst_n
+  ) && promote_valid |-> prefetch_fill_q[promote_entry[ENTRY_BITS-1:0]]);
+
+  a_promote_clears :
+  assert property (@(posedge clk) disable iff (!active)
+      promote_valid |-> !entry_prefetch[promote_entry[ENTRY_BITS-1:0]]);
+
+  c_promote :
+  cover property (@(posedge clk) disable iff (!active) promote_valid);
+
+  c_pf_fill :
+  cover property (@(posedge clk) disable iff (!active) is_prefetch && cmd.alloc);
+
+endmodule
