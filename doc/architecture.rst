@@ -20,8 +20,8 @@ sweeps its tag and state arrays invalid after reset, and the registered AND of t
 host port.
 
 The first release builds the main path: engine ports, crossbars, banks with their
-transaction tables and directory, and the memory masters. The hash engine, the pin table, the
-host port, scrubbing and sweeps, the prefetcher and the register file are described here as
+transaction tables and directory, and the memory masters with the prefetcher. The hash engine,
+the pin table, the host port, scrubbing and sweeps and the register file are described here as
 designed and are not yet built. The host port and register unit are present as idle shells.
 
 2 Units
@@ -62,8 +62,8 @@ The units are listed below. Per-bank units are instantiated inside ``iv_bank``.
    * - ``iv_mem``
      - one
      - yes
-     - two AXI4 masters, interleave, read and write scheduling, fill routing, prefetcher (not
-       built)
+     - two AXI4 masters, interleave, read and write scheduling, fill routing, stream
+       prefetcher
    * - ``iv_hash``
      - one per bank
      - no
@@ -166,7 +166,9 @@ The issue stage selects one operation per cycle. Its fixed priority, highest fir
 snoop-data drains, transaction replays and completions, hash recirculations, scrub and sweep
 steps, new requests, prefetches. A parked request whose wait condition clears replays in that
 same cycle, ahead of new requests and oldest first, because per-line order relies on a woken
-replay never being passed by a new request to its line. A line read or write uses two
+replay never being passed by a new request to its line. A prefetch from the memory unit waits
+in a one-line holding register until a lookup slot is left over. It reserves no response beat
+and no replay slot, because it never answers and never parks. A line read or write uses two
 consecutive data-array cycles at a fixed offset from issue. The issue stage keeps a reservation
 table of future data slots, so operations never collide on the data array. A probe reserves two
 read slots, an update two read and two write slots, and an atomic one of each.
@@ -251,9 +253,13 @@ The request that allocates a FILL parks at the head of its own entry's wait list
 first once the fill has drained. If that request is a read-modify-write, the entry changes kind
 and keeps the lock. When an entry's own work is done and its wait list is not empty, the entry
 stays allocated and hands the lock to the oldest waiter. Only one waiter of a lock replays at a
-time, and the lock is released when the list is empty and no replay of it is in flight. A demand
-request that joins a prefetch fill raises the fill to demand priority in the bank and in the
-memory unit.
+time, and the lock is released when the list is empty and no replay of it is in flight.
+
+A prefetch that misses opens a FILL with no request at the head of its list, so its lock is
+released as soon as the fill has drained, unless a request has joined it. A request that parks on
+the lock of a prefetch fill raises the fill to demand priority. The entry's prefetch flag is
+cleared, so a read not yet sent leaves the bank as a demand read, and ``promote`` names the entry
+to the memory unit one cycle later, so a read queued there becomes a demand read.
 
 A request that needs a victim way when every way of its set is pinned or locked waits on a
 separate list per set. This list never delays the release of a lock. When a way of the set is
@@ -401,6 +407,54 @@ beat in ``WUSER``. Demand reads go out before prefetch reads, and a promoted pre
 demand read. When both masters deliver to one bank in the same cycle, one beat waits in the
 memory unit for a cycle.
 
+9.1 Prefetcher
+--------------
+
+The prefetcher trains on the demand reads that the banks send, and issues at most one prefetch
+per cycle. It is built as the pipeline below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 84
+
+   * - Stage
+     - Work
+   * - Sample
+     - one register per bank keeps the bank's newest demand read, and a round-robin pick sends
+       one of them on per cycle
+   * - Match
+     - the line is subtracted from the last read of all eight streams in parallel, and each
+       difference is checked against the stream's window (3 lines either way while training,
+       8 behind to 24 ahead once confirmed). The first match, or else the first free or least
+       recently used stream, is registered with the difference and the line plus and minus one
+   * - Update
+     - the stream is opened, confirmed or moved, and becomes the most recently used
+   * - Issue
+     - a round robin over confirmed streams fewer than ``DISTANCE`` lines ahead of their last
+       read takes the stream's next line and steps it by one, then the line is registered
+   * - Queue
+     - the line enters the two-line queue of its bank, or is dropped when the queue is full
+
+Each stream holds its last read, its next line to prefetch and the number of lines it is ahead.
+A read that moves a confirmed stream forward by ``d`` lines subtracts ``d`` from that number, or,
+when the stream was fewer than ``d`` lines ahead, restarts it at the line after the read, so a
+stream never prefetches a line twice. Only the difference in the match stage spans the full line
+address. The match window keeps that difference within 6 bits, so the update stage works on
+small numbers, and the two 34-bit steps of the update are formed a stage early.
+
+The match stage holds its line for a cycle when the update stage is writing a stream that the
+match or its victim choice was based on, or is opening a stream. The stream being updated skips
+its issue turn. Samples overwritten while the match stage holds are lost, which only delays
+training. Clearing ``PF_CTRL.ENABLE`` clears every stream and drains the queues.
+
+In the bank a prefetch becomes a lookup at the lowest issue priority (section 4.2). At B3 it
+opens a FILL only on a clean miss, with no lock, parked request or write-back buffer entry for
+the line, a victim way, a write-back slot if the victim is dirty, and at least four free
+entries. The free count is taken a cycle early, less any allocation made in that cycle, so it can
+only understate the room. In every other case the prefetch is dropped. The victim is chosen in
+the prefetcher's class, the read goes out flagged as a prefetch, and the drain installs the line
+with no sharers.
+
 10 Host Port, RAS and Registers
 ===============================
 
@@ -474,9 +528,11 @@ The bank-to-memory rules are listed below.
    * - ``wb_done``
      - one per write-back entry, never back-pressured
    * - ``promote``
-     - raises a queued prefetch read of the entry to demand priority
+     - raises a queued prefetch read of the entry to demand priority, one cycle after a request
+       parks on the entry's lock
    * - ``pf``
-     - prefetch into the bank, held low in this release
+     - one line offered by the memory unit, held until ``pf_ready``, which the bank drives from
+       a register
 
 11.4 Bank to Snoop Engine
 -------------------------

@@ -58,8 +58,8 @@ release builds it.
      - not built
      - none
    * - Prefetcher
-     - not built
-     - no prefetch reads are issued (prefetch is also disabled at reset)
+     - built
+     - as specified, disabled at reset
 
 2 Build Parameters
 ==================
@@ -1271,7 +1271,8 @@ The outcome wherever requests can meet on one address or resource is listed belo
    * - Maintenance sweeps and traffic
      - free, see section 13.5
    * - Prefetches
-     - free, a prefetch changes no data and no coherence state seen at a port
+     - free, a prefetch changes no data and no coherence state seen at a port, except that
+       its fill can evict a victim like any miss (section 11.4)
 
 Hash operations are therefore linearizable. Every response and the final table equal those
 of applying the operations serially in acceptance order, which respects each port's issue
@@ -1651,6 +1652,40 @@ transactions and read data may return in any order and interleaved between IDs.
 has no meaning. A read whose RRESP is not OKAY on any beat fills the line with every word
 poisoned and logs ``MEM_READ``. A write whose BRESP is not OKAY logs ``MEM_WRITE`` and is not
 retried. Both are logged with unit 17.
+
+11.4 Prefetcher
+---------------
+
+The prefetcher detects scans in the demand reads, which are the line reads the banks send for
+misses. It keeps eight streams. A demand read that falls within reach of no stream opens a new
+stream in place of the least recently used one. A second read at most three lines away confirms
+the stream as ascending or descending. A confirmed stream takes demand reads from 8 lines behind
+to 24 lines ahead of its last read, counted in its direction, and a read ahead of the last one
+becomes the new last read. When several banks send demand reads in the same cycle, some of them
+may not be seen by the prefetcher.
+
+A confirmed stream prefetches the lines that follow its last read, in its direction, up to
+``PF_CTRL.DISTANCE`` lines ahead, and never prefetches a line twice while the stream lives.
+Each prefetch goes to the bank that owns the line through a queue of two lines per bank. It is
+dropped, with no effect at any port, in each of the cases below.
+
+- The bank's queue is full.
+- The line is in the cache, is held by a transaction or has a request waiting on it.
+- The write-back buffer of the bank holds the line.
+- Fewer than four transaction entries of the bank are free.
+- No way of the set may be evicted, or the victim is dirty and the write-back buffer is full.
+
+Otherwise the bank fetches the line as it would for a miss. The victim is chosen in the class of
+the prefetcher (section 10.2) and is evicted as for any miss, with back-invalidation of its L1
+copies and a write-back when dirty. The line is installed with no L1 copy. Its read is issued
+after every waiting demand read (section 11.1), and a demand request that arrives for the line
+before the fill completes waits for it and raises the read to demand priority. A prefetch read
+that fails installs the line poisoned and logs ``MEM_READ`` (section 11.3).
+
+Nothing is prefetched while ``PF_CTRL.ENABLE`` is clear or ``PF_CTRL.DISTANCE`` is zero.
+Clearing ``ENABLE`` forgets every stream and drops the queued prefetches, but a prefetch that a
+bank has already taken can still be performed. A new ``DISTANCE`` applies from the next prefetch
+of each stream.
 
 12 Host Port
 ============
