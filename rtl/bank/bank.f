@@ -10,4 +10,6 @@ rtl/bank/iv_mshr_lists.sv
 rtl/bank/iv_mshr_wb.sv
 rtl/bank/iv_mshr.sv
 rtl/bank/iv_bank_err.sv
+rtl/bank/iv_bank_atomic.sv
+rtl/bank/iv_bank_hash.sv
 rtl/bank/iv_bank.sv

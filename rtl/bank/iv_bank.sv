@@ -59,6 +59,12 @@ module iv_bank
   logic         [                    1:0] rsp_return;
   logic                                   rsp_push;
   iv_rsp_beat_t                           rsp_beat;
+  logic                                   line_rsp_push;
+  iv_rsp_beat_t                           line_rsp_beat;
+  logic                                   atomic_rsp_push;
+  iv_rsp_beat_t                           atomic_rsp_beat;
+  logic                                   hash_rsp_push;
+  iv_rsp_beat_t                           hash_rsp_beat;
 
   iv_bank_queues #(
       .IN_DEPTH (IN_DEPTH),
@@ -102,8 +108,13 @@ module iv_bank
   bank_flit_t                   b1_flit;
   logic                         b2_new;
   logic                         b3_new;
+  logic                         rc_valid;
+  bank_flit_t                   rc_flit;
+  logic                         rc_take;
+  logic       [   RC_CNT_W-1:0] hash_live;
 
   iv_bank_issue #(
+      .NUM_PORTS(NUM_PORTS),
       .NUM_BANKS(NUM_BANKS),
       .NUM_SETS (NUM_SETS),
       .IN_DEPTH (IN_DEPTH),
@@ -129,6 +140,10 @@ module iv_bank
       .rp_valid   (rp_valid),
       .rp_flit    (rp_flit),
       .rp_take    (rp_take),
+      .rc_valid   (rc_valid),
+      .rc_flit    (rc_flit),
+      .rc_take    (rc_take),
+      .hash_live  (hash_live),
       .rb_free    (rb_free),
       .rsp_credits(rsp_credits),
       .rsp_reserve(rsp_reserve),
@@ -264,6 +279,11 @@ module iv_bank
   rsp_op_t                        b4_rsp_op;
   logic                           lookup_err_valid;
   iv_err_event_t                  lookup_err_event;
+  logic                           b3_commit_valid;
+  logic           [   PORT_W-1:0] b3_commit_port;
+  logic                           pass_launch;
+  logic                           atomic_launch;
+  logic           [    WAY_W-1:0] launch_way;
 
   iv_bank_decide #(
       .BANK_INDEX(BANK_INDEX),
@@ -321,8 +341,11 @@ module iv_bank
       .plru_wrow      (plru_wrow),
       .b4_data_op     (b4_data_op),
       .b4_rsp_op      (b4_rsp_op),
-      .commit_valid   (dir_if.commit_valid),
-      .commit_port    (dir_if.commit_port),
+      .commit_valid   (b3_commit_valid),
+      .commit_port    (b3_commit_port),
+      .pass_launch    (pass_launch),
+      .atomic_launch  (atomic_launch),
+      .launch_way     (launch_way),
       .rsp_return     (rsp_return),
       .b3_new         (b3_new),
       .tagfix_req     (tagfix_req),
@@ -346,6 +369,15 @@ module iv_bank
   iv_err_event_t              data_err_event;
   logic                       snoop_to_wb;
   logic                       snoop_wb_ready;
+  logic                       rmw_valid;
+  logic                       rmw_beat;
+  logic          [BEAT_W-1:0] rmw_data;
+  logic  [WORDS_PER_BEAT-1:0] rmw_double;
+  logic                       late_we;
+  logic          [ SET_W-1:0] late_set;
+  logic          [ WAY_W-1:0] late_way;
+  logic                       late_beat;
+  logic         [DCODE_W-1:0] late_code;
 
   assign b3_fill_read = b3_valid && (b3_flit.op == BOP_DRAIN || b3_flit.op == BOP_SNPWR);
 
@@ -370,8 +402,17 @@ module iv_bank
       .snoop_valid   (dir_if.data_valid && !snoop_to_wb),
       .snoop_data    (dir_if.data),
       .snoop_ready   (fb_snoop_ready),
-      .rsp_push      (rsp_push),
-      .rsp_beat      (rsp_beat),
+      .rsp_push      (line_rsp_push),
+      .rsp_beat      (line_rsp_beat),
+      .rmw_valid     (rmw_valid),
+      .rmw_beat      (rmw_beat),
+      .rmw_data      (rmw_data),
+      .rmw_double    (rmw_double),
+      .late_we       (late_we),
+      .late_set      (late_set),
+      .late_way      (late_way),
+      .late_beat     (late_beat),
+      .late_code     (late_code),
       .wb_we         (move_we),
       .wb_index      (move_index),
       .wb_beat       (move_beat),
@@ -382,6 +423,96 @@ module iv_bank
   );
 
   assign dir_if.data_ready = snoop_to_wb ? snoop_wb_ready : fb_snoop_ready;
+
+  // ===========================================================================
+  // Atomics
+  // ===========================================================================
+  logic                 atomic_late_we;
+  logic [    SET_W-1:0] atomic_late_set;
+  logic [    WAY_W-1:0] atomic_late_way;
+  logic                 atomic_late_beat;
+  logic [  DCODE_W-1:0] atomic_late_code;
+  logic                 rmw_done;
+  logic [   MSHR_W-1:0] rmw_entry;
+
+  iv_bank_atomic #(
+      .BANK_INDEX(BANK_INDEX)
+  ) u_atomic (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .launch      (atomic_launch),
+      .launch_req  (b3_flit.req),
+      .launch_set  (b3_flit.set),
+      .launch_way  (launch_way),
+      .launch_entry(cmd.entry),
+      .rmw_valid   (rmw_valid),
+      .rmw_data    (rmw_data),
+      .rmw_double  (rmw_double),
+      .rsp_push    (atomic_rsp_push),
+      .rsp_beat    (atomic_rsp_beat),
+      .late_we     (atomic_late_we),
+      .late_set    (atomic_late_set),
+      .late_way    (atomic_late_way),
+      .late_beat   (atomic_late_beat),
+      .late_code   (atomic_late_code),
+      .done_valid  (rmw_done),
+      .done_entry  (rmw_entry)
+  );
+
+  assign late_we   = atomic_late_we;
+  assign late_set  = atomic_late_set;
+  assign late_way  = atomic_late_way;
+  assign late_beat = atomic_late_beat;
+  assign late_code = atomic_late_code;
+
+  // ===========================================================================
+  // Hash engine
+  // ===========================================================================
+  logic                  hash_commit_valid;
+  logic [    PORT_W-1:0] hash_commit_port;
+  logic                  hash_err_valid;
+  iv_err_event_t         hash_err_event;
+
+  iv_bank_hash #(
+      .BANK_INDEX(BANK_INDEX),
+      .NUM_BANKS (NUM_BANKS),
+      .NUM_SETS  (NUM_SETS)
+  ) u_hash (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .cfg         (cfg),
+      .launch      (pass_launch),
+      .launch_flit (b3_flit),
+      .rmw_valid   (rmw_valid),
+      .rmw_beat    (rmw_beat),
+      .rmw_data    (rmw_data),
+      .rmw_double  (rmw_double),
+      .rsp_push    (hash_rsp_push),
+      .rsp_beat    (hash_rsp_beat),
+      .commit_valid(hash_commit_valid),
+      .commit_port (hash_commit_port),
+      .rc_valid    (rc_valid),
+      .rc_flit     (rc_flit),
+      .rc_take     (rc_take),
+      .hash_live   (hash_live),
+      .err_valid   (hash_err_valid),
+      .err_event   (hash_err_event)
+  );
+
+  // ===========================================================================
+  // Responses and commits
+  // ===========================================================================
+  // The issue stage reserves every push and commit slot, so at most one
+  // source is active in a cycle.
+  always_comb begin
+    rsp_push = line_rsp_push || atomic_rsp_push || hash_rsp_push;
+    rsp_beat = line_rsp_beat;
+    if (atomic_rsp_push) rsp_beat = atomic_rsp_beat;
+    if (hash_rsp_push) rsp_beat = hash_rsp_beat;
+  end
+
+  assign dir_if.commit_valid = b3_commit_valid || hash_commit_valid;
+  assign dir_if.commit_port  = hash_commit_valid ? hash_commit_port : b3_commit_port;
 
   // ===========================================================================
   // Transaction table
@@ -415,6 +546,8 @@ module iv_bank
       .done_entry     (done_entry),
       .arm_valid      (arm_valid),
       .arm_entry      (arm_entry),
+      .rmw_done       (rmw_done),
+      .rmw_entry      (rmw_entry),
       .drain_valid    (drain_valid),
       .drain_op       (drain_op),
       .drain_entry    (drain_entry),
@@ -461,6 +594,8 @@ module iv_bank
       .lookup_event(lookup_err_event),
       .data_valid  (data_err_valid),
       .data_event  (data_err_event),
+      .hash_valid  (hash_err_valid),
+      .hash_event  (hash_err_event),
       .err         (err),
       .dropped     (err_dropped)
   );

@@ -40,6 +40,17 @@ module iv_bank_data
     output logic         rsp_push,
     output iv_rsp_beat_t rsp_beat,
 
+    // bucket and atomic reads, and their late rewrite of whole beats
+    output logic                      rmw_valid,
+    output logic                      rmw_beat,
+    output logic [        BEAT_W-1:0] rmw_data,
+    output logic [WORDS_PER_BEAT-1:0] rmw_double,
+    input  logic                      late_we,
+    input  logic [         SET_W-1:0] late_set,
+    input  logic [         WAY_W-1:0] late_way,
+    input  logic                      late_beat,
+    input  logic [       DCODE_W-1:0] late_code,
+
     // victim lines into the write-back buffer
     output logic              wb_we,
     output logic [  WB_W-1:0] wb_index,
@@ -129,9 +140,22 @@ module iv_bank_data
   data_op_t access_op;
   /* verilator lint_on UNUSEDSIGNAL */
   logic     access_beat;
+  logic     second_access;
 
-  assign access_beat = !b4_data_op.valid;
-  assign access_op   = b4_data_op.valid ? b4_data_op : b5_data_op;
+  // A one-beat access (an atomic) uses only its first slot. The late rewrite
+  // of a bucket or an atomic beat takes a slot that its own issue reserved.
+  assign second_access = b5_data_op.valid && !b5_data_op.single;
+  assign access_beat = b4_data_op.valid ? (b4_data_op.single && b4_data_op.beat) :
+      (second_access ? 1'b1 : late_beat);
+  always_comb begin
+    access_op = b4_data_op.valid ? b4_data_op : b5_data_op;
+    if (!b4_data_op.valid && !second_access) begin
+      access_op       = '0;
+      access_op.write = 1'b1;
+      access_op.set   = late_set;
+      access_op.way   = late_way;
+    end
+  end
 
   // ===========================================================================
   // Data array write path
@@ -175,7 +199,7 @@ module iv_bank_data
   logic [DATA_ADDR_W-1:0] data_addr;
   logic [    DCODE_W-1:0] data_rdata;
 
-  assign data_en = b4_data_op.valid || b5_data_op.valid;
+  assign data_en = b4_data_op.valid || second_access || late_we;
   // The set is scaled by the line count of a set, so a way count that is not a
   // power of two leaves no hole in the array. For 8 or 16 ways it is a shift.
   assign data_addr = DATA_ADDR_W'(access_op.set[SET_BITS-1:0]) * DATA_ADDR_W'(NUM_WAYS * BEATS_PER_LINE)
@@ -189,7 +213,7 @@ module iv_bank_data
       .en   (data_en),
       .we   (access_op.write),
       .addr (data_addr),
-      .wdata(write_code),
+      .wdata(late_we ? late_code : write_code),
       .rdata(data_rdata)
   );
 
@@ -205,10 +229,10 @@ module iv_bank_data
   logic     [WORDS_PER_BEAT-1:0] read_single;
   logic     [WORDS_PER_BEAT-1:0] read_double;
 
-  assign return_beat = !b5_data_op.valid;
+  assign return_beat = !b5_data_op.valid || (b5_data_op.single && b5_data_op.beat);
   assign return_op = b5_data_op.valid ? b5_data_op : b6_data_op;
-  assign return_read = (b5_data_op.valid || b6_data_op.valid) && !return_op.write &&
-      (return_op.dest != DEST_NONE);
+  assign return_read = (b5_data_op.valid || (b6_data_op.valid && !b6_data_op.single)) &&
+      !return_op.write && (return_op.dest != DEST_NONE);
 
   for (genvar i = 0; i < WORDS_PER_BEAT; i++) begin : g_dec
     iv_secded_dec #(
@@ -246,6 +270,14 @@ module iv_bank_data
   end
 
   // ---------------------------------------------------------------------------
+  // Bucket passes and atomics
+  // ---------------------------------------------------------------------------
+  assign rmw_valid  = return_read && (return_op.dest == DEST_RMW);
+  assign rmw_beat   = return_beat;
+  assign rmw_data   = read_beat;
+  assign rmw_double = read_double;
+
+  // ---------------------------------------------------------------------------
   // Victim move
   // ---------------------------------------------------------------------------
   assign wb_we     = return_read && (return_op.dest == DEST_WB);
@@ -257,12 +289,19 @@ module iv_bank_data
   // ---------------------------------------------------------------------------
   // Error event
   // ---------------------------------------------------------------------------
+  // An atomic reads one word, so errors in the other words of its beat are
+  // not its own and are left for the next full read.
+  logic [WORDS_PER_BEAT-1:0] err_words;
+
+  assign err_words = return_op.single ? (WORDS_PER_BEAT'(1) << return_op.word) : '1;
+
   always_comb begin
-    err_valid      = return_read && ((read_single | read_double) != '0);
+    err_valid      = return_read && (((read_single | read_double) & err_words) != '0);
     err_event      = '0;
     err_event.unit = ERR_UNIT_BANK + 5'(BANK_INDEX);
-    err_event.code = (read_double != '0) ? ERR_DATA_UNCORR : ERR_DATA_CORRECTED;
-    err_event.addr = {return_op.line, LINE_OFF_W'(0)} + ADDR_W'({return_beat, 5'd0});
+    err_event.code = ((read_double & err_words) != '0) ? ERR_DATA_UNCORR : ERR_DATA_CORRECTED;
+    err_event.addr = {return_op.line, LINE_OFF_W'(0)} + ADDR_W'({return_beat, 5'd0}) +
+        (return_op.single ? ADDR_W'({return_op.word, 3'd0}) : '0);
     err_event.info = 16'({read_double, read_single});
   end
 

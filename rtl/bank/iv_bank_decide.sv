@@ -80,6 +80,11 @@ module iv_bank_decide
     // directory engine and response accounting
     output logic              commit_valid,
     output logic [PORT_W-1:0] commit_port,
+
+    // bucket pass and atomic launch, with the way they read
+    output logic             pass_launch,
+    output logic             atomic_launch,
+    output logic [WAY_W-1:0] launch_way,
     output logic [       1:0] rsp_return,
     output logic              b3_new,
 
@@ -141,6 +146,9 @@ module iv_bank_decide
   logic         is_lead;
   logic         from_engine;
   logic         supported;
+  logic         is_probe;
+  logic         is_atomic;
+  logic         line_op;
   logic         is_read;
   logic         is_release;
 
@@ -151,7 +159,10 @@ module iv_bank_decide
   assign is_read     = (req.opcode == OP_READ_SHARED) || (req.opcode == OP_READ_UNIQUE) ||
       (req.opcode == OP_UPGRADE);
   assign is_release = (req.opcode == OP_WRITE_BACK) || (req.opcode == OP_EVICT);
-  assign supported = from_engine && (is_read || is_release);
+  assign is_probe = (req.opcode == OP_PROBE);
+  assign is_atomic = (req.opcode == OP_ATOMIC);
+  assign line_op = !is_probe && !is_atomic;
+  assign supported = from_engine && (is_read || is_release || is_probe || is_atomic);
 
   // ===========================================================================
   // Locks and parked requests
@@ -274,7 +285,9 @@ module iv_bank_decide
     ACT_RESPOND,   // response committed now
     ACT_PARK,      // wait on a list
     ACT_COHERENT,  // open or convert an entry for a snoop job, then wait
-    ACT_FILL       // open or convert an entry for a fill, then wait
+    ACT_FILL,      // open or convert an entry for a fill, then wait
+    ACT_PASS,      // bucket pass into the hash engine
+    ACT_ATOMIC     // take or convert an entry and run the atomic
   } action_e;
 
   action_e                 action;
@@ -292,14 +305,22 @@ module iv_bank_decide
   logic                    hit_entry;
   logic                    hit_write;
   logic                    recall;
+  logic                    passes;
+  logic                    atomic_go;
+  logic                    clean_hit;
 
   assign lead_clear = is_lead && supported && !park_match && !locked;
   assign recall = lead_clear && b3_hit && hit_double;
   assign hit_entry = reuse || free_valid;
+  assign clean_hit = lead_clear && b3_hit && !hit_double && dir_out.respond;
+  assign passes = clean_hit && is_probe;
+  assign atomic_go = clean_hit && is_atomic && hit_entry;
   assign responds   = is_lead && (!supported ||
-      (lead_clear && (b3_hit ? (!hit_double && dir_out.respond) : is_release)));
+      (lead_clear && (b3_hit ? (!hit_double && dir_out.respond && line_op) : is_release)));
+  // An atomic leaves its line dirty with no copy in any L1.
   assign hit_write  = lead_clear && b3_hit && (hit_double ? hit_entry :
-      (dir_out.respond ? (dir_out.state_write || applied) : (hit_entry && applied)));
+      (dir_out.respond ? (is_atomic ? atomic_go : (dir_out.state_write || applied)) :
+      (hit_entry && applied)));
 
   always_comb begin
     action        = ACT_NONE;
@@ -323,6 +344,11 @@ module iv_bank_decide
         if (hit_double) begin
           // an uncorrectable state is recalled before any request is served
           action  = hit_entry ? ACT_COHERENT : ACT_PARK;
+          park_to = '{kind: LIST_RES, index: '0};
+        end else if (dir_out.respond && is_probe) begin
+          action = ACT_PASS;
+        end else if (dir_out.respond && is_atomic) begin
+          action  = hit_entry ? ACT_ATOMIC : ACT_PARK;
           park_to = '{kind: LIST_RES, index: '0};
         end else if (dir_out.respond) begin
           action        = ACT_RESPOND;
@@ -363,7 +389,7 @@ module iv_bank_decide
   logic     stays;
 
   always_comb begin
-    waits     = is_lead && !responds;
+    waits     = is_lead && !responds && !passes && !atomic_go;
     wait_list = park_to;
     if (is_req && b3_flit.follower) begin
       waits     = prev_push || prev_stay;
@@ -397,9 +423,10 @@ module iv_bank_decide
     cmd.push_new = is_req && waits && !b3_flit.replay;
     cmd.release_list = is_req && b3_flit.replay && b3_flit.last_flit;
 
-    cmd.alloc = (action == ACT_COHERENT) || (action == ACT_FILL);
+    cmd.alloc = (action == ACT_COHERENT) || (action == ACT_FILL) || (action == ACT_ATOMIC);
     cmd.entry = alloc_entry;
-    cmd.kind = (action == ACT_FILL) ? KIND_FILL : KIND_COHERENT;
+    cmd.kind = (action == ACT_FILL) ? KIND_FILL :
+        ((action == ACT_ATOMIC) ? KIND_ATOMIC : KIND_COHERENT);
     cmd.line = b3_flit.line;
     cmd.set = b3_flit.set;
     cmd.way = (action == ACT_FILL) ? victim_way : b3_hit_way;
@@ -412,7 +439,8 @@ module iv_bank_decide
     cmd.wb_alloc = (action == ACT_FILL) && victim_wb;
     cmd.wb = wb_free;
     cmd.wb_dirty = victim_dirty;
-    cmd.consume_done = applied && (action == ACT_RESPOND || action == ACT_COHERENT);
+    cmd.consume_done = applied && (action == ACT_RESPOND || action == ACT_COHERENT ||
+        action == ACT_PASS || action == ACT_ATOMIC);
   end
 
   assign b3_new = b3_valid && b3_flit.new_slot;
@@ -463,12 +491,17 @@ module iv_bank_decide
   logic                             way_write;
   iv_line_state_t                   write_state;
   iv_line_state_t                   recall_state;
+  iv_line_state_t                   atomic_state;
   logic           [STATE_ECC_W-1:0] write_check;
   logic           [    TAG_E_W-1:0] tag_entry;
 
   always_comb begin
     recall_state       = '0;
     recall_state.dirty = 1'b1;
+    atomic_state           = dir_state;
+    atomic_state.sharers   = '0;
+    atomic_state.exclusive = 1'b0;
+    atomic_state.dirty     = 1'b1;
   end
 
   always_comb begin
@@ -477,6 +510,7 @@ module iv_bank_decide
     if (hit_write) begin
       write_way = b3_hit_way[WAY_BITS-1:0];
       if (recall) write_state = recall_state;
+      else if (atomic_go) write_state = atomic_state;
       else if (dir_out.respond && dir_out.state_write) write_state = dir_out.next_state;
       else write_state = applied_state;
     end
@@ -517,9 +551,14 @@ module iv_bank_decide
   // ===========================================================================
   logic [1:0] beats_used;
 
-  assign beats_used   = !responds ? 2'd0 : (respond_data ? 2'd2 : 2'd1);
+  // a bucket pass or an atomic keeps one credit for its later answer
+  assign beats_used   = (passes || atomic_go) ? 2'd1 :
+      (!responds ? 2'd0 : (respond_data ? 2'd2 : 2'd1));
   assign rsp_return   = is_req ? (b3_flit.rsp_credits - beats_used) : 2'd0;
-  assign commit_valid = responds && from_engine;
+  assign commit_valid = (responds || atomic_go) && from_engine;
+  assign pass_launch = passes;
+  assign atomic_launch = atomic_go;
+  assign launch_way = b3_hit_way;
   assign commit_port  = req.src[PORT_W-1:0];
 
   rsp_op_t  rsp_op;
@@ -551,6 +590,13 @@ module iv_bank_decide
       data_op.valid = 1'b1;
       data_op.way   = b3_hit_way;
       data_op.dest  = DEST_RSP;
+    end else if (passes || atomic_go) begin
+      data_op.valid  = 1'b1;
+      data_op.way    = b3_hit_way;
+      data_op.dest   = DEST_RMW;
+      data_op.single = atomic_go;
+      data_op.beat   = req.offset[LINE_OFF_W-1];
+      data_op.word   = req.offset[LINE_OFF_W-2:3];
     end else if (responds && respond_write) begin
       data_op.valid = 1'b1;
       data_op.write = 1'b1;

@@ -14,6 +14,8 @@ module iv_bank_err
     input iv_err_event_t lookup_event,
     input logic          data_valid,
     input iv_err_event_t data_event,
+    input logic          hash_valid,
+    input iv_err_event_t hash_event,
 
     iv_err_if.src err,
 
@@ -21,66 +23,69 @@ module iv_bank_err
     output logic dropped
 );
 
+  localparam int SOURCES = 3;
   localparam int EVENT_W = $bits(iv_err_event_t);
   localparam int CNT_W = $clog2(DEPTH + 1);
 
-  logic          [      1:0] push_ready;
-  logic          [      1:0] pop_valid;
-  logic          [      1:0] pop_ready;
-  iv_err_event_t [      1:0] pop_event;
-  logic                      turn;
+  logic          [SOURCES-1:0] push_valid;
+  iv_err_event_t [SOURCES-1:0] push_event;
+  logic          [SOURCES-1:0] push_ready;
+  logic          [SOURCES-1:0] pop_valid;
+  logic          [SOURCES-1:0] pop_ready;
+  iv_err_event_t [SOURCES-1:0] pop_event;
+  logic          [SOURCES-1:0] grant;
 
   // counts are not needed here
   /* verilator lint_off UNUSEDSIGNAL */
-  logic          [CNT_W-1:0] count      [2];
+  logic          [  CNT_W-1:0] count      [SOURCES];
   /* verilator lint_on UNUSEDSIGNAL */
 
-  iv_fifo #(
-      .WIDTH(EVENT_W),
-      .DEPTH(DEPTH)
-  ) u_lookup_q (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .push_valid(lookup_valid),
-      .push_ready(push_ready[0]),
-      .push_data (lookup_event),
-      .pop_valid (pop_valid[0]),
-      .pop_ready (pop_ready[0]),
-      .pop_data  (pop_event[0]),
-      .count     (count[0])
+  assign push_valid = {hash_valid, data_valid, lookup_valid};
+  assign push_event = {hash_event, data_event, lookup_event};
+
+  for (genvar i = 0; i < SOURCES; i++) begin : g_queue
+    iv_fifo #(
+        .WIDTH(EVENT_W),
+        .DEPTH(DEPTH)
+    ) u_queue (
+        .clk       (clk),
+        .rst_n     (rst_n),
+        .push_valid(push_valid[i]),
+        .push_ready(push_ready[i]),
+        .push_data (push_event[i]),
+        .pop_valid (pop_valid[i]),
+        .pop_ready (pop_ready[i]),
+        .pop_data  (pop_event[i]),
+        .count     (count[i])
+    );
+  end
+
+  // round robin among the queues that hold events
+  iv_rr_arb #(
+      .N(SOURCES)
+  ) u_arb (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .req    (pop_valid),
+      .grant  (grant),
+      .advance(|pop_valid)
   );
 
-  iv_fifo #(
-      .WIDTH(EVENT_W),
-      .DEPTH(DEPTH)
-  ) u_data_q (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .push_valid(data_valid),
-      .push_ready(push_ready[1]),
-      .push_data (data_event),
-      .pop_valid (pop_valid[1]),
-      .pop_ready (pop_ready[1]),
-      .pop_data  (pop_event[1]),
-      .count     (count[1])
-  );
-
-  // alternate between the two queues when both hold events
-  assign pop_ready[0] = pop_valid[0] && (!pop_valid[1] || !turn);
-  assign pop_ready[1] = pop_valid[1] && (!pop_valid[0] || turn);
+  assign pop_ready = grant & pop_valid;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      turn           <= 1'b0;
       err.valid      <= 1'b0;
       err.event_data <= '0;
     end else begin
-      if (pop_valid == 2'b11) turn <= !turn;
       err.valid      <= |pop_valid;
-      err.event_data <= pop_ready[1] ? pop_event[1] : pop_event[0];
+      err.event_data <= '0;
+      for (int i = 0; i < SOURCES; i++) begin
+        if (grant[i]) err.event_data <= pop_event[i];
+      end
     end
   end
 
-  assign dropped = (lookup_valid && !push_ready[0]) || (data_valid && !push_ready[1]);
+  assign dropped = |(push_valid & ~push_ready);
 
 endmodule

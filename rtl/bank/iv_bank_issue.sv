@@ -6,6 +6,7 @@ module iv_bank_issue
   import iv_pkg::*;
   import iv_bank_pkg::*;
 #(
+    parameter int NUM_PORTS = 16,
     parameter int NUM_BANKS = 8,
     parameter int NUM_SETS  = 256,
     parameter int IN_DEPTH  = 4,
@@ -40,6 +41,12 @@ module iv_bank_issue
     input  bank_flit_t rp_flit,
     output logic       rp_take,
 
+    // chain walks to their next bucket
+    input  logic                rc_valid,
+    input  bank_flit_t          rc_flit,
+    output logic                rc_take,
+    input  logic [RC_CNT_W-1:0] hash_live,
+
     // parking space and response queue
     input logic [RB_W:0] rb_free,
     input logic [$clog2(RSP_DEPTH+1)-1:0] rsp_credits,
@@ -60,16 +67,16 @@ module iv_bank_issue
   localparam int SET_BITS = $clog2(NUM_SETS);
   localparam int RSP_CNT_W = $clog2(RSP_DEPTH + 1);
 
-  // Every line operation moves its two beats at issue plus 4 and 5, and a
-  // tag write happens at issue plus 3.
-  localparam int DATA_OFFSET = 4;
-  localparam int TAGW_OFFSET = 3;
-  localparam int HORIZON = DATA_OFFSET + 2;
+  typedef logic [HORIZON-1:0] slots_t;
 
-  logic       [    HORIZON-1:0] data_busy_q;
-  logic       [    HORIZON-1:0] tagw_busy_q;
-  logic       [    HORIZON-1:0] data_claim;
-  logic       [    HORIZON-1:0] tagw_claim;
+  slots_t                       data_busy_q;
+  slots_t                       tagw_busy_q;
+  slots_t                       rsp_busy_q;
+  slots_t                       commit_busy_q;
+  slots_t                       data_claim;
+  slots_t                       tagw_claim;
+  slots_t                       rsp_claim;
+  slots_t                       commit_claim;
 
   logic                         follower_queue_q;
   logic                         follower_replay_q;
@@ -91,6 +98,7 @@ module iv_bank_issue
   logic                         pick_drain;
   logic                         pick_tagfix;
   logic                         pick_replay;
+  logic                         pick_recirc;
   logic                         pick_new;
 
   bank_flit_t                   flit;
@@ -102,27 +110,101 @@ module iv_bank_issue
   // ---------------------------------------------------------------------------
   // Reservation table
   // ---------------------------------------------------------------------------
+  // Each request class claims its data-array slots, its response push slots
+  // and its commit slot at fixed offsets from issue. A request that parks
+  // leaves its claims unused, so no other operation ever meets it there.
+  function automatic slots_t slot(int offset);
+    return slots_t'(1) << offset;
+  endfunction
+
+  function automatic slots_t data_mask(req_class_e cls);
+    unique case (cls)
+      CLS_ATOMIC: return slot(DATA_OFFSET) | slot(ATOMIC_WRITE_OFFSET);
+      default:    return slot(DATA_OFFSET) | slot(DATA_OFFSET + 1);
+    endcase
+  endfunction
+
+  function automatic slots_t rsp_mask(req_class_e cls);
+    unique case (cls)
+      CLS_PROBE:  return slot(HASH_DEC_OFFSET);
+      CLS_ATOMIC: return slot(ATOMIC_RSP_OFFSET);
+      default:    return slot(LINE_RSP_OFFSET) | slot(LINE_RSP_OFFSET + 1);
+    endcase
+  endfunction
+
+  function automatic slots_t commit_mask(req_class_e cls);
+    unique case (cls)
+      CLS_PROBE: return slot(HASH_DEC_OFFSET);
+      default:   return slot(COMMIT_OFFSET);
+    endcase
+  endfunction
+
+  function automatic logic request_free(req_class_e cls, slots_t data_q, slots_t rsp_q,
+                                        slots_t commit_q);
+    return ((data_q & data_mask(cls)) == '0) && ((rsp_q & rsp_mask(cls)) == '0) &&
+        ((commit_q & commit_mask(cls)) == '0);
+  endfunction
+
+  req_class_e new_class;
+  req_class_e replay_class;
+  req_class_e recirc_class;
+  req_class_e flit_class;
+  logic       new_free;
+  logic       replay_free;
+  logic       recirc_free;
+  logic [RC_CNT_W:0] hash_pipe;
+  logic [2:0] hash_stage_q;
+  logic       hash_room;
+  logic       is_hash_flit;
+
+  assign new_class    = req_class(in_head.src < SRC_W'(NUM_PORTS), in_head.opcode);
+  assign replay_class = req_class(rp_flit.req.src < SRC_W'(NUM_PORTS), rp_flit.req.opcode);
+  assign recirc_class = req_class(rc_flit.req.src < SRC_W'(NUM_PORTS), rc_flit.req.opcode);
+  assign new_free     = request_free(new_class, data_busy_q, rsp_busy_q, commit_busy_q);
+  assign replay_free  = rp_flit.follower ||
+      request_free(replay_class, data_busy_q, rsp_busy_q, commit_busy_q);
+  assign recirc_free  = request_free(recirc_class, data_busy_q, rsp_busy_q, commit_busy_q);
+
   assign data_free      = !data_busy_q[DATA_OFFSET] && !data_busy_q[DATA_OFFSET+1];
   assign tag_read_free  = !tagw_busy_q[0];
   assign tag_write_free = !tagw_busy_q[TAGW_OFFSET];
 
+  // A bucket pass holds a recirculation slot from issue until it is decided
+  // or its next pass issues, so the buffer can never overflow.
+  assign hash_pipe = (RC_CNT_W + 1)'(hash_live) + (RC_CNT_W + 1)'(hash_stage_q[0]) +
+      (RC_CNT_W + 1)'(hash_stage_q[1]) + (RC_CNT_W + 1)'(hash_stage_q[2]);
+  assign hash_room = hash_pipe < (RC_CNT_W + 1)'(RC_DEPTH);
+
   always_comb begin
-    data_claim = '0;
-    tagw_claim = '0;
+    data_claim   = '0;
+    tagw_claim   = '0;
+    rsp_claim    = '0;
+    commit_claim = '0;
     if (issue && uses_data) begin
-      data_claim[DATA_OFFSET]   = 1'b1;
-      data_claim[DATA_OFFSET+1] = 1'b1;
+      if (flit.op == BOP_REQ) begin
+        data_claim   = data_mask(flit_class);
+        rsp_claim    = rsp_mask(flit_class);
+        commit_claim = commit_mask(flit_class);
+      end else begin
+        data_claim = data_mask(CLS_LINE);
+      end
     end
     if (issue && writes_tag) tagw_claim[TAGW_OFFSET] = 1'b1;
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      data_busy_q <= '0;
-      tagw_busy_q <= '0;
+      data_busy_q   <= '0;
+      tagw_busy_q   <= '0;
+      rsp_busy_q    <= '0;
+      commit_busy_q <= '0;
+      hash_stage_q  <= '0;
     end else begin
-      data_busy_q <= (data_busy_q | data_claim) >> 1;
-      tagw_busy_q <= (tagw_busy_q | tagw_claim) >> 1;
+      data_busy_q   <= (data_busy_q | data_claim) >> 1;
+      tagw_busy_q   <= (tagw_busy_q | tagw_claim) >> 1;
+      rsp_busy_q    <= (rsp_busy_q | rsp_claim) >> 1;
+      commit_busy_q <= (commit_busy_q | commit_claim) >> 1;
+      hash_stage_q  <= {hash_stage_q[1:0], issue && is_hash_flit};
     end
   end
 
@@ -131,7 +213,7 @@ module iv_bank_issue
   // ---------------------------------------------------------------------------
   // New flits in B1 to B3 may each still take a replay slot at decide.
   assign rb_reserved = (RB_W + 1)'(b1_valid && b1_flit.new_slot) + (RB_W + 1)'(b2_new) +
-      (RB_W + 1)'(b3_new);
+      (RB_W + 1)'(b3_new) + (RB_W + 1)'(hash_live);
   assign new_pair = !in_head.last;
   assign new_need = new_pair ? (RB_W + 1)'(2) : (RB_W + 1)'(1);
 
@@ -170,6 +252,7 @@ module iv_bank_issue
     pick_drain         = 1'b0;
     pick_tagfix        = 1'b0;
     pick_replay        = 1'b0;
+    pick_recirc        = 1'b0;
     pick_new           = 1'b0;
     blocked            = 1'b0;
 
@@ -189,12 +272,17 @@ module iv_bank_issue
     end
 
     // transaction replays and completions
-    if (!blocked && rp_valid && data_free && tag_read_free && rsp_credits >= RSP_CNT_W'(2)) begin
+    if (!blocked && rp_valid && data_free && tag_read_free && rsp_credits >= RSP_CNT_W'(2) &&
+        replay_free && (replay_class != CLS_PROBE || rp_flit.follower || hash_room)) begin
       pick_replay = 1'b1;
       blocked     = 1'b1;
     end
 
-    // hash recirculation attaches here
+    // chain walks, which already hold their response credit
+    if (!blocked && rc_valid && tag_read_free && recirc_free) begin
+      pick_recirc = 1'b1;
+      blocked     = 1'b1;
+    end
 
     // tag repair and maintenance steps
     if (!blocked && tagfix_pending_q && !tagfix_issued_q && tag_read_free && tag_write_free) begin
@@ -205,7 +293,7 @@ module iv_bank_issue
     // new requests
     if (!blocked && init_done && in_valid && data_free && tag_read_free &&
         rsp_credits >= RSP_CNT_W'(2) && (rb_free >= rb_reserved + new_need) &&
-        (!new_pair || in_count >= 2)) begin
+        (!new_pair || in_count >= 2) && new_free && (new_class != CLS_PROBE || hash_room)) begin
       pick_new = 1'b1;
     end
 
@@ -213,10 +301,11 @@ module iv_bank_issue
   end
 
   assign issue       = pick_follow_queue || pick_follow_replay || pick_drain || pick_tagfix ||
-      pick_replay || pick_new;
+      pick_replay || pick_recirc || pick_new;
   assign in_pop = pick_new || pick_follow_queue;
   assign rp_take = pick_replay || pick_follow_replay;
   assign drain_take = pick_drain;
+  assign rc_take = pick_recirc;
 
   // ---------------------------------------------------------------------------
   // Issued flit
@@ -227,6 +316,8 @@ module iv_bank_issue
     flit.list = '0;
     if (pick_follow_replay || pick_replay) begin
       flit = rp_flit;
+    end else if (pick_recirc) begin
+      flit = rc_flit;
     end else if (pick_new || pick_follow_queue) begin
       flit.op        = BOP_REQ;
       flit.new_slot  = 1'b1;
@@ -250,12 +341,17 @@ module iv_bank_issue
     // a request may answer with a line; the write-back ack needs one beat
     flit.rsp_credits = 2'd0;
     if (flit.op == BOP_REQ && !flit.follower) flit.rsp_credits = flit.pair ? 2'd1 : 2'd2;
+    if (pick_recirc) flit.rsp_credits = 2'd1;
   end
+
+  assign flit_class   = req_class(flit.req.src < SRC_W'(NUM_PORTS), flit.req.opcode);
+  assign is_hash_flit = (flit.op == BOP_REQ) && !flit.follower && (flit_class == CLS_PROBE);
 
   assign uses_data   = (flit.op != BOP_NONE && flit.op != BOP_TAGFIX && !flit.follower);
   assign writes_tag  = (flit.op == BOP_DRAIN || flit.op == BOP_TAGFIX);
   assign reads_tag   = (flit.op == BOP_REQ && !flit.follower) || writes_tag;
-  assign rsp_reserve = issue ? flit.rsp_credits : 2'd0;
+  // a walk's next pass keeps the credit its first pass reserved
+  assign rsp_reserve = (issue && !pick_recirc) ? flit.rsp_credits : 2'd0;
 
   assign rd_en       = issue && reads_tag;
   assign rd_set      = flit.set[SET_BITS-1:0];

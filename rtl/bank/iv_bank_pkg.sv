@@ -13,6 +13,30 @@ package iv_bank_pkg;
   localparam int ECC8_W = 8;
 
   // ---------------------------------------------------------------------------
+  // Fixed offsets from issue
+  // ---------------------------------------------------------------------------
+  // A line operation moves its beats at issue plus 4 and 5 and answers at 5
+  // and 6. A bucket pass is decided by the hash engine at 9 and rewrites its
+  // bucket at 10 and 11. An atomic reads one beat at 4, answers at 7 and
+  // writes the beat back at 8. Responses are committed at decide (3), a
+  // bucket pass when it is decided.
+  localparam int DATA_OFFSET = 4;
+  localparam int TAGW_OFFSET = 3;
+  localparam int COMMIT_OFFSET = 3;
+  localparam int LINE_RSP_OFFSET = 5;
+  localparam int ATOMIC_RSP_OFFSET = 7;
+  localparam int ATOMIC_WRITE_OFFSET = 8;
+  localparam int HASH_DEC_OFFSET = 9;
+  localparam int HASH_WRITE_OFFSET = 10;
+  localparam int HORIZON = HASH_WRITE_OFFSET + 2;
+
+  // bucket passes in flight beyond decide, and recirculation buffer depth
+  localparam int RC_DEPTH = 6;
+  localparam int RC_CNT_W = $clog2(RC_DEPTH + 1);
+  localparam int CTX_TAGS = 8;
+  localparam int CTX_W = $clog2(CTX_TAGS);
+
+  // ---------------------------------------------------------------------------
   // Operations through the lookup pipeline
   // ---------------------------------------------------------------------------
   typedef enum logic [2:0] {
@@ -46,8 +70,36 @@ package iv_bank_pkg;
     KIND_HASH     = 3'd2,
     KIND_ALLOC    = 3'd3,
     KIND_IO       = 3'd4,
-    KIND_MAINT    = 3'd5
+    KIND_MAINT    = 3'd5,
+    KIND_ATOMIC   = 3'd6
   } entry_kind_e;
+
+  // ---------------------------------------------------------------------------
+  // Request classes, by their use of data slots and response slots
+  // ---------------------------------------------------------------------------
+  typedef enum logic [1:0] {
+    CLS_LINE   = 2'd0,  // coherent request or one answered ERROR
+    CLS_PROBE  = 2'd1,  // bucket pass without a write
+    CLS_ATOMIC = 2'd2
+  } req_class_e;
+
+  // Hash operations and atomics come from engine ports only.
+  function automatic req_class_e req_class(logic from_engine, iv_opcode_e opcode);
+    req_class_e cls;
+    cls = CLS_LINE;
+    if (from_engine && opcode == OP_PROBE) cls = CLS_PROBE;
+    if (from_engine && opcode == OP_ATOMIC) cls = CLS_ATOMIC;
+    return cls;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Chain walk state, carried by the flit and parked with it
+  // ---------------------------------------------------------------------------
+  typedef struct packed {
+    logic [1:0] depth;  // buckets passed before this one
+  } walk_t;
+
+  localparam int WALK_W = $bits(walk_t);
 
   // ---------------------------------------------------------------------------
   // Pipeline flit
@@ -67,6 +119,7 @@ package iv_bank_pkg;
     logic [WAY_W-1:0]       way;          // drain and tag fix
     logic [SET_W-1:0]       set;
     logic [LINE_ADDR_W-1:0] line;
+    walk_t                  walk;
     iv_req_beat_t           req;
   } bank_flit_t;
 
@@ -109,7 +162,8 @@ package iv_bank_pkg;
   typedef enum logic [1:0] {
     DEST_NONE = 2'd0,
     DEST_RSP  = 2'd1,
-    DEST_WB   = 2'd2
+    DEST_WB   = 2'd2,
+    DEST_RMW  = 2'd3   // bucket pass or atomic
   } data_dest_e;
 
   typedef struct packed {
@@ -117,6 +171,9 @@ package iv_bank_pkg;
     logic                   write;
     logic                   from_fill;  // write data comes from the fill buffer
     logic                   poison;     // write the poison pattern
+    logic                   single;     // one beat only, an atomic
+    logic                   beat;       // that beat
+    logic [1:0]             word;       // the atomic's word in the beat
     logic [SET_W-1:0]       set;
     logic [WAY_W-1:0]       way;
     logic [MSHR_W-1:0]      entry;

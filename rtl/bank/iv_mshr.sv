@@ -41,6 +41,8 @@ module iv_mshr
     input  logic           [   MSHR_W-1:0] done_entry,
     input  logic                           arm_valid,
     input  logic           [   MSHR_W-1:0] arm_entry,
+    input  logic                           rmw_done,
+    input  logic           [   MSHR_W-1:0] rmw_entry,
     /* verilator lint_on UNUSEDSIGNAL */
 
     // issue stage
@@ -186,6 +188,7 @@ module iv_mshr
       .rst_n     (rst_n),
       .cmd       (cmd),
       .b3_req    (b3_flit.req),
+      .b3_walk   (b3_flit.walk),
       .b3_replay (b3_flit.replay),
       .b3_line   (b3_flit.line),
       .park_match(park_match),
@@ -490,6 +493,7 @@ module iv_mshr
       // Once the new line is in, the victim line is gone from the tags and its
       // lock ends. Its waiters stay in order on this entry's list.
       if (drain_done || snpwr_done) busy[done_op_index] <= 1'b0;
+      if (rmw_done) busy[rmw_entry[ENTRY_BITS-1:0]] <= 1'b0;
       if (drain_done) victim_valid[done_op_index] <= 1'b0;
     end
   end

@@ -18,6 +18,7 @@ module iv_mshr_lists
     input  b3_cmd_t                        cmd,
     /* verilator lint_on UNUSEDSIGNAL */
     input  iv_req_beat_t                   b3_req,
+    input  walk_t                          b3_walk,
     input  logic                           b3_replay,
     input  logic         [LINE_ADDR_W-1:0] b3_line,
     output logic                           park_match,
@@ -185,6 +186,7 @@ module iv_mshr_lists
   slot_t        read_slot;
   slot_t        grant_head;
   iv_req_beat_t read_req;
+  walk_t        read_walk;
 
   always_comb begin
     eligible = '0;
@@ -305,16 +307,16 @@ module iv_mshr_lists
   // Replay buffer storage
   // ===========================================================================
   iv_ram_1r1w #(
-      .WIDTH(REQ_W),
+      .WIDTH(WALK_W + REQ_W),
       .DEPTH(SLOT_DEPTH)
   ) u_replay_ram (
       .clk  (clk),
       .re   (launch || launch_follower),
       .raddr(read_slot),
-      .rdata(read_req),
+      .rdata({read_walk, read_req}),
       .we   (rb_write),
       .waddr(push_slot),
-      .wdata(b3_req)
+      .wdata({b3_walk, b3_req})
   );
 
   // ---------------------------------------------------------------------------
@@ -336,6 +338,7 @@ module iv_mshr_lists
     ram_flit.follower  = (read_req.beat == 1'b1);
     ram_flit.last_flit = read_req.last;
     ram_flit.line      = read_req.line;
+    ram_flit.walk      = read_walk;
     ram_flit.req       = read_req;
   end
 

@@ -12,6 +12,8 @@ rtl/sva/iv_bank_chk.sv
 rtl/sva/iv_bank_bind.sv
 rtl/sva/iv_mshr_chk.sv
 rtl/sva/iv_mshr_bind.sv
+rtl/sva/iv_hash_chk.sv
+rtl/sva/iv_hash_bind.sv
 rtl/sva/iv_mem_chk.sv
 rtl/sva/iv_mem_bind.sv
 rtl/sva/iv_csr_chk.sv

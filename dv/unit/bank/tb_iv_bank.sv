@@ -63,7 +63,8 @@ module tb_iv_bank
       .err      (err)
   );
 
-  assign cfg.desc        = '0;
+  iv_desc_t [NUM_TABLES-1:0] desc;
+  assign cfg.desc        = desc;
   assign cfg.quota       = '0;
   assign cfg.pf_enable   = 1'b0;
   assign cfg.pf_distance = '0;
@@ -84,6 +85,7 @@ module tb_iv_bank
   logic                         ref_poison    [NUM_LINES];  // last fill of the line failed
   line_data_t                   backing       [NUM_LINES];  // memory contents
   logic                         backing_poison[NUM_LINES];
+  bit                           fill_poison   [NUM_LINES];  // every fill of the line fails
 
   function automatic int line_index(logic [LINE_ADDR_W-1:0] line);
     for (int i = 0; i < NUM_LINES; i++) if (line_addr[i] == line) return i;
@@ -112,6 +114,10 @@ module tb_iv_bank
   int           id_accept       [NUM_PORTS] [  NUM_IDS];
   int           id_first        [NUM_PORTS] [  NUM_IDS];
   int           outstanding     [NUM_PORTS];
+  iv_result_e   id_result       [NUM_PORTS] [  NUM_IDS];  // hash and atomic answers
+  logic [95:0]  id_payload      [NUM_PORTS] [  NUM_IDS];
+  logic [63:0]  id_new_word     [NUM_PORTS] [  NUM_IDS];  // an atomic's stored value
+  int           id_offset       [NUM_PORTS] [  NUM_IDS];
 
   int           count_sent      [NUM_PORTS];
   int           count_done      [NUM_PORTS];
@@ -198,7 +204,7 @@ module tb_iv_bank
     if (($urandom % 100) >= 30) return;
 
     if (($urandom % 1000) < unsupported_pct * 10) begin
-      send(port, -1, OP_PROBE);
+      send(port, -1, OP_PIN);
       return;
     end
 
@@ -319,9 +325,31 @@ module tb_iv_bank
     if (now - id_start[port][id] > max_latency) max_latency = now - id_start[port][id];
     last_latency = id_first[port][id] - id_accept[port][id];
 
-    if (op == OP_PROBE) begin
+    if (op == OP_PIN) begin
       check(beats == 1 && last.result == RES_ERROR, "unsupported request not answered ERROR");
       count_error_rsp++;
+    end else if (op == OP_PROBE || op == OP_ATOMIC) begin
+      check(beats == 1 && last.last, $sformatf("port %0d id %0d: %0d beats", port, id, beats));
+      check(last.result == id_result[port][id], $sformatf(
+            "port %0d id %0d op %0d line %0d: result %0d, expected %0d", port, id, op, lidx,
+            last.result, id_result[port][id]));
+      check(last.data == BEAT_W'(id_payload[port][id]), $sformatf(
+            "port %0d id %0d op %0d line %0d: data %h, expected %h", port, id, op, lidx,
+            last.data[95:0], id_payload[port][id]));
+      check(last.state == MESI_I && last.poison == '0, "hash or atomic answer with a state");
+      if (op == OP_ATOMIC) begin
+        // a fill in flight resets the line's reference, so the stored word
+        // lands in it only at the answer
+        if (id_result[port][id] == RES_OK) begin
+          ref_data[lidx][id_offset[port][id]*8+:64] = id_new_word[port][id];
+        end
+        atomic_pending[lidx]--;
+        for (int q = 0; q < NUM_PORTS; q++) begin
+          check(l1_state[q][lidx] == MESI_I && !wb_pending[q][lidx], $sformatf(
+                "atomic on line %0d left a copy at port %0d", lidx, q));
+        end
+      end
+      l1_busy[port][lidx] = 1'b0;
     end else begin
       check(last.result == RES_OK, $sformatf("port %0d line %0d result %0d", port, lidx, last.result
             ));
@@ -534,7 +562,8 @@ module tb_iv_bank
           bad          = ($urandom % 100) < fill_error_pct;
           f.due        = due;
           f.beat.entry = mem.rd_req.entry;
-          f.beat.error = bad;
+          // memory keeps the poison of a line written back poisoned
+          f.beat.error = bad || fill_poison[lidx] || backing_poison[lidx];
           f.beat.beat  = 1'b0;
           f.beat.data  = backing[lidx][BEAT_W-1:0];
           fill_queue.push_back(f);
@@ -542,7 +571,7 @@ module tb_iv_bank
           f.beat.data = backing[lidx][2*BEAT_W-1:BEAT_W];
           fill_queue.push_back(f);
           // the cache holds no copy while it fetches, so memory is current
-          ref_poison[lidx] = bad || backing_poison[lidx];
+          ref_poison[lidx] = bad || backing_poison[lidx] || fill_poison[lidx];
           ref_data[lidx]   = backing[lidx];
         end
       end
@@ -607,7 +636,14 @@ module tb_iv_bank
   always @(posedge clk) begin
     if (rst_n && err.valid) begin
       count_err_events++;
-      if (state_err_expected && err.event_data.code == ERR_STATE_UNCORR) begin
+      if (hash_errors_expected && err.event_data.code == ERR_CORRUPT_CHAIN) begin
+        count_corrupt++;
+      end else if (err.event_data.code == ERR_DATA_UNCORR &&
+                   line_index(err.event_data.addr[ADDR_W-1:LINE_OFF_W]) >= 0 &&
+                   ref_poison[line_index(err.event_data.addr[ADDR_W-1:LINE_OFF_W])]) begin
+        // a line known to be poisoned, read again
+        count_uncorr++;
+      end else if (state_err_expected && err.event_data.code == ERR_STATE_UNCORR) begin
         count_state_uncorr++;
       end else if (state_corr_expected && err.event_data.code == ERR_STATE_CORRECTED) begin
         count_state_corr++;
@@ -788,6 +824,355 @@ module tb_iv_bank
   endtask
 
   // ===========================================================================
+  // Bucket and atomic reference
+  // ===========================================================================
+  // Written from the bucket layout and the atomic operations of the interface
+  // specification, sections 4.2, 8.3 and 8.4, on the lines' coherent values.
+  localparam int TABLE_ID = 3;
+  localparam logic [LINE_ADDR_W-1:0] OVF_BASE = LINE_ADDR_W'(4);
+  localparam logic [LINE_ADDR_W-1:0] OVF_LINES = LINE_ADDR_W'(1 << 20);
+
+  int count_corrupt;
+  int count_uncorr;
+  bit hash_errors_expected;
+
+  function automatic logic [39:0] bucket_next(line_data_t bucket);
+    return bucket[39:0];
+  endfunction
+
+  function automatic line_data_t make_bucket(logic [39:0] next, logic [31:0] version,
+                                             logic [2:0] occupancy);
+    line_data_t bucket;
+    bucket = random_line();
+    bucket[39:0] = next;
+    bucket[95:64] = version;
+    bucket[98:96] = occupancy;
+    return bucket;
+  endfunction
+
+  // key and payload of slot i
+  function automatic line_data_t set_slot(line_data_t bucket, int i, bit key16,
+                                          logic [127:0] key, logic [63:0] payload);
+    int start;
+    start = key16 ? 16 + 24 * i : 16 + 16 * i;
+    if (key16) begin
+      bucket[start*8+:128]      = key;
+      bucket[(start+16)*8+:64] = payload;
+    end else begin
+      bucket[start*8+:64]     = key[63:0];
+      bucket[(start+8)*8+:64] = payload;
+    end
+    return bucket;
+  endfunction
+
+  task automatic ref_probe(int head, logic [127:0] key, bit key16, int limit,
+                           output iv_result_e result, output logic [95:0] payload,
+                           output bit corrupt);
+    int         lidx;
+    line_data_t bucket;
+    logic [39:0] next;
+    logic [LINE_ADDR_W-1:0] next_line;
+    int         start;
+    bit         equal;
+    lidx    = head;
+    result  = RES_MISS;
+    payload = '0;
+    corrupt = 1'b0;
+    for (int depth = 0; depth < limit; depth++) begin
+      bucket = ref_data[lidx];
+      if (ref_poison[lidx]) begin
+        result = RES_POISON;
+        return;
+      end
+      for (int i = 0; i < (key16 ? 2 : 3); i++) begin
+        start = key16 ? 16 + 24 * i : 16 + 16 * i;
+        equal = key16 ? (bucket[start*8+:128] == key) : (bucket[start*8+:64] == key[63:0]);
+        if (bucket[96+i] && equal) begin
+          result  = RES_HIT;
+          payload = {bucket[95:64], bucket[(start+(key16 ? 16 : 8))*8+:64]};
+          return;
+        end
+      end
+      next = bucket_next(bucket);
+      next_line = next[39:6];
+      if (next == '0 || depth == limit - 1) return;
+      if (next[5:0] != '0 || next_line[BANK_BITS-1:0] != BANK_BITS'(BANK_INDEX) ||
+          next_line < OVF_BASE || next_line - OVF_BASE >= OVF_LINES) begin
+        result  = RES_POISON;
+        corrupt = 1'b1;
+        return;
+      end
+      lidx = line_index(next_line);
+      check(lidx >= 0, "reference walk left the lines under test");
+      if (lidx < 0) return;
+    end
+  endtask
+
+  function automatic logic [63:0] atomic_new(iv_atomic_e op, logic [63:0] old,
+                                             logic [63:0] operand, logic [63:0] compare);
+    unique case (op)
+      AOP_ADD:  return old + operand;
+      AOP_AND:  return old & operand;
+      AOP_OR:   return old | operand;
+      AOP_XOR:  return old ^ operand;
+      AOP_SWAP: return operand;
+      AOP_CAS:  return (old == compare) ? operand : old;
+      AOP_SMIN: return ($signed(old) <= $signed(operand)) ? old : operand;
+      AOP_SMAX: return ($signed(old) >= $signed(operand)) ? old : operand;
+      AOP_UMIN: return (old <= operand) ? old : operand;
+      default:  return (old >= operand) ? old : operand;
+    endcase
+  endfunction
+
+  // Queue one hash or atomic request with its expected answer.
+  task automatic send_expect(int port, int lidx, iv_req_beat_t beat, iv_result_e result,
+                             logic [95:0] payload);
+    int id;
+    id = free_id(port);
+    id_used[port][id]    = 1'b1;
+    id_line[port][id]    = lidx;
+    id_op[port][id]      = beat.opcode;
+    id_start[port][id]   = now;
+    id_result[port][id]  = result;
+    id_payload[port][id] = payload;
+    outstanding[port]++;
+    count_sent[port]++;
+    l1_busy[port][lidx]  = 1'b1;
+    beat.src  = SRC_W'(port);
+    beat.id   = ID_W'(id);
+    beat.last = 1'b1;
+    req_queue.push_back(beat);
+  endtask
+
+  int probe_corrupt_expected;
+
+  task automatic probe(int port, int head, logic [127:0] key, bit key16, int limit);
+    iv_req_beat_t beat;
+    iv_result_e   result;
+    logic [95:0]  payload;
+    bit           corrupt;
+    ref_probe(head, key, key16, limit, result, payload, corrupt);
+    if (corrupt) probe_corrupt_expected++;
+    beat                = '0;
+    beat.opcode         = OP_PROBE;
+    beat.line           = line_addr[head];
+    beat.table_id       = TABLE_W'(TABLE_ID);
+    beat.key16          = key16;
+    beat.chain_limit_m1 = 2'(limit - 1);
+    beat.data[127:0]    = key;
+    beat.data[191:128]  = 64'hDEAD_BEEF_0000_0000;
+    send_expect(port, head, beat, result, payload);
+  endtask
+
+  line_data_t atomic_shadow [NUM_LINES];
+  int         atomic_pending[NUM_LINES];
+
+  task automatic atomic(int port, int lidx, int word, iv_atomic_e op, logic [63:0] operand,
+                        logic [63:0] compare);
+    iv_req_beat_t beat;
+    logic [63:0]  old;
+    logic [63:0]  stored;
+    int           offset;
+    int           id;
+    offset = word * 8;
+    if (atomic_pending[lidx] == 0) atomic_shadow[lidx] = ref_data[lidx];
+    atomic_pending[lidx]++;
+    old    = atomic_shadow[lidx][offset*8+:64];
+    stored = atomic_new(op, old, operand, compare);
+    id     = free_id(port);
+    id_offset[port][id]   = offset;
+    id_new_word[port][id] = stored;
+    beat             = '0;
+    beat.opcode      = OP_ATOMIC;
+    beat.line        = line_addr[lidx];
+    beat.offset      = LINE_OFF_W'(offset);
+    beat.atomic_op   = op;
+    beat.data[63:0]  = operand;
+    beat.data[127:64] = compare;
+    if (ref_poison[lidx]) begin
+      send_expect(port, lidx, beat, RES_POISON, '0);
+    end else begin
+      send_expect(port, lidx, beat, RES_OK, 96'(old));
+      atomic_shadow[lidx][offset*8+:64] = stored;
+    end
+  endtask
+
+  task automatic wait_all();
+    bit idle;
+    for (int t = 0; t < 4000; t++) begin
+      @(posedge clk);
+      idle = (req_queue.size() == 0) && (answer_queue.size() == 0);
+      for (int p = 0; p < NUM_PORTS; p++) idle = idle && (outstanding[p] == 0);
+      if (idle) return;
+    end
+    dump_state();
+    $fatal(1, "tb_iv_bank: directed hash and atomic requests not answered");
+  endtask
+
+  // ===========================================================================
+  // Bucket passes
+  // ===========================================================================
+  // Lines from 8 up hold a chain of three buckets, a 16-byte-key bucket, a
+  // bucket whose NEXT leaves the bank, a poisoned bucket and a bucket that an
+  // L1 holds modified.
+  localparam int HEAD = 8;
+  localparam int SECOND = 12;
+  localparam int THIRD = 16;
+  localparam int WIDE = 20;
+  localparam int CORRUPT = 24;
+  localparam int POISONED = 28;
+  localparam int OWNED = 32;
+
+  function automatic logic [39:0] addr_of(int lidx);
+    return {line_addr[lidx], 6'd0};
+  endfunction
+
+  task automatic hash_tests();
+    line_data_t b;
+    logic [127:0] key16_a;
+    int latency;
+    desc[TABLE_ID]                = '0;
+    desc[TABLE_ID].enable         = 1'b1;
+    desc[TABLE_ID].chain_limit_m1 = 2'd3;
+    desc[TABLE_ID].ovf_base_line  = OVF_BASE;
+    desc[TABLE_ID].ovf_lines      = OVF_LINES;
+    hash_errors_expected          = 1'b1;
+
+    b = make_bucket(addr_of(SECOND), 32'd5, 3'b111);
+    b = set_slot(b, 0, 0, 128'h11, 64'hA0);
+    b = set_slot(b, 1, 0, 128'h12, 64'hA1);
+    b = set_slot(b, 2, 0, 128'h13, 64'hA2);
+    backing[HEAD] = b;
+    b = make_bucket(addr_of(THIRD), 32'hFFFF_FFFF, 3'b010);
+    b = set_slot(b, 0, 0, 128'h21, 64'hB0);
+    b = set_slot(b, 1, 0, 128'h22, 64'hB1);
+    backing[SECOND] = b;
+    b = make_bucket(40'd0, 32'd9, 3'b101);
+    b = set_slot(b, 0, 0, 128'h31, 64'hC0);
+    b = set_slot(b, 2, 0, 128'h33, 64'hC2);
+    backing[THIRD] = b;
+    key16_a = 128'h0102_0304_0506_0708_090A_0B0C_0D0E_0F10;
+    b = make_bucket(40'd0, 32'd3, 3'b110);
+    b = set_slot(b, 1, 1, key16_a, 64'hD1);
+    b = set_slot(b, 0, 1, {64'd0, key16_a[63:0]}, 64'hD0);
+    backing[WIDE] = b;
+    b = make_bucket(addr_of(THIRD) ^ 40'h40, 32'd1, 3'b001);
+    b = set_slot(b, 0, 0, 128'h51, 64'hE0);
+    backing[CORRUPT] = b;
+    b = make_bucket(40'd0, 32'd2, 3'b001);
+    b = set_slot(b, 0, 0, 128'h61, 64'hF0);
+    backing[POISONED] = b;
+    fill_poison[POISONED] = 1'b1;
+    for (int i = HEAD; i <= OWNED; i++) begin
+      ref_data[i]   = backing[i];
+      ref_poison[i] = fill_poison[i];
+    end
+
+    // head miss, then a resident hit timed alone
+    probe(0, HEAD, 128'h12, 0, 4);
+    wait_all();
+    repeat (20) @(posedge clk);
+    probe(1, HEAD, 128'h13, 0, 4);
+    wait_all();
+    latency = last_latency;
+    $display("tb_iv_bank: resident probe hit, answer %0d cycles after acceptance", latency);
+    check(latency <= HIT_LATENCY_MAX + 4, "resident probe hit over budget");
+
+    // chain walks, with second and third buckets filled on the way
+    probe(2, HEAD, 128'h22, 0, 4);
+    probe(3, HEAD, 128'h21, 0, 4);
+    probe(0, HEAD, 128'h33, 0, 4);
+    probe(1, HEAD, 128'h31, 0, 2);
+    probe(2, HEAD, 128'h99, 0, 4);
+    probe(3, HEAD, 128'h33, 0, 3);
+    wait_all();
+    for (int n = 0; n < 12; n++) probe(n % NUM_PORTS, HEAD, 128'(8'h11 + n), 0, 1 + n % 4);
+    wait_all();
+
+    // 16-byte keys, a corrupt pointer and a poisoned bucket
+    probe(0, WIDE, key16_a, 1, 1);
+    probe(1, WIDE, {64'd0, key16_a[63:0]}, 1, 1);
+    probe(2, WIDE, {64'd1, key16_a[63:0]}, 1, 1);
+    probe(3, CORRUPT, 128'h77, 0, 4);
+    probe(0, CORRUPT, 128'h51, 0, 4);
+    probe(1, POISONED, 128'h61, 0, 4);
+    wait_all();
+
+    // a bucket modified in an L1 is downgraded and read from its answer
+    send(2, OWNED, OP_READ_SHARED);
+    wait_all();
+    check(l1_state[2][OWNED] == MESI_E, "bucket not granted E to its only reader");
+    b = make_bucket(40'd0, 32'd77, 3'b100);
+    b = set_slot(b, 2, 0, 128'h71, 64'h7171);
+    l1_state[2][OWNED] = MESI_M;
+    l1_data[2][OWNED]  = b;
+    ref_data[OWNED]    = b;
+    probe(0, OWNED, 128'h71, 0, 1);
+    wait_all();
+    check(l1_state[2][OWNED] == MESI_S, "owner of a probed bucket not downgraded");
+    repeat (30) @(posedge clk);
+    $display("tb_iv_bank: probes done, %0d corrupt pointers and %0d uncorrectable words logged",
+             count_corrupt, count_uncorr);
+    check(count_corrupt == probe_corrupt_expected, "corrupt chain pointers not logged once each");
+    check(count_uncorr >= 1, "poisoned bucket not logged");
+  endtask
+
+  // ===========================================================================
+  // Atomics
+  // ===========================================================================
+  localparam int ATOMIC_LINE = 36;
+  localparam int ATOMIC_POISONED = 40;
+
+  task automatic atomic_tests();
+    fill_poison[ATOMIC_POISONED] = 1'b1;
+    ref_poison[ATOMIC_POISONED]  = 1'b1;
+
+    // a miss, every operation, and both halves of the line
+    atomic(0, ATOMIC_LINE, 1, AOP_ADD, 64'hFFFF_FFFF_FFFF_FFFF, '0);
+    wait_all();
+    atomic(1, ATOMIC_LINE, 1, AOP_ADD, 64'h1234_5678_9ABC_DEF0, '0);
+    atomic(2, ATOMIC_LINE, 5, AOP_SWAP, 64'h8000_0000_0000_0001, '0);
+    atomic(3, ATOMIC_LINE, 5, AOP_SMIN, 64'h0000_0000_0000_0007, '0);
+    atomic(0, ATOMIC_LINE, 5, AOP_SMAX, 64'hFFFF_FFFF_FFFF_FFFE, '0);
+    atomic(1, ATOMIC_LINE, 5, AOP_UMIN, 64'hFFFF_0000_0000_0000, '0);
+    atomic(2, ATOMIC_LINE, 5, AOP_UMAX, 64'h0000_0000_0000_0003, '0);
+    atomic(3, ATOMIC_LINE, 7, AOP_AND, 64'hF0F0_F0F0_0F0F_0F0F, '0);
+    atomic(0, ATOMIC_LINE, 7, AOP_OR, 64'h0000_0001_0000_0001, '0);
+    atomic(1, ATOMIC_LINE, 7, AOP_XOR, 64'hFFFF_0000_FFFF_0000, '0);
+    atomic(2, ATOMIC_LINE, 0, AOP_CAS, 64'h55, atomic_shadow[ATOMIC_LINE][63:0]);
+    atomic(3, ATOMIC_LINE, 0, AOP_CAS, 64'h66, 64'h1);
+    wait_all();
+
+    // two atomics a cycle apart, then copies held by every port
+    atomic(1, ATOMIC_LINE, 2, AOP_ADD, 64'd1, '0);
+    atomic(2, ATOMIC_LINE, 2, AOP_ADD, 64'd1, '0);
+    wait_all();
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      send(p, ATOMIC_LINE, OP_READ_SHARED);
+      wait_all();
+    end
+    atomic(0, ATOMIC_LINE, 3, AOP_ADD, 64'd9, '0);
+    wait_all();
+    send(1, ATOMIC_LINE, OP_READ_UNIQUE);
+    wait_all();
+    l1_state[1][ATOMIC_LINE] = MESI_M;
+    l1_data[1][ATOMIC_LINE][255:192] = 64'h4242;
+    ref_data[ATOMIC_LINE] = l1_data[1][ATOMIC_LINE];
+    atomic(3, ATOMIC_LINE, 3, AOP_ADD, 64'd1, '0);
+    wait_all();
+
+    // a poisoned word answers POISON and stays poisoned
+    atomic(0, ATOMIC_POISONED, 4, AOP_SWAP, 64'd1, '0);
+    wait_all();
+    send(1, ATOMIC_POISONED, OP_READ_SHARED);
+    send(2, ATOMIC_LINE, OP_READ_SHARED);
+    wait_all();
+    fill_poison[ATOMIC_POISONED] = 1'b0;
+    hash_errors_expected = 1'b0;
+    $display("tb_iv_bank: atomics done");
+  endtask
+
+  // ===========================================================================
   // Test sequence
   // ===========================================================================
   task automatic wait_idle(int port, int lidx);
@@ -822,6 +1207,11 @@ module tb_iv_bank
     count_state_uncorr = 0;
     state_corr_expected = 1'b0;
     count_state_corr = 0;
+    count_corrupt = 0;
+    count_uncorr = 0;
+    hash_errors_expected = 1'b0;
+    probe_corrupt_expected = 0;
+    desc = '0;
 
     for (int i = 0; i < NUM_LINES; i++) begin
       set               = i % hot_sets;
@@ -829,6 +1219,8 @@ module tb_iv_bank
       line_addr[i]      = LINE_ADDR_W'({tag, SET_BITS'(set), BANK_BITS'(BANK_INDEX)});
       backing[i]        = random_line();
       backing_poison[i] = 1'b0;
+      fill_poison[i]    = 1'b0;
+      atomic_pending[i] = 0;
       ref_data[i]       = backing[i];
       ref_poison[i]     = 1'b0;
       wb_open[i]        = 1'b0;
@@ -862,6 +1254,8 @@ module tb_iv_bank
     check(last_latency <= HIT_LATENCY_MAX, "read hit latency over budget");
     state_single_error(1, 3, 0, int'(last_drain_way));
     state_error(1, 2, 0, int'(last_drain_way));
+    hash_tests();
+    atomic_tests();
 
     // random traffic with a reset halfway, then drain
     half_stim   = now + cycles_stim / 2;

@@ -1,0 +1,223 @@
+// -----------------------------------------------------------------------------
+// iv_bank_hash.sv : bucket passes between the bank pipeline and iv_hash
+// -----------------------------------------------------------------------------
+
+module iv_bank_hash
+  import iv_pkg::*;
+  import iv_hash_pkg::*;
+  import iv_bank_pkg::*;
+#(
+    parameter int BANK_INDEX = 0,
+    parameter int NUM_BANKS  = 8,
+    parameter int NUM_SETS   = 256
+) (
+    input logic clk,
+    input logic rst_n,
+
+    iv_cfg_if.user cfg,
+
+    // pass launch at decide
+    input logic       launch,
+    // the request and walk state are kept, the pipeline fields are not
+    /* verilator lint_off UNUSEDSIGNAL */
+    input bank_flit_t launch_flit,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // bucket beats, read at issue plus 4 and 5
+    input logic                      rmw_valid,
+    input logic                      rmw_beat,
+    input logic [        BEAT_W-1:0] rmw_data,
+    input logic [WORDS_PER_BEAT-1:0] rmw_double,
+
+    // answer and commit when the pass is decided
+    output logic                rsp_push,
+    output iv_rsp_beat_t        rsp_beat,
+    output logic                commit_valid,
+    output logic [PORT_W-1:0]   commit_port,
+
+    // walks to the next bucket, back into the issue stage
+    output logic                rc_valid,
+    output bank_flit_t          rc_flit,
+    input  logic                rc_take,
+    output logic [RC_CNT_W-1:0] hash_live,
+
+    // corrupt chain pointer
+    output logic          err_valid,
+    output iv_err_event_t err_event
+);
+
+  localparam int BANK_BITS = $clog2(NUM_BANKS);
+  localparam int SET_BITS = $clog2(NUM_SETS);
+
+  // ===========================================================================
+  // Pass context
+  // ===========================================================================
+  // The request and walk state of each pass in flight are kept by tag from
+  // decide until the pass is decided. At most RC_DEPTH passes are in flight.
+  iv_req_beat_t             ctx_req      [CTX_TAGS];
+  walk_t                    ctx_walk     [CTX_TAGS];
+  logic         [CTX_W-1:0] next_tag;
+  logic         [      2:0] stage_valid;
+  logic         [CTX_W-1:0] stage_tag    [3];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      next_tag    <= '0;
+      stage_valid <= '0;
+    end else begin
+      if (launch) next_tag <= next_tag + 1'b1;
+      stage_valid <= {stage_valid[1:0], launch};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    stage_tag[0] <= next_tag;
+    stage_tag[1] <= stage_tag[0];
+    stage_tag[2] <= stage_tag[1];
+    if (launch) begin
+      ctx_req[next_tag]  <= launch_flit.req;
+      ctx_walk[next_tag] <= launch_flit.walk;
+    end
+  end
+
+  // ===========================================================================
+  // Bucket assembly
+  // ===========================================================================
+  logic [        BEAT_W-1:0] low_data;
+  logic [WORDS_PER_BEAT-1:0] low_double;
+
+  always_ff @(posedge clk) begin
+    if (stage_valid[1] && rmw_valid && !rmw_beat) begin
+      low_data   <= rmw_data;
+      low_double <= rmw_double;
+    end
+  end
+
+  iv_hash_if hash_if ();
+
+  // a pass reads only the hash fields of its request and descriptor
+  /* verilator lint_off UNUSEDSIGNAL */
+  iv_req_beat_t pass_req;
+  iv_desc_t     pass_desc;
+  /* verilator lint_on UNUSEDSIGNAL */
+  walk_t        pass_walk;
+
+  assign pass_req  = ctx_req[stage_tag[2]];
+  assign pass_walk = ctx_walk[stage_tag[2]];
+  assign pass_desc = cfg.desc[pass_req.table_id];
+
+  always_comb begin
+    hash_if.pass_valid          = stage_valid[2];
+    hash_if.pass                = '0;
+    hash_if.pass.tag            = HASH_TAG_W'(stage_tag[2]);
+    hash_if.pass.opcode         = pass_req.opcode;
+    hash_if.pass.mode           = HASH_WALK;
+    hash_if.pass.key16          = pass_req.key16;
+    hash_if.pass.chain_limit_m1 = pass_req.chain_limit_m1;
+    hash_if.pass.depth          = pass_walk.depth;
+    hash_if.pass.key            = pass_req.data[HREQ_KEY_LSB+:HASH_KEY_W];
+    hash_if.pass.value          = pass_req.data[HREQ_VALUE_LSB+:HASH_VALUE_W];
+    hash_if.pass.ovf_base_line  = pass_desc.ovf_base_line;
+    hash_if.pass.ovf_lines      = pass_desc.ovf_lines;
+    hash_if.pass.line           = pass_req.line;
+    hash_if.pass.data           = {rmw_data, low_data};
+    hash_if.pass.poison         = {rmw_double, low_double};
+  end
+
+  iv_hash #(
+      .BANK_INDEX(BANK_INDEX),
+      .NUM_BANKS (NUM_BANKS)
+  ) u_hash (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .hash (hash_if)
+  );
+
+  // ===========================================================================
+  // Decision
+  // ===========================================================================
+  iv_req_beat_t dec_req;
+  walk_t        dec_walk;
+  logic         dec_done;
+  logic         dec_next;
+
+  assign dec_req  = ctx_req[hash_if.dec.tag[CTX_W-1:0]];
+  assign dec_next = hash_if.dec_valid && (hash_if.dec.kind == HASH_NEXT);
+  assign dec_done = hash_if.dec_valid && !dec_next;
+
+  always_comb begin
+    dec_walk       = ctx_walk[hash_if.dec.tag[CTX_W-1:0]];
+    dec_walk.depth = hash_if.dec.depth;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Answer
+  // ---------------------------------------------------------------------------
+  always_comb begin
+    rsp_push            = dec_done;
+    rsp_beat            = '0;
+    rsp_beat.dst        = dec_req.src;
+    rsp_beat.bank       = BANK_W'(BANK_INDEX);
+    rsp_beat.id         = dec_req.id;
+    rsp_beat.opcode     = dec_req.opcode;
+    rsp_beat.result     = hash_if.dec.result;
+    rsp_beat.state      = MESI_I;
+    rsp_beat.pin_status = PIN_STATUS_NONE;
+    rsp_beat.last       = 1'b1;
+    rsp_beat.data[HRSP_PAYLOAD_LSB+:HASH_VALUE_W] = hash_if.dec.payload;
+    rsp_beat.data[HRSP_VERSION_LSB+:HASH_VER_W]   = hash_if.dec.version;
+  end
+
+  assign commit_valid = dec_done;
+  assign commit_port  = dec_req.src[PORT_W-1:0];
+
+  // ---------------------------------------------------------------------------
+  // Next bucket
+  // ---------------------------------------------------------------------------
+  bank_flit_t next_flit;
+  // occupancy is bounded by hash_live, and the checker asserts the ready
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic       rc_push_ready;
+  logic [$clog2(RC_DEPTH+1)-1:0] rc_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always_comb begin
+    next_flit           = '0;
+    next_flit.op        = BOP_REQ;
+    next_flit.new_slot  = 1'b1;
+    next_flit.last_flit = 1'b1;
+    next_flit.req       = dec_req;
+    next_flit.req.line  = hash_if.dec.line;
+    next_flit.line      = hash_if.dec.line;
+    next_flit.set       = SET_W'(hash_if.dec.line[BANK_BITS+:SET_BITS]);
+    next_flit.walk      = dec_walk;
+  end
+
+  iv_fifo #(
+      .WIDTH($bits(bank_flit_t)),
+      .DEPTH(RC_DEPTH)
+  ) u_recirc (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(dec_next),
+      .push_ready(rc_push_ready),
+      .push_data (next_flit),
+      .pop_valid (rc_valid),
+      .pop_ready (rc_take),
+      .pop_data  (rc_flit),
+      .count     (rc_count)
+  );
+
+  // passes from decide until decided or re-issued
+  always_ff @(posedge clk) begin
+    if (!rst_n) hash_live <= '0;
+    else hash_live <= hash_live + RC_CNT_W'(launch) - RC_CNT_W'(dec_done) - RC_CNT_W'(rc_take);
+  end
+
+  // ---------------------------------------------------------------------------
+  // Corrupt chain pointer
+  // ---------------------------------------------------------------------------
+  assign err_valid = hash_if.err_valid;
+  assign err_event = hash_if.err;
+
+endmodule
