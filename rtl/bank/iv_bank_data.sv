@@ -196,10 +196,12 @@ module iv_bank_data
   // Data array
   // ===========================================================================
   logic                   data_en;
+  logic                   array_en;
   logic [DATA_ADDR_W-1:0] data_addr;
   logic [    DCODE_W-1:0] data_rdata;
 
-  assign data_en = b4_data_op.valid || second_access || late_we;
+  assign data_en = b4_data_op.valid || b5_data_op.valid;
+  assign array_en = (data_en && (b4_data_op.valid || second_access)) || late_we;
   // The set is scaled by the line count of a set, so a way count that is not a
   // power of two leaves no hole in the array. For 8 or 16 ways it is a shift.
   assign data_addr = DATA_ADDR_W'(access_op.set[SET_BITS-1:0]) * DATA_ADDR_W'(NUM_WAYS * BEATS_PER_LINE)
@@ -210,7 +212,7 @@ module iv_bank_data
       .DEPTH(DATA_DEPTH)
   ) u_data_ram (
       .clk  (clk),
-      .en   (data_en),
+      .en   (array_en),
       .we   (access_op.write),
       .addr (data_addr),
       .wdata(late_we ? late_code : write_code),
@@ -224,12 +226,14 @@ module iv_bank_data
   data_op_t                      return_op;
   /* verilator lint_on UNUSEDSIGNAL */
   logic                          return_beat;
+  logic                          return_index;
   logic                          return_read;
   logic     [        BEAT_W-1:0] read_beat;
   logic     [WORDS_PER_BEAT-1:0] read_single;
   logic     [WORDS_PER_BEAT-1:0] read_double;
 
-  assign return_beat = !b5_data_op.valid || (b5_data_op.single && b5_data_op.beat);
+  assign return_beat = !b5_data_op.valid;
+  assign return_index = return_beat || (b5_data_op.single && b5_data_op.beat);
   assign return_op = b5_data_op.valid ? b5_data_op : b6_data_op;
   assign return_read = (b5_data_op.valid || (b6_data_op.valid && !b6_data_op.single)) &&
       !return_op.write && (return_op.dest != DEST_NONE);
@@ -273,7 +277,7 @@ module iv_bank_data
   // Bucket passes and atomics
   // ---------------------------------------------------------------------------
   assign rmw_valid  = return_read && (return_op.dest == DEST_RMW);
-  assign rmw_beat   = return_beat;
+  assign rmw_beat   = return_index;
   assign rmw_data   = read_beat;
   assign rmw_double = read_double;
 
@@ -300,7 +304,7 @@ module iv_bank_data
     err_event      = '0;
     err_event.unit = ERR_UNIT_BANK + 5'(BANK_INDEX);
     err_event.code = ((read_double & err_words) != '0) ? ERR_DATA_UNCORR : ERR_DATA_CORRECTED;
-    err_event.addr = {return_op.line, LINE_OFF_W'(0)} + ADDR_W'({return_beat, 5'd0}) +
+    err_event.addr = {return_op.line, LINE_OFF_W'(0)} + ADDR_W'({return_index, 5'd0}) +
         (return_op.single ? ADDR_W'({return_op.word, 3'd0}) : '0);
     err_event.info = 16'({read_double, read_single});
   end
