@@ -327,6 +327,7 @@ module iv_mshr
   logic [ENTRY_BITS-1:0] rd_pick;
   logic                  rd_hold;
   logic [ENTRY_BITS-1:0] rd_hold_entry;
+  logic                  rd_hold_prefetch;
   logic [ NUM_MSHRS-1:0] rd_demand;
   logic [ NUM_MSHRS-1:0] rd_choice;
 
@@ -351,44 +352,69 @@ module iv_mshr
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      rd_hold        <= 1'b0;
-      rd_hold_entry  <= '0;
-      job_hold       <= 1'b0;
-      job_hold_entry <= '0;
+      rd_hold          <= 1'b0;
+      rd_hold_entry    <= '0;
+      rd_hold_prefetch <= 1'b0;
+      job_hold         <= 1'b0;
+      job_hold_entry   <= '0;
     end else begin
-      rd_hold        <= mem.rd_valid && !mem.rd_ready;
-      rd_hold_entry  <= rd_pick;
-      job_hold       <= job_valid && !job_ready;
-      job_hold_entry <= job_pick;
+      rd_hold          <= mem.rd_valid && !mem.rd_ready;
+      rd_hold_entry    <= rd_pick;
+      rd_hold_prefetch <= mem.rd_req.prefetch;
+      job_hold         <= job_valid && !job_ready;
+      job_hold_entry   <= job_pick;
     end
   end
 
   assign mem.rd_valid        = rd_pick_valid;
   assign mem.rd_req.line     = line[rd_pick];
   assign mem.rd_req.entry    = MSHR_W'(rd_pick);
-  assign mem.rd_req.prefetch = prefetch[rd_pick];
+  assign mem.rd_req.prefetch = rd_hold ? rd_hold_prefetch : prefetch[rd_pick];
 
   // ===========================================================================
   // Promotion
   // ===========================================================================
   // A request that parks on the lock of a prefetch fill raises the fill to
-  // demand priority, here and in the memory unit's read queue.
+  // demand priority. A read still in the table then leaves as a demand read.
+  // A read the memory unit has, or is being offered, as a prefetch is named
+  // by promote once it has been taken, so the message never passes the read.
   logic                  promote;
   logic [ENTRY_BITS-1:0] promote_index;
+  logic                  promote_owed;
+  logic [ NUM_MSHRS-1:0] promote_due;
+  logic                  promote_send;
+  logic [ENTRY_BITS-1:0] promote_pick;
   logic                  promote_q;
   logic [ENTRY_BITS-1:0] promote_index_q;
 
   assign promote_index = cmd.to_list.index[ENTRY_BITS-1:0];
   assign promote = cmd.valid && cmd.push && cmd.to_list.kind == LIST_LOCK &&
       valid[promote_index] && prefetch[promote_index];
+  assign promote_owed = !rd_pending[promote_index] ||
+      (rd_pick_valid && rd_pick == promote_index && mem.rd_req.prefetch);
+
+  always_comb begin
+    promote_send = 1'b0;
+    promote_pick = '0;
+    for (int e = NUM_MSHRS - 1; e >= 0; e--) begin
+      if (promote_due[e] && !rd_pending[e]) begin
+        promote_send = 1'b1;
+        promote_pick = ENTRY_BITS'(e);
+      end
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
+      promote_due     <= '0;
       promote_q       <= 1'b0;
       promote_index_q <= '0;
     end else begin
-      promote_q       <= promote;
-      promote_index_q <= promote_index;
+      if (promote_send) promote_due[promote_pick] <= 1'b0;
+      if (cmd.valid && cmd.alloc) promote_due[cmd.entry[ENTRY_BITS-1:0]] <= 1'b0;
+      if (promote && promote_owed) promote_due[promote_index] <= 1'b1;
+      promote_q       <= promote_send;
+      promote_index_q <= promote_pick;
     end
   end
 

@@ -23,6 +23,7 @@ bind iv_bank iv_bank_pf_chk #(
     .entry_prefetch(u_mshr.prefetch),
     .entry_kind    (u_mshr.kind),
     .rd_valid      (mem.rd_valid),
+    .rd_ready      (mem.rd_ready),
     .rd_req        (mem.rd_req),
     .promote_valid (mem.promote_valid),
     .promote_entry (mem.promote_entry)

@@ -37,6 +37,7 @@ module iv_bank_pf_chk
 
     // memory unit, entries at full width while small builds use fewer bits
     input logic                    rd_valid,
+    input logic                    rd_ready,
     /* verilator lint_off UNUSEDSIGNAL */
     input iv_mem_rd_t              rd_req,
     input logic                    promote_valid,
@@ -91,11 +92,16 @@ module iv_bank_pf_chk
   // ---------------------------------------------------------------------------
   // Reads and promotion
   // ---------------------------------------------------------------------------
-  logic [NUM_MSHRS-1:0] prefetch_fill_q;
+  // entries whose read the memory unit took as a prefetch and that were not
+  // promoted since
+  logic [NUM_MSHRS-1:0] sent_prefetch;
 
   always_ff @(posedge clk) begin
-    for (int e = 0; e < NUM_MSHRS; e++) begin
-      prefetch_fill_q[e] <= entry_valid[e] && entry_prefetch[e] && entry_kind[e] == KIND_FILL;
+    if (!rst_n) begin
+      sent_prefetch <= '0;
+    end else begin
+      if (promote_valid) sent_prefetch[promote_entry[ENTRY_BITS-1:0]] <= 1'b0;
+      if (rd_valid && rd_ready) sent_prefetch[rd_req.entry[ENTRY_BITS-1:0]] <= rd_req.prefetch;
     end
   end
 
@@ -104,11 +110,12 @@ module iv_bank_pf_chk
       rd_valid && rd_req.prefetch |-> entry_valid[rd_req.entry[ENTRY_BITS-1:0]] &&
           entry_kind[rd_req.entry[ENTRY_BITS-1:0]] == KIND_FILL);
 
-  // a promotion names a prefetch fill, one registered cycle after its join
+  // a promotion names a fill whose read was taken as a prefetch, once
   a_promote_prefetch :
-  assert property (@(posedge clk) active && $past(
-      rst_n
-  ) && promote_valid |-> prefetch_fill_q[promote_entry[ENTRY_BITS-1:0]]);
+  assert property (@(posedge clk) disable iff (!active)
+      promote_valid |-> sent_prefetch[promote_entry[ENTRY_BITS-1:0]] &&
+          entry_valid[promote_entry[ENTRY_BITS-1:0]] &&
+          entry_kind[promote_entry[ENTRY_BITS-1:0]] == KIND_FILL);
 
   a_promote_clears :
   assert property (@(posedge clk) disable iff (!active)
