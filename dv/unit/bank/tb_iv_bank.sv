@@ -26,6 +26,15 @@ module tb_iv_bank
   int error_count;
   int fill_error_pct;
   int prefetch_pct;
+
+  // prefetch stimulus, driven at the end of the file
+  logic                   pf_valid_q;
+  logic [LINE_ADDR_W-1:0] pf_line_q;
+  bit                     pf_read_open     [MAX_MSHRS];
+  int                     count_pf_offered;
+  int                     count_pf_taken;
+  int                     count_pf_reads;
+  int                     count_promotes;
   int unsupported_pct;
   int hot_sets;
 
@@ -526,62 +535,6 @@ module tb_iv_bank
   assign mem.rd_ready = rd_ready_q;
   assign mem.wb_ready = wb_ready_q;
 
-  // ---------------------------------------------------------------------------
-  // Prefetches
-  // ---------------------------------------------------------------------------
-  // Random lines under test are offered as prefetches. A prefetch read must
-  // be of a line no L1 holds, and a promotion must name an entry whose read
-  // went out as a prefetch and was not promoted before.
-  logic                   pf_valid_q;
-  logic [LINE_ADDR_W-1:0] pf_line_q;
-  bit                     pf_read_open     [MAX_MSHRS];
-  int                     count_pf_offered;
-  int                     count_pf_taken;
-  int                     count_pf_reads;
-  int                     count_promotes;
-
-  assign mem.pf_valid = pf_valid_q;
-  assign mem.pf_line  = pf_line_q;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      pf_valid_q <= 1'b0;
-      for (int e = 0; e < MAX_MSHRS; e++) pf_read_open[e] = 1'b0;
-    end else begin
-      if (pf_valid_q && mem.pf_ready) count_pf_taken++;
-      if (!pf_valid_q || mem.pf_ready) begin
-        pf_valid_q <= 1'b0;
-        if (stim_on && ($urandom % 100) < prefetch_pct) begin
-          pf_valid_q <= 1'b1;
-          pf_line_q  <= line_addr[$urandom % NUM_LINES];
-          count_pf_offered++;
-        end
-      end
-
-      if (mem.rd_valid && mem.rd_ready) begin
-        int lidx;
-        lidx = line_index(mem.rd_req.line);
-        pf_read_open[mem.rd_req.entry] = mem.rd_req.prefetch;
-        if (mem.rd_req.prefetch) begin
-          count_pf_reads++;
-          check(prefetch_pct > 0, "prefetch read with no prefetch offered");
-          for (int p = 0; p < NUM_PORTS; p++) begin
-            if (lidx >= 0) begin
-              check(l1_state[p][lidx] == MESI_I, $sformatf(
-                    "prefetch read of line %0d held by port %0d", lidx, p));
-            end
-          end
-        end
-      end
-
-      if (mem.promote_valid) begin
-        count_promotes++;
-        check(pf_read_open[mem.promote_entry], $sformatf(
-              "promotion of entry %0d with no prefetch read", mem.promote_entry));
-        pf_read_open[mem.promote_entry] = 1'b0;
-      end
-    end
-  end
 
   logic          fill_valid_q;
   iv_fill_beat_t fill_q;
@@ -1363,5 +1316,55 @@ module tb_iv_bank
     $finish;
   end
 
+
+  // ===========================================================================
+  // Prefetches
+  // ===========================================================================
+  // Random lines under test are offered as prefetches. A prefetch read must
+  // be of a line no L1 holds, and a promotion must name an entry whose read
+  // went out as a prefetch and was not promoted before. The block stands last
+  // so the random streams of the other processes stay as they were.
+  assign mem.pf_valid = pf_valid_q;
+  assign mem.pf_line  = pf_line_q;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      pf_valid_q <= 1'b0;
+      for (int e = 0; e < MAX_MSHRS; e++) pf_read_open[e] = 1'b0;
+    end else begin
+      if (pf_valid_q && mem.pf_ready) count_pf_taken++;
+      if (!pf_valid_q || mem.pf_ready) begin
+        pf_valid_q <= 1'b0;
+        if (stim_on && prefetch_pct > 0 && ($urandom % 100) < prefetch_pct) begin
+          pf_valid_q <= 1'b1;
+          pf_line_q  <= line_addr[$urandom % NUM_LINES];
+          count_pf_offered++;
+        end
+      end
+
+      if (mem.rd_valid && mem.rd_ready) begin
+        int lidx;
+        lidx = line_index(mem.rd_req.line);
+        pf_read_open[mem.rd_req.entry] = mem.rd_req.prefetch;
+        if (mem.rd_req.prefetch) begin
+          count_pf_reads++;
+          check(prefetch_pct > 0, "prefetch read with no prefetch offered");
+          for (int p = 0; p < NUM_PORTS; p++) begin
+            if (lidx >= 0) begin
+              check(l1_state[p][lidx] == MESI_I, $sformatf(
+                    "prefetch read of line %0d held by port %0d", lidx, p));
+            end
+          end
+        end
+      end
+
+      if (mem.promote_valid) begin
+        count_promotes++;
+        check(pf_read_open[mem.promote_entry], $sformatf(
+              "promotion of entry %0d with no prefetch read", mem.promote_entry));
+        pf_read_open[mem.promote_entry] = 1'b0;
+      end
+    end
+  end
 
 endmodule
