@@ -258,8 +258,9 @@ time, and the lock is released when the list is empty and no replay of it is in 
 A prefetch that misses opens a FILL with no request at the head of its list, so its lock is
 released as soon as the fill has drained, unless a request has joined it. A request that parks on
 the lock of a prefetch fill raises the fill to demand priority. The entry's prefetch flag is
-cleared, so a read not yet sent leaves the bank as a demand read, and ``promote`` names the entry
-to the memory unit one cycle later, so a read queued there becomes a demand read.
+cleared, so a read not yet sent leaves the bank as a demand read. A read that the memory unit
+has already taken, or is being offered, as a prefetch is named by ``promote`` once it has been
+taken, so the promotion never reaches the memory unit ahead of its read.
 
 A request that needs a victim way when every way of its set is pinned or locked waits on a
 separate list per set. This list never delays the release of a lock. When a way of the set is
@@ -528,8 +529,8 @@ The bank-to-memory rules are listed below.
    * - ``wb_done``
      - one per write-back entry, never back-pressured
    * - ``promote``
-     - raises a queued prefetch read of the entry to demand priority, one cycle after a request
-       parks on the entry's lock
+     - raises a queued prefetch read of the entry to demand priority, sent only after the read
+       itself was taken
    * - ``pf``
      - one line offered by the memory unit, held until ``pf_ready``, which the bank drives from
        a register
