@@ -282,6 +282,8 @@ module iv_bank
   logic                           b3_commit_valid;
   logic           [   PORT_W-1:0] b3_commit_port;
   logic                           pass_launch;
+  walk_t                          launch_walk;
+  logic                           hash_room;
   logic                           atomic_launch;
   logic           [    WAY_W-1:0] launch_way;
 
@@ -326,6 +328,7 @@ module iv_bank
       .token_job      (token_job),
       .token_outcome  (token_outcome),
       .entry_poison   (entry_poison),
+      .hash_room      (hash_room),
       .cmd            (cmd),
       .drain_done     (drain_done),
       .snpwr_done     (snpwr_done),
@@ -344,6 +347,7 @@ module iv_bank
       .commit_valid   (b3_commit_valid),
       .commit_port    (b3_commit_port),
       .pass_launch    (pass_launch),
+      .launch_walk    (launch_walk),
       .atomic_launch  (atomic_launch),
       .launch_way     (launch_way),
       .rsp_return     (rsp_return),
@@ -459,11 +463,6 @@ module iv_bank
       .done_entry  (rmw_entry)
   );
 
-  assign late_we   = atomic_late_we;
-  assign late_set  = atomic_late_set;
-  assign late_way  = atomic_late_way;
-  assign late_beat = atomic_late_beat;
-  assign late_code = atomic_late_code;
 
   // ===========================================================================
   // Hash engine
@@ -472,6 +471,17 @@ module iv_bank
   logic [    PORT_W-1:0] hash_commit_port;
   logic                  hash_err_valid;
   iv_err_event_t         hash_err_event;
+  logic                  hash_late_we;
+  logic [     SET_W-1:0] hash_late_set;
+  logic [     WAY_W-1:0] hash_late_way;
+  logic                  hash_late_beat;
+  logic [   DCODE_W-1:0] hash_late_code;
+  logic                  pass_clear;
+  logic [    MSHR_W-1:0] pass_clear_entry;
+  logic                  walk_done;
+  logic [    MSHR_W-1:0] walk_done_entry;
+  logic                  walk_done_late;
+  logic [    MSHR_W-1:0] walk_done_late_entry;
 
   iv_bank_hash #(
       .BANK_INDEX(BANK_INDEX),
@@ -483,6 +493,8 @@ module iv_bank
       .cfg         (cfg),
       .launch      (pass_launch),
       .launch_flit (b3_flit),
+      .launch_walk (launch_walk),
+      .launch_way  (launch_way),
       .rmw_valid   (rmw_valid),
       .rmw_beat    (rmw_beat),
       .rmw_data    (rmw_data),
@@ -495,9 +507,27 @@ module iv_bank
       .rc_flit     (rc_flit),
       .rc_take     (rc_take),
       .hash_live   (hash_live),
+      .late_we     (hash_late_we),
+      .late_set    (hash_late_set),
+      .late_way    (hash_late_way),
+      .late_beat   (hash_late_beat),
+      .late_code   (hash_late_code),
+      .pass_clear  (pass_clear),
+      .pass_clear_entry(pass_clear_entry),
+      .walk_done   (walk_done),
+      .walk_done_entry(walk_done_entry),
+      .walk_done_late(walk_done_late),
+      .walk_done_late_entry(walk_done_late_entry),
       .err_valid   (hash_err_valid),
       .err_event   (hash_err_event)
   );
+
+  // Late rewrites use slots reserved at issue, so the two never meet.
+  assign late_we   = atomic_late_we || hash_late_we;
+  assign late_set  = hash_late_we ? hash_late_set : atomic_late_set;
+  assign late_way  = hash_late_we ? hash_late_way : atomic_late_way;
+  assign late_beat = hash_late_we ? hash_late_beat : atomic_late_beat;
+  assign late_code = hash_late_we ? hash_late_code : atomic_late_code;
 
   // ===========================================================================
   // Responses and commits
@@ -541,6 +571,7 @@ module iv_bank
       .token_job      (token_job),
       .token_outcome  (token_outcome),
       .entry_poison   (entry_poison),
+      .hash_room      (hash_room),
       .drain_done     (drain_done),
       .snpwr_done     (snpwr_done),
       .done_entry     (done_entry),
@@ -548,6 +579,12 @@ module iv_bank
       .arm_entry      (arm_entry),
       .rmw_done       (rmw_done),
       .rmw_entry      (rmw_entry),
+      .pass_clear     (pass_clear),
+      .pass_clear_entry(pass_clear_entry),
+      .walk_done      (walk_done),
+      .walk_done_entry(walk_done_entry),
+      .walk_done_late (walk_done_late),
+      .walk_done_late_entry(walk_done_late_entry),
       .drain_valid    (drain_valid),
       .drain_op       (drain_op),
       .drain_entry    (drain_entry),

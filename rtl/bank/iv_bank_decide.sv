@@ -55,6 +55,7 @@ module iv_bank_decide
     input iv_snoop_job_t                  token_job,
     input iv_snoop_done_t                 token_outcome,
     input logic                           entry_poison,
+    input logic                           hash_room,
 
     // transaction table commands
     output b3_cmd_t              cmd,
@@ -83,6 +84,7 @@ module iv_bank_decide
 
     // bucket pass and atomic launch, with the way they read
     output logic             pass_launch,
+    output walk_t            launch_walk,
     output logic             atomic_launch,
     output logic [WAY_W-1:0] launch_way,
     output logic [       1:0] rsp_return,
@@ -148,6 +150,8 @@ module iv_bank_decide
   logic         supported;
   logic         is_probe;
   logic         is_atomic;
+  logic         is_update;
+  logic         own_walk;
   logic         line_op;
   logic         is_read;
   logic         is_release;
@@ -161,8 +165,11 @@ module iv_bank_decide
   assign is_release = (req.opcode == OP_WRITE_BACK) || (req.opcode == OP_EVICT);
   assign is_probe = (req.opcode == OP_PROBE);
   assign is_atomic = (req.opcode == OP_ATOMIC);
-  assign line_op = !is_probe && !is_atomic;
-  assign supported = from_engine && (is_read || is_release || is_probe || is_atomic);
+  assign is_update = (req.opcode == OP_INSERT) || (req.opcode == OP_UPSERT_ADD) ||
+      (req.opcode == OP_DELETE);
+  assign own_walk = b3_flit.walk.hashing;
+  assign line_op = !is_probe && !is_atomic && !is_update;
+  assign supported = from_engine && (is_read || is_release || is_probe || is_atomic || is_update);
 
   // ===========================================================================
   // Locks and parked requests
@@ -177,6 +184,8 @@ module iv_bank_decide
   always_comb begin
     lock_other = lock_match;
     if (b3_flit.token) lock_other[b3_flit.entry[$clog2(NUM_MSHRS)-1:0]] = 1'b0;
+    // a walk passes its own chain and bucket locks
+    if (own_walk) lock_other[b3_flit.walk.entry[$clog2(NUM_MSHRS)-1:0]] = 1'b0;
     lock_entry = '0;
     for (int e = NUM_MSHRS - 1; e >= 0; e--) begin
       if (lock_other[e]) lock_entry = MSHR_W'(e);
@@ -280,14 +289,15 @@ module iv_bank_decide
   list_id_t prev_list;
   logic     prev_stay;
 
-  typedef enum logic [2:0] {
+  typedef enum logic [3:0] {
     ACT_NONE,      // not a lookup of a request
     ACT_RESPOND,   // response committed now
     ACT_PARK,      // wait on a list
     ACT_COHERENT,  // open or convert an entry for a snoop job, then wait
     ACT_FILL,      // open or convert an entry for a fill, then wait
     ACT_PASS,      // bucket pass into the hash engine
-    ACT_ATOMIC     // take or convert an entry and run the atomic
+    ACT_ATOMIC,    // take or convert an entry and run the atomic
+    ACT_UPDATE     // bucket pass of an update under its HASH entry
   } action_e;
 
   action_e                 action;
@@ -308,6 +318,8 @@ module iv_bank_decide
   logic                    passes;
   logic                    atomic_go;
   logic                    clean_hit;
+  logic                    update_go;
+  logic                    update_alloc;
 
   assign lead_clear = is_lead && supported && !park_match && !locked;
   assign recall = lead_clear && b3_hit && hit_double;
@@ -315,11 +327,17 @@ module iv_bank_decide
   assign clean_hit = lead_clear && b3_hit && !hit_double && dir_out.respond;
   assign passes = clean_hit && is_probe;
   assign atomic_go = clean_hit && is_atomic && hit_entry;
+  // An update takes a HASH entry at its first bucket and keeps it to the end.
+  // One entry always stays outside HASH use, so fills that walks wait for
+  // can always be served.
+  assign update_alloc = clean_hit && is_update && !own_walk && hit_entry && hash_room;
+  assign update_go = update_alloc || (clean_hit && is_update && own_walk);
   assign responds   = is_lead && (!supported ||
       (lead_clear && (b3_hit ? (!hit_double && dir_out.respond && line_op) : is_release)));
   // An atomic leaves its line dirty with no copy in any L1.
   assign hit_write  = lead_clear && b3_hit && (hit_double ? hit_entry :
-      (dir_out.respond ? (is_atomic ? atomic_go : (dir_out.state_write || applied)) :
+      (dir_out.respond ? ((is_atomic || is_update) ? (atomic_go || update_go) :
+      (dir_out.state_write || applied)) :
       (hit_entry && applied)));
 
   always_comb begin
@@ -349,6 +367,9 @@ module iv_bank_decide
           action = ACT_PASS;
         end else if (dir_out.respond && is_atomic) begin
           action  = hit_entry ? ACT_ATOMIC : ACT_PARK;
+          park_to = '{kind: LIST_RES, index: '0};
+        end else if (dir_out.respond && is_update) begin
+          action  = update_go ? ACT_UPDATE : ACT_PARK;
           park_to = '{kind: LIST_RES, index: '0};
         end else if (dir_out.respond) begin
           action        = ACT_RESPOND;
@@ -389,7 +410,7 @@ module iv_bank_decide
   logic     stays;
 
   always_comb begin
-    waits     = is_lead && !responds && !passes && !atomic_go;
+    waits     = is_lead && !responds && !passes && !atomic_go && !update_go;
     wait_list = park_to;
     if (is_req && b3_flit.follower) begin
       waits     = prev_push || prev_stay;
@@ -423,10 +444,11 @@ module iv_bank_decide
     cmd.push_new = is_req && waits && !b3_flit.replay;
     cmd.release_list = is_req && b3_flit.replay && b3_flit.last_flit;
 
-    cmd.alloc = (action == ACT_COHERENT) || (action == ACT_FILL) || (action == ACT_ATOMIC);
+    cmd.alloc = (action == ACT_COHERENT) || (action == ACT_FILL) || (action == ACT_ATOMIC) ||
+        update_alloc;
     cmd.entry = alloc_entry;
     cmd.kind = (action == ACT_FILL) ? KIND_FILL :
-        ((action == ACT_ATOMIC) ? KIND_ATOMIC : KIND_COHERENT);
+        ((action == ACT_ATOMIC) ? KIND_ATOMIC : (update_alloc ? KIND_HASH : KIND_COHERENT));
     cmd.line = b3_flit.line;
     cmd.set = b3_flit.set;
     cmd.way = (action == ACT_FILL) ? victim_way : b3_hit_way;
@@ -440,7 +462,10 @@ module iv_bank_decide
     cmd.wb = wb_free;
     cmd.wb_dirty = victim_dirty;
     cmd.consume_done = applied && (action == ACT_RESPOND || action == ACT_COHERENT ||
-        action == ACT_PASS || action == ACT_ATOMIC);
+        action == ACT_PASS || action == ACT_ATOMIC || action == ACT_UPDATE);
+    cmd.pass_lock = update_go;
+    cmd.pass_entry = update_alloc ? alloc_entry : b3_flit.walk.entry;
+    cmd.pass_way = b3_hit_way;
   end
 
   assign b3_new = b3_valid && b3_flit.new_slot;
@@ -510,7 +535,7 @@ module iv_bank_decide
     if (hit_write) begin
       write_way = b3_hit_way[WAY_BITS-1:0];
       if (recall) write_state = recall_state;
-      else if (atomic_go) write_state = atomic_state;
+      else if (atomic_go || update_go) write_state = atomic_state;
       else if (dir_out.respond && dir_out.state_write) write_state = dir_out.next_state;
       else write_state = applied_state;
     end
@@ -552,11 +577,21 @@ module iv_bank_decide
   logic [1:0] beats_used;
 
   // a bucket pass or an atomic keeps one credit for its later answer
-  assign beats_used   = (passes || atomic_go) ? 2'd1 :
+  assign beats_used   = (passes || atomic_go || update_go) ? 2'd1 :
       (!responds ? 2'd0 : (respond_data ? 2'd2 : 2'd1));
   assign rsp_return   = is_req ? (b3_flit.rsp_credits - beats_used) : 2'd0;
   assign commit_valid = (responds || atomic_go) && from_engine;
-  assign pass_launch = passes;
+  assign pass_launch = passes || update_go;
+
+  always_comb begin
+    launch_walk = b3_flit.walk;
+    if (update_alloc) begin
+      launch_walk            = '0;
+      launch_walk.hashing    = 1'b1;
+      launch_walk.entry      = alloc_entry;
+      launch_walk.head       = b3_flit.line;
+    end
+  end
   assign atomic_launch = atomic_go;
   assign launch_way = b3_hit_way;
   assign commit_port  = req.src[PORT_W-1:0];
@@ -590,7 +625,7 @@ module iv_bank_decide
       data_op.valid = 1'b1;
       data_op.way   = b3_hit_way;
       data_op.dest  = DEST_RSP;
-    end else if (passes || atomic_go) begin
+    end else if (passes || atomic_go || update_go) begin
       data_op.valid  = 1'b1;
       data_op.way    = b3_hit_way;
       data_op.dest   = DEST_RMW;

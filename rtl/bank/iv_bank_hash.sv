@@ -17,11 +17,13 @@ module iv_bank_hash
     iv_cfg_if.user cfg,
 
     // pass launch at decide
-    input logic       launch,
-    // the request and walk state are kept, the pipeline fields are not
+    input logic             launch,
+    // the request and set are kept, the other pipeline fields are not
     /* verilator lint_off UNUSEDSIGNAL */
-    input bank_flit_t launch_flit,
+    input bank_flit_t       launch_flit,
     /* verilator lint_on UNUSEDSIGNAL */
+    input walk_t            launch_walk,
+    input logic [WAY_W-1:0] launch_way,
 
     // bucket beats, read at issue plus 4 and 5
     input logic                      rmw_valid,
@@ -41,6 +43,21 @@ module iv_bank_hash
     input  logic                rc_take,
     output logic [RC_CNT_W-1:0] hash_live,
 
+    // bucket rewrite at issue plus 10 and 11
+    output logic               late_we,
+    output logic [  SET_W-1:0] late_set,
+    output logic [  WAY_W-1:0] late_way,
+    output logic               late_beat,
+    output logic [DCODE_W-1:0] late_code,
+
+    // pass lock release and the end of a walk
+    output logic              pass_clear,
+    output logic [MSHR_W-1:0] pass_clear_entry,
+    output logic              walk_done,
+    output logic [MSHR_W-1:0] walk_done_entry,
+    output logic              walk_done_late,
+    output logic [MSHR_W-1:0] walk_done_late_entry,
+
     // corrupt chain pointer
     output logic          err_valid,
     output iv_err_event_t err_event
@@ -56,6 +73,8 @@ module iv_bank_hash
   // decide until the pass is decided. At most RC_DEPTH passes are in flight.
   iv_req_beat_t             ctx_req      [CTX_TAGS];
   walk_t                    ctx_walk     [CTX_TAGS];
+  logic         [SET_W-1:0] ctx_set      [CTX_TAGS];
+  logic         [WAY_W-1:0] ctx_way      [CTX_TAGS];
   logic         [CTX_W-1:0] next_tag;
   logic         [      2:0] stage_valid;
   logic         [CTX_W-1:0] stage_tag    [3];
@@ -76,7 +95,9 @@ module iv_bank_hash
     stage_tag[2] <= stage_tag[1];
     if (launch) begin
       ctx_req[next_tag]  <= launch_flit.req;
-      ctx_walk[next_tag] <= launch_flit.walk;
+      ctx_walk[next_tag] <= launch_walk;
+      ctx_set[next_tag]  <= launch_flit.set;
+      ctx_way[next_tag]  <= launch_way;
     end
   end
 
@@ -95,12 +116,12 @@ module iv_bank_hash
 
   iv_hash_if hash_if ();
 
-  // a pass reads only the hash fields of its request and descriptor
+  // a pass reads only the hash fields of its request, descriptor and walk
   /* verilator lint_off UNUSEDSIGNAL */
   iv_req_beat_t pass_req;
   iv_desc_t     pass_desc;
-  /* verilator lint_on UNUSEDSIGNAL */
   walk_t        pass_walk;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   assign pass_req  = ctx_req[stage_tag[2]];
   assign pass_walk = ctx_walk[stage_tag[2]];
@@ -111,7 +132,10 @@ module iv_bank_hash
     hash_if.pass                = '0;
     hash_if.pass.tag            = HASH_TAG_W'(stage_tag[2]);
     hash_if.pass.opcode         = pass_req.opcode;
-    hash_if.pass.mode           = HASH_WALK;
+    hash_if.pass.mode           = pass_walk.revisit ? HASH_FILL : HASH_WALK;
+    hash_if.pass.free_valid     = pass_walk.free_valid;
+    hash_if.pass.free_line      = pass_walk.free_line;
+    hash_if.pass.free_slot      = pass_walk.free_slot;
     hash_if.pass.key16          = pass_req.key16;
     hash_if.pass.chain_limit_m1 = pass_req.chain_limit_m1;
     hash_if.pass.depth          = pass_walk.depth;
@@ -136,18 +160,36 @@ module iv_bank_hash
   // ===========================================================================
   // Decision
   // ===========================================================================
-  iv_req_beat_t dec_req;
-  walk_t        dec_walk;
-  logic         dec_done;
-  logic         dec_next;
+  iv_req_beat_t          dec_req;
+  walk_t                 dec_walk;
+  logic                  dec_done;
+  logic                  dec_next;
+  logic                  dec_revisit;
+  logic                  dec_write;
+  logic                  dec_unbuilt;
+  logic                  dec_update;
+  logic     [CTX_W-1:0]  dec_tag;
 
-  assign dec_req  = ctx_req[hash_if.dec.tag[CTX_W-1:0]];
-  assign dec_next = hash_if.dec_valid && (hash_if.dec.kind == HASH_NEXT);
-  assign dec_done = hash_if.dec_valid && !dec_next;
+  assign dec_tag     = hash_if.dec.tag[CTX_W-1:0];
+  assign dec_req     = ctx_req[dec_tag];
+  assign dec_update  = ctx_walk[dec_tag].hashing;
+  assign dec_revisit = hash_if.dec_valid && (hash_if.dec.kind == HASH_REVISIT);
+  assign dec_next    = (hash_if.dec_valid && (hash_if.dec.kind == HASH_NEXT)) || dec_revisit;
+  assign dec_done    = hash_if.dec_valid && !dec_next;
+  assign dec_write   = dec_done && dec_update && (hash_if.dec.kind == HASH_DONE) &&
+      (hash_if.dec.write_beats != '0);
+
+  // A chain that needs a new overflow bucket is refused with ERROR, because
+  // overflow allocation is not attached yet.
+  assign dec_unbuilt = hash_if.dec_valid && (hash_if.dec.kind == HASH_NEW_BUCKET);
 
   always_comb begin
-    dec_walk       = ctx_walk[hash_if.dec.tag[CTX_W-1:0]];
-    dec_walk.depth = hash_if.dec.depth;
+    dec_walk            = ctx_walk[dec_tag];
+    dec_walk.depth      = hash_if.dec.depth;
+    dec_walk.free_valid = hash_if.dec.free_valid;
+    dec_walk.free_line  = hash_if.dec.free_line;
+    dec_walk.free_slot  = hash_if.dec.free_slot;
+    dec_walk.revisit    = dec_revisit;
   end
 
   // ---------------------------------------------------------------------------
@@ -160,13 +202,80 @@ module iv_bank_hash
     rsp_beat.bank       = BANK_W'(BANK_INDEX);
     rsp_beat.id         = dec_req.id;
     rsp_beat.opcode     = dec_req.opcode;
-    rsp_beat.result     = hash_if.dec.result;
+    rsp_beat.result     = dec_unbuilt ? RES_ERROR : hash_if.dec.result;
     rsp_beat.state      = MESI_I;
     rsp_beat.pin_status = PIN_STATUS_NONE;
     rsp_beat.last       = 1'b1;
-    rsp_beat.data[HRSP_PAYLOAD_LSB+:HASH_VALUE_W] = hash_if.dec.payload;
-    rsp_beat.data[HRSP_VERSION_LSB+:HASH_VER_W]   = hash_if.dec.version;
+    if (!dec_unbuilt) begin
+      rsp_beat.data[HRSP_PAYLOAD_LSB+:HASH_VALUE_W] = hash_if.dec.payload;
+      rsp_beat.data[HRSP_VERSION_LSB+:HASH_VER_W]   = hash_if.dec.version;
+    end
   end
+
+  // ---------------------------------------------------------------------------
+  // Bucket rewrite
+  // ---------------------------------------------------------------------------
+  // Both beats are encoded when the pass is decided and written in the two
+  // slots that the pass reserved at issue. The bucket holds no poisoned word,
+  // because a poisoned bucket is never rewritten.
+  logic [2*DCODE_W-1:0] bucket_code;
+
+  for (genvar i = 0; i < 2 * WORDS_PER_BEAT; i++) begin : g_enc
+    logic [ECC8_W-1:0] check;
+
+    iv_secded_enc #(
+        .DATA_W(64)
+    ) u_enc (
+        .data (hash_if.dec.data[i*64+:64]),
+        .check(check)
+    );
+
+    assign bucket_code[i*CODE_W+:CODE_W] = {check, hash_if.dec.data[i*64+:64]};
+  end
+
+  logic                 write0_q;
+  logic                 write1_q;
+  logic [2*DCODE_W-1:0] code_q;
+  logic [    SET_W-1:0] write_set_q;
+  logic [    WAY_W-1:0] write_way_q;
+  logic [   MSHR_W-1:0] write_entry_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      write0_q <= 1'b0;
+      write1_q <= 1'b0;
+    end else begin
+      write0_q <= dec_write;
+      write1_q <= write0_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (dec_write) begin
+      code_q        <= bucket_code;
+      write_set_q   <= ctx_set[dec_tag];
+      write_way_q   <= ctx_way[dec_tag];
+      write_entry_q <= ctx_walk[dec_tag].entry;
+    end
+  end
+
+  assign late_we   = write0_q || write1_q;
+  assign late_set  = write_set_q;
+  assign late_way  = write_way_q;
+  assign late_beat = write1_q;
+  assign late_code = write1_q ? code_q[DCODE_W+:DCODE_W] : code_q[0+:DCODE_W];
+
+  // ---------------------------------------------------------------------------
+  // Locks
+  // ---------------------------------------------------------------------------
+  // The pass lock ends when the pass is decided, or with the rewrite, which
+  // also ends the walk.
+  assign pass_clear           = dec_next && dec_update;
+  assign pass_clear_entry     = ctx_walk[dec_tag].entry;
+  assign walk_done            = dec_done && dec_update && !dec_write;
+  assign walk_done_entry      = ctx_walk[dec_tag].entry;
+  assign walk_done_late       = write1_q;
+  assign walk_done_late_entry = write_entry_q;
 
   assign commit_valid = dec_done;
   assign commit_port  = dec_req.src[PORT_W-1:0];

@@ -120,13 +120,15 @@ module iv_bank_issue
   function automatic slots_t data_mask(req_class_e cls);
     unique case (cls)
       CLS_ATOMIC: return slot(DATA_OFFSET) | slot(ATOMIC_WRITE_OFFSET);
+      CLS_UPDATE: return slot(DATA_OFFSET) | slot(DATA_OFFSET + 1) | slot(HASH_WRITE_OFFSET) |
+          slot(HASH_WRITE_OFFSET + 1);
       default:    return slot(DATA_OFFSET) | slot(DATA_OFFSET + 1);
     endcase
   endfunction
 
   function automatic slots_t rsp_mask(req_class_e cls);
     unique case (cls)
-      CLS_PROBE:  return slot(HASH_DEC_OFFSET);
+      CLS_PROBE, CLS_UPDATE: return slot(HASH_DEC_OFFSET);
       CLS_ATOMIC: return slot(ATOMIC_RSP_OFFSET);
       default:    return slot(LINE_RSP_OFFSET) | slot(LINE_RSP_OFFSET + 1);
     endcase
@@ -134,9 +136,13 @@ module iv_bank_issue
 
   function automatic slots_t commit_mask(req_class_e cls);
     unique case (cls)
-      CLS_PROBE: return slot(HASH_DEC_OFFSET);
+      CLS_PROBE, CLS_UPDATE: return slot(HASH_DEC_OFFSET);
       default:   return slot(COMMIT_OFFSET);
     endcase
+  endfunction
+
+  function automatic logic is_hash_class(req_class_e cls);
+    return (cls == CLS_PROBE) || (cls == CLS_UPDATE);
   endfunction
 
   function automatic logic request_free(req_class_e cls, slots_t data_q, slots_t rsp_q,
@@ -273,7 +279,7 @@ module iv_bank_issue
 
     // transaction replays and completions
     if (!blocked && rp_valid && data_free && tag_read_free && rsp_credits >= RSP_CNT_W'(2) &&
-        replay_free && (replay_class != CLS_PROBE || rp_flit.follower || hash_room)) begin
+        replay_free && (!is_hash_class(replay_class) || rp_flit.follower || hash_room)) begin
       pick_replay = 1'b1;
       blocked     = 1'b1;
     end
@@ -293,7 +299,7 @@ module iv_bank_issue
     // new requests
     if (!blocked && init_done && in_valid && data_free && tag_read_free &&
         rsp_credits >= RSP_CNT_W'(2) && (rb_free >= rb_reserved + new_need) &&
-        (!new_pair || in_count >= 2) && new_free && (new_class != CLS_PROBE || hash_room)) begin
+        (!new_pair || in_count >= 2) && new_free && (!is_hash_class(new_class) || hash_room)) begin
       pick_new = 1'b1;
     end
 
@@ -345,7 +351,7 @@ module iv_bank_issue
   end
 
   assign flit_class   = req_class(flit.req.src < SRC_W'(NUM_PORTS), flit.req.opcode);
-  assign is_hash_flit = (flit.op == BOP_REQ) && !flit.follower && (flit_class == CLS_PROBE);
+  assign is_hash_flit = (flit.op == BOP_REQ) && !flit.follower && is_hash_class(flit_class);
 
   assign uses_data   = (flit.op != BOP_NONE && flit.op != BOP_TAGFIX && !flit.follower);
   assign writes_tag  = (flit.op == BOP_DRAIN || flit.op == BOP_TAGFIX);

@@ -80,7 +80,8 @@ package iv_bank_pkg;
   typedef enum logic [1:0] {
     CLS_LINE   = 2'd0,  // coherent request or one answered ERROR
     CLS_PROBE  = 2'd1,  // bucket pass without a write
-    CLS_ATOMIC = 2'd2
+    CLS_ATOMIC = 2'd2,
+    CLS_UPDATE = 2'd3   // bucket pass that may rewrite its bucket
   } req_class_e;
 
   // Hash operations and atomics come from engine ports only.
@@ -89,6 +90,9 @@ package iv_bank_pkg;
     cls = CLS_LINE;
     if (from_engine && opcode == OP_PROBE) cls = CLS_PROBE;
     if (from_engine && opcode == OP_ATOMIC) cls = CLS_ATOMIC;
+    if (from_engine && (opcode == OP_INSERT || opcode == OP_UPSERT_ADD || opcode == OP_DELETE)) begin
+      cls = CLS_UPDATE;
+    end
     return cls;
   endfunction
 
@@ -96,7 +100,14 @@ package iv_bank_pkg;
   // Chain walk state, carried by the flit and parked with it
   // ---------------------------------------------------------------------------
   typedef struct packed {
-    logic [1:0] depth;  // buckets passed before this one
+    logic                   hashing;     // holds a HASH entry and its chain lock
+    logic [MSHR_W-1:0]      entry;
+    logic [LINE_ADDR_W-1:0] head;
+    logic [1:0]             depth;       // buckets passed before this one
+    logic                   revisit;     // writes the free slot found earlier
+    logic                   free_valid;  // first free slot in walk order
+    logic [LINE_ADDR_W-1:0] free_line;
+    logic [1:0]             free_slot;
   } walk_t;
 
   localparam int WALK_W = $bits(walk_t);
@@ -154,6 +165,10 @@ package iv_bank_pkg;
     logic [WB_W-1:0]        wb;
     logic                   wb_dirty;
     logic                   consume_done;  // token applied its job outcome
+    // bucket pass lock of a HASH entry, on the flit's line and set
+    logic                   pass_lock;
+    logic [MSHR_W-1:0]      pass_entry;
+    logic [WAY_W-1:0]       pass_way;
   } b3_cmd_t;
 
   // ---------------------------------------------------------------------------

@@ -34,6 +34,7 @@ module iv_mshr
     output iv_snoop_job_t                  token_job,
     output iv_snoop_done_t                 token_outcome,
     output logic                           entry_poison,
+    output logic                           hash_room,
     input  logic                           drain_done,
     input  logic                           snpwr_done,
     // entry numbers are carried at full width, small builds use fewer bits
@@ -43,6 +44,14 @@ module iv_mshr
     input  logic           [   MSHR_W-1:0] arm_entry,
     input  logic                           rmw_done,
     input  logic           [   MSHR_W-1:0] rmw_entry,
+
+    // bucket pass locks and the end of a walk
+    input  logic                           pass_clear,
+    input  logic           [   MSHR_W-1:0] pass_clear_entry,
+    input  logic                           walk_done,
+    input  logic           [   MSHR_W-1:0] walk_done_entry,
+    input  logic                           walk_done_late,
+    input  logic           [   MSHR_W-1:0] walk_done_late_entry,
     /* verilator lint_on UNUSEDSIGNAL */
 
     // issue stage
@@ -95,6 +104,15 @@ module iv_mshr
   logic           [  NUM_MSHRS-1:0] victim_valid;
   logic           [LINE_ADDR_W-1:0] victim_line   [NUM_MSHRS];
 
+  // A HASH entry's line is its chain lock, which locks no way. Its bucket
+  // pass lock holds one bucket and its way from decide to the rewrite.
+  logic           [  NUM_MSHRS-1:0] pass_valid;
+  logic           [LINE_ADDR_W-1:0] pass_line     [NUM_MSHRS];
+  logic           [      SET_W-1:0] pass_set      [NUM_MSHRS];
+  logic           [      WAY_W-1:0] pass_way      [NUM_MSHRS];
+  logic           [  NUM_MSHRS-1:0] holds_way;
+  logic           [  NUM_MSHRS-1:0] pass_end;
+
   // snoop job
   logic           [  NUM_MSHRS-1:0] job_armed;
   logic           [  NUM_MSHRS-1:0] job_pending;
@@ -141,6 +159,10 @@ module iv_mshr
   assign query_set   = b3_flit.set;
   assign query_entry = b3_flit.entry[ENTRY_BITS-1:0];
 
+  for (genvar e = 0; e < NUM_MSHRS; e++) begin : g_holds
+    assign holds_way[e] = locked[e] && kind[e] != KIND_HASH;
+  end
+
   always_comb begin
     way_locked      = '0;
     way_owner_valid = 1'b0;
@@ -148,9 +170,11 @@ module iv_mshr
     free_valid      = 1'b0;
     free_entry      = '0;
     for (int e = NUM_MSHRS - 1; e >= 0; e--) begin
-      lock_match[e] = locked[e] && ((line[e] == b3_flit.line) ||
-          (victim_valid[e] && victim_line[e] == b3_flit.line));
-      if (locked[e] && set[e] == query_set) begin
+      lock_match[e] = (locked[e] && ((line[e] == b3_flit.line) ||
+          (victim_valid[e] && victim_line[e] == b3_flit.line))) ||
+          (pass_valid[e] && pass_line[e] == b3_flit.line);
+      if ((holds_way[e] && set[e] == query_set) || (pass_valid[e] && pass_set[e] == query_set))
+      begin
         way_owner_valid = 1'b1;
         way_owner       = MSHR_W'(e);
       end
@@ -160,8 +184,16 @@ module iv_mshr
       end
     end
     for (int e = 0; e < NUM_MSHRS; e++) begin
-      if (locked[e] && set[e] == query_set) way_locked[way[e][WAY_BITS-1:0]] = 1'b1;
+      if (holds_way[e] && set[e] == query_set) way_locked[way[e][WAY_BITS-1:0]] = 1'b1;
+      if (pass_valid[e] && pass_set[e] == query_set) way_locked[pass_way[e][WAY_BITS-1:0]] = 1'b1;
     end
+  end
+
+  always_comb begin
+    int hashing;
+    hashing = 0;
+    for (int e = 0; e < NUM_MSHRS; e++) hashing += int'(valid[e] && kind[e] == KIND_HASH);
+    hash_room = hashing < NUM_MSHRS - 1;
   end
 
   assign token_done        = outcome_valid[query_entry];
@@ -191,6 +223,8 @@ module iv_mshr
       .b3_walk   (b3_flit.walk),
       .b3_replay (b3_flit.replay),
       .b3_line   (b3_flit.line),
+      .b3_skip   (b3_flit.walk.hashing),
+      .b3_skip_list('{kind: LIST_LOCK, index: b3_flit.walk.entry}),
       .park_match(park_match),
       .park_list (park_list),
       .res_event (res_event),
@@ -227,10 +261,19 @@ module iv_mshr
   // set, but any lock released in that set may free the way they need.
   for (genvar e = 0; e < NUM_MSHRS; e++) begin : g_wake
     logic [NUM_MSHRS-1:0] same_set;
+    logic [NUM_MSHRS-1:0] same_pass_set;
     for (genvar f = 0; f < NUM_MSHRS; f++) begin : g_set
       assign same_set[f] = (set[f] == set[e]);
+      assign same_pass_set[f] = (pass_set[f] == set[e]) || (pass_set[f] == pass_set[e]);
     end
-    assign way_wake[e] = (release_lock & same_set) != '0;
+    assign way_wake[e] = ((release_lock & same_set) != '0) || ((pass_end & same_pass_set) != '0);
+  end
+
+  for (genvar e = 0; e < NUM_MSHRS; e++) begin : g_pass_end
+    assign pass_end[e] = pass_valid[e] && (
+        (pass_clear && pass_clear_entry[ENTRY_BITS-1:0] == ENTRY_BITS'(e)) ||
+        (walk_done && walk_done_entry[ENTRY_BITS-1:0] == ENTRY_BITS'(e)) ||
+        (walk_done_late && walk_done_late_entry[ENTRY_BITS-1:0] == ENTRY_BITS'(e)));
   end
 
   // ===========================================================================
@@ -413,6 +456,7 @@ module iv_mshr
       rd_pending    <= '0;
       fill_error    <= '0;
       has_wb        <= '0;
+      pass_valid    <= '0;
       drain_issued  <= '0;
       snpwr_needed  <= '0;
       snpwr_issued  <= '0;
@@ -494,6 +538,14 @@ module iv_mshr
       // lock ends. Its waiters stay in order on this entry's list.
       if (drain_done || snpwr_done) busy[done_op_index] <= 1'b0;
       if (rmw_done) busy[rmw_entry[ENTRY_BITS-1:0]] <= 1'b0;
+
+      // bucket pass locks, and the end of a walk
+      for (int e = 0; e < NUM_MSHRS; e++) begin
+        if (pass_end[e]) pass_valid[e] <= 1'b0;
+      end
+      if (cmd.valid && cmd.pass_lock) pass_valid[cmd.pass_entry[ENTRY_BITS-1:0]] <= 1'b1;
+      if (walk_done) busy[walk_done_entry[ENTRY_BITS-1:0]] <= 1'b0;
+      if (walk_done_late) busy[walk_done_late_entry[ENTRY_BITS-1:0]] <= 1'b0;
       if (drain_done) victim_valid[done_op_index] <= 1'b0;
     end
   end
@@ -502,6 +554,11 @@ module iv_mshr
     if (cmd.valid && cmd.alloc) begin
       line[cmd_entry]        <= cmd.line;
       victim_line[cmd_entry] <= cmd.victim_line;
+    end
+    if (cmd.valid && cmd.pass_lock) begin
+      pass_line[cmd.pass_entry[ENTRY_BITS-1:0]] <= cmd.line;
+      pass_set[cmd.pass_entry[ENTRY_BITS-1:0]]  <= cmd.set;
+      pass_way[cmd.pass_entry[ENTRY_BITS-1:0]]  <= cmd.pass_way;
     end
   end
 

@@ -21,6 +21,9 @@ module iv_mshr_lists
     input  walk_t                          b3_walk,
     input  logic                           b3_replay,
     input  logic         [LINE_ADDR_W-1:0] b3_line,
+    // a walk does not wait for the requests parked on its own entry
+    input  logic                           b3_skip,
+    input  list_id_t                       b3_skip_list,
     output logic                           park_match,
     output list_id_t                       park_list,
 
@@ -110,7 +113,8 @@ module iv_mshr_lists
 
   for (genvar i = 0; i < SLOT_DEPTH; i++) begin : g_match
     assign same_line[i] = slot_valid[i] && (slot_line[i] == b3_line);
-    assign ahead[i]     = same_line[i] && (!b3_replay || older[i][own_slot]);
+    assign ahead[i]     = same_line[i] && (!b3_replay || older[i][own_slot]) &&
+        !(b3_skip && slot_list[i] == b3_skip_list);
     assign youngest[i]  = ahead[i] && ((ahead & older[i]) == '0);
   end
 

@@ -21,6 +21,12 @@ module iv_mshr_chk
     input logic    [      SET_W-1:0] set         [NUM_MSHRS],
     input logic    [      WAY_W-1:0] way         [NUM_MSHRS],
     input logic    [  NUM_MSHRS-1:0] valid,
+    input entry_kind_e               kind        [NUM_MSHRS],
+    input logic    [  NUM_MSHRS-1:0] busy,
+    input logic    [  NUM_MSHRS-1:0] pass_valid,
+    input logic    [LINE_ADDR_W-1:0] pass_line   [NUM_MSHRS],
+    input logic    [      SET_W-1:0] pass_set    [NUM_MSHRS],
+    input logic    [      WAY_W-1:0] pass_way    [NUM_MSHRS],
     // the checks read the allocation and list fields of the command
     /* verilator lint_off UNUSEDSIGNAL */
     input b3_cmd_t                   cmd,
@@ -69,25 +75,83 @@ module iv_mshr_chk
   // ---------------------------------------------------------------------------
   // One lock per line and per way
   // ---------------------------------------------------------------------------
-  logic lock_conflict;
-  logic way_conflict;
+  // A HASH entry's line is a chain lock, which holds no way and may meet the
+  // line lock of the walk's own fill or of an eviction of the head. Chain
+  // locks are unique among themselves, and bucket pass locks count as line
+  // and way locks.
+  logic                   lock_conflict;
+  logic                   way_conflict;
+  logic                   chain_conflict;
+  logic [NUM_MSHRS-1:0]   line_held;
+  logic [NUM_MSHRS-1:0]   chain_held;
+
+  for (genvar e = 0; e < NUM_MSHRS; e++) begin : g_held
+    assign line_held[e]  = locked[e] && kind[e] != KIND_HASH;
+    assign chain_held[e] = locked[e] && kind[e] == KIND_HASH;
+  end
 
   always_comb begin
-    lock_conflict = 1'b0;
-    way_conflict  = 1'b0;
+    lock_conflict  = 1'b0;
+    way_conflict   = 1'b0;
+    chain_conflict = 1'b0;
     for (int e = 0; e < NUM_MSHRS; e++) begin
       for (int f = 0; f < NUM_MSHRS; f++) begin
-        if (e != f && locked[e] && locked[f]) begin
-          if (line[e] == line[f]) lock_conflict = 1'b1;
-          if (victim_valid[f] && line[e] == victim_line[f]) lock_conflict = 1'b1;
-          if (victim_valid[e] && victim_valid[f] && victim_line[e] == victim_line[f]) begin
+        if (e != f) begin
+          if (line_held[e] && line_held[f] && line[e] == line[f]) lock_conflict = 1'b1;
+          if (line_held[e] && locked[f] && victim_valid[f] && line[e] == victim_line[f]) begin
             lock_conflict = 1'b1;
           end
-          if (set[e] == set[f] && way[e] == way[f]) way_conflict = 1'b1;
+          if (locked[e] && locked[f] && victim_valid[e] && victim_valid[f] &&
+              victim_line[e] == victim_line[f]) begin
+            lock_conflict = 1'b1;
+          end
+          // the pass may start while the entry that served its bucket hands over
+          if (pass_valid[e] && line_held[f] && busy[f] && pass_line[e] == line[f]) begin
+            lock_conflict = 1'b1;
+          end
+          if (pass_valid[e] && locked[f] && victim_valid[f] && pass_line[e] == victim_line[f]) begin
+            lock_conflict = 1'b1;
+          end
+          if (pass_valid[e] && pass_valid[f] && pass_line[e] == pass_line[f]) begin
+            lock_conflict = 1'b1;
+          end
+          if (chain_held[e] && chain_held[f] && line[e] == line[f]) chain_conflict = 1'b1;
+          if (line_held[e] && line_held[f] && set[e] == set[f] && way[e] == way[f]) begin
+            way_conflict = 1'b1;
+          end
+          if (pass_valid[e] && line_held[f] && busy[f] && pass_set[e] == set[f] &&
+              pass_way[e] == way[f]) begin
+            way_conflict = 1'b1;
+          end
+          if (pass_valid[e] && pass_valid[f] && pass_set[e] == pass_set[f] &&
+              pass_way[e] == pass_way[f]) begin
+            way_conflict = 1'b1;
+          end
         end
       end
     end
   end
+
+  a_one_chain_lock_per_line :
+  assert property (@(posedge clk) disable iff (!active) !chain_conflict);
+
+  // a bucket pass lock belongs to a HASH entry busy with its walk
+  for (genvar e = 0; e < NUM_MSHRS; e++) begin : g_pass
+    a_pass_lock_owner :
+    assert property (@(posedge clk) disable iff (!active)
+        pass_valid[e] |-> valid[e] && kind[e] == KIND_HASH && busy[e]);
+  end
+
+  // at most NUM_MSHRS - 1 entries hold walks, so fills are always served
+  int hashing;
+
+  always_comb begin
+    hashing = 0;
+    for (int e = 0; e < NUM_MSHRS; e++) hashing += int'(valid[e] && kind[e] == KIND_HASH);
+  end
+
+  a_walks_leave_an_entry :
+  assert property (@(posedge clk) disable iff (!active) hashing < NUM_MSHRS);
 
   a_one_lock_per_line :
   assert property (@(posedge clk) disable iff (!active) !lock_conflict);

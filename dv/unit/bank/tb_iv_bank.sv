@@ -328,7 +328,8 @@ module tb_iv_bank
     if (op == OP_PIN) begin
       check(beats == 1 && last.result == RES_ERROR, "unsupported request not answered ERROR");
       count_error_rsp++;
-    end else if (op == OP_PROBE || op == OP_ATOMIC) begin
+    end else if (op == OP_PROBE || op == OP_ATOMIC || op == OP_INSERT || op == OP_UPSERT_ADD ||
+                 op == OP_DELETE) begin
       check(beats == 1 && last.last, $sformatf("port %0d id %0d: %0d beats", port, id, beats));
       check(last.result == id_result[port][id], $sformatf(
             "port %0d id %0d op %0d line %0d: result %0d, expected %0d", port, id, op, lidx,
@@ -337,6 +338,16 @@ module tb_iv_bank
             "port %0d id %0d op %0d line %0d: data %h, expected %h", port, id, op, lidx,
             last.data[95:0], id_payload[port][id]));
       check(last.state == MESI_I && last.poison == '0, "hash or atomic answer with a state");
+      if (op == OP_INSERT || op == OP_UPSERT_ADD || op == OP_DELETE) begin
+        if (id_changed[port][id] >= 0) begin
+          ref_data[id_changed[port][id]] = id_image[port][id];
+          atomic_pending[id_changed[port][id]]--;
+          for (int q = 0; q < NUM_PORTS; q++) begin
+            check(l1_state[q][id_changed[port][id]] == MESI_I, $sformatf(
+                  "bucket %0d rewritten with a copy at port %0d", id_changed[port][id], q));
+          end
+        end
+      end
       if (op == OP_ATOMIC) begin
         // a fill in flight resets the line's reference, so the stored word
         // lands in it only at the answer
@@ -633,6 +644,10 @@ module tb_iv_bank
   bit state_err_expected;
   bit state_corr_expected;
 
+  function automatic bit poison_known(int lidx);
+    return ref_poison[lidx] || backing_poison[lidx] || fill_poison[lidx];
+  endfunction
+
   always @(posedge clk) begin
     if (rst_n && err.valid) begin
       count_err_events++;
@@ -640,8 +655,9 @@ module tb_iv_bank
         count_corrupt++;
       end else if (err.event_data.code == ERR_DATA_UNCORR &&
                    line_index(err.event_data.addr[ADDR_W-1:LINE_OFF_W]) >= 0 &&
-                   ref_poison[line_index(err.event_data.addr[ADDR_W-1:LINE_OFF_W])]) begin
-        // a line known to be poisoned, read again
+                   poison_known(line_index(err.event_data.addr[ADDR_W-1:LINE_OFF_W]))) begin
+        // a line known to be poisoned, read again, or an eviction of a
+        // poisoned L2 copy whose L1 owner has since written it
         count_uncorr++;
       end else if (state_err_expected && err.event_data.code == ERR_STATE_UNCORR) begin
         count_state_uncorr++;
@@ -669,6 +685,12 @@ module tb_iv_bank
   int cov_park_way;
   int cov_park_res;
   logic [WAY_W-1:0] last_drain_way;
+  int cov_next;
+  int cov_revisit;
+  int cov_bucket_write;
+  int cov_walk_fill;
+  int cov_walk_snoop;
+  int cov_atomic_write;
 
   always @(posedge clk) begin
     if (rst_n) begin
@@ -681,6 +703,16 @@ module tb_iv_bank
       if (dut.u_decide.drain_done) begin
         cov_drain++;
         last_drain_way = dut.u_decide.b3_flit.way;
+      end
+      if (dut.u_hash.hash_if.dec_valid) begin
+        if (dut.u_hash.hash_if.dec.kind == iv_hash_pkg::HASH_NEXT) cov_next++;
+        if (dut.u_hash.hash_if.dec.kind == iv_hash_pkg::HASH_REVISIT) cov_revisit++;
+      end
+      if (dut.u_hash.late_we && !dut.u_hash.late_beat) cov_bucket_write++;
+      if (dut.u_atomic.late_we) cov_atomic_write++;
+      if (dut.u_decide.cmd.valid && dut.u_decide.cmd.alloc && dut.b3_flit.walk.hashing) begin
+        if (dut.u_decide.cmd.kind == iv_bank_pkg::KIND_FILL) cov_walk_fill++;
+        else cov_walk_snoop++;
       end
       if (dut.u_decide.cmd.push) begin
         case (dut.u_decide.cmd.to_list.kind)
@@ -865,21 +897,37 @@ module tb_iv_bank
     return bucket;
   endfunction
 
-  task automatic ref_probe(int head, logic [127:0] key, bit key16, int limit,
-                           output iv_result_e result, output logic [95:0] payload,
-                           output bit corrupt);
-    int         lidx;
-    line_data_t bucket;
+  // the line as the requests already sent leave it
+  function automatic line_data_t line_view(int lidx);
+    return (atomic_pending[lidx] != 0) ? atomic_shadow[lidx] : ref_data[lidx];
+  endfunction
+
+  // One hash operation applied to the chain in order: its result, payload
+  // and version, and the one bucket it rewrites.
+  task automatic ref_hash(iv_opcode_e op, int head, logic [127:0] key, bit key16, int limit,
+                          logic [63:0] value, output iv_result_e result,
+                          output logic [95:0] payload, output bit corrupt, output int changed,
+                          output line_data_t image);
+    int          lidx;
+    line_data_t  bucket;
     logic [39:0] next;
     logic [LINE_ADDR_W-1:0] next_line;
-    int         start;
-    bit         equal;
-    lidx    = head;
-    result  = RES_MISS;
-    payload = '0;
-    corrupt = 1'b0;
+    int          start;
+    int          key_bytes;
+    bit          equal;
+    int          free_lidx;
+    int          free_slot;
+    lidx      = head;
+    result    = RES_MISS;
+    payload   = '0;
+    corrupt   = 1'b0;
+    changed   = -1;
+    image     = '0;
+    free_lidx = -1;
+    free_slot = 0;
+    key_bytes = key16 ? 16 : 8;
     for (int depth = 0; depth < limit; depth++) begin
-      bucket = ref_data[lidx];
+      bucket = line_view(lidx);
       if (ref_poison[lidx]) begin
         result = RES_POISON;
         return;
@@ -888,14 +936,56 @@ module tb_iv_bank
         start = key16 ? 16 + 24 * i : 16 + 16 * i;
         equal = key16 ? (bucket[start*8+:128] == key) : (bucket[start*8+:64] == key[63:0]);
         if (bucket[96+i] && equal) begin
-          result  = RES_HIT;
-          payload = {bucket[95:64], bucket[(start+(key16 ? 16 : 8))*8+:64]};
+          payload = {bucket[95:64], bucket[(start+key_bytes)*8+:64]};
+          unique case (op)
+            OP_INSERT: result = RES_EXISTS;
+            OP_UPSERT_ADD: begin
+              result = RES_HIT;
+              bucket[(start+key_bytes)*8+:64] = bucket[(start+key_bytes)*8+:64] + value;
+              bucket[95:64] = bucket[95:64] + 32'd1;
+              payload = {bucket[95:64], bucket[(start+key_bytes)*8+:64]};
+              changed = lidx;
+              image = bucket;
+            end
+            OP_DELETE: begin
+              result = RES_HIT;
+              bucket[96+i] = 1'b0;
+              bucket[95:64] = bucket[95:64] + 32'd1;
+              payload[95:64] = bucket[95:64];
+              changed = lidx;
+              image = bucket;
+            end
+            default: result = RES_HIT;
+          endcase
           return;
+        end
+        if (!bucket[96+i] && free_lidx < 0) begin
+          free_lidx = lidx;
+          free_slot = i;
         end
       end
       next = bucket_next(bucket);
       next_line = next[39:6];
-      if (next == '0 || depth == limit - 1) return;
+      if (next == '0 || depth == limit - 1) begin
+        if (op == OP_PROBE || op == OP_DELETE) return;
+        if (free_lidx < 0) begin
+          // a new overflow bucket when the chain is below its limit
+          result = (depth == limit - 1) ? RES_CHAIN_LIMIT : RES_INSERTED;
+          return;
+        end
+        bucket = line_view(free_lidx);
+        start = key16 ? 16 + 24 * free_slot : 16 + 16 * free_slot;
+        if (key16) bucket[start*8+:128] = key;
+        else bucket[start*8+:64] = key[63:0];
+        bucket[(start+key_bytes)*8+:64] = value;
+        bucket[96+free_slot] = 1'b1;
+        bucket[95:64] = bucket[95:64] + 32'd1;
+        result  = RES_INSERTED;
+        payload = {bucket[95:64], value};
+        changed = free_lidx;
+        image   = bucket;
+        return;
+      end
       if (next[5:0] != '0 || next_line[BANK_BITS-1:0] != BANK_BITS'(BANK_INDEX) ||
           next_line < OVF_BASE || next_line - OVF_BASE >= OVF_LINES) begin
         result  = RES_POISON;
@@ -906,6 +996,47 @@ module tb_iv_bank
       check(lidx >= 0, "reference walk left the lines under test");
       if (lidx < 0) return;
     end
+  endtask
+
+  task automatic ref_probe(int head, logic [127:0] key, bit key16, int limit,
+                           output iv_result_e result, output logic [95:0] payload,
+                           output bit corrupt);
+    int         changed;
+    line_data_t image;
+    ref_hash(OP_PROBE, head, key, key16, limit, '0, result, payload, corrupt, changed, image);
+  endtask
+
+  int         id_changed   [NUM_PORTS] [NUM_IDS];
+  line_data_t id_image     [NUM_PORTS] [NUM_IDS];
+
+  task automatic hash_update(int port, iv_opcode_e op, int head, logic [127:0] key, bit key16,
+                             int limit, logic [63:0] value);
+    iv_req_beat_t beat;
+    iv_result_e   result;
+    logic [95:0]  payload;
+    bit           corrupt;
+    int           changed;
+    line_data_t   image;
+    int           id;
+    ref_hash(op, head, key, key16, limit, value, result, payload, corrupt, changed, image);
+    if (corrupt) probe_corrupt_expected++;
+    id = free_id(port);
+    id_changed[port][id] = changed;
+    id_image[port][id]   = image;
+    if (changed >= 0) begin
+      if (atomic_pending[changed] == 0) atomic_shadow[changed] = ref_data[changed];
+      atomic_pending[changed]++;
+      atomic_shadow[changed] = image;
+    end
+    beat                = '0;
+    beat.opcode         = op;
+    beat.line           = line_addr[head];
+    beat.table_id       = TABLE_W'(TABLE_ID);
+    beat.key16          = key16;
+    beat.chain_limit_m1 = 2'(limit - 1);
+    beat.data[127:0]    = key;
+    beat.data[191:128]  = value;
+    send_expect(port, head, beat, result, payload);
   endtask
 
   function automatic logic [63:0] atomic_new(iv_atomic_e op, logic [63:0] old,
@@ -1118,6 +1249,96 @@ module tb_iv_bank
   endtask
 
   // ===========================================================================
+  // Hash updates
+  // ===========================================================================
+  // They run on the chain of the probe tests after it, so the chain is
+  // resident, partly resident after evictions, or held by an L1.
+  task automatic update_tests();
+    logic [127:0] key16_a;
+    line_data_t   b;
+    key16_a = 128'h0102_0304_0506_0708_090A_0B0C_0D0E_0F10;
+    hash_errors_expected = 1'b1;
+
+    // found keys in the head and the third bucket, then deletes
+    hash_update(0, OP_UPSERT_ADD, HEAD, 128'h12, 0, 4, 64'h10);
+    wait_all();
+    hash_update(1, OP_UPSERT_ADD, HEAD, 128'h33, 0, 4, 64'hFFFF_FFFF_FFFF_FFFF);
+    wait_all();
+    hash_update(2, OP_DELETE, HEAD, 128'h11, 0, 4, '0);
+    wait_all();
+    probe(3, HEAD, 128'h11, 0, 4);
+    hash_update(0, OP_DELETE, HEAD, 128'h11, 0, 4, '0);
+    hash_update(1, OP_INSERT, HEAD, 128'h12, 0, 4, 64'h5);
+    wait_all();
+
+    // inserts fill the first free slot in walk order, one after a revisit
+    hash_update(2, OP_INSERT, HEAD, 128'h44, 0, 4, 64'h444);
+    wait_all();
+    hash_update(3, OP_INSERT, HEAD, 128'h45, 0, 4, 64'h445);
+    wait_all();
+    hash_update(0, OP_UPSERT_ADD, HEAD, 128'h46, 0, 4, 64'h446);
+    wait_all();
+    hash_update(1, OP_INSERT, HEAD, 128'h47, 0, 4, 64'h447);
+    wait_all();
+    hash_update(2, OP_INSERT, HEAD, 128'h48, 0, 3, 64'h448);
+    hash_update(3, OP_UPSERT_ADD, HEAD, 128'h49, 0, 1, 64'h449);
+    hash_update(0, OP_DELETE, HEAD, 128'h4A, 0, 4, '0);
+    wait_all();
+
+    // back to back on one key, with probes between
+    for (int n = 0; n < 8; n++) begin
+      hash_update(n % NUM_PORTS, OP_UPSERT_ADD, HEAD, 128'h46, 0, 4, 64'(n + 1));
+      if (n % 3 == 0) probe((n + 1) % NUM_PORTS, HEAD, 128'h46, 0, 4);
+    end
+    wait_all();
+
+    // 16-byte keys, copies held by L1s, a poisoned bucket and a corrupt chain
+    hash_update(1, OP_UPSERT_ADD, WIDE, key16_a, 1, 1, 64'h3);
+    hash_update(2, OP_DELETE, WIDE, {64'd0, key16_a[63:0]}, 1, 1, '0);
+    wait_all();
+    hash_update(3, OP_INSERT, WIDE, {64'd5, key16_a[63:0]}, 1, 1, 64'h55);
+    wait_all();
+    send(1, OWNED, OP_READ_SHARED);
+    wait_all();
+    hash_update(1, OP_UPSERT_ADD, OWNED, 128'h71, 0, 1, 64'h1);
+    wait_all();
+    hash_update(2, OP_INSERT, POISONED, 128'h62, 0, 4, 64'h1);
+    hash_update(3, OP_INSERT, CORRUPT, 128'h52, 0, 4, 64'h1);
+    wait_all();
+    hash_update(0, OP_UPSERT_ADD, CORRUPT, 128'h51, 0, 4, 64'h1);
+    wait_all();
+    // a chain not yet cached, then one whose second bucket an L1 shares
+    b = make_bucket(addr_of(45), 32'd1, 3'b111);
+    b = set_slot(b, 0, 0, 128'h81, 64'h1);
+    b = set_slot(b, 1, 0, 128'h82, 64'h2);
+    b = set_slot(b, 2, 0, 128'h83, 64'h3);
+    backing[44] = b;
+    b = make_bucket(40'd0, 32'd1, 3'b001);
+    b = set_slot(b, 0, 0, 128'h84, 64'h4);
+    backing[45] = b;
+    ref_data[44] = backing[44];
+    ref_data[45] = backing[45];
+    hash_update(2, OP_UPSERT_ADD, 44, 128'h84, 0, 2, 64'h10);
+    wait_all();
+    send(3, 45, OP_READ_SHARED);
+    send(0, 45, OP_READ_SHARED);
+    wait_all();
+    hash_update(0, OP_INSERT, 44, 128'h85, 0, 2, 64'h85);
+    wait_all();
+    probe(1, 44, 128'h85, 0, 2);
+    wait_all();
+
+    repeat (30) @(posedge clk);
+    check(count_corrupt == probe_corrupt_expected, "corrupt chain pointers not logged once each");
+    $display("tb_iv_bank: hash updates done, %0d next buckets, %0d revisits, %0d bucket writes,",
+             cov_next, cov_revisit, cov_bucket_write);
+    $display("tb_iv_bank: walks took %0d fill and %0d snoop entries of their own", cov_walk_fill,
+             cov_walk_snoop);
+    check(cov_revisit != 0 && cov_bucket_write != 0 && cov_next != 0 && cov_walk_fill != 0 &&
+          cov_walk_snoop != 0, "update tests did not walk, revisit, fill, snoop and rewrite");
+  endtask
+
+  // ===========================================================================
   // Atomics
   // ===========================================================================
   localparam int ATOMIC_LINE = 36;
@@ -1169,7 +1390,7 @@ module tb_iv_bank
     wait_all();
     fill_poison[ATOMIC_POISONED] = 1'b0;
     hash_errors_expected = 1'b0;
-    $display("tb_iv_bank: atomics done");
+    $display("tb_iv_bank: atomics done, %0d beats written", cov_atomic_write);
   endtask
 
   // ===========================================================================
@@ -1208,6 +1429,12 @@ module tb_iv_bank
     state_corr_expected = 1'b0;
     count_state_corr = 0;
     count_corrupt = 0;
+    cov_next = 0;
+    cov_revisit = 0;
+    cov_bucket_write = 0;
+    cov_walk_fill = 0;
+    cov_walk_snoop = 0;
+    cov_atomic_write = 0;
     count_uncorr = 0;
     hash_errors_expected = 1'b0;
     probe_corrupt_expected = 0;
@@ -1255,6 +1482,7 @@ module tb_iv_bank
     state_single_error(1, 3, 0, int'(last_drain_way));
     state_error(1, 2, 0, int'(last_drain_way));
     hash_tests();
+    update_tests();
     atomic_tests();
 
     // random traffic with a reset halfway, then drain
