@@ -67,6 +67,7 @@ module iv_hash_alloc
   logic [LINE_ADDR_W-1:0]              restart_base;
   logic [LINE_ADDR_W-1:0]              restart_lines;
   logic [  BANK_BITS-1:0]              first_offset;
+  logic [  BANK_BITS-1:0]              first_gap;
   logic [      SUM_W-1:0]              start_sum;
   logic [      SUM_W-1:0]              start_free_sum;
   logic [      PTR_W-1:0]              start_pointer;
@@ -88,8 +89,9 @@ module iv_hash_alloc
   // The first line of the bank lies first_offset lines above the base, and
   // NUM_BANKS - 1 - first_offset is its bitwise complement.
   assign first_offset = BANK_ID - restart_base[BANK_BITS-1:0];
+  assign first_gap = ~first_offset;
   assign start_sum = SUM_W'(restart_base) + ROUND_UP;
-  assign start_free_sum = SUM_W'(restart_lines) + SUM_W'(~first_offset);
+  assign start_free_sum = SUM_W'(restart_lines) + SUM_W'(first_gap);
   assign start_pointer = start_sum[LINE_ADDR_W-1:BANK_BITS];
   assign start_free = start_free_sum[SUM_W-1:BANK_BITS];
 
