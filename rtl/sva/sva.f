@@ -16,3 +16,5 @@ rtl/sva/iv_mem_chk.sv
 rtl/sva/iv_mem_bind.sv
 rtl/sva/iv_csr_chk.sv
 rtl/sva/iv_csr_bind.sv
+rtl/sva/iv_hash_alloc_chk.sv
+rtl/sva/iv_hash_alloc_bind.sv
