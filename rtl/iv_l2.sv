@@ -232,6 +232,7 @@ module iv_l2
   iv_port_xbar_if #(.NUM_BANKS(NUM_BANKS)) src_xbar[NUM_SRCS] ();
   iv_bank_xbar_if bank_xbar[NUM_BANKS] ();
   iv_bank_mem_if bank_mem[NUM_BANKS] ();
+  iv_bump_if bump[NUM_BANKS] ();
   iv_axi_if #(
       .ID_W  (M_AXI_ID_W),
       .ADDR_W(ADDR_W),
@@ -338,6 +339,7 @@ module iv_l2
         .cfg      (cfg),
         .xbar     (bank_xbar[b]),
         .mem      (bank_mem[b]),
+        .bump     (bump[b]),
         .err      (err[ERR_BANK0+b])
     );
   end
@@ -373,6 +375,7 @@ module iv_l2
       .block_ready(block_ready),
       .apb        (apb),
       .cfg        (cfg),
+      .bump       (bump),
       .err        (err),
       .irq        (irq)
   );

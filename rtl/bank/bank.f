@@ -8,5 +8,6 @@ rtl/bank/iv_bank_data.sv
 rtl/bank/iv_mshr_lists.sv
 rtl/bank/iv_mshr_wb.sv
 rtl/bank/iv_mshr.sv
+rtl/hash/iv_hash_alloc.sv
 rtl/bank/iv_bank_err.sv
 rtl/bank/iv_bank.sv

@@ -19,6 +19,7 @@ module iv_bank
            iv_cfg_if.user      cfg,
            iv_bank_xbar_if     xbar,
            iv_bank_mem_if.bank mem,
+           iv_bump_if.bank     bump,
            iv_err_if.src       err
 );
 
@@ -440,6 +441,39 @@ module iv_bank
       .snoop_to_wb    (snoop_to_wb),
       .snoop_wb_ready (snoop_wb_ready),
       .mem            (mem)
+  );
+
+  // ===========================================================================
+  // Overflow allocation
+  // ===========================================================================
+  // The hash engine drives the allocation, unfinished-update and check inputs
+  // once it is attached to the bank. Until then they are tied off here.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                   alloc_done;
+  logic                   alloc_ok;
+  logic [LINE_ADDR_W-1:0] alloc_line;
+  logic                   alloc_hold;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  iv_hash_alloc #(
+      .BANK_INDEX(BANK_INDEX),
+      .NUM_BANKS (NUM_BANKS)
+  ) u_alloc (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .cfg         (cfg),
+      .bump        (bump),
+      .alloc_valid (1'b0),
+      .alloc_table ('0),
+      .alloc_done  (alloc_done),
+      .alloc_ok    (alloc_ok),
+      .alloc_line  (alloc_line),
+      .start_valid (1'b0),
+      .start_table ('0),
+      .finish_valid(1'b0),
+      .finish_table('0),
+      .check_table ('0),
+      .hold        (alloc_hold)
   );
 
   // ===========================================================================

@@ -1,4 +1,3 @@
 rtl/csr/iv_csr_pkg.sv
 rtl/csr/iv_csr_err.sv
-rtl/csr/iv_csr_bump.sv
 rtl/csr/iv_csr.sv

@@ -18,6 +18,7 @@ module iv_csr
     input  logic           block_ready,
            iv_apb_if.slave apb,
            iv_cfg_if.csr   cfg,
+           iv_bump_if.csr  bump       [   NUM_BANKS],
            iv_err_if.dst   err        [NUM_ERR_SRCS],
     output logic           irq
 );
@@ -457,31 +458,31 @@ module iv_csr
   // ===========================================================================
   // Bump pointers
   // ===========================================================================
-  logic [NUM_TABLES-1:0][LINE_ADDR_W-1:0] ovf_base_lines;
-  logic [          31:0]                  bump_lo;
-  logic [          31:0]                  bump_hi;
+  // The pointers live in the banks. A write reaches the addressed bank only,
+  // and every bank returns its pointer of the addressed table.
+  logic [  NUM_BANKS-1:0][LINE_ADDR_W-1:0] bank_line;
+  logic [LINE_ADDR_W-1:0]                  bump_line;
+  logic [           31:0]                  bump_lo;
+  logic [           31:0]                  bump_hi;
 
-  always_comb begin
-    for (int t = 0; t < NUM_TABLES; t++) ovf_base_lines[t] = desc[t].ovf_base_line;
+  for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bump
+    assign bump[b].write_lo    = write_fire && sel.kind == REG_BUMP_LO && bump_bank == BANK_W'(b);
+    assign bump[b].write_hi    = write_fire && sel.kind == REG_BUMP_HI && bump_bank == BANK_W'(b);
+    assign bump[b].write_table = bump_table;
+    assign bump[b].write_data  = apb_pwdata;
+    assign bump[b].read_table  = bump_table;
+    assign bank_line[b]        = bump[b].read_line;
   end
 
-  iv_csr_bump #(
-      .NUM_BANKS(NUM_BANKS)
-  ) u_bump (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .write_lo     (write_fire && sel.kind == REG_BUMP_LO),
-      .write_hi     (write_fire && sel.kind == REG_BUMP_HI),
-      .write_bank   (bump_bank),
-      .write_table  (bump_table),
-      .write_data   (apb_pwdata),
-      .restart      (ovf_reset),
-      .ovf_base_line(ovf_base_lines),
-      .read_bank    (bump_bank),
-      .read_table   (bump_table),
-      .read_lo      (bump_lo),
-      .read_hi      (bump_hi)
-  );
+  always_comb begin
+    bump_line = '0;
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      if (bump_bank == BANK_W'(b)) bump_line = bank_line[b];
+    end
+  end
+
+  assign bump_lo = {bump_line[25:0], 6'd0};
+  assign bump_hi = {24'd0, bump_line[33:26]};
 
   // ===========================================================================
   // Read data

@@ -9,12 +9,10 @@
 lint_off -rule UNUSEDPARAM -file "*rtl/iv_pkg.sv"
 
 // configuration fields of units not yet built
-// Quotas are read by the pin table, prefetch control by the prefetcher and the
-// overflow reset by the hash engine's bump pointers.
+// Quotas are read by the pin table and prefetch control by the prefetcher.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/if/iv_cfg_if.sv" -match "*'quota'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/if/iv_cfg_if.sv" -match "*'pf_enable'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/if/iv_cfg_if.sv" -match "*'pf_distance'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/if/iv_cfg_if.sv" -match "*'ovf_reset'*"
 
 // prefetch handshake
 // The prefetcher is not built, so nothing waits on the bank's prefetch ready.

@@ -43,6 +43,7 @@ module tb_iv_bank
   iv_bank_xbar_if xbar ();
   iv_bank_mem_if mem ();
   iv_err_if err ();
+  iv_bump_if bump ();
 
   logic init_done;
 
@@ -60,6 +61,7 @@ module tb_iv_bank
       .cfg      (cfg),
       .xbar     (xbar),
       .mem      (mem),
+      .bump     (bump),
       .err      (err)
   );
 
@@ -72,6 +74,13 @@ module tb_iv_bank
 
   logic [NUM_CLASSES-1:0][MAX_WAYS-1:0] part_mask;
   assign cfg.part_mask = part_mask;
+
+  // no register access to the bump pointers
+  assign bump.write_lo = 1'b0;
+  assign bump.write_hi = 1'b0;
+  assign bump.write_table = '0;
+  assign bump.write_data = '0;
+  assign bump.read_table = '0;
 
   // ===========================================================================
   // Lines under test

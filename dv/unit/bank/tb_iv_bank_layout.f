@@ -4,6 +4,7 @@ rtl/if/iv_bank_mem_if.sv
 rtl/if/iv_cfg_if.sv
 rtl/if/iv_dir_if.sv
 rtl/if/iv_err_if.sv
+rtl/if/iv_bump_if.sv
 -f rtl/common/common.f
 -f rtl/dir/dir.f
 -f rtl/bank/bank.f

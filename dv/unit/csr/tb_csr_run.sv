@@ -45,6 +45,7 @@ module tb_csr_run
 
   iv_apb_if #(.ADDR_W(APB_ADDR_W)) apb ();
   iv_cfg_if cfg ();
+  iv_bump_if bump[NUM_BANKS] ();
   iv_err_if err[NUM_SRCS] ();
 
   logic          [NUM_SRCS-1:0] drive_valid;
@@ -71,9 +72,41 @@ module tb_csr_run
       .block_ready(block_ready),
       .apb        (apb),
       .cfg        (cfg),
+      .bump       (bump),
       .err        (err),
       .irq        (irq)
   );
+
+  // each bank's pointers, with no hash traffic
+  for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic                   alloc_done;
+    logic                   alloc_ok;
+    logic [LINE_ADDR_W-1:0] alloc_line;
+    logic                   hold;
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    iv_hash_alloc #(
+        .BANK_INDEX(b),
+        .NUM_BANKS (NUM_BANKS)
+    ) u_alloc (
+        .clk         (clk),
+        .rst_n       (rst_n),
+        .cfg         (cfg),
+        .bump        (bump[b]),
+        .alloc_valid (1'b0),
+        .alloc_table ('0),
+        .alloc_done  (alloc_done),
+        .alloc_ok    (alloc_ok),
+        .alloc_line  (alloc_line),
+        .start_valid (1'b0),
+        .start_table ('0),
+        .finish_valid(1'b0),
+        .finish_table('0),
+        .check_table ('0),
+        .hold        (hold)
+    );
+  end
 
   // ===========================================================================
   // Register model
@@ -576,6 +609,19 @@ module tb_csr_run
     check_ovf_resets();
   endtask
 
+  // a pointer read in the cycle after an overflow write returns the new start
+  task automatic test_bump_restart_read();
+    int table_index;
+    int bank;
+    for (int i = 0; i < 4 * NUM_BANKS; i++) begin
+      table_index = $urandom % NUM_TABLES;
+      bank        = $urandom % NUM_BANKS;
+      checked(1'b1, 16'('h010C + 'h20 * table_index + 4 * ($urandom % 4)), $urandom, 4'hF);
+      checked(1'b0, 16'('h1000 + 'h100 * bank + 'h10 * table_index + 4 * (i % 2)), 0, 0);
+    end
+    check_ovf_resets();
+  endtask
+
   // every source at once, twice, so the log fills and overflows
   task automatic test_event_burst();
     logic          [NUM_SRCS-1:0] valid;
@@ -720,6 +766,7 @@ module tb_csr_run
     test_reset_values();
     test_unmapped_sweep();
     test_write_all();
+    test_bump_restart_read();
     test_event_burst();
     test_event_random();
     test_random_access();
