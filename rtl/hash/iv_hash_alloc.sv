@@ -41,6 +41,7 @@ module iv_hash_alloc
   localparam int BANK_GAP = NUM_BANKS - 1 - BANK_INDEX;
   localparam logic [SUM_W-1:0] ROUND_UP = SUM_W'(BANK_GAP);
 
+  // unfinished counts, sized for the largest build
   localparam int COUNT_W = $clog2(MAX_MSHRS + 1);
 
   // the _LO register holds line bits 25:0, the _HI register bits 33:26
@@ -87,7 +88,9 @@ module iv_hash_alloc
   end
 
   // The first line of the bank lies first_offset lines above the base, and
-  // NUM_BANKS - 1 - first_offset is its bitwise complement.
+  // NUM_BANKS - 1 - first_offset is its bitwise complement. A region that
+  // runs past the top of the line address space wraps, as the pointer does,
+  // so its count stays the bank's share of OVF_LINES.
   assign first_offset = BANK_ID - restart_base[BANK_BITS-1:0];
   assign first_gap = ~first_offset;
   assign start_sum = SUM_W'(restart_base) + ROUND_UP;
@@ -111,62 +114,78 @@ module iv_hash_alloc
   // ===========================================================================
   // Free count after a register write
   // ===========================================================================
-  // The count of a written pointer is rebuilt in two stages: the region end
-  // in pointer units, then its distance to the pointer. A register write
-  // comes straight from the bus, so it gets no adder in its own cycle. The
-  // table must be idle while software writes its pointer.
-  logic               count_valid;
-  logic [TABLE_W-1:0] count_table;
-  logic               recount_valid;
-  logic [TABLE_W-1:0] recount_table;
-  logic [ FREE_W-1:0] recount_end;
-  logic [  SUM_W-1:0] end_sum;
-  logic               recount_take;
-  logic [   FREE_W:0] recount_diff;
-  logic [ FREE_W-1:0] recount_free;
+  // The count of a written pointer is rebuilt in three stages: the table's
+  // region is selected, its end is summed in pointer units, and the distance
+  // to the pointer is taken. The table must be idle while software writes
+  // its pointer, because the count is stale for those three cycles.
+  logic                   select_valid;
+  logic [    TABLE_W-1:0] select_table;
+  logic                   sum_valid;
+  logic [    TABLE_W-1:0] sum_table;
+  logic [LINE_ADDR_W-1:0] sum_base;
+  logic [LINE_ADDR_W-1:0] sum_lines;
+  logic [      SUM_W-1:0] end_sum;
+  logic                   recount_valid;
+  logic [    TABLE_W-1:0] recount_table;
+  logic [     FREE_W-1:0] recount_end;
+  logic [       FREE_W:0] recount_diff;
+  logic [       FREE_W:0] recount_diff_taken;
+  logic [     FREE_W-1:0] recount_free;
+  logic [     FREE_W-1:0] recount_free_taken;
 
-  assign end_sum = SUM_W'(cfg.desc[count_table].ovf_base_line) +
-      SUM_W'(cfg.desc[count_table].ovf_lines) + ROUND_UP;
+  assign end_sum = SUM_W'(sum_base) + SUM_W'(sum_lines) + ROUND_UP;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      count_valid   <= 1'b0;
-      count_table   <= '0;
+      select_valid  <= 1'b0;
+      select_table  <= '0;
+      sum_valid     <= 1'b0;
+      sum_table     <= '0;
+      sum_base      <= '0;
+      sum_lines     <= '0;
       recount_valid <= 1'b0;
       recount_table <= '0;
       recount_end   <= '0;
     end else begin
-      count_valid   <= (|write_lo_hit) || (|write_hi_hit);
-      count_table   <= bump.write_table;
-      recount_valid <= count_valid && !restart[count_table];
-      recount_table <= count_table;
+      select_valid  <= (|write_lo_hit) || (|write_hi_hit);
+      select_table  <= bump.write_table;
+      sum_valid     <= select_valid && !restart[select_table];
+      sum_table     <= select_table;
+      sum_base      <= cfg.desc[select_table].ovf_base_line;
+      sum_lines     <= cfg.desc[select_table].ovf_lines;
+      recount_valid <= sum_valid && !restart[sum_table];
+      recount_table <= sum_table;
       recount_end   <= end_sum[SUM_W-1:BANK_BITS];
     end
   end
 
-  // an allocation in the second stage's cycle is taken off with the carry
-  assign recount_diff = {1'b0, recount_end} + ~(FREE_W + 1)'(pointer[recount_table]) +
-      (FREE_W + 1)'(!recount_take);
+  // An allocation of the table in the last stage's cycle takes one line off.
+  // Both counts are formed, so the table number only selects between them.
+  assign recount_diff = {1'b0, recount_end} - (FREE_W + 1)'(pointer[recount_table]);
+  assign recount_diff_taken = {1'b0, recount_end} + ~(FREE_W + 1)'(pointer[recount_table]);
   assign recount_free = recount_diff[FREE_W] ? '0 : recount_diff[FREE_W-1:0];
+  assign recount_free_taken = recount_diff_taken[FREE_W] ? '0 : recount_diff_taken[FREE_W-1:0];
 
   // ===========================================================================
   // Allocation
   // ===========================================================================
   logic [NUM_TABLES-1:0] has_free;
   logic                  take;
+  logic [NUM_TABLES-1:0] taken;
   logic [     PTR_W-1:0] chosen_pointer;
-  logic [     PTR_W-1:0] next_pointer;
-  logic [    FREE_W-1:0] next_free;
 
   always_comb begin
     for (int t = 0; t < NUM_TABLES; t++) has_free[t] = free_lines[t] != '0;
   end
 
+  // Every table steps its own pointer and count, so the late table number
+  // only selects and enables.
+  always_comb begin
+    for (int t = 0; t < NUM_TABLES; t++) taken[t] = take && alloc_table == TABLE_W'(t);
+  end
+
   assign take = alloc_valid && has_free[alloc_table];
   assign chosen_pointer = pointer[alloc_table];
-  assign next_pointer = chosen_pointer + PTR_W'(1);
-  assign next_free = free_lines[alloc_table] - FREE_W'(1);
-  assign recount_take = take && alloc_table == recount_table;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -195,16 +214,16 @@ module iv_hash_alloc
         end else if (write_lo_hit[t] || write_hi_hit[t]) begin
           if (write_lo_hit[t]) pointer[t][LO_PTR_W-1:0] <= bump.write_data[31:LO_DATA_LSB];
           if (write_hi_hit[t]) pointer[t][PTR_W-1:LO_PTR_W] <= bump.write_data[7:0];
-        end else if (take && alloc_table == TABLE_W'(t)) begin
-          pointer[t] <= next_pointer;
+        end else if (taken[t]) begin
+          pointer[t] <= pointer[t] + PTR_W'(1);
         end
 
         if (restart[t]) begin
           free_lines[t] <= start_free;
         end else if (recount_valid && recount_table == TABLE_W'(t)) begin
-          free_lines[t] <= recount_free;
-        end else if (take && alloc_table == TABLE_W'(t)) begin
-          free_lines[t] <= next_free;
+          free_lines[t] <= taken[t] ? recount_free_taken : recount_free;
+        end else if (taken[t]) begin
+          free_lines[t] <= free_lines[t] - FREE_W'(1);
         end
       end
     end

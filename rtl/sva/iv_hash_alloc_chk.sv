@@ -34,8 +34,10 @@ module iv_hash_alloc_chk
     input logic [NUM_TABLES-1:0] write_lo_hit,
     input logic [NUM_TABLES-1:0] write_hi_hit,
     input logic [ BANK_BITS-1:0] read_bank,
-    input logic                  count_valid,
-    input logic [   TABLE_W-1:0] count_table,
+    input logic                  select_valid,
+    input logic [   TABLE_W-1:0] select_table,
+    input logic                  sum_valid,
+    input logic [   TABLE_W-1:0] sum_table,
     input logic                  recount_valid,
     input logic [   TABLE_W-1:0] recount_table,
 
@@ -65,7 +67,7 @@ module iv_hash_alloc_chk
   // Region of each table
   // ===========================================================================
   // The free-count rules hold for regions that end, with the bank's rounding,
-  // inside the line address space. A pointer write is followed by two cycles
+  // inside the line address space. A pointer write is followed by three cycles
   // in which its table's free count is rebuilt.
   logic [NUM_TABLES-1:0][SUM_W-1:0] region_end;
   logic [NUM_TABLES-1:0]            in_space;
@@ -76,7 +78,8 @@ module iv_hash_alloc_chk
     for (int t = 0; t < NUM_TABLES; t++) begin
       region_end[t] = SUM_W'(desc[t].ovf_base_line) + SUM_W'(desc[t].ovf_lines);
       in_space[t] = region_end[t] + SUM_W'(NUM_BANKS) <= LINE_SPACE;
-      counting[t]   = (count_valid && count_table == TABLE_W'(t)) ||
+      counting[t]   = (select_valid && select_table == TABLE_W'(t)) ||
+          (sum_valid && sum_table == TABLE_W'(t)) ||
           (recount_valid && recount_table == TABLE_W'(t));
       settled[t] = in_space[t] && !counting[t] && !restart[t];
     end

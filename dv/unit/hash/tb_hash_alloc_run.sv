@@ -17,8 +17,8 @@ module tb_hash_alloc_run
   localparam longint LINE_SPACE = 64'd1 << LINE_ADDR_W;
   localparam int RANDOM_CYCLES = 6000;
 
-  // a written pointer reaches the free count two cycles later
-  localparam int RECOUNT_CYCLES = 2;
+  // a written pointer reaches the free count three cycles later
+  localparam int RECOUNT_CYCLES = 3;
 
   // ===========================================================================
   // Unit under test
@@ -466,9 +466,12 @@ module tb_hash_alloc_run
       c.start   = 1;
       c.start_t = 3;
       cycle(c);
-      write_pointer(3, 'h4000 + 37 * NUM_BANKS + BANK_INDEX);
-      allocate(3);
-      allocate(3);
+      c            = idle_cycle();
+      c.write_lo   = 1;
+      c.write_t    = 3;
+      c.write_data = 32'(('h4000 + 37 * NUM_BANKS) << 6);
+      cycle(c);
+      repeat (RECOUNT_CYCLES) allocate(3);
       for (int i = 0; i < 4; i++) begin
         c         = idle_cycle();
         c.check_t = 3;
