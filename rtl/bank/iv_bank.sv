@@ -285,6 +285,19 @@ module iv_bank
   logic                           pass_launch;
   walk_t                          launch_walk;
   logic                           hash_room;
+  logic                           entry_alloc;
+  logic                           alloc_hold;
+  logic                           image_room;
+  logic                           image_valid;
+  logic           [   MSHR_W-1:0] image_entry;
+  iv_req_beat_t                   park_req;
+  walk_t                          park_walk;
+  logic           [LINE_ADDR_W-1:0] park_line;
+  logic                           start_valid;
+  logic           [  TABLE_W-1:0] start_table;
+  logic           [  TABLE_W-1:0] check_table;
+  logic                           image_we;
+  logic           [   MSHR_W-1:0] image_we_entry;
   logic                           atomic_launch;
   logic           [    WAY_W-1:0] launch_way;
 
@@ -330,6 +343,9 @@ module iv_bank
       .token_outcome  (token_outcome),
       .entry_poison   (entry_poison),
       .hash_room      (hash_room),
+      .entry_alloc    (entry_alloc),
+      .alloc_hold     (alloc_hold),
+      .image_room     (image_room),
       .cmd            (cmd),
       .drain_done     (drain_done),
       .snpwr_done     (snpwr_done),
@@ -349,6 +365,14 @@ module iv_bank
       .commit_port    (b3_commit_port),
       .pass_launch    (pass_launch),
       .launch_walk    (launch_walk),
+      .image_valid    (image_valid),
+      .image_entry    (image_entry),
+      .park_req       (park_req),
+      .park_walk      (park_walk),
+      .park_line      (park_line),
+      .start_valid    (start_valid),
+      .start_table    (start_table),
+      .check_table    (check_table),
       .atomic_launch  (atomic_launch),
       .launch_way     (launch_way),
       .rsp_return     (rsp_return),
@@ -407,6 +431,12 @@ module iv_bank
       .snoop_valid   (dir_if.data_valid && !snoop_to_wb),
       .snoop_data    (dir_if.data),
       .snoop_ready   (fb_snoop_ready),
+      .image_valid   (image_valid),
+      .image_entry   (image_entry),
+      .image_req     (b3_flit.req),
+      .image_room    (image_room),
+      .image_we      (image_we),
+      .image_we_entry(image_we_entry),
       .rsp_push      (line_rsp_push),
       .rsp_beat      (line_rsp_beat),
       .rmw_valid     (rmw_valid),
@@ -483,6 +513,13 @@ module iv_bank
   logic [    MSHR_W-1:0] walk_done_entry;
   logic                  walk_done_late;
   logic [    MSHR_W-1:0] walk_done_late_entry;
+  logic                  alloc_valid;
+  logic [   TABLE_W-1:0] alloc_table;
+  logic                  alloc_done;
+  logic                  alloc_ok;
+  logic [LINE_ADDR_W-1:0] alloc_line;
+  logic                  finish_valid;
+  logic [   TABLE_W-1:0] finish_table;
 
   iv_bank_hash #(
       .BANK_INDEX(BANK_INDEX),
@@ -519,6 +556,13 @@ module iv_bank
       .walk_done_entry(walk_done_entry),
       .walk_done_late(walk_done_late),
       .walk_done_late_entry(walk_done_late_entry),
+      .alloc_valid (alloc_valid),
+      .alloc_table (alloc_table),
+      .alloc_done  (alloc_done),
+      .alloc_ok    (alloc_ok),
+      .alloc_line  (alloc_line),
+      .finish_valid(finish_valid),
+      .finish_table(finish_table),
       .err_valid   (hash_err_valid),
       .err_event   (hash_err_event)
   );
@@ -573,6 +617,12 @@ module iv_bank
       .token_outcome  (token_outcome),
       .entry_poison   (entry_poison),
       .hash_room      (hash_room),
+      .entry_alloc    (entry_alloc),
+      .park_req       (park_req),
+      .park_walk      (park_walk),
+      .park_line      (park_line),
+      .image_we       (image_we),
+      .image_entry    (image_we_entry),
       .drain_done     (drain_done),
       .snpwr_done     (snpwr_done),
       .done_entry     (done_entry),
@@ -616,14 +666,6 @@ module iv_bank
   // ===========================================================================
   // Overflow allocation
   // ===========================================================================
-  // The hash engine drives the allocation, unfinished-update and check inputs
-  // once it is attached to the bank. Until then they are tied off here.
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic                   alloc_done;
-  logic                   alloc_ok;
-  logic [LINE_ADDR_W-1:0] alloc_line;
-  logic                   alloc_hold;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   iv_hash_alloc #(
       .BANK_INDEX(BANK_INDEX),
@@ -633,16 +675,16 @@ module iv_bank
       .rst_n       (rst_n),
       .cfg         (cfg),
       .bump        (bump),
-      .alloc_valid (1'b0),
-      .alloc_table ('0),
+      .alloc_valid (alloc_valid),
+      .alloc_table (alloc_table),
       .alloc_done  (alloc_done),
       .alloc_ok    (alloc_ok),
       .alloc_line  (alloc_line),
-      .start_valid (1'b0),
-      .start_table ('0),
-      .finish_valid(1'b0),
-      .finish_table('0),
-      .check_table ('0),
+      .start_valid (start_valid),
+      .start_table (start_table),
+      .finish_valid(finish_valid),
+      .finish_table(finish_table),
+      .check_table (check_table),
       .hold        (alloc_hold)
   );
 

@@ -36,6 +36,17 @@ module iv_bank_data
     input  iv_snoop_data_t snoop_data,
     output logic           snoop_ready,
 
+    // image of a new overflow bucket, written into its entry's fill buffer
+    input  logic              image_valid,
+    input  logic [MSHR_W-1:0] image_entry,
+    // the key, value and key width of the request are used
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  iv_req_beat_t      image_req,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic              image_room,
+    output logic              image_we,
+    output logic [MSHR_W-1:0] image_we_entry,
+
     // responses
     output logic         rsp_push,
     output iv_rsp_beat_t rsp_beat,
@@ -82,12 +93,93 @@ module iv_bank_data
   logic [FILL_ADDR_W-1:0] fb_raddr;
   logic [     FILL_W-1:0] fb_rdata;
 
-  // Memory read data is never back-pressured, so snoop data waits for it.
+  // ---------------------------------------------------------------------------
+  // New overflow bucket
+  // ---------------------------------------------------------------------------
+  // The bucket is written whole: NEXT zero, VERSION 1, the first slot's
+  // occupancy bit and the key and value in that slot, every other byte zero.
+  localparam int IMAGE_DEPTH = 4;
+  localparam int IMAGE_W = MSHR_W + 1 + BEAT_W;
+
+  logic [2*BEAT_W-1:0] image;
+  logic                image_second_q;
+  logic [ MSHR_W-1:0]  image_entry_q;
+  logic [ BEAT_W-1:0]  image_high_q;
+  logic                image_push;
+  logic [IMAGE_W-1:0]  image_push_data;
+  logic                image_pop_valid;
+  logic                image_pop;
+  logic [IMAGE_W-1:0]  image_pop_data;
+  logic [$clog2(IMAGE_DEPTH+1)-1:0] image_count;
+  // the room check keeps every push within the queue
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                image_push_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always_comb begin
+    image = '0;
+    image[8*BKT_VERSION_OFF+:32] = 32'd1;
+    image[8*BKT_OCC_OFF] = 1'b1;
+    if (image_req.key16) begin
+      image[8*BKT_SLOT_OFF+:128]      = image_req.data[HREQ_KEY_LSB+:128];
+      image[8*(BKT_SLOT_OFF+16)+:64] = image_req.data[HREQ_VALUE_LSB+:64];
+    end else begin
+      image[8*BKT_SLOT_OFF+:64]      = image_req.data[HREQ_KEY_LSB+:64];
+      image[8*(BKT_SLOT_OFF+8)+:64] = image_req.data[HREQ_VALUE_LSB+:64];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) image_second_q <= 1'b0;
+    else image_second_q <= image_valid;
+  end
+
+  always_ff @(posedge clk) begin
+    if (image_valid) begin
+      image_entry_q <= image_entry;
+      image_high_q  <= image[BEAT_W+:BEAT_W];
+    end
+  end
+
+  assign image_push = image_valid || image_second_q;
+  assign image_push_data = image_second_q ? {image_entry_q, 1'b1, image_high_q} :
+      {image_entry, 1'b0, image[0+:BEAT_W]};
+  assign image_room = (32'(image_count) + 32'(image_second_q)) <= IMAGE_DEPTH - 2;
+
+  iv_fifo #(
+      .WIDTH(IMAGE_W),
+      .DEPTH(IMAGE_DEPTH)
+  ) u_image_q (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(image_push),
+      .push_ready(image_push_ready),
+      .push_data (image_push_data),
+      .pop_valid (image_pop_valid),
+      .pop_ready (image_pop),
+      .pop_data  (image_pop_data),
+      .count     (image_count)
+  );
+
+  // Memory read data is never back-pressured, so snoop data waits for it,
+  // and new bucket images wait for both.
   assign snoop_ready = !fill_valid;
-  assign fb_we = fill_valid || snoop_valid;
-  assign fb_waddr    = fill_valid ? {fill.entry[ENTRY_BITS-1:0], fill.beat} :
-      {snoop_data.entry[ENTRY_BITS-1:0], snoop_data.beat};
-  assign fb_wdata = fill_valid ? {fill.error, fill.data} : {1'b0, snoop_data.data};
+  assign image_pop = image_pop_valid && !fill_valid && !snoop_valid;
+  assign image_we = image_pop;
+  assign image_we_entry = image_pop_data[IMAGE_W-1-:MSHR_W];
+  assign fb_we = fill_valid || snoop_valid || image_pop;
+  always_comb begin
+    if (fill_valid) begin
+      fb_waddr = {fill.entry[ENTRY_BITS-1:0], fill.beat};
+      fb_wdata = {fill.error, fill.data};
+    end else if (snoop_valid) begin
+      fb_waddr = {snoop_data.entry[ENTRY_BITS-1:0], snoop_data.beat};
+      fb_wdata = {1'b0, snoop_data.data};
+    end else begin
+      fb_waddr = {image_we_entry[ENTRY_BITS-1:0], image_pop_data[BEAT_W]};
+      fb_wdata = {1'b0, image_pop_data[BEAT_W-1:0]};
+    end
+  end
 
   // Each beat is read a stage before its array write, so that it can be
   // encoded and registered. Data operations are at least two cycles apart,

@@ -56,6 +56,9 @@ module iv_bank_decide
     input iv_snoop_done_t                 token_outcome,
     input logic                           entry_poison,
     input logic                           hash_room,
+    input logic                           entry_alloc,
+    input logic                           alloc_hold,
+    input logic                           image_room,
 
     // transaction table commands
     output b3_cmd_t              cmd,
@@ -85,6 +88,19 @@ module iv_bank_decide
     // bucket pass and atomic launch, with the way they read
     output logic             pass_launch,
     output walk_t            launch_walk,
+
+    // a new overflow bucket installed without a fetch, and the flit that parks
+    // to link it
+    output logic                   image_valid,
+    output logic [     MSHR_W-1:0] image_entry,
+    output iv_req_beat_t           park_req,
+    output walk_t                  park_walk,
+    output logic [LINE_ADDR_W-1:0] park_line,
+
+    // unfinished inserts and upserts
+    output logic               start_valid,
+    output logic [TABLE_W-1:0] start_table,
+    output logic [TABLE_W-1:0] check_table,
     output logic             atomic_launch,
     output logic [WAY_W-1:0] launch_way,
     output logic [       1:0] rsp_return,
@@ -152,6 +168,7 @@ module iv_bank_decide
   logic         is_atomic;
   logic         is_update;
   logic         own_walk;
+  logic         alloc_step;
   logic         line_op;
   logic         is_read;
   logic         is_release;
@@ -168,6 +185,7 @@ module iv_bank_decide
   assign is_update = (req.opcode == OP_INSERT) || (req.opcode == OP_UPSERT_ADD) ||
       (req.opcode == OP_DELETE);
   assign own_walk = b3_flit.walk.hashing;
+  assign alloc_step = own_walk && (b3_flit.walk.step == STEP_ALLOC);
   assign line_op = !is_probe && !is_atomic && !is_update;
   assign supported = from_engine && (is_read || is_release || is_probe || is_atomic || is_update);
 
@@ -297,7 +315,8 @@ module iv_bank_decide
     ACT_FILL,      // open or convert an entry for a fill, then wait
     ACT_PASS,      // bucket pass into the hash engine
     ACT_ATOMIC,    // take or convert an entry and run the atomic
-    ACT_UPDATE     // bucket pass of an update under its HASH entry
+    ACT_UPDATE,    // bucket pass of an update under its HASH entry
+    ACT_ALLOC      // install a new overflow bucket, then link it
   } action_e;
 
   action_e                 action;
@@ -320,6 +339,9 @@ module iv_bank_decide
   logic                    clean_hit;
   logic                    update_go;
   logic                    update_alloc;
+  logic                    counted;
+  logic                    bucket_alloc;
+  logic                    alloc_miss;
 
   assign lead_clear = is_lead && supported && !park_match && !locked;
   assign recall = lead_clear && b3_hit && hit_double;
@@ -330,8 +352,14 @@ module iv_bank_decide
   // An update takes a HASH entry at its first bucket and keeps it to the end.
   // One entry always stays outside HASH use, so fills that walks wait for
   // can always be served.
-  assign update_alloc = clean_hit && is_update && !own_walk && hit_entry && hash_room;
-  assign update_go = update_alloc || (clean_hit && is_update && own_walk);
+  // Inserts and upserts are held near the end of the overflow region until
+  // every older one has finished, so allocation follows acceptance order.
+  assign counted = (req.opcode == OP_INSERT) || (req.opcode == OP_UPSERT_ADD);
+  assign update_alloc = clean_hit && is_update && !own_walk && hit_entry && hash_room &&
+      !(counted && alloc_hold);
+  assign update_go = update_alloc || (clean_hit && is_update && own_walk && !alloc_step);
+  assign bucket_alloc = (action == ACT_ALLOC);
+  assign alloc_miss = bucket_alloc && !b3_hit;
   assign responds   = is_lead && (!supported ||
       (lead_clear && (b3_hit ? (!hit_double && dir_out.respond && line_op) : is_release)));
   // An atomic leaves its line dirty with no copy in any L1.
@@ -368,6 +396,10 @@ module iv_bank_decide
         end else if (dir_out.respond && is_atomic) begin
           action  = hit_entry ? ACT_ATOMIC : ACT_PARK;
           park_to = '{kind: LIST_RES, index: '0};
+        end else if (dir_out.respond && alloc_step) begin
+          // the new bucket was cached already, so it is overwritten in place
+          action  = (hit_entry && image_room) ? ACT_ALLOC : ACT_PARK;
+          park_to = '{kind: LIST_RES, index: '0};
         end else if (dir_out.respond && is_update) begin
           action  = update_go ? ACT_UPDATE : ACT_PARK;
           park_to = '{kind: LIST_RES, index: '0};
@@ -393,11 +425,12 @@ module iv_bank_decide
         '{kind: LIST_WAY, index: way_owner}
         :
         '{kind: LIST_RES, index: '0};
-      end else if (victim_wb && !wb_free_valid) begin
+      end else if ((victim_wb && !wb_free_valid) || (alloc_step && !image_room)) begin
         action  = ACT_PARK;
         park_to = '{kind: LIST_RES, index: '0};
       end else begin
-        action = ACT_FILL;
+        // a new overflow bucket is allocated without a fetch
+        action = alloc_step ? ACT_ALLOC : ACT_FILL;
       end
     end
   end
@@ -415,7 +448,7 @@ module iv_bank_decide
     if (is_req && b3_flit.follower) begin
       waits     = prev_push || prev_stay;
       wait_list = prev_list;
-    end else if (action == ACT_COHERENT || action == ACT_FILL) begin
+    end else if (action == ACT_COHERENT || action == ACT_FILL || action == ACT_ALLOC) begin
       wait_list = '{kind: LIST_LOCK, index: alloc_entry};
     end
   end
@@ -445,24 +478,30 @@ module iv_bank_decide
     cmd.release_list = is_req && b3_flit.replay && b3_flit.last_flit;
 
     cmd.alloc = (action == ACT_COHERENT) || (action == ACT_FILL) || (action == ACT_ATOMIC) ||
-        update_alloc;
+        update_alloc || bucket_alloc;
     cmd.entry = alloc_entry;
-    cmd.kind = (action == ACT_FILL) ? KIND_FILL :
-        ((action == ACT_ATOMIC) ? KIND_ATOMIC : (update_alloc ? KIND_HASH : KIND_COHERENT));
+    if (action == ACT_FILL) cmd.kind = KIND_FILL;
+    else if (action == ACT_ATOMIC) cmd.kind = KIND_ATOMIC;
+    else if (update_alloc) cmd.kind = KIND_HASH;
+    else if (bucket_alloc) cmd.kind = KIND_ALLOC;
+    else cmd.kind = KIND_COHERENT;
     cmd.line = b3_flit.line;
     cmd.set = b3_flit.set;
-    cmd.way = (action == ACT_FILL) ? victim_way : b3_hit_way;
-    cmd.victim_valid = (action == ACT_FILL) && victim_valid;
+    cmd.way = (action == ACT_FILL || alloc_miss) ? victim_way : b3_hit_way;
+    cmd.victim_valid = (action == ACT_FILL || alloc_miss) && victim_valid;
     cmd.victim_line = victim_line;
-    cmd.job = (action == ACT_COHERENT) || ((action == ACT_FILL) && victim_snoop);
-    cmd.job_kind = (action == ACT_FILL || recall) ? SNP_INVALIDATE : dir_out.snoop_kind;
-    cmd.job_targets  = (action == ACT_FILL) ? victim_targets :
+    cmd.job = (action == ACT_COHERENT) || ((action == ACT_FILL || alloc_miss) && victim_snoop);
+    cmd.job_kind = (action == ACT_FILL || alloc_miss || recall) ? SNP_INVALIDATE :
+        dir_out.snoop_kind;
+    cmd.job_targets  = (action == ACT_FILL || alloc_miss) ? victim_targets :
         (recall ? ALL_PORTS : dir_out.targets);
-    cmd.wb_alloc = (action == ACT_FILL) && victim_wb;
+    cmd.wb_alloc = (action == ACT_FILL || alloc_miss) && victim_wb;
+    cmd.arm_later = (action == ACT_FILL) || alloc_miss;
     cmd.wb = wb_free;
     cmd.wb_dirty = victim_dirty;
     cmd.consume_done = applied && (action == ACT_RESPOND || action == ACT_COHERENT ||
-        action == ACT_PASS || action == ACT_ATOMIC || action == ACT_UPDATE);
+        action == ACT_PASS || action == ACT_ATOMIC || action == ACT_UPDATE ||
+        action == ACT_ALLOC);
     cmd.pass_lock = update_go;
     cmd.pass_entry = update_alloc ? alloc_entry : b3_flit.walk.entry;
     cmd.pass_way = b3_hit_way;
@@ -532,6 +571,8 @@ module iv_bank_decide
   always_comb begin
     write_way   = b3_flit.way[WAY_BITS-1:0];
     write_state = '0;
+    // a new overflow bucket is dirty from the start
+    if (is_drain && entry_alloc) write_state.dirty = 1'b1;
     if (hit_write) begin
       write_way = b3_hit_way[WAY_BITS-1:0];
       if (recall) write_state = recall_state;
@@ -592,6 +633,26 @@ module iv_bank_decide
       launch_walk.head       = b3_flit.line;
     end
   end
+
+  // The flit that installs a new bucket parks on that bucket's entry as the
+  // pass that links the tail to it, and replays once the bucket is written.
+  always_comb begin
+    park_req  = req;
+    park_walk = b3_flit.walk;
+    park_line = b3_flit.line;
+    if (bucket_alloc) begin
+      park_req.line  = b3_flit.walk.other;
+      park_walk.step = STEP_LINK;
+      park_walk.other = b3_flit.line;
+      park_line      = b3_flit.walk.other;
+    end
+  end
+
+  assign image_valid = bucket_alloc;
+  assign image_entry = alloc_entry;
+  assign start_valid = update_alloc && counted;
+  assign start_table = req.table_id;
+  assign check_table = req.table_id;
   assign atomic_launch = atomic_go;
   assign launch_way = b3_hit_way;
   assign commit_port  = req.src[PORT_W-1:0];
@@ -620,7 +681,7 @@ module iv_bank_decide
     data_op.entry    = b3_flit.entry;
     data_op.wb       = wb_free;
     data_op.wb_entry = alloc_entry;
-    data_op.line     = (action == ACT_FILL) ? victim_line : b3_flit.line;
+    data_op.line     = (action == ACT_FILL || alloc_miss) ? victim_line : b3_flit.line;
     if (responds && respond_data) begin
       data_op.valid = 1'b1;
       data_op.way   = b3_hit_way;
@@ -636,7 +697,7 @@ module iv_bank_decide
       data_op.valid = 1'b1;
       data_op.write = 1'b1;
       data_op.way   = b3_hit_way;
-    end else if (action == ACT_FILL && victim_wb) begin
+    end else if ((action == ACT_FILL || alloc_miss) && victim_wb) begin
       data_op.valid = 1'b1;
       data_op.way   = victim_way;
       data_op.dest  = DEST_WB;
@@ -692,7 +753,7 @@ module iv_bank_decide
     end else if (is_lead && single_error != '0) begin
       err_valid      = 1'b1;
       err_event.code = ERR_STATE_CORRECTED;
-    end else if (action == ACT_FILL && widened) begin
+    end else if ((action == ACT_FILL || alloc_miss) && widened) begin
       err_valid      = 1'b1;
       err_event.code = ERR_PART_WIDENED;
       err_event.info = 16'(req.src);
@@ -727,7 +788,7 @@ module iv_bank_decide
       prev_list   <= wait_list;
       // a fill's victim job starts once its victim has moved to the
       // write-back buffer, three cycles after allocation
-      arm_d1      <= (action == ACT_FILL);
+      arm_d1      <= (action == ACT_FILL) || alloc_miss;
       arm_d2      <= arm_d1;
       arm_valid   <= arm_d2;
     end

@@ -50,6 +50,15 @@ module iv_bank_hash
     output logic               late_beat,
     output logic [DCODE_W-1:0] late_code,
 
+    // overflow allocation, asked a cycle before the pass is decided
+    output logic                   alloc_valid,
+    output logic [    TABLE_W-1:0] alloc_table,
+    input  logic                   alloc_done,
+    input  logic                   alloc_ok,
+    input  logic [LINE_ADDR_W-1:0] alloc_line,
+    output logic                   finish_valid,
+    output logic [    TABLE_W-1:0] finish_table,
+
     // pass lock release and the end of a walk
     output logic              pass_clear,
     output logic [MSHR_W-1:0] pass_clear_entry,
@@ -132,7 +141,12 @@ module iv_bank_hash
     hash_if.pass                = '0;
     hash_if.pass.tag            = HASH_TAG_W'(stage_tag[2]);
     hash_if.pass.opcode         = pass_req.opcode;
-    hash_if.pass.mode           = pass_walk.revisit ? HASH_FILL : HASH_WALK;
+    unique case (pass_walk.step)
+      STEP_REVISIT: hash_if.pass.mode = HASH_FILL;
+      STEP_LINK:    hash_if.pass.mode = HASH_LINK;
+      default:      hash_if.pass.mode = HASH_WALK;
+    endcase
+    hash_if.pass.link_line      = pass_walk.other;
     hash_if.pass.free_valid     = pass_walk.free_valid;
     hash_if.pass.free_line      = pass_walk.free_line;
     hash_if.pass.free_slot      = pass_walk.free_slot;
@@ -165,8 +179,9 @@ module iv_bank_hash
   logic                  dec_done;
   logic                  dec_next;
   logic                  dec_revisit;
+  logic                  dec_new;
+  logic                  dec_full;
   logic                  dec_write;
-  logic                  dec_unbuilt;
   logic                  dec_update;
   logic     [CTX_W-1:0]  dec_tag;
 
@@ -174,14 +189,14 @@ module iv_bank_hash
   assign dec_req     = ctx_req[dec_tag];
   assign dec_update  = ctx_walk[dec_tag].hashing;
   assign dec_revisit = hash_if.dec_valid && (hash_if.dec.kind == HASH_REVISIT);
-  assign dec_next    = (hash_if.dec_valid && (hash_if.dec.kind == HASH_NEXT)) || dec_revisit;
+  assign dec_new     = hash_if.dec_valid && (hash_if.dec.kind == HASH_NEW_BUCKET);
+  assign dec_full    = dec_new && !alloc_ok;
+  assign dec_next    = (hash_if.dec_valid && (hash_if.dec.kind == HASH_NEXT)) || dec_revisit ||
+      (dec_new && alloc_ok);
   assign dec_done    = hash_if.dec_valid && !dec_next;
   assign dec_write   = dec_done && dec_update && (hash_if.dec.kind == HASH_DONE) &&
       (hash_if.dec.write_beats != '0);
 
-  // A chain that needs a new overflow bucket is refused with ERROR, because
-  // overflow allocation is not attached yet.
-  assign dec_unbuilt = hash_if.dec_valid && (hash_if.dec.kind == HASH_NEW_BUCKET);
 
   always_comb begin
     dec_walk            = ctx_walk[dec_tag];
@@ -189,8 +204,33 @@ module iv_bank_hash
     dec_walk.free_valid = hash_if.dec.free_valid;
     dec_walk.free_line  = hash_if.dec.free_line;
     dec_walk.free_slot  = hash_if.dec.free_slot;
-    dec_walk.revisit    = dec_revisit;
+    dec_walk.step       = dec_revisit ? STEP_REVISIT : STEP_WALK;
+    if (dec_new) begin
+      dec_walk.step  = STEP_ALLOC;
+      dec_walk.other = hash_if.dec.line;
+    end
   end
+
+  // ---------------------------------------------------------------------------
+  // Overflow allocation
+  // ---------------------------------------------------------------------------
+  // tags count passes in flight, which fit in the low bits
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [HASH_TAG_W-1:0] early_tag;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign early_tag    = hash_if.early_tag;
+  assign alloc_valid  = hash_if.early_new;
+  assign alloc_table  = ctx_req[early_tag[CTX_W-1:0]].table_id;
+  assign finish_valid = dec_done && dec_update &&
+      (dec_req.opcode == OP_INSERT || dec_req.opcode == OP_UPSERT_ADD);
+  assign finish_table = dec_req.table_id;
+
+  // the answer arrives with the decision
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic unused_alloc_done;
+  assign unused_alloc_done = alloc_done;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // ---------------------------------------------------------------------------
   // Answer
@@ -202,11 +242,11 @@ module iv_bank_hash
     rsp_beat.bank       = BANK_W'(BANK_INDEX);
     rsp_beat.id         = dec_req.id;
     rsp_beat.opcode     = dec_req.opcode;
-    rsp_beat.result     = dec_unbuilt ? RES_ERROR : hash_if.dec.result;
+    rsp_beat.result     = dec_full ? RES_TABLE_FULL : hash_if.dec.result;
     rsp_beat.state      = MESI_I;
     rsp_beat.pin_status = PIN_STATUS_NONE;
     rsp_beat.last       = 1'b1;
-    if (!dec_unbuilt) begin
+    if (!dec_full) begin
       rsp_beat.data[HRSP_PAYLOAD_LSB+:HASH_VALUE_W] = hash_if.dec.payload;
       rsp_beat.data[HRSP_VERSION_LSB+:HASH_VER_W]   = hash_if.dec.version;
     end
@@ -296,9 +336,9 @@ module iv_bank_hash
     next_flit.new_slot  = 1'b1;
     next_flit.last_flit = 1'b1;
     next_flit.req       = dec_req;
-    next_flit.req.line  = hash_if.dec.line;
-    next_flit.line      = hash_if.dec.line;
-    next_flit.set       = SET_W'(hash_if.dec.line[BANK_BITS+:SET_BITS]);
+    next_flit.req.line  = dec_new ? alloc_line : hash_if.dec.line;
+    next_flit.line      = next_flit.req.line;
+    next_flit.set       = SET_W'(next_flit.req.line[BANK_BITS+:SET_BITS]);
     next_flit.walk      = dec_walk;
   end
 

@@ -99,12 +99,22 @@ package iv_bank_pkg;
   // ---------------------------------------------------------------------------
   // Chain walk state, carried by the flit and parked with it
   // ---------------------------------------------------------------------------
+  // steps of a walk: reading the chain, writing the free slot found earlier,
+  // installing a new overflow bucket and linking the tail to it
+  typedef enum logic [1:0] {
+    STEP_WALK    = 2'd0,
+    STEP_REVISIT = 2'd1,
+    STEP_ALLOC   = 2'd2,
+    STEP_LINK    = 2'd3
+  } walk_step_e;
+
   typedef struct packed {
     logic                   hashing;     // holds a HASH entry and its chain lock
     logic [MSHR_W-1:0]      entry;
     logic [LINE_ADDR_W-1:0] head;
     logic [1:0]             depth;       // buckets passed before this one
-    logic                   revisit;     // writes the free slot found earlier
+    walk_step_e             step;
+    logic [LINE_ADDR_W-1:0] other;       // tail line to link, or the new bucket
     logic                   free_valid;  // first free slot in walk order
     logic [LINE_ADDR_W-1:0] free_line;
     logic [1:0]             free_slot;
@@ -169,6 +179,7 @@ package iv_bank_pkg;
     logic                   pass_lock;
     logic [MSHR_W-1:0]      pass_entry;
     logic [WAY_W-1:0]       pass_way;
+    logic                   arm_later;     // a victim moves out before the job starts
   } b3_cmd_t;
 
   // ---------------------------------------------------------------------------

@@ -35,6 +35,19 @@ module iv_mshr
     output iv_snoop_done_t                 token_outcome,
     output logic                           entry_poison,
     output logic                           hash_room,
+    output logic                           entry_alloc,
+
+    // what a parking flit leaves in the replay buffer
+    input  iv_req_beat_t                   park_req,
+    input  walk_t                          park_walk,
+    input  logic           [LINE_ADDR_W-1:0] park_line,
+
+    // new overflow bucket beats written into an entry's fill buffer
+    input  logic                           image_we,
+    // entry numbers are carried at full width, small builds use fewer bits
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic           [   MSHR_W-1:0] image_entry,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  logic                           drain_done,
     input  logic                           snpwr_done,
     // entry numbers are carried at full width, small builds use fewer bits
@@ -203,6 +216,7 @@ module iv_mshr
   assign token_job.targets = job_targets[query_entry];
   assign token_outcome     = outcome[query_entry];
   assign entry_poison      = fill_error[query_entry];
+  assign entry_alloc       = (kind[query_entry] == KIND_ALLOC);
 
   // ===========================================================================
   // Wait lists and replay buffer
@@ -219,10 +233,11 @@ module iv_mshr
       .clk       (clk),
       .rst_n     (rst_n),
       .cmd       (cmd),
-      .b3_req    (b3_flit.req),
-      .b3_walk   (b3_flit.walk),
+      .b3_req    (park_req),
+      .b3_walk   (park_walk),
       .b3_replay (b3_flit.replay),
-      .b3_line   (b3_flit.line),
+      .query_line(b3_flit.line),
+      .b3_line   (park_line),
       .b3_skip   (b3_flit.walk.hashing),
       .b3_skip_list('{kind: LIST_LOCK, index: b3_flit.walk.entry}),
       .park_match(park_match),
@@ -283,7 +298,8 @@ module iv_mshr
   logic [NUM_MSHRS-1:0] snpwr_ready;
 
   for (genvar e = 0; e < NUM_MSHRS; e++) begin : g_offer
-    assign drain_ready[e] = valid[e] && busy[e] && kind[e] == KIND_FILL && fill_beats[e] == 2'd2 &&
+    assign drain_ready[e] = valid[e] && busy[e] && (kind[e] == KIND_FILL || kind[e] == KIND_ALLOC) &&
+        fill_beats[e] == 2'd2 &&
         job_armed[e] && !job_pending[e] && !job_active[e] && !drain_issued[e];
     assign snpwr_ready[e] = valid[e] && busy[e] && kind[e] == KIND_COHERENT &&
         snpwr_needed[e] && !snpwr_issued[e];
@@ -330,7 +346,8 @@ module iv_mshr
 
   assign job_valid   = job_pick_valid;
   assign job.entry   = MSHR_W'(job_pick);
-  assign job.line    = (kind[job_pick] == KIND_FILL) ? victim_line[job_pick] : line[job_pick];
+  assign job.line    = (kind[job_pick] == KIND_FILL || kind[job_pick] == KIND_ALLOC) ?
+      victim_line[job_pick] : line[job_pick];
   assign job.kind    = job_kind[job_pick];
   assign job.targets = job_targets[job_pick];
 
@@ -339,7 +356,7 @@ module iv_mshr
 
   assign done_index  = done.entry[ENTRY_BITS-1:0];
   assign snoop_index = snoop_data.entry[ENTRY_BITS-1:0];
-  assign snoop_to_wb = (kind[snoop_index] == KIND_FILL);
+  assign snoop_to_wb = (kind[snoop_index] == KIND_FILL) || (kind[snoop_index] == KIND_ALLOC);
 
   // ===========================================================================
   // Memory reads
@@ -393,7 +410,8 @@ module iv_mshr
   logic wb_job_done;
 
   assign wb_snoop_we = snoop_valid && snoop_to_wb;
-  assign wb_job_done = done_valid && kind[done_index] == KIND_FILL && has_wb[done_index];
+  assign wb_job_done = done_valid && (kind[done_index] == KIND_FILL ||
+      kind[done_index] == KIND_ALLOC) && has_wb[done_index];
 
   iv_mshr_wb u_wb (
       .clk           (clk),
@@ -487,8 +505,8 @@ module iv_mshr
         victim_valid[cmd_entry]  <= cmd.victim_valid;
         job_kind[cmd_entry]      <= cmd.job_kind;
         job_targets[cmd_entry]   <= cmd.job_targets;
-        job_armed[cmd_entry]     <= (cmd.kind != KIND_FILL);
-        job_pending[cmd_entry]   <= cmd.job && (cmd.kind != KIND_FILL);
+        job_armed[cmd_entry]     <= !cmd.arm_later;
+        job_pending[cmd_entry]   <= cmd.job && !cmd.arm_later;
         outcome_valid[cmd_entry] <= 1'b0;
         rd_pending[cmd_entry]    <= (cmd.kind == KIND_FILL);
         fill_beats[cmd_entry]    <= '0;
@@ -530,6 +548,10 @@ module iv_mshr
       if (mem.fill_valid) begin
         fill_beats[fill_index] <= fill_beats[fill_index] + 1'b1;
         if (mem.fill.error) fill_error[fill_index] <= 1'b1;
+      end
+      // never in the same cycle as a memory fill beat
+      if (image_we) begin
+        fill_beats[image_entry[ENTRY_BITS-1:0]] <= fill_beats[image_entry[ENTRY_BITS-1:0]] + 1'b1;
       end
 
       if (drain_take && drain_op == BOP_DRAIN) drain_issued[drain_entry[ENTRY_BITS-1:0]] <= 1'b1;

@@ -20,6 +20,9 @@ module iv_mshr_lists
     input  iv_req_beat_t                   b3_req,
     input  walk_t                          b3_walk,
     input  logic                           b3_replay,
+    // the flit's line, and the line it parks under (another for a walk that
+    // parks to link a new bucket)
+    input  logic         [LINE_ADDR_W-1:0] query_line,
     input  logic         [LINE_ADDR_W-1:0] b3_line,
     // a walk does not wait for the requests parked on its own entry
     input  logic                           b3_skip,
@@ -112,7 +115,7 @@ module iv_mshr_lists
   assign own_slot = cmd.slot[SLOT_BITS-1:0];
 
   for (genvar i = 0; i < SLOT_DEPTH; i++) begin : g_match
-    assign same_line[i] = slot_valid[i] && (slot_line[i] == b3_line);
+    assign same_line[i] = slot_valid[i] && (slot_line[i] == query_line);
     assign ahead[i]     = same_line[i] && (!b3_replay || older[i][own_slot]) &&
         !(b3_skip && slot_list[i] == b3_skip_list);
     assign youngest[i]  = ahead[i] && ((ahead & older[i]) == '0);

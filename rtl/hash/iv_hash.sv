@@ -52,6 +52,11 @@ module iv_hash
     if (pass_valid_q) mid_q <= mid;
   end
 
+  // The pointer check cannot turn a new-bucket decision into POISON, so the
+  // allocation may start a cycle ahead of the decision.
+  assign hash.early_new = mid_valid_q && (mid_q.kind == HASH_NEW_BUCKET);
+  assign hash.early_tag = mid_q.tag;
+
   // ---------------------------------------------------------------------------
   // H2: add, version and pointer range
   // ---------------------------------------------------------------------------

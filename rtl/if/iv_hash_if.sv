@@ -14,6 +14,10 @@ interface iv_hash_if;
   logic          dec_valid;
   iv_hash_dec_t  dec;
 
+  // a new overflow bucket will be needed by the decision of the next cycle
+  logic          early_new;
+  logic [HASH_TAG_W-1:0] early_tag;
+
   // corrupt NEXT pointer met, with the decision
   logic          err_valid;
   iv_err_event_t err;
@@ -24,7 +28,9 @@ interface iv_hash_if;
       input dec_valid,
       input dec,
       input err_valid,
-      input err
+      input err,
+      input early_new,
+      input early_tag
   );
 
   modport hash(
@@ -33,7 +39,9 @@ interface iv_hash_if;
       output dec_valid,
       output dec,
       output err_valid,
-      output err
+      output err,
+      output early_new,
+      output early_tag
   );
 
 endinterface

@@ -70,7 +70,8 @@ module tb_iv_bank
   assign cfg.quota       = '0;
   assign cfg.pf_enable   = 1'b0;
   assign cfg.pf_distance = '0;
-  assign cfg.ovf_reset   = '0;
+  logic [NUM_TABLES-1:0] ovf_reset;
+  assign cfg.ovf_reset   = ovf_reset;
   assign cfg.req_class   = '0;
 
   logic [NUM_CLASSES-1:0][MAX_WAYS-1:0] part_mask;
@@ -348,6 +349,11 @@ module tb_iv_bank
             last.data[95:0], id_payload[port][id]));
       check(last.state == MESI_I && last.poison == '0, "hash or atomic answer with a state");
       if (op == OP_INSERT || op == OP_UPSERT_ADD || op == OP_DELETE) begin
+        if (id_added[port][id] >= 0) begin
+          ref_data[id_added[port][id]]   = id_added_image[port][id];
+          ref_poison[id_added[port][id]] = 1'b0;
+          atomic_pending[id_added[port][id]]--;
+        end
         if (id_changed[port][id] >= 0) begin
           ref_data[id_changed[port][id]] = id_image[port][id];
           atomic_pending[id_changed[port][id]]--;
@@ -579,7 +585,9 @@ module tb_iv_bank
           check(!wb_open[lidx], $sformatf("line %0d read while its write-back is open", lidx));
           count_reads++;
           due          = now + 10 + ($urandom % 40);
-          bad          = ($urandom % 100) < fill_error_pct;
+          // directed tests compute their answers ahead, so they see no
+          // injected read errors
+          bad          = !directed && ($urandom % 100) < fill_error_pct;
           f.due        = due;
           f.beat.entry = mem.rd_req.entry;
           // memory keeps the poison of a line written back poisoned
@@ -700,6 +708,8 @@ module tb_iv_bank
   int cov_walk_fill;
   int cov_walk_snoop;
   int cov_atomic_write;
+  int cov_new_bucket;
+  int cov_table_full;
 
   always @(posedge clk) begin
     if (rst_n) begin
@@ -719,8 +729,12 @@ module tb_iv_bank
       end
       if (dut.u_hash.late_we && !dut.u_hash.late_beat) cov_bucket_write++;
       if (dut.u_atomic.late_we) cov_atomic_write++;
+      if (xbar.rsp_valid && xbar.rsp_ready && xbar.rsp_beat.result == RES_TABLE_FULL) begin
+        cov_table_full++;
+      end
       if (dut.u_decide.cmd.valid && dut.u_decide.cmd.alloc && dut.b3_flit.walk.hashing) begin
         if (dut.u_decide.cmd.kind == iv_bank_pkg::KIND_FILL) cov_walk_fill++;
+        else if (dut.u_decide.cmd.kind == iv_bank_pkg::KIND_ALLOC) cov_new_bucket++;
         else cov_walk_snoop++;
       end
       if (dut.u_decide.cmd.push) begin
@@ -873,6 +887,7 @@ module tb_iv_bank
   localparam logic [LINE_ADDR_W-1:0] OVF_BASE = LINE_ADDR_W'(4);
   localparam logic [LINE_ADDR_W-1:0] OVF_LINES = LINE_ADDR_W'(1 << 20);
 
+  bit directed;
   int count_corrupt;
   int count_uncorr;
   bit hash_errors_expected;
@@ -913,10 +928,18 @@ module tb_iv_bank
 
   // One hash operation applied to the chain in order: its result, payload
   // and version, and the one bucket it rewrites.
+  // Overflow lines of the allocation table in this bank, in the order the
+  // bump pointer hands them out (interface specification, section 8.6).
+  localparam int ALLOC_TABLE = 5;
+  localparam int ALLOC_FIRST = 44;
+  localparam int ALLOC_COUNT = 4;
+  int model_next_alloc;
+
   task automatic ref_hash(iv_opcode_e op, int head, logic [127:0] key, bit key16, int limit,
                           logic [63:0] value, output iv_result_e result,
                           output logic [95:0] payload, output bit corrupt, output int changed,
-                          output line_data_t image);
+                          output line_data_t image, input int table_id, output int added,
+                          output line_data_t added_image);
     int          lidx;
     line_data_t  bucket;
     logic [39:0] next;
@@ -934,6 +957,8 @@ module tb_iv_bank
     image     = '0;
     free_lidx = -1;
     free_slot = 0;
+    added     = -1;
+    added_image = '0;
     key_bytes = key16 ? 16 : 8;
     for (int depth = 0; depth < limit; depth++) begin
       bucket = line_view(lidx);
@@ -979,7 +1004,29 @@ module tb_iv_bank
         if (op == OP_PROBE || op == OP_DELETE) return;
         if (free_lidx < 0) begin
           // a new overflow bucket when the chain is below its limit
-          result = (depth == limit - 1) ? RES_CHAIN_LIMIT : RES_INSERTED;
+          if (depth == limit - 1) begin
+            result = RES_CHAIN_LIMIT;
+            return;
+          end
+          check(table_id == ALLOC_TABLE, "new overflow bucket outside the allocation table");
+          if (model_next_alloc >= ALLOC_FIRST + ALLOC_COUNT) begin
+            result = RES_TABLE_FULL;
+            return;
+          end
+          added = model_next_alloc;
+          model_next_alloc += 1;
+          added_image = '0;
+          added_image[95:64] = 32'd1;
+          added_image[96] = 1'b1;
+          if (key16) added_image[16*8+:128] = key;
+          else added_image[16*8+:64] = key[63:0];
+          added_image[(16+key_bytes)*8+:64] = value;
+          bucket[39:0] = {line_addr[added], 6'd0};
+          bucket[95:64] = bucket[95:64] + 32'd1;
+          result  = RES_INSERTED;
+          payload = {32'd1, value};
+          changed = lidx;
+          image   = bucket;
           return;
         end
         bucket = line_view(free_lidx);
@@ -1012,26 +1059,41 @@ module tb_iv_bank
                            output bit corrupt);
     int         changed;
     line_data_t image;
-    ref_hash(OP_PROBE, head, key, key16, limit, '0, result, payload, corrupt, changed, image);
+    int         added;
+    line_data_t added_image;
+    ref_hash(OP_PROBE, head, key, key16, limit, '0, result, payload, corrupt, changed, image,
+             TABLE_ID, added, added_image);
   endtask
 
   int         id_changed   [NUM_PORTS] [NUM_IDS];
   line_data_t id_image     [NUM_PORTS] [NUM_IDS];
+  int         id_added     [NUM_PORTS] [NUM_IDS];
+  line_data_t id_added_image[NUM_PORTS] [NUM_IDS];
 
   task automatic hash_update(int port, iv_opcode_e op, int head, logic [127:0] key, bit key16,
-                             int limit, logic [63:0] value);
+                             int limit, logic [63:0] value, int table_id = TABLE_ID);
     iv_req_beat_t beat;
     iv_result_e   result;
     logic [95:0]  payload;
     bit           corrupt;
     int           changed;
     line_data_t   image;
+    int           added;
+    line_data_t   added_image;
     int           id;
-    ref_hash(op, head, key, key16, limit, value, result, payload, corrupt, changed, image);
+    ref_hash(op, head, key, key16, limit, value, result, payload, corrupt, changed, image,
+             table_id, added, added_image);
     if (corrupt) probe_corrupt_expected++;
     id = free_id(port);
     id_changed[port][id] = changed;
     id_image[port][id]   = image;
+    id_added[port][id]   = added;
+    id_added_image[port][id] = added_image;
+    if (added >= 0) begin
+      if (atomic_pending[added] == 0) atomic_shadow[added] = ref_data[added];
+      atomic_pending[added]++;
+      atomic_shadow[added] = added_image;
+    end
     if (changed >= 0) begin
       if (atomic_pending[changed] == 0) atomic_shadow[changed] = ref_data[changed];
       atomic_pending[changed]++;
@@ -1040,7 +1102,7 @@ module tb_iv_bank
     beat                = '0;
     beat.opcode         = op;
     beat.line           = line_addr[head];
-    beat.table_id       = TABLE_W'(TABLE_ID);
+    beat.table_id       = TABLE_W'(table_id);
     beat.key16          = key16;
     beat.chain_limit_m1 = 2'(limit - 1);
     beat.data[127:0]    = key;
@@ -1337,6 +1399,10 @@ module tb_iv_bank
     probe(1, 44, 128'h85, 0, 2);
     wait_all();
 
+    // New overflow buckets from the bump pointer, to the chain limit and to
+    // the end of the region. The region's lines in this bank are lines under
+    // test only when four sets are in use.
+    if (hot_sets == ALLOC_COUNT) alloc_tests();
     repeat (30) @(posedge clk);
     check(count_corrupt == probe_corrupt_expected, "corrupt chain pointers not logged once each");
     $display("tb_iv_bank: hash updates done, %0d next buckets, %0d revisits, %0d bucket writes,",
@@ -1345,6 +1411,44 @@ module tb_iv_bank
              cov_walk_snoop);
     check(cov_revisit != 0 && cov_bucket_write != 0 && cov_next != 0 && cov_walk_fill != 0 &&
           cov_walk_snoop != 0, "update tests did not walk, revisit, fill, snoop and rewrite");
+  endtask
+
+  task automatic alloc_tests();
+    line_data_t b;
+    desc[ALLOC_TABLE]                = '0;
+    desc[ALLOC_TABLE].enable         = 1'b1;
+    desc[ALLOC_TABLE].ovf_base_line  = line_addr[ALLOC_FIRST];
+    desc[ALLOC_TABLE].ovf_lines      = LINE_ADDR_W'(ALLOC_COUNT * NUM_BANKS);
+    @(posedge clk);
+    ovf_reset[ALLOC_TABLE] <= 1'b1;
+    @(posedge clk);
+    ovf_reset[ALLOC_TABLE] <= 1'b0;
+    repeat (8) @(posedge clk);
+    model_next_alloc = ALLOC_FIRST;
+    for (int h = 0; h < 3; h++) begin
+      int head_line;
+      head_line = 43 - 4 * h;
+      b = make_bucket(40'd0, 32'd4, 3'b111);
+      for (int i = 0; i < 3; i++) b = set_slot(b, i, 0, 128'(16'hA000 + 16 * h + i), 64'(i));
+      ref_data[head_line] = b;
+      backing[head_line]  = b;
+    end
+    for (int n = 0; n < 11; n++) begin
+      hash_update(n % NUM_PORTS, (n % 2 == 0) ? OP_INSERT : OP_UPSERT_ADD, 43,
+                  128'(16'hB000 + n), 0, 4, 64'(100 + n), ALLOC_TABLE);
+      wait_all();
+    end
+    probe(0, 43, 128'(16'hB000 + 9), 0, 4);
+    hash_update(1, OP_INSERT, 39, 128'hC001, 0, 2, 64'h1, ALLOC_TABLE);
+    hash_update(2, OP_INSERT, 35, 128'hC002, 0, 2, 64'h2, ALLOC_TABLE);
+    hash_update(3, OP_UPSERT_ADD, 35, 128'hC003, 0, 2, 64'h3, ALLOC_TABLE);
+    wait_all();
+    hash_update(0, OP_INSERT, 39, 128'hC004, 0, 3, 64'h4, ALLOC_TABLE);
+    wait_all();
+    $display("tb_iv_bank: %0d new overflow buckets installed, %0d answered TABLE_FULL",
+             cov_new_bucket, cov_table_full);
+    check(cov_new_bucket == model_next_alloc - ALLOC_FIRST && cov_table_full != 0,
+          "new overflow buckets not installed as the allocation order gives");
   endtask
 
   // ===========================================================================
@@ -1444,10 +1548,14 @@ module tb_iv_bank
     cov_walk_fill = 0;
     cov_walk_snoop = 0;
     cov_atomic_write = 0;
+    cov_new_bucket = 0;
+    cov_table_full = 0;
     count_uncorr = 0;
     hash_errors_expected = 1'b0;
     probe_corrupt_expected = 0;
     desc = '0;
+    ovf_reset = '0;
+    directed = 1'b0;
 
     for (int i = 0; i < NUM_LINES; i++) begin
       set               = i % hot_sets;
@@ -1490,9 +1598,11 @@ module tb_iv_bank
     check(last_latency <= HIT_LATENCY_MAX, "read hit latency over budget");
     state_single_error(1, 3, 0, int'(last_drain_way));
     state_error(1, 2, 0, int'(last_drain_way));
+    directed = 1'b1;
     hash_tests();
     update_tests();
     atomic_tests();
+    directed = 1'b0;
 
     // random traffic with a reset halfway, then drain
     half_stim   = now + cycles_stim / 2;
