@@ -19,6 +19,7 @@ module iv_bank
            iv_cfg_if.user      cfg,
            iv_bank_xbar_if     xbar,
            iv_bank_mem_if.bank mem,
+           iv_bump_if.bank     bump,
            iv_err_if.src       err
 );
 
@@ -286,6 +287,21 @@ module iv_bank
   logic                           b3_commit_valid;
   logic           [   PORT_W-1:0] b3_commit_port;
   logic                           pass_launch;
+  walk_t                          launch_walk;
+  logic                           hash_room;
+  logic                           entry_alloc;
+  logic                           alloc_hold;
+  logic                           image_room;
+  logic                           image_valid;
+  logic           [   MSHR_W-1:0] image_entry;
+  iv_req_beat_t                   park_req;
+  walk_t                          park_walk;
+  logic           [LINE_ADDR_W-1:0] park_line;
+  logic                           start_valid;
+  logic           [  TABLE_W-1:0] start_table;
+  logic           [  TABLE_W-1:0] check_table;
+  logic                           image_we;
+  logic           [   MSHR_W-1:0] image_we_entry;
   logic                           atomic_launch;
   logic           [    WAY_W-1:0] launch_way;
 
@@ -331,6 +347,10 @@ module iv_bank
       .token_outcome  (token_outcome),
       .entry_poison   (entry_poison),
       .pf_room        (pf_room),
+      .hash_room      (hash_room),
+      .entry_alloc    (entry_alloc),
+      .alloc_hold     (alloc_hold),
+      .image_room     (image_room),
       .cmd            (cmd),
       .drain_done     (drain_done),
       .snpwr_done     (snpwr_done),
@@ -349,6 +369,15 @@ module iv_bank
       .commit_valid   (b3_commit_valid),
       .commit_port    (b3_commit_port),
       .pass_launch    (pass_launch),
+      .launch_walk    (launch_walk),
+      .image_valid    (image_valid),
+      .image_entry    (image_entry),
+      .park_req       (park_req),
+      .park_walk      (park_walk),
+      .park_line      (park_line),
+      .start_valid    (start_valid),
+      .start_table    (start_table),
+      .check_table    (check_table),
       .atomic_launch  (atomic_launch),
       .launch_way     (launch_way),
       .rsp_return     (rsp_return),
@@ -407,6 +436,12 @@ module iv_bank
       .snoop_valid   (dir_if.data_valid && !snoop_to_wb),
       .snoop_data    (dir_if.data),
       .snoop_ready   (fb_snoop_ready),
+      .image_valid   (image_valid),
+      .image_entry   (image_entry),
+      .image_req     (b3_flit.req),
+      .image_room    (image_room),
+      .image_we      (image_we),
+      .image_we_entry(image_we_entry),
       .rsp_push      (line_rsp_push),
       .rsp_beat      (line_rsp_beat),
       .rmw_valid     (rmw_valid),
@@ -464,11 +499,6 @@ module iv_bank
       .done_entry  (rmw_entry)
   );
 
-  assign late_we   = atomic_late_we;
-  assign late_set  = atomic_late_set;
-  assign late_way  = atomic_late_way;
-  assign late_beat = atomic_late_beat;
-  assign late_code = atomic_late_code;
 
   // ===========================================================================
   // Hash engine
@@ -477,6 +507,24 @@ module iv_bank
   logic [    PORT_W-1:0] hash_commit_port;
   logic                  hash_err_valid;
   iv_err_event_t         hash_err_event;
+  logic                  hash_late_we;
+  logic [     SET_W-1:0] hash_late_set;
+  logic [     WAY_W-1:0] hash_late_way;
+  logic                  hash_late_beat;
+  logic [   DCODE_W-1:0] hash_late_code;
+  logic                  pass_clear;
+  logic [    MSHR_W-1:0] pass_clear_entry;
+  logic                  walk_done;
+  logic [    MSHR_W-1:0] walk_done_entry;
+  logic                  walk_done_late;
+  logic [    MSHR_W-1:0] walk_done_late_entry;
+  logic                  alloc_valid;
+  logic [   TABLE_W-1:0] alloc_table;
+  logic                  alloc_done;
+  logic                  alloc_ok;
+  logic [LINE_ADDR_W-1:0] alloc_line;
+  logic                  finish_valid;
+  logic [   TABLE_W-1:0] finish_table;
 
   iv_bank_hash #(
       .BANK_INDEX(BANK_INDEX),
@@ -488,6 +536,8 @@ module iv_bank
       .cfg         (cfg),
       .launch      (pass_launch),
       .launch_flit (b3_flit),
+      .launch_walk (launch_walk),
+      .launch_way  (launch_way),
       .rmw_valid   (rmw_valid),
       .rmw_beat    (rmw_beat),
       .rmw_data    (rmw_data),
@@ -500,9 +550,34 @@ module iv_bank
       .rc_flit     (rc_flit),
       .rc_take     (rc_take),
       .hash_live   (hash_live),
+      .late_we     (hash_late_we),
+      .late_set    (hash_late_set),
+      .late_way    (hash_late_way),
+      .late_beat   (hash_late_beat),
+      .late_code   (hash_late_code),
+      .pass_clear  (pass_clear),
+      .pass_clear_entry(pass_clear_entry),
+      .walk_done   (walk_done),
+      .walk_done_entry(walk_done_entry),
+      .walk_done_late(walk_done_late),
+      .walk_done_late_entry(walk_done_late_entry),
+      .alloc_valid (alloc_valid),
+      .alloc_table (alloc_table),
+      .alloc_done  (alloc_done),
+      .alloc_ok    (alloc_ok),
+      .alloc_line  (alloc_line),
+      .finish_valid(finish_valid),
+      .finish_table(finish_table),
       .err_valid   (hash_err_valid),
       .err_event   (hash_err_event)
   );
+
+  // Late rewrites use slots reserved at issue, so the two never meet.
+  assign late_we   = atomic_late_we || hash_late_we;
+  assign late_set  = hash_late_we ? hash_late_set : atomic_late_set;
+  assign late_way  = hash_late_we ? hash_late_way : atomic_late_way;
+  assign late_beat = hash_late_we ? hash_late_beat : atomic_late_beat;
+  assign late_code = hash_late_we ? hash_late_code : atomic_late_code;
 
   // ===========================================================================
   // Responses and commits
@@ -547,6 +622,13 @@ module iv_bank
       .token_outcome  (token_outcome),
       .entry_poison   (entry_poison),
       .pf_room        (pf_room),
+      .hash_room      (hash_room),
+      .entry_alloc    (entry_alloc),
+      .park_req       (park_req),
+      .park_walk      (park_walk),
+      .park_line      (park_line),
+      .image_we       (image_we),
+      .image_entry    (image_we_entry),
       .drain_done     (drain_done),
       .snpwr_done     (snpwr_done),
       .done_entry     (done_entry),
@@ -554,6 +636,12 @@ module iv_bank
       .arm_entry      (arm_entry),
       .rmw_done       (rmw_done),
       .rmw_entry      (rmw_entry),
+      .pass_clear     (pass_clear),
+      .pass_clear_entry(pass_clear_entry),
+      .walk_done      (walk_done),
+      .walk_done_entry(walk_done_entry),
+      .walk_done_late (walk_done_late),
+      .walk_done_late_entry(walk_done_late_entry),
       .drain_valid    (drain_valid),
       .drain_op       (drain_op),
       .drain_entry    (drain_entry),
@@ -579,6 +667,31 @@ module iv_bank
       .snoop_to_wb    (snoop_to_wb),
       .snoop_wb_ready (snoop_wb_ready),
       .mem            (mem)
+  );
+
+  // ===========================================================================
+  // Overflow allocation
+  // ===========================================================================
+
+  iv_hash_alloc #(
+      .BANK_INDEX(BANK_INDEX),
+      .NUM_BANKS (NUM_BANKS)
+  ) u_alloc (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .cfg         (cfg),
+      .bump        (bump),
+      .alloc_valid (alloc_valid),
+      .alloc_table (alloc_table),
+      .alloc_done  (alloc_done),
+      .alloc_ok    (alloc_ok),
+      .alloc_line  (alloc_line),
+      .start_valid (start_valid),
+      .start_table (start_table),
+      .finish_valid(finish_valid),
+      .finish_table(finish_table),
+      .check_table (check_table),
+      .hold        (alloc_hold)
   );
 
   // ===========================================================================

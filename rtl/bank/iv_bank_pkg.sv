@@ -80,7 +80,8 @@ package iv_bank_pkg;
   typedef enum logic [1:0] {
     CLS_LINE   = 2'd0,  // coherent request or one answered ERROR
     CLS_PROBE  = 2'd1,  // bucket pass without a write
-    CLS_ATOMIC = 2'd2
+    CLS_ATOMIC = 2'd2,
+    CLS_UPDATE = 2'd3   // bucket pass that may rewrite its bucket
   } req_class_e;
 
   // Hash operations and atomics come from engine ports only.
@@ -89,14 +90,34 @@ package iv_bank_pkg;
     cls = CLS_LINE;
     if (from_engine && opcode == OP_PROBE) cls = CLS_PROBE;
     if (from_engine && opcode == OP_ATOMIC) cls = CLS_ATOMIC;
+    if (from_engine && (opcode == OP_INSERT || opcode == OP_UPSERT_ADD || opcode == OP_DELETE)) begin
+      cls = CLS_UPDATE;
+    end
     return cls;
   endfunction
 
   // ---------------------------------------------------------------------------
   // Chain walk state, carried by the flit and parked with it
   // ---------------------------------------------------------------------------
+  // steps of a walk: reading the chain, writing the free slot found earlier,
+  // installing a new overflow bucket and linking the tail to it
+  typedef enum logic [1:0] {
+    STEP_WALK    = 2'd0,
+    STEP_REVISIT = 2'd1,
+    STEP_ALLOC   = 2'd2,
+    STEP_LINK    = 2'd3
+  } walk_step_e;
+
   typedef struct packed {
-    logic [1:0] depth;  // buckets passed before this one
+    logic                   hashing;     // holds a HASH entry and its chain lock
+    logic [MSHR_W-1:0]      entry;
+    logic [LINE_ADDR_W-1:0] head;
+    logic [1:0]             depth;       // buckets passed before this one
+    walk_step_e             step;
+    logic [LINE_ADDR_W-1:0] other;       // tail line to link, or the new bucket
+    logic                   free_valid;  // first free slot in walk order
+    logic [LINE_ADDR_W-1:0] free_line;
+    logic [1:0]             free_slot;
   } walk_t;
 
   localparam int WALK_W = $bits(walk_t);
@@ -155,6 +176,11 @@ package iv_bank_pkg;
     logic                   wb_dirty;
     logic                   consume_done;  // token applied its job outcome
     logic                   prefetch;      // fill opened by a prefetch
+    // bucket pass lock of a HASH entry, on the flit's line and set
+    logic                   pass_lock;
+    logic [MSHR_W-1:0]      pass_entry;
+    logic [WAY_W-1:0]       pass_way;
+    logic                   arm_later;     // a victim moves out before the job starts
   } b3_cmd_t;
 
   // ---------------------------------------------------------------------------

@@ -35,6 +35,20 @@ module iv_mshr
     output iv_snoop_done_t                 token_outcome,
     output logic                           entry_poison,
     output logic                           pf_room,
+    output logic                           hash_room,
+    output logic                           entry_alloc,
+
+    // what a parking flit leaves in the replay buffer
+    input  iv_req_beat_t                   park_req,
+    input  walk_t                          park_walk,
+    input  logic           [LINE_ADDR_W-1:0] park_line,
+
+    // new overflow bucket beats written into an entry's fill buffer
+    input  logic                           image_we,
+    // entry numbers are carried at full width, small builds use fewer bits
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic           [   MSHR_W-1:0] image_entry,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  logic                           drain_done,
     input  logic                           snpwr_done,
     // entry numbers are carried at full width, small builds use fewer bits
@@ -44,6 +58,14 @@ module iv_mshr
     input  logic           [   MSHR_W-1:0] arm_entry,
     input  logic                           rmw_done,
     input  logic           [   MSHR_W-1:0] rmw_entry,
+
+    // bucket pass locks and the end of a walk
+    input  logic                           pass_clear,
+    input  logic           [   MSHR_W-1:0] pass_clear_entry,
+    input  logic                           walk_done,
+    input  logic           [   MSHR_W-1:0] walk_done_entry,
+    input  logic                           walk_done_late,
+    input  logic           [   MSHR_W-1:0] walk_done_late_entry,
     /* verilator lint_on UNUSEDSIGNAL */
 
     // issue stage
@@ -96,6 +118,15 @@ module iv_mshr
   logic           [  NUM_MSHRS-1:0] victim_valid;
   logic           [LINE_ADDR_W-1:0] victim_line   [NUM_MSHRS];
 
+  // A HASH entry's line is its chain lock, which locks no way. Its bucket
+  // pass lock holds one bucket and its way from decide to the rewrite.
+  logic           [  NUM_MSHRS-1:0] pass_valid;
+  logic           [LINE_ADDR_W-1:0] pass_line     [NUM_MSHRS];
+  logic           [      SET_W-1:0] pass_set      [NUM_MSHRS];
+  logic           [      WAY_W-1:0] pass_way      [NUM_MSHRS];
+  logic           [  NUM_MSHRS-1:0] holds_way;
+  logic           [  NUM_MSHRS-1:0] pass_end;
+
   // snoop job
   logic           [  NUM_MSHRS-1:0] job_armed;
   logic           [  NUM_MSHRS-1:0] job_pending;
@@ -143,6 +174,10 @@ module iv_mshr
   assign query_set   = b3_flit.set;
   assign query_entry = b3_flit.entry[ENTRY_BITS-1:0];
 
+  for (genvar e = 0; e < NUM_MSHRS; e++) begin : g_holds
+    assign holds_way[e] = locked[e] && kind[e] != KIND_HASH;
+  end
+
   always_comb begin
     way_locked      = '0;
     way_owner_valid = 1'b0;
@@ -150,9 +185,11 @@ module iv_mshr
     free_valid      = 1'b0;
     free_entry      = '0;
     for (int e = NUM_MSHRS - 1; e >= 0; e--) begin
-      lock_match[e] = locked[e] && ((line[e] == b3_flit.line) ||
-          (victim_valid[e] && victim_line[e] == b3_flit.line));
-      if (locked[e] && set[e] == query_set) begin
+      lock_match[e] = (locked[e] && ((line[e] == b3_flit.line) ||
+          (victim_valid[e] && victim_line[e] == b3_flit.line))) ||
+          (pass_valid[e] && pass_line[e] == b3_flit.line);
+      if ((holds_way[e] && set[e] == query_set) || (pass_valid[e] && pass_set[e] == query_set))
+      begin
         way_owner_valid = 1'b1;
         way_owner       = MSHR_W'(e);
       end
@@ -162,7 +199,8 @@ module iv_mshr
       end
     end
     for (int e = 0; e < NUM_MSHRS; e++) begin
-      if (locked[e] && set[e] == query_set) way_locked[way[e][WAY_BITS-1:0]] = 1'b1;
+      if (holds_way[e] && set[e] == query_set) way_locked[way[e][WAY_BITS-1:0]] = 1'b1;
+      if (pass_valid[e] && pass_set[e] == query_set) way_locked[pass_way[e][WAY_BITS-1:0]] = 1'b1;
     end
   end
 
@@ -186,6 +224,13 @@ module iv_mshr
     else pf_room <= 32'(free_count) >= PF_SPARE + 32'(cmd.valid && cmd.alloc);
   end
 
+  always_comb begin
+    int hashing;
+    hashing = 0;
+    for (int e = 0; e < NUM_MSHRS; e++) hashing += int'(valid[e] && kind[e] == KIND_HASH);
+    hash_room = hashing < NUM_MSHRS - 1;
+  end
+
   assign token_done        = outcome_valid[query_entry];
   assign token_job.entry   = MSHR_W'(query_entry);
   assign token_job.line    = line[query_entry];
@@ -193,6 +238,7 @@ module iv_mshr
   assign token_job.targets = job_targets[query_entry];
   assign token_outcome     = outcome[query_entry];
   assign entry_poison      = fill_error[query_entry];
+  assign entry_alloc       = (kind[query_entry] == KIND_ALLOC);
 
   // ===========================================================================
   // Wait lists and replay buffer
@@ -209,10 +255,13 @@ module iv_mshr
       .clk       (clk),
       .rst_n     (rst_n),
       .cmd       (cmd),
-      .b3_req    (b3_flit.req),
-      .b3_walk   (b3_flit.walk),
+      .b3_req    (park_req),
+      .b3_walk   (park_walk),
       .b3_replay (b3_flit.replay),
-      .b3_line   (b3_flit.line),
+      .query_line(b3_flit.line),
+      .b3_line   (park_line),
+      .b3_skip   (b3_flit.walk.hashing),
+      .b3_skip_list('{kind: LIST_LOCK, index: b3_flit.walk.entry}),
       .park_match(park_match),
       .park_list (park_list),
       .res_event (res_event),
@@ -249,10 +298,19 @@ module iv_mshr
   // set, but any lock released in that set may free the way they need.
   for (genvar e = 0; e < NUM_MSHRS; e++) begin : g_wake
     logic [NUM_MSHRS-1:0] same_set;
+    logic [NUM_MSHRS-1:0] same_pass_set;
     for (genvar f = 0; f < NUM_MSHRS; f++) begin : g_set
       assign same_set[f] = (set[f] == set[e]);
+      assign same_pass_set[f] = (pass_set[f] == set[e]) || (pass_set[f] == pass_set[e]);
     end
-    assign way_wake[e] = (release_lock & same_set) != '0;
+    assign way_wake[e] = ((release_lock & same_set) != '0) || ((pass_end & same_pass_set) != '0);
+  end
+
+  for (genvar e = 0; e < NUM_MSHRS; e++) begin : g_pass_end
+    assign pass_end[e] = pass_valid[e] && (
+        (pass_clear && pass_clear_entry[ENTRY_BITS-1:0] == ENTRY_BITS'(e)) ||
+        (walk_done && walk_done_entry[ENTRY_BITS-1:0] == ENTRY_BITS'(e)) ||
+        (walk_done_late && walk_done_late_entry[ENTRY_BITS-1:0] == ENTRY_BITS'(e)));
   end
 
   // ===========================================================================
@@ -262,7 +320,8 @@ module iv_mshr
   logic [NUM_MSHRS-1:0] snpwr_ready;
 
   for (genvar e = 0; e < NUM_MSHRS; e++) begin : g_offer
-    assign drain_ready[e] = valid[e] && busy[e] && kind[e] == KIND_FILL && fill_beats[e] == 2'd2 &&
+    assign drain_ready[e] = valid[e] && busy[e] && (kind[e] == KIND_FILL || kind[e] == KIND_ALLOC) &&
+        fill_beats[e] == 2'd2 &&
         job_armed[e] && !job_pending[e] && !job_active[e] && !drain_issued[e];
     assign snpwr_ready[e] = valid[e] && busy[e] && kind[e] == KIND_COHERENT &&
         snpwr_needed[e] && !snpwr_issued[e];
@@ -309,7 +368,8 @@ module iv_mshr
 
   assign job_valid   = job_pick_valid;
   assign job.entry   = MSHR_W'(job_pick);
-  assign job.line    = (kind[job_pick] == KIND_FILL) ? victim_line[job_pick] : line[job_pick];
+  assign job.line    = (kind[job_pick] == KIND_FILL || kind[job_pick] == KIND_ALLOC) ?
+      victim_line[job_pick] : line[job_pick];
   assign job.kind    = job_kind[job_pick];
   assign job.targets = job_targets[job_pick];
 
@@ -318,7 +378,7 @@ module iv_mshr
 
   assign done_index  = done.entry[ENTRY_BITS-1:0];
   assign snoop_index = snoop_data.entry[ENTRY_BITS-1:0];
-  assign snoop_to_wb = (kind[snoop_index] == KIND_FILL);
+  assign snoop_to_wb = (kind[snoop_index] == KIND_FILL) || (kind[snoop_index] == KIND_ALLOC);
 
   // ===========================================================================
   // Memory reads
@@ -428,7 +488,8 @@ module iv_mshr
   logic wb_job_done;
 
   assign wb_snoop_we = snoop_valid && snoop_to_wb;
-  assign wb_job_done = done_valid && kind[done_index] == KIND_FILL && has_wb[done_index];
+  assign wb_job_done = done_valid && (kind[done_index] == KIND_FILL ||
+      kind[done_index] == KIND_ALLOC) && has_wb[done_index];
 
   iv_mshr_wb u_wb (
       .clk           (clk),
@@ -491,6 +552,7 @@ module iv_mshr
       rd_pending    <= '0;
       fill_error    <= '0;
       has_wb        <= '0;
+      pass_valid    <= '0;
       drain_issued  <= '0;
       snpwr_needed  <= '0;
       snpwr_issued  <= '0;
@@ -525,8 +587,8 @@ module iv_mshr
         victim_valid[cmd_entry]  <= cmd.victim_valid;
         job_kind[cmd_entry]      <= cmd.job_kind;
         job_targets[cmd_entry]   <= cmd.job_targets;
-        job_armed[cmd_entry]     <= (cmd.kind != KIND_FILL);
-        job_pending[cmd_entry]   <= cmd.job && (cmd.kind != KIND_FILL);
+        job_armed[cmd_entry]     <= !cmd.arm_later;
+        job_pending[cmd_entry]   <= cmd.job && !cmd.arm_later;
         outcome_valid[cmd_entry] <= 1'b0;
         rd_pending[cmd_entry]    <= (cmd.kind == KIND_FILL);
         fill_beats[cmd_entry]    <= '0;
@@ -569,6 +631,10 @@ module iv_mshr
         fill_beats[fill_index] <= fill_beats[fill_index] + 1'b1;
         if (mem.fill.error) fill_error[fill_index] <= 1'b1;
       end
+      // never in the same cycle as a memory fill beat
+      if (image_we) begin
+        fill_beats[image_entry[ENTRY_BITS-1:0]] <= fill_beats[image_entry[ENTRY_BITS-1:0]] + 1'b1;
+      end
 
       if (drain_take && drain_op == BOP_DRAIN) drain_issued[drain_entry[ENTRY_BITS-1:0]] <= 1'b1;
       if (drain_take && drain_op == BOP_SNPWR) snpwr_issued[drain_entry[ENTRY_BITS-1:0]] <= 1'b1;
@@ -576,6 +642,14 @@ module iv_mshr
       // lock ends. Its waiters stay in order on this entry's list.
       if (drain_done || snpwr_done) busy[done_op_index] <= 1'b0;
       if (rmw_done) busy[rmw_entry[ENTRY_BITS-1:0]] <= 1'b0;
+
+      // bucket pass locks, and the end of a walk
+      for (int e = 0; e < NUM_MSHRS; e++) begin
+        if (pass_end[e]) pass_valid[e] <= 1'b0;
+      end
+      if (cmd.valid && cmd.pass_lock) pass_valid[cmd.pass_entry[ENTRY_BITS-1:0]] <= 1'b1;
+      if (walk_done) busy[walk_done_entry[ENTRY_BITS-1:0]] <= 1'b0;
+      if (walk_done_late) busy[walk_done_late_entry[ENTRY_BITS-1:0]] <= 1'b0;
       if (drain_done) victim_valid[done_op_index] <= 1'b0;
     end
   end
@@ -584,6 +658,11 @@ module iv_mshr
     if (cmd.valid && cmd.alloc) begin
       line[cmd_entry]        <= cmd.line;
       victim_line[cmd_entry] <= cmd.victim_line;
+    end
+    if (cmd.valid && cmd.pass_lock) begin
+      pass_line[cmd.pass_entry[ENTRY_BITS-1:0]] <= cmd.line;
+      pass_set[cmd.pass_entry[ENTRY_BITS-1:0]]  <= cmd.set;
+      pass_way[cmd.pass_entry[ENTRY_BITS-1:0]]  <= cmd.pass_way;
     end
   end
 

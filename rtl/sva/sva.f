@@ -22,3 +22,5 @@ rtl/sva/iv_mem_prefetch_chk.sv
 rtl/sva/iv_mem_prefetch_bind.sv
 rtl/sva/iv_csr_chk.sv
 rtl/sva/iv_csr_bind.sv
+rtl/sva/iv_hash_alloc_chk.sv
+rtl/sva/iv_hash_alloc_bind.sv

@@ -53,6 +53,7 @@ module tb_iv_bank
   iv_bank_xbar_if xbar ();
   iv_bank_mem_if mem ();
   iv_err_if err ();
+  iv_bump_if bump ();
 
   logic init_done;
 
@@ -70,6 +71,7 @@ module tb_iv_bank
       .cfg      (cfg),
       .xbar     (xbar),
       .mem      (mem),
+      .bump     (bump),
       .err      (err)
   );
 
@@ -78,11 +80,19 @@ module tb_iv_bank
   assign cfg.quota       = '0;
   assign cfg.pf_enable   = 1'b0;
   assign cfg.pf_distance = '0;
-  assign cfg.ovf_reset   = '0;
+  logic [NUM_TABLES-1:0] ovf_reset;
+  assign cfg.ovf_reset   = ovf_reset;
   assign cfg.req_class   = '0;
 
   logic [NUM_CLASSES-1:0][MAX_WAYS-1:0] part_mask;
   assign cfg.part_mask = part_mask;
+
+  // no register access to the bump pointers
+  assign bump.write_lo = 1'b0;
+  assign bump.write_hi = 1'b0;
+  assign bump.write_table = '0;
+  assign bump.write_data = '0;
+  assign bump.read_table = '0;
 
   // ===========================================================================
   // Lines under test
@@ -338,7 +348,8 @@ module tb_iv_bank
     if (op == OP_PIN) begin
       check(beats == 1 && last.result == RES_ERROR, "unsupported request not answered ERROR");
       count_error_rsp++;
-    end else if (op == OP_PROBE || op == OP_ATOMIC) begin
+    end else if (op == OP_PROBE || op == OP_ATOMIC || op == OP_INSERT || op == OP_UPSERT_ADD ||
+                 op == OP_DELETE) begin
       check(beats == 1 && last.last, $sformatf("port %0d id %0d: %0d beats", port, id, beats));
       check(last.result == id_result[port][id], $sformatf(
             "port %0d id %0d op %0d line %0d: result %0d, expected %0d", port, id, op, lidx,
@@ -347,6 +358,21 @@ module tb_iv_bank
             "port %0d id %0d op %0d line %0d: data %h, expected %h", port, id, op, lidx,
             last.data[95:0], id_payload[port][id]));
       check(last.state == MESI_I && last.poison == '0, "hash or atomic answer with a state");
+      if (op == OP_INSERT || op == OP_UPSERT_ADD || op == OP_DELETE) begin
+        if (id_added[port][id] >= 0) begin
+          ref_data[id_added[port][id]]   = id_added_image[port][id];
+          ref_poison[id_added[port][id]] = 1'b0;
+          atomic_pending[id_added[port][id]]--;
+        end
+        if (id_changed[port][id] >= 0) begin
+          ref_data[id_changed[port][id]] = id_image[port][id];
+          atomic_pending[id_changed[port][id]]--;
+          for (int q = 0; q < NUM_PORTS; q++) begin
+            check(l1_state[q][id_changed[port][id]] == MESI_I, $sformatf(
+                  "bucket %0d rewritten with a copy at port %0d", id_changed[port][id], q));
+          end
+        end
+      end
       if (op == OP_ATOMIC) begin
         // a fill in flight resets the line's reference, so the stored word
         // lands in it only at the answer
@@ -568,7 +594,9 @@ module tb_iv_bank
           check(!wb_open[lidx], $sformatf("line %0d read while its write-back is open", lidx));
           count_reads++;
           due          = now + 10 + ($urandom % 40);
-          bad          = ($urandom % 100) < fill_error_pct;
+          // directed tests compute their answers ahead, so they see no
+          // injected read errors
+          bad          = !directed && ($urandom % 100) < fill_error_pct;
           f.due        = due;
           f.beat.entry = mem.rd_req.entry;
           // memory keeps the poison of a line written back poisoned
@@ -642,6 +670,10 @@ module tb_iv_bank
   bit state_err_expected;
   bit state_corr_expected;
 
+  function automatic bit poison_known(int lidx);
+    return ref_poison[lidx] || backing_poison[lidx] || fill_poison[lidx];
+  endfunction
+
   always @(posedge clk) begin
     if (rst_n && err.valid) begin
       count_err_events++;
@@ -649,8 +681,9 @@ module tb_iv_bank
         count_corrupt++;
       end else if (err.event_data.code == ERR_DATA_UNCORR &&
                    line_index(err.event_data.addr[ADDR_W-1:LINE_OFF_W]) >= 0 &&
-                   ref_poison[line_index(err.event_data.addr[ADDR_W-1:LINE_OFF_W])]) begin
-        // a line known to be poisoned, read again
+                   poison_known(line_index(err.event_data.addr[ADDR_W-1:LINE_OFF_W]))) begin
+        // a line known to be poisoned, read again, or an eviction of a
+        // poisoned L2 copy whose L1 owner has since written it
         count_uncorr++;
       end else if (state_err_expected && err.event_data.code == ERR_STATE_UNCORR) begin
         count_state_uncorr++;
@@ -678,6 +711,14 @@ module tb_iv_bank
   int cov_park_way;
   int cov_park_res;
   logic [WAY_W-1:0] last_drain_way;
+  int cov_next;
+  int cov_revisit;
+  int cov_bucket_write;
+  int cov_walk_fill;
+  int cov_walk_snoop;
+  int cov_atomic_write;
+  int cov_new_bucket;
+  int cov_table_full;
 
   always @(posedge clk) begin
     if (rst_n) begin
@@ -690,6 +731,20 @@ module tb_iv_bank
       if (dut.u_decide.drain_done) begin
         cov_drain++;
         last_drain_way = dut.u_decide.b3_flit.way;
+      end
+      if (dut.u_hash.hash_if.dec_valid) begin
+        if (dut.u_hash.hash_if.dec.kind == iv_hash_pkg::HASH_NEXT) cov_next++;
+        if (dut.u_hash.hash_if.dec.kind == iv_hash_pkg::HASH_REVISIT) cov_revisit++;
+      end
+      if (dut.u_hash.late_we && !dut.u_hash.late_beat) cov_bucket_write++;
+      if (dut.u_atomic.late_we) cov_atomic_write++;
+      if (xbar.rsp_valid && xbar.rsp_ready && xbar.rsp_beat.result == RES_TABLE_FULL) begin
+        cov_table_full++;
+      end
+      if (dut.u_decide.cmd.valid && dut.u_decide.cmd.alloc && dut.b3_flit.walk.hashing) begin
+        if (dut.u_decide.cmd.kind == iv_bank_pkg::KIND_FILL) cov_walk_fill++;
+        else if (dut.u_decide.cmd.kind == iv_bank_pkg::KIND_ALLOC) cov_new_bucket++;
+        else cov_walk_snoop++;
       end
       if (dut.u_decide.cmd.push) begin
         case (dut.u_decide.cmd.to_list.kind)
@@ -841,6 +896,7 @@ module tb_iv_bank
   localparam logic [LINE_ADDR_W-1:0] OVF_BASE = LINE_ADDR_W'(4);
   localparam logic [LINE_ADDR_W-1:0] OVF_LINES = LINE_ADDR_W'(1 << 20);
 
+  bit directed;
   int count_corrupt;
   int count_uncorr;
   bit hash_errors_expected;
@@ -874,21 +930,47 @@ module tb_iv_bank
     return bucket;
   endfunction
 
-  task automatic ref_probe(int head, logic [127:0] key, bit key16, int limit,
-                           output iv_result_e result, output logic [95:0] payload,
-                           output bit corrupt);
-    int         lidx;
-    line_data_t bucket;
+  // the line as the requests already sent leave it
+  function automatic line_data_t line_view(int lidx);
+    return (atomic_pending[lidx] != 0) ? atomic_shadow[lidx] : ref_data[lidx];
+  endfunction
+
+  // One hash operation applied to the chain in order: its result, payload
+  // and version, and the one bucket it rewrites.
+  // Overflow lines of the allocation table in this bank, in the order the
+  // bump pointer hands them out (interface specification, section 8.6).
+  localparam int ALLOC_TABLE = 5;
+  localparam int ALLOC_FIRST = 44;
+  localparam int ALLOC_COUNT = 4;
+  int model_next_alloc;
+
+  task automatic ref_hash(iv_opcode_e op, int head, logic [127:0] key, bit key16, int limit,
+                          logic [63:0] value, output iv_result_e result,
+                          output logic [95:0] payload, output bit corrupt, output int changed,
+                          output line_data_t image, input int table_id, output int added,
+                          output line_data_t added_image);
+    int          lidx;
+    line_data_t  bucket;
     logic [39:0] next;
     logic [LINE_ADDR_W-1:0] next_line;
-    int         start;
-    bit         equal;
-    lidx    = head;
-    result  = RES_MISS;
-    payload = '0;
-    corrupt = 1'b0;
+    int          start;
+    int          key_bytes;
+    bit          equal;
+    int          free_lidx;
+    int          free_slot;
+    lidx      = head;
+    result    = RES_MISS;
+    payload   = '0;
+    corrupt   = 1'b0;
+    changed   = -1;
+    image     = '0;
+    free_lidx = -1;
+    free_slot = 0;
+    added     = -1;
+    added_image = '0;
+    key_bytes = key16 ? 16 : 8;
     for (int depth = 0; depth < limit; depth++) begin
-      bucket = ref_data[lidx];
+      bucket = line_view(lidx);
       if (ref_poison[lidx]) begin
         result = RES_POISON;
         return;
@@ -897,14 +979,78 @@ module tb_iv_bank
         start = key16 ? 16 + 24 * i : 16 + 16 * i;
         equal = key16 ? (bucket[start*8+:128] == key) : (bucket[start*8+:64] == key[63:0]);
         if (bucket[96+i] && equal) begin
-          result  = RES_HIT;
-          payload = {bucket[95:64], bucket[(start+(key16 ? 16 : 8))*8+:64]};
+          payload = {bucket[95:64], bucket[(start+key_bytes)*8+:64]};
+          unique case (op)
+            OP_INSERT: result = RES_EXISTS;
+            OP_UPSERT_ADD: begin
+              result = RES_HIT;
+              bucket[(start+key_bytes)*8+:64] = bucket[(start+key_bytes)*8+:64] + value;
+              bucket[95:64] = bucket[95:64] + 32'd1;
+              payload = {bucket[95:64], bucket[(start+key_bytes)*8+:64]};
+              changed = lidx;
+              image = bucket;
+            end
+            OP_DELETE: begin
+              result = RES_HIT;
+              bucket[96+i] = 1'b0;
+              bucket[95:64] = bucket[95:64] + 32'd1;
+              payload[95:64] = bucket[95:64];
+              changed = lidx;
+              image = bucket;
+            end
+            default: result = RES_HIT;
+          endcase
           return;
+        end
+        if (!bucket[96+i] && free_lidx < 0) begin
+          free_lidx = lidx;
+          free_slot = i;
         end
       end
       next = bucket_next(bucket);
       next_line = next[39:6];
-      if (next == '0 || depth == limit - 1) return;
+      if (next == '0 || depth == limit - 1) begin
+        if (op == OP_PROBE || op == OP_DELETE) return;
+        if (free_lidx < 0) begin
+          // a new overflow bucket when the chain is below its limit
+          if (depth == limit - 1) begin
+            result = RES_CHAIN_LIMIT;
+            return;
+          end
+          check(table_id == ALLOC_TABLE, "new overflow bucket outside the allocation table");
+          if (model_next_alloc >= ALLOC_FIRST + ALLOC_COUNT) begin
+            result = RES_TABLE_FULL;
+            return;
+          end
+          added = model_next_alloc;
+          model_next_alloc += 1;
+          added_image = '0;
+          added_image[95:64] = 32'd1;
+          added_image[96] = 1'b1;
+          if (key16) added_image[16*8+:128] = key;
+          else added_image[16*8+:64] = key[63:0];
+          added_image[(16+key_bytes)*8+:64] = value;
+          bucket[39:0] = {line_addr[added], 6'd0};
+          bucket[95:64] = bucket[95:64] + 32'd1;
+          result  = RES_INSERTED;
+          payload = {32'd1, value};
+          changed = lidx;
+          image   = bucket;
+          return;
+        end
+        bucket = line_view(free_lidx);
+        start = key16 ? 16 + 24 * free_slot : 16 + 16 * free_slot;
+        if (key16) bucket[start*8+:128] = key;
+        else bucket[start*8+:64] = key[63:0];
+        bucket[(start+key_bytes)*8+:64] = value;
+        bucket[96+free_slot] = 1'b1;
+        bucket[95:64] = bucket[95:64] + 32'd1;
+        result  = RES_INSERTED;
+        payload = {bucket[95:64], value};
+        changed = free_lidx;
+        image   = bucket;
+        return;
+      end
       if (next[5:0] != '0 || next_line[BANK_BITS-1:0] != BANK_BITS'(BANK_INDEX) ||
           next_line < OVF_BASE || next_line - OVF_BASE >= OVF_LINES) begin
         result  = RES_POISON;
@@ -915,6 +1061,62 @@ module tb_iv_bank
       check(lidx >= 0, "reference walk left the lines under test");
       if (lidx < 0) return;
     end
+  endtask
+
+  task automatic ref_probe(int head, logic [127:0] key, bit key16, int limit,
+                           output iv_result_e result, output logic [95:0] payload,
+                           output bit corrupt);
+    int         changed;
+    line_data_t image;
+    int         added;
+    line_data_t added_image;
+    ref_hash(OP_PROBE, head, key, key16, limit, '0, result, payload, corrupt, changed, image,
+             TABLE_ID, added, added_image);
+  endtask
+
+  int         id_changed   [NUM_PORTS] [NUM_IDS];
+  line_data_t id_image     [NUM_PORTS] [NUM_IDS];
+  int         id_added     [NUM_PORTS] [NUM_IDS];
+  line_data_t id_added_image[NUM_PORTS] [NUM_IDS];
+
+  task automatic hash_update(int port, iv_opcode_e op, int head, logic [127:0] key, bit key16,
+                             int limit, logic [63:0] value, int table_id = TABLE_ID);
+    iv_req_beat_t beat;
+    iv_result_e   result;
+    logic [95:0]  payload;
+    bit           corrupt;
+    int           changed;
+    line_data_t   image;
+    int           added;
+    line_data_t   added_image;
+    int           id;
+    ref_hash(op, head, key, key16, limit, value, result, payload, corrupt, changed, image,
+             table_id, added, added_image);
+    if (corrupt) probe_corrupt_expected++;
+    id = free_id(port);
+    id_changed[port][id] = changed;
+    id_image[port][id]   = image;
+    id_added[port][id]   = added;
+    id_added_image[port][id] = added_image;
+    if (added >= 0) begin
+      if (atomic_pending[added] == 0) atomic_shadow[added] = ref_data[added];
+      atomic_pending[added]++;
+      atomic_shadow[added] = added_image;
+    end
+    if (changed >= 0) begin
+      if (atomic_pending[changed] == 0) atomic_shadow[changed] = ref_data[changed];
+      atomic_pending[changed]++;
+      atomic_shadow[changed] = image;
+    end
+    beat                = '0;
+    beat.opcode         = op;
+    beat.line           = line_addr[head];
+    beat.table_id       = TABLE_W'(table_id);
+    beat.key16          = key16;
+    beat.chain_limit_m1 = 2'(limit - 1);
+    beat.data[127:0]    = key;
+    beat.data[191:128]  = value;
+    send_expect(port, head, beat, result, payload);
   endtask
 
   function automatic logic [63:0] atomic_new(iv_atomic_e op, logic [63:0] old,
@@ -1127,6 +1329,138 @@ module tb_iv_bank
   endtask
 
   // ===========================================================================
+  // Hash updates
+  // ===========================================================================
+  // They run on the chain of the probe tests after it, so the chain is
+  // resident, partly resident after evictions, or held by an L1.
+  task automatic update_tests();
+    logic [127:0] key16_a;
+    line_data_t   b;
+    key16_a = 128'h0102_0304_0506_0708_090A_0B0C_0D0E_0F10;
+    hash_errors_expected = 1'b1;
+
+    // found keys in the head and the third bucket, then deletes
+    hash_update(0, OP_UPSERT_ADD, HEAD, 128'h12, 0, 4, 64'h10);
+    wait_all();
+    hash_update(1, OP_UPSERT_ADD, HEAD, 128'h33, 0, 4, 64'hFFFF_FFFF_FFFF_FFFF);
+    wait_all();
+    hash_update(2, OP_DELETE, HEAD, 128'h11, 0, 4, '0);
+    wait_all();
+    probe(3, HEAD, 128'h11, 0, 4);
+    hash_update(0, OP_DELETE, HEAD, 128'h11, 0, 4, '0);
+    hash_update(1, OP_INSERT, HEAD, 128'h12, 0, 4, 64'h5);
+    wait_all();
+
+    // inserts fill the first free slot in walk order, one after a revisit
+    hash_update(2, OP_INSERT, HEAD, 128'h44, 0, 4, 64'h444);
+    wait_all();
+    hash_update(3, OP_INSERT, HEAD, 128'h45, 0, 4, 64'h445);
+    wait_all();
+    hash_update(0, OP_UPSERT_ADD, HEAD, 128'h46, 0, 4, 64'h446);
+    wait_all();
+    hash_update(1, OP_INSERT, HEAD, 128'h47, 0, 4, 64'h447);
+    wait_all();
+    hash_update(2, OP_INSERT, HEAD, 128'h48, 0, 3, 64'h448);
+    hash_update(3, OP_UPSERT_ADD, HEAD, 128'h49, 0, 1, 64'h449);
+    hash_update(0, OP_DELETE, HEAD, 128'h4A, 0, 4, '0);
+    wait_all();
+
+    // back to back on one key, with probes between
+    for (int n = 0; n < 8; n++) begin
+      hash_update(n % NUM_PORTS, OP_UPSERT_ADD, HEAD, 128'h46, 0, 4, 64'(n + 1));
+      if (n % 3 == 0) probe((n + 1) % NUM_PORTS, HEAD, 128'h46, 0, 4);
+    end
+    wait_all();
+
+    // 16-byte keys, copies held by L1s, a poisoned bucket and a corrupt chain
+    hash_update(1, OP_UPSERT_ADD, WIDE, key16_a, 1, 1, 64'h3);
+    hash_update(2, OP_DELETE, WIDE, {64'd0, key16_a[63:0]}, 1, 1, '0);
+    wait_all();
+    hash_update(3, OP_INSERT, WIDE, {64'd5, key16_a[63:0]}, 1, 1, 64'h55);
+    wait_all();
+    send(1, OWNED, OP_READ_SHARED);
+    wait_all();
+    hash_update(1, OP_UPSERT_ADD, OWNED, 128'h71, 0, 1, 64'h1);
+    wait_all();
+    hash_update(2, OP_INSERT, POISONED, 128'h62, 0, 4, 64'h1);
+    hash_update(3, OP_INSERT, CORRUPT, 128'h52, 0, 4, 64'h1);
+    wait_all();
+    hash_update(0, OP_UPSERT_ADD, CORRUPT, 128'h51, 0, 4, 64'h1);
+    wait_all();
+    // a chain not yet cached, then one whose second bucket an L1 shares
+    b = make_bucket(addr_of(45), 32'd1, 3'b111);
+    b = set_slot(b, 0, 0, 128'h81, 64'h1);
+    b = set_slot(b, 1, 0, 128'h82, 64'h2);
+    b = set_slot(b, 2, 0, 128'h83, 64'h3);
+    backing[44] = b;
+    b = make_bucket(40'd0, 32'd1, 3'b001);
+    b = set_slot(b, 0, 0, 128'h84, 64'h4);
+    backing[45] = b;
+    ref_data[44] = backing[44];
+    ref_data[45] = backing[45];
+    hash_update(2, OP_UPSERT_ADD, 44, 128'h84, 0, 2, 64'h10);
+    wait_all();
+    send(3, 45, OP_READ_SHARED);
+    send(0, 45, OP_READ_SHARED);
+    wait_all();
+    hash_update(0, OP_INSERT, 44, 128'h85, 0, 2, 64'h85);
+    wait_all();
+    probe(1, 44, 128'h85, 0, 2);
+    wait_all();
+
+    // New overflow buckets from the bump pointer, to the chain limit and to
+    // the end of the region. The region's lines in this bank are lines under
+    // test only when four sets are in use.
+    if (hot_sets == ALLOC_COUNT) alloc_tests();
+    repeat (30) @(posedge clk);
+    check(count_corrupt == probe_corrupt_expected, "corrupt chain pointers not logged once each");
+    $display("tb_iv_bank: hash updates done, %0d next buckets, %0d revisits, %0d bucket writes,",
+             cov_next, cov_revisit, cov_bucket_write);
+    $display("tb_iv_bank: walks took %0d fill and %0d snoop entries of their own", cov_walk_fill,
+             cov_walk_snoop);
+    check(cov_revisit != 0 && cov_bucket_write != 0 && cov_next != 0 && cov_walk_fill != 0 &&
+          cov_walk_snoop != 0, "update tests did not walk, revisit, fill, snoop and rewrite");
+  endtask
+
+  task automatic alloc_tests();
+    line_data_t b;
+    desc[ALLOC_TABLE]                = '0;
+    desc[ALLOC_TABLE].enable         = 1'b1;
+    desc[ALLOC_TABLE].ovf_base_line  = line_addr[ALLOC_FIRST];
+    desc[ALLOC_TABLE].ovf_lines      = LINE_ADDR_W'(ALLOC_COUNT * NUM_BANKS);
+    @(posedge clk);
+    ovf_reset[ALLOC_TABLE] <= 1'b1;
+    @(posedge clk);
+    ovf_reset[ALLOC_TABLE] <= 1'b0;
+    repeat (8) @(posedge clk);
+    model_next_alloc = ALLOC_FIRST;
+    for (int h = 0; h < 3; h++) begin
+      int head_line;
+      head_line = 43 - 4 * h;
+      b = make_bucket(40'd0, 32'd4, 3'b111);
+      for (int i = 0; i < 3; i++) b = set_slot(b, i, 0, 128'(16'hA000 + 16 * h + i), 64'(i));
+      ref_data[head_line] = b;
+      backing[head_line]  = b;
+    end
+    for (int n = 0; n < 11; n++) begin
+      hash_update(n % NUM_PORTS, (n % 2 == 0) ? OP_INSERT : OP_UPSERT_ADD, 43,
+                  128'(16'hB000 + n), 0, 4, 64'(100 + n), ALLOC_TABLE);
+      wait_all();
+    end
+    probe(0, 43, 128'(16'hB000 + 9), 0, 4);
+    hash_update(1, OP_INSERT, 39, 128'hC001, 0, 2, 64'h1, ALLOC_TABLE);
+    hash_update(2, OP_INSERT, 35, 128'hC002, 0, 2, 64'h2, ALLOC_TABLE);
+    hash_update(3, OP_UPSERT_ADD, 35, 128'hC003, 0, 2, 64'h3, ALLOC_TABLE);
+    wait_all();
+    hash_update(0, OP_INSERT, 39, 128'hC004, 0, 3, 64'h4, ALLOC_TABLE);
+    wait_all();
+    $display("tb_iv_bank: %0d new overflow buckets installed, %0d answered TABLE_FULL",
+             cov_new_bucket, cov_table_full);
+    check(cov_new_bucket == model_next_alloc - ALLOC_FIRST && cov_table_full != 0,
+          "new overflow buckets not installed as the allocation order gives");
+  endtask
+
+  // ===========================================================================
   // Atomics
   // ===========================================================================
   localparam int ATOMIC_LINE = 36;
@@ -1178,7 +1512,7 @@ module tb_iv_bank
     wait_all();
     fill_poison[ATOMIC_POISONED] = 1'b0;
     hash_errors_expected = 1'b0;
-    $display("tb_iv_bank: atomics done");
+    $display("tb_iv_bank: atomics done, %0d beats written", cov_atomic_write);
   endtask
 
   // ===========================================================================
@@ -1218,10 +1552,20 @@ module tb_iv_bank
     state_corr_expected = 1'b0;
     count_state_corr = 0;
     count_corrupt = 0;
+    cov_next = 0;
+    cov_revisit = 0;
+    cov_bucket_write = 0;
+    cov_walk_fill = 0;
+    cov_walk_snoop = 0;
+    cov_atomic_write = 0;
+    cov_new_bucket = 0;
+    cov_table_full = 0;
     count_uncorr = 0;
     hash_errors_expected = 1'b0;
     probe_corrupt_expected = 0;
     desc = '0;
+    ovf_reset = '0;
+    directed = 1'b0;
 
     for (int i = 0; i < NUM_LINES; i++) begin
       set               = i % hot_sets;
@@ -1264,8 +1608,11 @@ module tb_iv_bank
     check(last_latency <= HIT_LATENCY_MAX, "read hit latency over budget");
     state_single_error(1, 3, 0, int'(last_drain_way));
     state_error(1, 2, 0, int'(last_drain_way));
+    directed = 1'b1;
     hash_tests();
+    update_tests();
     atomic_tests();
+    directed = 1'b0;
 
     // random traffic with a reset halfway, then drain
     half_stim   = now + cycles_stim / 2;
