@@ -1678,9 +1678,10 @@ dropped, with no effect at any port, in each of the cases below.
 Otherwise the bank fetches the line as it would for a miss. The victim is chosen in the class of
 the prefetcher (section 10.2) and is evicted as for any miss, with back-invalidation of its L1
 copies and a write-back when dirty. The line is installed with no L1 copy. Its read is issued
-after every waiting demand read (section 11.1), and a demand request that arrives for the line
-before the fill completes waits for it and raises the read to demand priority. A prefetch read
-that fails installs the line poisoned and logs ``MEM_READ`` (section 11.3).
+after every demand read waiting for the same master (section 11.1). A demand request that
+arrives for the line before the fill completes waits for it and raises the read to demand
+priority. A prefetch read that fails installs the line poisoned and logs ``MEM_READ``
+(section 11.3).
 
 Nothing is prefetched while ``PF_CTRL.ENABLE`` is clear or ``PF_CTRL.DISTANCE`` is zero.
 Clearing ``ENABLE`` forgets every stream and drops the queued prefetches, but a prefetch that a
