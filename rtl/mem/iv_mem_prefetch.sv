@@ -43,6 +43,23 @@ module iv_mem_prefetch
   localparam logic signed [DELTA_W-1:0] REACH_AHEAD = 6'sd24;
 
   // ===========================================================================
+  // Control
+  // ===========================================================================
+  // PF_CTRL is registered here, away from the register unit.
+  logic       enable_q;
+  logic [3:0] distance_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      enable_q   <= 1'b0;
+      distance_q <= '0;
+    end else begin
+      enable_q   <= enable;
+      distance_q <= distance;
+    end
+  end
+
+  // ===========================================================================
   // Stream table
   // ===========================================================================
   logic [    STREAMS-1:0]                  valid;
@@ -62,7 +79,6 @@ module iv_mem_prefetch
   logic [  NUM_BANKS-1:0][LINE_ADDR_W-1:0] sample_line;
   logic [  NUM_BANKS-1:0]                  sample_grant;
   logic [LINE_ADDR_W-1:0]                  sample_pick;
-  logic                                    train_load;
 
   iv_rr_arb #(
       .N(NUM_BANKS)
@@ -71,7 +87,7 @@ module iv_mem_prefetch
       .rst_n  (rst_n),
       .req    (sample_valid),
       .grant  (sample_grant),
-      .advance(train_load)
+      .advance(1'b1)
   );
 
   always_comb begin
@@ -82,12 +98,12 @@ module iv_mem_prefetch
   end
 
   always_ff @(posedge clk) begin
-    if (!rst_n || !enable) begin
+    if (!rst_n || !enable_q) begin
       sample_valid <= '0;
     end else begin
       for (int b = 0; b < NUM_BANKS; b++) begin
         if (miss_valid[b]) sample_valid[b] <= 1'b1;
-        else if (train_load && sample_grant[b]) sample_valid[b] <= 1'b0;
+        else if (sample_grant[b]) sample_valid[b] <= 1'b0;
       end
     end
   end
@@ -104,100 +120,149 @@ module iv_mem_prefetch
   logic                          train_valid;
   logic        [LINE_ADDR_W-1:0] train_line;
   logic        [    STREAMS-1:0] match;
-  logic signed [    DELTA_W-1:0] delta         [STREAMS];
+  logic        [    STREAMS-1:0] moves;
+  logic signed [    DELTA_W-1:0] delta             [STREAMS];
   logic                          any_match;
   logic        [   STREAM_W-1:0] match_stream;
   logic signed [    DELTA_W-1:0] match_delta;
+  logic                          match_moves;
   logic        [   STREAM_W-1:0] victim;
-  logic                          hold;
 
   logic                          update_valid;
   logic                          update_alloc;
+  logic                          update_moves;
   logic        [   STREAM_W-1:0] update_stream;
   logic signed [    DELTA_W-1:0] update_delta;
   logic        [LINE_ADDR_W-1:0] update_line;
   logic        [LINE_ADDR_W-1:0] update_up;
   logic        [LINE_ADDR_W-1:0] update_down;
+  logic                          update_descending;
+  logic        [LINE_ADDR_W-1:0] update_up2;
+  logic        [LINE_ADDR_W-1:0] update_down2;
 
-  // distance to every stream's last miss, all streams in parallel
+  // The match sees every stream as it will be after the update now in
+  // flight, so back-to-back misses of one stream need no stall. The update
+  // moves a stream's last read to its own line whenever it opens, confirms
+  // or advances the stream, and these are all registered choices. The
+  // distance to the updated line is formed once, beside the others, and
+  // selected after the subtraction.
+  logic        [    STREAMS-1:0] update_onehot;
+  logic        [    STREAMS-1:0] near_valid;
+  logic        [    STREAMS-1:0] near_confirmed;
+  logic        [    STREAMS-1:0] near_descending;
+  logic        [    STREAMS-1:0] rewrites;
+  logic        [LINE_ADDR_W-1:0] diff_update;
+
+  assign diff_update = train_line - update_line;
+
+  for (genvar s = 0; s < STREAMS; s++) begin : g_forward
+    logic updated;
+
+    assign updated = update_valid && update_onehot[s];
+    assign rewrites[s] = updated && (update_alloc || update_moves);
+
+    assign near_valid[s] = valid[s] || (updated && update_alloc);
+    assign near_confirmed[s]  = updated ? (!update_alloc && (confirmed[s] || update_moves)) :
+        confirmed[s];
+    assign near_descending[s] = (updated && !confirmed[s]) ?
+        (!update_alloc && update_moves && update_delta < 0) : descending[s];
+  end
+
+  // distance to every stream's last read, all streams in parallel
   for (genvar s = 0; s < STREAMS; s++) begin : g_match
     logic [LINE_ADDR_W-1:0] diff;
     logic                   near;
     logic                   in_window;
 
-    assign diff = train_line - anchor[s];
+    assign diff = rewrites[s] ? diff_update : train_line - anchor[s];
     assign near = (diff[LINE_ADDR_W-1:DELTA_W-1] == '0) || (diff[LINE_ADDR_W-1:DELTA_W-1] == '1);
     assign delta[s] = $signed(diff[DELTA_W-1:0]);
 
     always_comb begin
-      if (!confirmed[s]) begin
+      if (!near_confirmed[s]) begin
         in_window = (delta[s] >= -TRAIN_REACH) && (delta[s] <= TRAIN_REACH);
-      end else if (descending[s]) begin
+        moves[s]  = delta[s] != '0;
+      end else if (near_descending[s]) begin
         in_window = (delta[s] >= -REACH_AHEAD) && (delta[s] <= REACH_BACK);
+        moves[s]  = delta[s] < 0;
       end else begin
         in_window = (delta[s] >= -REACH_BACK) && (delta[s] <= REACH_AHEAD);
+        moves[s]  = delta[s] > 0;
       end
     end
 
-    assign match[s] = train_valid && valid[s] && near && in_window;
+    assign match[s] = train_valid && near_valid[s] && near && in_window;
   end
 
-  // first matching stream, else the first free one, else the least recent
+  // first matching stream, else the first free one, else the least recent,
+  // selected one-hot to keep encoders off the path
+  logic [STREAMS-1:0] match_first;
+  logic [STREAMS-1:0] victim_onehot;
+
   always_comb begin
-    any_match    = 1'b0;
+    logic seen;
+    seen         = 1'b0;
     match_stream = '0;
     match_delta  = '0;
-    for (int s = STREAMS - 1; s >= 0; s--) begin
-      if (match[s]) begin
-        any_match    = 1'b1;
-        match_stream = STREAM_W'(s);
-        match_delta  = delta[s];
-      end
+    for (int s = 0; s < STREAMS; s++) begin
+      match_first[s] = match[s] && !seen;
+      seen           = seen || match[s];
+      match_stream   = match_stream | (match_first[s] ? STREAM_W'(s) : '0);
+      match_delta    = match_delta | (match_first[s] ? delta[s] : '0);
     end
   end
 
+  assign any_match   = match != '0;
+  assign match_moves = (match_first & moves) != '0;
+
+  // The stream in the update stage becomes the most recent, so when it was
+  // the oldest, the next oldest takes its place.
   always_comb begin
-    logic found;
+    logic                found;
+    logic [STREAM_W-1:0] oldest;
+    logic [STREAM_W-1:0] second;
     found  = 1'b0;
     victim = '0;
+    oldest = '0;
+    second = '0;
     for (int s = 0; s < STREAMS; s++) begin
-      if (!found && !valid[s]) begin
+      if (age[s] == STREAM_W'(STREAMS - 1)) oldest = oldest | STREAM_W'(s);
+      if (age[s] == STREAM_W'(STREAMS - 2)) second = second | STREAM_W'(s);
+    end
+    for (int s = 0; s < STREAMS; s++) begin
+      if (!found && !near_valid[s]) begin
         found  = 1'b1;
         victim = STREAM_W'(s);
       end
     end
-    for (int s = 0; s < STREAMS; s++) begin
-      if (!found && age[s] == STREAM_W'(STREAMS - 1)) begin
-        found  = 1'b1;
-        victim = STREAM_W'(s);
-      end
-    end
+    if (!found) victim = (update_valid && update_stream == oldest) ? second : oldest;
   end
 
-  // A miss waits one cycle when the update stage is rewriting a stream its
-  // match or victim choice was based on, so no update works on a stale copy.
-  assign hold = update_valid && (update_alloc || match[update_stream] ||
-      (!any_match && victim == update_stream));
-  assign train_load = !hold;
+  assign victim_onehot = STREAMS'(1) << victim;
 
   always_ff @(posedge clk) begin
-    if (!rst_n || !enable) begin
+    if (!rst_n || !enable_q) begin
       train_valid  <= 1'b0;
       update_valid <= 1'b0;
     end else begin
-      if (train_load) train_valid <= |sample_valid;
-      update_valid <= train_valid && !hold;
+      train_valid  <= |sample_valid;
+      update_valid <= train_valid;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (train_load) train_line <= sample_pick;
-    update_alloc  <= !any_match;
-    update_stream <= any_match ? match_stream : victim;
-    update_delta  <= match_delta;
-    update_line   <= train_line;
-    update_up     <= train_line + 1'b1;
-    update_down   <= train_line - 1'b1;
+    train_line        <= sample_pick;
+    update_onehot     <= any_match ? match_first : victim_onehot;
+    update_alloc      <= !any_match;
+    update_moves      <= match_moves;
+    update_stream     <= any_match ? match_stream : victim;
+    update_delta      <= match_delta;
+    update_line       <= train_line;
+    update_up         <= train_line + 1'b1;
+    update_down       <= train_line - 1'b1;
+    update_up2        <= train_line + LINE_ADDR_W'(2);
+    update_descending <= (match_first & near_descending) != '0;
+    update_down2      <= train_line - LINE_ADDR_W'(2);
   end
 
   // ===========================================================================
@@ -211,34 +276,39 @@ module iv_mem_prefetch
 
   always_comb begin
     forward = STEP_W'(update_delta);
-    if (descending[update_stream]) forward = -forward;
+    if (update_descending) forward = -forward;
   end
 
   assign ahead_wide = $signed(STEP_W'(ahead[update_stream]));
   assign update_confirm = update_valid && !update_alloc && !confirmed[update_stream] &&
-      (update_delta != '0);
-  assign update_advance = update_valid && !update_alloc && confirmed[update_stream] &&
-      (forward > 0);
+      update_moves;
+  assign update_advance = update_valid && !update_alloc && confirmed[update_stream] && update_moves;
   assign update_restart = update_advance && (ahead_wide < forward);
 
   // ===========================================================================
   // Prefetch issue
   // ===========================================================================
   // One prefetch per cycle, round robin over confirmed streams that are
-  // fewer than DISTANCE lines ahead of their last miss. The stream in the
-  // update stage sits out the cycle.
+  // fewer than DISTANCE lines ahead of their last miss. A stream may issue
+  // in the cycle it is updated, and the update counts the issued line.
   logic [    STREAMS-1:0] issue_ready;
   logic [    STREAMS-1:0] issue_grant;
   logic                   issue;
-  logic [   STREAM_W-1:0] issue_stream;
   logic [LINE_ADDR_W-1:0] issue_line;
-  logic [LINE_ADDR_W-1:0] issue_step;
+  logic [LINE_ADDR_W-1:0] next_step   [STREAMS];
+  logic [LINE_ADDR_W-1:0] next_up     [STREAMS];
+  logic [LINE_ADDR_W-1:0] next_down   [STREAMS];
   logic                   out_valid;
   logic [LINE_ADDR_W-1:0] out_line;
 
+  // Every stream forms its step ahead of the grant, so the grant only
+  // enables the write.
   for (genvar s = 0; s < STREAMS; s++) begin : g_ready
-    assign issue_ready[s] = enable && valid[s] && confirmed[s] &&
-        (ahead[s] < distance) && !(update_valid && update_stream == STREAM_W'(s));
+    assign issue_ready[s] = valid[s] && confirmed[s] && (ahead[s] < distance_q) &&
+        !(update_valid && update_onehot[s] && update_alloc);
+    assign next_up[s] = next[s] + 1'b1;
+    assign next_down[s] = next[s] - 1'b1;
+    assign next_step[s] = descending[s] ? next_down[s] : next_up[s];
   end
 
   iv_rr_arb #(
@@ -251,22 +321,26 @@ module iv_mem_prefetch
       .advance(1'b1)
   );
 
+  // A stream restarted by its update issues from the line after the read.
+  logic [LINE_ADDR_W-1:0] restart_line;
+  logic [LINE_ADDR_W-1:0] restart_step;
+
+  assign restart_line = update_descending ? update_down : update_up;
+  assign restart_step = update_descending ? update_down2 : update_up2;
+
   always_comb begin
-    issue_stream = '0;
-    issue_line   = '0;
+    issue_line = '0;
     for (int s = 0; s < STREAMS; s++) begin
       if (issue_grant[s]) begin
-        issue_stream = issue_stream | STREAM_W'(s);
-        issue_line   = issue_line | next[s];
+        issue_line = issue_line | ((update_restart && update_onehot[s]) ? restart_line : next[s]);
       end
     end
   end
 
-  assign issue      = |issue_ready;
-  assign issue_step = descending[issue_stream] ? issue_line - 1'b1 : issue_line + 1'b1;
+  assign issue = |issue_ready;
 
   always_ff @(posedge clk) begin
-    if (!rst_n || !enable) out_valid <= 1'b0;
+    if (!rst_n || !enable_q) out_valid <= 1'b0;
     else out_valid <= issue;
   end
 
@@ -274,20 +348,27 @@ module iv_mem_prefetch
     if (issue) out_line <= issue_line;
   end
 
+  // a line the stream issues in the cycle of its update
+  logic signed [STEP_W-1:0] issued;
+
+  assign issued = $signed(STEP_W'(issue_grant[update_stream]));
+
   // ===========================================================================
   // Stream table writes
   // ===========================================================================
   always_ff @(posedge clk) begin
-    if (!rst_n || !enable) begin
+    if (!rst_n || !enable_q) begin
       valid      <= '0;
       confirmed  <= '0;
       descending <= '0;
       ahead      <= '0;
       for (int s = 0; s < STREAMS; s++) age[s] <= STREAM_W'(s);
     end else begin
-      if (issue) begin
-        next[issue_stream]  <= issue_step;
-        ahead[issue_stream] <= ahead[issue_stream] + 1'b1;
+      for (int s = 0; s < STREAMS; s++) begin
+        if (issue_grant[s]) begin
+          next[s]  <= next_step[s];
+          ahead[s] <= ahead[s] + 1'b1;
+        end
       end
 
       if (update_valid) begin
@@ -316,10 +397,10 @@ module iv_mem_prefetch
       if (update_advance) begin
         anchor[update_stream] <= update_line;
         if (update_restart) begin
-          ahead[update_stream] <= '0;
-          next[update_stream]  <= descending[update_stream] ? update_down : update_up;
+          ahead[update_stream] <= AHEAD_W'(issued);
+          next[update_stream]  <= (issued != '0) ? restart_step : restart_line;
         end else begin
-          ahead[update_stream] <= AHEAD_W'(ahead_wide - forward);
+          ahead[update_stream] <= AHEAD_W'(ahead_wide - forward + issued);
         end
       end
     end
@@ -347,12 +428,12 @@ module iv_mem_prefetch
         .push_ready(push_ready[b]),
         .push_data (out_line),
         .pop_valid (queue_valid[b]),
-        .pop_ready (pf_ready[b] || !enable),
+        .pop_ready (pf_ready[b] || !enable_q),
         .pop_data  (pf_line[b]),
         .count     (queue_count[b])
     );
 
-    assign pf_valid[b] = queue_valid[b] && enable;
+    assign pf_valid[b] = queue_valid[b] && enable_q;
   end
 
   // Prefetches lost to a full queue, read through the hierarchy by the

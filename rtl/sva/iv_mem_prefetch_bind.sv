@@ -10,8 +10,8 @@ bind iv_mem_prefetch iv_mem_prefetch_chk #(
 ) u_prefetch_chk (
     .clk        (clk),
     .rst_n      (rst_n),
-    .enable     (enable),
-    .distance   (distance),
+    .enable     (enable_q),
+    .distance   (distance_q),
     .valid      (valid),
     .confirmed  (confirmed),
     .age        (age),

@@ -370,6 +370,91 @@ module tb_mem_prefetch
     end
   endtask
 
+  // Misses every cycle, one bank at a time, so no sample is lost and every
+  // update overlaps the next match. Each visit sends a stream's line twice
+  // in a row, and the line moves one step every other visit, slow enough
+  // that the prefetches keep ahead, so the model's lines are exact. Streams
+  // interleave, so each bank is compared as a set.
+  task automatic phase_interleaved(int count, int lines_ahead);
+    longint pos        [8];
+    int     dir        [8];
+    longint sorted_got [$];
+    longint sorted_exp [$];
+    int     lines_seen;
+    restart(lines_ahead);
+    for (int s = 0; s < count; s++) begin
+      pos[s] = 64'h0_b000_0000 + longint'(s) * 8192;
+      dir[s] = (s % 2 == 0) ? 1 : -1;
+    end
+    for (int visit = 0; visit < 24; visit++) begin
+      for (int s = 0; s < count; s++) begin
+        int b;
+        if (visit % 2 == 1) pos[s] += dir[s];
+        b = int'(pos[s] % NUM_BANKS);
+        repeat (2) begin
+          model_miss(pos[s], lines_ahead, no_block);
+          @(negedge clk);
+          miss_valid    = '0;
+          miss_valid[b] = 1'b1;
+          miss_line[b]  = LINE_ADDR_W'(pos[s]);
+        end
+      end
+    end
+    @(negedge clk);
+    miss_valid = '0;
+    quiet(QUIET * 2);
+    lines_seen = 0;
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      sorted_got = got[b];
+      sorted_exp = expected[b];
+      sorted_got.sort();
+      sorted_exp.sort();
+      lines_seen += sorted_exp.size();
+      checks++;
+      if (sorted_got != sorted_exp) begin
+        $error("interleaved %0d: bank %0d received %0d prefetches, expected %0d, or other lines",
+               count, b, sorted_got.size(), sorted_exp.size());
+        errors++;
+      end
+      got[b].delete();
+      expected[b].delete();
+    end
+    checks++;
+    if (lines_seen == 0) begin
+      $error("interleaved %0d: the model expects no prefetch", count);
+      errors++;
+    end
+  endtask
+
+  // Two new streams open in consecutive cycles while all eight are in use,
+  // so the second victim is chosen while the first is being written.
+  task automatic phase_back_to_back_open();
+    longint base[12];
+    restart(4);
+    for (int s = 0; s < 12; s++) base[s] = 64'h0_c000_0000 + longint'(s) * 4096;
+    for (int s = 0; s < 8; s++) begin
+      miss(base[s]);
+      miss(base[s] + 1);
+    end
+    for (int pair = 0; pair < 2; pair++) begin
+      for (int k = 0; k < 2; k++) begin
+        int b;
+        model_miss(base[8+2*pair+k], int'(distance), no_block);
+        b = int'(base[8+2*pair+k] % NUM_BANKS);
+        @(negedge clk);
+        miss_valid    = '0;
+        miss_valid[b] = 1'b1;
+        miss_line[b]  = LINE_ADDR_W'(base[8+2*pair+k]);
+      end
+      @(negedge clk);
+      miss_valid = '0;
+      quiet(QUIET);
+    end
+    // the newest streams first, before other opens can evict them
+    for (int s = 11; s >= 0; s--) miss(base[s] + 2);
+    compare("back-to-back open");
+  endtask
+
   // A scan missing every cycle: samples may be lost, so only the rules that
   // hold regardless are checked. Nothing outside the scan's reach and nothing
   // twice, and the window of the final miss is complete.
@@ -443,6 +528,9 @@ module tb_mem_prefetch
     phase_replace();
     phase_random(400);
     phase_blocked();
+    phase_back_to_back_open();
+    phase_interleaved(4, 6);
+    phase_interleaved(8, 3);
     phase_scan(200);
 
     if (checks == 0) begin
