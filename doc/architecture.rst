@@ -432,7 +432,8 @@ per cycle. It is built as the pipeline below.
      - the stream is opened, confirmed or moved, and becomes the most recently used
    * - Issue
      - a round robin over confirmed streams fewer than ``DISTANCE`` lines ahead of their last
-       read takes the stream's next line and steps it by one, then the line is registered
+       read takes the stream's next line, which every stream has already stepped by one, then
+       the line is registered
    * - Queue
      - the line enters the two-line queue of its bank, or is dropped when the queue is full
 
@@ -441,12 +442,16 @@ A read that moves a confirmed stream forward by ``d`` lines subtracts ``d`` from
 when the stream was fewer than ``d`` lines ahead, restarts it at the line after the read, so a
 stream never prefetches a line twice. Only the difference in the match stage spans the full line
 address. The match window keeps that difference within 6 bits, so the update stage works on
-small numbers, and the two 34-bit steps of the update are formed a stage early.
+small numbers, and the two 34-bit steps of the update are formed a stage early. The
+first match and the victim are selected one-hot.
 
-The match stage holds its line for a cycle when the update stage is writing a stream that the
-match or its victim choice was based on, or is opening a stream. The stream being updated skips
-its issue turn. Samples overwritten while the match stage holds are lost, which only delays
-training. Clearing ``PF_CTRL.ENABLE`` clears every stream and drains the queues.
+The match stage sees each stream as the update in flight will leave it. The update moves a
+stream's last read to its own line whenever it opens, confirms or advances the stream, and that
+choice is registered with it, so the distance to the updated line is formed once beside the
+others and selected after the subtraction. Back-to-back reads of one stream therefore train at
+one per cycle. A stream can issue in the cycle it is updated, and the update counts the issued
+line. A stream that the update restarts issues the line after the read in that same cycle. A sample overwritten before its turn is lost, which only delays training. ``PF_CTRL`` is
+registered in the prefetcher. Clearing ``PF_CTRL.ENABLE`` clears every stream and drains the queues.
 
 In the bank a prefetch becomes a lookup at the lowest issue priority (section 4.2). At B3 it
 opens a FILL only on a clean miss, with no lock, parked request or write-back buffer entry for
