@@ -3,7 +3,8 @@
 // -----------------------------------------------------------------------------
 
 bind iv_bank iv_bank_chk #(
-    .RSP_DEPTH(RSP_DEPTH)
+    .RSP_DEPTH(RSP_DEPTH),
+    .NUM_MSHRS(NUM_MSHRS)
 ) u_bank_chk (
     .clk                (clk),
     .rst_n              (rst_n),
@@ -21,6 +22,29 @@ bind iv_bank iv_bank_chk #(
     .b5_data_valid      (u_data.b5_data_op.valid),
     .b2_fill_read       (b2_fill_read),
     .b3_fill_read       (b3_fill_read),
+    .pass_launch        (pass_launch),
+    .atomic_launch      (atomic_launch),
+    .dec_valid          (u_hash.hash_if.dec_valid),
+    .rc_push            (u_hash.dec_next),
+    .rc_push_ready      (u_hash.rc_push_ready),
+    .hash_live          (hash_live),
+    .alloc_valid        (alloc_valid),
+    .dec_new            (u_hash.dec_new),
+    .line_rsp_push      (line_rsp_push),
+    .atomic_rsp_push    (atomic_rsp_push),
+    .hash_rsp_push      (hash_rsp_push),
+    .b3_commit          (b3_commit_valid),
+    .hash_commit        (hash_commit_valid),
+    .atomic_late_we     (atomic_late_we),
+    .hash_late_we       (hash_late_we),
+    .b5_second_access   (u_data.second_access),
+    .bucket_we          (hash_late_we),
+    .bucket_set         (hash_late_set),
+    .bucket_way         (hash_late_way),
+    .bucket_entry       (u_hash.write_entry_q),
+    .pass_valid         (u_mshr.pass_valid),
+    .pass_set           (u_mshr.pass_set),
+    .pass_way           (u_mshr.pass_way),
     .rsp_push           (rsp_push),
     .rsp_push_beat      (rsp_beat.beat),
     .rsp_push_last      (rsp_beat.last),

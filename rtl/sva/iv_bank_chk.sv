@@ -6,7 +6,8 @@ module iv_bank_chk
   import iv_pkg::*;
   import iv_bank_pkg::*;
 #(
-    parameter int RSP_DEPTH = 8
+    parameter int RSP_DEPTH = 8,
+    parameter int NUM_MSHRS = 16
 ) (
     input logic clk,
     input logic rst_n,
@@ -28,6 +29,33 @@ module iv_bank_chk
     input logic b5_data_valid,
     input logic b2_fill_read,
     input logic b3_fill_read,
+
+    // bucket passes and atomics
+    input logic                pass_launch,
+    input logic                atomic_launch,
+    input logic                dec_valid,
+    input logic                rc_push,
+    input logic                rc_push_ready,
+    input logic [RC_CNT_W-1:0] hash_live,
+    input logic                alloc_valid,
+    input logic                dec_new,
+    input logic                line_rsp_push,
+    input logic                atomic_rsp_push,
+    input logic                hash_rsp_push,
+    input logic                b3_commit,
+    input logic                hash_commit,
+    input logic                atomic_late_we,
+    input logic                hash_late_we,
+    input logic                b5_second_access,
+
+    // bucket rewrites, each under its walk's pass lock
+    input logic                   bucket_we,
+    input logic [    SET_W-1:0]   bucket_set,
+    input logic [    WAY_W-1:0]   bucket_way,
+    input logic [   MSHR_W-1:0]   bucket_entry,
+    input logic [NUM_MSHRS-1:0]   pass_valid,
+    input logic [    SET_W-1:0]   pass_set     [NUM_MSHRS],
+    input logic [    WAY_W-1:0]   pass_way     [NUM_MSHRS],
 
     // response queue
     input logic                           rsp_push,
@@ -60,6 +88,60 @@ module iv_bank_chk
 
   a_follower_ready :
   assert property (@(posedge clk) disable iff (!active) issue_follow_replay |-> rp_valid);
+
+  // ---------------------------------------------------------------------------
+  // Bucket passes and atomics
+  // ---------------------------------------------------------------------------
+  // A pass is decided by the hash engine exactly at its reserved offset, and
+  // an atomic answers exactly at its own.
+  a_hash_decision_on_time :
+  assert property (@(posedge clk) disable iff (!active)
+      pass_launch |-> ##(HASH_DEC_OFFSET - COMMIT_OFFSET) dec_valid);
+
+  a_hash_decision_expected :
+  assert property (@(posedge clk) disable iff (!active)
+      dec_valid |-> $past(pass_launch, HASH_DEC_OFFSET - COMMIT_OFFSET));
+
+  a_atomic_answer_on_time :
+  assert property (@(posedge clk) disable iff (!active)
+      atomic_launch |-> ##(ATOMIC_RSP_OFFSET - COMMIT_OFFSET) atomic_rsp_push);
+
+  a_recirc_no_overflow :
+  assert property (@(posedge clk) disable iff (!active) rc_push |-> rc_push_ready);
+
+  a_passes_bounded :
+  assert property (@(posedge clk) disable iff (!active) 32'(hash_live) <= RC_DEPTH);
+
+  a_alloc_before_new_bucket :
+  assert property (@(posedge clk) disable iff (!active) dec_new |-> $past(alloc_valid));
+
+  // entry numbers are carried at full width, small builds use fewer bits
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [MSHR_W-1:0] bucket_entry_full;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [$clog2(NUM_MSHRS)-1:0] bucket_index;
+
+  assign bucket_entry_full = bucket_entry;
+  assign bucket_index = bucket_entry_full[$clog2(NUM_MSHRS)-1:0];
+
+  // a bucket pass lock is held from decide until its rewrite ends
+  a_rewrite_under_pass_lock :
+  assert property (@(posedge clk) disable iff (!active)
+      bucket_we |-> pass_valid[bucket_index] && pass_set[bucket_index] == bucket_set &&
+      pass_way[bucket_index] == bucket_way);
+
+  // every reserved slot is used by its owner only
+  a_one_response_source :
+  assert property (@(posedge clk) disable iff (!active)
+      $onehot0({line_rsp_push, atomic_rsp_push, hash_rsp_push}));
+
+  a_one_commit_source :
+  assert property (@(posedge clk) disable iff (!active) !(b3_commit && hash_commit));
+
+  a_late_write_alone :
+  assert property (@(posedge clk) disable iff (!active)
+      (atomic_late_we || hash_late_we) |-> !(atomic_late_we && hash_late_we) &&
+      !b4_data_valid && !b5_second_access);
 
   // ---------------------------------------------------------------------------
   // Response queue

@@ -21,6 +21,9 @@ bind iv_mshr iv_mshr_chk #(
     .pass_line   (pass_line),
     .pass_set    (pass_set),
     .pass_way    (pass_way),
+    .pass_end    (pass_clear || walk_done || walk_done_late),
+    .pass_end_entry(pass_clear ? pass_clear_entry : (walk_done ? walk_done_entry :
+                    walk_done_late_entry)),
     .cmd         (cmd),
     .slot_valid  (u_lists.slot_valid),
     .slot_list   (u_lists.slot_list),

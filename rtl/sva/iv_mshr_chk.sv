@@ -27,6 +27,13 @@ module iv_mshr_chk
     input logic    [LINE_ADDR_W-1:0] pass_line   [NUM_MSHRS],
     input logic    [      SET_W-1:0] pass_set    [NUM_MSHRS],
     input logic    [      WAY_W-1:0] pass_way    [NUM_MSHRS],
+
+    // ends of bucket pass locks
+    input logic                      pass_end,
+    // entry numbers are carried at full width, small builds use fewer bits
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic    [     MSHR_W-1:0] pass_end_entry,
+    /* verilator lint_on UNUSEDSIGNAL */
     // the checks read the allocation and list fields of the command
     /* verilator lint_off UNUSEDSIGNAL */
     input b3_cmd_t                   cmd,
@@ -141,6 +148,10 @@ module iv_mshr_chk
     assert property (@(posedge clk) disable iff (!active)
         pass_valid[e] |-> valid[e] && kind[e] == KIND_HASH && busy[e]);
   end
+
+  a_pass_lock_ends_held :
+  assert property (@(posedge clk) disable iff (!active)
+      pass_end |-> pass_valid[pass_end_entry[$clog2(NUM_MSHRS)-1:0]]);
 
   // at most NUM_MSHRS - 1 entries hold walks, so fills are always served
   int hashing;
