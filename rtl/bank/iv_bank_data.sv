@@ -386,19 +386,38 @@ module iv_bank_data
   // Error event
   // ---------------------------------------------------------------------------
   // An atomic reads one word, so errors in the other words of its beat are
-  // not its own and are left for the next full read.
+  // not its own and are left for the next full read. A bucket pass is one
+  // read of the bucket, so its two beats give one event, at the line address.
   logic [WORDS_PER_BEAT-1:0] err_words;
+  logic                      bucket_read;
+  logic [WORDS_PER_BEAT-1:0] first_single_q;
+  logic [WORDS_PER_BEAT-1:0] first_double_q;
+  logic [WORDS_PER_BEAT-1:0] any_single;
+  logic [WORDS_PER_BEAT-1:0] any_double;
 
   assign err_words = return_op.single ? (WORDS_PER_BEAT'(1) << return_op.word) : '1;
+  assign bucket_read = return_read && (return_op.dest == DEST_RMW) && !return_op.single;
+
+  always_ff @(posedge clk) begin
+    if (bucket_read && !return_index) begin
+      first_single_q <= read_single;
+      first_double_q <= read_double;
+    end
+  end
+
+  assign any_single = (bucket_read && return_index) ? (read_single | first_single_q) : read_single;
+  assign any_double = (bucket_read && return_index) ? (read_double | first_double_q) : read_double;
 
   always_comb begin
-    err_valid      = return_read && (((read_single | read_double) & err_words) != '0);
+    err_valid      = return_read && !(bucket_read && !return_index) &&
+        (((any_single | any_double) & err_words) != '0);
     err_event      = '0;
     err_event.unit = ERR_UNIT_BANK + 5'(BANK_INDEX);
-    err_event.code = ((read_double & err_words) != '0) ? ERR_DATA_UNCORR : ERR_DATA_CORRECTED;
-    err_event.addr = {return_op.line, LINE_OFF_W'(0)} + ADDR_W'({return_index, 5'd0}) +
-        (return_op.single ? ADDR_W'({return_op.word, 3'd0}) : '0);
-    err_event.info = 16'({read_double, read_single});
+    err_event.code = ((any_double & err_words) != '0) ? ERR_DATA_UNCORR : ERR_DATA_CORRECTED;
+    err_event.addr = {return_op.line, LINE_OFF_W'(0)} + (bucket_read ? '0 :
+        (ADDR_W'({return_index, 5'd0}) +
+        (return_op.single ? ADDR_W'({return_op.word, 3'd0}) : '0)));
+    err_event.info = 16'({any_double, any_single});
   end
 
 endmodule

@@ -19,7 +19,7 @@ bind iv_bank iv_bank_chk #(
     .tag_read           (rd_en),
     .tag_write          (tag_we),
     .b4_data_valid      (b4_data_op.valid),
-    .b5_data_valid      (u_data.b5_data_op.valid),
+    .b5_data_valid      (u_data.second_access),
     .b2_fill_read       (b2_fill_read),
     .b3_fill_read       (b3_fill_read),
     .pass_launch        (pass_launch),

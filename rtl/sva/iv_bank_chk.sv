@@ -26,7 +26,7 @@ module iv_bank_chk
     input logic tag_read,
     input logic tag_write,
     input logic b4_data_valid,
-    input logic b5_data_valid,
+    input logic b5_data_valid,  // second beat of a two-beat access
     input logic b2_fill_read,
     input logic b3_fill_read,
 

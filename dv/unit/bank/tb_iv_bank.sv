@@ -1316,7 +1316,7 @@ module tb_iv_bank
     $display("tb_iv_bank: probes done, %0d corrupt pointers and %0d uncorrectable words logged",
              count_corrupt, count_uncorr);
     check(count_corrupt == probe_corrupt_expected, "corrupt chain pointers not logged once each");
-    check(count_uncorr >= 1, "poisoned bucket not logged");
+    check(count_uncorr == 1, "poisoned bucket not logged once");
   endtask
 
   // ===========================================================================
