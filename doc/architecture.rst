@@ -20,9 +20,10 @@ sweeps its tag and state arrays invalid after reset, and the registered AND of t
 host port.
 
 The first release builds the main path: engine ports, crossbars, banks with their
-transaction tables and directory, and the memory masters. The hash engine, the pin table, the
-host port, scrubbing and sweeps, the prefetcher and the register file are described here as
-designed and are not yet built. The host port and register unit are present as idle shells.
+transaction tables and directory, the memory masters, and in every bank the hash engine and
+the atomics. The pin table, the host port, scrubbing and sweeps, the prefetcher and the
+register file are described here as designed and are not yet built. The host port and register
+unit are present as idle shells.
 
 2 Units
 =======
@@ -66,7 +67,7 @@ The units are listed below. Per-bank units are instantiated inside ``iv_bank``.
        built)
    * - ``iv_hash``
      - one per bank
-     - no
+     - yes
      - bucket parse and compare, chain walk, updates, atomics, bump pointers
    * - ``iv_pin``
      - one per bank
@@ -265,19 +266,42 @@ completes. It must not join the way-wait list, because only a way unlock wakes t
 5.3 Hash Locks
 --------------
 
-A HASH entry holds two locks. The chain lock holds the head bucket's line address for the whole
-operation, and every request to that line waits behind it. It does not keep the head's way from
-being chosen as a victim. The line lock holds one bucket, address and way, only for the pass that
-reads and rewrites it, after every L1 copy has been recalled. A bucket that misses is filled by
-the same entry, and a new overflow bucket is allocated by the same entry without a fetch, so a
-hash update never holds a way while it waits for a victim and never needs a second entry.
+Insert, UpsertAdd and Delete take a HASH entry at decide, at the first bucket pass that finds
+the head resident with no L1 copy. The entry holds two locks. The chain lock is the entry's
+line, the head bucket's line address, and it is held for the whole operation. Every request to
+that line matches it at B2 and waits behind it, but it locks no way, so the head can be chosen
+as a victim while the walk is elsewhere. The bucket pass lock holds one bucket's line, set and
+way from the decide stage of the pass that reads it until the pass is decided without a write,
+or until its rewrite ends. Only one pass lock is held at a time, because the passes of one walk
+follow each other through the recirculation buffer. A walk passes its own chain and pass locks.
 
-A walk that reaches a line on which an older request is parked for lack of an entry uses its own
-HASH entry to perform that request's fill or snoop first, and then continues. A Probe with the pin
-flag takes a HASH entry and locks each bucket it reads from B3 until the compare rejects the
-bucket or the pin's state write is done. While a table's free overflow lines in a bank do not
-exceed its unfinished inserts and upserts there, each new one is held before it takes an entry
-until every older one has finished. These three rules are not built in this release.
+The head is made ready like the line of any other request. When it misses, a FILL entry fetches
+it, and when an L1 holds a copy, a COHERENT entry recalls every copy with Invalidate, the
+requester included. The request parks at the head of that entry's list and converts the entry to
+HASH when it replays. A later bucket that misses or is held by an L1 is served in the same way,
+but by a FILL or COHERENT entry taken from the free entries while the walk keeps its HASH entry.
+At most ``NUM_MSHRS`` - 1 entries are HASH at a time, so an entry is always left for such a
+fill. This departs from the specified design, in which the walk's own HASH entry performs the
+fill and the recall, and it does not yet build the rule of the interface specification, section
+8.7. A walk that reaches a bucket on which an older request is parked waits behind it like any
+request.
+
+A new overflow bucket is asked of the bank's allocation unit one cycle before the pass that
+needs it is decided. When the unit has no line left the operation answers TABLE_FULL. Otherwise
+the walk recirculates to the new line, takes an ALLOC entry with a victim way and writes the
+whole bucket image into the entry's fill buffer. No memory read is sent. The walk parks on that
+entry as the pass that links the tail. The drain writes the bucket into the array, dirty, and
+the walk then rewrites the tail's ``NEXT`` under a new pass lock. While a table's free overflow
+lines in a bank do not exceed its unfinished inserts and upserts there, a new insert or upsert
+parks on the resource list before it takes its HASH entry, and replays when an entry is freed.
+
+A Probe takes no entry. It waits behind any chain lock, pass lock, line lock or parked request
+on its bucket, is recalled from an L1 owner with Downgrade through a COHERENT entry, and takes a
+FILL entry for a bucket that misses. The pin flag of a Probe is ignored in this release.
+
+An atomic takes an ATOMIC entry at decide, after every L1 copy has been recalled, and holds the
+line and its way until its beat is rewritten. Two atomics to one line a cycle apart therefore
+meet at B2, and the second waits on the first one's lock.
 
 5.4 Write-Back Buffer and Fills
 -------------------------------
@@ -313,8 +337,7 @@ reserved. The engines follow the rules of the interface specification.
 5.6 Changes from the Second Review
 ----------------------------------
 
-A second review of the plan changed the points below. The first two bind this release, and the
-others bind units not yet built.
+A second review of the plan changed the points below. The last column says where each stands.
 
 .. list-table::
    :header-rows: 1
@@ -334,7 +357,7 @@ others bind units not yet built.
    * - Chain lock and parked requests
      - A walk that meets a request parked for lack of an entry performs its fill or snoop with
        the walk's own HASH entry, then continues (section 5.3).
-     - later units
+     - not yet built
    * - Pinning probes
      - A Probe with the pin flag takes an entry and locks each bucket it reads until the
        compare rejects it or the pin is written (section 5.3).
@@ -342,7 +365,7 @@ others bind units not yet built.
    * - Overflow exhaustion
      - The TABLE_FULL exception to acceptance order is removed. Near exhaustion new inserts
        and upserts wait for older ones (section 5.3).
-     - later units
+     - this release
    * - Sweep completion
      - Sweeps check transaction entries and write-back buffers and finish only after those
        writes and fills are handled (section 10).
@@ -373,13 +396,78 @@ top issue priority. Ports that answered a Downgrade with S, E or M stay sharers.
 7 Hash Engine
 =============
 
-The port computes the bucket address, so the bank receives the head bucket's line. The hash
-engine takes the two beats of a bucket from B6, compares every slot's key in parallel and decides
-in one pass. A walk to the next bucket recirculates into the issue stage ahead of new requests,
-so passes over one bucket keep their arrival order. Probes take no entry unless they carry the pin
-flag. Updates take a HASH entry (section 5.3). A new overflow bucket comes from the bank's bump
-pointer for the table and is written before the tail is linked to it. One probe every two cycles
-per bank is the design rate, since a bucket is two data beats.
+7.1 Bucket Passes
+-----------------
+
+The port computes the bucket address, so the bank receives the head bucket's line. A bucket pass
+is an ordinary lookup through B0 to B3. At decide it reads the two beats of the bucket at issue
+plus 4 and 5 and sends them, corrected and with their poison flags, to ``iv_hash`` at issue
+plus 6. ``iv_hash`` registers the pass, compares every slot's key in parallel and chooses the
+outcome in H1, and adds the UpsertAdd delta, increments ``VERSION`` and checks the ``NEXT``
+pointer in H2. Its decision arrives at issue plus 9, when the answer is pushed and committed. An
+update that rewrites its bucket encodes both beats at issue plus 9 and writes them at issue plus
+10 and 11. The request, its walk state and the bucket's set and way are kept by a tag in a
+context table of eight entries from decide to the decision.
+
+The issue stage keeps a reservation table of data slots, answer slots and commit slots, shown
+below as offsets from issue, so no two operations meet on the data array, the response queue
+or the directory's commit count.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 24 24 24
+
+   * - Request class
+     - Data slots
+     - Answer slots
+     - Commit slot
+   * - Coherent request, ERROR answer
+     - 4, 5
+     - 5, 6
+     - 3
+   * - Probe
+     - 4, 5
+     - 9
+     - 9
+   * - Insert, UpsertAdd, Delete
+     - 4, 5, 10, 11
+     - 9
+     - 9
+   * - Atomic
+     - 4 (read), 8 (write)
+     - 7
+     - 3
+
+7.2 Chain Walk
+--------------
+
+A pass that must go on to the next bucket, or back to the first free slot, becomes a flit in the
+recirculation buffer. The buffer offers its oldest flit to the issue stage after replays and
+ahead of new requests. The walk state travels in the flit and parks with it in the replay buffer:
+the HASH entry, the head line, the depth reached, the first free slot in walk order and the step
+(walk, revisit, install a new bucket, link the tail). Every pass from its issue until it is
+decided or its next pass issues holds one of the buffer's six places, and a new or replayed pass
+issues only while one is free, so the buffer never overflows. These passes also hold a replay
+slot each, so a recirculated pass always has room to park.
+
+``iv_hash`` follows ``NEXT`` while the key is not found, up to the chain depth limit. It answers
+POISON and reports ``CORRUPT_CHAIN`` for a corrupt pointer it would follow, and POISON for a
+bucket with an uncorrectable word, which the data stage logs as one ``DATA_UNCORR`` event per
+bucket read. Insert and UpsertAdd record the first free slot and walk the whole chain before
+they write. A resident probe hit answers 4 cycles after a read hit's first data beat, which puts
+it at 17 cycles against the 18-cycle target. A bank starts at most one pass every two cycles,
+because each pass uses two data slots.
+
+7.3 Atomics
+-----------
+
+An atomic reads the beat that holds its word at issue plus 4. The word, its poison flag and the
+other three words of the beat are registered at issue plus 5, the ALU has the cycle at issue plus
+6 to itself, and the answer leaves at issue plus 7. The beat is encoded and written back whole at
+issue plus 8, because the data array has no write mask. Words of the beat that were poisoned are
+written with the poison pattern again. A poisoned target word answers POISON with old value zero
+and is not written, and a failed CAS writes nothing. The 64-bit add is split into two 32-bit
+halves with a carry select.
 
 8 Pinning and Replacement
 =========================
