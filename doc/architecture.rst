@@ -278,13 +278,19 @@ follow each other through the recirculation buffer. A walk passes its own chain 
 The head is made ready like the line of any other request. When it misses, a FILL entry fetches
 it, and when an L1 holds a copy, a COHERENT entry recalls every copy with Invalidate, the
 requester included. The request parks at the head of that entry's list and converts the entry to
-HASH when it replays. A later bucket that misses or is held by an L1 is served in the same way,
-but by a FILL or COHERENT entry taken from the free entries while the walk keeps its HASH entry.
-At most ``NUM_MSHRS`` - 1 entries are HASH at a time, so an entry is always left for such a
-fill. This departs from the specified design, in which the walk's own HASH entry performs the
-fill and the recall, and it does not yet build the rule of the interface specification, section
-8.7. A walk that reaches a bucket on which an older request is parked waits behind it like any
-request.
+HASH when it replays. From then on the walk's own entry serves every later bucket. It changes
+kind to FILL for a bucket that misses, to COHERENT for a bucket held by an L1, and to ALLOC for a
+new overflow bucket, and back to HASH for the pass, while a separate chain register keeps the
+chain lock on the head. The walk parks at the front of its own entry's list, ahead of the
+requests waiting on the chain, and those replay only after the walk has ended. Every request
+parked on the head line arrived after the walk took the chain lock, so the walk does not wait
+for them.
+
+The rule of the interface specification, section 8.7, is not built. A walk that reaches a bucket
+on which an older request is parked waits behind it. To keep such a wait from holding every
+entry, at most ``NUM_MSHRS`` - 1 entries hold walks at a time, and a new insert, upsert or delete
+that finds no such room parks on the resource list. The remaining entry is free for misses, so
+every entry can still hold a miss.
 
 A new overflow bucket is asked of the bank's allocation unit one cycle before the pass that
 needs it is decided. When the unit has no line left the operation answers TABLE_FULL. Otherwise
@@ -411,7 +417,8 @@ context table of eight entries from decide to the decision.
 
 The issue stage keeps a reservation table of data slots, answer slots and commit slots, shown
 below as offsets from issue, so no two operations meet on the data array, the response queue
-or the directory's commit count.
+or the directory's commit count. An atomic hit reads one beat, but an atomic holds both read
+slots because one that misses moves its dirty victim in two beats.
 
 .. list-table::
    :header-rows: 1
@@ -434,7 +441,7 @@ or the directory's commit count.
      - 9
      - 9
    * - Atomic
-     - 4 (read), 8 (write)
+     - 4, 5 (read), 8 (write)
      - 7
      - 3
 

@@ -256,6 +256,7 @@ module iv_bank
   // B3 decide
   // ===========================================================================
   logic           [NUM_MSHRS-1:0] lock_match;
+  logic           [NUM_MSHRS-1:0] chain_match;
   logic           [ NUM_WAYS-1:0] way_locked;
   logic                           way_owner_valid;
   logic           [   MSHR_W-1:0] way_owner;
@@ -328,6 +329,7 @@ module iv_bank
       .b3_hit         (b3_hit),
       .b3_hit_way     (b3_hit_way),
       .lock_match     (lock_match),
+      .chain_match    (chain_match),
       .way_locked     (way_locked),
       .way_owner_valid(way_owner_valid),
       .way_owner      (way_owner),
@@ -602,6 +604,7 @@ module iv_bank
       .cmd            (cmd),
       .b3_flit        (b3_flit),
       .lock_match     (lock_match),
+      .chain_match    (chain_match),
       .way_locked     (way_locked),
       .way_owner_valid(way_owner_valid),
       .way_owner      (way_owner),

@@ -41,6 +41,7 @@ module iv_bank_decide
 
     // transaction table, looked up with the B3 line
     input logic           [NUM_MSHRS-1:0] lock_match,
+    input logic           [NUM_MSHRS-1:0] chain_match,
     input logic           [ NUM_WAYS-1:0] way_locked,
     input logic                           way_owner_valid,
     input logic           [   MSHR_W-1:0] way_owner,
@@ -196,14 +197,19 @@ module iv_bank_decide
   // whatever it waits for, before any lock is considered. A head replayed by
   // its own entry passes that entry's lock.
   logic [NUM_MSHRS-1:0] lock_other;
+  logic [NUM_MSHRS-1:0] chain_other;
   logic                 locked;
   logic [   MSHR_W-1:0] lock_entry;
 
   always_comb begin
     lock_other = lock_match;
     if (b3_flit.token) lock_other[b3_flit.entry[$clog2(NUM_MSHRS)-1:0]] = 1'b0;
-    // a walk passes its own chain and bucket locks
+    // a walk passes its own chain and bucket locks, and no other request
+    // passes a chain lock
     if (own_walk) lock_other[b3_flit.walk.entry[$clog2(NUM_MSHRS)-1:0]] = 1'b0;
+    chain_other = chain_match;
+    if (own_walk) chain_other[b3_flit.walk.entry[$clog2(NUM_MSHRS)-1:0]] = 1'b0;
+    lock_other = lock_other | chain_other;
     lock_entry = '0;
     for (int e = NUM_MSHRS - 1; e >= 0; e--) begin
       if (lock_other[e]) lock_entry = MSHR_W'(e);
@@ -345,7 +351,9 @@ module iv_bank_decide
 
   assign lead_clear = is_lead && supported && !park_match && !locked;
   assign recall = lead_clear && b3_hit && hit_double;
-  assign hit_entry = reuse || free_valid;
+  // A walk serves every bucket, and every fill, recall or new bucket on the
+  // way, with its own HASH entry, which keeps the chain lock meanwhile.
+  assign hit_entry = own_walk || reuse || free_valid;
   assign clean_hit = lead_clear && b3_hit && !hit_double && dir_out.respond;
   assign passes = clean_hit && is_probe;
   assign atomic_go = clean_hit && is_atomic && hit_entry;
@@ -374,7 +382,7 @@ module iv_bank_decide
     result        = RES_OK;
     respond_data  = 1'b0;
     respond_write = 1'b0;
-    alloc_entry   = reuse ? b3_flit.entry : free_entry;
+    alloc_entry   = own_walk ? b3_flit.walk.entry : (reuse ? b3_flit.entry : free_entry);
 
     if (is_lead) begin
       if (!supported) begin
@@ -407,7 +415,7 @@ module iv_bank_decide
           action        = ACT_RESPOND;
           respond_data  = dir_out.with_data;
           respond_write = dir_out.take_data;
-        end else if (reuse || free_valid) begin
+        end else if (hit_entry) begin
           action = ACT_COHERENT;
         end else begin
           action  = ACT_PARK;
@@ -416,7 +424,7 @@ module iv_bank_decide
       end else if (is_release) begin
         // a stale write-back or evict of a line the cache no longer holds
         action = ACT_RESPOND;
-      end else if (wb_holds || (!reuse && !free_valid)) begin
+      end else if (wb_holds || !hit_entry) begin
         action  = ACT_PARK;
         park_to = '{kind: LIST_RES, index: '0};
       end else if (!victim_any) begin
@@ -475,14 +483,17 @@ module iv_bank_decide
     cmd.pop = is_req && b3_flit.replay && !stays;
     cmd.push = is_req && waits && !stays;
     cmd.push_new = is_req && waits && !b3_flit.replay;
+    cmd.push_front = own_walk && (action == ACT_COHERENT || action == ACT_FILL ||
+        action == ACT_ALLOC);
     cmd.release_list = is_req && b3_flit.replay && b3_flit.last_flit;
 
     cmd.alloc = (action == ACT_COHERENT) || (action == ACT_FILL) || (action == ACT_ATOMIC) ||
-        update_alloc || bucket_alloc;
+        update_go || bucket_alloc;
+    cmd.own = own_walk;
     cmd.entry = alloc_entry;
     if (action == ACT_FILL) cmd.kind = KIND_FILL;
     else if (action == ACT_ATOMIC) cmd.kind = KIND_ATOMIC;
-    else if (update_alloc) cmd.kind = KIND_HASH;
+    else if (update_go) cmd.kind = KIND_HASH;
     else if (bucket_alloc) cmd.kind = KIND_ALLOC;
     else cmd.kind = KIND_COHERENT;
     cmd.line = b3_flit.line;

@@ -119,7 +119,9 @@ module iv_bank_issue
 
   function automatic slots_t data_mask(req_class_e cls);
     unique case (cls)
-      CLS_ATOMIC: return slot(DATA_OFFSET) | slot(ATOMIC_WRITE_OFFSET);
+      // An atomic that misses moves a dirty victim in two beats, so it holds
+      // both read slots although a hit reads one beat.
+      CLS_ATOMIC: return slot(DATA_OFFSET) | slot(DATA_OFFSET + 1) | slot(ATOMIC_WRITE_OFFSET);
       CLS_UPDATE: return slot(DATA_OFFSET) | slot(DATA_OFFSET + 1) | slot(HASH_WRITE_OFFSET) |
           slot(HASH_WRITE_OFFSET + 1);
       default:    return slot(DATA_OFFSET) | slot(DATA_OFFSET + 1);

@@ -156,6 +156,7 @@ package iv_bank_pkg;
     list_id_t               to_list;
     logic                   new_slot;      // flit is written into a fresh slot
     logic                   push_new;      // push of a new flit, free of the victim
+    logic                   push_front;    // a walk parks ahead of its own entry's waiters
     logic [RB_W-1:0]        slot;          // its slot when already parked
     logic                   release_list;  // replayed message has passed
     logic                   stay;          // replayed head waits in place
@@ -180,6 +181,7 @@ package iv_bank_pkg;
     logic [MSHR_W-1:0]      pass_entry;
     logic [WAY_W-1:0]       pass_way;
     logic                   arm_later;     // a victim moves out before the job starts
+    logic                   own;           // a walk converts its own HASH entry
   } b3_cmd_t;
 
   // ---------------------------------------------------------------------------

@@ -20,6 +20,7 @@ module iv_mshr
     input  bank_flit_t                     b3_flit,
     /* verilator lint_on UNUSEDSIGNAL */
     output logic           [NUM_MSHRS-1:0] lock_match,
+    output logic           [NUM_MSHRS-1:0] chain_match,
     output logic           [ NUM_WAYS-1:0] way_locked,
     output logic                           way_owner_valid,
     output logic           [   MSHR_W-1:0] way_owner,
@@ -117,8 +118,11 @@ module iv_mshr
   logic           [  NUM_MSHRS-1:0] victim_valid;
   logic           [LINE_ADDR_W-1:0] victim_line   [NUM_MSHRS];
 
-  // A HASH entry's line is its chain lock, which locks no way. Its bucket
-  // pass lock holds one bucket and its way from decide to the rewrite.
+  // A walk's entry keeps the chain lock on the head line, which locks no way,
+  // while the entry serves one bucket at a time: as HASH under a bucket pass
+  // lock from decide to the rewrite, or as FILL, COHERENT or ALLOC.
+  logic           [  NUM_MSHRS-1:0] chain_valid;
+  logic           [LINE_ADDR_W-1:0] chain_line    [NUM_MSHRS];
   logic           [  NUM_MSHRS-1:0] pass_valid;
   logic           [LINE_ADDR_W-1:0] pass_line     [NUM_MSHRS];
   logic           [      SET_W-1:0] pass_set      [NUM_MSHRS];
@@ -186,6 +190,7 @@ module iv_mshr
       lock_match[e] = (locked[e] && ((line[e] == b3_flit.line) ||
           (victim_valid[e] && victim_line[e] == b3_flit.line))) ||
           (pass_valid[e] && pass_line[e] == b3_flit.line);
+      chain_match[e] = chain_valid[e] && chain_line[e] == b3_flit.line;
       if ((holds_way[e] && set[e] == query_set) || (pass_valid[e] && pass_set[e] == query_set))
       begin
         way_owner_valid = 1'b1;
@@ -205,7 +210,7 @@ module iv_mshr
   always_comb begin
     int hashing;
     hashing = 0;
-    for (int e = 0; e < NUM_MSHRS; e++) hashing += int'(valid[e] && kind[e] == KIND_HASH);
+    for (int e = 0; e < NUM_MSHRS; e++) hashing += int'(chain_valid[e]);
     hash_room = hashing < NUM_MSHRS - 1;
   end
 
@@ -221,8 +226,12 @@ module iv_mshr
   // ===========================================================================
   // Wait lists and replay buffer
   // ===========================================================================
+  // Requests waiting on a walk's chain lock replay only once the walk has
+  // ended, but the walk itself replays from the head of its own entry's list.
+  logic [NUM_MSHRS-1:0] walk_front;
+
   for (genvar e = 0; e < NUM_MSHRS; e++) begin : g_ready
-    assign lock_ready[e] = locked[e] && !busy[e];
+    assign lock_ready[e] = locked[e] && !busy[e] && (!chain_valid[e] || walk_front[e]);
     assign way_ready[e]  = !locked[e];
   end
 
@@ -239,6 +248,7 @@ module iv_mshr
       .query_line(b3_flit.line),
       .b3_line   (park_line),
       .b3_skip   (b3_flit.walk.hashing),
+      .b3_skip_all(b3_flit.walk.hashing && b3_flit.line == b3_flit.walk.head),
       .b3_skip_list('{kind: LIST_LOCK, index: b3_flit.walk.entry}),
       .park_match(park_match),
       .park_list (park_list),
@@ -265,7 +275,7 @@ module iv_mshr
   // itself stays until requests waiting for a way in its set have replayed.
   for (genvar e = 0; e < NUM_MSHRS; e++) begin : g_release
     assign release_lock[e]  = locked[e] && !busy[e] && lock_empty[e] && !lock_busy[e] &&
-        !lock_push[e];
+        !lock_push[e] && !chain_valid[e];
     assign release_entry[e] = valid[e] && (!locked[e] || release_lock[e]) && way_empty[e] &&
         !way_busy[e] && !way_push[e];
   end
@@ -475,6 +485,8 @@ module iv_mshr
       fill_error    <= '0;
       has_wb        <= '0;
       pass_valid    <= '0;
+      chain_valid   <= '0;
+      walk_front    <= '0;
       drain_issued  <= '0;
       snpwr_needed  <= '0;
       snpwr_issued  <= '0;
@@ -516,7 +528,10 @@ module iv_mshr
         drain_issued[cmd_entry]  <= 1'b0;
         snpwr_needed[cmd_entry]  <= 1'b0;
         snpwr_issued[cmd_entry]  <= 1'b0;
-      end else if (cmd.valid && cmd.consume_done) begin
+      end
+      // a walk may apply the outcome of another entry while it converts its own
+      if (cmd.valid && cmd.consume_done &&
+          !(cmd.alloc && cmd_entry == b3_flit.entry[ENTRY_BITS-1:0])) begin
         outcome_valid[b3_flit.entry[ENTRY_BITS-1:0]] <= 1'b0;
       end
 
@@ -566,6 +581,18 @@ module iv_mshr
         if (pass_end[e]) pass_valid[e] <= 1'b0;
       end
       if (cmd.valid && cmd.pass_lock) pass_valid[cmd.pass_entry[ENTRY_BITS-1:0]] <= 1'b1;
+      if (cmd.valid && cmd.alloc && cmd.kind == KIND_HASH && !cmd.own) begin
+        chain_valid[cmd_entry] <= 1'b1;
+      end
+      if (cmd.valid && cmd.pop && cmd.from_list.kind == LIST_LOCK && b3_flit.walk.hashing &&
+          cmd.from_list.index == b3_flit.walk.entry) begin
+        walk_front[cmd.from_list.index[ENTRY_BITS-1:0]] <= 1'b0;
+      end
+      if (cmd.valid && cmd.push && cmd.push_front && cmd.to_list.kind == LIST_LOCK) begin
+        walk_front[cmd.to_list.index[ENTRY_BITS-1:0]] <= 1'b1;
+      end
+      if (walk_done) chain_valid[walk_done_entry[ENTRY_BITS-1:0]] <= 1'b0;
+      if (walk_done_late) chain_valid[walk_done_late_entry[ENTRY_BITS-1:0]] <= 1'b0;
       if (walk_done) busy[walk_done_entry[ENTRY_BITS-1:0]] <= 1'b0;
       if (walk_done_late) busy[walk_done_late_entry[ENTRY_BITS-1:0]] <= 1'b0;
       if (drain_done) victim_valid[done_op_index] <= 1'b0;
@@ -574,8 +601,13 @@ module iv_mshr
 
   always_ff @(posedge clk) begin
     if (cmd.valid && cmd.alloc) begin
-      line[cmd_entry]        <= cmd.line;
+      // a walk back at HASH serves its head again, the bucket having its pass lock
+      line[cmd_entry]        <= (cmd.own && cmd.kind == KIND_HASH) ? chain_line[cmd_entry] :
+          cmd.line;
       victim_line[cmd_entry] <= cmd.victim_line;
+    end
+    if (cmd.valid && cmd.alloc && cmd.kind == KIND_HASH && !cmd.own) begin
+      chain_line[cmd_entry] <= cmd.line;
     end
     if (cmd.valid && cmd.pass_lock) begin
       pass_line[cmd.pass_entry[ENTRY_BITS-1:0]] <= cmd.line;

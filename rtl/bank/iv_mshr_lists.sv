@@ -24,8 +24,10 @@ module iv_mshr_lists
     // parks to link a new bucket)
     input  logic         [LINE_ADDR_W-1:0] query_line,
     input  logic         [LINE_ADDR_W-1:0] b3_line,
-    // a walk does not wait for the requests parked on its own entry
+    // a walk does not wait for the requests parked on its own entry, nor for
+    // any request parked on its head, which all came after it took the chain
     input  logic                           b3_skip,
+    input  logic                           b3_skip_all,
     input  list_id_t                       b3_skip_list,
     output logic                           park_match,
     output list_id_t                       park_list,
@@ -117,7 +119,7 @@ module iv_mshr_lists
   for (genvar i = 0; i < SLOT_DEPTH; i++) begin : g_match
     assign same_line[i] = slot_valid[i] && (slot_line[i] == query_line);
     assign ahead[i]     = same_line[i] && (!b3_replay || older[i][own_slot]) &&
-        !(b3_skip && slot_list[i] == b3_skip_list);
+        !(b3_skip && slot_list[i] == b3_skip_list) && !b3_skip_all;
     assign youngest[i]  = ahead[i] && ((ahead & older[i]) == '0);
   end
 
@@ -165,7 +167,7 @@ module iv_mshr_lists
     if (i < RB_SLOTS) begin : g_used
       assign push_onehot[i] = do_push && (push_slot == slot_t'(i));
       assign new_onehot[i] = rb_write && (free_slot == slot_t'(i));
-      assign tail_hit[i]    = do_push && slot_valid[i] && slot_tail[i] &&
+      assign tail_hit[i]    = do_push && !cmd.push_front && slot_valid[i] && slot_tail[i] &&
           (slot_list[i] == cmd.to_list);
     end else begin : g_unused
       assign push_onehot[i] = 1'b0;
@@ -192,6 +194,7 @@ module iv_mshr_lists
   list_id_t     rp_list_q;
   slot_t        read_slot;
   slot_t        grant_head;
+  slot_t        grant_front;
   iv_req_beat_t read_req;
   walk_t        read_walk;
 
@@ -219,6 +222,14 @@ module iv_mshr_lists
     grant_head = '0;
     for (int l = 0; l < NUM_LISTS; l++) begin
       if (grant[l]) grant_head = grant_head | head[l];
+    end
+  end
+
+  // the current head of the list a walk parks in front of
+  always_comb begin
+    grant_front = '0;
+    for (int l = 0; l < NUM_LISTS; l++) begin
+      if (push_select[l]) grant_front = grant_front | head[l];
     end
   end
 
@@ -259,9 +270,10 @@ module iv_mshr_lists
         if (!do_push) slot_valid[own_slot] <= 1'b0;
       end
 
-      // append at the tail of the target list
+      // append at the tail of the target list, or at its head for a walk
+      // that waits on its own entry
       for (int l = 0; l < NUM_LISTS; l++) begin
-        if (push_select[l] && !filled[l]) begin
+        if (push_select[l] && (!filled[l] || cmd.push_front)) begin
           head[l]   <= push_slot;
           filled[l] <= 1'b1;
         end
@@ -273,8 +285,9 @@ module iv_mshr_lists
         end
         if (push_onehot[i]) begin
           slot_valid[i] <= 1'b1;
-          slot_tail[i]  <= 1'b1;
+          slot_tail[i]  <= !(cmd.push_front && (push_select & filled) != '0);
           slot_list[i]  <= cmd.to_list;
+          if (cmd.push_front) slot_next[i] <= grant_front;
         end
       end
       for (int i = 0; i < RB_SLOTS; i++) begin

@@ -18,6 +18,8 @@ bind iv_mshr iv_mshr_chk #(
     .kind        (kind),
     .busy        (busy),
     .pass_valid  (pass_valid),
+    .chain_valid (chain_valid),
+    .chain_line  (chain_line),
     .pass_line   (pass_line),
     .pass_set    (pass_set),
     .pass_way    (pass_way),

@@ -24,6 +24,8 @@ module iv_mshr_chk
     input entry_kind_e               kind        [NUM_MSHRS],
     input logic    [  NUM_MSHRS-1:0] busy,
     input logic    [  NUM_MSHRS-1:0] pass_valid,
+    input logic    [  NUM_MSHRS-1:0] chain_valid,
+    input logic    [LINE_ADDR_W-1:0] chain_line  [NUM_MSHRS],
     input logic    [LINE_ADDR_W-1:0] pass_line   [NUM_MSHRS],
     input logic    [      SET_W-1:0] pass_set    [NUM_MSHRS],
     input logic    [      WAY_W-1:0] pass_way    [NUM_MSHRS],
@@ -94,7 +96,7 @@ module iv_mshr_chk
 
   for (genvar e = 0; e < NUM_MSHRS; e++) begin : g_held
     assign line_held[e]  = locked[e] && kind[e] != KIND_HASH;
-    assign chain_held[e] = locked[e] && kind[e] == KIND_HASH;
+    assign chain_held[e] = chain_valid[e];
   end
 
   always_comb begin
@@ -122,7 +124,9 @@ module iv_mshr_chk
           if (pass_valid[e] && pass_valid[f] && pass_line[e] == pass_line[f]) begin
             lock_conflict = 1'b1;
           end
-          if (chain_held[e] && chain_held[f] && line[e] == line[f]) chain_conflict = 1'b1;
+          if (chain_held[e] && chain_held[f] && chain_line[e] == chain_line[f]) begin
+            chain_conflict = 1'b1;
+          end
           if (line_held[e] && line_held[f] && set[e] == set[f] && way[e] == way[f]) begin
             way_conflict = 1'b1;
           end
@@ -158,7 +162,7 @@ module iv_mshr_chk
 
   always_comb begin
     hashing = 0;
-    for (int e = 0; e < NUM_MSHRS; e++) hashing += int'(valid[e] && kind[e] == KIND_HASH);
+    for (int e = 0; e < NUM_MSHRS; e++) hashing += int'(chain_valid[e]);
   end
 
   a_walks_leave_an_entry :
@@ -173,11 +177,17 @@ module iv_mshr_chk
   // an entry in use is only converted by the head of its own lock list
   a_alloc_free_entry :
   assert property (@(posedge clk) disable iff (!active)
-      cmd.valid && cmd.alloc && valid[cmd.entry[$clog2(
+      cmd.valid && cmd.alloc && !cmd.own && valid[cmd.entry[$clog2(
       NUM_MSHRS
   )-1:0]] |-> locked[cmd.entry[$clog2(
       NUM_MSHRS
   )-1:0]] && cmd.from_list.kind == LIST_LOCK && cmd.from_list.index == cmd.entry);
+
+  // a walk converts only the entry that holds its chain lock
+  a_own_entry_holds_chain :
+  assert property (@(posedge clk) disable iff (!active)
+      cmd.valid && cmd.alloc && cmd.own |-> valid[cmd.entry[$clog2(NUM_MSHRS)-1:0]] &&
+      chain_valid[cmd.entry[$clog2(NUM_MSHRS)-1:0]]);
 
   // ---------------------------------------------------------------------------
   // Wait lists well formed

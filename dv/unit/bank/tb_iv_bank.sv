@@ -735,7 +735,7 @@ module tb_iv_bank
       if (dut.u_decide.cmd.valid && dut.u_decide.cmd.alloc && dut.b3_flit.walk.hashing) begin
         if (dut.u_decide.cmd.kind == iv_bank_pkg::KIND_FILL) cov_walk_fill++;
         else if (dut.u_decide.cmd.kind == iv_bank_pkg::KIND_ALLOC) cov_new_bucket++;
-        else cov_walk_snoop++;
+        else if (dut.u_decide.cmd.kind == iv_bank_pkg::KIND_COHERENT) cov_walk_snoop++;
       end
       if (dut.u_decide.cmd.push) begin
         case (dut.u_decide.cmd.to_list.kind)
