@@ -511,6 +511,8 @@ module iv_bank
   logic [   DCODE_W-1:0] hash_late_code;
   logic                  pass_clear;
   logic [    MSHR_W-1:0] pass_clear_entry;
+  logic                  keep_set;
+  logic [LINE_ADDR_W-1:0] keep_line;
   logic                  walk_done;
   logic [    MSHR_W-1:0] walk_done_entry;
   logic                  walk_done_late;
@@ -554,6 +556,8 @@ module iv_bank
       .late_code   (hash_late_code),
       .pass_clear  (pass_clear),
       .pass_clear_entry(pass_clear_entry),
+      .keep_set    (keep_set),
+      .keep_line   (keep_line),
       .walk_done   (walk_done),
       .walk_done_entry(walk_done_entry),
       .walk_done_late(walk_done_late),
@@ -635,6 +639,8 @@ module iv_bank
       .rmw_entry      (rmw_entry),
       .pass_clear     (pass_clear),
       .pass_clear_entry(pass_clear_entry),
+      .keep_set       (keep_set),
+      .keep_line_in   (keep_line),
       .walk_done      (walk_done),
       .walk_done_entry(walk_done_entry),
       .walk_done_late (walk_done_late),

@@ -134,8 +134,19 @@ module iv_bank_atomic
   assign sum_high0 = a1_old[WORD_W-1:HALF_W] + a1_ctx.operand[WORD_W-1:HALF_W];
   assign sum_high1 = a1_old[WORD_W-1:HALF_W] + a1_ctx.operand[WORD_W-1:HALF_W] + HALF_W'(1);
   assign sum = {sum_low[HALF_W] ? sum_high1 : sum_high0, sum_low[HALF_W-1:0]};
-  assign signed_less = $signed(a1_old) < $signed(a1_ctx.operand);
-  assign unsigned_less = a1_old < a1_ctx.operand;
+  // The compares are split into halves like the add: the upper halves decide
+  // unless they are equal, and the sign only changes the upper compare.
+  logic high_less_u;
+  logic high_less_s;
+  logic high_equal;
+  logic low_less;
+
+  assign high_less_u = a1_old[WORD_W-1:HALF_W] < a1_ctx.operand[WORD_W-1:HALF_W];
+  assign high_less_s = $signed(a1_old[WORD_W-1:HALF_W]) < $signed(a1_ctx.operand[WORD_W-1:HALF_W]);
+  assign high_equal = a1_old[WORD_W-1:HALF_W] == a1_ctx.operand[WORD_W-1:HALF_W];
+  assign low_less = a1_old[HALF_W-1:0] < a1_ctx.operand[HALF_W-1:0];
+  assign signed_less = high_less_s || (high_equal && low_less);
+  assign unsigned_less = high_less_u || (high_equal && low_less);
   assign equal = (a1_old == a1_ctx.compare);
 
   always_comb begin

@@ -346,10 +346,12 @@ module iv_bank_decide
   logic                    update_go;
   logic                    update_alloc;
   logic                    counted;
+  logic                    arrival;
+  logic                    held;
   logic                    bucket_alloc;
   logic                    alloc_miss;
 
-  assign lead_clear = is_lead && supported && !park_match && !locked;
+  assign lead_clear = is_lead && supported && !park_match && !locked && !held;
   assign recall = lead_clear && b3_hit && hit_double;
   // A walk serves every bucket, and every fill, recall or new bucket on the
   // way, with its own HASH entry, which keeps the chain lock meanwhile.
@@ -360,11 +362,30 @@ module iv_bank_decide
   // An update takes a HASH entry at its first bucket and keeps it to the end.
   // One entry always stays outside HASH use, so fills that walks wait for
   // can always be served.
-  // Inserts and upserts are held near the end of the overflow region until
-  // every older one has finished, so allocation follows acceptance order.
+  // An insert or upsert is counted as unfinished at its first decide, whatever
+  // it then waits for, unless it is held there because the free overflow
+  // lines do not exceed the older unfinished ones. Allocation and TABLE_FULL
+  // then follow acceptance order.
   assign counted = (req.opcode == OP_INSERT) || (req.opcode == OP_UPSERT_ADD);
-  assign update_alloc = clean_hit && is_update && !own_walk && hit_entry && hash_room &&
-      !(counted && alloc_hold);
+  // Once one is held, later ones of the table are held behind it, so none is
+  // counted ahead of an older one.
+  logic [NUM_TABLES-1:0][MSHR_W+RB_W:0] held_count;
+  logic                                  table_waits;
+
+  assign table_waits = held_count[req.table_id] != '0;
+  assign arrival = is_lead && supported && counted && !b3_flit.walk.counted;
+  assign held = arrival && (alloc_hold || (table_waits && !b3_flit.walk.waited));
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      held_count <= '0;
+    end else if (held && !b3_flit.walk.waited) begin
+      held_count[req.table_id] <= held_count[req.table_id] + 1'b1;
+    end else if (arrival && !held && b3_flit.walk.waited) begin
+      held_count[req.table_id] <= held_count[req.table_id] - 1'b1;
+    end
+  end
+  assign update_alloc = clean_hit && is_update && !own_walk && hit_entry && hash_room && !held;
   assign update_go = update_alloc || (clean_hit && is_update && own_walk && !alloc_step);
   assign bucket_alloc = (action == ACT_ALLOC);
   assign alloc_miss = bucket_alloc && !b3_hit;
@@ -388,6 +409,9 @@ module iv_bank_decide
       if (!supported) begin
         action = ACT_RESPOND;
         result = RES_ERROR;
+      end else if (held) begin
+        action  = ACT_PARK;
+        park_to = '{kind: LIST_HOLD, index: '0};
       end else if (park_match) begin
         action  = ACT_PARK;
         park_to = park_list;
@@ -409,8 +433,10 @@ module iv_bank_decide
           action  = (hit_entry && image_room) ? ACT_ALLOC : ACT_PARK;
           park_to = '{kind: LIST_RES, index: '0};
         end else if (dir_out.respond && is_update) begin
+          // an update with no room for another walk waits for a walk to end
           action  = update_go ? ACT_UPDATE : ACT_PARK;
-          park_to = '{kind: LIST_RES, index: '0};
+          park_to = (hit_entry && !hash_room) ? '{kind: LIST_HOLD, index: '0} :
+              '{kind: LIST_RES, index: '0};
         end else if (dir_out.respond) begin
           action        = ACT_RESPOND;
           respond_data  = dir_out.with_data;
@@ -469,8 +495,11 @@ module iv_bank_decide
   assign requeue = (action == ACT_PARK) && park_match && b3_flit.replay &&
       (park_list == b3_flit.list);
   // a follower repeats exactly what its first flit did
+  // The resource list is served from its head, so a head that must wait
+  // again goes to the tail, behind requests that the freed resource may suit.
   assign stays   = b3_flit.follower ? prev_stay :
-      (waits && b3_flit.replay && (wait_list == b3_flit.list) && !requeue);
+      (waits && b3_flit.replay && (wait_list == b3_flit.list) && !requeue &&
+      (wait_list.kind != LIST_RES));
 
   always_comb begin
     cmd = '0;
@@ -479,6 +508,7 @@ module iv_bank_decide
     cmd.to_list = wait_list;
     cmd.slot = b3_flit.slot;
     cmd.new_slot = !b3_flit.replay;
+    cmd.slot_valid_replay = b3_flit.replay;
     cmd.stay = is_req && stays;
     cmd.pop = is_req && b3_flit.replay && !stays;
     cmd.push = is_req && waits && !stays;
@@ -642,6 +672,7 @@ module iv_bank_decide
       launch_walk.hashing    = 1'b1;
       launch_walk.entry      = alloc_entry;
       launch_walk.head       = b3_flit.line;
+      launch_walk.counted    = b3_flit.walk.counted || arrival;
     end
   end
 
@@ -650,6 +681,8 @@ module iv_bank_decide
   always_comb begin
     park_req  = req;
     park_walk = b3_flit.walk;
+    if (arrival && !held) park_walk.counted = 1'b1;
+    if (held) park_walk.waited = 1'b1;
     park_line = b3_flit.line;
     if (bucket_alloc) begin
       park_req.line  = b3_flit.walk.other;
@@ -661,7 +694,7 @@ module iv_bank_decide
 
   assign image_valid = bucket_alloc;
   assign image_entry = alloc_entry;
-  assign start_valid = update_alloc && counted;
+  assign start_valid = arrival && !held;
   assign start_table = req.table_id;
   assign check_table = req.table_id;
   assign atomic_launch = atomic_go;

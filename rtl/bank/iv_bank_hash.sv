@@ -62,6 +62,8 @@ module iv_bank_hash
     // pass lock release and the end of a walk
     output logic              pass_clear,
     output logic [MSHR_W-1:0] pass_clear_entry,
+    output logic                   keep_set,
+    output logic [LINE_ADDR_W-1:0] keep_line,
     output logic              walk_done,
     output logic [MSHR_W-1:0] walk_done_entry,
     output logic              walk_done_late,
@@ -222,8 +224,7 @@ module iv_bank_hash
   assign early_tag    = hash_if.early_tag;
   assign alloc_valid  = hash_if.early_new;
   assign alloc_table  = ctx_req[early_tag[CTX_W-1:0]].table_id;
-  assign finish_valid = dec_done && dec_update &&
-      (dec_req.opcode == OP_INSERT || dec_req.opcode == OP_UPSERT_ADD);
+  assign finish_valid = dec_done && ctx_walk[dec_tag].counted;
   assign finish_table = dec_req.table_id;
 
   // the answer arrives with the decision
@@ -311,6 +312,13 @@ module iv_bank_hash
   // The pass lock ends when the pass is decided, or with the rewrite, which
   // also ends the walk.
   assign pass_clear           = dec_next && dec_update;
+
+  // The bucket that holds the first free slot, and a tail that a new bucket
+  // will be linked to, stay locked by line until the walk writes them, so no
+  // later request to them takes effect before the update.
+  assign keep_set  = dec_next && dec_update && (dec_new ||
+      (hash_if.dec.free_valid && !ctx_walk[dec_tag].free_valid));
+  assign keep_line = dec_new ? hash_if.dec.line : hash_if.dec.free_line;
   assign pass_clear_entry     = ctx_walk[dec_tag].entry;
   assign walk_done            = dec_done && dec_update && !dec_write;
   assign walk_done_entry      = ctx_walk[dec_tag].entry;

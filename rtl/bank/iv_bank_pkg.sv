@@ -53,7 +53,8 @@ package iv_bank_pkg;
   typedef enum logic [1:0] {
     LIST_LOCK = 2'd0,  // waiters on an entry's line lock
     LIST_WAY  = 2'd1,  // waiters for a free way in the entry's set
-    LIST_RES  = 2'd2   // waiters for a free entry or write-back slot
+    LIST_RES  = 2'd2,  // waiters for a free entry or write-back slot
+    LIST_HOLD = 2'd3   // updates waiting for older ones to finish, in arrival order
   } list_kind_e;
 
   typedef struct packed {
@@ -109,6 +110,8 @@ package iv_bank_pkg;
   } walk_step_e;
 
   typedef struct packed {
+    logic                   counted;     // an insert or upsert counted as unfinished
+    logic                   waited;      // held at its arrival, not counted yet
     logic                   hashing;     // holds a HASH entry and its chain lock
     logic [MSHR_W-1:0]      entry;
     logic [LINE_ADDR_W-1:0] head;
@@ -155,6 +158,7 @@ package iv_bank_pkg;
     logic                   push;          // flit parks at the tail of to_list
     list_id_t               to_list;
     logic                   new_slot;      // flit is written into a fresh slot
+    logic                   slot_valid_replay;  // flit came from its own replay slot
     logic                   push_new;      // push of a new flit, free of the victim
     logic                   push_front;    // a walk parks ahead of its own entry's waiters
     logic [RB_W-1:0]        slot;          // its slot when already parked

@@ -62,6 +62,8 @@ module iv_mshr
     // bucket pass locks and the end of a walk
     input  logic                           pass_clear,
     input  logic           [   MSHR_W-1:0] pass_clear_entry,
+    input  logic                           keep_set,
+    input  logic           [LINE_ADDR_W-1:0] keep_line_in,
     input  logic                           walk_done,
     input  logic           [   MSHR_W-1:0] walk_done_entry,
     input  logic                           walk_done_late,
@@ -123,6 +125,8 @@ module iv_mshr
   // lock from decide to the rewrite, or as FILL, COHERENT or ALLOC.
   logic           [  NUM_MSHRS-1:0] chain_valid;
   logic           [LINE_ADDR_W-1:0] chain_line    [NUM_MSHRS];
+  logic           [  NUM_MSHRS-1:0] keep_valid;
+  logic           [LINE_ADDR_W-1:0] keep_line     [NUM_MSHRS];
   logic           [  NUM_MSHRS-1:0] pass_valid;
   logic           [LINE_ADDR_W-1:0] pass_line     [NUM_MSHRS];
   logic           [      SET_W-1:0] pass_set      [NUM_MSHRS];
@@ -190,7 +194,8 @@ module iv_mshr
       lock_match[e] = (locked[e] && ((line[e] == b3_flit.line) ||
           (victim_valid[e] && victim_line[e] == b3_flit.line))) ||
           (pass_valid[e] && pass_line[e] == b3_flit.line);
-      chain_match[e] = chain_valid[e] && chain_line[e] == b3_flit.line;
+      chain_match[e] = (chain_valid[e] && chain_line[e] == b3_flit.line) ||
+          (keep_valid[e] && keep_line[e] == b3_flit.line);
       if ((holds_way[e] && set[e] == query_set) || (pass_valid[e] && pass_set[e] == query_set))
       begin
         way_owner_valid = 1'b1;
@@ -253,6 +258,7 @@ module iv_mshr
       .park_match(park_match),
       .park_list (park_list),
       .res_event (res_event),
+      .hold_event(walk_done || walk_done_late),
       .lock_ready(lock_ready),
       .way_ready (way_ready),
       .way_wake  (way_wake),
@@ -280,7 +286,8 @@ module iv_mshr
         !way_busy[e] && !way_push[e];
   end
 
-  assign res_event = (|release_entry) || wb_freed;
+  // The end of a walk also frees room for walks and for held inserts.
+  assign res_event = (|release_entry) || wb_freed || walk_done || walk_done_late;
 
   // Requests waiting for a way park on the list of one locked entry of their
   // set, but any lock released in that set may free the way they need.
@@ -486,6 +493,7 @@ module iv_mshr
       has_wb        <= '0;
       pass_valid    <= '0;
       chain_valid   <= '0;
+      keep_valid    <= '0;
       walk_front    <= '0;
       drain_issued  <= '0;
       snpwr_needed  <= '0;
@@ -591,6 +599,9 @@ module iv_mshr
       if (cmd.valid && cmd.push && cmd.push_front && cmd.to_list.kind == LIST_LOCK) begin
         walk_front[cmd.to_list.index[ENTRY_BITS-1:0]] <= 1'b1;
       end
+      if (keep_set) keep_valid[pass_clear_entry[ENTRY_BITS-1:0]] <= 1'b1;
+      if (walk_done) keep_valid[walk_done_entry[ENTRY_BITS-1:0]] <= 1'b0;
+      if (walk_done_late) keep_valid[walk_done_late_entry[ENTRY_BITS-1:0]] <= 1'b0;
       if (walk_done) chain_valid[walk_done_entry[ENTRY_BITS-1:0]] <= 1'b0;
       if (walk_done_late) chain_valid[walk_done_late_entry[ENTRY_BITS-1:0]] <= 1'b0;
       if (walk_done) busy[walk_done_entry[ENTRY_BITS-1:0]] <= 1'b0;
@@ -609,6 +620,7 @@ module iv_mshr
     if (cmd.valid && cmd.alloc && cmd.kind == KIND_HASH && !cmd.own) begin
       chain_line[cmd_entry] <= cmd.line;
     end
+    if (keep_set) keep_line[pass_clear_entry[ENTRY_BITS-1:0]] <= keep_line_in;
     if (cmd.valid && cmd.pass_lock) begin
       pass_line[cmd.pass_entry[ENTRY_BITS-1:0]] <= cmd.line;
       pass_set[cmd.pass_entry[ENTRY_BITS-1:0]]  <= cmd.set;

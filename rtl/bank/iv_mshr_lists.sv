@@ -34,6 +34,7 @@ module iv_mshr_lists
 
     // list state for the transaction table
     input  logic                 res_event,
+    input  logic                 hold_event,
     input  logic [NUM_MSHRS-1:0] lock_ready,
     input  logic [NUM_MSHRS-1:0] way_ready,
     input  logic [NUM_MSHRS-1:0] way_wake,
@@ -51,8 +52,9 @@ module iv_mshr_lists
     input  logic       rp_take
 );
 
-  localparam int NUM_LISTS = 2 * NUM_MSHRS + 1;
+  localparam int NUM_LISTS = 2 * NUM_MSHRS + 2;
   localparam int RES_LIST = 2 * NUM_MSHRS;
+  localparam int HOLD_LIST = 2 * NUM_MSHRS + 1;
   localparam int SLOT_BITS = $clog2(RB_SLOTS);
   localparam int SLOT_DEPTH = 1 << SLOT_BITS;
 
@@ -68,6 +70,7 @@ module iv_mshr_lists
     case (id.kind)
       LIST_LOCK: for (int e = 0; e < NUM_MSHRS; e++) select[e] = (id.index == MSHR_W'(e));
       LIST_WAY:  for (int e = 0; e < NUM_MSHRS; e++) select[NUM_MSHRS+e] = (id.index == MSHR_W'(e));
+      LIST_HOLD: select[HOLD_LIST] = 1'b1;
       default:   select[RES_LIST] = 1'b1;
     endcase
     return select;
@@ -81,6 +84,7 @@ module iv_mshr_lists
       if (select[NUM_MSHRS+e]) id = '{kind: LIST_WAY, index: MSHR_W'(e)};
     end
     if (select[RES_LIST]) id = '{kind: LIST_RES, index: '0};
+    if (select[HOLD_LIST]) id = '{kind: LIST_HOLD, index: '0};
     return id;
   endfunction
 
@@ -101,6 +105,7 @@ module iv_mshr_lists
   list_set_t                   filled;
   list_set_t                   inflight;
   logic                        res_armed;
+  logic                        hold_armed;
   logic      [  NUM_MSHRS-1:0] way_armed;
 
   // ===========================================================================
@@ -142,6 +147,8 @@ module iv_mshr_lists
   slot_t                      free_slot;
   slot_t                      push_slot;
   logic                       rb_write;
+  logic                       rb_restore;
+  logic                       rb_store;
   logic      [SLOT_DEPTH-1:0] push_onehot;
   logic      [SLOT_DEPTH-1:0] new_onehot;
   logic      [SLOT_DEPTH-1:0] tail_hit;
@@ -160,6 +167,10 @@ module iv_mshr_lists
   assign push_select = do_push ? list_select(cmd.to_list) : '0;
   assign push_slot   = cmd.new_slot ? free_slot : own_slot;
   assign rb_write    = cmd.valid && cmd.push_new;
+  // A replayed flit that parks again rewrites its slot, because its walk
+  // state may have moved on.
+  assign rb_restore  = cmd.valid && cmd.slot_valid_replay && (cmd.push || cmd.stay);
+  assign rb_store    = rb_write || rb_restore;
   assign own_tail    = slot_tail[own_slot];
 
   // The slot that is the tail of the target list takes the new link.
@@ -206,6 +217,7 @@ module iv_mshr_lists
           (way_ready[e] || way_armed[e]);
     end
     eligible[RES_LIST] = filled[RES_LIST] && !inflight[RES_LIST] && res_armed;
+    eligible[HOLD_LIST] = filled[HOLD_LIST] && !inflight[HOLD_LIST] && hold_armed;
   end
 
   iv_rr_arb #(
@@ -249,6 +261,7 @@ module iv_mshr_lists
       filled     <= '0;
       inflight   <= '0;
       res_armed  <= 1'b0;
+      hold_armed <= 1'b0;
       way_armed  <= '0;
       rb_free    <= (RB_W + 1)'(RB_SLOTS);
       for (int l = 0; l < NUM_LISTS; l++) head[l] <= '0;
@@ -263,8 +276,9 @@ module iv_mshr_lists
       if (do_pop) begin
         for (int l = 0; l < NUM_LISTS; l++) begin
           if (pop_select[l]) begin
-            if (own_tail) filled[l] <= 1'b0;
-            else head[l] <= slot_next[own_slot];
+            // a sole member that parks again on its own list stays in it
+            if (own_tail && !push_select[l]) filled[l] <= 1'b0;
+            else if (!own_tail) head[l] <= slot_next[own_slot];
           end
         end
         if (!do_push) slot_valid[own_slot] <= 1'b0;
@@ -302,7 +316,11 @@ module iv_mshr_lists
           (launch ? grant : '0);
 
       // the resource list replays once per freed resource or departure
-      if (res_event || res_pop) res_armed <= 1'b1;
+      // A head that parks again goes to the tail and lets the next one try.
+      if (res_event || (res_pop && !(own_tail && push_select[RES_LIST]))) res_armed <= 1'b1;
+      // the hold list replays its head once per finished walk or departure
+      if (hold_event || (do_pop && pop_select[HOLD_LIST])) hold_armed <= 1'b1;
+      else if (launch && grant[HOLD_LIST]) hold_armed <= 1'b0;
       else if (launch && grant[RES_LIST]) res_armed <= 1'b0;
 
       // a way list also replays once per lock released in its set
@@ -317,6 +335,7 @@ module iv_mshr_lists
     if (i < RB_SLOTS) begin : g_used
       always_ff @(posedge clk) begin
         if (new_onehot[i]) slot_line[i] <= b3_line;
+        if (rb_restore && own_slot == slot_t'(i)) slot_line[i] <= b3_line;
       end
     end else begin : g_unused
       assign slot_line[i] = '0;
@@ -334,7 +353,7 @@ module iv_mshr_lists
       .re   (launch || launch_follower),
       .raddr(read_slot),
       .rdata({read_walk, read_req}),
-      .we   (rb_write),
+      .we   (rb_store),
       .waddr(push_slot),
       .wdata({b3_walk, b3_req})
   );

@@ -767,7 +767,7 @@ module tb_iv_bank
           dut.u_mshr.job_armed[e], dut.u_mshr.job_pending[e], dut.u_mshr.job_active[e],
           dut.u_mshr.drain_issued[e]);
     end
-    for (int l = 0; l < 2 * NUM_MSHRS + 1; l++) begin
+    for (int l = 0; l < 2 * NUM_MSHRS + 2; l++) begin
       $display("list %0d: filled %0d head %0d inflight %0d", l, dut.u_mshr.u_lists.filled[l],
                dut.u_mshr.u_lists.head[l], dut.u_mshr.u_lists.inflight[l]);
     end
