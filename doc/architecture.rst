@@ -256,6 +256,11 @@ time, and the lock is released when the list is empty and no replay of it is in 
 request that joins a prefetch fill raises the fill to demand priority in the bank and in the
 memory unit.
 
+The resource list is served from its head. A head that must wait again goes to the tail, so
+one waiter cannot keep a freed entry or write-back slot from the requests behind it. Requests
+to one line keep their order on it, because each still waits behind the older parked request to
+its line.
+
 A request that needs a victim way when every way of its set is pinned or locked waits on a
 separate list per set. This list never delays the release of a lock. When a way of the set is
 unlocked, the set's waiters replay in arrival order. The way-wait list per set replaces the
@@ -286,10 +291,14 @@ requests waiting on the chain, and those replay only after the walk has ended. E
 parked on the head line arrived after the walk took the chain lock, so the walk does not wait
 for them.
 
+The bucket that holds the first free slot, and a tail that a new bucket will be linked to, stay
+locked by line address from the pass that finds them until the walk writes them, so no later
+request to them takes effect before the update. Like the chain lock, this lock holds no way.
+
 The rule of the interface specification, section 8.7, is not built. A walk that reaches a bucket
 on which an older request is parked waits behind it. To keep such a wait from holding every
 entry, at most ``NUM_MSHRS`` - 1 entries hold walks at a time, and a new insert, upsert or delete
-that finds no such room parks on the resource list. The remaining entry is free for misses, so
+that finds no such room waits on the hold list. The remaining entry is free for misses, so
 every entry can still hold a miss.
 
 A new overflow bucket is asked of the bank's allocation unit one cycle before the pass that
@@ -299,7 +308,10 @@ whole bucket image into the entry's fill buffer. No memory read is sent. The wal
 entry as the pass that links the tail. The drain writes the bucket into the array, dirty, and
 the walk then rewrites the tail's ``NEXT`` under a new pass lock. While a table's free overflow
 lines in a bank do not exceed its unfinished inserts and upserts there, a new insert or upsert
-parks on the resource list before it takes its HASH entry, and replays when an entry is freed.
+is held. An insert or upsert counts as unfinished from its first decide stage, whatever it then
+waits for, until it answers. A held one is not counted, waits on the hold list, and every later
+one of its table is held behind it, so none is counted ahead of an older one. The hold list
+replays its head, in arrival order, when a walk ends or its previous head leaves.
 
 A Probe takes no entry. It waits behind any chain lock, pass lock, line lock or parked request
 on its bucket, is recalled from an L1 owner with Downgrade through a COHERENT entry, and takes a
@@ -470,7 +482,8 @@ because each pass uses two data slots.
 
 An atomic reads the beat that holds its word at issue plus 4. The word, its poison flag and the
 other three words of the beat are registered at issue plus 5, the ALU has the cycle at issue plus
-6 to itself, and the answer leaves at issue plus 7. The beat is encoded and written back whole at
+6 to itself, and the answer leaves at issue plus 7. The 64-bit compares are split into 32-bit
+halves like the add. The beat is encoded and written back whole at
 issue plus 8, because the data array has no write mask. Words of the beat that were poisoned are
 written with the poison pattern again. A poisoned target word answers POISON with old value zero
 and is not written, and a failed CAS writes nothing. The 64-bit add is split into two 32-bit
