@@ -259,6 +259,7 @@ module iv_bank
   // B3 decide
   // ===========================================================================
   logic           [NUM_MSHRS-1:0] lock_match;
+  logic           [NUM_MSHRS-1:0] chain_match;
   logic           [ NUM_WAYS-1:0] way_locked;
   logic                           way_owner_valid;
   logic           [   MSHR_W-1:0] way_owner;
@@ -332,6 +333,7 @@ module iv_bank
       .b3_hit         (b3_hit),
       .b3_hit_way     (b3_hit_way),
       .lock_match     (lock_match),
+      .chain_match    (chain_match),
       .way_locked     (way_locked),
       .way_owner_valid(way_owner_valid),
       .way_owner      (way_owner),
@@ -514,6 +516,8 @@ module iv_bank
   logic [   DCODE_W-1:0] hash_late_code;
   logic                  pass_clear;
   logic [    MSHR_W-1:0] pass_clear_entry;
+  logic                  keep_set;
+  logic [LINE_ADDR_W-1:0] keep_line;
   logic                  walk_done;
   logic [    MSHR_W-1:0] walk_done_entry;
   logic                  walk_done_late;
@@ -557,6 +561,8 @@ module iv_bank
       .late_code   (hash_late_code),
       .pass_clear  (pass_clear),
       .pass_clear_entry(pass_clear_entry),
+      .keep_set    (keep_set),
+      .keep_line   (keep_line),
       .walk_done   (walk_done),
       .walk_done_entry(walk_done_entry),
       .walk_done_late(walk_done_late),
@@ -607,6 +613,7 @@ module iv_bank
       .cmd            (cmd),
       .b3_flit        (b3_flit),
       .lock_match     (lock_match),
+      .chain_match    (chain_match),
       .way_locked     (way_locked),
       .way_owner_valid(way_owner_valid),
       .way_owner      (way_owner),
@@ -638,6 +645,8 @@ module iv_bank
       .rmw_entry      (rmw_entry),
       .pass_clear     (pass_clear),
       .pass_clear_entry(pass_clear_entry),
+      .keep_set       (keep_set),
+      .keep_line_in   (keep_line),
       .walk_done      (walk_done),
       .walk_done_entry(walk_done_entry),
       .walk_done_late (walk_done_late),

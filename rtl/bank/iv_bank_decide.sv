@@ -41,6 +41,7 @@ module iv_bank_decide
 
     // transaction table, looked up with the B3 line
     input logic           [NUM_MSHRS-1:0] lock_match,
+    input logic           [NUM_MSHRS-1:0] chain_match,
     input logic           [ NUM_WAYS-1:0] way_locked,
     input logic                           way_owner_valid,
     input logic           [   MSHR_W-1:0] way_owner,
@@ -197,14 +198,19 @@ module iv_bank_decide
   // whatever it waits for, before any lock is considered. A head replayed by
   // its own entry passes that entry's lock.
   logic [NUM_MSHRS-1:0] lock_other;
+  logic [NUM_MSHRS-1:0] chain_other;
   logic                 locked;
   logic [   MSHR_W-1:0] lock_entry;
 
   always_comb begin
     lock_other = lock_match;
     if (b3_flit.token) lock_other[b3_flit.entry[$clog2(NUM_MSHRS)-1:0]] = 1'b0;
-    // a walk passes its own chain and bucket locks
+    // a walk passes its own chain and bucket locks, and no other request
+    // passes a chain lock
     if (own_walk) lock_other[b3_flit.walk.entry[$clog2(NUM_MSHRS)-1:0]] = 1'b0;
+    chain_other = chain_match;
+    if (own_walk) chain_other[b3_flit.walk.entry[$clog2(NUM_MSHRS)-1:0]] = 1'b0;
+    lock_other = lock_other | chain_other;
     lock_entry = '0;
     for (int e = NUM_MSHRS - 1; e >= 0; e--) begin
       if (lock_other[e]) lock_entry = MSHR_W'(e);
@@ -353,23 +359,46 @@ module iv_bank_decide
   logic                    update_go;
   logic                    update_alloc;
   logic                    counted;
+  logic                    arrival;
+  logic                    held;
   logic                    bucket_alloc;
   logic                    alloc_miss;
 
-  assign lead_clear = is_lead && supported && !park_match && !locked;
+  assign lead_clear = is_lead && supported && !park_match && !locked && !held;
   assign recall = lead_clear && b3_hit && hit_double;
-  assign hit_entry = reuse || free_valid;
+  // A walk serves every bucket, and every fill, recall or new bucket on the
+  // way, with its own HASH entry, which keeps the chain lock meanwhile.
+  assign hit_entry = own_walk || reuse || free_valid;
   assign clean_hit = lead_clear && b3_hit && !hit_double && dir_out.respond;
   assign passes = clean_hit && is_probe;
   assign atomic_go = clean_hit && is_atomic && hit_entry;
   // An update takes a HASH entry at its first bucket and keeps it to the end.
   // One entry always stays outside HASH use, so fills that walks wait for
   // can always be served.
-  // Inserts and upserts are held near the end of the overflow region until
-  // every older one has finished, so allocation follows acceptance order.
+  // An insert or upsert is counted as unfinished at its first decide, whatever
+  // it then waits for, unless it is held there because the free overflow
+  // lines do not exceed the older unfinished ones. Allocation and TABLE_FULL
+  // then follow acceptance order.
   assign counted = (req.opcode == OP_INSERT) || (req.opcode == OP_UPSERT_ADD);
-  assign update_alloc = clean_hit && is_update && !own_walk && hit_entry && hash_room &&
-      !(counted && alloc_hold);
+  // Once one is held, later ones of the table are held behind it, so none is
+  // counted ahead of an older one.
+  logic [NUM_TABLES-1:0][MSHR_W+RB_W:0] held_count;
+  logic                                  table_waits;
+
+  assign table_waits = held_count[req.table_id] != '0;
+  assign arrival = is_lead && supported && counted && !b3_flit.walk.counted;
+  assign held = arrival && (alloc_hold || (table_waits && !b3_flit.walk.waited));
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      held_count <= '0;
+    end else if (held && !b3_flit.walk.waited) begin
+      held_count[req.table_id] <= held_count[req.table_id] + 1'b1;
+    end else if (arrival && !held && b3_flit.walk.waited) begin
+      held_count[req.table_id] <= held_count[req.table_id] - 1'b1;
+    end
+  end
+  assign update_alloc = clean_hit && is_update && !own_walk && hit_entry && hash_room && !held;
   assign update_go = update_alloc || (clean_hit && is_update && own_walk && !alloc_step);
   assign bucket_alloc = (action == ACT_ALLOC);
   assign alloc_miss = bucket_alloc && !b3_hit;
@@ -387,7 +416,7 @@ module iv_bank_decide
     result        = RES_OK;
     respond_data  = 1'b0;
     respond_write = 1'b0;
-    alloc_entry   = reuse ? b3_flit.entry : free_entry;
+    alloc_entry   = own_walk ? b3_flit.walk.entry : (reuse ? b3_flit.entry : free_entry);
 
     if (is_prefetch) begin
       if (prefetch_fill) action = ACT_FILL;
@@ -395,6 +424,9 @@ module iv_bank_decide
       if (!supported) begin
         action = ACT_RESPOND;
         result = RES_ERROR;
+      end else if (held) begin
+        action  = ACT_PARK;
+        park_to = '{kind: LIST_HOLD, index: '0};
       end else if (park_match) begin
         action  = ACT_PARK;
         park_to = park_list;
@@ -416,13 +448,15 @@ module iv_bank_decide
           action  = (hit_entry && image_room) ? ACT_ALLOC : ACT_PARK;
           park_to = '{kind: LIST_RES, index: '0};
         end else if (dir_out.respond && is_update) begin
+          // an update with no room for another walk waits for a walk to end
           action  = update_go ? ACT_UPDATE : ACT_PARK;
-          park_to = '{kind: LIST_RES, index: '0};
+          park_to = (hit_entry && !hash_room) ? '{kind: LIST_HOLD, index: '0} :
+              '{kind: LIST_RES, index: '0};
         end else if (dir_out.respond) begin
           action        = ACT_RESPOND;
           respond_data  = dir_out.with_data;
           respond_write = dir_out.take_data;
-        end else if (reuse || free_valid) begin
+        end else if (hit_entry) begin
           action = ACT_COHERENT;
         end else begin
           action  = ACT_PARK;
@@ -431,7 +465,7 @@ module iv_bank_decide
       end else if (is_release) begin
         // a stale write-back or evict of a line the cache no longer holds
         action = ACT_RESPOND;
-      end else if (wb_holds || (!reuse && !free_valid)) begin
+      end else if (wb_holds || !hit_entry) begin
         action  = ACT_PARK;
         park_to = '{kind: LIST_RES, index: '0};
       end else if (!victim_any) begin
@@ -476,8 +510,11 @@ module iv_bank_decide
   assign requeue = (action == ACT_PARK) && park_match && b3_flit.replay &&
       (park_list == b3_flit.list);
   // a follower repeats exactly what its first flit did
+  // The resource list is served from its head, so a head that must wait
+  // again goes to the tail, behind requests that the freed resource may suit.
   assign stays   = b3_flit.follower ? prev_stay :
-      (waits && b3_flit.replay && (wait_list == b3_flit.list) && !requeue);
+      (waits && b3_flit.replay && (wait_list == b3_flit.list) && !requeue &&
+      (wait_list.kind != LIST_RES));
 
   always_comb begin
     cmd = '0;
@@ -486,18 +523,22 @@ module iv_bank_decide
     cmd.to_list = wait_list;
     cmd.slot = b3_flit.slot;
     cmd.new_slot = !b3_flit.replay;
+    cmd.slot_valid_replay = b3_flit.replay;
     cmd.stay = is_req && stays;
     cmd.pop = is_req && b3_flit.replay && !stays;
     cmd.push = is_req && waits && !stays;
     cmd.push_new = is_req && waits && !b3_flit.replay;
+    cmd.push_front = own_walk && (action == ACT_COHERENT || action == ACT_FILL ||
+        action == ACT_ALLOC);
     cmd.release_list = is_req && b3_flit.replay && b3_flit.last_flit;
 
     cmd.alloc = (action == ACT_COHERENT) || (action == ACT_FILL) || (action == ACT_ATOMIC) ||
-        update_alloc || bucket_alloc;
+        update_go || bucket_alloc;
+    cmd.own = own_walk;
     cmd.entry = alloc_entry;
     if (action == ACT_FILL) cmd.kind = KIND_FILL;
     else if (action == ACT_ATOMIC) cmd.kind = KIND_ATOMIC;
-    else if (update_alloc) cmd.kind = KIND_HASH;
+    else if (update_go) cmd.kind = KIND_HASH;
     else if (bucket_alloc) cmd.kind = KIND_ALLOC;
     else cmd.kind = KIND_COHERENT;
     cmd.line = b3_flit.line;
@@ -647,6 +688,7 @@ module iv_bank_decide
       launch_walk.hashing    = 1'b1;
       launch_walk.entry      = alloc_entry;
       launch_walk.head       = b3_flit.line;
+      launch_walk.counted    = b3_flit.walk.counted || arrival;
     end
   end
 
@@ -655,6 +697,8 @@ module iv_bank_decide
   always_comb begin
     park_req  = req;
     park_walk = b3_flit.walk;
+    if (arrival && !held) park_walk.counted = 1'b1;
+    if (held) park_walk.waited = 1'b1;
     park_line = b3_flit.line;
     if (bucket_alloc) begin
       park_req.line  = b3_flit.walk.other;
@@ -666,7 +710,7 @@ module iv_bank_decide
 
   assign image_valid = bucket_alloc;
   assign image_entry = alloc_entry;
-  assign start_valid = update_alloc && counted;
+  assign start_valid = arrival && !held;
   assign start_table = req.table_id;
   assign check_table = req.table_id;
   assign atomic_launch = atomic_go;

@@ -24,9 +24,18 @@ module iv_mshr_chk
     input entry_kind_e               kind        [NUM_MSHRS],
     input logic    [  NUM_MSHRS-1:0] busy,
     input logic    [  NUM_MSHRS-1:0] pass_valid,
+    input logic    [  NUM_MSHRS-1:0] chain_valid,
+    input logic    [LINE_ADDR_W-1:0] chain_line  [NUM_MSHRS],
     input logic    [LINE_ADDR_W-1:0] pass_line   [NUM_MSHRS],
     input logic    [      SET_W-1:0] pass_set    [NUM_MSHRS],
     input logic    [      WAY_W-1:0] pass_way    [NUM_MSHRS],
+
+    // ends of bucket pass locks
+    input logic                      pass_end,
+    // entry numbers are carried at full width, small builds use fewer bits
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic    [     MSHR_W-1:0] pass_end_entry,
+    /* verilator lint_on UNUSEDSIGNAL */
     // the checks read the allocation and list fields of the command
     /* verilator lint_off UNUSEDSIGNAL */
     input b3_cmd_t                   cmd,
@@ -35,8 +44,8 @@ module iv_mshr_chk
     // wait lists
     input logic     [      SLOT_DEPTH-1:0] slot_valid,
     input list_id_t                        slot_list [   SLOT_DEPTH],
-    input logic     [$clog2(RB_SLOTS)-1:0] head      [2*NUM_MSHRS+1],
-    input logic     [       2*NUM_MSHRS:0] filled,
+    input logic     [$clog2(RB_SLOTS)-1:0] head      [2*NUM_MSHRS+2],
+    input logic     [     2*NUM_MSHRS+1:0] filled,
     input logic     [              RB_W:0] rb_free,
 
     // write-back buffer
@@ -68,6 +77,7 @@ module iv_mshr_chk
     case (id.kind)
       LIST_LOCK: return int'(id.index);
       LIST_WAY:  return NUM_MSHRS + int'(id.index);
+      LIST_HOLD: return 2 * NUM_MSHRS + 1;
       default:   return 2 * NUM_MSHRS;
     endcase
   endfunction
@@ -87,7 +97,7 @@ module iv_mshr_chk
 
   for (genvar e = 0; e < NUM_MSHRS; e++) begin : g_held
     assign line_held[e]  = locked[e] && kind[e] != KIND_HASH;
-    assign chain_held[e] = locked[e] && kind[e] == KIND_HASH;
+    assign chain_held[e] = chain_valid[e];
   end
 
   always_comb begin
@@ -115,7 +125,9 @@ module iv_mshr_chk
           if (pass_valid[e] && pass_valid[f] && pass_line[e] == pass_line[f]) begin
             lock_conflict = 1'b1;
           end
-          if (chain_held[e] && chain_held[f] && line[e] == line[f]) chain_conflict = 1'b1;
+          if (chain_held[e] && chain_held[f] && chain_line[e] == chain_line[f]) begin
+            chain_conflict = 1'b1;
+          end
           if (line_held[e] && line_held[f] && set[e] == set[f] && way[e] == way[f]) begin
             way_conflict = 1'b1;
           end
@@ -142,12 +154,16 @@ module iv_mshr_chk
         pass_valid[e] |-> valid[e] && kind[e] == KIND_HASH && busy[e]);
   end
 
+  a_pass_lock_ends_held :
+  assert property (@(posedge clk) disable iff (!active)
+      pass_end |-> pass_valid[pass_end_entry[$clog2(NUM_MSHRS)-1:0]]);
+
   // at most NUM_MSHRS - 1 entries hold walks, so fills are always served
   int hashing;
 
   always_comb begin
     hashing = 0;
-    for (int e = 0; e < NUM_MSHRS; e++) hashing += int'(valid[e] && kind[e] == KIND_HASH);
+    for (int e = 0; e < NUM_MSHRS; e++) hashing += int'(chain_valid[e]);
   end
 
   a_walks_leave_an_entry :
@@ -162,11 +178,17 @@ module iv_mshr_chk
   // an entry in use is only converted by the head of its own lock list
   a_alloc_free_entry :
   assert property (@(posedge clk) disable iff (!active)
-      cmd.valid && cmd.alloc && valid[cmd.entry[$clog2(
+      cmd.valid && cmd.alloc && !cmd.own && valid[cmd.entry[$clog2(
       NUM_MSHRS
   )-1:0]] |-> locked[cmd.entry[$clog2(
       NUM_MSHRS
   )-1:0]] && cmd.from_list.kind == LIST_LOCK && cmd.from_list.index == cmd.entry);
+
+  // a walk converts only the entry that holds its chain lock
+  a_own_entry_holds_chain :
+  assert property (@(posedge clk) disable iff (!active)
+      cmd.valid && cmd.alloc && cmd.own |-> valid[cmd.entry[$clog2(NUM_MSHRS)-1:0]] &&
+      chain_valid[cmd.entry[$clog2(NUM_MSHRS)-1:0]]);
 
   // ---------------------------------------------------------------------------
   // Wait lists well formed

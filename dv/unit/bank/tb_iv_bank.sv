@@ -744,7 +744,7 @@ module tb_iv_bank
       if (dut.u_decide.cmd.valid && dut.u_decide.cmd.alloc && dut.b3_flit.walk.hashing) begin
         if (dut.u_decide.cmd.kind == iv_bank_pkg::KIND_FILL) cov_walk_fill++;
         else if (dut.u_decide.cmd.kind == iv_bank_pkg::KIND_ALLOC) cov_new_bucket++;
-        else cov_walk_snoop++;
+        else if (dut.u_decide.cmd.kind == iv_bank_pkg::KIND_COHERENT) cov_walk_snoop++;
       end
       if (dut.u_decide.cmd.push) begin
         case (dut.u_decide.cmd.to_list.kind)
@@ -776,7 +776,7 @@ module tb_iv_bank
           dut.u_mshr.job_armed[e], dut.u_mshr.job_pending[e], dut.u_mshr.job_active[e],
           dut.u_mshr.drain_issued[e]);
     end
-    for (int l = 0; l < 2 * NUM_MSHRS + 1; l++) begin
+    for (int l = 0; l < 2 * NUM_MSHRS + 2; l++) begin
       $display("list %0d: filled %0d head %0d inflight %0d", l, dut.u_mshr.u_lists.filled[l],
                dut.u_mshr.u_lists.head[l], dut.u_mshr.u_lists.inflight[l]);
     end
@@ -1325,7 +1325,7 @@ module tb_iv_bank
     $display("tb_iv_bank: probes done, %0d corrupt pointers and %0d uncorrectable words logged",
              count_corrupt, count_uncorr);
     check(count_corrupt == probe_corrupt_expected, "corrupt chain pointers not logged once each");
-    check(count_uncorr >= 1, "poisoned bucket not logged");
+    check(count_uncorr == 1, "poisoned bucket not logged once");
   endtask
 
   // ===========================================================================
