@@ -13,15 +13,27 @@ include tools/tools.mk
 include tools/synth.mk
 
 # -----------------------------------------------------------------------------
-# Builds
+# Builds: every build's parameters come from the build table
 # -----------------------------------------------------------------------------
-BUILDS             := default performance layout small
-PARAMS_default     := -GNUM_PORTS=16 -GNUM_BANKS=8 -GNUM_WAYS=16 -GNUM_MSHRS=16 -GNUM_SETS=256
-PARAMS_performance := -GNUM_PORTS=16 -GNUM_BANKS=8 -GNUM_WAYS=16 -GNUM_MSHRS=16 -GNUM_SETS=32
-PARAMS_layout      := -GNUM_PORTS=4  -GNUM_BANKS=2 -GNUM_WAYS=16 -GNUM_MSHRS=16 -GNUM_SETS=32
-PARAMS_small       := -GNUM_PORTS=4  -GNUM_BANKS=2 -GNUM_WAYS=8  -GNUM_MSHRS=4  -GNUM_SETS=16
+BUILD_TABLE  := builds.txt
+ifeq ($(wildcard $(BUILD_TABLE)),)
+$(error build table $(BUILD_TABLE) is missing)
+endif
 
-.PHONY: all lint test test-unit test-top elab model formal coverage mutants ci clean
+# rows without comments; the first is the header of parameter names
+build_rows    = awk '!/^[[:space:]]*(\#|$$)/' $(BUILD_TABLE)
+ALL_BUILDS   := $(shell $(build_rows) | awk 'NR > 1 {print $$1}')
+BUILDS       := $(shell $(build_rows) | awk 'NR > 1 && $$NF == "yes" {print $$1}')
+build_params  = $(shell $(build_rows) | awk -v build=$(1) \
+                  'NR == 1 {for (i = 2; i < NF; i++) name[i] = $$i} \
+                   NR > 1 && $$1 == build {for (i = 2; i < NF; i++) printf "-G%s=%s ", name[i], $$i}')
+$(foreach build,$(ALL_BUILDS),$(eval PARAMS_$(build) := $(call build_params,$(build))))
+
+ifeq ($(strip $(PARAMS_default)),)
+$(error build table $(BUILD_TABLE) has no default build)
+endif
+
+.PHONY: all lint test test-unit test-model test-top elab model formal coverage mutants ci clean
 all: lint elab test
 
 # -----------------------------------------------------------------------------
@@ -30,7 +42,7 @@ all: lint elab test
 VERILATOR_LINT := verilator --lint-only -Wall --timing rtl/lint/waivers.vlt
 SLANG_LINT     := slang --error-limit=50
 
-lint: $(addprefix lint-,$(BUILDS))
+lint: $(addprefix lint-,$(BUILDS)) lint-pin
 
 lint-%:
 	@mkdir -p $(BUILD_DIR)/lint
@@ -44,6 +56,33 @@ lint-%:
 	@if grep -q "warning:" $(BUILD_DIR)/lint/slang-$*.log; then \
 	  cat $(BUILD_DIR)/lint/slang-$*.log; echo "FAIL lint-slang-$*"; exit 1; fi
 	@echo "PASS lint-slang-$*"
+
+# -----------------------------------------------------------------------------
+# Pin table alone, until the bank instantiates it (default and small sizes)
+# -----------------------------------------------------------------------------
+PIN_LIST   := rtl/iv_pkg.sv -f rtl/pin/pin.f rtl/if/iv_pin_if.sv rtl/common/iv_ram_1p.sv rtl/common/iv_ram_1r1w.sv \
+              rtl/sva/iv_chk_reset.sv rtl/sva/iv_ram_chk.sv rtl/sva/iv_ram_bind.sv rtl/sva/iv_pin_chk.sv rtl/sva/iv_pin_bind.sv \
+              formal/pin/iv_pin_flat.sv
+PIN_SIZES  := default small
+PIN_default :=
+PIN_small   := -GNUM_PORTS=4 -GNUM_WAYS=8
+
+.PHONY: lint-pin formal-pin
+lint-pin:
+	@mkdir -p $(BUILD_DIR)/lint
+	@for size in $(PIN_SIZES); do \
+	  if [ "$$size" = small ]; then params="$(PIN_small)"; else params="$(PIN_default)"; fi; \
+	  $(VERILATOR_LINT) $(PIN_LIST) --top-module iv_pin_flat $$params \
+	    > $(BUILD_DIR)/lint/verilator-pin-$$size.log 2>&1 \
+	    || { cat $(BUILD_DIR)/lint/verilator-pin-$$size.log; echo "FAIL lint-verilator-pin-$$size"; exit 1; }; \
+	  echo "PASS lint-verilator-pin-$$size"; \
+	  $(SLANG_LINT) $(PIN_LIST) --top iv_pin_flat $$params \
+	    > $(BUILD_DIR)/lint/slang-pin-$$size.log 2>&1 \
+	    || { cat $(BUILD_DIR)/lint/slang-pin-$$size.log; echo "FAIL lint-slang-pin-$$size"; exit 1; }; \
+	  if grep -q "warning:" $(BUILD_DIR)/lint/slang-pin-$$size.log; then \
+	    cat $(BUILD_DIR)/lint/slang-pin-$$size.log; echo "FAIL lint-slang-pin-$$size"; exit 1; fi; \
+	  echo "PASS lint-slang-pin-$$size"; \
+	done
 
 # -----------------------------------------------------------------------------
 # Elaboration check: no latch, loop, undriven or multiply driven net
@@ -60,7 +99,14 @@ elab-%:
 # -----------------------------------------------------------------------------
 # Tests: unit benches and the top-level cocotb suite
 # -----------------------------------------------------------------------------
-test: test-unit test-top
+test: test-unit test-model test-top
+
+# reference model self-tests, including the checkers' rejection of wrong runs
+test-model:
+	@mkdir -p $(BUILD_DIR)
+	cd dv && python3 -m pytest -q -p no:cacheprovider model > $(abspath $(BUILD_DIR))/model-tests.log 2>&1 \
+	  || { cat $(abspath $(BUILD_DIR))/model-tests.log; echo "FAIL model-tests"; exit 1; }
+	@echo "PASS model-tests"
 
 test-unit:
 	@mkdir -p $(BUILD_DIR)/unit
@@ -91,6 +137,15 @@ formal:
 	  || { tail -20 $(BUILD_DIR)/formal/xbar.log; echo "FAIL formal-xbar"; exit 1; }
 	@echo "PASS formal-xbar"
 
+# Pin table count proofs, outside CI; a task that times out fails
+formal-pin:
+	@mkdir -p $(BUILD_DIR)/formal
+	sby -f formal/pin/pin_counts.sby --prefix $(BUILD_DIR)/formal/pin \
+	  counts reach > $(BUILD_DIR)/formal/pin.log 2>&1 \
+	  || { grep -E "DONE|summary" $(BUILD_DIR)/formal/pin.log | tail -20; echo "FAIL formal-pin"; exit 1; }
+	@grep -E "DONE" $(BUILD_DIR)/formal/pin.log
+	@echo "PASS formal-pin"
+
 # -----------------------------------------------------------------------------
 # Protocol and pipeline models (outside CI)
 # -----------------------------------------------------------------------------
@@ -106,7 +161,7 @@ clean:
 ci:
 	@mkdir -p $(BUILD_DIR)
 	@rm -f $(BUILD_DIR)/ci.log
-	-$(MAKE) --no-print-directory -k -j4 lint elab test-unit formal 2>&1 | tee $(BUILD_DIR)/ci.log
+	-$(MAKE) --no-print-directory -k -j4 lint elab test-unit test-model formal 2>&1 | tee $(BUILD_DIR)/ci.log
 	-$(MAKE) --no-print-directory -k test-top 2>&1 | tee -a $(BUILD_DIR)/ci.log
 	-$(MAKE) --no-print-directory -k mutants 2>&1 | tee -a $(BUILD_DIR)/ci.log
 	@python3 dv/ci_summary.py $(BUILD_DIR)/ci.log

@@ -9,6 +9,7 @@ import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import ReadOnly, RisingEdge
 
+from builds import BUILDS
 from model.coherent import I, CardMemory, CoherentModel, E, M, STATE_NAMES
 
 from . import coverage
@@ -25,8 +26,18 @@ class BuildParams:
 
     @classmethod
     def from_env(cls):
-        text = os.environ.get("IVTB_BUILD", "16,8,16,16,256")
-        return cls(*[int(v) for v in text.split(",")])
+        """IVTB_BUILD names each parameter (NUM_PORTS=4,...); without it the
+        default build of the build table is taken."""
+        text = os.environ.get("IVTB_BUILD")
+        if text:
+            values = dict(item.split("=") for item in text.split(","))
+            values = {name: int(value) for name, value in values.items()}
+        else:
+            values = BUILDS["default"]
+        missing = [name for name in cls.NAMES if name not in values]
+        if missing:
+            raise ValueError(f"build parameters {', '.join(missing)} not given")
+        return cls(*[values[name] for name in cls.NAMES])
 
     @property
     def bank_bits(self):
@@ -68,7 +79,7 @@ class L2Bench:
                            self.fail, listener=self) for p in range(params.ports)]
         self.mem_config = AxiMemoryConfig()
         self.masters = [AxiMemory(m, self.memory, params.banks, params.mshrs, self.mem_config,
-                                  random.Random(self.rng.getrandbits(32)), self.fail)
+                                  random.Random(self.rng.getrandbits(32)), self.fail, dut)
                         for m in range(2)]
         for master in self.masters:
             master.watchers.append(self._memory_event)
@@ -143,6 +154,8 @@ class L2Bench:
     def release_reset(self):
         self.rst_n = 1
         self.in_reset = False
+        for master in self.masters:
+            master.release()
         self.last_progress = self.cycle
         self.release_cycle = self.cycle
         self.credit_deadline = self.cycle + self.params.sets + 17
@@ -175,13 +188,11 @@ class L2Bench:
     def _drive(self):
         cycle, in_reset = self.cycle, self.in_reset
         ports = [bfm.drive(cycle, in_reset) for bfm in self.bfms]
-        mems = [master.drive(cycle, in_reset) for master in self.masters]
-        self.pins.write(self.rst_n, ports, mems)
+        self.pins.write(self.rst_n, ports)
 
     def _sample(self):
         cycle = self.cycle
-        irq = self.pins.read(self.ports_out, self.masters_out,
-                             [m.drive_values for m in self.masters])
+        irq = self.pins.read(self.ports_out, self.masters_out)
         self.irq = irq
         if self.in_reset:
             self._check_quiet_in_reset()

@@ -57,8 +57,11 @@ module iv_bank_data
     output logic [        BEAT_W-1:0] rmw_data,
     output logic [WORDS_PER_BEAT-1:0] rmw_double,
     input  logic                      late_we,
+    // sets and ways are carried at full width, small builds use fewer bits
+    /* verilator lint_off UNUSEDSIGNAL */
     input  logic [         SET_W-1:0] late_set,
     input  logic [         WAY_W-1:0] late_way,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  logic                      late_beat,
     input  logic [       DCODE_W-1:0] late_code,
 
@@ -193,6 +196,7 @@ module iv_bank_data
       .DEPTH(FILL_DEPTH)
   ) u_fill_buffer (
       .clk  (clk),
+      .rst_n(rst_n),
       .re   (fb_re),
       .raddr(fb_raddr),
       .rdata(fb_rdata),
@@ -228,26 +232,41 @@ module iv_bank_data
     end
   end
 
-  /* verilator lint_off UNUSEDSIGNAL */
-  data_op_t access_op;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic     access_beat;
-  logic     second_access;
+  // The array serves beat 0 of the operation in B4, beat 1 of the one in B5,
+  // or the late rewrite of a bucket or an atomic beat, one at a time. The
+  // choice of the second beat is made by local copies of its valid bit, one
+  // per group of address and control pins, instead of by the decide stage's
+  // B4 valid register, which drove every pin of the array. The copies are kept
+  // apart in synthesis, which would otherwise join equal registers. A one-beat
+  // access (an atomic) has no second beat.
+  localparam int ACCESS_BEAT = 0;
+  localparam int ACCESS_WRITE = 1;
+  localparam int ACCESS_WAY = 2;
+  localparam int ACCESS_SET = 3;
+  localparam int ACCESS_COPIES = 4;
 
-  // A one-beat access (an atomic) uses only its first slot. The late rewrite
-  // of a bucket or an atomic beat takes a slot that its own issue reserved.
-  assign second_access = b5_data_op.valid && !b5_data_op.single;
-  assign access_beat = b4_data_op.valid ? (b4_data_op.single && b4_data_op.beat) :
-      (second_access ? 1'b1 : late_beat);
-  always_comb begin
-    access_op = b4_data_op.valid ? b4_data_op : b5_data_op;
-    if (!b4_data_op.valid && !second_access) begin
-      access_op       = '0;
-      access_op.write = 1'b1;
-      access_op.set   = late_set;
-      access_op.way   = late_way;
-    end
+  (* dont_touch = "true" *)
+  logic [ACCESS_COPIES-1:0] access_b5;
+  logic                     access_beat;
+  logic                     access_write;
+  logic [     SET_BITS-1:0] access_set;
+  logic [     WAY_BITS-1:0] access_way;
+  logic                     second_access;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) access_b5 <= '0;
+    else access_b5 <= {ACCESS_COPIES{b4_data_op.valid && !b4_data_op.single}};
   end
+
+  assign second_access = b5_data_op.valid && !b5_data_op.single;
+  assign access_beat  = access_b5[ACCESS_BEAT] ||
+      (late_we ? late_beat : (b4_data_op.single && b4_data_op.beat));
+  assign access_write = access_b5[ACCESS_WRITE] ? b5_data_op.write :
+      (late_we || b4_data_op.write);
+  assign access_way   = access_b5[ACCESS_WAY] ? b5_data_op.way[WAY_BITS-1:0] :
+      (late_we ? late_way[WAY_BITS-1:0] : b4_data_op.way[WAY_BITS-1:0]);
+  assign access_set   = access_b5[ACCESS_SET] ? b5_data_op.set[SET_BITS-1:0] :
+      (late_we ? late_set[SET_BITS-1:0] : b4_data_op.set[SET_BITS-1:0]);
 
   // ===========================================================================
   // Data array write path
@@ -296,16 +315,17 @@ module iv_bank_data
   assign array_en = (data_en && (b4_data_op.valid || second_access)) || late_we;
   // The set is scaled by the line count of a set, so a way count that is not a
   // power of two leaves no hole in the array. For 8 or 16 ways it is a shift.
-  assign data_addr = DATA_ADDR_W'(access_op.set[SET_BITS-1:0]) * DATA_ADDR_W'(NUM_WAYS * BEATS_PER_LINE)
-                   + DATA_ADDR_W'({access_op.way[WAY_BITS-1:0], access_beat});
+  assign data_addr = DATA_ADDR_W'(access_set) * DATA_ADDR_W'(NUM_WAYS * BEATS_PER_LINE)
+                   + DATA_ADDR_W'({access_way, access_beat});
 
   iv_ram_1p #(
       .WIDTH(DCODE_W),
       .DEPTH(DATA_DEPTH)
   ) u_data_ram (
       .clk  (clk),
+      .rst_n(rst_n),
       .en   (array_en),
-      .we   (access_op.write),
+      .we   (access_write),
       .addr (data_addr),
       .wdata(late_we ? late_code : write_code),
       .rdata(data_rdata)

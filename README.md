@@ -74,7 +74,18 @@ checks. The targets run from the repository root.
 | `make synth`, `make pnr` | synthesis of the default build, layout of the layout build (not in CI) |
 
 The simulator, synthesis, layout and equivalence tools, their versions and the step each one
-runs are described in `tools/README.rst`. The four builds are defined in the `Makefile`.
+runs are described in `tools/README.rst`. Every build is defined once, in `builds.txt`, which the
+`Makefile` and the top-level test runners read. The four shipped builds (default, performance,
+layout and small) are linted, and the other rows are sizes that only the
+top-level tests run.
+
+The top-level testbench models each card-memory port with an AXI4 slave built on the AXI
+channel sinks and sources of cocotbext-axi (AR, AW and W sinks, R and B sources). The package's
+own RAM model (`AxiRam`) takes one read burst at a time and answers it at once, so it can neither
+keep many reads outstanding nor hold them for the 60-cycle latency. The testbench keeps that part
+itself: every read is answered 60 cycles after its address with any number outstanding, with
+optional latency jitter, backpressure on every channel, interleaved read bursts, read and write
+error responses, held transfers and per-master statistics.
 
 ## Measured results
 
@@ -104,7 +115,9 @@ The results below were measured by the make target named in each row, on the per
 - Host DMA port: not built. Its AXI ready signals are held low.
 - RAS scrubbing, clean and invalidate sweeps, and error injection: not built. Their registers
   and the bump-pointer registers are plain storage.
-- Prefetcher: not built. No prefetch reads are issued.
+- Prefetcher: not built. No prefetch reads are issued, so the prefetch tests `PrefetchScan`,
+  `PrefetchScanDescending`, `PrefetchResetMidScan`, `PrefetchPromotion`, `PrefetchStreamingOn`
+  and `PrefetchRandom` fail and are listed as known issues of the test list.
 - The probe-latency, probe-throughput and pinned-line targets are not measured, because the
   hash engine and the pin table are not in the datapath.
 - Coverage is below the 90% line target (87.5% on the small and mid builds, measured before
