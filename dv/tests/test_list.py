@@ -1,17 +1,6 @@
 # -----------------------------------------------------------------------------
-# test_list.py : top-level builds and test lists
+# test_list.py : top-level test lists
 # -----------------------------------------------------------------------------
-
-# build: NUM_PORTS, NUM_BANKS, NUM_WAYS, NUM_MSHRS, NUM_SETS
-BUILDS = {
-    "default":     (16, 8, 16, 16, 256),
-    "performance": (16, 8, 16, 16, 32),
-    "small":       (4,  2, 8,  4,  16),
-    "mid":         (8,  4, 16, 8,  32),
-    "wide":        (16, 8, 16, 16, 16),
-    "narrow":      (4,  4, 12, 6,  16),
-    "waywait":     (8,  2, 8,  16, 16),
-}
 
 DIRECTED = [
     "FirstCredit",
@@ -42,10 +31,20 @@ REGISTERS = [
     "PartitionClasses",
 ]
 
+PREFETCH = [
+    "PrefetchScan",
+    "PrefetchScanDescending",
+    "PrefetchResetMidScan",
+    "PrefetchPromotion",
+    "PrefetchStreamingOn",
+    "PrefetchStreamingOff",
+]
+
 # cocotb modules that hold the tests above
-TEST_MODULES = ["tests.test_top", "tests.test_regs"]
+TEST_MODULES = ["tests.test_top", "tests.test_regs", "tests.test_prefetch"]
 
 
+# builds are named as in the build table
 def entry(build, test, seed=1, env=None, random_init=None, known_issue=None):
     return {"build": build, "test": test, "seed": seed, "env": env or {},
             "random_init": random_init, "known_issue": known_issue}
@@ -55,6 +54,15 @@ def entry(build, test, seed=1, env=None, random_init=None, known_issue=None):
 KNOWN_ISSUES = {
     "DescriptorEnable": "expects every hash operation and atomic on an enabled table to be "
                         "answered ERROR, as in the release before the hash engine",
+    "PrefetchScan": "prefetcher not built in this release, so no line is read ahead of demand",
+    "PrefetchScanDescending": "prefetcher not built in this release, so no line is read ahead "
+                              "of demand",
+    "PrefetchResetMidScan": "prefetcher not built in this release, so no line is read ahead "
+                            "of demand",
+    "PrefetchPromotion": "prefetcher not built in this release, so no stream is confirmed",
+    "PrefetchStreamingOn": "prefetcher not built in this release, so no line is read ahead of "
+                           "demand",
+    "PrefetchRandom": "prefetcher not built in this release, so no line is read ahead of demand",
 }
 
 MAIN = (
@@ -80,6 +88,11 @@ MAIN = (
         entry("default", "ErrorBurst"),
         entry("mid", "ErrorCodes"),
         entry("mid", "PartitionClasses"),
+    ]
+    + [entry("performance", test) for test in PREFETCH]
+    + [
+        entry("mid", "PrefetchRandom", seed=71, env={"IVTB_OPS": "200"}),
+        entry("wide", "PrefetchRandom", seed=72, env={"IVTB_OPS": "120"}),
     ]
 )
 
