@@ -23,6 +23,8 @@ rtl/sva/iv_mshr_chk.sv
 rtl/sva/iv_mshr_bind.sv
 rtl/sva/iv_hash_chk.sv
 rtl/sva/iv_hash_bind.sv
+rtl/sva/iv_ram_chk.sv
+rtl/sva/iv_ram_bind.sv
 -G NUM_MSHRS=16
 +CYCLES=8000
 +PF=40
