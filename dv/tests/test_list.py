@@ -54,15 +54,6 @@ def entry(build, test, seed=1, env=None, random_init=None, known_issue=None):
 KNOWN_ISSUES = {
     "DescriptorEnable": "expects every hash operation and atomic on an enabled table to be "
                         "answered ERROR, as in the release before the hash engine",
-    "PrefetchScan": "prefetcher not built in this release, so no line is read ahead of demand",
-    "PrefetchScanDescending": "prefetcher not built in this release, so no line is read ahead "
-                              "of demand",
-    "PrefetchResetMidScan": "prefetcher not built in this release, so no line is read ahead "
-                            "of demand",
-    "PrefetchPromotion": "prefetcher not built in this release, so no stream is confirmed",
-    "PrefetchStreamingOn": "prefetcher not built in this release, so no line is read ahead of "
-                           "demand",
-    "PrefetchRandom": "prefetcher not built in this release, so no line is read ahead of demand",
 }
 
 MAIN = (
