@@ -433,10 +433,11 @@ module iv_bank_decide
           action  = (hit_entry && image_room) ? ACT_ALLOC : ACT_PARK;
           park_to = '{kind: LIST_RES, index: '0};
         end else if (dir_out.respond && is_update) begin
-          // an update with no room for another walk waits for a walk to end
+          // An update with no room for another walk waits on the resource list,
+          // which a walk's end also wakes. The hold list keeps only held inserts
+          // and upserts, so a counted one never waits behind a younger held one.
           action  = update_go ? ACT_UPDATE : ACT_PARK;
-          park_to = (hit_entry && !hash_room) ? '{kind: LIST_HOLD, index: '0} :
-              '{kind: LIST_RES, index: '0};
+          park_to = '{kind: LIST_RES, index: '0};
         end else if (dir_out.respond) begin
           action        = ACT_RESPOND;
           respond_data  = dir_out.with_data;

@@ -20,6 +20,8 @@ bind iv_mshr iv_mshr_chk #(
     .pass_valid  (pass_valid),
     .chain_valid (chain_valid),
     .chain_line  (chain_line),
+    .keep_valid  (keep_valid),
+    .keep_line   (keep_line),
     .pass_line   (pass_line),
     .pass_set    (pass_set),
     .pass_way    (pass_way),

@@ -26,6 +26,8 @@ module iv_mshr_chk
     input logic    [  NUM_MSHRS-1:0] pass_valid,
     input logic    [  NUM_MSHRS-1:0] chain_valid,
     input logic    [LINE_ADDR_W-1:0] chain_line  [NUM_MSHRS],
+    input logic    [  NUM_MSHRS-1:0] keep_valid,
+    input logic    [LINE_ADDR_W-1:0] keep_line   [NUM_MSHRS],
     input logic    [LINE_ADDR_W-1:0] pass_line   [NUM_MSHRS],
     input logic    [      SET_W-1:0] pass_set    [NUM_MSHRS],
     input logic    [      WAY_W-1:0] pass_way    [NUM_MSHRS],
@@ -143,6 +145,32 @@ module iv_mshr_chk
       end
     end
   end
+
+  // a kept bucket lock belongs to a walk in progress, and no line is kept
+  // or chain-locked by two entries
+  logic keep_conflict;
+
+  always_comb begin
+    keep_conflict = 1'b0;
+    for (int e = 0; e < NUM_MSHRS; e++) begin
+      for (int f = 0; f < NUM_MSHRS; f++) begin
+        if (e != f && keep_valid[e] && keep_valid[f] && keep_line[e] == keep_line[f]) begin
+          keep_conflict = 1'b1;
+        end
+        if (e != f && keep_valid[e] && chain_valid[f] && keep_line[e] == chain_line[f]) begin
+          keep_conflict = 1'b1;
+        end
+      end
+    end
+  end
+
+  for (genvar e = 0; e < NUM_MSHRS; e++) begin : g_keep
+    a_keep_in_walk :
+    assert property (@(posedge clk) disable iff (!active) keep_valid[e] |-> chain_valid[e]);
+  end
+
+  a_one_keep_per_line :
+  assert property (@(posedge clk) disable iff (!active) !keep_conflict);
 
   a_one_chain_lock_per_line :
   assert property (@(posedge clk) disable iff (!active) !chain_conflict);
