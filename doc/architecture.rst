@@ -298,7 +298,7 @@ request to them takes effect before the update. Like the chain lock, this lock h
 The rule of the interface specification, section 8.7, is not built. A walk that reaches a bucket
 on which an older request is parked waits behind it. To keep such a wait from holding every
 entry, at most ``NUM_MSHRS`` - 1 entries hold walks at a time, and a new insert, upsert or delete
-that finds no such room waits on the hold list. The remaining entry is free for misses, so
+that finds no such room waits on the resource list, which the end of a walk also wakes. The remaining entry is free for misses, so
 every entry can still hold a miss.
 
 A new overflow bucket is asked of the bank's allocation unit one cycle before the pass that
