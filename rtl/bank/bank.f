@@ -4,6 +4,7 @@ rtl/bank/iv_bank_arrays.sv
 rtl/bank/iv_bank_issue.sv
 rtl/bank/iv_bank_lookup.sv
 rtl/bank/iv_bank_victim.sv
+rtl/bank/iv_bank_write.sv
 rtl/bank/iv_bank_decide.sv
 rtl/bank/iv_bank_data.sv
 rtl/bank/iv_mshr_lists.sv

@@ -118,10 +118,8 @@ module iv_bank_decide
     output iv_err_event_t err_event
 );
 
-  localparam int BANK_BITS = $clog2(NUM_BANKS);
   localparam int SET_BITS = $clog2(NUM_SETS);
   localparam int WAY_BITS = $clog2(NUM_WAYS);
-  localparam int TAG_E_W = TAG_W + 2;
   localparam int ST_ROW_W = NUM_WAYS * STATE_CODE_W;
   localparam logic [MAX_PORTS-1:0] ALL_PORTS = MAX_PORTS'((1 << NUM_PORTS) - 1);
 
@@ -571,88 +569,49 @@ module iv_bank_decide
   assign tagfix_done = is_tagfix;
 
   // ===========================================================================
-  // Pseudo-LRU
-  // ===========================================================================
-  logic                plru_touch;
-  logic [WAY_BITS-1:0] plru_way;
-  logic [  PLRU_W-1:0] plru_next;
-
-  assign plru_touch = (responds && is_read && b3_hit) || is_drain;
-  assign plru_way   = is_drain ? b3_flit.way[WAY_BITS-1:0] : b3_hit_way[WAY_BITS-1:0];
-
-  iv_plru_update #(
-      .WAYS(NUM_WAYS)
-  ) u_touch (
-      .bits_in  (plru_bits),
-      .touch_way(plru_way),
-      .bits_out (plru_next)
-  );
-
-  // ===========================================================================
   // Array writes
   // ===========================================================================
-  // A recalled line restarts clean with no sharers and is treated as dirty,
-  // so its data reaches memory on eviction.
-  logic           [   WAY_BITS-1:0] write_way;
-  logic                             way_write;
-  iv_line_state_t                   write_state;
-  iv_line_state_t                   recall_state;
-  iv_line_state_t                   atomic_state;
-  logic           [STATE_ECC_W-1:0] write_check;
-  logic           [    TAG_E_W-1:0] tag_entry;
+  logic                plru_touch;
+  logic [WAY_BITS-1:0] write_way;
+  logic                way_write;
 
-  always_comb begin
-    recall_state       = '0;
-    recall_state.dirty = 1'b1;
-    atomic_state           = dir_state;
-    atomic_state.sharers   = '0;
-    atomic_state.exclusive = 1'b0;
-    atomic_state.dirty     = 1'b1;
-  end
+  assign plru_touch = (responds && is_read && b3_hit) || is_drain;
 
-  always_comb begin
-    write_way   = b3_flit.way[WAY_BITS-1:0];
-    write_state = '0;
-    // a new overflow bucket is dirty from the start
-    if (is_drain && entry_alloc) write_state.dirty = 1'b1;
-    if (hit_write) begin
-      write_way = b3_hit_way[WAY_BITS-1:0];
-      if (recall) write_state = recall_state;
-      else if (atomic_go || update_go) write_state = atomic_state;
-      else if (dir_out.respond && dir_out.state_write) write_state = dir_out.next_state;
-      else write_state = applied_state;
-    end
-  end
-
-  iv_secded_enc #(
-      .DATA_W(STATE_W)
-  ) u_state_enc (
-      .data (write_state),
-      .check(write_check)
+  iv_bank_write #(
+      .NUM_BANKS(NUM_BANKS),
+      .NUM_WAYS (NUM_WAYS),
+      .NUM_SETS (NUM_SETS),
+      .TAG_W    (TAG_W),
+      .PLRU_W   (PLRU_W)
+  ) u_write (
+      .set           (set),
+      .line          (b3_flit.line),
+      .flit_way      (b3_flit.way),
+      .hit_way       (b3_hit_way),
+      .is_drain      (is_drain),
+      .fix_now       (fix_now),
+      .entry_alloc   (entry_alloc),
+      .hit_write     (hit_write),
+      .recall        (recall),
+      .rmw_go        (atomic_go || update_go),
+      .dir_write     (dir_out.respond && dir_out.state_write),
+      .dir_next      (dir_out.next_state),
+      .applied_state (applied_state),
+      .dir_state     (dir_state),
+      .plru_touch    (plru_touch),
+      .plru_bits     (plru_bits),
+      .code_row      (code_row),
+      .tag_row       (b3_tag_row),
+      .way_write     (way_write),
+      .write_way     (write_way),
+      .state_we      (state_we),
+      .state_set     (state_set),
+      .state_wrow    (state_wrow),
+      .plru_wrow     (plru_wrow),
+      .tag_we        (tag_we),
+      .tag_set       (tag_set),
+      .tag_wrow      (tag_wrow)
   );
-
-  // A pseudo-LRU touch alone rewrites the row with its ways unchanged.
-  assign way_write = hit_write || is_drain || fix_now;
-  assign state_we  = way_write || plru_touch;
-  assign state_set = set;
-
-  always_comb begin
-    state_wrow = code_row;
-    if (way_write) state_wrow[write_way*STATE_CODE_W+:STATE_CODE_W] = {write_check, write_state};
-  end
-
-  assign plru_wrow = plru_touch ? plru_next : plru_bits;
-
-  assign tag_entry = is_drain ?
-      {^{1'b1, b3_flit.line[BANK_BITS+SET_BITS+:TAG_W]}, 1'b1,
-       b3_flit.line[BANK_BITS+SET_BITS+:TAG_W]} : '0;
-  assign tag_we = is_drain || fix_now;
-  assign tag_set = set;
-
-  always_comb begin
-    tag_wrow = b3_tag_row;
-    tag_wrow[b3_flit.way[WAY_BITS-1:0]*TAG_E_W+:TAG_E_W] = tag_entry;
-  end
 
   // ===========================================================================
   // Responses and directory commit

@@ -1,0 +1,140 @@
+// -----------------------------------------------------------------------------
+// iv_bank_write.sv : state, pseudo-LRU and tag row writes at decide
+// -----------------------------------------------------------------------------
+
+module iv_bank_write
+  import iv_pkg::*;
+#(
+    parameter int NUM_BANKS = 8,
+    parameter int NUM_WAYS  = 16,
+    parameter int NUM_SETS  = 256,
+    parameter int TAG_W     = 23,
+    parameter int PLRU_W    = 15
+) (
+    input logic [       $clog2(NUM_SETS)-1:0] set,
+    // only the tag bits of the line are written
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic [            LINE_ADDR_W-1:0] line,
+    input logic [                  WAY_W-1:0] flit_way,
+    input logic [                  WAY_W-1:0] hit_way,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // what the decide stage chose
+    input logic           is_drain,
+    input logic           fix_now,
+    input logic           entry_alloc,
+    input logic           hit_write,
+    input logic           recall,
+    input logic           rmw_go,
+    input logic           dir_write,
+    input iv_line_state_t dir_next,
+    input iv_line_state_t applied_state,
+    input iv_line_state_t dir_state,
+    input logic           plru_touch,
+
+    // rows after the bypass
+    input logic [              PLRU_W-1:0] plru_bits,
+    input logic [NUM_WAYS*STATE_CODE_W-1:0] code_row,
+    input logic [   NUM_WAYS*(TAG_W+2)-1:0] tag_row,
+
+    // writes
+    output logic                               way_write,
+    output logic [         $clog2(NUM_WAYS)-1:0] write_way,
+    output logic                               state_we,
+    output logic [         $clog2(NUM_SETS)-1:0] state_set,
+    output logic [  NUM_WAYS*STATE_CODE_W-1:0] state_wrow,
+    output logic [                 PLRU_W-1:0] plru_wrow,
+    output logic                               tag_we,
+    output logic [         $clog2(NUM_SETS)-1:0] tag_set,
+    output logic [     NUM_WAYS*(TAG_W+2)-1:0] tag_wrow
+);
+
+  localparam int BANK_BITS = $clog2(NUM_BANKS);
+  localparam int SET_BITS = $clog2(NUM_SETS);
+  localparam int WAY_BITS = $clog2(NUM_WAYS);
+  localparam int TAG_E_W = TAG_W + 2;
+
+  // ===========================================================================
+  // Pseudo-LRU
+  // ===========================================================================
+  logic [WAY_BITS-1:0] plru_way;
+  logic [  PLRU_W-1:0] plru_next;
+
+  assign plru_way = is_drain ? flit_way[WAY_BITS-1:0] : hit_way[WAY_BITS-1:0];
+
+  iv_plru_update #(
+      .WAYS(NUM_WAYS)
+  ) u_touch (
+      .bits_in  (plru_bits),
+      .touch_way(plru_way),
+      .bits_out (plru_next)
+  );
+
+  // ===========================================================================
+  // State row
+  // ===========================================================================
+  // A recalled line restarts clean with no sharers and is treated as dirty,
+  // so its data reaches memory on eviction. An atomic or a bucket update
+  // leaves its line dirty with no copy in any L1.
+  iv_line_state_t                   write_state;
+  iv_line_state_t                   recall_state;
+  iv_line_state_t                   atomic_state;
+  logic           [STATE_ECC_W-1:0] write_check;
+  logic           [    TAG_E_W-1:0] tag_entry;
+
+  always_comb begin
+    recall_state       = '0;
+    recall_state.dirty = 1'b1;
+    atomic_state           = dir_state;
+    atomic_state.sharers   = '0;
+    atomic_state.exclusive = 1'b0;
+    atomic_state.dirty     = 1'b1;
+  end
+
+  always_comb begin
+    write_way   = flit_way[WAY_BITS-1:0];
+    write_state = '0;
+    // a new overflow bucket is dirty from the start
+    if (is_drain && entry_alloc) write_state.dirty = 1'b1;
+    if (hit_write) begin
+      write_way = hit_way[WAY_BITS-1:0];
+      if (recall) write_state = recall_state;
+      else if (rmw_go) write_state = atomic_state;
+      else if (dir_write) write_state = dir_next;
+      else write_state = applied_state;
+    end
+  end
+
+  iv_secded_enc #(
+      .DATA_W(STATE_W)
+  ) u_state_enc (
+      .data (write_state),
+      .check(write_check)
+  );
+
+  // A pseudo-LRU touch alone rewrites the row with its ways unchanged.
+  assign way_write = hit_write || is_drain || fix_now;
+  assign state_we  = way_write || plru_touch;
+  assign state_set = set;
+
+  always_comb begin
+    state_wrow = code_row;
+    if (way_write) state_wrow[write_way*STATE_CODE_W+:STATE_CODE_W] = {write_check, write_state};
+  end
+
+  assign plru_wrow = plru_touch ? plru_next : plru_bits;
+
+  // ===========================================================================
+  // Tag row
+  // ===========================================================================
+  assign tag_entry = is_drain ?
+      {^{1'b1, line[BANK_BITS+SET_BITS+:TAG_W]}, 1'b1, line[BANK_BITS+SET_BITS+:TAG_W]} : '0;
+  assign tag_we = is_drain || fix_now;
+  assign tag_set = set;
+
+  always_comb begin
+    tag_wrow = tag_row;
+    tag_wrow[flit_way[WAY_BITS-1:0]*TAG_E_W+:TAG_E_W] = tag_entry;
+  end
+
+endmodule
