@@ -48,6 +48,12 @@ module iv_bank_chk
     input logic                hash_late_we,
     input logic                b5_second_access,
 
+    // held inserts and upserts
+    input logic                held_release,
+    input logic                held_none,
+    input logic                start_valid,
+    input logic                start_again,
+
     // bucket rewrites, each under its walk's pass lock
     input logic                   bucket_we,
     input logic [    SET_W-1:0]   bucket_set,
@@ -129,6 +135,14 @@ module iv_bank_chk
   assert property (@(posedge clk) disable iff (!active)
       bucket_we |-> pass_valid[bucket_index] && pass_set[bucket_index] == bucket_set &&
       pass_way[bucket_index] == bucket_way);
+
+  // a held insert or upsert is released only while one is counted as held,
+  // and an operation is counted as unfinished once
+  a_held_no_underflow :
+  assert property (@(posedge clk) disable iff (!active) held_release |-> !held_none);
+
+  a_counted_once :
+  assert property (@(posedge clk) disable iff (!active) start_valid |-> !start_again);
 
   // every reserved slot is used by its owner only
   a_one_response_source :
