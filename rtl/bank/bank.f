@@ -3,10 +3,15 @@ rtl/bank/iv_bank_queues.sv
 rtl/bank/iv_bank_arrays.sv
 rtl/bank/iv_bank_issue.sv
 rtl/bank/iv_bank_lookup.sv
+rtl/bank/iv_bank_victim.sv
+rtl/bank/iv_bank_write.sv
 rtl/bank/iv_bank_decide.sv
 rtl/bank/iv_bank_data.sv
 rtl/bank/iv_mshr_lists.sv
 rtl/bank/iv_mshr_wb.sv
 rtl/bank/iv_mshr.sv
+rtl/hash/iv_hash_alloc.sv
 rtl/bank/iv_bank_err.sv
+rtl/bank/iv_bank_atomic.sv
+rtl/bank/iv_bank_hash.sv
 rtl/bank/iv_bank.sv

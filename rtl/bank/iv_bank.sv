@@ -19,6 +19,7 @@ module iv_bank
            iv_cfg_if.user      cfg,
            iv_bank_xbar_if     xbar,
            iv_bank_mem_if.bank mem,
+           iv_bump_if.bank     bump,
            iv_err_if.src       err
 );
 
@@ -59,6 +60,12 @@ module iv_bank
   logic         [                    1:0] rsp_return;
   logic                                   rsp_push;
   iv_rsp_beat_t                           rsp_beat;
+  logic                                   line_rsp_push;
+  iv_rsp_beat_t                           line_rsp_beat;
+  logic                                   atomic_rsp_push;
+  iv_rsp_beat_t                           atomic_rsp_beat;
+  logic                                   hash_rsp_push;
+  iv_rsp_beat_t                           hash_rsp_beat;
 
   iv_bank_queues #(
       .IN_DEPTH (IN_DEPTH),
@@ -102,8 +109,13 @@ module iv_bank
   bank_flit_t                   b1_flit;
   logic                         b2_new;
   logic                         b3_new;
+  logic                         rc_valid;
+  bank_flit_t                   rc_flit;
+  logic                         rc_take;
+  logic       [   RC_CNT_W-1:0] hash_live;
 
   iv_bank_issue #(
+      .NUM_PORTS(NUM_PORTS),
       .NUM_BANKS(NUM_BANKS),
       .NUM_SETS (NUM_SETS),
       .IN_DEPTH (IN_DEPTH),
@@ -126,9 +138,16 @@ module iv_bank
       .tagfix_line(tagfix_line),
       .tagfix_way (tagfix_way),
       .tagfix_done(tagfix_done),
+      .pf_valid   (mem.pf_valid),
+      .pf_line    (mem.pf_line),
+      .pf_ready   (mem.pf_ready),
       .rp_valid   (rp_valid),
       .rp_flit    (rp_flit),
       .rp_take    (rp_take),
+      .rc_valid   (rc_valid),
+      .rc_flit    (rc_flit),
+      .rc_take    (rc_take),
+      .hash_live  (hash_live),
       .rb_free    (rb_free),
       .rsp_credits(rsp_credits),
       .rsp_reserve(rsp_reserve),
@@ -240,6 +259,7 @@ module iv_bank
   // B3 decide
   // ===========================================================================
   logic           [NUM_MSHRS-1:0] lock_match;
+  logic           [NUM_MSHRS-1:0] chain_match;
   logic           [ NUM_WAYS-1:0] way_locked;
   logic                           way_owner_valid;
   logic           [   MSHR_W-1:0] way_owner;
@@ -254,6 +274,7 @@ module iv_bank
   iv_snoop_job_t                  token_job;
   iv_snoop_done_t                 token_outcome;
   logic                           entry_poison;
+  logic                           pf_room;
   b3_cmd_t                        cmd;
   logic                           drain_done;
   logic                           snpwr_done;
@@ -264,6 +285,26 @@ module iv_bank
   rsp_op_t                        b4_rsp_op;
   logic                           lookup_err_valid;
   iv_err_event_t                  lookup_err_event;
+  logic                           b3_commit_valid;
+  logic           [   PORT_W-1:0] b3_commit_port;
+  logic                           pass_launch;
+  walk_t                          launch_walk;
+  logic                           hash_room;
+  logic                           entry_alloc;
+  logic                           alloc_hold;
+  logic                           image_room;
+  logic                           image_valid;
+  logic           [   MSHR_W-1:0] image_entry;
+  iv_req_beat_t                   park_req;
+  walk_t                          park_walk;
+  logic           [LINE_ADDR_W-1:0] park_line;
+  logic                           start_valid;
+  logic           [  TABLE_W-1:0] start_table;
+  logic           [  TABLE_W-1:0] check_table;
+  logic                           image_we;
+  logic           [   MSHR_W-1:0] image_we_entry;
+  logic                           atomic_launch;
+  logic           [    WAY_W-1:0] launch_way;
 
   iv_bank_decide #(
       .BANK_INDEX(BANK_INDEX),
@@ -292,6 +333,7 @@ module iv_bank
       .b3_hit         (b3_hit),
       .b3_hit_way     (b3_hit_way),
       .lock_match     (lock_match),
+      .chain_match    (chain_match),
       .way_locked     (way_locked),
       .way_owner_valid(way_owner_valid),
       .way_owner      (way_owner),
@@ -306,6 +348,11 @@ module iv_bank
       .token_job      (token_job),
       .token_outcome  (token_outcome),
       .entry_poison   (entry_poison),
+      .pf_room        (pf_room),
+      .hash_room      (hash_room),
+      .entry_alloc    (entry_alloc),
+      .alloc_hold     (alloc_hold),
+      .image_room     (image_room),
       .cmd            (cmd),
       .drain_done     (drain_done),
       .snpwr_done     (snpwr_done),
@@ -321,8 +368,20 @@ module iv_bank
       .plru_wrow      (plru_wrow),
       .b4_data_op     (b4_data_op),
       .b4_rsp_op      (b4_rsp_op),
-      .commit_valid   (dir_if.commit_valid),
-      .commit_port    (dir_if.commit_port),
+      .commit_valid   (b3_commit_valid),
+      .commit_port    (b3_commit_port),
+      .pass_launch    (pass_launch),
+      .launch_walk    (launch_walk),
+      .image_valid    (image_valid),
+      .image_entry    (image_entry),
+      .park_req       (park_req),
+      .park_walk      (park_walk),
+      .park_line      (park_line),
+      .start_valid    (start_valid),
+      .start_table    (start_table),
+      .check_table    (check_table),
+      .atomic_launch  (atomic_launch),
+      .launch_way     (launch_way),
       .rsp_return     (rsp_return),
       .b3_new         (b3_new),
       .tagfix_req     (tagfix_req),
@@ -346,6 +405,15 @@ module iv_bank
   iv_err_event_t              data_err_event;
   logic                       snoop_to_wb;
   logic                       snoop_wb_ready;
+  logic                       rmw_valid;
+  logic                       rmw_beat;
+  logic          [BEAT_W-1:0] rmw_data;
+  logic  [WORDS_PER_BEAT-1:0] rmw_double;
+  logic                       late_we;
+  logic          [ SET_W-1:0] late_set;
+  logic          [ WAY_W-1:0] late_way;
+  logic                       late_beat;
+  logic         [DCODE_W-1:0] late_code;
 
   assign b3_fill_read = b3_valid && (b3_flit.op == BOP_DRAIN || b3_flit.op == BOP_SNPWR);
 
@@ -370,8 +438,23 @@ module iv_bank
       .snoop_valid   (dir_if.data_valid && !snoop_to_wb),
       .snoop_data    (dir_if.data),
       .snoop_ready   (fb_snoop_ready),
-      .rsp_push      (rsp_push),
-      .rsp_beat      (rsp_beat),
+      .image_valid   (image_valid),
+      .image_entry   (image_entry),
+      .image_req     (b3_flit.req),
+      .image_room    (image_room),
+      .image_we      (image_we),
+      .image_we_entry(image_we_entry),
+      .rsp_push      (line_rsp_push),
+      .rsp_beat      (line_rsp_beat),
+      .rmw_valid     (rmw_valid),
+      .rmw_beat      (rmw_beat),
+      .rmw_data      (rmw_data),
+      .rmw_double    (rmw_double),
+      .late_we       (late_we),
+      .late_set      (late_set),
+      .late_way      (late_way),
+      .late_beat     (late_beat),
+      .late_code     (late_code),
       .wb_we         (move_we),
       .wb_index      (move_index),
       .wb_beat       (move_beat),
@@ -382,6 +465,140 @@ module iv_bank
   );
 
   assign dir_if.data_ready = snoop_to_wb ? snoop_wb_ready : fb_snoop_ready;
+
+  // ===========================================================================
+  // Atomics
+  // ===========================================================================
+  logic                 atomic_late_we;
+  logic [    SET_W-1:0] atomic_late_set;
+  logic [    WAY_W-1:0] atomic_late_way;
+  logic                 atomic_late_beat;
+  logic [  DCODE_W-1:0] atomic_late_code;
+  logic                 rmw_done;
+  logic [   MSHR_W-1:0] rmw_entry;
+
+  iv_bank_atomic #(
+      .BANK_INDEX(BANK_INDEX)
+  ) u_atomic (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .launch      (atomic_launch),
+      .launch_req  (b3_flit.req),
+      .launch_set  (b3_flit.set),
+      .launch_way  (launch_way),
+      .launch_entry(cmd.entry),
+      .rmw_valid   (rmw_valid),
+      .rmw_data    (rmw_data),
+      .rmw_double  (rmw_double),
+      .rsp_push    (atomic_rsp_push),
+      .rsp_beat    (atomic_rsp_beat),
+      .late_we     (atomic_late_we),
+      .late_set    (atomic_late_set),
+      .late_way    (atomic_late_way),
+      .late_beat   (atomic_late_beat),
+      .late_code   (atomic_late_code),
+      .done_valid  (rmw_done),
+      .done_entry  (rmw_entry)
+  );
+
+
+  // ===========================================================================
+  // Hash engine
+  // ===========================================================================
+  logic                  hash_commit_valid;
+  logic [    PORT_W-1:0] hash_commit_port;
+  logic                  hash_err_valid;
+  iv_err_event_t         hash_err_event;
+  logic                  hash_late_we;
+  logic [     SET_W-1:0] hash_late_set;
+  logic [     WAY_W-1:0] hash_late_way;
+  logic                  hash_late_beat;
+  logic [   DCODE_W-1:0] hash_late_code;
+  logic                  pass_clear;
+  logic [    MSHR_W-1:0] pass_clear_entry;
+  logic                  keep_set;
+  logic [LINE_ADDR_W-1:0] keep_line;
+  logic                  walk_done;
+  logic [    MSHR_W-1:0] walk_done_entry;
+  logic                  walk_done_late;
+  logic [    MSHR_W-1:0] walk_done_late_entry;
+  logic                  alloc_valid;
+  logic [   TABLE_W-1:0] alloc_table;
+  logic                  alloc_done;
+  logic                  alloc_ok;
+  logic [LINE_ADDR_W-1:0] alloc_line;
+  logic                  finish_valid;
+  logic [   TABLE_W-1:0] finish_table;
+
+  iv_bank_hash #(
+      .BANK_INDEX(BANK_INDEX),
+      .NUM_BANKS (NUM_BANKS),
+      .NUM_SETS  (NUM_SETS)
+  ) u_hash (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .cfg         (cfg),
+      .launch      (pass_launch),
+      .launch_flit (b3_flit),
+      .launch_walk (launch_walk),
+      .launch_way  (launch_way),
+      .rmw_valid   (rmw_valid),
+      .rmw_beat    (rmw_beat),
+      .rmw_data    (rmw_data),
+      .rmw_double  (rmw_double),
+      .rsp_push    (hash_rsp_push),
+      .rsp_beat    (hash_rsp_beat),
+      .commit_valid(hash_commit_valid),
+      .commit_port (hash_commit_port),
+      .rc_valid    (rc_valid),
+      .rc_flit     (rc_flit),
+      .rc_take     (rc_take),
+      .hash_live   (hash_live),
+      .late_we     (hash_late_we),
+      .late_set    (hash_late_set),
+      .late_way    (hash_late_way),
+      .late_beat   (hash_late_beat),
+      .late_code   (hash_late_code),
+      .pass_clear  (pass_clear),
+      .pass_clear_entry(pass_clear_entry),
+      .keep_set    (keep_set),
+      .keep_line   (keep_line),
+      .walk_done   (walk_done),
+      .walk_done_entry(walk_done_entry),
+      .walk_done_late(walk_done_late),
+      .walk_done_late_entry(walk_done_late_entry),
+      .alloc_valid (alloc_valid),
+      .alloc_table (alloc_table),
+      .alloc_done  (alloc_done),
+      .alloc_ok    (alloc_ok),
+      .alloc_line  (alloc_line),
+      .finish_valid(finish_valid),
+      .finish_table(finish_table),
+      .err_valid   (hash_err_valid),
+      .err_event   (hash_err_event)
+  );
+
+  // Late rewrites use slots reserved at issue, so the two never meet.
+  assign late_we   = atomic_late_we || hash_late_we;
+  assign late_set  = hash_late_we ? hash_late_set : atomic_late_set;
+  assign late_way  = hash_late_we ? hash_late_way : atomic_late_way;
+  assign late_beat = hash_late_we ? hash_late_beat : atomic_late_beat;
+  assign late_code = hash_late_we ? hash_late_code : atomic_late_code;
+
+  // ===========================================================================
+  // Responses and commits
+  // ===========================================================================
+  // The issue stage reserves every push and commit slot, so at most one
+  // source is active in a cycle.
+  always_comb begin
+    rsp_push = line_rsp_push || atomic_rsp_push || hash_rsp_push;
+    rsp_beat = line_rsp_beat;
+    if (atomic_rsp_push) rsp_beat = atomic_rsp_beat;
+    if (hash_rsp_push) rsp_beat = hash_rsp_beat;
+  end
+
+  assign dir_if.commit_valid = b3_commit_valid || hash_commit_valid;
+  assign dir_if.commit_port  = hash_commit_valid ? hash_commit_port : b3_commit_port;
 
   // ===========================================================================
   // Transaction table
@@ -396,6 +613,7 @@ module iv_bank
       .cmd            (cmd),
       .b3_flit        (b3_flit),
       .lock_match     (lock_match),
+      .chain_match    (chain_match),
       .way_locked     (way_locked),
       .way_owner_valid(way_owner_valid),
       .way_owner      (way_owner),
@@ -410,11 +628,29 @@ module iv_bank
       .token_job      (token_job),
       .token_outcome  (token_outcome),
       .entry_poison   (entry_poison),
+      .pf_room        (pf_room),
+      .hash_room      (hash_room),
+      .entry_alloc    (entry_alloc),
+      .park_req       (park_req),
+      .park_walk      (park_walk),
+      .park_line      (park_line),
+      .image_we       (image_we),
+      .image_entry    (image_we_entry),
       .drain_done     (drain_done),
       .snpwr_done     (snpwr_done),
       .done_entry     (done_entry),
       .arm_valid      (arm_valid),
       .arm_entry      (arm_entry),
+      .rmw_done       (rmw_done),
+      .rmw_entry      (rmw_entry),
+      .pass_clear     (pass_clear),
+      .pass_clear_entry(pass_clear_entry),
+      .keep_set       (keep_set),
+      .keep_line_in   (keep_line),
+      .walk_done      (walk_done),
+      .walk_done_entry(walk_done_entry),
+      .walk_done_late (walk_done_late),
+      .walk_done_late_entry(walk_done_late_entry),
       .drain_valid    (drain_valid),
       .drain_op       (drain_op),
       .drain_entry    (drain_entry),
@@ -443,6 +679,31 @@ module iv_bank
   );
 
   // ===========================================================================
+  // Overflow allocation
+  // ===========================================================================
+
+  iv_hash_alloc #(
+      .BANK_INDEX(BANK_INDEX),
+      .NUM_BANKS (NUM_BANKS)
+  ) u_alloc (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .cfg         (cfg),
+      .bump        (bump),
+      .alloc_valid (alloc_valid),
+      .alloc_table (alloc_table),
+      .alloc_done  (alloc_done),
+      .alloc_ok    (alloc_ok),
+      .alloc_line  (alloc_line),
+      .start_valid (start_valid),
+      .start_table (start_table),
+      .finish_valid(finish_valid),
+      .finish_table(finish_table),
+      .check_table (check_table),
+      .hold        (alloc_hold)
+  );
+
+  // ===========================================================================
   // Error events
   // ===========================================================================
   // A dropped event only loses a log entry; the condition is seen again on
@@ -461,6 +722,8 @@ module iv_bank
       .lookup_event(lookup_err_event),
       .data_valid  (data_err_valid),
       .data_event  (data_err_event),
+      .hash_valid  (hash_err_valid),
+      .hash_event  (hash_err_event),
       .err         (err),
       .dropped     (err_dropped)
   );

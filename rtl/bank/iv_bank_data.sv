@@ -36,9 +36,34 @@ module iv_bank_data
     input  iv_snoop_data_t snoop_data,
     output logic           snoop_ready,
 
+    // image of a new overflow bucket, written into its entry's fill buffer
+    input  logic              image_valid,
+    input  logic [MSHR_W-1:0] image_entry,
+    // the key, value and key width of the request are used
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  iv_req_beat_t      image_req,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic              image_room,
+    output logic              image_we,
+    output logic [MSHR_W-1:0] image_we_entry,
+
     // responses
     output logic         rsp_push,
     output iv_rsp_beat_t rsp_beat,
+
+    // bucket and atomic reads, and their late rewrite of whole beats
+    output logic                      rmw_valid,
+    output logic                      rmw_beat,
+    output logic [        BEAT_W-1:0] rmw_data,
+    output logic [WORDS_PER_BEAT-1:0] rmw_double,
+    input  logic                      late_we,
+    // sets and ways are carried at full width, small builds use fewer bits
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic [         SET_W-1:0] late_set,
+    input  logic [         WAY_W-1:0] late_way,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                      late_beat,
+    input  logic [       DCODE_W-1:0] late_code,
 
     // victim lines into the write-back buffer
     output logic              wb_we,
@@ -71,12 +96,93 @@ module iv_bank_data
   logic [FILL_ADDR_W-1:0] fb_raddr;
   logic [     FILL_W-1:0] fb_rdata;
 
-  // Memory read data is never back-pressured, so snoop data waits for it.
+  // ---------------------------------------------------------------------------
+  // New overflow bucket
+  // ---------------------------------------------------------------------------
+  // The bucket is written whole: NEXT zero, VERSION 1, the first slot's
+  // occupancy bit and the key and value in that slot, every other byte zero.
+  localparam int IMAGE_DEPTH = 4;
+  localparam int IMAGE_W = MSHR_W + 1 + BEAT_W;
+
+  logic [2*BEAT_W-1:0] image;
+  logic                image_second_q;
+  logic [ MSHR_W-1:0]  image_entry_q;
+  logic [ BEAT_W-1:0]  image_high_q;
+  logic                image_push;
+  logic [IMAGE_W-1:0]  image_push_data;
+  logic                image_pop_valid;
+  logic                image_pop;
+  logic [IMAGE_W-1:0]  image_pop_data;
+  logic [$clog2(IMAGE_DEPTH+1)-1:0] image_count;
+  // the room check keeps every push within the queue
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                image_push_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always_comb begin
+    image = '0;
+    image[8*BKT_VERSION_OFF+:32] = 32'd1;
+    image[8*BKT_OCC_OFF] = 1'b1;
+    if (image_req.key16) begin
+      image[8*BKT_SLOT_OFF+:128]      = image_req.data[HREQ_KEY_LSB+:128];
+      image[8*(BKT_SLOT_OFF+16)+:64] = image_req.data[HREQ_VALUE_LSB+:64];
+    end else begin
+      image[8*BKT_SLOT_OFF+:64]      = image_req.data[HREQ_KEY_LSB+:64];
+      image[8*(BKT_SLOT_OFF+8)+:64] = image_req.data[HREQ_VALUE_LSB+:64];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) image_second_q <= 1'b0;
+    else image_second_q <= image_valid;
+  end
+
+  always_ff @(posedge clk) begin
+    if (image_valid) begin
+      image_entry_q <= image_entry;
+      image_high_q  <= image[BEAT_W+:BEAT_W];
+    end
+  end
+
+  assign image_push = image_valid || image_second_q;
+  assign image_push_data = image_second_q ? {image_entry_q, 1'b1, image_high_q} :
+      {image_entry, 1'b0, image[0+:BEAT_W]};
+  assign image_room = (32'(image_count) + 32'(image_second_q)) <= IMAGE_DEPTH - 2;
+
+  iv_fifo #(
+      .WIDTH(IMAGE_W),
+      .DEPTH(IMAGE_DEPTH)
+  ) u_image_q (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(image_push),
+      .push_ready(image_push_ready),
+      .push_data (image_push_data),
+      .pop_valid (image_pop_valid),
+      .pop_ready (image_pop),
+      .pop_data  (image_pop_data),
+      .count     (image_count)
+  );
+
+  // Memory read data is never back-pressured, so snoop data waits for it,
+  // and new bucket images wait for both.
   assign snoop_ready = !fill_valid;
-  assign fb_we = fill_valid || snoop_valid;
-  assign fb_waddr    = fill_valid ? {fill.entry[ENTRY_BITS-1:0], fill.beat} :
-      {snoop_data.entry[ENTRY_BITS-1:0], snoop_data.beat};
-  assign fb_wdata = fill_valid ? {fill.error, fill.data} : {1'b0, snoop_data.data};
+  assign image_pop = image_pop_valid && !fill_valid && !snoop_valid;
+  assign image_we = image_pop;
+  assign image_we_entry = image_pop_data[IMAGE_W-1-:MSHR_W];
+  assign fb_we = fill_valid || snoop_valid || image_pop;
+  always_comb begin
+    if (fill_valid) begin
+      fb_waddr = {fill.entry[ENTRY_BITS-1:0], fill.beat};
+      fb_wdata = {fill.error, fill.data};
+    end else if (snoop_valid) begin
+      fb_waddr = {snoop_data.entry[ENTRY_BITS-1:0], snoop_data.beat};
+      fb_wdata = {1'b0, snoop_data.data};
+    end else begin
+      fb_waddr = {image_we_entry[ENTRY_BITS-1:0], image_pop_data[BEAT_W]};
+      fb_wdata = {1'b0, image_pop_data[BEAT_W-1:0]};
+    end
+  end
 
   // Each beat is read a stage before its array write, so that it can be
   // encoded and registered. Data operations are at least two cycles apart,
@@ -126,11 +232,13 @@ module iv_bank_data
     end
   end
 
-  // The array serves beat 0 of the operation in B4 or beat 1 of the one in B5,
-  // never both. The choice is made by local copies of the B5 valid bit, one
+  // The array serves beat 0 of the operation in B4, beat 1 of the one in B5,
+  // or the late rewrite of a bucket or an atomic beat, one at a time. The
+  // choice of the second beat is made by local copies of its valid bit, one
   // per group of address and control pins, instead of by the decide stage's
   // B4 valid register, which drove every pin of the array. The copies are kept
-  // apart in synthesis, which would otherwise join equal registers.
+  // apart in synthesis, which would otherwise join equal registers. A one-beat
+  // access (an atomic) has no second beat.
   localparam int ACCESS_BEAT = 0;
   localparam int ACCESS_WRITE = 1;
   localparam int ACCESS_WAY = 2;
@@ -143,18 +251,22 @@ module iv_bank_data
   logic                     access_write;
   logic [     SET_BITS-1:0] access_set;
   logic [     WAY_BITS-1:0] access_way;
+  logic                     second_access;
 
   always_ff @(posedge clk) begin
     if (!rst_n) access_b5 <= '0;
-    else access_b5 <= {ACCESS_COPIES{b4_data_op.valid}};
+    else access_b5 <= {ACCESS_COPIES{b4_data_op.valid && !b4_data_op.single}};
   end
 
-  assign access_beat = access_b5[ACCESS_BEAT];
-  assign access_write = access_b5[ACCESS_WRITE] ? b5_data_op.write : b4_data_op.write;
-  assign access_way   = access_b5[ACCESS_WAY] ?
-      b5_data_op.way[WAY_BITS-1:0] : b4_data_op.way[WAY_BITS-1:0];
-  assign access_set   = access_b5[ACCESS_SET] ?
-      b5_data_op.set[SET_BITS-1:0] : b4_data_op.set[SET_BITS-1:0];
+  assign second_access = b5_data_op.valid && !b5_data_op.single;
+  assign access_beat  = access_b5[ACCESS_BEAT] ||
+      (late_we ? late_beat : (b4_data_op.single && b4_data_op.beat));
+  assign access_write = access_b5[ACCESS_WRITE] ? b5_data_op.write :
+      (late_we || b4_data_op.write);
+  assign access_way   = access_b5[ACCESS_WAY] ? b5_data_op.way[WAY_BITS-1:0] :
+      (late_we ? late_way[WAY_BITS-1:0] : b4_data_op.way[WAY_BITS-1:0]);
+  assign access_set   = access_b5[ACCESS_SET] ? b5_data_op.set[SET_BITS-1:0] :
+      (late_we ? late_set[SET_BITS-1:0] : b4_data_op.set[SET_BITS-1:0]);
 
   // ===========================================================================
   // Data array write path
@@ -195,10 +307,12 @@ module iv_bank_data
   // Data array
   // ===========================================================================
   logic                   data_en;
+  logic                   array_en;
   logic [DATA_ADDR_W-1:0] data_addr;
   logic [    DCODE_W-1:0] data_rdata;
 
   assign data_en = b4_data_op.valid || b5_data_op.valid;
+  assign array_en = (data_en && (b4_data_op.valid || second_access)) || late_we;
   // The set is scaled by the line count of a set, so a way count that is not a
   // power of two leaves no hole in the array. For 8 or 16 ways it is a shift.
   assign data_addr = DATA_ADDR_W'(access_set) * DATA_ADDR_W'(NUM_WAYS * BEATS_PER_LINE)
@@ -210,10 +324,10 @@ module iv_bank_data
   ) u_data_ram (
       .clk  (clk),
       .rst_n(rst_n),
-      .en   (data_en),
+      .en   (array_en),
       .we   (access_write),
       .addr (data_addr),
-      .wdata(write_code),
+      .wdata(late_we ? late_code : write_code),
       .rdata(data_rdata)
   );
 
@@ -224,15 +338,17 @@ module iv_bank_data
   data_op_t                      return_op;
   /* verilator lint_on UNUSEDSIGNAL */
   logic                          return_beat;
+  logic                          return_index;
   logic                          return_read;
   logic     [        BEAT_W-1:0] read_beat;
   logic     [WORDS_PER_BEAT-1:0] read_single;
   logic     [WORDS_PER_BEAT-1:0] read_double;
 
   assign return_beat = !b5_data_op.valid;
+  assign return_index = return_beat || (b5_data_op.single && b5_data_op.beat);
   assign return_op = b5_data_op.valid ? b5_data_op : b6_data_op;
-  assign return_read = (b5_data_op.valid || b6_data_op.valid) && !return_op.write &&
-      (return_op.dest != DEST_NONE);
+  assign return_read = (b5_data_op.valid || (b6_data_op.valid && !b6_data_op.single)) &&
+      !return_op.write && (return_op.dest != DEST_NONE);
 
   for (genvar i = 0; i < WORDS_PER_BEAT; i++) begin : g_dec
     iv_secded_dec #(
@@ -270,6 +386,14 @@ module iv_bank_data
   end
 
   // ---------------------------------------------------------------------------
+  // Bucket passes and atomics
+  // ---------------------------------------------------------------------------
+  assign rmw_valid  = return_read && (return_op.dest == DEST_RMW);
+  assign rmw_beat   = return_index;
+  assign rmw_data   = read_beat;
+  assign rmw_double = read_double;
+
+  // ---------------------------------------------------------------------------
   // Victim move
   // ---------------------------------------------------------------------------
   assign wb_we     = return_read && (return_op.dest == DEST_WB);
@@ -281,13 +405,39 @@ module iv_bank_data
   // ---------------------------------------------------------------------------
   // Error event
   // ---------------------------------------------------------------------------
+  // An atomic reads one word, so errors in the other words of its beat are
+  // not its own and are left for the next full read. A bucket pass is one
+  // read of the bucket, so its two beats give one event, at the line address.
+  logic [WORDS_PER_BEAT-1:0] err_words;
+  logic                      bucket_read;
+  logic [WORDS_PER_BEAT-1:0] first_single_q;
+  logic [WORDS_PER_BEAT-1:0] first_double_q;
+  logic [WORDS_PER_BEAT-1:0] any_single;
+  logic [WORDS_PER_BEAT-1:0] any_double;
+
+  assign err_words = return_op.single ? (WORDS_PER_BEAT'(1) << return_op.word) : '1;
+  assign bucket_read = return_read && (return_op.dest == DEST_RMW) && !return_op.single;
+
+  always_ff @(posedge clk) begin
+    if (bucket_read && !return_index) begin
+      first_single_q <= read_single;
+      first_double_q <= read_double;
+    end
+  end
+
+  assign any_single = (bucket_read && return_index) ? (read_single | first_single_q) : read_single;
+  assign any_double = (bucket_read && return_index) ? (read_double | first_double_q) : read_double;
+
   always_comb begin
-    err_valid      = return_read && ((read_single | read_double) != '0);
+    err_valid      = return_read && !(bucket_read && !return_index) &&
+        (((any_single | any_double) & err_words) != '0);
     err_event      = '0;
     err_event.unit = ERR_UNIT_BANK + 5'(BANK_INDEX);
-    err_event.code = (read_double != '0) ? ERR_DATA_UNCORR : ERR_DATA_CORRECTED;
-    err_event.addr = {return_op.line, LINE_OFF_W'(0)} + ADDR_W'({return_beat, 5'd0});
-    err_event.info = 16'({read_double, read_single});
+    err_event.code = ((any_double & err_words) != '0) ? ERR_DATA_UNCORR : ERR_DATA_CORRECTED;
+    err_event.addr = {return_op.line, LINE_OFF_W'(0)} + (bucket_read ? '0 :
+        (ADDR_W'({return_index, 5'd0}) +
+        (return_op.single ? ADDR_W'({return_op.word, 3'd0}) : '0)));
+    err_event.info = 16'({any_double, any_single});
   end
 
 endmodule

@@ -41,6 +41,7 @@ module iv_bank_decide
 
     // transaction table, looked up with the B3 line
     input logic           [NUM_MSHRS-1:0] lock_match,
+    input logic           [NUM_MSHRS-1:0] chain_match,
     input logic           [ NUM_WAYS-1:0] way_locked,
     input logic                           way_owner_valid,
     input logic           [   MSHR_W-1:0] way_owner,
@@ -55,6 +56,11 @@ module iv_bank_decide
     input iv_snoop_job_t                  token_job,
     input iv_snoop_done_t                 token_outcome,
     input logic                           entry_poison,
+    input logic                           pf_room,
+    input logic                           hash_room,
+    input logic                           entry_alloc,
+    input logic                           alloc_hold,
+    input logic                           image_room,
 
     // transaction table commands
     output b3_cmd_t              cmd,
@@ -80,6 +86,25 @@ module iv_bank_decide
     // directory engine and response accounting
     output logic              commit_valid,
     output logic [PORT_W-1:0] commit_port,
+
+    // bucket pass and atomic launch, with the way they read
+    output logic             pass_launch,
+    output walk_t            launch_walk,
+
+    // a new overflow bucket installed without a fetch, and the flit that parks
+    // to link it
+    output logic                   image_valid,
+    output logic [     MSHR_W-1:0] image_entry,
+    output iv_req_beat_t           park_req,
+    output walk_t                  park_walk,
+    output logic [LINE_ADDR_W-1:0] park_line,
+
+    // unfinished inserts and upserts
+    output logic               start_valid,
+    output logic [TABLE_W-1:0] start_table,
+    output logic [TABLE_W-1:0] check_table,
+    output logic             atomic_launch,
+    output logic [WAY_W-1:0] launch_way,
     output logic [       1:0] rsp_return,
     output logic              b3_new,
 
@@ -94,10 +119,8 @@ module iv_bank_decide
     output iv_err_event_t err_event
 );
 
-  localparam int BANK_BITS = $clog2(NUM_BANKS);
   localparam int SET_BITS = $clog2(NUM_SETS);
   localparam int WAY_BITS = $clog2(NUM_WAYS);
-  localparam int TAG_E_W = TAG_W + 2;
   localparam int ST_ROW_W = NUM_WAYS * STATE_CODE_W;
   localparam logic [MAX_PORTS-1:0] ALL_PORTS = MAX_PORTS'((1 << NUM_PORTS) - 1);
 
@@ -141,6 +164,12 @@ module iv_bank_decide
   logic         is_lead;
   logic         from_engine;
   logic         supported;
+  logic         is_probe;
+  logic         is_atomic;
+  logic         is_update;
+  logic         own_walk;
+  logic         alloc_step;
+  logic         line_op;
   logic         is_read;
   logic         is_release;
 
@@ -151,7 +180,14 @@ module iv_bank_decide
   assign is_read     = (req.opcode == OP_READ_SHARED) || (req.opcode == OP_READ_UNIQUE) ||
       (req.opcode == OP_UPGRADE);
   assign is_release = (req.opcode == OP_WRITE_BACK) || (req.opcode == OP_EVICT);
-  assign supported = from_engine && (is_read || is_release);
+  assign is_probe = (req.opcode == OP_PROBE);
+  assign is_atomic = (req.opcode == OP_ATOMIC);
+  assign is_update = (req.opcode == OP_INSERT) || (req.opcode == OP_UPSERT_ADD) ||
+      (req.opcode == OP_DELETE);
+  assign own_walk = b3_flit.walk.hashing;
+  assign alloc_step = own_walk && (b3_flit.walk.step == STEP_ALLOC);
+  assign line_op = !is_probe && !is_atomic && !is_update;
+  assign supported = from_engine && (is_read || is_release || is_probe || is_atomic || is_update);
 
   // ===========================================================================
   // Locks and parked requests
@@ -160,12 +196,19 @@ module iv_bank_decide
   // whatever it waits for, before any lock is considered. A head replayed by
   // its own entry passes that entry's lock.
   logic [NUM_MSHRS-1:0] lock_other;
+  logic [NUM_MSHRS-1:0] chain_other;
   logic                 locked;
   logic [   MSHR_W-1:0] lock_entry;
 
   always_comb begin
     lock_other = lock_match;
     if (b3_flit.token) lock_other[b3_flit.entry[$clog2(NUM_MSHRS)-1:0]] = 1'b0;
+    // a walk passes its own chain and bucket locks, and no other request
+    // passes a chain lock
+    if (own_walk) lock_other[b3_flit.walk.entry[$clog2(NUM_MSHRS)-1:0]] = 1'b0;
+    chain_other = chain_match;
+    if (own_walk) chain_other[b3_flit.walk.entry[$clog2(NUM_MSHRS)-1:0]] = 1'b0;
+    lock_other = lock_other | chain_other;
     lock_entry = '0;
     for (int e = NUM_MSHRS - 1; e >= 0; e--) begin
       if (lock_other[e]) lock_entry = MSHR_W'(e);
@@ -221,92 +264,57 @@ module iv_bank_decide
   // ===========================================================================
   // Victim choice
   // ===========================================================================
-  logic [NUM_WAYS-1:0] pinned;
-  logic [NUM_WAYS-1:0] class_mask;
-  logic [NUM_WAYS-1:0] open_ways;
-  logic [NUM_WAYS-1:0] in_class;
-  logic [NUM_WAYS-1:0] candidates;
-  logic [NUM_WAYS-1:0] pick_from;
-  logic [NUM_WAYS-1:0] victim_onehot;
-  logic                victim_any;
-  logic                widened;
-  logic [   WAY_W-1:0] victim_way;
-
-  for (genvar w = 0; w < NUM_WAYS; w++) begin : g_pinned
-    assign pinned[w] = b3_tag_valid[w] && way_state[w].pinned;
-  end
-
-  // The class mask is looked up a stage early to keep it off the victim path.
-  logic [CLASS_W-1:0] b2_class;
-
-  assign b2_class = (b2_src < SRC_W'(NUM_REQUESTERS)) ? cfg.req_class[b2_src] : '0;
-
-  always_ff @(posedge clk) begin
-    class_mask <= cfg.part_mask[b2_class][NUM_WAYS-1:0];
-  end
-
-  assign open_ways = ~pinned & ~way_locked;
-  assign in_class = open_ways & class_mask;
-  assign widened = (in_class == '0) && (open_ways != '0);
-  assign candidates = widened ? open_ways : in_class;
-  assign pick_from  = ((candidates & ~b3_tag_valid) != '0) ? (candidates & ~b3_tag_valid) :
-      candidates;
-
-  iv_plru_pick #(
-      .WAYS(NUM_WAYS)
-  ) u_pick (
-      .bits_in   (plru_bits),
-      .candidates(pick_from),
-      .victim    (victim_onehot),
-      .any       (victim_any)
-  );
-
-  always_comb begin
-    victim_way = '0;
-    for (int w = 0; w < NUM_WAYS; w++) begin
-      if (victim_onehot[w]) victim_way = victim_way | WAY_W'(w);
-    end
-  end
-
-  // Victim attributes are formed per way and selected by the one-hot pick,
-  // which is shorter than encoding the way and muxing its state. A way whose
-  // state is uncorrectable is recalled from every port and written back.
-  logic [ NUM_WAYS-1:0] way_wb;
-  logic [ NUM_WAYS-1:0] way_dirty;
-  logic [ NUM_WAYS-1:0] way_snoop;
-  logic [MAX_PORTS-1:0] way_targets[NUM_WAYS];
-
-  for (genvar w = 0; w < NUM_WAYS; w++) begin : g_victim_way
-    assign way_dirty[w]   = way_state[w].dirty || double_error[w];
-    assign way_wb[w]      = b3_tag_valid[w] && (way_dirty[w] || way_state[w].exclusive);
-    assign way_snoop[w]   = b3_tag_valid[w] && (double_error[w] || way_state[w].sharers != '0);
-    assign way_targets[w] = double_error[w] ? ALL_PORTS : way_state[w].sharers;
-  end
-
+  logic                   victim_any;
+  logic                   widened;
+  logic [      WAY_W-1:0] victim_way;
   logic                   victim_valid;
   logic [LINE_ADDR_W-1:0] victim_line;
   logic                   victim_wb;
   logic                   victim_dirty;
   logic                   victim_snoop;
   logic [  MAX_PORTS-1:0] victim_targets;
-  logic [      TAG_W-1:0] victim_tag;
 
-  always_comb begin
-    victim_targets = '0;
-    victim_tag     = '0;
-    for (int w = 0; w < NUM_WAYS; w++) begin
-      if (victim_onehot[w]) begin
-        victim_targets = victim_targets | way_targets[w];
-        victim_tag     = victim_tag | b3_tag_row[w*TAG_E_W+:TAG_W];
-      end
-    end
-  end
+  iv_bank_victim #(
+      .BANK_INDEX(BANK_INDEX),
+      .NUM_PORTS (NUM_PORTS),
+      .NUM_BANKS (NUM_BANKS),
+      .NUM_WAYS  (NUM_WAYS),
+      .NUM_SETS  (NUM_SETS),
+      .TAG_W     (TAG_W),
+      .PLRU_W    (PLRU_W)
+  ) u_victim (
+      .clk           (clk),
+      .cfg           (cfg),
+      .b2_src        (b2_src),
+      .set           (set),
+      .tag_row       (b3_tag_row),
+      .tag_valid     (b3_tag_valid),
+      .way_state     (way_state),
+      .double_error  (double_error),
+      .plru_bits     (plru_bits),
+      .way_locked    (way_locked),
+      .victim_any    (victim_any),
+      .widened       (widened),
+      .victim_way    (victim_way),
+      .victim_valid  (victim_valid),
+      .victim_line   (victim_line),
+      .victim_wb     (victim_wb),
+      .victim_dirty  (victim_dirty),
+      .victim_snoop  (victim_snoop),
+      .victim_targets(victim_targets)
+  );
 
-  assign victim_valid = (victim_onehot & b3_tag_valid) != '0;
-  assign victim_wb    = (victim_onehot & way_wb) != '0;
-  assign victim_dirty = (victim_onehot & way_dirty) != '0;
-  assign victim_snoop = (victim_onehot & way_snoop) != '0;
-  assign victim_line  = {victim_tag, set, BANK_BITS'(BANK_INDEX)};
+  // ===========================================================================
+  // Prefetch
+  // ===========================================================================
+  // A prefetch opens a fill only on a clean miss with four entries free.
+  // Otherwise it is dropped: it parks nowhere and sends no response.
+  logic is_prefetch;
+  logic prefetch_fill;
+
+  assign is_prefetch = is_lead && (req.opcode == OP_PREFETCH) && (req.src == SRC_PREFETCH);
+  assign prefetch_fill = is_prefetch && pf_room && !park_match && !locked && !b3_hit &&
+      !wb_holds && free_valid && victim_any && !(victim_wb && !wb_free_valid);
 
   // ===========================================================================
   // Outcome
@@ -316,12 +324,16 @@ module iv_bank_decide
   list_id_t prev_list;
   logic     prev_stay;
 
-  typedef enum logic [2:0] {
+  typedef enum logic [3:0] {
     ACT_NONE,      // not a lookup of a request
     ACT_RESPOND,   // response committed now
     ACT_PARK,      // wait on a list
     ACT_COHERENT,  // open or convert an entry for a snoop job, then wait
-    ACT_FILL       // open or convert an entry for a fill, then wait
+    ACT_FILL,      // open or convert an entry for a fill, then wait
+    ACT_PASS,      // bucket pass into the hash engine
+    ACT_ATOMIC,    // take or convert an entry and run the atomic
+    ACT_UPDATE,    // bucket pass of an update under its HASH entry
+    ACT_ALLOC      // install a new overflow bucket, then link it
   } action_e;
 
   action_e                 action;
@@ -339,14 +351,62 @@ module iv_bank_decide
   logic                    hit_entry;
   logic                    hit_write;
   logic                    recall;
+  logic                    passes;
+  logic                    atomic_go;
+  logic                    clean_hit;
+  logic                    update_go;
+  logic                    update_alloc;
+  logic                    counted;
+  logic                    arrival;
+  logic                    held;
+  logic                    bucket_alloc;
+  logic                    alloc_miss;
 
-  assign lead_clear = is_lead && supported && !park_match && !locked;
+  assign lead_clear = is_lead && supported && !park_match && !locked && !held;
   assign recall = lead_clear && b3_hit && hit_double;
-  assign hit_entry = reuse || free_valid;
-  assign responds   = is_lead && (!supported ||
-      (lead_clear && (b3_hit ? (!hit_double && dir_out.respond) : is_release)));
+  // A walk serves every bucket, and every fill, recall or new bucket on the
+  // way, with its own HASH entry, which keeps the chain lock meanwhile.
+  assign hit_entry = own_walk || reuse || free_valid;
+  assign clean_hit = lead_clear && b3_hit && !hit_double && dir_out.respond;
+  assign passes = clean_hit && is_probe;
+  assign atomic_go = clean_hit && is_atomic && hit_entry;
+  // An update takes a HASH entry at its first bucket and keeps it to the end.
+  // One entry always stays outside HASH use, so fills that walks wait for
+  // can always be served.
+  // An insert or upsert is counted as unfinished at its first decide, whatever
+  // it then waits for, unless it is held there because the free overflow
+  // lines do not exceed the older unfinished ones. Allocation and TABLE_FULL
+  // then follow acceptance order.
+  assign counted = (req.opcode == OP_INSERT) || (req.opcode == OP_UPSERT_ADD);
+  // Once one is held, later ones of the table are held behind it, so none is
+  // counted ahead of an older one.
+  logic [NUM_TABLES-1:0][MSHR_W+RB_W:0] held_count;
+  logic                                  table_waits;
+
+  assign table_waits = held_count[req.table_id] != '0;
+  assign arrival = is_lead && supported && counted && !b3_flit.walk.counted;
+  assign held = arrival && (alloc_hold || (table_waits && !b3_flit.walk.waited));
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      held_count <= '0;
+    end else if (held && !b3_flit.walk.waited) begin
+      held_count[req.table_id] <= held_count[req.table_id] + 1'b1;
+    end else if (arrival && !held && b3_flit.walk.waited) begin
+      held_count[req.table_id] <= held_count[req.table_id] - 1'b1;
+    end
+  end
+  assign update_alloc = clean_hit && is_update && !own_walk && hit_entry && hash_room && !held;
+  assign update_go = update_alloc || (clean_hit && is_update && own_walk && !alloc_step);
+  assign bucket_alloc = (action == ACT_ALLOC);
+  assign alloc_miss = bucket_alloc && !b3_hit;
+  assign responds   = is_lead && !is_prefetch && (!supported ||
+      (lead_clear && (b3_hit ? (!hit_double && dir_out.respond && line_op) : is_release)));
+  // An atomic leaves its line dirty with no copy in any L1.
   assign hit_write  = lead_clear && b3_hit && (hit_double ? hit_entry :
-      (dir_out.respond ? (dir_out.state_write || applied) : (hit_entry && applied)));
+      (dir_out.respond ? ((is_atomic || is_update) ? (atomic_go || update_go) :
+      (dir_out.state_write || applied)) :
+      (hit_entry && applied)));
 
   always_comb begin
     action        = ACT_NONE;
@@ -354,12 +414,17 @@ module iv_bank_decide
     result        = RES_OK;
     respond_data  = 1'b0;
     respond_write = 1'b0;
-    alloc_entry   = reuse ? b3_flit.entry : free_entry;
+    alloc_entry   = own_walk ? b3_flit.walk.entry : (reuse ? b3_flit.entry : free_entry);
 
-    if (is_lead) begin
+    if (is_prefetch) begin
+      if (prefetch_fill) action = ACT_FILL;
+    end else if (is_lead) begin
       if (!supported) begin
         action = ACT_RESPOND;
         result = RES_ERROR;
+      end else if (held) begin
+        action  = ACT_PARK;
+        park_to = '{kind: LIST_HOLD, index: '0};
       end else if (park_match) begin
         action  = ACT_PARK;
         park_to = park_list;
@@ -371,11 +436,26 @@ module iv_bank_decide
           // an uncorrectable state is recalled before any request is served
           action  = hit_entry ? ACT_COHERENT : ACT_PARK;
           park_to = '{kind: LIST_RES, index: '0};
+        end else if (dir_out.respond && is_probe) begin
+          action = ACT_PASS;
+        end else if (dir_out.respond && is_atomic) begin
+          action  = hit_entry ? ACT_ATOMIC : ACT_PARK;
+          park_to = '{kind: LIST_RES, index: '0};
+        end else if (dir_out.respond && alloc_step) begin
+          // the new bucket was cached already, so it is overwritten in place
+          action  = (hit_entry && image_room) ? ACT_ALLOC : ACT_PARK;
+          park_to = '{kind: LIST_RES, index: '0};
+        end else if (dir_out.respond && is_update) begin
+          // An update with no room for another walk waits on the resource list,
+          // which a walk's end also wakes. The hold list keeps only held inserts
+          // and upserts, so a counted one never waits behind a younger held one.
+          action  = update_go ? ACT_UPDATE : ACT_PARK;
+          park_to = '{kind: LIST_RES, index: '0};
         end else if (dir_out.respond) begin
           action        = ACT_RESPOND;
           respond_data  = dir_out.with_data;
           respond_write = dir_out.take_data;
-        end else if (reuse || free_valid) begin
+        end else if (hit_entry) begin
           action = ACT_COHERENT;
         end else begin
           action  = ACT_PARK;
@@ -384,7 +464,7 @@ module iv_bank_decide
       end else if (is_release) begin
         // a stale write-back or evict of a line the cache no longer holds
         action = ACT_RESPOND;
-      end else if (wb_holds || (!reuse && !free_valid)) begin
+      end else if (wb_holds || !hit_entry) begin
         action  = ACT_PARK;
         park_to = '{kind: LIST_RES, index: '0};
       end else if (!victim_any) begin
@@ -393,11 +473,12 @@ module iv_bank_decide
         '{kind: LIST_WAY, index: way_owner}
         :
         '{kind: LIST_RES, index: '0};
-      end else if (victim_wb && !wb_free_valid) begin
+      end else if ((victim_wb && !wb_free_valid) || (alloc_step && !image_room)) begin
         action  = ACT_PARK;
         park_to = '{kind: LIST_RES, index: '0};
       end else begin
-        action = ACT_FILL;
+        // a new overflow bucket is allocated without a fetch
+        action = alloc_step ? ACT_ALLOC : ACT_FILL;
       end
     end
   end
@@ -410,12 +491,12 @@ module iv_bank_decide
   logic     stays;
 
   always_comb begin
-    waits     = is_lead && !responds;
+    waits     = is_lead && !responds && !passes && !atomic_go && !update_go && !is_prefetch;
     wait_list = park_to;
     if (is_req && b3_flit.follower) begin
       waits     = prev_push || prev_stay;
       wait_list = prev_list;
-    end else if (action == ACT_COHERENT || action == ACT_FILL) begin
+    end else if (action == ACT_COHERENT || action == ACT_FILL || action == ACT_ALLOC) begin
       wait_list = '{kind: LIST_LOCK, index: alloc_entry};
     end
   end
@@ -428,8 +509,11 @@ module iv_bank_decide
   assign requeue = (action == ACT_PARK) && park_match && b3_flit.replay &&
       (park_list == b3_flit.list);
   // a follower repeats exactly what its first flit did
+  // The resource list is served from its head, so a head that must wait
+  // again goes to the tail, behind requests that the freed resource may suit.
   assign stays   = b3_flit.follower ? prev_stay :
-      (waits && b3_flit.replay && (wait_list == b3_flit.list) && !requeue);
+      (waits && b3_flit.replay && (wait_list == b3_flit.list) && !requeue &&
+      (wait_list.kind != LIST_RES));
 
   always_comb begin
     cmd = '0;
@@ -438,28 +522,45 @@ module iv_bank_decide
     cmd.to_list = wait_list;
     cmd.slot = b3_flit.slot;
     cmd.new_slot = !b3_flit.replay;
+    cmd.slot_valid_replay = b3_flit.replay;
     cmd.stay = is_req && stays;
     cmd.pop = is_req && b3_flit.replay && !stays;
     cmd.push = is_req && waits && !stays;
     cmd.push_new = is_req && waits && !b3_flit.replay;
+    cmd.push_front = own_walk && (action == ACT_COHERENT || action == ACT_FILL ||
+        action == ACT_ALLOC);
     cmd.release_list = is_req && b3_flit.replay && b3_flit.last_flit;
 
-    cmd.alloc = (action == ACT_COHERENT) || (action == ACT_FILL);
+    cmd.alloc = (action == ACT_COHERENT) || (action == ACT_FILL) || (action == ACT_ATOMIC) ||
+        update_go || bucket_alloc;
+    cmd.own = own_walk;
     cmd.entry = alloc_entry;
-    cmd.kind = (action == ACT_FILL) ? KIND_FILL : KIND_COHERENT;
+    if (action == ACT_FILL) cmd.kind = KIND_FILL;
+    else if (action == ACT_ATOMIC) cmd.kind = KIND_ATOMIC;
+    else if (update_go) cmd.kind = KIND_HASH;
+    else if (bucket_alloc) cmd.kind = KIND_ALLOC;
+    else cmd.kind = KIND_COHERENT;
     cmd.line = b3_flit.line;
     cmd.set = b3_flit.set;
-    cmd.way = (action == ACT_FILL) ? victim_way : b3_hit_way;
-    cmd.victim_valid = (action == ACT_FILL) && victim_valid;
+    cmd.way = (action == ACT_FILL || alloc_miss) ? victim_way : b3_hit_way;
+    cmd.victim_valid = (action == ACT_FILL || alloc_miss) && victim_valid;
     cmd.victim_line = victim_line;
-    cmd.job = (action == ACT_COHERENT) || ((action == ACT_FILL) && victim_snoop);
-    cmd.job_kind = (action == ACT_FILL || recall) ? SNP_INVALIDATE : dir_out.snoop_kind;
-    cmd.job_targets  = (action == ACT_FILL) ? victim_targets :
+    cmd.job = (action == ACT_COHERENT) || ((action == ACT_FILL || alloc_miss) && victim_snoop);
+    cmd.job_kind = (action == ACT_FILL || alloc_miss || recall) ? SNP_INVALIDATE :
+        dir_out.snoop_kind;
+    cmd.job_targets  = (action == ACT_FILL || alloc_miss) ? victim_targets :
         (recall ? ALL_PORTS : dir_out.targets);
-    cmd.wb_alloc = (action == ACT_FILL) && victim_wb;
+    cmd.wb_alloc = (action == ACT_FILL || alloc_miss) && victim_wb;
+    cmd.arm_later = (action == ACT_FILL) || alloc_miss;
     cmd.wb = wb_free;
     cmd.wb_dirty = victim_dirty;
-    cmd.consume_done = applied && (action == ACT_RESPOND || action == ACT_COHERENT);
+    cmd.consume_done = applied && (action == ACT_RESPOND || action == ACT_COHERENT ||
+        action == ACT_PASS || action == ACT_ATOMIC || action == ACT_UPDATE ||
+        action == ACT_ALLOC);
+    cmd.pass_lock = update_go;
+    cmd.pass_entry = update_alloc ? alloc_entry : b3_flit.walk.entry;
+    cmd.pass_way = b3_hit_way;
+    cmd.prefetch = is_prefetch;
   end
 
   assign b3_new = b3_valid && b3_flit.new_slot;
@@ -484,89 +585,96 @@ module iv_bank_decide
   assign tagfix_done = is_tagfix;
 
   // ===========================================================================
-  // Pseudo-LRU
-  // ===========================================================================
-  logic                plru_touch;
-  logic [WAY_BITS-1:0] plru_way;
-  logic [  PLRU_W-1:0] plru_next;
-
-  assign plru_touch = (responds && is_read && b3_hit) || is_drain;
-  assign plru_way   = is_drain ? b3_flit.way[WAY_BITS-1:0] : b3_hit_way[WAY_BITS-1:0];
-
-  iv_plru_update #(
-      .WAYS(NUM_WAYS)
-  ) u_touch (
-      .bits_in  (plru_bits),
-      .touch_way(plru_way),
-      .bits_out (plru_next)
-  );
-
-  // ===========================================================================
   // Array writes
   // ===========================================================================
-  // A recalled line restarts clean with no sharers and is treated as dirty,
-  // so its data reaches memory on eviction.
-  logic           [   WAY_BITS-1:0] write_way;
-  logic                             way_write;
-  iv_line_state_t                   write_state;
-  iv_line_state_t                   recall_state;
-  logic           [STATE_ECC_W-1:0] write_check;
-  logic           [    TAG_E_W-1:0] tag_entry;
+  logic                plru_touch;
+  logic [WAY_BITS-1:0] write_way;
+  logic                way_write;
 
-  always_comb begin
-    recall_state       = '0;
-    recall_state.dirty = 1'b1;
-  end
+  assign plru_touch = (responds && is_read && b3_hit) || is_drain;
 
-  always_comb begin
-    write_way   = b3_flit.way[WAY_BITS-1:0];
-    write_state = '0;
-    if (hit_write) begin
-      write_way = b3_hit_way[WAY_BITS-1:0];
-      if (recall) write_state = recall_state;
-      else if (dir_out.respond && dir_out.state_write) write_state = dir_out.next_state;
-      else write_state = applied_state;
-    end
-  end
-
-  iv_secded_enc #(
-      .DATA_W(STATE_W)
-  ) u_state_enc (
-      .data (write_state),
-      .check(write_check)
+  iv_bank_write #(
+      .NUM_BANKS(NUM_BANKS),
+      .NUM_WAYS (NUM_WAYS),
+      .NUM_SETS (NUM_SETS),
+      .TAG_W    (TAG_W),
+      .PLRU_W   (PLRU_W)
+  ) u_write (
+      .set           (set),
+      .line          (b3_flit.line),
+      .flit_way      (b3_flit.way),
+      .hit_way       (b3_hit_way),
+      .is_drain      (is_drain),
+      .fix_now       (fix_now),
+      .entry_alloc   (entry_alloc),
+      .hit_write     (hit_write),
+      .recall        (recall),
+      .rmw_go        (atomic_go || update_go),
+      .dir_write     (dir_out.respond && dir_out.state_write),
+      .dir_next      (dir_out.next_state),
+      .applied_state (applied_state),
+      .dir_state     (dir_state),
+      .plru_touch    (plru_touch),
+      .plru_bits     (plru_bits),
+      .code_row      (code_row),
+      .tag_row       (b3_tag_row),
+      .way_write     (way_write),
+      .write_way     (write_way),
+      .state_we      (state_we),
+      .state_set     (state_set),
+      .state_wrow    (state_wrow),
+      .plru_wrow     (plru_wrow),
+      .tag_we        (tag_we),
+      .tag_set       (tag_set),
+      .tag_wrow      (tag_wrow)
   );
-
-  // A pseudo-LRU touch alone rewrites the row with its ways unchanged.
-  assign way_write = hit_write || is_drain || fix_now;
-  assign state_we  = way_write || plru_touch;
-  assign state_set = set;
-
-  always_comb begin
-    state_wrow = code_row;
-    if (way_write) state_wrow[write_way*STATE_CODE_W+:STATE_CODE_W] = {write_check, write_state};
-  end
-
-  assign plru_wrow = plru_touch ? plru_next : plru_bits;
-
-  assign tag_entry = is_drain ?
-      {^{1'b1, b3_flit.line[BANK_BITS+SET_BITS+:TAG_W]}, 1'b1,
-       b3_flit.line[BANK_BITS+SET_BITS+:TAG_W]} : '0;
-  assign tag_we = is_drain || fix_now;
-  assign tag_set = set;
-
-  always_comb begin
-    tag_wrow = b3_tag_row;
-    tag_wrow[b3_flit.way[WAY_BITS-1:0]*TAG_E_W+:TAG_E_W] = tag_entry;
-  end
 
   // ===========================================================================
   // Responses and directory commit
   // ===========================================================================
   logic [1:0] beats_used;
 
-  assign beats_used   = !responds ? 2'd0 : (respond_data ? 2'd2 : 2'd1);
+  // a bucket pass or an atomic keeps one credit for its later answer
+  assign beats_used   = (passes || atomic_go || update_go) ? 2'd1 :
+      (!responds ? 2'd0 : (respond_data ? 2'd2 : 2'd1));
   assign rsp_return   = is_req ? (b3_flit.rsp_credits - beats_used) : 2'd0;
-  assign commit_valid = responds && from_engine;
+  assign commit_valid = (responds || atomic_go) && from_engine;
+  assign pass_launch = passes || update_go;
+
+  always_comb begin
+    launch_walk = b3_flit.walk;
+    if (update_alloc) begin
+      launch_walk            = '0;
+      launch_walk.hashing    = 1'b1;
+      launch_walk.entry      = alloc_entry;
+      launch_walk.head       = b3_flit.line;
+      launch_walk.counted    = b3_flit.walk.counted || arrival;
+    end
+  end
+
+  // The flit that installs a new bucket parks on that bucket's entry as the
+  // pass that links the tail to it, and replays once the bucket is written.
+  always_comb begin
+    park_req  = req;
+    park_walk = b3_flit.walk;
+    if (arrival && !held) park_walk.counted = 1'b1;
+    if (held) park_walk.waited = 1'b1;
+    park_line = b3_flit.line;
+    if (bucket_alloc) begin
+      park_req.line  = b3_flit.walk.other;
+      park_walk.step = STEP_LINK;
+      park_walk.other = b3_flit.line;
+      park_line      = b3_flit.walk.other;
+    end
+  end
+
+  assign image_valid = bucket_alloc;
+  assign image_entry = alloc_entry;
+  assign start_valid = arrival && !held;
+  assign start_table = req.table_id;
+  assign check_table = req.table_id;
+  assign atomic_launch = atomic_go;
+  assign launch_way = b3_hit_way;
   assign commit_port  = req.src[PORT_W-1:0];
 
   rsp_op_t  rsp_op;
@@ -593,16 +701,23 @@ module iv_bank_decide
     data_op.entry    = b3_flit.entry;
     data_op.wb       = wb_free;
     data_op.wb_entry = alloc_entry;
-    data_op.line     = (action == ACT_FILL) ? victim_line : b3_flit.line;
+    data_op.line     = (action == ACT_FILL || alloc_miss) ? victim_line : b3_flit.line;
     if (responds && respond_data) begin
       data_op.valid = 1'b1;
       data_op.way   = b3_hit_way;
       data_op.dest  = DEST_RSP;
+    end else if (passes || atomic_go || update_go) begin
+      data_op.valid  = 1'b1;
+      data_op.way    = b3_hit_way;
+      data_op.dest   = DEST_RMW;
+      data_op.single = atomic_go;
+      data_op.beat   = req.offset[LINE_OFF_W-1];
+      data_op.word   = req.offset[LINE_OFF_W-2:3];
     end else if (responds && respond_write) begin
       data_op.valid = 1'b1;
       data_op.write = 1'b1;
       data_op.way   = b3_hit_way;
-    end else if (action == ACT_FILL && victim_wb) begin
+    end else if ((action == ACT_FILL || alloc_miss) && victim_wb) begin
       data_op.valid = 1'b1;
       data_op.way   = victim_way;
       data_op.dest  = DEST_WB;
@@ -658,7 +773,7 @@ module iv_bank_decide
     end else if (is_lead && single_error != '0) begin
       err_valid      = 1'b1;
       err_event.code = ERR_STATE_CORRECTED;
-    end else if (action == ACT_FILL && widened) begin
+    end else if ((action == ACT_FILL || alloc_miss) && widened) begin
       err_valid      = 1'b1;
       err_event.code = ERR_PART_WIDENED;
       err_event.info = 16'(req.src);
@@ -693,7 +808,7 @@ module iv_bank_decide
       prev_list   <= wait_list;
       // a fill's victim job starts once its victim has moved to the
       // write-back buffer, three cycles after allocation
-      arm_d1      <= (action == ACT_FILL);
+      arm_d1      <= (action == ACT_FILL) || alloc_miss;
       arm_d2      <= arm_d1;
       arm_valid   <= arm_d2;
     end

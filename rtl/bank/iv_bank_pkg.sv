@@ -13,6 +13,30 @@ package iv_bank_pkg;
   localparam int ECC8_W = 8;
 
   // ---------------------------------------------------------------------------
+  // Fixed offsets from issue
+  // ---------------------------------------------------------------------------
+  // A line operation moves its beats at issue plus 4 and 5 and answers at 5
+  // and 6. A bucket pass is decided by the hash engine at 9 and rewrites its
+  // bucket at 10 and 11. An atomic reads one beat at 4, answers at 7 and
+  // writes the beat back at 8. Responses are committed at decide (3), a
+  // bucket pass when it is decided.
+  localparam int DATA_OFFSET = 4;
+  localparam int TAGW_OFFSET = 3;
+  localparam int COMMIT_OFFSET = 3;
+  localparam int LINE_RSP_OFFSET = 5;
+  localparam int ATOMIC_RSP_OFFSET = 7;
+  localparam int ATOMIC_WRITE_OFFSET = 8;
+  localparam int HASH_DEC_OFFSET = 9;
+  localparam int HASH_WRITE_OFFSET = 10;
+  localparam int HORIZON = HASH_WRITE_OFFSET + 2;
+
+  // bucket passes in flight beyond decide, and recirculation buffer depth
+  localparam int RC_DEPTH = 6;
+  localparam int RC_CNT_W = $clog2(RC_DEPTH + 1);
+  localparam int CTX_TAGS = 8;
+  localparam int CTX_W = $clog2(CTX_TAGS);
+
+  // ---------------------------------------------------------------------------
   // Operations through the lookup pipeline
   // ---------------------------------------------------------------------------
   typedef enum logic [2:0] {
@@ -29,7 +53,8 @@ package iv_bank_pkg;
   typedef enum logic [1:0] {
     LIST_LOCK = 2'd0,  // waiters on an entry's line lock
     LIST_WAY  = 2'd1,  // waiters for a free way in the entry's set
-    LIST_RES  = 2'd2   // waiters for a free entry or write-back slot
+    LIST_RES  = 2'd2,  // waiters for a free entry or write-back slot
+    LIST_HOLD = 2'd3   // updates waiting for older ones to finish, in arrival order
   } list_kind_e;
 
   typedef struct packed {
@@ -46,8 +71,59 @@ package iv_bank_pkg;
     KIND_HASH     = 3'd2,
     KIND_ALLOC    = 3'd3,
     KIND_IO       = 3'd4,
-    KIND_MAINT    = 3'd5
+    KIND_MAINT    = 3'd5,
+    KIND_ATOMIC   = 3'd6
   } entry_kind_e;
+
+  // ---------------------------------------------------------------------------
+  // Request classes, by their use of data slots and response slots
+  // ---------------------------------------------------------------------------
+  typedef enum logic [1:0] {
+    CLS_LINE   = 2'd0,  // coherent request or one answered ERROR
+    CLS_PROBE  = 2'd1,  // bucket pass without a write
+    CLS_ATOMIC = 2'd2,
+    CLS_UPDATE = 2'd3   // bucket pass that may rewrite its bucket
+  } req_class_e;
+
+  // Hash operations and atomics come from engine ports only.
+  function automatic req_class_e req_class(logic from_engine, iv_opcode_e opcode);
+    req_class_e cls;
+    cls = CLS_LINE;
+    if (from_engine && opcode == OP_PROBE) cls = CLS_PROBE;
+    if (from_engine && opcode == OP_ATOMIC) cls = CLS_ATOMIC;
+    if (from_engine && (opcode == OP_INSERT || opcode == OP_UPSERT_ADD || opcode == OP_DELETE)) begin
+      cls = CLS_UPDATE;
+    end
+    return cls;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Chain walk state, carried by the flit and parked with it
+  // ---------------------------------------------------------------------------
+  // steps of a walk: reading the chain, writing the free slot found earlier,
+  // installing a new overflow bucket and linking the tail to it
+  typedef enum logic [1:0] {
+    STEP_WALK    = 2'd0,
+    STEP_REVISIT = 2'd1,
+    STEP_ALLOC   = 2'd2,
+    STEP_LINK    = 2'd3
+  } walk_step_e;
+
+  typedef struct packed {
+    logic                   counted;     // an insert or upsert counted as unfinished
+    logic                   waited;      // held at its arrival, not counted yet
+    logic                   hashing;     // holds a HASH entry and its chain lock
+    logic [MSHR_W-1:0]      entry;
+    logic [LINE_ADDR_W-1:0] head;
+    logic [1:0]             depth;       // buckets passed before this one
+    walk_step_e             step;
+    logic [LINE_ADDR_W-1:0] other;       // tail line to link, or the new bucket
+    logic                   free_valid;  // first free slot in walk order
+    logic [LINE_ADDR_W-1:0] free_line;
+    logic [1:0]             free_slot;
+  } walk_t;
+
+  localparam int WALK_W = $bits(walk_t);
 
   // ---------------------------------------------------------------------------
   // Pipeline flit
@@ -67,6 +143,7 @@ package iv_bank_pkg;
     logic [WAY_W-1:0]       way;          // drain and tag fix
     logic [SET_W-1:0]       set;
     logic [LINE_ADDR_W-1:0] line;
+    walk_t                  walk;
     iv_req_beat_t           req;
   } bank_flit_t;
 
@@ -81,7 +158,9 @@ package iv_bank_pkg;
     logic                   push;          // flit parks at the tail of to_list
     list_id_t               to_list;
     logic                   new_slot;      // flit is written into a fresh slot
+    logic                   slot_valid_replay;  // flit came from its own replay slot
     logic                   push_new;      // push of a new flit, free of the victim
+    logic                   push_front;    // a walk parks ahead of its own entry's waiters
     logic [RB_W-1:0]        slot;          // its slot when already parked
     logic                   release_list;  // replayed message has passed
     logic                   stay;          // replayed head waits in place
@@ -101,6 +180,13 @@ package iv_bank_pkg;
     logic [WB_W-1:0]        wb;
     logic                   wb_dirty;
     logic                   consume_done;  // token applied its job outcome
+    logic                   prefetch;      // fill opened by a prefetch
+    // bucket pass lock of a HASH entry, on the flit's line and set
+    logic                   pass_lock;
+    logic [MSHR_W-1:0]      pass_entry;
+    logic [WAY_W-1:0]       pass_way;
+    logic                   arm_later;     // a victim moves out before the job starts
+    logic                   own;           // a walk converts its own HASH entry
   } b3_cmd_t;
 
   // ---------------------------------------------------------------------------
@@ -109,7 +195,8 @@ package iv_bank_pkg;
   typedef enum logic [1:0] {
     DEST_NONE = 2'd0,
     DEST_RSP  = 2'd1,
-    DEST_WB   = 2'd2
+    DEST_WB   = 2'd2,
+    DEST_RMW  = 2'd3   // bucket pass or atomic
   } data_dest_e;
 
   typedef struct packed {
@@ -117,6 +204,9 @@ package iv_bank_pkg;
     logic                   write;
     logic                   from_fill;  // write data comes from the fill buffer
     logic                   poison;     // write the poison pattern
+    logic                   single;     // one beat only, an atomic
+    logic                   beat;       // that beat
+    logic [1:0]             word;       // the atomic's word in the beat
     logic [SET_W-1:0]       set;
     logic [WAY_W-1:0]       way;
     logic [MSHR_W-1:0]      entry;

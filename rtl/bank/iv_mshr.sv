@@ -20,6 +20,7 @@ module iv_mshr
     input  bank_flit_t                     b3_flit,
     /* verilator lint_on UNUSEDSIGNAL */
     output logic           [NUM_MSHRS-1:0] lock_match,
+    output logic           [NUM_MSHRS-1:0] chain_match,
     output logic           [ NUM_WAYS-1:0] way_locked,
     output logic                           way_owner_valid,
     output logic           [   MSHR_W-1:0] way_owner,
@@ -34,6 +35,21 @@ module iv_mshr
     output iv_snoop_job_t                  token_job,
     output iv_snoop_done_t                 token_outcome,
     output logic                           entry_poison,
+    output logic                           pf_room,
+    output logic                           hash_room,
+    output logic                           entry_alloc,
+
+    // what a parking flit leaves in the replay buffer
+    input  iv_req_beat_t                   park_req,
+    input  walk_t                          park_walk,
+    input  logic           [LINE_ADDR_W-1:0] park_line,
+
+    // new overflow bucket beats written into an entry's fill buffer
+    input  logic                           image_we,
+    // entry numbers are carried at full width, small builds use fewer bits
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic           [   MSHR_W-1:0] image_entry,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  logic                           drain_done,
     input  logic                           snpwr_done,
     // entry numbers are carried at full width, small builds use fewer bits
@@ -41,6 +57,18 @@ module iv_mshr
     input  logic           [   MSHR_W-1:0] done_entry,
     input  logic                           arm_valid,
     input  logic           [   MSHR_W-1:0] arm_entry,
+    input  logic                           rmw_done,
+    input  logic           [   MSHR_W-1:0] rmw_entry,
+
+    // bucket pass locks and the end of a walk
+    input  logic                           pass_clear,
+    input  logic           [   MSHR_W-1:0] pass_clear_entry,
+    input  logic                           keep_set,
+    input  logic           [LINE_ADDR_W-1:0] keep_line_in,
+    input  logic                           walk_done,
+    input  logic           [   MSHR_W-1:0] walk_done_entry,
+    input  logic                           walk_done_late,
+    input  logic           [   MSHR_W-1:0] walk_done_late_entry,
     /* verilator lint_on UNUSEDSIGNAL */
 
     // issue stage
@@ -93,6 +121,20 @@ module iv_mshr
   logic           [  NUM_MSHRS-1:0] victim_valid;
   logic           [LINE_ADDR_W-1:0] victim_line   [NUM_MSHRS];
 
+  // A walk's entry keeps the chain lock on the head line, which locks no way,
+  // while the entry serves one bucket at a time: as HASH under a bucket pass
+  // lock from decide to the rewrite, or as FILL, COHERENT or ALLOC.
+  logic           [  NUM_MSHRS-1:0] chain_valid;
+  logic           [LINE_ADDR_W-1:0] chain_line    [NUM_MSHRS];
+  logic           [  NUM_MSHRS-1:0] keep_valid;
+  logic           [LINE_ADDR_W-1:0] keep_line     [NUM_MSHRS];
+  logic           [  NUM_MSHRS-1:0] pass_valid;
+  logic           [LINE_ADDR_W-1:0] pass_line     [NUM_MSHRS];
+  logic           [      SET_W-1:0] pass_set      [NUM_MSHRS];
+  logic           [      WAY_W-1:0] pass_way      [NUM_MSHRS];
+  logic           [  NUM_MSHRS-1:0] holds_way;
+  logic           [  NUM_MSHRS-1:0] pass_end;
+
   // snoop job
   logic           [  NUM_MSHRS-1:0] job_armed;
   logic           [  NUM_MSHRS-1:0] job_pending;
@@ -109,6 +151,7 @@ module iv_mshr
   logic           [  NUM_MSHRS-1:0] has_wb;
   logic           [       WB_W-1:0] wb_index      [NUM_MSHRS];
   logic           [  NUM_MSHRS-1:0] drain_issued;
+  logic           [  NUM_MSHRS-1:0] prefetch;
 
   // snoop data write
   logic           [  NUM_MSHRS-1:0] snpwr_needed;
@@ -139,6 +182,10 @@ module iv_mshr
   assign query_set   = b3_flit.set;
   assign query_entry = b3_flit.entry[ENTRY_BITS-1:0];
 
+  for (genvar e = 0; e < NUM_MSHRS; e++) begin : g_holds
+    assign holds_way[e] = locked[e] && kind[e] != KIND_HASH;
+  end
+
   always_comb begin
     way_locked      = '0;
     way_owner_valid = 1'b0;
@@ -146,9 +193,13 @@ module iv_mshr
     free_valid      = 1'b0;
     free_entry      = '0;
     for (int e = NUM_MSHRS - 1; e >= 0; e--) begin
-      lock_match[e] = locked[e] && ((line[e] == b3_flit.line) ||
-          (victim_valid[e] && victim_line[e] == b3_flit.line));
-      if (locked[e] && set[e] == query_set) begin
+      lock_match[e] = (locked[e] && ((line[e] == b3_flit.line) ||
+          (victim_valid[e] && victim_line[e] == b3_flit.line))) ||
+          (pass_valid[e] && pass_line[e] == b3_flit.line);
+      chain_match[e] = (chain_valid[e] && chain_line[e] == b3_flit.line) ||
+          (keep_valid[e] && keep_line[e] == b3_flit.line);
+      if ((holds_way[e] && set[e] == query_set) || (pass_valid[e] && pass_set[e] == query_set))
+      begin
         way_owner_valid = 1'b1;
         way_owner       = MSHR_W'(e);
       end
@@ -158,8 +209,36 @@ module iv_mshr
       end
     end
     for (int e = 0; e < NUM_MSHRS; e++) begin
-      if (locked[e] && set[e] == query_set) way_locked[way[e][WAY_BITS-1:0]] = 1'b1;
+      if (holds_way[e] && set[e] == query_set) way_locked[way[e][WAY_BITS-1:0]] = 1'b1;
+      if (pass_valid[e] && pass_set[e] == query_set) way_locked[pass_way[e][WAY_BITS-1:0]] = 1'b1;
     end
+  end
+
+  // A prefetch needs at least four free entries. The count is
+  // registered, less an allocation in the same cycle, and misses only
+  // releases, so it never overstates the room.
+  localparam int COUNT_W = $clog2(NUM_MSHRS + 1);
+  localparam int PF_SPARE = 4;
+
+  logic [COUNT_W-1:0] free_count;
+
+  always_comb begin
+    free_count = '0;
+    for (int e = 0; e < NUM_MSHRS; e++) begin
+      free_count = free_count + COUNT_W'(!valid[e] && way_empty[e] && !way_busy[e]);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) pf_room <= 1'b0;
+    else pf_room <= 32'(free_count) >= PF_SPARE + 32'(cmd.valid && cmd.alloc);
+  end
+
+  always_comb begin
+    int hashing;
+    hashing = 0;
+    for (int e = 0; e < NUM_MSHRS; e++) hashing += int'(chain_valid[e]);
+    hash_room = hashing < NUM_MSHRS - 1;
   end
 
   assign token_done        = outcome_valid[query_entry];
@@ -169,12 +248,17 @@ module iv_mshr
   assign token_job.targets = job_targets[query_entry];
   assign token_outcome     = outcome[query_entry];
   assign entry_poison      = fill_error[query_entry];
+  assign entry_alloc       = (kind[query_entry] == KIND_ALLOC);
 
   // ===========================================================================
   // Wait lists and replay buffer
   // ===========================================================================
+  // Requests waiting on a walk's chain lock replay only once the walk has
+  // ended, but the walk itself replays from the head of its own entry's list.
+  logic [NUM_MSHRS-1:0] walk_front;
+
   for (genvar e = 0; e < NUM_MSHRS; e++) begin : g_ready
-    assign lock_ready[e] = locked[e] && !busy[e];
+    assign lock_ready[e] = locked[e] && !busy[e] && (!chain_valid[e] || walk_front[e]);
     assign way_ready[e]  = !locked[e];
   end
 
@@ -185,12 +269,18 @@ module iv_mshr
       .clk       (clk),
       .rst_n     (rst_n),
       .cmd       (cmd),
-      .b3_req    (b3_flit.req),
+      .b3_req    (park_req),
+      .b3_walk   (park_walk),
       .b3_replay (b3_flit.replay),
-      .b3_line   (b3_flit.line),
+      .query_line(b3_flit.line),
+      .b3_line   (park_line),
+      .b3_skip   (b3_flit.walk.hashing),
+      .b3_skip_all(b3_flit.walk.hashing && b3_flit.line == b3_flit.walk.head),
+      .b3_skip_list('{kind: LIST_LOCK, index: b3_flit.walk.entry}),
       .park_match(park_match),
       .park_list (park_list),
       .res_event (res_event),
+      .hold_event(walk_done || walk_done_late),
       .lock_ready(lock_ready),
       .way_ready (way_ready),
       .way_wake  (way_wake),
@@ -213,21 +303,31 @@ module iv_mshr
   // itself stays until requests waiting for a way in its set have replayed.
   for (genvar e = 0; e < NUM_MSHRS; e++) begin : g_release
     assign release_lock[e]  = locked[e] && !busy[e] && lock_empty[e] && !lock_busy[e] &&
-        !lock_push[e];
+        !lock_push[e] && !chain_valid[e];
     assign release_entry[e] = valid[e] && (!locked[e] || release_lock[e]) && way_empty[e] &&
         !way_busy[e] && !way_push[e];
   end
 
-  assign res_event = (|release_entry) || wb_freed;
+  // The end of a walk also frees room for walks and for held inserts.
+  assign res_event = (|release_entry) || wb_freed || walk_done || walk_done_late;
 
   // Requests waiting for a way park on the list of one locked entry of their
   // set, but any lock released in that set may free the way they need.
   for (genvar e = 0; e < NUM_MSHRS; e++) begin : g_wake
     logic [NUM_MSHRS-1:0] same_set;
+    logic [NUM_MSHRS-1:0] same_pass_set;
     for (genvar f = 0; f < NUM_MSHRS; f++) begin : g_set
       assign same_set[f] = (set[f] == set[e]);
+      assign same_pass_set[f] = (pass_set[f] == set[e]) || (pass_set[f] == pass_set[e]);
     end
-    assign way_wake[e] = (release_lock & same_set) != '0;
+    assign way_wake[e] = ((release_lock & same_set) != '0) || ((pass_end & same_pass_set) != '0);
+  end
+
+  for (genvar e = 0; e < NUM_MSHRS; e++) begin : g_pass_end
+    assign pass_end[e] = pass_valid[e] && (
+        (pass_clear && pass_clear_entry[ENTRY_BITS-1:0] == ENTRY_BITS'(e)) ||
+        (walk_done && walk_done_entry[ENTRY_BITS-1:0] == ENTRY_BITS'(e)) ||
+        (walk_done_late && walk_done_late_entry[ENTRY_BITS-1:0] == ENTRY_BITS'(e)));
   end
 
   // ===========================================================================
@@ -237,7 +337,8 @@ module iv_mshr
   logic [NUM_MSHRS-1:0] snpwr_ready;
 
   for (genvar e = 0; e < NUM_MSHRS; e++) begin : g_offer
-    assign drain_ready[e] = valid[e] && busy[e] && kind[e] == KIND_FILL && fill_beats[e] == 2'd2 &&
+    assign drain_ready[e] = valid[e] && busy[e] && (kind[e] == KIND_FILL || kind[e] == KIND_ALLOC) &&
+        fill_beats[e] == 2'd2 &&
         job_armed[e] && !job_pending[e] && !job_active[e] && !drain_issued[e];
     assign snpwr_ready[e] = valid[e] && busy[e] && kind[e] == KIND_COHERENT &&
         snpwr_needed[e] && !snpwr_issued[e];
@@ -284,7 +385,8 @@ module iv_mshr
 
   assign job_valid   = job_pick_valid;
   assign job.entry   = MSHR_W'(job_pick);
-  assign job.line    = (kind[job_pick] == KIND_FILL) ? victim_line[job_pick] : line[job_pick];
+  assign job.line    = (kind[job_pick] == KIND_FILL || kind[job_pick] == KIND_ALLOC) ?
+      victim_line[job_pick] : line[job_pick];
   assign job.kind    = job_kind[job_pick];
   assign job.targets = job_targets[job_pick];
 
@@ -293,7 +395,7 @@ module iv_mshr
 
   assign done_index  = done.entry[ENTRY_BITS-1:0];
   assign snoop_index = snoop_data.entry[ENTRY_BITS-1:0];
-  assign snoop_to_wb = (kind[snoop_index] == KIND_FILL);
+  assign snoop_to_wb = (kind[snoop_index] == KIND_FILL) || (kind[snoop_index] == KIND_ALLOC);
 
   // ===========================================================================
   // Memory reads
@@ -302,12 +404,19 @@ module iv_mshr
   logic [ENTRY_BITS-1:0] rd_pick;
   logic                  rd_hold;
   logic [ENTRY_BITS-1:0] rd_hold_entry;
+  logic                  rd_hold_prefetch;
+  logic [ NUM_MSHRS-1:0] rd_demand;
+  logic [ NUM_MSHRS-1:0] rd_choice;
+
+  // demand reads before prefetch reads
+  assign rd_demand = rd_pending & ~prefetch;
+  assign rd_choice = (rd_demand != '0) ? rd_demand : rd_pending;
 
   always_comb begin
     rd_pick_valid = 1'b0;
     rd_pick       = '0;
     for (int e = NUM_MSHRS - 1; e >= 0; e--) begin
-      if (rd_pending[e]) begin
+      if (rd_choice[e]) begin
         rd_pick_valid = 1'b1;
         rd_pick       = ENTRY_BITS'(e);
       end
@@ -320,25 +429,74 @@ module iv_mshr
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      rd_hold        <= 1'b0;
-      rd_hold_entry  <= '0;
-      job_hold       <= 1'b0;
-      job_hold_entry <= '0;
+      rd_hold          <= 1'b0;
+      rd_hold_entry    <= '0;
+      rd_hold_prefetch <= 1'b0;
+      job_hold         <= 1'b0;
+      job_hold_entry   <= '0;
     end else begin
-      rd_hold        <= mem.rd_valid && !mem.rd_ready;
-      rd_hold_entry  <= rd_pick;
-      job_hold       <= job_valid && !job_ready;
-      job_hold_entry <= job_pick;
+      rd_hold          <= mem.rd_valid && !mem.rd_ready;
+      rd_hold_entry    <= rd_pick;
+      rd_hold_prefetch <= mem.rd_req.prefetch;
+      job_hold         <= job_valid && !job_ready;
+      job_hold_entry   <= job_pick;
     end
   end
 
   assign mem.rd_valid        = rd_pick_valid;
   assign mem.rd_req.line     = line[rd_pick];
   assign mem.rd_req.entry    = MSHR_W'(rd_pick);
-  assign mem.rd_req.prefetch = 1'b0;
-  assign mem.promote_valid   = 1'b0;
-  assign mem.promote_entry   = '0;
-  assign mem.pf_ready        = 1'b0;
+  assign mem.rd_req.prefetch = rd_hold ? rd_hold_prefetch : prefetch[rd_pick];
+
+  // ===========================================================================
+  // Promotion
+  // ===========================================================================
+  // A request that parks on the lock of a prefetch fill raises the fill to
+  // demand priority. A read still in the table then leaves as a demand read.
+  // A read the memory unit has, or is being offered, as a prefetch is named
+  // by promote once it has been taken, so the message never passes the read.
+  logic                  promote;
+  logic [ENTRY_BITS-1:0] promote_index;
+  logic                  promote_owed;
+  logic [ NUM_MSHRS-1:0] promote_due;
+  logic                  promote_send;
+  logic [ENTRY_BITS-1:0] promote_pick;
+  logic                  promote_q;
+  logic [ENTRY_BITS-1:0] promote_index_q;
+
+  assign promote_index = cmd.to_list.index[ENTRY_BITS-1:0];
+  assign promote = cmd.valid && cmd.push && cmd.to_list.kind == LIST_LOCK &&
+      valid[promote_index] && prefetch[promote_index];
+  assign promote_owed = !rd_pending[promote_index] ||
+      (rd_pick_valid && rd_pick == promote_index && mem.rd_req.prefetch);
+
+  always_comb begin
+    promote_send = 1'b0;
+    promote_pick = '0;
+    for (int e = NUM_MSHRS - 1; e >= 0; e--) begin
+      if (promote_due[e] && !rd_pending[e]) begin
+        promote_send = 1'b1;
+        promote_pick = ENTRY_BITS'(e);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      promote_due     <= '0;
+      promote_q       <= 1'b0;
+      promote_index_q <= '0;
+    end else begin
+      if (promote_send) promote_due[promote_pick] <= 1'b0;
+      if (cmd.valid && cmd.alloc) promote_due[cmd.entry[ENTRY_BITS-1:0]] <= 1'b0;
+      if (promote && promote_owed) promote_due[promote_index] <= 1'b1;
+      promote_q       <= promote_send;
+      promote_index_q <= promote_pick;
+    end
+  end
+
+  assign mem.promote_valid = promote_q;
+  assign mem.promote_entry = MSHR_W'(promote_index_q);
 
   // ===========================================================================
   // Write-back buffer
@@ -347,7 +505,8 @@ module iv_mshr
   logic wb_job_done;
 
   assign wb_snoop_we = snoop_valid && snoop_to_wb;
-  assign wb_job_done = done_valid && kind[done_index] == KIND_FILL && has_wb[done_index];
+  assign wb_job_done = done_valid && (kind[done_index] == KIND_FILL ||
+      kind[done_index] == KIND_ALLOC) && has_wb[done_index];
 
   iv_mshr_wb u_wb (
       .clk           (clk),
@@ -410,9 +569,14 @@ module iv_mshr
       rd_pending    <= '0;
       fill_error    <= '0;
       has_wb        <= '0;
+      pass_valid    <= '0;
+      chain_valid   <= '0;
+      keep_valid    <= '0;
+      walk_front    <= '0;
       drain_issued  <= '0;
       snpwr_needed  <= '0;
       snpwr_issued  <= '0;
+      prefetch      <= '0;
       for (int e = 0; e < NUM_MSHRS; e++) begin
         kind[e]        <= KIND_FILL;
         fill_beats[e]  <= '0;
@@ -429,8 +593,11 @@ module iv_mshr
         if (release_entry[e]) valid[e] <= 1'b0;
       end
 
+      if (promote) prefetch[promote_index] <= 1'b0;
+
       // allocation, or conversion by the entry's own head
       if (cmd.valid && cmd.alloc) begin
+        prefetch[cmd_entry]      <= cmd.prefetch;
         valid[cmd_entry]         <= 1'b1;
         locked[cmd_entry]        <= 1'b1;
         busy[cmd_entry]          <= 1'b1;
@@ -440,8 +607,8 @@ module iv_mshr
         victim_valid[cmd_entry]  <= cmd.victim_valid;
         job_kind[cmd_entry]      <= cmd.job_kind;
         job_targets[cmd_entry]   <= cmd.job_targets;
-        job_armed[cmd_entry]     <= (cmd.kind != KIND_FILL);
-        job_pending[cmd_entry]   <= cmd.job && (cmd.kind != KIND_FILL);
+        job_armed[cmd_entry]     <= !cmd.arm_later;
+        job_pending[cmd_entry]   <= cmd.job && !cmd.arm_later;
         outcome_valid[cmd_entry] <= 1'b0;
         rd_pending[cmd_entry]    <= (cmd.kind == KIND_FILL);
         fill_beats[cmd_entry]    <= '0;
@@ -451,7 +618,10 @@ module iv_mshr
         drain_issued[cmd_entry]  <= 1'b0;
         snpwr_needed[cmd_entry]  <= 1'b0;
         snpwr_issued[cmd_entry]  <= 1'b0;
-      end else if (cmd.valid && cmd.consume_done) begin
+      end
+      // a walk may apply the outcome of another entry while it converts its own
+      if (cmd.valid && cmd.consume_done &&
+          !(cmd.alloc && cmd_entry == b3_flit.entry[ENTRY_BITS-1:0])) begin
         outcome_valid[b3_flit.entry[ENTRY_BITS-1:0]] <= 1'b0;
       end
 
@@ -484,27 +654,60 @@ module iv_mshr
         fill_beats[fill_index] <= fill_beats[fill_index] + 1'b1;
         if (mem.fill.error) fill_error[fill_index] <= 1'b1;
       end
+      // never in the same cycle as a memory fill beat
+      if (image_we) begin
+        fill_beats[image_entry[ENTRY_BITS-1:0]] <= fill_beats[image_entry[ENTRY_BITS-1:0]] + 1'b1;
+      end
 
       if (drain_take && drain_op == BOP_DRAIN) drain_issued[drain_entry[ENTRY_BITS-1:0]] <= 1'b1;
       if (drain_take && drain_op == BOP_SNPWR) snpwr_issued[drain_entry[ENTRY_BITS-1:0]] <= 1'b1;
       // Once the new line is in, the victim line is gone from the tags and its
       // lock ends. Its waiters stay in order on this entry's list.
       if (drain_done || snpwr_done) busy[done_op_index] <= 1'b0;
+      if (rmw_done) busy[rmw_entry[ENTRY_BITS-1:0]] <= 1'b0;
+
+      // bucket pass locks, and the end of a walk
+      for (int e = 0; e < NUM_MSHRS; e++) begin
+        if (pass_end[e]) pass_valid[e] <= 1'b0;
+      end
+      if (cmd.valid && cmd.pass_lock) pass_valid[cmd.pass_entry[ENTRY_BITS-1:0]] <= 1'b1;
+      if (cmd.valid && cmd.alloc && cmd.kind == KIND_HASH && !cmd.own) begin
+        chain_valid[cmd_entry] <= 1'b1;
+      end
+      if (cmd.valid && cmd.pop && cmd.from_list.kind == LIST_LOCK && b3_flit.walk.hashing &&
+          cmd.from_list.index == b3_flit.walk.entry) begin
+        walk_front[cmd.from_list.index[ENTRY_BITS-1:0]] <= 1'b0;
+      end
+      if (cmd.valid && cmd.push && cmd.push_front && cmd.to_list.kind == LIST_LOCK) begin
+        walk_front[cmd.to_list.index[ENTRY_BITS-1:0]] <= 1'b1;
+      end
+      if (keep_set) keep_valid[pass_clear_entry[ENTRY_BITS-1:0]] <= 1'b1;
+      if (walk_done) keep_valid[walk_done_entry[ENTRY_BITS-1:0]] <= 1'b0;
+      if (walk_done_late) keep_valid[walk_done_late_entry[ENTRY_BITS-1:0]] <= 1'b0;
+      if (walk_done) chain_valid[walk_done_entry[ENTRY_BITS-1:0]] <= 1'b0;
+      if (walk_done_late) chain_valid[walk_done_late_entry[ENTRY_BITS-1:0]] <= 1'b0;
+      if (walk_done) busy[walk_done_entry[ENTRY_BITS-1:0]] <= 1'b0;
+      if (walk_done_late) busy[walk_done_late_entry[ENTRY_BITS-1:0]] <= 1'b0;
       if (drain_done) victim_valid[done_op_index] <= 1'b0;
     end
   end
 
   always_ff @(posedge clk) begin
     if (cmd.valid && cmd.alloc) begin
-      line[cmd_entry]        <= cmd.line;
+      // a walk back at HASH serves its head again, the bucket having its pass lock
+      line[cmd_entry]        <= (cmd.own && cmd.kind == KIND_HASH) ? chain_line[cmd_entry] :
+          cmd.line;
       victim_line[cmd_entry] <= cmd.victim_line;
     end
+    if (cmd.valid && cmd.alloc && cmd.kind == KIND_HASH && !cmd.own) begin
+      chain_line[cmd_entry] <= cmd.line;
+    end
+    if (keep_set) keep_line[pass_clear_entry[ENTRY_BITS-1:0]] <= keep_line_in;
+    if (cmd.valid && cmd.pass_lock) begin
+      pass_line[cmd.pass_entry[ENTRY_BITS-1:0]] <= cmd.line;
+      pass_set[cmd.pass_entry[ENTRY_BITS-1:0]]  <= cmd.set;
+      pass_way[cmd.pass_entry[ENTRY_BITS-1:0]]  <= cmd.pass_way;
+    end
   end
-
-  // prefetches are not taken by this release
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic unused_prefetch;
-  assign unused_prefetch = mem.pf_valid ^ (^mem.pf_line);
-  /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

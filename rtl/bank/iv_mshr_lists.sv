@@ -18,13 +18,23 @@ module iv_mshr_lists
     input  b3_cmd_t                        cmd,
     /* verilator lint_on UNUSEDSIGNAL */
     input  iv_req_beat_t                   b3_req,
+    input  walk_t                          b3_walk,
     input  logic                           b3_replay,
+    // the flit's line, and the line it parks under (another for a walk that
+    // parks to link a new bucket)
+    input  logic         [LINE_ADDR_W-1:0] query_line,
     input  logic         [LINE_ADDR_W-1:0] b3_line,
+    // a walk does not wait for the requests parked on its own entry, nor for
+    // any request parked on its head, which all came after it took the chain
+    input  logic                           b3_skip,
+    input  logic                           b3_skip_all,
+    input  list_id_t                       b3_skip_list,
     output logic                           park_match,
     output list_id_t                       park_list,
 
     // list state for the transaction table
     input  logic                 res_event,
+    input  logic                 hold_event,
     input  logic [NUM_MSHRS-1:0] lock_ready,
     input  logic [NUM_MSHRS-1:0] way_ready,
     input  logic [NUM_MSHRS-1:0] way_wake,
@@ -42,8 +52,9 @@ module iv_mshr_lists
     input  logic       rp_take
 );
 
-  localparam int NUM_LISTS = 2 * NUM_MSHRS + 1;
+  localparam int NUM_LISTS = 2 * NUM_MSHRS + 2;
   localparam int RES_LIST = 2 * NUM_MSHRS;
+  localparam int HOLD_LIST = 2 * NUM_MSHRS + 1;
   localparam int SLOT_BITS = $clog2(RB_SLOTS);
   localparam int SLOT_DEPTH = 1 << SLOT_BITS;
 
@@ -59,6 +70,7 @@ module iv_mshr_lists
     case (id.kind)
       LIST_LOCK: for (int e = 0; e < NUM_MSHRS; e++) select[e] = (id.index == MSHR_W'(e));
       LIST_WAY:  for (int e = 0; e < NUM_MSHRS; e++) select[NUM_MSHRS+e] = (id.index == MSHR_W'(e));
+      LIST_HOLD: select[HOLD_LIST] = 1'b1;
       default:   select[RES_LIST] = 1'b1;
     endcase
     return select;
@@ -72,6 +84,7 @@ module iv_mshr_lists
       if (select[NUM_MSHRS+e]) id = '{kind: LIST_WAY, index: MSHR_W'(e)};
     end
     if (select[RES_LIST]) id = '{kind: LIST_RES, index: '0};
+    if (select[HOLD_LIST]) id = '{kind: LIST_HOLD, index: '0};
     return id;
   endfunction
 
@@ -92,6 +105,7 @@ module iv_mshr_lists
   list_set_t                   filled;
   list_set_t                   inflight;
   logic                        res_armed;
+  logic                        hold_armed;
   logic      [  NUM_MSHRS-1:0] way_armed;
 
   // ===========================================================================
@@ -108,8 +122,9 @@ module iv_mshr_lists
   assign own_slot = cmd.slot[SLOT_BITS-1:0];
 
   for (genvar i = 0; i < SLOT_DEPTH; i++) begin : g_match
-    assign same_line[i] = slot_valid[i] && (slot_line[i] == b3_line);
-    assign ahead[i]     = same_line[i] && (!b3_replay || older[i][own_slot]);
+    assign same_line[i] = slot_valid[i] && (slot_line[i] == query_line);
+    assign ahead[i]     = same_line[i] && (!b3_replay || older[i][own_slot]) &&
+        !(b3_skip && slot_list[i] == b3_skip_list) && !b3_skip_all;
     assign youngest[i]  = ahead[i] && ((ahead & older[i]) == '0);
   end
 
@@ -132,6 +147,8 @@ module iv_mshr_lists
   slot_t                      free_slot;
   slot_t                      push_slot;
   logic                       rb_write;
+  logic                       rb_restore;
+  logic                       rb_store;
   logic      [SLOT_DEPTH-1:0] push_onehot;
   logic      [SLOT_DEPTH-1:0] new_onehot;
   logic      [SLOT_DEPTH-1:0] tail_hit;
@@ -150,6 +167,10 @@ module iv_mshr_lists
   assign push_select = do_push ? list_select(cmd.to_list) : '0;
   assign push_slot   = cmd.new_slot ? free_slot : own_slot;
   assign rb_write    = cmd.valid && cmd.push_new;
+  // A replayed flit that parks again rewrites its slot, because its walk
+  // state may have moved on.
+  assign rb_restore  = cmd.valid && cmd.slot_valid_replay && (cmd.push || cmd.stay);
+  assign rb_store    = rb_write || rb_restore;
   assign own_tail    = slot_tail[own_slot];
 
   // The slot that is the tail of the target list takes the new link.
@@ -157,7 +178,7 @@ module iv_mshr_lists
     if (i < RB_SLOTS) begin : g_used
       assign push_onehot[i] = do_push && (push_slot == slot_t'(i));
       assign new_onehot[i] = rb_write && (free_slot == slot_t'(i));
-      assign tail_hit[i]    = do_push && slot_valid[i] && slot_tail[i] &&
+      assign tail_hit[i]    = do_push && !cmd.push_front && slot_valid[i] && slot_tail[i] &&
           (slot_list[i] == cmd.to_list);
     end else begin : g_unused
       assign push_onehot[i] = 1'b0;
@@ -184,7 +205,9 @@ module iv_mshr_lists
   list_id_t     rp_list_q;
   slot_t        read_slot;
   slot_t        grant_head;
+  slot_t        grant_front;
   iv_req_beat_t read_req;
+  walk_t        read_walk;
 
   always_comb begin
     eligible = '0;
@@ -194,6 +217,7 @@ module iv_mshr_lists
           (way_ready[e] || way_armed[e]);
     end
     eligible[RES_LIST] = filled[RES_LIST] && !inflight[RES_LIST] && res_armed;
+    eligible[HOLD_LIST] = filled[HOLD_LIST] && !inflight[HOLD_LIST] && hold_armed;
   end
 
   iv_rr_arb #(
@@ -213,6 +237,14 @@ module iv_mshr_lists
     end
   end
 
+  // the current head of the list a walk parks in front of
+  always_comb begin
+    grant_front = '0;
+    for (int l = 0; l < NUM_LISTS; l++) begin
+      if (push_select[l]) grant_front = grant_front | head[l];
+    end
+  end
+
   // A second flit is fetched as its first issues, so it is offered in the
   // next cycle as the issue stage expects.
   assign launch_follower = rp_take && rp_flit.pair;
@@ -229,6 +261,7 @@ module iv_mshr_lists
       filled     <= '0;
       inflight   <= '0;
       res_armed  <= 1'b0;
+      hold_armed <= 1'b0;
       way_armed  <= '0;
       rb_free    <= (RB_W + 1)'(RB_SLOTS);
       for (int l = 0; l < NUM_LISTS; l++) head[l] <= '0;
@@ -243,16 +276,18 @@ module iv_mshr_lists
       if (do_pop) begin
         for (int l = 0; l < NUM_LISTS; l++) begin
           if (pop_select[l]) begin
-            if (own_tail) filled[l] <= 1'b0;
-            else head[l] <= slot_next[own_slot];
+            // a sole member that parks again on its own list stays in it
+            if (own_tail && !push_select[l]) filled[l] <= 1'b0;
+            else if (!own_tail) head[l] <= slot_next[own_slot];
           end
         end
         if (!do_push) slot_valid[own_slot] <= 1'b0;
       end
 
-      // append at the tail of the target list
+      // append at the tail of the target list, or at its head for a walk
+      // that waits on its own entry
       for (int l = 0; l < NUM_LISTS; l++) begin
-        if (push_select[l] && !filled[l]) begin
+        if (push_select[l] && (!filled[l] || cmd.push_front)) begin
           head[l]   <= push_slot;
           filled[l] <= 1'b1;
         end
@@ -264,8 +299,9 @@ module iv_mshr_lists
         end
         if (push_onehot[i]) begin
           slot_valid[i] <= 1'b1;
-          slot_tail[i]  <= 1'b1;
+          slot_tail[i]  <= !(cmd.push_front && (push_select & filled) != '0);
           slot_list[i]  <= cmd.to_list;
+          if (cmd.push_front) slot_next[i] <= grant_front;
         end
       end
       for (int i = 0; i < RB_SLOTS; i++) begin
@@ -280,7 +316,11 @@ module iv_mshr_lists
           (launch ? grant : '0);
 
       // the resource list replays once per freed resource or departure
-      if (res_event || res_pop) res_armed <= 1'b1;
+      // A head that parks again goes to the tail and lets the next one try.
+      if (res_event || (res_pop && !(own_tail && push_select[RES_LIST]))) res_armed <= 1'b1;
+      // the hold list replays its head once per finished walk or departure
+      if (hold_event || (do_pop && pop_select[HOLD_LIST])) hold_armed <= 1'b1;
+      else if (launch && grant[HOLD_LIST]) hold_armed <= 1'b0;
       else if (launch && grant[RES_LIST]) res_armed <= 1'b0;
 
       // a way list also replays once per lock released in its set
@@ -295,6 +335,7 @@ module iv_mshr_lists
     if (i < RB_SLOTS) begin : g_used
       always_ff @(posedge clk) begin
         if (new_onehot[i]) slot_line[i] <= b3_line;
+        if (rb_restore && own_slot == slot_t'(i)) slot_line[i] <= b3_line;
       end
     end else begin : g_unused
       assign slot_line[i] = '0;
@@ -305,17 +346,17 @@ module iv_mshr_lists
   // Replay buffer storage
   // ===========================================================================
   iv_ram_1r1w #(
-      .WIDTH(REQ_W),
+      .WIDTH(WALK_W + REQ_W),
       .DEPTH(SLOT_DEPTH)
   ) u_replay_ram (
       .clk  (clk),
       .rst_n(rst_n),
       .re   (launch || launch_follower),
       .raddr(read_slot),
-      .rdata(read_req),
-      .we   (rb_write),
+      .rdata({read_walk, read_req}),
+      .we   (rb_store),
       .waddr(push_slot),
-      .wdata(b3_req)
+      .wdata({b3_walk, b3_req})
   );
 
   // ---------------------------------------------------------------------------
@@ -337,6 +378,7 @@ module iv_mshr_lists
     ram_flit.follower  = (read_req.beat == 1'b1);
     ram_flit.last_flit = read_req.last;
     ram_flit.line      = read_req.line;
+    ram_flit.walk      = read_walk;
     ram_flit.req       = read_req;
   end
 

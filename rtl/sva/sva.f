@@ -12,11 +12,19 @@ rtl/sva/iv_dir_decide_chk.sv
 rtl/sva/iv_dir_bind.sv
 rtl/sva/iv_bank_chk.sv
 rtl/sva/iv_bank_bind.sv
+rtl/sva/iv_bank_pf_chk.sv
+rtl/sva/iv_bank_pf_bind.sv
 rtl/sva/iv_mshr_chk.sv
 rtl/sva/iv_mshr_bind.sv
+rtl/sva/iv_hash_chk.sv
+rtl/sva/iv_hash_bind.sv
 rtl/sva/iv_mem_chk.sv
 rtl/sva/iv_mem_bind.sv
+rtl/sva/iv_mem_prefetch_chk.sv
+rtl/sva/iv_mem_prefetch_bind.sv
 rtl/sva/iv_csr_chk.sv
 rtl/sva/iv_csr_bind.sv
 rtl/sva/iv_io_chk.sv
 rtl/sva/iv_io_bind.sv
+rtl/sva/iv_hash_alloc_chk.sv
+rtl/sva/iv_hash_alloc_bind.sv

@@ -25,6 +25,16 @@ module tb_iv_bank
   int cycles_stim;
   int error_count;
   int fill_error_pct;
+  int prefetch_pct;
+
+  // prefetch stimulus, driven at the end of the file
+  logic                   pf_valid_q;
+  logic [LINE_ADDR_W-1:0] pf_line_q;
+  bit                     pf_read_open     [MAX_MSHRS];
+  int                     count_pf_offered;
+  int                     count_pf_taken;
+  int                     count_pf_reads;
+  int                     count_promotes;
   int unsupported_pct;
   int hot_sets;
 
@@ -43,6 +53,7 @@ module tb_iv_bank
   iv_bank_xbar_if xbar ();
   iv_bank_mem_if mem ();
   iv_err_if err ();
+  iv_bump_if bump ();
 
   logic init_done;
 
@@ -60,18 +71,28 @@ module tb_iv_bank
       .cfg      (cfg),
       .xbar     (xbar),
       .mem      (mem),
+      .bump     (bump),
       .err      (err)
   );
 
-  assign cfg.desc        = '0;
+  iv_desc_t [NUM_TABLES-1:0] desc;
+  assign cfg.desc        = desc;
   assign cfg.quota       = '0;
   assign cfg.pf_enable   = 1'b0;
   assign cfg.pf_distance = '0;
-  assign cfg.ovf_reset   = '0;
+  logic [NUM_TABLES-1:0] ovf_reset;
+  assign cfg.ovf_reset   = ovf_reset;
   assign cfg.req_class   = '0;
 
   logic [NUM_CLASSES-1:0][MAX_WAYS-1:0] part_mask;
   assign cfg.part_mask = part_mask;
+
+  // no register access to the bump pointers
+  assign bump.write_lo = 1'b0;
+  assign bump.write_hi = 1'b0;
+  assign bump.write_table = '0;
+  assign bump.write_data = '0;
+  assign bump.read_table = '0;
 
   // ===========================================================================
   // Lines under test
@@ -84,6 +105,7 @@ module tb_iv_bank
   logic                         ref_poison    [NUM_LINES];  // last fill of the line failed
   line_data_t                   backing       [NUM_LINES];  // memory contents
   logic                         backing_poison[NUM_LINES];
+  bit                           fill_poison   [NUM_LINES];  // every fill of the line fails
 
   function automatic int line_index(logic [LINE_ADDR_W-1:0] line);
     for (int i = 0; i < NUM_LINES; i++) if (line_addr[i] == line) return i;
@@ -112,6 +134,10 @@ module tb_iv_bank
   int           id_accept       [NUM_PORTS] [  NUM_IDS];
   int           id_first        [NUM_PORTS] [  NUM_IDS];
   int           outstanding     [NUM_PORTS];
+  iv_result_e   id_result       [NUM_PORTS] [  NUM_IDS];  // hash and atomic answers
+  logic [95:0]  id_payload      [NUM_PORTS] [  NUM_IDS];
+  logic [63:0]  id_new_word     [NUM_PORTS] [  NUM_IDS];  // an atomic's stored value
+  int           id_offset       [NUM_PORTS] [  NUM_IDS];
 
   int           count_sent      [NUM_PORTS];
   int           count_done      [NUM_PORTS];
@@ -198,7 +224,7 @@ module tb_iv_bank
     if (($urandom % 100) >= 30) return;
 
     if (($urandom % 1000) < unsupported_pct * 10) begin
-      send(port, -1, OP_PROBE);
+      send(port, -1, OP_PIN);
       return;
     end
 
@@ -319,9 +345,47 @@ module tb_iv_bank
     if (now - id_start[port][id] > max_latency) max_latency = now - id_start[port][id];
     last_latency = id_first[port][id] - id_accept[port][id];
 
-    if (op == OP_PROBE) begin
+    if (op == OP_PIN) begin
       check(beats == 1 && last.result == RES_ERROR, "unsupported request not answered ERROR");
       count_error_rsp++;
+    end else if (op == OP_PROBE || op == OP_ATOMIC || op == OP_INSERT || op == OP_UPSERT_ADD ||
+                 op == OP_DELETE) begin
+      check(beats == 1 && last.last, $sformatf("port %0d id %0d: %0d beats", port, id, beats));
+      check(last.result == id_result[port][id], $sformatf(
+            "port %0d id %0d op %0d line %0d: result %0d, expected %0d", port, id, op, lidx,
+            last.result, id_result[port][id]));
+      check(last.data == BEAT_W'(id_payload[port][id]), $sformatf(
+            "port %0d id %0d op %0d line %0d: data %h, expected %h", port, id, op, lidx,
+            last.data[95:0], id_payload[port][id]));
+      check(last.state == MESI_I && last.poison == '0, "hash or atomic answer with a state");
+      if (op == OP_INSERT || op == OP_UPSERT_ADD || op == OP_DELETE) begin
+        if (id_added[port][id] >= 0) begin
+          ref_data[id_added[port][id]]   = id_added_image[port][id];
+          ref_poison[id_added[port][id]] = 1'b0;
+          atomic_pending[id_added[port][id]]--;
+        end
+        if (id_changed[port][id] >= 0) begin
+          ref_data[id_changed[port][id]] = id_image[port][id];
+          atomic_pending[id_changed[port][id]]--;
+          for (int q = 0; q < NUM_PORTS; q++) begin
+            check(l1_state[q][id_changed[port][id]] == MESI_I, $sformatf(
+                  "bucket %0d rewritten with a copy at port %0d", id_changed[port][id], q));
+          end
+        end
+      end
+      if (op == OP_ATOMIC) begin
+        // a fill in flight resets the line's reference, so the stored word
+        // lands in it only at the answer
+        if (id_result[port][id] == RES_OK) begin
+          ref_data[lidx][id_offset[port][id]*8+:64] = id_new_word[port][id];
+        end
+        atomic_pending[lidx]--;
+        for (int q = 0; q < NUM_PORTS; q++) begin
+          check(l1_state[q][lidx] == MESI_I && !wb_pending[q][lidx], $sformatf(
+                "atomic on line %0d left a copy at port %0d", lidx, q));
+        end
+      end
+      l1_busy[port][lidx] = 1'b0;
     end else begin
       check(last.result == RES_OK, $sformatf("port %0d line %0d result %0d", port, lidx, last.result
             ));
@@ -496,8 +560,7 @@ module tb_iv_bank
 
   assign mem.rd_ready = rd_ready_q;
   assign mem.wb_ready = wb_ready_q;
-  assign mem.pf_valid = 1'b0;
-  assign mem.pf_line  = '0;
+
 
   logic          fill_valid_q;
   iv_fill_beat_t fill_q;
@@ -531,10 +594,13 @@ module tb_iv_bank
           check(!wb_open[lidx], $sformatf("line %0d read while its write-back is open", lidx));
           count_reads++;
           due          = now + 10 + ($urandom % 40);
-          bad          = ($urandom % 100) < fill_error_pct;
+          // directed tests compute their answers ahead, so they see no
+          // injected read errors
+          bad          = !directed && ($urandom % 100) < fill_error_pct;
           f.due        = due;
           f.beat.entry = mem.rd_req.entry;
-          f.beat.error = bad;
+          // memory keeps the poison of a line written back poisoned
+          f.beat.error = bad || fill_poison[lidx] || backing_poison[lidx];
           f.beat.beat  = 1'b0;
           f.beat.data  = backing[lidx][BEAT_W-1:0];
           fill_queue.push_back(f);
@@ -542,7 +608,7 @@ module tb_iv_bank
           f.beat.data = backing[lidx][2*BEAT_W-1:BEAT_W];
           fill_queue.push_back(f);
           // the cache holds no copy while it fetches, so memory is current
-          ref_poison[lidx] = bad || backing_poison[lidx];
+          ref_poison[lidx] = bad || backing_poison[lidx] || fill_poison[lidx];
           ref_data[lidx]   = backing[lidx];
         end
       end
@@ -604,10 +670,22 @@ module tb_iv_bank
   bit state_err_expected;
   bit state_corr_expected;
 
+  function automatic bit poison_known(int lidx);
+    return ref_poison[lidx] || backing_poison[lidx] || fill_poison[lidx];
+  endfunction
+
   always @(posedge clk) begin
     if (rst_n && err.valid) begin
       count_err_events++;
-      if (state_err_expected && err.event_data.code == ERR_STATE_UNCORR) begin
+      if (hash_errors_expected && err.event_data.code == ERR_CORRUPT_CHAIN) begin
+        count_corrupt++;
+      end else if (err.event_data.code == ERR_DATA_UNCORR &&
+                   line_index(err.event_data.addr[ADDR_W-1:LINE_OFF_W]) >= 0 &&
+                   poison_known(line_index(err.event_data.addr[ADDR_W-1:LINE_OFF_W]))) begin
+        // a line known to be poisoned, read again, or an eviction of a
+        // poisoned L2 copy whose L1 owner has since written it
+        count_uncorr++;
+      end else if (state_err_expected && err.event_data.code == ERR_STATE_UNCORR) begin
         count_state_uncorr++;
       end else if (state_corr_expected && err.event_data.code == ERR_STATE_CORRECTED) begin
         count_state_corr++;
@@ -633,6 +711,14 @@ module tb_iv_bank
   int cov_park_way;
   int cov_park_res;
   logic [WAY_W-1:0] last_drain_way;
+  int cov_next;
+  int cov_revisit;
+  int cov_bucket_write;
+  int cov_walk_fill;
+  int cov_walk_snoop;
+  int cov_atomic_write;
+  int cov_new_bucket;
+  int cov_table_full;
 
   always @(posedge clk) begin
     if (rst_n) begin
@@ -645,6 +731,20 @@ module tb_iv_bank
       if (dut.u_decide.drain_done) begin
         cov_drain++;
         last_drain_way = dut.u_decide.b3_flit.way;
+      end
+      if (dut.u_hash.hash_if.dec_valid) begin
+        if (dut.u_hash.hash_if.dec.kind == iv_hash_pkg::HASH_NEXT) cov_next++;
+        if (dut.u_hash.hash_if.dec.kind == iv_hash_pkg::HASH_REVISIT) cov_revisit++;
+      end
+      if (dut.u_hash.late_we && !dut.u_hash.late_beat) cov_bucket_write++;
+      if (dut.u_atomic.late_we) cov_atomic_write++;
+      if (xbar.rsp_valid && xbar.rsp_ready && xbar.rsp_beat.result == RES_TABLE_FULL) begin
+        cov_table_full++;
+      end
+      if (dut.u_decide.cmd.valid && dut.u_decide.cmd.alloc && dut.b3_flit.walk.hashing) begin
+        if (dut.u_decide.cmd.kind == iv_bank_pkg::KIND_FILL) cov_walk_fill++;
+        else if (dut.u_decide.cmd.kind == iv_bank_pkg::KIND_ALLOC) cov_new_bucket++;
+        else if (dut.u_decide.cmd.kind == iv_bank_pkg::KIND_COHERENT) cov_walk_snoop++;
       end
       if (dut.u_decide.cmd.push) begin
         case (dut.u_decide.cmd.to_list.kind)
@@ -676,7 +776,7 @@ module tb_iv_bank
           dut.u_mshr.job_armed[e], dut.u_mshr.job_pending[e], dut.u_mshr.job_active[e],
           dut.u_mshr.drain_issued[e]);
     end
-    for (int l = 0; l < 2 * NUM_MSHRS + 1; l++) begin
+    for (int l = 0; l < 2 * NUM_MSHRS + 2; l++) begin
       $display("list %0d: filled %0d head %0d inflight %0d", l, dut.u_mshr.u_lists.filled[l],
                dut.u_mshr.u_lists.head[l], dut.u_mshr.u_lists.inflight[l]);
     end
@@ -788,6 +888,634 @@ module tb_iv_bank
   endtask
 
   // ===========================================================================
+  // Bucket and atomic reference
+  // ===========================================================================
+  // Written from the bucket layout and the atomic operations of the interface
+  // specification, sections 4.2, 8.3 and 8.4, on the lines' coherent values.
+  localparam int TABLE_ID = 3;
+  localparam logic [LINE_ADDR_W-1:0] OVF_BASE = LINE_ADDR_W'(4);
+  localparam logic [LINE_ADDR_W-1:0] OVF_LINES = LINE_ADDR_W'(1 << 20);
+
+  bit directed;
+  int count_corrupt;
+  int count_uncorr;
+  bit hash_errors_expected;
+
+  function automatic logic [39:0] bucket_next(line_data_t bucket);
+    return bucket[39:0];
+  endfunction
+
+  function automatic line_data_t make_bucket(logic [39:0] next, logic [31:0] version,
+                                             logic [2:0] occupancy);
+    line_data_t bucket;
+    bucket = random_line();
+    bucket[39:0] = next;
+    bucket[95:64] = version;
+    bucket[98:96] = occupancy;
+    return bucket;
+  endfunction
+
+  // key and payload of slot i
+  function automatic line_data_t set_slot(line_data_t bucket, int i, bit key16,
+                                          logic [127:0] key, logic [63:0] payload);
+    int start;
+    start = key16 ? 16 + 24 * i : 16 + 16 * i;
+    if (key16) begin
+      bucket[start*8+:128]      = key;
+      bucket[(start+16)*8+:64] = payload;
+    end else begin
+      bucket[start*8+:64]     = key[63:0];
+      bucket[(start+8)*8+:64] = payload;
+    end
+    return bucket;
+  endfunction
+
+  // the line as the requests already sent leave it
+  function automatic line_data_t line_view(int lidx);
+    return (atomic_pending[lidx] != 0) ? atomic_shadow[lidx] : ref_data[lidx];
+  endfunction
+
+  // One hash operation applied to the chain in order: its result, payload
+  // and version, and the one bucket it rewrites.
+  // Overflow lines of the allocation table in this bank, in the order the
+  // bump pointer hands them out (interface specification, section 8.6).
+  localparam int ALLOC_TABLE = 5;
+  localparam int ALLOC_FIRST = 44;
+  localparam int ALLOC_COUNT = 4;
+  int model_next_alloc;
+
+  task automatic ref_hash(iv_opcode_e op, int head, logic [127:0] key, bit key16, int limit,
+                          logic [63:0] value, output iv_result_e result,
+                          output logic [95:0] payload, output bit corrupt, output int changed,
+                          output line_data_t image, input int table_id, output int added,
+                          output line_data_t added_image);
+    int          lidx;
+    line_data_t  bucket;
+    logic [39:0] next;
+    logic [LINE_ADDR_W-1:0] next_line;
+    int          start;
+    int          key_bytes;
+    bit          equal;
+    int          free_lidx;
+    int          free_slot;
+    lidx      = head;
+    result    = RES_MISS;
+    payload   = '0;
+    corrupt   = 1'b0;
+    changed   = -1;
+    image     = '0;
+    free_lidx = -1;
+    free_slot = 0;
+    added     = -1;
+    added_image = '0;
+    key_bytes = key16 ? 16 : 8;
+    for (int depth = 0; depth < limit; depth++) begin
+      bucket = line_view(lidx);
+      if (ref_poison[lidx]) begin
+        result = RES_POISON;
+        return;
+      end
+      for (int i = 0; i < (key16 ? 2 : 3); i++) begin
+        start = key16 ? 16 + 24 * i : 16 + 16 * i;
+        equal = key16 ? (bucket[start*8+:128] == key) : (bucket[start*8+:64] == key[63:0]);
+        if (bucket[96+i] && equal) begin
+          payload = {bucket[95:64], bucket[(start+key_bytes)*8+:64]};
+          unique case (op)
+            OP_INSERT: result = RES_EXISTS;
+            OP_UPSERT_ADD: begin
+              result = RES_HIT;
+              bucket[(start+key_bytes)*8+:64] = bucket[(start+key_bytes)*8+:64] + value;
+              bucket[95:64] = bucket[95:64] + 32'd1;
+              payload = {bucket[95:64], bucket[(start+key_bytes)*8+:64]};
+              changed = lidx;
+              image = bucket;
+            end
+            OP_DELETE: begin
+              result = RES_HIT;
+              bucket[96+i] = 1'b0;
+              bucket[95:64] = bucket[95:64] + 32'd1;
+              payload[95:64] = bucket[95:64];
+              changed = lidx;
+              image = bucket;
+            end
+            default: result = RES_HIT;
+          endcase
+          return;
+        end
+        if (!bucket[96+i] && free_lidx < 0) begin
+          free_lidx = lidx;
+          free_slot = i;
+        end
+      end
+      next = bucket_next(bucket);
+      next_line = next[39:6];
+      if (next == '0 || depth == limit - 1) begin
+        if (op == OP_PROBE || op == OP_DELETE) return;
+        if (free_lidx < 0) begin
+          // a new overflow bucket when the chain is below its limit
+          if (depth == limit - 1) begin
+            result = RES_CHAIN_LIMIT;
+            return;
+          end
+          check(table_id == ALLOC_TABLE, "new overflow bucket outside the allocation table");
+          if (model_next_alloc >= ALLOC_FIRST + ALLOC_COUNT) begin
+            result = RES_TABLE_FULL;
+            return;
+          end
+          added = model_next_alloc;
+          model_next_alloc += 1;
+          added_image = '0;
+          added_image[95:64] = 32'd1;
+          added_image[96] = 1'b1;
+          if (key16) added_image[16*8+:128] = key;
+          else added_image[16*8+:64] = key[63:0];
+          added_image[(16+key_bytes)*8+:64] = value;
+          bucket[39:0] = {line_addr[added], 6'd0};
+          bucket[95:64] = bucket[95:64] + 32'd1;
+          result  = RES_INSERTED;
+          payload = {32'd1, value};
+          changed = lidx;
+          image   = bucket;
+          return;
+        end
+        bucket = line_view(free_lidx);
+        start = key16 ? 16 + 24 * free_slot : 16 + 16 * free_slot;
+        if (key16) bucket[start*8+:128] = key;
+        else bucket[start*8+:64] = key[63:0];
+        bucket[(start+key_bytes)*8+:64] = value;
+        bucket[96+free_slot] = 1'b1;
+        bucket[95:64] = bucket[95:64] + 32'd1;
+        result  = RES_INSERTED;
+        payload = {bucket[95:64], value};
+        changed = free_lidx;
+        image   = bucket;
+        return;
+      end
+      if (next[5:0] != '0 || next_line[BANK_BITS-1:0] != BANK_BITS'(BANK_INDEX) ||
+          next_line < OVF_BASE || next_line - OVF_BASE >= OVF_LINES) begin
+        result  = RES_POISON;
+        corrupt = 1'b1;
+        return;
+      end
+      lidx = line_index(next_line);
+      check(lidx >= 0, "reference walk left the lines under test");
+      if (lidx < 0) return;
+    end
+  endtask
+
+  task automatic ref_probe(int head, logic [127:0] key, bit key16, int limit,
+                           output iv_result_e result, output logic [95:0] payload,
+                           output bit corrupt);
+    int         changed;
+    line_data_t image;
+    int         added;
+    line_data_t added_image;
+    ref_hash(OP_PROBE, head, key, key16, limit, '0, result, payload, corrupt, changed, image,
+             TABLE_ID, added, added_image);
+  endtask
+
+  int         id_changed   [NUM_PORTS] [NUM_IDS];
+  line_data_t id_image     [NUM_PORTS] [NUM_IDS];
+  int         id_added     [NUM_PORTS] [NUM_IDS];
+  line_data_t id_added_image[NUM_PORTS] [NUM_IDS];
+
+  task automatic hash_update(int port, iv_opcode_e op, int head, logic [127:0] key, bit key16,
+                             int limit, logic [63:0] value, int table_id = TABLE_ID);
+    iv_req_beat_t beat;
+    iv_result_e   result;
+    logic [95:0]  payload;
+    bit           corrupt;
+    int           changed;
+    line_data_t   image;
+    int           added;
+    line_data_t   added_image;
+    int           id;
+    ref_hash(op, head, key, key16, limit, value, result, payload, corrupt, changed, image,
+             table_id, added, added_image);
+    if (corrupt) probe_corrupt_expected++;
+    id = free_id(port);
+    id_changed[port][id] = changed;
+    id_image[port][id]   = image;
+    id_added[port][id]   = added;
+    id_added_image[port][id] = added_image;
+    if (added >= 0) begin
+      if (atomic_pending[added] == 0) atomic_shadow[added] = ref_data[added];
+      atomic_pending[added]++;
+      atomic_shadow[added] = added_image;
+    end
+    if (changed >= 0) begin
+      if (atomic_pending[changed] == 0) atomic_shadow[changed] = ref_data[changed];
+      atomic_pending[changed]++;
+      atomic_shadow[changed] = image;
+    end
+    beat                = '0;
+    beat.opcode         = op;
+    beat.line           = line_addr[head];
+    beat.table_id       = TABLE_W'(table_id);
+    beat.key16          = key16;
+    beat.chain_limit_m1 = 2'(limit - 1);
+    beat.data[127:0]    = key;
+    beat.data[191:128]  = value;
+    send_expect(port, head, beat, result, payload);
+  endtask
+
+  function automatic logic [63:0] atomic_new(iv_atomic_e op, logic [63:0] old,
+                                             logic [63:0] operand, logic [63:0] compare);
+    unique case (op)
+      AOP_ADD:  return old + operand;
+      AOP_AND:  return old & operand;
+      AOP_OR:   return old | operand;
+      AOP_XOR:  return old ^ operand;
+      AOP_SWAP: return operand;
+      AOP_CAS:  return (old == compare) ? operand : old;
+      AOP_SMIN: return ($signed(old) <= $signed(operand)) ? old : operand;
+      AOP_SMAX: return ($signed(old) >= $signed(operand)) ? old : operand;
+      AOP_UMIN: return (old <= operand) ? old : operand;
+      default:  return (old >= operand) ? old : operand;
+    endcase
+  endfunction
+
+  // Queue one hash or atomic request with its expected answer.
+  task automatic send_expect(int port, int lidx, iv_req_beat_t beat, iv_result_e result,
+                             logic [95:0] payload);
+    int id;
+    id = free_id(port);
+    id_used[port][id]    = 1'b1;
+    id_line[port][id]    = lidx;
+    id_op[port][id]      = beat.opcode;
+    id_start[port][id]   = now;
+    id_result[port][id]  = result;
+    id_payload[port][id] = payload;
+    outstanding[port]++;
+    count_sent[port]++;
+    l1_busy[port][lidx]  = 1'b1;
+    beat.src  = SRC_W'(port);
+    beat.id   = ID_W'(id);
+    beat.last = 1'b1;
+    req_queue.push_back(beat);
+  endtask
+
+  int probe_corrupt_expected;
+
+  task automatic probe(int port, int head, logic [127:0] key, bit key16, int limit);
+    iv_req_beat_t beat;
+    iv_result_e   result;
+    logic [95:0]  payload;
+    bit           corrupt;
+    ref_probe(head, key, key16, limit, result, payload, corrupt);
+    if (corrupt) probe_corrupt_expected++;
+    beat                = '0;
+    beat.opcode         = OP_PROBE;
+    beat.line           = line_addr[head];
+    beat.table_id       = TABLE_W'(TABLE_ID);
+    beat.key16          = key16;
+    beat.chain_limit_m1 = 2'(limit - 1);
+    beat.data[127:0]    = key;
+    beat.data[191:128]  = 64'hDEAD_BEEF_0000_0000;
+    send_expect(port, head, beat, result, payload);
+  endtask
+
+  line_data_t atomic_shadow [NUM_LINES];
+  int         atomic_pending[NUM_LINES];
+
+  task automatic atomic(int port, int lidx, int word, iv_atomic_e op, logic [63:0] operand,
+                        logic [63:0] compare);
+    iv_req_beat_t beat;
+    logic [63:0]  old;
+    logic [63:0]  stored;
+    int           offset;
+    int           id;
+    offset = word * 8;
+    if (atomic_pending[lidx] == 0) atomic_shadow[lidx] = ref_data[lidx];
+    atomic_pending[lidx]++;
+    old    = atomic_shadow[lidx][offset*8+:64];
+    stored = atomic_new(op, old, operand, compare);
+    id     = free_id(port);
+    id_offset[port][id]   = offset;
+    id_new_word[port][id] = stored;
+    beat             = '0;
+    beat.opcode      = OP_ATOMIC;
+    beat.line        = line_addr[lidx];
+    beat.offset      = LINE_OFF_W'(offset);
+    beat.atomic_op   = op;
+    beat.data[63:0]  = operand;
+    beat.data[127:64] = compare;
+    if (ref_poison[lidx]) begin
+      send_expect(port, lidx, beat, RES_POISON, '0);
+    end else begin
+      send_expect(port, lidx, beat, RES_OK, 96'(old));
+      atomic_shadow[lidx][offset*8+:64] = stored;
+    end
+  endtask
+
+  task automatic wait_all();
+    bit idle;
+    for (int t = 0; t < 4000; t++) begin
+      @(posedge clk);
+      idle = (req_queue.size() == 0) && (answer_queue.size() == 0);
+      for (int p = 0; p < NUM_PORTS; p++) idle = idle && (outstanding[p] == 0);
+      if (idle) return;
+    end
+    dump_state();
+    $fatal(1, "tb_iv_bank: directed hash and atomic requests not answered");
+  endtask
+
+  // ===========================================================================
+  // Bucket passes
+  // ===========================================================================
+  // Lines from 8 up hold a chain of three buckets, a 16-byte-key bucket, a
+  // bucket whose NEXT leaves the bank, a poisoned bucket and a bucket that an
+  // L1 holds modified.
+  localparam int HEAD = 8;
+  localparam int SECOND = 12;
+  localparam int THIRD = 16;
+  localparam int WIDE = 20;
+  localparam int CORRUPT = 24;
+  localparam int POISONED = 28;
+  localparam int OWNED = 32;
+
+  function automatic logic [39:0] addr_of(int lidx);
+    return {line_addr[lidx], 6'd0};
+  endfunction
+
+  task automatic hash_tests();
+    line_data_t b;
+    logic [127:0] key16_a;
+    int latency;
+    desc[TABLE_ID]                = '0;
+    desc[TABLE_ID].enable         = 1'b1;
+    desc[TABLE_ID].chain_limit_m1 = 2'd3;
+    desc[TABLE_ID].ovf_base_line  = OVF_BASE;
+    desc[TABLE_ID].ovf_lines      = OVF_LINES;
+    hash_errors_expected          = 1'b1;
+
+    b = make_bucket(addr_of(SECOND), 32'd5, 3'b111);
+    b = set_slot(b, 0, 0, 128'h11, 64'hA0);
+    b = set_slot(b, 1, 0, 128'h12, 64'hA1);
+    b = set_slot(b, 2, 0, 128'h13, 64'hA2);
+    backing[HEAD] = b;
+    b = make_bucket(addr_of(THIRD), 32'hFFFF_FFFF, 3'b010);
+    b = set_slot(b, 0, 0, 128'h21, 64'hB0);
+    b = set_slot(b, 1, 0, 128'h22, 64'hB1);
+    backing[SECOND] = b;
+    b = make_bucket(40'd0, 32'd9, 3'b101);
+    b = set_slot(b, 0, 0, 128'h31, 64'hC0);
+    b = set_slot(b, 2, 0, 128'h33, 64'hC2);
+    backing[THIRD] = b;
+    key16_a = 128'h0102_0304_0506_0708_090A_0B0C_0D0E_0F10;
+    b = make_bucket(40'd0, 32'd3, 3'b110);
+    b = set_slot(b, 1, 1, key16_a, 64'hD1);
+    b = set_slot(b, 0, 1, {64'd0, key16_a[63:0]}, 64'hD0);
+    backing[WIDE] = b;
+    b = make_bucket(addr_of(THIRD) ^ 40'h40, 32'd1, 3'b001);
+    b = set_slot(b, 0, 0, 128'h51, 64'hE0);
+    backing[CORRUPT] = b;
+    b = make_bucket(40'd0, 32'd2, 3'b001);
+    b = set_slot(b, 0, 0, 128'h61, 64'hF0);
+    backing[POISONED] = b;
+    fill_poison[POISONED] = 1'b1;
+    for (int i = HEAD; i <= OWNED; i++) begin
+      ref_data[i]   = backing[i];
+      ref_poison[i] = fill_poison[i];
+    end
+
+    // head miss, then a resident hit timed alone
+    probe(0, HEAD, 128'h12, 0, 4);
+    wait_all();
+    repeat (20) @(posedge clk);
+    probe(1, HEAD, 128'h13, 0, 4);
+    wait_all();
+    latency = last_latency;
+    $display("tb_iv_bank: resident probe hit, answer %0d cycles after acceptance", latency);
+    check(latency <= HIT_LATENCY_MAX + 4, "resident probe hit over budget");
+
+    // chain walks, with second and third buckets filled on the way
+    probe(2, HEAD, 128'h22, 0, 4);
+    probe(3, HEAD, 128'h21, 0, 4);
+    probe(0, HEAD, 128'h33, 0, 4);
+    probe(1, HEAD, 128'h31, 0, 2);
+    probe(2, HEAD, 128'h99, 0, 4);
+    probe(3, HEAD, 128'h33, 0, 3);
+    wait_all();
+    for (int n = 0; n < 12; n++) probe(n % NUM_PORTS, HEAD, 128'(8'h11 + n), 0, 1 + n % 4);
+    wait_all();
+
+    // 16-byte keys, a corrupt pointer and a poisoned bucket
+    probe(0, WIDE, key16_a, 1, 1);
+    probe(1, WIDE, {64'd0, key16_a[63:0]}, 1, 1);
+    probe(2, WIDE, {64'd1, key16_a[63:0]}, 1, 1);
+    probe(3, CORRUPT, 128'h77, 0, 4);
+    probe(0, CORRUPT, 128'h51, 0, 4);
+    probe(1, POISONED, 128'h61, 0, 4);
+    wait_all();
+
+    // a bucket modified in an L1 is downgraded and read from its answer
+    send(2, OWNED, OP_READ_SHARED);
+    wait_all();
+    check(l1_state[2][OWNED] == MESI_E, "bucket not granted E to its only reader");
+    b = make_bucket(40'd0, 32'd77, 3'b100);
+    b = set_slot(b, 2, 0, 128'h71, 64'h7171);
+    l1_state[2][OWNED] = MESI_M;
+    l1_data[2][OWNED]  = b;
+    ref_data[OWNED]    = b;
+    probe(0, OWNED, 128'h71, 0, 1);
+    wait_all();
+    check(l1_state[2][OWNED] == MESI_S, "owner of a probed bucket not downgraded");
+    repeat (30) @(posedge clk);
+    $display("tb_iv_bank: probes done, %0d corrupt pointers and %0d uncorrectable words logged",
+             count_corrupt, count_uncorr);
+    check(count_corrupt == probe_corrupt_expected, "corrupt chain pointers not logged once each");
+    check(count_uncorr == 1, "poisoned bucket not logged once");
+  endtask
+
+  // ===========================================================================
+  // Hash updates
+  // ===========================================================================
+  // They run on the chain of the probe tests after it, so the chain is
+  // resident, partly resident after evictions, or held by an L1.
+  task automatic update_tests();
+    logic [127:0] key16_a;
+    line_data_t   b;
+    key16_a = 128'h0102_0304_0506_0708_090A_0B0C_0D0E_0F10;
+    hash_errors_expected = 1'b1;
+
+    // found keys in the head and the third bucket, then deletes
+    hash_update(0, OP_UPSERT_ADD, HEAD, 128'h12, 0, 4, 64'h10);
+    wait_all();
+    hash_update(1, OP_UPSERT_ADD, HEAD, 128'h33, 0, 4, 64'hFFFF_FFFF_FFFF_FFFF);
+    wait_all();
+    hash_update(2, OP_DELETE, HEAD, 128'h11, 0, 4, '0);
+    wait_all();
+    probe(3, HEAD, 128'h11, 0, 4);
+    hash_update(0, OP_DELETE, HEAD, 128'h11, 0, 4, '0);
+    hash_update(1, OP_INSERT, HEAD, 128'h12, 0, 4, 64'h5);
+    wait_all();
+
+    // inserts fill the first free slot in walk order, one after a revisit
+    hash_update(2, OP_INSERT, HEAD, 128'h44, 0, 4, 64'h444);
+    wait_all();
+    hash_update(3, OP_INSERT, HEAD, 128'h45, 0, 4, 64'h445);
+    wait_all();
+    hash_update(0, OP_UPSERT_ADD, HEAD, 128'h46, 0, 4, 64'h446);
+    wait_all();
+    hash_update(1, OP_INSERT, HEAD, 128'h47, 0, 4, 64'h447);
+    wait_all();
+    hash_update(2, OP_INSERT, HEAD, 128'h48, 0, 3, 64'h448);
+    hash_update(3, OP_UPSERT_ADD, HEAD, 128'h49, 0, 1, 64'h449);
+    hash_update(0, OP_DELETE, HEAD, 128'h4A, 0, 4, '0);
+    wait_all();
+
+    // back to back on one key, with probes between
+    for (int n = 0; n < 8; n++) begin
+      hash_update(n % NUM_PORTS, OP_UPSERT_ADD, HEAD, 128'h46, 0, 4, 64'(n + 1));
+      if (n % 3 == 0) probe((n + 1) % NUM_PORTS, HEAD, 128'h46, 0, 4);
+    end
+    wait_all();
+
+    // 16-byte keys, copies held by L1s, a poisoned bucket and a corrupt chain
+    hash_update(1, OP_UPSERT_ADD, WIDE, key16_a, 1, 1, 64'h3);
+    hash_update(2, OP_DELETE, WIDE, {64'd0, key16_a[63:0]}, 1, 1, '0);
+    wait_all();
+    hash_update(3, OP_INSERT, WIDE, {64'd5, key16_a[63:0]}, 1, 1, 64'h55);
+    wait_all();
+    send(1, OWNED, OP_READ_SHARED);
+    wait_all();
+    hash_update(1, OP_UPSERT_ADD, OWNED, 128'h71, 0, 1, 64'h1);
+    wait_all();
+    hash_update(2, OP_INSERT, POISONED, 128'h62, 0, 4, 64'h1);
+    hash_update(3, OP_INSERT, CORRUPT, 128'h52, 0, 4, 64'h1);
+    wait_all();
+    hash_update(0, OP_UPSERT_ADD, CORRUPT, 128'h51, 0, 4, 64'h1);
+    wait_all();
+    // a chain not yet cached, then one whose second bucket an L1 shares
+    b = make_bucket(addr_of(45), 32'd1, 3'b111);
+    b = set_slot(b, 0, 0, 128'h81, 64'h1);
+    b = set_slot(b, 1, 0, 128'h82, 64'h2);
+    b = set_slot(b, 2, 0, 128'h83, 64'h3);
+    backing[44] = b;
+    b = make_bucket(40'd0, 32'd1, 3'b001);
+    b = set_slot(b, 0, 0, 128'h84, 64'h4);
+    backing[45] = b;
+    ref_data[44] = backing[44];
+    ref_data[45] = backing[45];
+    hash_update(2, OP_UPSERT_ADD, 44, 128'h84, 0, 2, 64'h10);
+    wait_all();
+    send(3, 45, OP_READ_SHARED);
+    send(0, 45, OP_READ_SHARED);
+    wait_all();
+    hash_update(0, OP_INSERT, 44, 128'h85, 0, 2, 64'h85);
+    wait_all();
+    probe(1, 44, 128'h85, 0, 2);
+    wait_all();
+
+    // New overflow buckets from the bump pointer, to the chain limit and to
+    // the end of the region. The region's lines in this bank are lines under
+    // test only when four sets are in use.
+    if (hot_sets == ALLOC_COUNT) alloc_tests();
+    repeat (30) @(posedge clk);
+    check(count_corrupt == probe_corrupt_expected, "corrupt chain pointers not logged once each");
+    $display("tb_iv_bank: hash updates done, %0d next buckets, %0d revisits, %0d bucket writes,",
+             cov_next, cov_revisit, cov_bucket_write);
+    $display("tb_iv_bank: walks took %0d fill and %0d snoop entries of their own", cov_walk_fill,
+             cov_walk_snoop);
+    check(cov_revisit != 0 && cov_bucket_write != 0 && cov_next != 0 && cov_walk_fill != 0 &&
+          cov_walk_snoop != 0, "update tests did not walk, revisit, fill, snoop and rewrite");
+  endtask
+
+  task automatic alloc_tests();
+    line_data_t b;
+    desc[ALLOC_TABLE]                = '0;
+    desc[ALLOC_TABLE].enable         = 1'b1;
+    desc[ALLOC_TABLE].ovf_base_line  = line_addr[ALLOC_FIRST];
+    desc[ALLOC_TABLE].ovf_lines      = LINE_ADDR_W'(ALLOC_COUNT * NUM_BANKS);
+    @(posedge clk);
+    ovf_reset[ALLOC_TABLE] <= 1'b1;
+    @(posedge clk);
+    ovf_reset[ALLOC_TABLE] <= 1'b0;
+    repeat (8) @(posedge clk);
+    model_next_alloc = ALLOC_FIRST;
+    for (int h = 0; h < 3; h++) begin
+      int head_line;
+      head_line = 43 - 4 * h;
+      b = make_bucket(40'd0, 32'd4, 3'b111);
+      for (int i = 0; i < 3; i++) b = set_slot(b, i, 0, 128'(16'hA000 + 16 * h + i), 64'(i));
+      ref_data[head_line] = b;
+      backing[head_line]  = b;
+    end
+    for (int n = 0; n < 11; n++) begin
+      hash_update(n % NUM_PORTS, (n % 2 == 0) ? OP_INSERT : OP_UPSERT_ADD, 43,
+                  128'(16'hB000 + n), 0, 4, 64'(100 + n), ALLOC_TABLE);
+      wait_all();
+    end
+    probe(0, 43, 128'(16'hB000 + 9), 0, 4);
+    hash_update(1, OP_INSERT, 39, 128'hC001, 0, 2, 64'h1, ALLOC_TABLE);
+    hash_update(2, OP_INSERT, 35, 128'hC002, 0, 2, 64'h2, ALLOC_TABLE);
+    hash_update(3, OP_UPSERT_ADD, 35, 128'hC003, 0, 2, 64'h3, ALLOC_TABLE);
+    wait_all();
+    hash_update(0, OP_INSERT, 39, 128'hC004, 0, 3, 64'h4, ALLOC_TABLE);
+    wait_all();
+    $display("tb_iv_bank: %0d new overflow buckets installed, %0d answered TABLE_FULL",
+             cov_new_bucket, cov_table_full);
+    check(cov_new_bucket == model_next_alloc - ALLOC_FIRST && cov_table_full != 0,
+          "new overflow buckets not installed as the allocation order gives");
+  endtask
+
+  // ===========================================================================
+  // Atomics
+  // ===========================================================================
+  localparam int ATOMIC_LINE = 36;
+  localparam int ATOMIC_POISONED = 40;
+
+  task automatic atomic_tests();
+    fill_poison[ATOMIC_POISONED] = 1'b1;
+    ref_poison[ATOMIC_POISONED]  = 1'b1;
+
+    // a miss, every operation, and both halves of the line
+    atomic(0, ATOMIC_LINE, 1, AOP_ADD, 64'hFFFF_FFFF_FFFF_FFFF, '0);
+    wait_all();
+    atomic(1, ATOMIC_LINE, 1, AOP_ADD, 64'h1234_5678_9ABC_DEF0, '0);
+    atomic(2, ATOMIC_LINE, 5, AOP_SWAP, 64'h8000_0000_0000_0001, '0);
+    atomic(3, ATOMIC_LINE, 5, AOP_SMIN, 64'h0000_0000_0000_0007, '0);
+    atomic(0, ATOMIC_LINE, 5, AOP_SMAX, 64'hFFFF_FFFF_FFFF_FFFE, '0);
+    atomic(1, ATOMIC_LINE, 5, AOP_UMIN, 64'hFFFF_0000_0000_0000, '0);
+    atomic(2, ATOMIC_LINE, 5, AOP_UMAX, 64'h0000_0000_0000_0003, '0);
+    atomic(3, ATOMIC_LINE, 7, AOP_AND, 64'hF0F0_F0F0_0F0F_0F0F, '0);
+    atomic(0, ATOMIC_LINE, 7, AOP_OR, 64'h0000_0001_0000_0001, '0);
+    atomic(1, ATOMIC_LINE, 7, AOP_XOR, 64'hFFFF_0000_FFFF_0000, '0);
+    atomic(2, ATOMIC_LINE, 0, AOP_CAS, 64'h55, atomic_shadow[ATOMIC_LINE][63:0]);
+    atomic(3, ATOMIC_LINE, 0, AOP_CAS, 64'h66, 64'h1);
+    wait_all();
+
+    // two atomics a cycle apart, then copies held by every port
+    atomic(1, ATOMIC_LINE, 2, AOP_ADD, 64'd1, '0);
+    atomic(2, ATOMIC_LINE, 2, AOP_ADD, 64'd1, '0);
+    wait_all();
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      send(p, ATOMIC_LINE, OP_READ_SHARED);
+      wait_all();
+    end
+    atomic(0, ATOMIC_LINE, 3, AOP_ADD, 64'd9, '0);
+    wait_all();
+    send(1, ATOMIC_LINE, OP_READ_UNIQUE);
+    wait_all();
+    l1_state[1][ATOMIC_LINE] = MESI_M;
+    l1_data[1][ATOMIC_LINE][255:192] = 64'h4242;
+    ref_data[ATOMIC_LINE] = l1_data[1][ATOMIC_LINE];
+    atomic(3, ATOMIC_LINE, 3, AOP_ADD, 64'd1, '0);
+    wait_all();
+
+    // a poisoned word answers POISON and stays poisoned
+    atomic(0, ATOMIC_POISONED, 4, AOP_SWAP, 64'd1, '0);
+    wait_all();
+    send(1, ATOMIC_POISONED, OP_READ_SHARED);
+    send(2, ATOMIC_LINE, OP_READ_SHARED);
+    wait_all();
+    fill_poison[ATOMIC_POISONED] = 1'b0;
+    hash_errors_expected = 1'b0;
+    $display("tb_iv_bank: atomics done, %0d beats written", cov_atomic_write);
+  endtask
+
+  // ===========================================================================
   // Test sequence
   // ===========================================================================
   task automatic wait_idle(int port, int lidx);
@@ -812,6 +1540,7 @@ module tb_iv_bank
     if (!$value$plusargs("UNSUP=%d", unsupported_pct)) unsupported_pct = 2;
     if (!$value$plusargs("RSP_READY=%d", rsp_ready_pct)) rsp_ready_pct = 80;
     if (!$value$plusargs("HOT_SETS=%d", hot_sets)) hot_sets = 4;
+    if (!$value$plusargs("PF=%d", prefetch_pct)) prefetch_pct = 0;
     error_count        = 0;
     count_error_rsp    = 0;
     max_latency        = 0;
@@ -822,6 +1551,21 @@ module tb_iv_bank
     count_state_uncorr = 0;
     state_corr_expected = 1'b0;
     count_state_corr = 0;
+    count_corrupt = 0;
+    cov_next = 0;
+    cov_revisit = 0;
+    cov_bucket_write = 0;
+    cov_walk_fill = 0;
+    cov_walk_snoop = 0;
+    cov_atomic_write = 0;
+    cov_new_bucket = 0;
+    cov_table_full = 0;
+    count_uncorr = 0;
+    hash_errors_expected = 1'b0;
+    probe_corrupt_expected = 0;
+    desc = '0;
+    ovf_reset = '0;
+    directed = 1'b0;
 
     for (int i = 0; i < NUM_LINES; i++) begin
       set               = i % hot_sets;
@@ -829,6 +1573,8 @@ module tb_iv_bank
       line_addr[i]      = LINE_ADDR_W'({tag, SET_BITS'(set), BANK_BITS'(BANK_INDEX)});
       backing[i]        = random_line();
       backing_poison[i] = 1'b0;
+      fill_poison[i]    = 1'b0;
+      atomic_pending[i] = 0;
       ref_data[i]       = backing[i];
       ref_poison[i]     = 1'b0;
       wb_open[i]        = 1'b0;
@@ -862,6 +1608,11 @@ module tb_iv_bank
     check(last_latency <= HIT_LATENCY_MAX, "read hit latency over budget");
     state_single_error(1, 3, 0, int'(last_drain_way));
     state_error(1, 2, 0, int'(last_drain_way));
+    directed = 1'b1;
+    hash_tests();
+    update_tests();
+    atomic_tests();
+    directed = 1'b0;
 
     // random traffic with a reset halfway, then drain
     half_stim   = now + cycles_stim / 2;
@@ -902,10 +1653,65 @@ module tb_iv_bank
              cov_downgrade, cov_invalidate, cov_m_data, cov_snoop_write);
     $display("tb_iv_bank: drains %0d, parked on lock %0d, on way %0d, on resources %0d", cov_drain,
              cov_park_lock, cov_park_way, cov_park_res);
+    if (prefetch_pct > 0) begin
+      $display("tb_iv_bank: prefetches offered %0d, taken %0d, read %0d, promoted %0d",
+               count_pf_offered, count_pf_taken, count_pf_reads, count_promotes);
+      check(count_pf_reads != 0, "no prefetch reached memory");
+    end
     if (error_count == 0) $display("tb_iv_bank: passed");
     else $fatal(1, "tb_iv_bank: FAIL with %0d errors", error_count);
     $finish;
   end
 
+
+  // ===========================================================================
+  // Prefetches
+  // ===========================================================================
+  // Random lines under test are offered as prefetches. A prefetch read must
+  // be of a line no L1 holds, and a promotion must name an entry whose read
+  // went out as a prefetch and was not promoted before. The block stands last
+  // so the random streams of the other processes stay as they were.
+  assign mem.pf_valid = pf_valid_q;
+  assign mem.pf_line  = pf_line_q;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      pf_valid_q <= 1'b0;
+      for (int e = 0; e < MAX_MSHRS; e++) pf_read_open[e] = 1'b0;
+    end else begin
+      if (pf_valid_q && mem.pf_ready) count_pf_taken++;
+      if (!pf_valid_q || mem.pf_ready) begin
+        pf_valid_q <= 1'b0;
+        if (stim_on && prefetch_pct > 0 && ($urandom % 100) < prefetch_pct) begin
+          pf_valid_q <= 1'b1;
+          pf_line_q  <= line_addr[$urandom % NUM_LINES];
+          count_pf_offered++;
+        end
+      end
+
+      if (mem.rd_valid && mem.rd_ready) begin
+        int lidx;
+        lidx = line_index(mem.rd_req.line);
+        pf_read_open[mem.rd_req.entry] = mem.rd_req.prefetch;
+        if (mem.rd_req.prefetch) begin
+          count_pf_reads++;
+          check(prefetch_pct > 0, "prefetch read with no prefetch offered");
+          for (int p = 0; p < NUM_PORTS; p++) begin
+            if (lidx >= 0) begin
+              check(l1_state[p][lidx] == MESI_I, $sformatf(
+                    "prefetch read of line %0d held by port %0d", lidx, p));
+            end
+          end
+        end
+      end
+
+      if (mem.promote_valid) begin
+        count_promotes++;
+        check(pf_read_open[mem.promote_entry], $sformatf(
+              "promotion of entry %0d with no prefetch read", mem.promote_entry));
+        pf_read_open[mem.promote_entry] = 1'b0;
+      end
+    end
+  end
 
 endmodule
