@@ -244,3 +244,150 @@ def test_atomics():
     assert model.atomic(addr, ATOMIC_ADD, 1) == Response(RES_POISON)
     assert model.atomic(addr + 8, ATOMIC_ADD, 1) == Response(RES_OK, 0)
     assert model.lines.read(0x40) == ((9 << 128) | (1 << 192), 0x04)
+
+
+# =============================================================================
+# Linearizability checker
+# =============================================================================
+from model.linearize import History, Linearizer, check_acceptance_order  # noqa: E402
+
+
+def run_sequential(model, steps):
+    """Responses of the sequential model for (port, accept, done, op) steps
+    applied in list order, as a history."""
+    history = History()
+    for port, accept, done, (kind, *args) in steps:
+        if kind == "hash":
+            table, opcode, key, value = args
+            history.add_hash(port, accept, done, table, opcode, key, value,
+                             model.hash_op(opcode, table, key, value))
+        else:
+            addr, op, operand = args
+            history.add_atomic(port, accept, done, addr, op, operand, 0,
+                               model.atomic(addr, op, operand))
+    return history
+
+
+def small_history():
+    model, desc = table_model(chain_limit=2, log2_buckets=1, ovf_lines=16)
+    initial = DictLines()
+    for line, value in model.lines.values.items():
+        initial.write(line, value, 0)
+    head = desc.head(1)
+    keys = keys_of_head(desc, head, 5)
+    steps = [
+        (0, 10, 30, ("hash", 0, OP_INSERT, keys[0], 5)),
+        (1, 12, 25, ("hash", 0, OP_INSERT, keys[1], 6)),
+        (2, 14, 40, ("hash", 0, OP_UPSERT_ADD, keys[0], 2)),
+        (3, 16, 45, ("hash", 0, OP_INSERT, keys[2], 7)),
+        (0, 31, 50, ("hash", 0, OP_INSERT, keys[3], 8)),
+        (1, 33, 60, ("hash", 0, OP_PROBE, keys[3], 0)),
+        (2, 41, 70, ("hash", 0, OP_DELETE, keys[1], 0)),
+        (3, 46, 80, ("atomic", (0x300 << 6) + 8, ATOMIC_ADD, 3)),
+        (0, 51, 90, ("hash", 0, OP_PROBE, keys[0], 0)),
+        (1, 61, 95, ("atomic", (0x300 << 6) + 8, ATOMIC_ADD, 4)),
+    ]
+    history = run_sequential(model, steps)
+    return model, desc, initial, history
+
+
+def test_linearizer_accepts_sequential_run():
+    model, desc, initial, history = small_history()
+    checker = Linearizer(model.descriptors, BANKS, initial.read)
+    assert checker.check(history, model.lines.read) == []
+    parts = checker.partitions(history)
+    assert len(parts) == 2
+    for part in parts.values():
+        assert check_acceptance_order(checker, part, model.lines.read) is None
+
+
+def test_linearizer_rejects_one_wrong_response():
+    model, desc, initial, history = small_history()
+    probe = history.ops[5]
+    assert probe.observed.result == RES_HIT
+    probe.observed = Response(RES_HIT, probe.observed.value + 1, probe.observed.version)
+    failures = Linearizer(model.descriptors, BANKS, initial.read).check(history, model.lines.read)
+    assert len(failures) == 1 and "no order fits" in failures[0].message
+
+
+def test_linearizer_rejects_wrong_atomic_and_wrong_final():
+    model, desc, initial, history = small_history()
+    history.ops[-1].observed = Response(RES_OK, 0)
+    checker = Linearizer(model.descriptors, BANKS, initial.read)
+    assert len(checker.check(history, model.lines.read)) == 1
+    model, desc, initial, history = small_history()
+    final = DictLines()
+    for line, value in model.lines.values.items():
+        final.write(line, value, 0)
+    final.write(0x300, final.read(0x300)[0] ^ (1 << 64), 0)
+    failures = Linearizer(model.descriptors, BANKS, initial.read).check(history, final.read)
+    assert len(failures) == 1 and "final contents" in failures[0].message
+
+
+def test_linearizer_finds_a_reordering_of_overlapping_operations():
+    # two inserts overlap: the design served the younger one first
+    model, desc = table_model(chain_limit=1, log2_buckets=1)
+    initial = DictLines()
+    for line, value in model.lines.values.items():
+        initial.write(line, value, 0)
+    head = desc.head(1)
+    keys = keys_of_head(desc, head, 4)
+    assert model.hash_op(OP_INSERT, 0, keys[1], 2) == Response(RES_INSERTED, 2, 1)
+    assert model.hash_op(OP_INSERT, 0, keys[0], 1) == Response(RES_INSERTED, 1, 2)
+    history = History()
+    history.add_hash(0, 10, 40, 0, OP_INSERT, keys[0], 1, Response(RES_INSERTED, 1, 2))
+    history.add_hash(1, 12, 20, 0, OP_INSERT, keys[1], 2, Response(RES_INSERTED, 2, 1))
+    checker = Linearizer(model.descriptors, BANKS, initial.read)
+    assert checker.check(history, model.lines.read) == []
+    # the same responses are impossible when the inserts do not overlap
+    history.ops[1].accept, history.ops[1].done = 41, 50
+    assert len(checker.check(history, model.lines.read)) == 1
+
+
+def test_linearizer_port_order_and_stores():
+    model = HashTableModel(DictLines(), BANKS)
+    initial = DictLines()
+    addr = (0x80 << 6) + 16
+    history = History()
+    # port 1 reads the line, stores into it, and port 0's atomic then sees the store
+    history.add_read(1, 5, 12, 0x80, 0, 0)
+    history.add_store(1, 15, 0x80, 2, 40, grant_accept=5)
+    history.add_atomic(0, 8, 30, addr, ATOMIC_ADD, 2, 0, Response(RES_OK, 40))
+    final = DictLines()
+    final.write(0x80, 42 << 128, 0)
+    checker = Linearizer(model.descriptors, BANKS, initial.read)
+    assert checker.check(history, final.read) == []
+    part = next(iter(checker.partitions(history).values()))
+    assert check_acceptance_order(checker, part, final.read) is None
+    # an atomic that returns the value from before the store is wrong
+    history.ops[2].observed = Response(RES_OK, 0)
+    assert len(checker.check(history, final.read)) == 1
+
+
+def test_chain_partition_ignores_overflow_placement():
+    model, desc = table_model(chain_limit=2, log2_buckets=1, ovf_lines=16)
+    initial = DictLines()
+    for line, value in model.lines.values.items():
+        initial.write(line, value, 0)
+    head = desc.head(1)
+    keys = keys_of_head(desc, head, 4)
+    history = History()
+    for index, key in enumerate(keys):
+        history.add_hash(index % 2, 10 * index, 10 * index + 5, 0, OP_INSERT, key, index,
+                         model.hash_op(OP_INSERT, 0, key, index))
+    # the design put the overflow bucket one line further on
+    final = DictLines()
+    for line, value in model.lines.values.items():
+        final.write(line, value, 0)
+    bucket = Bucket.parse(final.read(head)[0], False)
+    moved = (bucket.next_addr >> 6) + BANKS
+    final.write(moved, final.read(bucket.next_addr >> 6)[0], 0)
+    bucket.next_addr = moved << 6
+    final.write(head, bucket.value(), 0)
+    checker = Linearizer(model.descriptors, BANKS, initial.read)
+    assert checker.check(history, final.read) == []
+    # a lost payload in the overflow bucket is still seen
+    lost = Bucket.parse(final.read(moved)[0], False)
+    lost.slots[0] = (lost.slots[0][0], 99)
+    final.write(moved, lost.value(), 0)
+    assert len(checker.check(history, final.read)) == 1

@@ -1,0 +1,475 @@
+# -----------------------------------------------------------------------------
+# linearize.py : linearizability check of hash operations and atomics
+# -----------------------------------------------------------------------------
+
+from .coherent import LINE_MASK, WORD_MASK
+from .hash_table import (HASH_OP_NAMES, LINE_ADDR_MASK, RESULT_NAMES, Bucket, Response,
+                         atomic_effect, hash_effect)
+
+NEXT_MASK = (1 << 40) - 1
+
+READ = "read"
+STORE = "store"
+HASH = "hash"
+ATOMIC = "atomic"
+
+
+class Operation:
+    """One completed operation seen at a port. accept is the cycle its
+    request was accepted and done the cycle its last response beat was
+    taken; a store by an L1 is a point, accept == done. observed is a
+    Response for hash operations and atomics and (value, poison) for reads.
+    order places the operation in acceptance order: a store sits right after
+    the request that granted its L1 the line, because every request accepted
+    later has to take the line back from that L1 first."""
+
+    __slots__ = ("port", "kind", "accept", "done", "args", "observed", "seq", "label",
+                 "order")
+
+    def __init__(self, port, kind, accept, done, args, observed, label=""):
+        if done < accept:
+            raise ValueError(f"operation answered at {done} before its acceptance at {accept}")
+        self.port = port
+        self.kind = kind
+        self.accept = accept
+        self.done = done
+        self.args = args
+        self.observed = observed
+        self.seq = 0
+        self.label = label
+        self.order = None
+
+    def describe(self):
+        where = f"port {self.port} [{self.accept}, {self.done}]"
+        if self.kind == HASH:
+            table, opcode, key, value = self.args
+            return (f"{where} {HASH_OP_NAMES[opcode]} table {table} key {key:#x} "
+                    f"value {value:#x} -> {self.observed}")
+        if self.kind == ATOMIC:
+            addr, op, operand, compare = self.args
+            return (f"{where} Atomic op {op} addr {addr:#x} operand {operand:#x} "
+                    f"compare {compare:#x} -> {self.observed}")
+        if self.kind == READ:
+            return f"{where} read of line {self.args[0]:#x} {self.label}".rstrip()
+        line, word, value = self.args
+        return f"{where} store line {line:#x} word {word} value {value:#x}"
+
+
+class History:
+    def __init__(self):
+        self.ops = []
+
+    def _add(self, op, order=None):
+        op.seq = len(self.ops)
+        op.order = order or (op.accept, op.port, 0, op.seq)
+        self.ops.append(op)
+        return op
+
+    def add_hash(self, port, accept, done, table, opcode, key, value, response, label=""):
+        return self._add(Operation(port, HASH, accept, done, (table, opcode, key, value),
+                                   response, label))
+
+    def add_atomic(self, port, accept, done, addr, op, operand, compare, response, label=""):
+        return self._add(Operation(port, ATOMIC, accept, done, (addr, op, operand, compare),
+                                   response, label))
+
+    def add_read(self, port, accept, done, line, value, poison, label=""):
+        return self._add(Operation(port, READ, accept, done, (line,), (value, poison), label))
+
+    def add_store(self, port, cycle, line, word, value, grant_accept):
+        """grant_accept is the acceptance cycle of the request that granted the
+        storing L1 its exclusive copy."""
+        op = Operation(port, STORE, cycle, cycle, (line, word, value), None)
+        return self._add(op, (grant_accept, port, 1, len(self.ops)))
+
+    def __len__(self):
+        return len(self.ops)
+
+
+# =============================================================================
+# Partitions
+# =============================================================================
+class Partition:
+    """State that no operation outside the partition reads or writes. A chain
+    partition holds one table's chain from one head and places its overflow
+    buckets on lines of its own (addresses never reach a response); a bank
+    partition holds every chain of one table in one bank with the real bump
+    pointer; a line partition holds one line."""
+
+    def __init__(self, key, kind, table=None, head=None, bank=None):
+        self.key = key
+        self.kind = kind
+        self.table = table
+        self.head = head
+        self.bank = bank
+        self.ops = []
+
+    def __repr__(self):
+        if self.kind == "chain":
+            return f"chain of table {self.table} at head {self.head:#x}"
+        if self.kind == "bank":
+            return f"table {self.table} in bank {self.bank}"
+        if self.kind == "line":
+            return f"line {self.key[1]:#x}"
+        return "operations with no state"
+
+
+class Failure:
+    def __init__(self, partition, message, ops):
+        self.partition = partition
+        self.message = message
+        self.ops = ops
+
+    def __str__(self):
+        return f"{self.partition}: {self.message}"
+
+
+class Linearizer:
+    """Checks a history against the sequential model. descriptors is the list
+    of table descriptors in force; initial(line) and final(line) give
+    (value, poison) of a line before the history and after it (the final
+    table as read back). A table in coupled_tables is checked one partition
+    per bank, because its overflow region can run out; any other table must
+    have room in every bank's part of the region for every chain to reach its
+    limit, and is checked one partition per chain."""
+
+    def __init__(self, descriptors, num_banks, initial, coupled_tables=(), bump=None,
+                 max_states=2_000_000):
+        self.descriptors = descriptors
+        self.num_banks = num_banks
+        self.initial = initial
+        self.coupled = set(coupled_tables)
+        self.bump = bump or {}
+        self.max_states = max_states
+        self.explored = 0
+        for table, desc in enumerate(descriptors):
+            if desc.enable and table not in self.coupled and not self._room(desc):
+                self.coupled.add(table)
+
+    def _room(self, desc):
+        heads_per_bank = -(-desc.buckets // self.num_banks)
+        per_bank = desc.ovf_lines // self.num_banks
+        return per_bank >= heads_per_bank * (desc.chain_limit - 1)
+
+    # -------------------------------------------------------------------------
+    # Mapping operations to partitions
+    # -------------------------------------------------------------------------
+    def table_of_line(self, line):
+        for table, desc in enumerate(self.descriptors):
+            if not desc.enable:
+                continue
+            if (line - desc.base) % (1 << 34) < desc.buckets:
+                return table, "head"
+            if desc.in_overflow(line):
+                return table, "overflow"
+        return None, None
+
+    def partition_key(self, op):
+        if op.kind == HASH:
+            table, _, key, _ = op.args
+            desc = self.descriptors[table]
+            if not desc.enable:
+                return ("none", op.seq)
+            head = desc.head(key & desc.key_mask())
+            return self._table_key(table, head)
+        line = op.args[0] >> 6 if op.kind == ATOMIC else op.args[0]
+        table, where = self.table_of_line(line)
+        if table is None:
+            return ("line", line)
+        if where == "overflow" and table not in self.coupled:
+            raise ValueError(f"{op.describe()} touches overflow line {line:#x} of table "
+                             f"{table}, which is checked one chain at a time")
+        if where == "overflow":
+            return ("bank", table, line % self.num_banks)
+        return self._table_key(table, line)
+
+    def _table_key(self, table, head):
+        if table in self.coupled:
+            return ("bank", table, head % self.num_banks)
+        return ("chain", table, head)
+
+    def partitions(self, history):
+        parts = {}
+        for op in history.ops:
+            key = self.partition_key(op)
+            part = parts.get(key)
+            if part is None:
+                kind = key[0]
+                part = Partition(key, kind,
+                                 table=key[1] if kind in ("chain", "bank") else None,
+                                 head=key[2] if kind == "chain" else None,
+                                 bank=key[2] if kind == "bank" else None)
+                parts[key] = part
+            part.ops.append(op)
+        return parts
+
+    # -------------------------------------------------------------------------
+    # States: (tuple of (line, value, poison) sorted by line, bump line)
+    # -------------------------------------------------------------------------
+    def _synthetic_line(self, desc, head, depth):
+        start = desc.bump_start(head % self.num_banks, self.num_banks)
+        return (start + (depth - 1) * self.num_banks) & LINE_ADDR_MASK
+
+    def _chain_lines(self, desc, head, read):
+        """(line, value, poison) of the chain walked from head as an operation
+        would, stopping at poison, a corrupt or unfollowed NEXT or the limit."""
+        out, line = [], head
+        for depth in range(desc.chain_limit):
+            value, poison = read(line)
+            out.append((line, value, poison))
+            if poison:
+                break
+            nxt = Bucket.parse(value, desc.key16).next_addr
+            if nxt == 0 or depth + 1 == desc.chain_limit or not self._valid_next(desc, head, nxt):
+                break
+            line = nxt >> 6
+        return out
+
+    def _valid_next(self, desc, head, nxt):
+        line = nxt >> 6
+        return (nxt & 0x3F) == 0 and desc.in_overflow(line) and \
+            line % self.num_banks == head % self.num_banks
+
+    def _logical(self, desc, head, read):
+        """The chain moved onto the partition's own lines: every NEXT that an
+        operation would follow points at the next of those lines."""
+        chain = self._chain_lines(desc, head, read)
+        lines = []
+        for depth, (_, value, poison) in enumerate(chain):
+            line = head if depth == 0 else self._synthetic_line(desc, head, depth)
+            if depth + 1 < len(chain):
+                target = self._synthetic_line(desc, head, depth + 1)
+                value = (value & ~NEXT_MASK & LINE_MASK) | target << 6
+            lines.append((line, value, poison))
+        return lines
+
+    def initial_state(self, part):
+        if part.kind == "line":
+            line = part.key[1]
+            value, poison = self.initial(line)
+            return (((line, value, poison),), None)
+        if part.kind == "chain":
+            desc = self.descriptors[part.table]
+            lines = self._logical(desc, part.head, self.initial)
+            return (tuple(sorted(lines)), self._synthetic_line(desc, part.head, len(lines)))
+        if part.kind == "bank":
+            desc = self.descriptors[part.table]
+            lines = {}
+            for index in range(desc.buckets):
+                head = desc.head_of_index(index)
+                if head % self.num_banks != part.bank:
+                    continue
+                for line, value, poison in self._chain_lines(desc, head, self.initial):
+                    lines[line] = (value, poison)
+            bump = self.bump.get((part.bank, part.table),
+                                 desc.bump_start(part.bank, self.num_banks))
+            return (tuple(sorted((l, v, p) for l, (v, p) in lines.items())), bump)
+        return ((), None)
+
+    def _reader(self, lines, part):
+        table = dict((line, (value, poison)) for line, value, poison in lines)
+
+        def read(line):
+            found = table.get(line)
+            if found is not None:
+                return found
+            if part.kind == "chain":
+                raise KeyError(f"line {line:#x} is not in {part}")
+            return self.initial(line)
+        return table, read
+
+    # -------------------------------------------------------------------------
+    # One step of the sequential model
+    # -------------------------------------------------------------------------
+    def step(self, part, state, op):
+        """(matches, new state, expected) of op applied to state."""
+        lines, bump = state
+        table, read = self._reader(lines, part)
+        if op.kind == HASH:
+            number, opcode, key, value = op.args
+            effect = hash_effect(read, self.descriptors[number], opcode, key, value, bump,
+                                 self.num_banks)
+            ok = effect.response == op.observed
+            expected = effect.response
+        elif op.kind == ATOMIC:
+            addr, atomic_op, operand, compare = op.args
+            effect = atomic_effect(read, addr, atomic_op, operand, compare)
+            ok = effect.response == op.observed
+            expected = effect.response
+        elif op.kind == READ:
+            line = op.args[0]
+            value, poison = read(line)
+            ok = self._read_matches(part, line, (value, poison), op.observed)
+            return ok, state, (value, poison)
+        else:
+            line, word, word_value = op.args
+            value, poison = read(line)
+            shift = 64 * word
+            value = (value & ~(WORD_MASK << shift) & LINE_MASK) | (word_value & WORD_MASK) << shift
+            table[line] = (value, poison & ~(1 << word))
+            return True, (tuple(sorted((l, v, p) for l, (v, p) in table.items())), bump), None
+        if not ok:
+            return False, state, expected
+        if not effect.writes and effect.bump is None:
+            return True, state, expected
+        for line, written in effect.writes.items():
+            table[line] = written
+        new_bump = effect.bump if effect.bump is not None else bump
+        return True, (tuple(sorted((l, v, p) for l, (v, p) in table.items())), new_bump), expected
+
+    def _read_matches(self, part, line, model, seen):
+        value, poison = model
+        seen_value, seen_poison = seen
+        if poison or seen_poison:
+            return poison == seen_poison
+        if part.kind != "chain":
+            return value == seen_value
+        # a chain partition places overflow buckets on its own lines
+        model_next = value & NEXT_MASK
+        seen_next = seen_value & NEXT_MASK
+        if (value & ~NEXT_MASK) != (seen_value & ~NEXT_MASK):
+            return False
+        desc = self.descriptors[part.table]
+        if self._valid_next(desc, part.head, model_next) and model_next != 0:
+            return self._valid_next(desc, part.head, seen_next)
+        return model_next == seen_next
+
+    def final_matches(self, part, state, final):
+        lines, _ = state
+        table, read = self._reader(lines, part)
+        if part.kind == "line":
+            line = part.key[1]
+            return table[line] == final(line)
+        if part.kind == "chain":
+            desc = self.descriptors[part.table]
+            model = self._logical(desc, part.head, read)
+            seen = self._logical(desc, part.head, final)
+            return model == seen
+        if part.kind == "bank":
+            for line, value, poison in lines:
+                if final(line) != (value, poison):
+                    return False
+            return True
+        return True
+
+    # -------------------------------------------------------------------------
+    # Search
+    # -------------------------------------------------------------------------
+    def check(self, history, final):
+        failures = []
+        for part in self.partitions(history).values():
+            failure = self.check_partition(part, final)
+            if failure is not None:
+                failures.append(failure)
+        return failures
+
+    def check_partition(self, part, final):
+        """Depth-first search over the orders allowed by port order and the
+        request-to-response intervals, memoised on (operations done, state)."""
+        ops = sorted(part.ops, key=lambda o: (o.accept, o.port, o.seq))
+        count = len(ops)
+        full = (1 << count) - 1
+        earlier_same_port = []
+        last_of_port = {}
+        for index, op in enumerate(ops):
+            earlier_same_port.append(last_of_port.get(op.port))
+            last_of_port[op.port] = index
+
+        start = self.initial_state(part)
+        seen = set()
+        best = (0, 0, start)
+        stack = [(0, start, 0)]
+        while stack:
+            mask, state, low = stack.pop()
+            if mask == full:
+                if self.final_matches(part, state, final):
+                    return None
+                best = max(best, (count, mask, state), key=lambda b: b[0])
+                continue
+            memo = (mask, state)
+            if memo in seen:
+                continue
+            seen.add(memo)
+            self.explored += 1
+            if self.explored > self.max_states:
+                return Failure(part, f"search stopped after {self.max_states} states; "
+                                     f"the check is undecided", ops)
+            while mask >> low & 1:
+                low += 1
+            done_count = bin(mask).count("1")
+            if done_count > best[0]:
+                best = (done_count, mask, state)
+            first_done = None
+            children = []
+            for index in range(low, count):
+                if mask >> index & 1:
+                    continue
+                op = ops[index]
+                if first_done is not None and op.accept > first_done:
+                    break
+                first_done = op.done if first_done is None else min(first_done, op.done)
+                before = earlier_same_port[index]
+                if before is not None and not mask >> before & 1:
+                    continue
+                ok, new_state, _ = self.step(part, state, op)
+                if ok:
+                    children.append((mask | 1 << index, new_state, low))
+            stack.extend(reversed(children))
+        return Failure(part, self._explain(part, ops, best, final), ops)
+
+    def _explain(self, part, ops, best, final):
+        count, mask, state = best
+        if count == len(ops):
+            lines, _ = state
+            _, read = self._reader(lines, part)
+            shown = []
+            for line, value, poison in lines:
+                seen = final(line)
+                if (value, poison) != seen:
+                    shown.append(f"line {line:#x}: model {value:#x} poison {poison:#x}, "
+                                 f"read back {seen[0]:#x} poison {seen[1]:#x}")
+            return ("every response fits an order, but no such order gives the final "
+                    "contents; " + "; ".join(shown[:4]))
+        text = [f"no order fits the responses; longest prefix {count} of {len(ops)} "
+                f"operations, then none of these fits:"]
+        for index, op in enumerate(ops):
+            if mask >> index & 1:
+                continue
+            ok, _, expected = self.step(part, state, op)
+            if op.kind in (HASH, ATOMIC):
+                text.append(f"  {op.describe()} (model gives {expected})")
+            elif op.kind == READ:
+                text.append(f"  {op.describe()} (model value {expected[0]:#x}, "
+                            f"read {op.observed[0]:#x})")
+            else:
+                text.append(f"  {op.describe()}")
+            if len(text) > 8:
+                break
+        return "\n".join(text)
+
+
+# =============================================================================
+# Acceptance order
+# =============================================================================
+def check_acceptance_order(linearizer, part, final=None):
+    """The specification makes acceptance order a valid serial order: apply
+    the partition's operations in (acceptance cycle, port) order and return
+    the first mismatch, or None."""
+    state = linearizer.initial_state(part)
+    for op in sorted(part.ops, key=lambda o: o.order):
+        ok, state, expected = linearizer.step(part, state, op)
+        if not ok:
+            if op.kind == READ:
+                return f"{op.describe()}: model value {expected[0]:#x}"
+            return f"{op.describe()}: acceptance order gives {expected}"
+    if final is not None and not linearizer.final_matches(part, state, final):
+        return "acceptance order does not give the final contents"
+    return None
+
+
+def describe_result(code):
+    return RESULT_NAMES[code] if 0 <= code < len(RESULT_NAMES) else str(code)
+
+
+__all__ = ["History", "Linearizer", "Operation", "Failure", "Response",
+           "check_acceptance_order", "describe_result"]
