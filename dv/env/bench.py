@@ -16,6 +16,8 @@ from .axi_memory import AxiMemory, AxiMemoryConfig
 from .l1_bfm import OP_NAMES, SNP_NAMES, BfmConfig, L1Bfm
 from .pins import HdlPins
 
+COHERENT_OPCODES = range(5)
+
 
 class BuildParams:
     NAMES = ("NUM_PORTS", "NUM_BANKS", "NUM_WAYS", "NUM_MSHRS", "NUM_SETS")
@@ -274,7 +276,7 @@ class L2Bench:
             requests.discard(request)
             if not requests:
                 del self.open_by_line[request.line]
-        if not self.coverage_on:
+        if not self.coverage_on or request.opcode not in COHERENT_OPCODES:
             return
         name = OP_NAMES[request.opcode]
         if name in coverage.COHERENT_OPS:
@@ -342,8 +344,9 @@ class L2Bench:
         items = []
         for bfm in self.bfms:
             for request in bfm.outstanding.values():
-                items.append(f"port {bfm.port} id {request.id} {OP_NAMES[request.opcode]} "
-                             f"{request.line:#x} since {request.accept_cycle}")
+                where = "" if request.line is None else f" {request.line:#x}"
+                items.append(f"port {bfm.port} id {request.id} {OP_NAMES[request.opcode]}"
+                             f"{where} since {request.accept_cycle}")
         return "; ".join(items[:limit]) + (f" and {len(items) - limit} more"
                                            if len(items) > limit else "")
 

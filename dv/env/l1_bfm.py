@@ -4,7 +4,8 @@
 
 from collections import deque
 
-from model.coherent import E, I, M, S, STATE_NAMES, join_beats, split_beats
+from model.coherent import E, I, M, S, STATE_NAMES, join_beats, set_word, split_beats
+from model.hash_table import HASH_OP_NAMES, OP_ATOMIC, OP_PROBE, RES_OK, Response
 
 OP_READ_SHARED = 0
 OP_READ_UNIQUE = 1
@@ -14,6 +15,7 @@ OP_EVICT = 4
 
 OP_NAMES = {OP_READ_SHARED: "ReadShared", OP_READ_UNIQUE: "ReadUnique",
             OP_UPGRADE: "Upgrade", OP_WRITE_BACK: "WriteBack", OP_EVICT: "Evict"}
+OP_NAMES.update(HASH_OP_NAMES)
 BUS_OPS = {"RS": OP_READ_SHARED, "RU": OP_READ_UNIQUE, "UPG": OP_UPGRADE,
            "WB": OP_WRITE_BACK, "EV": OP_EVICT}
 
@@ -21,7 +23,9 @@ SNP_INVALIDATE = 0
 SNP_DOWNGRADE = 1
 SNP_NAMES = ("Invalidate", "Downgrade")
 
-RES_OK = 0
+PIN_NONE = 0
+HASH_DATA_BITS = 96
+ATOMIC_DATA_BITS = 64
 ALLOWED = {"RS": (I,), "RU": (I,), "UPG": (S,), "WB": (M,), "EV": (S, E),
            "DROP": (S, E), "STORE": (E, M)}
 REQ_CREDITS = 4
@@ -60,6 +64,44 @@ class L1Op:
         return f"{self.kind}({self.line:#x})"
 
 
+class HashOp(L1Op):
+    """A hash operation (kind HASH) or an atomic (kind ATOMIC). extra holds
+    bits that the opcode ignores: it is ORed into the unused data bits, and
+    into the address, table or atomic fields that the opcode does not use."""
+
+    def __init__(self, opcode, table=0, key=0, value=0, addr=0, atomic_op=0, compare=0,
+                 pin=0, on_done=None, extra=None):
+        atomic = opcode == OP_ATOMIC
+        super().__init__("ATOMIC" if atomic else "HASH", addr >> 6 if atomic else None,
+                         on_done=on_done)
+        self.opcode = opcode
+        self.table = table
+        self.key = key
+        self.value = value
+        self.addr = addr
+        self.atomic_op = atomic_op
+        self.compare = compare
+        self.pin = pin
+        self.extra = extra
+
+    def fields(self):
+        extra = self.extra or {}
+        if self.kind == "ATOMIC":
+            data = (self.value & ((1 << 64) - 1)) | (self.compare & ((1 << 64) - 1)) << 64
+            data |= extra.get("data", 0) << 128
+            return {"req_addr": self.addr, "req_atomic_op": self.atomic_op,
+                    "req_table": extra.get("table", 0), "req_pin": 0, "req_data": data}
+        data = (self.key & ((1 << 128) - 1)) | (self.value & ((1 << 64) - 1)) << 128
+        data |= extra.get("data", 0) << 192
+        return {"req_addr": extra.get("addr", 0), "req_atomic_op": extra.get("atomic_op", 0),
+                "req_table": self.table, "req_pin": self.pin, "req_data": data}
+
+    def __repr__(self):
+        if self.kind == "ATOMIC":
+            return f"Atomic(op {self.atomic_op}, {self.addr:#x})"
+        return f"{OP_NAMES[self.opcode]}(table {self.table}, key {self.key:#x})"
+
+
 class Request:
     def __init__(self, op, opcode, req_id, line, accept_cycle, data=None):
         self.op = op
@@ -75,6 +117,8 @@ class Request:
         self.state = None
         self.with_data = False
         self.held_before = {}
+        self.pin_status = None
+        self.response = None
 
 
 class L1Bfm:
@@ -91,6 +135,7 @@ class L1Bfm:
         self.report = report
         self.listener = listener
         self.traffic = None
+        self.tracked = None
         self.reset()
         self.completed = []
         self.keep_completed = True
@@ -102,6 +147,7 @@ class L1Bfm:
         self.wb_buffer = {}
         self.outstanding = {}
         self.line_busy = {}
+        self.granted_at = {}
         self.queue = deque()
         self.second_beat = None
         self.snoops = []
@@ -225,11 +271,18 @@ class L1Bfm:
     def _can_issue(self, op):
         if self.credits < 1 or len(self.outstanding) >= self.config.max_outstanding:
             return False
+        if op.kind == "HASH":
+            return True
+        if op.kind == "ATOMIC":
+            return op.line not in self.wb_buffer
         if op.line in self.line_busy or op.line in self.wb_buffer:
             return False
         return True
 
     def _issue(self, op, cycle, out):
+        if op.kind in ("HASH", "ATOMIC"):
+            self._issue_hash(op, cycle, out)
+            return
         opcode = BUS_OPS[op.kind]
         state = self.state(op.line)
         if state not in ALLOWED[op.kind]:
@@ -255,6 +308,18 @@ class L1Bfm:
         if self.listener:
             self.listener.request_accepted(self, request, cycle)
 
+    def _issue_hash(self, op, cycle, out):
+        req_id = self.rng.choice(self.free_ids())
+        request = Request(op, op.opcode, req_id, op.line, cycle)
+        if op.line is not None:
+            request.held_before = self.model.holders(op.line, exclude=self.port)
+        op.request = request
+        self.outstanding[req_id] = request
+        out.update(req_valid=1, req_opcode=op.opcode, req_id=req_id, **op.fields())
+        self.credits -= 1
+        if self.listener:
+            self.listener.request_accepted(self, request, cycle)
+
     def _put_beat(self, out, request, data):
         out.update(req_valid=1, req_opcode=request.opcode, req_id=request.id,
                    req_addr=request.line << 6, req_data=data)
@@ -268,6 +333,12 @@ class L1Bfm:
             if state == E:
                 self._set_state(op.line, M, cycle, self.lines[op.line][1])
             value = self.model.store(self.port, op.line, op.word, op.value)
+            if self.tracked is not None and op.line in self.tracked.lines:
+                # the line's value is the checker's; the L1 copy is the base
+                value = set_word(self.lines[op.line][1], op.word, op.value)
+                self.model.values[op.line] = value
+                self.tracked.store(self, op.line, op.word, op.value, cycle,
+                                   self.granted_at.get(op.line, cycle))
             self.lines[op.line] = [M, value, False]
         elif op.kind == "DROP":
             if state not in (S, E):
@@ -334,6 +405,7 @@ class L1Bfm:
         request.poison |= sig["rsp_poison"] << (4 * (len(request.beats) - 1))
         request.result = sig["rsp_result"]
         request.state = sig["rsp_state"]
+        request.pin_status = sig["rsp_pin_status"]
         if not sig["rsp_last"]:
             if len(request.beats) >= 2:
                 self.fail(f"response for id {rsp_id} runs past two beats")
@@ -341,14 +413,19 @@ class L1Bfm:
             return
         self.rsp_current = None
         del self.outstanding[rsp_id]
-        del self.line_busy[request.line]
+        if self.line_busy.get(request.line) is request:
+            del self.line_busy[request.line]
         request.done_cycle = cycle
         self._complete(request, cycle)
 
     def _complete(self, request, cycle):
+        if request.opcode >= OP_PROBE:
+            self._complete_hash(request, cycle)
+            return
         name = OP_NAMES[request.opcode]
         line = request.line
         beats = len(request.beats)
+        tracked = self.tracked is not None and line in self.tracked.lines
         if request.result != RES_OK:
             self.fail(f"{name} of {line:#x} id {request.id} answered result "
                       f"{request.result} at cycle {cycle}")
@@ -365,8 +442,13 @@ class L1Bfm:
                               f"{STATE_NAMES[held]})")
                 else:
                     _, value, poisoned = self.lines[line]
-                    self.model.check_read(self.port, line, value, 0xFF if poisoned else 0, cycle)
+                    if tracked:
+                        self.tracked.read(self, request, value, 0xFF if poisoned else 0)
+                    else:
+                        self.model.check_read(self.port, line, value, 0xFF if poisoned else 0,
+                                              cycle)
                     self._set_state(line, E, cycle, value, poisoned)
+                    self.granted_at[line] = request.accept_cycle
             elif beats != 2:
                 self.fail(f"{name} of {line:#x} answered with {beats} beat(s) at cycle {cycle}")
             else:
@@ -374,7 +456,12 @@ class L1Bfm:
                 value = join_beats(request.beats)
                 poisoned = request.poison != 0
                 self._set_state(line, request.state, cycle, value, poisoned)
-                self.model.check_read(self.port, line, value, request.poison, cycle)
+                if tracked:
+                    self.tracked.read(self, request, value, request.poison)
+                else:
+                    self.model.check_read(self.port, line, value, request.poison, cycle)
+                if request.state == E:
+                    self.granted_at[line] = request.accept_cycle
         else:
             if beats != 1:
                 self.fail(f"{name} of {line:#x} acknowledged with {beats} beats")
@@ -385,6 +472,36 @@ class L1Bfm:
                 request.opcode in (OP_READ_SHARED, OP_READ_UNIQUE, OP_UPGRADE):
             self.fail(f"{name} of {line:#x} granted {STATE_NAMES[request.state]}, "
                       f"expected {STATE_NAMES[op.expect_state]}")
+        if self.keep_completed:
+            self.completed.append(request)
+        if self.listener:
+            self.listener.request_done(self, request, cycle)
+        if op.on_done:
+            op.on_done(op)
+
+    # -------------------------------------------------------------------------
+    # Hash operations, pins and atomics: one beat, state I, fields zero
+    # -------------------------------------------------------------------------
+    def _complete_hash(self, request, cycle):
+        name = OP_NAMES.get(request.opcode, f"opcode {request.opcode}")
+        what = f"{name} id {request.id} answered at cycle {cycle}"
+        op = request.op
+        if len(request.beats) != 1:
+            self.fail(f"{what} with {len(request.beats)} beats")
+        if request.state != I:
+            self.fail(f"{what} with state {STATE_NAMES[request.state]}, expected I")
+        if not getattr(op, "pin", 0) and request.pin_status != PIN_NONE:
+            self.fail(f"{what} with pin status {request.pin_status} without the pin flag")
+        data = request.beats[0]
+        atomic = request.opcode == OP_ATOMIC
+        width = ATOMIC_DATA_BITS if atomic else HASH_DATA_BITS
+        if data >> width:
+            self.fail(f"{what} with data bits above {width - 1} set ({data:#x})")
+        if atomic and request.result != RES_OK and data:
+            self.fail(f"{what} with result {request.result} and old value {data:#x}, "
+                      f"expected zero")
+        request.response = Response(request.result, data & ((1 << 64) - 1),
+                                    0 if atomic else data >> 64)
         if self.keep_completed:
             self.completed.append(request)
         if self.listener:

@@ -615,3 +615,17 @@ class DictLines:
             self.poison[line] = poison
         else:
             self.poison.pop(line, None)
+
+
+class CardLines:
+    """Line view straight onto card memory, for writing table images while
+    the cache holds nothing (after reset, before the first access)."""
+
+    def __init__(self, memory):
+        self.memory = memory
+
+    def read(self, line):
+        return self.memory.peek(line), ALL_WORDS if self.memory.read_fails(line) else 0
+
+    def write(self, line, value, poison):
+        self.memory.write(line, value, bool(poison))

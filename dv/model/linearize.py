@@ -3,8 +3,7 @@
 # -----------------------------------------------------------------------------
 
 from .coherent import LINE_MASK, WORD_MASK
-from .hash_table import (HASH_OP_NAMES, LINE_ADDR_MASK, RESULT_NAMES, Bucket, Response,
-                         atomic_effect, hash_effect)
+from .hash_table import HASH_OP_NAMES, LINE_ADDR_MASK, Bucket, atomic_effect, hash_effect
 
 NEXT_MASK = (1 << 40) - 1
 
@@ -355,12 +354,25 @@ class Linearizer:
     # -------------------------------------------------------------------------
     # Search
     # -------------------------------------------------------------------------
-    def check(self, history, final):
+    def check(self, history, final, acceptance_first=True):
+        """Failures of the linearizability check. Acceptance order is tried
+        first: when it fits the responses, the intervals and the final
+        contents it is the witness and no search is needed. Partitions where
+        it does not fit but some other order does are listed in
+        order_mismatches, because the specification also makes acceptance
+        order a valid serial order."""
         failures = []
+        self.order_mismatches = []
         for part in self.partitions(history).values():
+            if acceptance_first:
+                mismatch = check_acceptance_order(self, part, final)
+                if mismatch is None:
+                    continue
             failure = self.check_partition(part, final)
             if failure is not None:
                 failures.append(failure)
+            elif acceptance_first:
+                self.order_mismatches.append(Failure(part, mismatch, part.ops))
         return failures
 
     def check_partition(self, part, final):
@@ -456,7 +468,13 @@ def check_acceptance_order(linearizer, part, final=None):
     the partition's operations in (acceptance cycle, port) order and return
     the first mismatch, or None."""
     state = linearizer.initial_state(part)
+    latest_accept, latest = -1, None
     for op in sorted(part.ops, key=lambda o: o.order):
+        if op.done < latest_accept:
+            return (f"{op.describe()} completed before the acceptance of {latest.describe()}, "
+                    f"which comes earlier in acceptance order")
+        if op.accept > latest_accept:
+            latest_accept, latest = op.accept, op
         ok, state, expected = linearizer.step(part, state, op)
         if not ok:
             if op.kind == READ:
@@ -466,10 +484,3 @@ def check_acceptance_order(linearizer, part, final=None):
         return "acceptance order does not give the final contents"
     return None
 
-
-def describe_result(code):
-    return RESULT_NAMES[code] if 0 <= code < len(RESULT_NAMES) else str(code)
-
-
-__all__ = ["History", "Linearizer", "Operation", "Failure", "Response",
-           "check_acceptance_order", "describe_result"]
