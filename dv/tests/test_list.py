@@ -43,7 +43,7 @@ REGISTERS = [
 ]
 
 # cocotb modules that hold the tests above
-TEST_MODULES = ["tests.test_top", "tests.test_regs"]
+TEST_MODULES = ["tests.test_top", "tests.test_regs", "tests.test_hash"]
 
 
 def entry(build, test, seed=1, env=None, random_init=None, known_issue=None):
@@ -70,6 +70,17 @@ MAIN = (
         entry("mid", "RandomInitialState", seed=8, random_init=8),
         entry("performance", "ReadHitLatency"),
         entry("performance", "StreamingMisses"),
+    ]
+    + [
+        entry("small", "RandomHash", seed=71, env={"IVTB_OPS": "120"}),
+        entry("mid", "RandomHash", seed=72, env={"IVTB_OPS": "80"}),
+        entry("narrow", "RandomHash", seed=73, env={"IVTB_OPS": "120"}),
+        entry("wide", "RandomHash", seed=74, env={"IVTB_OPS": "50"}),
+        entry("default", "RandomHash", seed=75, env={"IVTB_OPS": "40"}),
+        entry("small", "ResetMidHash", seed=76),
+        entry("mid", "ResetMidHash", seed=77),
+        entry("performance", "ProbeHitLatency"),
+        entry("performance", "ProbeThroughput"),
     ]
     + [entry("small", test) for test in REGISTERS]
     + [
