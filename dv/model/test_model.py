@@ -339,6 +339,7 @@ def test_linearizer_finds_a_reordering_of_overlapping_operations():
     history.add_hash(1, 12, 20, 0, OP_INSERT, keys[1], 2, Response(RES_INSERTED, 2, 1))
     checker = Linearizer(model.descriptors, BANKS, initial.read)
     assert checker.check(history, model.lines.read) == []
+    assert len(checker.order_mismatches) == 1
     # the same responses are impossible when the inserts do not overlap
     history.ops[1].accept, history.ops[1].done = 41, 50
     assert len(checker.check(history, model.lines.read)) == 1
@@ -391,3 +392,74 @@ def test_chain_partition_ignores_overflow_placement():
     lost.slots[0] = (lost.slots[0][0], 99)
     final.write(moved, lost.value(), 0)
     assert len(checker.check(history, final.read)) == 1
+
+
+def concurrent_run(seed, ports=4, per_port=60, coupled=False):
+    """A sequential run whose operations are given overlapping intervals
+    around their points in the order, as a correct design might answer."""
+    import random
+    rng = random.Random(seed)
+    model = HashTableModel(DictLines(), BANKS)
+    tables = {0: Descriptor(enable=True, chain_limit=3, log2_buckets=2, base=0x1000,
+                            ovf_base=0x2000, ovf_lines=2 if coupled else 16),
+              1: Descriptor(enable=True, key16=True, chain_limit=2, log2_buckets=1,
+                            base=0x1100, ovf_base=0x2100, ovf_lines=8)}
+    for number, desc in tables.items():
+        model.set_descriptor(number, desc)
+        model.clear_heads(number)
+    initial = DictLines()
+    for line, value in model.lines.values.items():
+        initial.write(line, value, 0)
+    keys = {n: [rng.getrandbits(128 if d.key16 else 64) for _ in range(10)]
+            for n, d in tables.items()}
+    atomic_lines = [0x300, 0x301]
+    plan = []
+    for port in range(ports):
+        cycle, point = 0, 0.0
+        for _ in range(per_port):
+            cycle += rng.randrange(1, 4)
+            point = max(point, cycle) + rng.random() * 6
+            done = int(point) + rng.randrange(0, 8)
+            plan.append((point + port * 1e-3, port, max(cycle, 0), max(done, cycle)))
+    plan.sort()
+    history = History()
+    for point, port, accept, done in plan:
+        kind = rng.random()
+        if kind < 0.7:
+            number = rng.choice(list(tables))
+            opcode = rng.choice([OP_PROBE, OP_INSERT, OP_UPSERT_ADD, OP_DELETE])
+            key, value = rng.choice(keys[number]), rng.randrange(4)
+            history.add_hash(port, accept, done, number, opcode, key, value,
+                             model.hash_op(opcode, number, key, value))
+        elif kind < 0.9:
+            addr = (rng.choice(atomic_lines) << 6) + 8 * rng.randrange(8)
+            op, operand = rng.randrange(10), rng.randrange(4)
+            history.add_atomic(port, accept, done, addr, op, operand, 1,
+                               model.atomic(addr, op, operand, 1))
+        else:
+            line = rng.choice(atomic_lines + [tables[0].head_of_index(rng.randrange(4))])
+            value, poison = model.lines.read(line)
+            history.add_read(port, accept, done, line, value, poison)
+    return model, initial, history
+
+
+@pytest.mark.parametrize("seed", range(6))
+def test_linearizer_accepts_concurrent_runs(seed):
+    model, initial, history = concurrent_run(seed, coupled=seed % 2 == 1)
+    checker = Linearizer(model.descriptors, BANKS, initial.read, max_states=200_000)
+    assert checker.check(history, model.lines.read) == []
+    assert checker.check(history, model.lines.read, acceptance_first=False) == []
+
+
+@pytest.mark.parametrize("seed", range(6))
+def test_linearizer_rejects_a_flipped_response(seed):
+    import random
+    rng = random.Random(seed)
+    model, initial, history = concurrent_run(seed, coupled=seed % 2 == 1)
+    answered = [op for op in history.ops if op.kind in ("hash", "atomic")]
+    op = rng.choice(answered)
+    op.observed = Response(op.observed.result, op.observed.value ^ (1 << 63),
+                           op.observed.version)
+    checker = Linearizer(model.descriptors, BANKS, initial.read, max_states=200_000)
+    failures = checker.check(history, model.lines.read)
+    assert len(failures) == 1 and "undecided" not in failures[0].message
