@@ -13,8 +13,7 @@ from model import registers as regs
 from model.coherent import I, initial_value
 from model.hash_table import (ATOMIC_ADD, ATOMIC_CAS, OP_ATOMIC, OP_DELETE, OP_INSERT,
                               OP_PROBE, OP_UPSERT_ADD, RES_ERROR, RES_HIT, RESULT_NAMES,
-                              Bucket, CardLines, Descriptor, DictLines, HashTableModel,
-                              Response)
+                              Bucket, CardLines, Descriptor, DictLines, HashTableModel)
 from model.linearize import History, Linearizer
 from tests.test_top import DirectedTest, env_int
 
@@ -105,7 +104,7 @@ class HashTest(DirectedTest):
             head = desc.head_of_index(index)
             version = rng.choice([0, 1, 0xFFFF_FFFE, 0xFFFF_FFFF, rng.getrandbits(32)])
             bucket = Bucket(desc.key16, version=version,
-                            occupancy=rng.getrandbits(29) << 3,
+                            occupancy=rng.getrandbits(32 - desc.slots) << desc.slots,
                             reserved=rng.getrandbits(24),
                             slots=[(rng.getrandbits(128 if desc.key16 else 64),
                                     rng.getrandbits(64)) for _ in range(desc.slots)])
@@ -166,6 +165,9 @@ class HashTest(DirectedTest):
         """Coherent value of a line: an L1 copy if one is held, otherwise a
         ReadShared from a port that holds nothing, then an Evict."""
         for bfm in self.bench.bfms:
+            if bfm.tracked is not None:
+                bfm.tracked.lines.add(line)
+        for bfm in self.bench.bfms:
             if bfm.state(line) != I and line not in bfm.line_busy:
                 return bfm.data(line), 0xFF if bfm.lines[line][2] else 0
         port = self.rng.randrange(self.params.ports)
@@ -202,7 +204,7 @@ class RandomHash(HashTest):
         await self.first_credits()
 
         # tables: room for every chain, 16-byte keys, and a region that runs out
-        specs = {0: (False, 3, 3), 5: (True, 2, 2), 15: (False, 2, 2)}
+        specs = {0: (False, 3, 3), 5: (True, 2, 2), 15: (False, 2, p.bank_bits + 1)}
         card = HashTableModel(CardLines(bench.memory), p.banks)
         keys = {}
         for index, (table, (key16, limit, log2)) in enumerate(specs.items()):
@@ -211,7 +213,7 @@ class RandomHash(HashTest):
             desc = self.layout(index, key16, limit, log2, p.banks if table == 15 else room)
             await self.program(table, desc)
             card.set_descriptor(table, desc)
-            keys[table] = self.key_pool(desc, buckets * (desc.slots + 2))
+            keys[table] = self.key_pool(desc, buckets * (desc.slots + (1 if table == 15 else 2)))
             self.write_heads(card, table, keys[table])
         heads = [h for t in self.tables for h in self.head_lines(t)]
 
@@ -251,6 +253,7 @@ class RandomHash(HashTest):
         for bfm in bench.bfms:
             bfm.traffic = None
         await bench.drain(self.drain_limit)
+        traffic_reads = list(self.read_lines)
         hash_ops = sum(1 for op in history.ops if op.kind in ("hash", "atomic"))
         results = {}
         for op in history.ops:
@@ -261,7 +264,6 @@ class RandomHash(HashTest):
                          f"{len(history) - hash_ops} coherent reads and stores; results "
                          f"{results}")
         errors = results.get("ERROR", 0)
-        self.expect(errors == 0, f"{errors} hash operations or atomics answered ERROR")
 
         # final table, read back coherently
         tracker.collecting = True
@@ -286,7 +288,7 @@ class RandomHash(HashTest):
                         final[line] = await self.read_line(line)
                     allocated.setdefault((table, head % p.banks), []).append(line)
         await self.check_allocation(allocated)
-        self.check_memory_reads(set(pool) | set(heads), allocated)
+        self.check_memory_reads(traffic_reads, set(pool) | set(heads), allocated)
 
         def final_read(line):
             if line not in final:
@@ -303,6 +305,8 @@ class RandomHash(HashTest):
             self.logger.error(f"not linearizable, {failure}")
         for mismatch in checker.order_mismatches:
             self.logger.error(f"acceptance order is not a valid serial order, {mismatch}")
+        self.expect(errors == 0, f"{errors} hash operations or atomics answered ERROR, "
+                                 f"{len(failures)} partitions not linearizable")
         self.expect(not failures, f"{len(failures)} partitions not linearizable; first: "
                                   f"{failures[0] if failures else ''}")
         self.expect(not checker.order_mismatches,
@@ -327,12 +331,12 @@ class RandomHash(HashTest):
                             f"BUMP({bank},{table}) reads line {pointer:#x}, expected "
                             f"{start + len(lines) * p.banks:#x} after {len(lines)} allocations")
 
-    def check_memory_reads(self, known, allocated):
+    def check_memory_reads(self, events, known, allocated):
         """Every line the block reads is one the model touches, and an
         overflow bucket is never fetched before it has been written back."""
         overflow = {line for lines in allocated.values() for line in lines}
         written = set()
-        for kind, line, cycle in self.read_lines:
+        for kind, line, cycle in events:
             if kind == "write":
                 written.add(line)
             elif kind == "read":
@@ -383,6 +387,9 @@ class ResetMidHash(HashTest):
                                       {table: desc}, {table: keys}, atomic_addrs,
                                       lambda port, op: None, hash_rate=0.6)
         await bench.cycles(rng.randrange(300, 600))
+        await bench.wait_until(lambda: sum(r.opcode >= OP_PROBE for b in bench.bfms
+                                           for r in b.outstanding.values()) >= 2,
+                               5000, "two hash operations or atomics in flight")
         in_flight = sum(len(b.outstanding) for b in bench.bfms)
         self.logger.info(f"reset with {in_flight} requests outstanding")
         for bfm in bench.bfms:
@@ -401,6 +408,7 @@ class ResetMidHash(HashTest):
         lines = DictLines(default=lambda line: bench.memory.peek(line))
         model = HashTableModel(lines, p.banks)
         expected_atomic = model.atomic((atomic_line << 6) + 16, ATOMIC_ADD, 5)
+        expected_probe = model.hash_op(OP_PROBE, table, keys[0])
         for op in first:
             await self.wait_op(op, p.sets + 2000)
         for port, op in ((0, first[0]), (1 % p.ports, first[1])):
@@ -410,8 +418,8 @@ class ResetMidHash(HashTest):
                         f"{op} accepted at cycle {op.request.accept_cycle}, first credit "
                         f"after reset at {after[0] if after else None}")
         self.expect_response(first[0], expected_atomic, "first Atomic after reset: ")
-        self.expect_response(first[1], Response(RES_ERROR),
-                             "Probe of a table disabled by reset: ")
+        self.expect(expected_probe.result == RES_ERROR, "model: table enabled after reset")
+        self.expect_response(first[1], expected_probe, "Probe of a table disabled by reset: ")
 
         # table back, pointers restored past the chains memory kept
         await self.program(table, desc)

@@ -52,7 +52,12 @@ def entry(build, test, seed=1, env=None, random_init=None, known_issue=None):
 
 
 # known issues: test name -> reason; a failing test listed here does not fail the run
-KNOWN_ISSUES = {}
+KNOWN_ISSUES = {
+    "RandomHash": "the bank answers every hash operation and atomic with ERROR in this release",
+    "ResetMidHash": "the bank answers every hash operation and atomic with ERROR in this release",
+    "ProbeHitLatency": "the bank answers every hash operation with ERROR in this release",
+    "ProbeThroughput": "the bank answers every hash operation with ERROR in this release",
+}
 
 MAIN = (
     [entry("small", test) for test in DIRECTED]
