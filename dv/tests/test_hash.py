@@ -461,6 +461,56 @@ class ResetMidHash(HashTest):
 
 
 # =============================================================================
+# Misses of an atomic and a probe meeting in one bank
+# =============================================================================
+@pyuvm.test()
+class MissPairs(HashTest):
+    """An Atomic and a Probe that both miss reach one bank a few cycles
+    apart, in both orders, at every gap from 0 to 12 cycles. Their fills
+    return close together; both answers must match the model."""
+
+    gaps = range(13)
+
+    async def body(self):
+        p, bench = self.params, self.bench
+        await self.first_credits()
+        table = 2
+        desc = self.layout(0, False, 1, 7, 0)
+        await self.program(table, desc)
+        card = HashTableModel(CardLines(bench.memory), p.banks)
+        card.set_descriptor(table, desc)
+        for index in range(desc.buckets):
+            card.write_bucket(desc.head_of_index(index), Bucket(False, version=index))
+        cached = HashTableModel(DictLines(default=bench.memory.peek), p.banks)
+        heads = {}
+        for key in self.key_pool(desc, 4 * desc.buckets):
+            heads.setdefault(desc.head(key), key)
+        free_heads = {b: sorted(h for h in heads if h % p.banks == b) for b in range(p.banks)}
+        tag = 1
+        for gap in self.gaps:
+            for atomic_first in (True, False):
+                bank = tag % p.banks
+                head = free_heads[bank].pop(0)
+                line = p.line_at(bank, 9, tag)
+                tag += 1
+                atomic = HashOp(OP_ATOMIC, addr=(line << 6) + 8, atomic_op=ATOMIC_ADD, value=1)
+                probe = HashOp(OP_PROBE, table=table, key=heads[head])
+                first, second = (atomic, probe) if atomic_first else (probe, atomic)
+                bench.bfms[0].enqueue(first)
+                await bench.wait_until(lambda: first.request is not None, 100, "first sent")
+                await bench.cycles(gap)
+                bench.bfms[1 % p.ports].enqueue(second)
+                expected_atomic = cached.atomic((line << 6) + 8, ATOMIC_ADD, 1)
+                expected_probe = card.hash_effect(OP_PROBE, table, heads[head]).response
+                for op in (atomic, probe):
+                    await self.wait_op(op, 5000)
+                what = (f"gap {gap}, {'Atomic' if atomic_first else 'Probe'} first: ")
+                self.expect_response(atomic, expected_atomic, what)
+                self.expect_response(probe, expected_probe, what)
+                await bench.cycles(30)
+
+
+# =============================================================================
 # Targets
 # =============================================================================
 class ProbeTarget(HashTest):

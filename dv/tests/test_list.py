@@ -55,6 +55,7 @@ def entry(build, test, seed=1, env=None, random_init=None, known_issue=None):
 KNOWN_ISSUES = {
     "RandomHash": "the bank answers every hash operation and atomic with ERROR in this release",
     "ResetMidHash": "the bank answers every hash operation and atomic with ERROR in this release",
+    "MissPairs": "the bank answers every hash operation and atomic with ERROR in this release",
     "ProbeHitLatency": "the bank answers every hash operation with ERROR in this release",
     "ProbeThroughput": "the bank answers every hash operation with ERROR in this release",
 }
@@ -83,6 +84,8 @@ MAIN = (
         entry("wide", "RandomHash", seed=74, env={"IVTB_OPS": "50"}),
         entry("default", "RandomHash", seed=75, env={"IVTB_OPS": "40"}),
         entry("small", "ResetMidHash", seed=76),
+        entry("small", "MissPairs"),
+        entry("mid", "MissPairs"),
         entry("mid", "ResetMidHash", seed=77),
         entry("performance", "ProbeHitLatency"),
         entry("performance", "ProbeThroughput"),
