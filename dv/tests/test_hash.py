@@ -507,6 +507,9 @@ class MissPairs(HashTest):
                 what = (f"gap {gap}, {'Atomic' if atomic_first else 'Probe'} first: ")
                 self.expect_response(atomic, expected_atomic, what)
                 self.expect_response(probe, expected_probe, what)
+                self.logger.info(f"{what}Atomic line {line:#x} [{atomic.request.accept_cycle}, "
+                                 f"{atomic.request.done_cycle}], Probe head {head:#x} "
+                                 f"[{probe.request.accept_cycle}, {probe.request.done_cycle}]")
                 await bench.cycles(30)
 
 
