@@ -109,6 +109,13 @@ LONG = [
     entry("narrow", "RandomMain", seed=41, env={"IVTB_OPS": "2000"}),
     entry("wide", "ResetMidTraffic", seed=51),
     entry("default", "RandomMain", seed=61, env={"IVTB_OPS": "500"}),
+] + [
+    entry("small", "RandomHash", seed=seed, env={"IVTB_OPS": "800"}) for seed in (81, 82)
+] + [
+    entry("mid", "RandomHash", seed=83, env={"IVTB_OPS": "400"}),
+    entry("narrow", "RandomHash", seed=84, env={"IVTB_OPS": "600"}),
+    entry("default", "RandomHash", seed=85, env={"IVTB_OPS": "200"}),
+    entry("wide", "ResetMidHash", seed=86),
 ]
 
 SMOKE = [entry("small", test) for test in DIRECTED[:4]]
