@@ -184,8 +184,9 @@ class HashTest(DirectedTest):
 @pyuvm.test()
 class RandomHash(HashTest):
     """Hash operations and atomics from every port, mixed with coherent
-    requests and stores on the head lines, on lines beside them and on the
-    lines the atomics use. Three tables: 8-byte keys with room for every
+    reads of the head lines and coherent requests and stores on lines in the
+    same sets, which the atomics also use. Atomics also change slot and
+    header words (never NEXT) of a few head lines. Three tables: 8-byte keys with room for every
     chain, 16-byte keys, and one whose overflow region runs out. Every
     response and the final table must fit one order that respects port order
     and the request intervals, and acceptance order must be such an order."""
