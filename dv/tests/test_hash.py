@@ -515,6 +515,63 @@ class MissPairs(HashTest):
 
 
 # =============================================================================
+# Last overflow line of a bank taken in acceptance order
+# =============================================================================
+@pyuvm.test()
+class TableFullOrder(HashTest):
+    """Two chains of one bank are full and the bank has one overflow line
+    left. An Insert on the first chain must recall a copy of its head from an
+    L1 that answers late; an Insert on the second chain, accepted a few cycles
+    later, has nothing to wait for. The older one must get the line and the
+    younger one TABLE_FULL, at every gap from 0 to 8 cycles."""
+
+    def configure(self, bench):
+        bench.configure_bfms(snoop_delay=(40, 40))
+
+    async def body(self):
+        p, bench = self.params, self.bench
+        await self.first_credits()
+        for gap in range(9):
+            table = gap % 16
+            desc = self.layout(gap, False, 2, p.bank_bits + 1, p.banks)
+            await self.program(table, desc)
+            lines = DictLines(default=bench.memory.peek)
+            model = HashTableModel(lines, p.banks)
+            model.set_descriptor(table, desc)
+            keys = self.key_pool(desc, 20 * desc.buckets)
+            by_head = {}
+            for key in keys:
+                by_head.setdefault(desc.head(key), []).append(key)
+            for index in range(desc.buckets):
+                head = desc.head_of_index(index)
+                stored = by_head[head][:3]
+                bucket = Bucket(False, version=10, occupancy=0b111,
+                                slots=[(k, k & 0xFFFF) for k in stored])
+                bench.memory.write(head, bucket.value(), False)
+            bank = gap % p.banks
+            first, second = [h for h in (desc.head_of_index(i) for i in range(desc.buckets))
+                             if h % p.banks == bank][:2]
+            await self.send(1 % p.ports, "RS", first)
+            older = HashOp(OP_INSERT, table=table, key=by_head[first][3], value=0xA)
+            younger = HashOp(OP_INSERT, table=table, key=by_head[second][3], value=0xB)
+            expected = [model.hash_op(OP_INSERT, table, by_head[first][3], 0xA),
+                        model.hash_op(OP_INSERT, table, by_head[second][3], 0xB)]
+            bench.bfms[0].enqueue(older)
+            await bench.wait_until(lambda: older.request is not None, 100, "older Insert sent")
+            await bench.cycles(gap)
+            bench.bfms[2 % p.ports].enqueue(younger)
+            for op in (older, younger):
+                await self.wait_op(op, 5000)
+            what = f"gap {gap}: "
+            self.expect_response(older, expected[0], what)
+            self.expect_response(younger, expected[1], what)
+            self.logger.info(f"{what}older [{older.request.accept_cycle}, "
+                             f"{older.request.done_cycle}] {older.request.response}, younger "
+                             f"[{younger.request.accept_cycle}, {younger.request.done_cycle}] "
+                             f"{younger.request.response}")
+
+
+# =============================================================================
 # Targets
 # =============================================================================
 class ProbeTarget(HashTest):

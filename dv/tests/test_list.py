@@ -55,6 +55,7 @@ def entry(build, test, seed=1, env=None, random_init=None, known_issue=None):
 KNOWN_ISSUES = {
     "RandomHash": "the bank answers every hash operation and atomic with ERROR in this release",
     "ResetMidHash": "the bank answers every hash operation and atomic with ERROR in this release",
+    "TableFullOrder": "the bank answers every hash operation with ERROR in this release",
     "MissPairs": "the bank answers every hash operation and atomic with ERROR in this release",
     "ProbeHitLatency": "the bank answers every hash operation with ERROR in this release",
     "ProbeThroughput": "the bank answers every hash operation with ERROR in this release",
@@ -86,6 +87,8 @@ MAIN = (
         entry("small", "ResetMidHash", seed=76),
         entry("small", "MissPairs"),
         entry("mid", "MissPairs"),
+        entry("small", "TableFullOrder"),
+        entry("wide", "TableFullOrder"),
         entry("mid", "ResetMidHash", seed=77),
         entry("performance", "ProbeHitLatency"),
         entry("performance", "ProbeThroughput"),
