@@ -519,9 +519,9 @@ class MissPairs(HashTest):
 # =============================================================================
 @pyuvm.test()
 class TableFullOrder(HashTest):
-    """Two chains of one bank are full and the bank has one overflow line
-    left. An Insert on the first chain must recall a copy of its head from an
-    L1 that answers late; an Insert on the second chain, accepted a few cycles
+    """Two resident chains of one bank are full and the bank has one overflow
+    line left. An Insert on the first chain must recall a copy of its head
+    from an L1 that answers late; an Insert on the second chain, accepted a few cycles
     later, has nothing to wait for. The older one must get the line and the
     younger one TABLE_FULL, at every gap from 0 to 8 cycles."""
 
@@ -551,6 +551,11 @@ class TableFullOrder(HashTest):
             bank = gap % p.banks
             first, second = [h for h in (desc.head_of_index(i) for i in range(desc.buckets))
                              if h % p.banks == bank][:2]
+            for head in (first, second):
+                warm = await self.hash_op(3 % p.ports, OP_PROBE, table=table,
+                                          key=by_head[head][0])
+                self.expect_response(warm, model.hash_op(OP_PROBE, table, by_head[head][0]),
+                                     "warm-up: ")
             await self.send(1 % p.ports, "RS", first)
             older = HashOp(OP_INSERT, table=table, key=by_head[first][3], value=0xA)
             younger = HashOp(OP_INSERT, table=table, key=by_head[second][3], value=0xB)
