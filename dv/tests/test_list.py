@@ -53,12 +53,14 @@ def entry(build, test, seed=1, env=None, random_init=None, known_issue=None):
 
 # known issues: test name -> reason; a failing test listed here does not fail the run
 KNOWN_ISSUES = {
-    "RandomHash": "the bank answers every hash operation and atomic with ERROR in this release",
-    "ResetMidHash": "the bank answers every hash operation and atomic with ERROR in this release",
-    "TableFullOrder": "the bank answers every hash operation with ERROR in this release",
-    "MissPairs": "the bank answers every hash operation and atomic with ERROR in this release",
-    "ProbeHitLatency": "the bank answers every hash operation with ERROR in this release",
-    "ProbeThroughput": "the bank answers every hash operation with ERROR in this release",
+    "RandomHash": "hash operations and atomics are answered ERROR in this release; with the "
+                  "hash engine, bank 0 stops answering in the long small run of seed 201",
+    "ResetMidHash": "hash operations and atomics are answered ERROR in this release",
+    "MissPairs": "hash operations and atomics are answered ERROR in this release",
+    "TableFullOrder": "hash operations are answered ERROR in this release; with the hash "
+                      "engine, a younger Insert takes the last overflow line",
+    "ProbeHitLatency": "hash operations are answered ERROR in this release",
+    "ProbeThroughput": "hash operations are answered ERROR in this release",
 }
 
 MAIN = (
