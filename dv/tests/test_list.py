@@ -54,11 +54,10 @@ def entry(build, test, seed=1, env=None, random_init=None, known_issue=None):
 # known issues: test name -> reason; a failing test listed here does not fail the run
 KNOWN_ISSUES = {
     "RandomHash": "hash operations and atomics are answered ERROR in this release; with the "
-                  "hash engine, bank 0 stops answering in the long small run of seed 201",
+                  "hash engine, bank 2 stops answering in the long wide run of seed 300",
     "ResetMidHash": "hash operations and atomics are answered ERROR in this release",
     "MissPairs": "hash operations and atomics are answered ERROR in this release",
-    "TableFullOrder": "hash operations are answered ERROR in this release; with the hash "
-                      "engine, a younger Insert takes the last overflow line",
+    "TableFullOrder": "hash operations are answered ERROR in this release",
     "ProbeHitLatency": "hash operations are answered ERROR in this release",
     "ProbeThroughput": "hash operations are answered ERROR in this release",
 }
@@ -118,6 +117,7 @@ LONG = [
     entry("small", "RandomHash", seed=seed, env={"IVTB_OPS": "800"}) for seed in (81, 82)
 ] + [
     entry("small", "RandomHash", seed=201, env={"IVTB_OPS": "300"}),
+    entry("wide", "RandomHash", seed=300, env={"IVTB_OPS": "100"}),
     entry("mid", "RandomHash", seed=83, env={"IVTB_OPS": "400"}),
     entry("narrow", "RandomHash", seed=84, env={"IVTB_OPS": "600"}),
     entry("default", "RandomHash", seed=85, env={"IVTB_OPS": "200"}),
