@@ -41,7 +41,7 @@ PREFETCH = [
 ]
 
 # cocotb modules that hold the tests above
-TEST_MODULES = ["tests.test_top", "tests.test_regs", "tests.test_prefetch"]
+TEST_MODULES = ["tests.test_top", "tests.test_regs", "tests.test_prefetch", "tests.test_hash"]
 
 
 # builds are named as in the build table
@@ -52,8 +52,6 @@ def entry(build, test, seed=1, env=None, random_init=None, known_issue=None):
 
 # known issues: test name -> reason; a failing test listed here does not fail the run
 KNOWN_ISSUES = {
-    "DescriptorEnable": "expects every hash operation and atomic on an enabled table to be "
-                        "answered ERROR, as in the release before the hash engine",
 }
 
 MAIN = (
@@ -72,6 +70,21 @@ MAIN = (
         entry("mid", "RandomInitialState", seed=8, random_init=8),
         entry("performance", "ReadHitLatency"),
         entry("performance", "StreamingMisses"),
+    ]
+    + [
+        entry("small", "RandomHash", seed=71, env={"IVTB_OPS": "120"}),
+        entry("mid", "RandomHash", seed=72, env={"IVTB_OPS": "80"}),
+        entry("narrow", "RandomHash", seed=73, env={"IVTB_OPS": "120"}),
+        entry("wide", "RandomHash", seed=74, env={"IVTB_OPS": "50"}),
+        entry("default", "RandomHash", seed=75, env={"IVTB_OPS": "40"}),
+        entry("small", "ResetMidHash", seed=76),
+        entry("small", "MissPairs"),
+        entry("mid", "MissPairs"),
+        entry("small", "TableFullOrder"),
+        entry("wide", "TableFullOrder"),
+        entry("mid", "ResetMidHash", seed=77),
+        entry("performance", "ProbeHitLatency"),
+        entry("performance", "ProbeThroughput"),
     ]
     + [entry("small", test) for test in REGISTERS]
     + [
@@ -97,6 +110,16 @@ LONG = [
     entry("narrow", "RandomMain", seed=41, env={"IVTB_OPS": "2000"}),
     entry("wide", "ResetMidTraffic", seed=51),
     entry("default", "RandomMain", seed=61, env={"IVTB_OPS": "500"}),
+] + [
+    entry("small", "RandomHash", seed=seed, env={"IVTB_OPS": "800"}) for seed in (81, 82)
+] + [
+    entry("small", "RandomHash", seed=201, env={"IVTB_OPS": "300"}),
+    entry("wide", "RandomHash", seed=300, env={"IVTB_OPS": "100"},
+          known_issue="bank 2 stops answering with most waiting requests on one head"),
+    entry("mid", "RandomHash", seed=83, env={"IVTB_OPS": "400"}),
+    entry("narrow", "RandomHash", seed=84, env={"IVTB_OPS": "600"}),
+    entry("default", "RandomHash", seed=85, env={"IVTB_OPS": "200"}),
+    entry("wide", "ResetMidHash", seed=86),
 ]
 
 SMOKE = [entry("small", test) for test in DIRECTED[:4]]
