@@ -42,8 +42,29 @@ REGISTERS = [
     "PartitionClasses",
 ]
 
+# hash engine and atomics, on the small and mid builds
+HASH_DIRECTED = [
+    "HashProbeModified",
+    "HashTableFull",
+    "HashPoisonBucket",
+    "HashCorruptNext",
+    "HashChainLimit",
+    "HashVersionWrap",
+    "HashSlotReuse",
+    "HashOverflowBucket",
+    "AtomicSameLine",
+    "AtomicOperations",
+    "AtomicHeldLine",
+    "AtomicPoison",
+    "HashParkedProbe",
+    "HashRewriteLimit",
+    "HashCrossBank",
+    "HashTableFullOrder",
+    "HashTableDisabled",
+]
+
 # cocotb modules that hold the tests above
-TEST_MODULES = ["tests.test_top", "tests.test_regs"]
+TEST_MODULES = ["tests.test_top", "tests.test_regs", "tests.test_hash_directed"]
 
 
 def entry(build, test, seed=1, env=None, random_init=None, known_issue=None):
@@ -77,6 +98,11 @@ MAIN = (
         entry("default", "ErrorBurst"),
         entry("mid", "ErrorCodes"),
         entry("mid", "PartitionClasses"),
+    ]
+    + [entry(build, test) for test in HASH_DIRECTED for build in ("small", "mid")]
+    + [
+        entry("waywait", "HashWayDeadlock"),
+        entry("small", "HashParkedDeadlock"),
     ]
 )
 
