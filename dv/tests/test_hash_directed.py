@@ -539,9 +539,9 @@ class HashSlotReuse(HashTest):
 # =============================================================================
 @pyuvm.test()
 class HashOverflowBucket(HashTest):
-    """A new overflow bucket is written whole over whatever memory held, the
-    tail is linked with its version incremented, and no read of the new line
-    is ever sent to memory."""
+    """A new overflow bucket, taken by Insert and then by UpsertAdd, is written
+    whole over whatever memory held, the tail is linked with its version
+    incremented, and no read of the new line is ever sent to memory."""
 
     async def body(self):
         p = self.params
@@ -555,7 +555,12 @@ class HashOverflowBucket(HashTest):
             fresh = [self.model.bump_pointer(bank, table),
                      self.model.bump_pointer(bank, table) + p.banks]
             for index, key in enumerate(keys):
-                await self.run(index % p.ports, hx.INSERT, table, key, 0xF00 + index)
+                opcode = hx.UPSERT_ADD if index == len(keys) - 1 else hx.INSERT
+                request = await self.run(index % p.ports, opcode, table, key, 0xF00 + index)
+                self.expect(request.result == hx.INSERTED, f"{request} gave "
+                                                           f"{hx.RESULT_NAMES[request.result]}")
+            for key in keys:
+                await self.run(1 % p.ports, hx.PROBE, table, key)
             await self.expect_bump(bank, table, f"{16 if key16 else 8}-byte chain of three")
             await self.read_back([head] + fresh)
             for line in fresh:
