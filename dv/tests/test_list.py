@@ -73,7 +73,9 @@ def entry(build, test, seed=1, env=None, random_init=None, known_issue=None):
 
 
 # known issues: test name -> reason; a failing test listed here does not fail the run
-KNOWN_ISSUES = {}
+HASH_NOT_BUILT = "hash operations and atomics are not built in this release, the bank answers ERROR"
+KNOWN_ISSUES = {test: HASH_NOT_BUILT for test in HASH_DIRECTED + ["HashWayDeadlock",
+                                                                  "HashParkedDeadlock"]}
 
 MAIN = (
     [entry("small", test) for test in DIRECTED]
