@@ -264,7 +264,7 @@ class HashExpect:
         old = field(value, 8 * word, 8)
         new = atomic_result(op, old, operand, compare)
         outcome = Outcome(OK, data=old)
-        if new != old or op != CAS:
+        if op != CAS or old == compare:
             self._write(outcome, line, put_field(value, 8 * word, 8, new))
         return outcome
 
