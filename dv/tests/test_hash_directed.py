@@ -255,7 +255,8 @@ class HashTest(DirectedTest):
             entries.append((code & 0x1F, code >> 8 & 0x1F, (high & 0xFF) << 32 | low))
             await self.apb.write(regs.ERR_LOG_POP, 0)
         overflow = await self.apb.read(regs.ERR_LOG_OVERFLOW)
-        self.expect(overflow == 0, f"{what}: {overflow} events lost to a full error log")
+        self.expect(overflow == 0, f"{what}: {overflow} events lost to a full error log, "
+                                   f"logged {[(c, u, hex(a)) for c, u, a in entries]}")
         left = list(entries)
         missing = []
         for event in self.events:
@@ -375,6 +376,7 @@ class HashPoisonBucket(HashTest):
             request = await self.run(opcode % p.ports, opcode, table, key, 3)
             self.expect(request.result == hx.POISON, f"{request} on a poisoned head gave "
                                                      f"{hx.RESULT_NAMES[request.result]}")
+        await self.check_log("poisoned head")
 
         # poisoned second bucket of a chain built in memory
         head2 = self.head_line(table, 5)
@@ -391,7 +393,7 @@ class HashPoisonBucket(HashTest):
             request = await self.run(1 % p.ports, opcode, table, key, 9)
             self.expect(request.result == hx.POISON, f"{request} on a poisoned chained bucket "
                                                      f"gave {hx.RESULT_NAMES[request.result]}")
-        await self.check_log("poisoned buckets")
+        await self.check_log("poisoned chained bucket")
 
         # the poison is still there, and the good head is unchanged
         await self.read_back([head, chained, head2])
