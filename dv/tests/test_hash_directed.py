@@ -2,6 +2,7 @@
 # test_hash_directed.py : directed hash-table and atomic tests at the top level
 # -----------------------------------------------------------------------------
 
+import os
 import random
 
 import pyuvm
@@ -50,6 +51,10 @@ class HashTest(DirectedTest):
         self.key_count = 0
         bench.cycle_hooks.append(self.watch)
         self.start_memory_log()
+        if os.environ.get("IVTB_HASH_STRESS"):
+            bench.configure_bfms(rsp_stall=0.3, snp_stall=0.3, snoop_delay=(0, 20))
+            bench.configure_memory(ar_stall=0.2, aw_stall=0.2, w_stall=0.2, r_gap=0.2,
+                                   b_gap=0.2, latency_jitter=20)
 
     def watch(self, cycle):
         for bfm in self.bench.bfms:
