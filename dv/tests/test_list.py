@@ -144,5 +144,3 @@ LISTS = {"main": MAIN, "long": LONG, "smoke": SMOKE}
 HASH_NOT_BUILT = "hash operations and atomics are not built in this release, the bank answers ERROR"
 KNOWN_ISSUES.update({test: HASH_NOT_BUILT for test in HASH_DIRECTED + ["HashWayDeadlock",
                                                                        "HashParkedDeadlock"]})
-KNOWN_ISSUES["HashPoisonBucket"] = ("the bank logs DATA_UNCORR once per poisoned beat, where the "
-                                    "interface specification, section 8.4, gives one per operation")
