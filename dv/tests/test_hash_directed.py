@@ -1000,6 +1000,45 @@ class HashTableFullOrder(HashTest):
                     f"{hx.RESULT_NAMES[second.result]}")
 
 
+@pyuvm.test()
+class HashTableFullRace(HashTest):
+    """Three overflow lines left in a bank and two new keys per port for full
+    chains of that bank, sent by every port in the same cycles. Half of the
+    heads are resident and half must be fetched. Exactly the first three in
+    acceptance order get a line, and every later one gets TABLE_FULL."""
+
+    max_cycles = 150_000
+
+    async def body(self):
+        p, bench = self.params, self.bench
+        table, bank, left = 10, 0, 3
+        chains = 2 * p.ports
+        log2 = (chains * p.banks).bit_length()
+        await self.table(table, limit=2, log2=log2, ovf_lines=left * p.banks)
+        heads = [self.head_line(table, bank + p.banks * (1 + k)) for k in range(chains)]
+        new_keys = []
+        for head in heads:
+            keys = self.keys(table, head, 4)
+            self.put(head, hx.make_bucket(False, [(s, keys[s], 0x30 + s) for s in range(3)],
+                                          version=6))
+            new_keys.append(keys[3])
+        for index, head in enumerate(heads[::2]):
+            await self.run(index % p.ports, hx.PROBE, table, self.keys(table, head, 1)[0])
+        start = bench.cycle + 3
+        races = []
+        for k, key in enumerate(new_keys):
+            opcode = hx.UPSERT_ADD if k % 3 == 2 else hx.INSERT
+            races.append(self.hash(k % p.ports, opcode, table, key, 0x5100 + k,
+                                   at_cycle=start + k // p.ports))
+        await self.done(races)
+        await self.settle()
+        order = sorted(races, key=lambda r: (r.sent_cycle, r.port))
+        results = [hx.RESULT_NAMES[r.result] for r in order]
+        expected = ["INSERTED"] * left + ["TABLE_FULL"] * (len(order) - left)
+        self.expect(results == expected, f"results in acceptance order {results}")
+        await self.expect_bump(bank, table, "after the race")
+
+
 # =============================================================================
 # Disabled table
 # =============================================================================

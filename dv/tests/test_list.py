@@ -60,6 +60,7 @@ HASH_DIRECTED = [
     "HashRewriteLimit",
     "HashCrossBank",
     "HashTableFullOrder",
+    "HashTableFullRace",
     "HashTableDisabled",
 ]
 
