@@ -145,5 +145,5 @@ LISTS = {"main": MAIN, "long": LONG, "smoke": SMOKE}
 HASH_NOT_BUILT = "hash operations and atomics are not built in this release, the bank answers ERROR"
 KNOWN_ISSUES.update({test: HASH_NOT_BUILT for test in HASH_DIRECTED + ["HashWayDeadlock",
                                                                        "HashParkedDeadlock"]})
-KNOWN_ISSUES["HashTableFullRace"] = ("the last overflow lines of a bank go to younger inserts while "
-                                     "an older one fetches its head")
+KNOWN_ISSUES["HashTableFullRace"] = ("the last overflow lines of a bank go to younger inserts "
+                                     "while an older one fetches its head")
