@@ -1039,6 +1039,48 @@ class HashTableFullRace(HashTest):
         await self.expect_bump(bank, table, "after the race")
 
 
+@pyuvm.test()
+class HashChainRace(HashTest):
+    """Every port sends three operations on one chain in the same cycles: new
+    keys that grow the chain up to its limit, upserts and deletes of present
+    keys, and probes. The chain's second bucket is held Modified by an engine
+    with a payload changed in its copy, so the first walk to it recalls it.
+    Every response must match the serial order of acceptance."""
+
+    async def body(self):
+        p, bench = self.params, self.bench
+        table = 11
+        await self.table(table, limit=4, log2=3)
+        head = self.head_line(table, 3)
+        keys = self.keys(table, head, 4 + 2 * p.ports)
+        present, fresh = keys[:4], keys[4:]
+        for index, key in enumerate(present):
+            await self.run(index % p.ports, hx.INSERT, table, key, 0x600 + index)
+        second = hx.Bucket(bench.model.value(head), hx.Layout(False)).next >> 6
+        self.expect(second != 0, "the fourth insert did not link a second bucket")
+        owner = p.ports - 1
+        await self.send(owner, "RU", second, expect=E)
+        await self.store(owner, second, self.bucket_words(table, False, 0), 0x7777)
+
+        start = bench.cycle + 3
+        races = []
+        for port in range(p.ports):
+            races.append(self.hash(port, hx.INSERT, table, fresh[2 * port], port,
+                                   at_cycle=start))
+            middle = [(hx.UPSERT_ADD, present[3], 0x10 * (port + 1)),
+                      (hx.DELETE, present[port % 3], 0),
+                      (hx.PROBE, present[3], 0)][port % 3]
+            races.append(self.hash(port, middle[0], table, middle[1], middle[2],
+                                   at_cycle=start))
+            races.append(self.hash(port, hx.UPSERT_ADD, table, fresh[2 * port + 1], 1,
+                                   at_cycle=start))
+        await self.done(races)
+        await self.settle()
+        self.expect_state(owner, second, I)
+        for key in keys:
+            await self.run(0, hx.PROBE, table, key)
+
+
 # =============================================================================
 # Disabled table
 # =============================================================================

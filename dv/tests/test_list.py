@@ -61,6 +61,7 @@ HASH_DIRECTED = [
     "HashCrossBank",
     "HashTableFullOrder",
     "HashTableFullRace",
+    "HashChainRace",
     "HashTableDisabled",
 ]
 
