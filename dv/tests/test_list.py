@@ -40,8 +40,32 @@ PREFETCH = [
     "PrefetchStreamingOff",
 ]
 
+# hash engine and atomics, on the small and mid builds
+HASH_DIRECTED = [
+    "HashProbeModified",
+    "HashTableFull",
+    "HashPoisonBucket",
+    "HashCorruptNext",
+    "HashChainLimit",
+    "HashVersionWrap",
+    "HashSlotReuse",
+    "HashOverflowBucket",
+    "AtomicSameLine",
+    "AtomicOperations",
+    "AtomicHeldLine",
+    "AtomicPoison",
+    "HashParkedProbe",
+    "HashRewriteLimit",
+    "HashCrossBank",
+    "HashTableFullOrder",
+    "HashTableFullRace",
+    "HashChainRace",
+    "HashTableDisabled",
+]
+
 # cocotb modules that hold the tests above
-TEST_MODULES = ["tests.test_top", "tests.test_regs", "tests.test_prefetch", "tests.test_hash"]
+TEST_MODULES = ["tests.test_top", "tests.test_regs", "tests.test_prefetch", "tests.test_hash",
+                "tests.test_hash_directed"]
 
 
 # builds are named as in the build table
@@ -97,6 +121,11 @@ MAIN = (
     + [
         entry("mid", "PrefetchRandom", seed=71, env={"IVTB_OPS": "200"}),
         entry("wide", "PrefetchRandom", seed=72, env={"IVTB_OPS": "120"}),
+    ]
+    + [entry(build, test) for test in HASH_DIRECTED for build in ("small", "mid")]
+    + [
+        entry("waywait", "HashWayDeadlock"),
+        entry("small", "HashParkedDeadlock"),
     ]
 )
 
