@@ -294,6 +294,8 @@ module iv_bank
   iv_req_beat_t                   park_req;
   walk_t                          park_walk;
   logic           [LINE_ADDR_W-1:0] park_line;
+  logic                           finish_valid;
+  logic           [  TABLE_W-1:0] finish_table;
   logic                           start_valid;
   logic           [  TABLE_W-1:0] start_table;
   logic           [  TABLE_W-1:0] check_table;
@@ -347,6 +349,8 @@ module iv_bank
       .hash_room      (hash_room),
       .entry_alloc    (entry_alloc),
       .alloc_hold     (alloc_hold),
+      .finish_valid   (finish_valid),
+      .finish_table   (finish_table),
       .image_room     (image_room),
       .cmd            (cmd),
       .drain_done     (drain_done),
@@ -522,8 +526,6 @@ module iv_bank
   logic                  alloc_done;
   logic                  alloc_ok;
   logic [LINE_ADDR_W-1:0] alloc_line;
-  logic                  finish_valid;
-  logic [   TABLE_W-1:0] finish_table;
 
   iv_bank_hash #(
       .BANK_INDEX(BANK_INDEX),

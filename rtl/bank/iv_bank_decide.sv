@@ -59,6 +59,8 @@ module iv_bank_decide
     input logic                           hash_room,
     input logic                           entry_alloc,
     input logic                           alloc_hold,
+    input logic                           finish_valid,
+    input logic           [  TABLE_W-1:0] finish_table,
     input logic                           image_room,
 
     // transaction table commands
@@ -370,9 +372,32 @@ module iv_bank_decide
   logic [NUM_TABLES-1:0][MSHR_W+RB_W:0] held_count;
   logic                                  table_waits;
 
+  // The allocation unit counts at most MAX_MSHRS - 1 unfinished operations
+  // of a table, so one more arrival is held until one of them finishes.
+  localparam int COUNT_W = $clog2(MAX_MSHRS + 1);
+  logic [NUM_TABLES-1:0][COUNT_W-1:0] counted_now;
+  logic                               count_full;
+
   assign table_waits = held_count[req.table_id] != '0;
+  assign count_full = counted_now[req.table_id] >= COUNT_W'(MAX_MSHRS - 1);
   assign arrival = is_lead && supported && counted && !b3_flit.walk.counted;
-  assign held = arrival && (alloc_hold || (table_waits && !b3_flit.walk.waited));
+  assign held = arrival && (alloc_hold || count_full || (table_waits && !b3_flit.walk.waited));
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      counted_now <= '0;
+    end else begin
+      for (int t = 0; t < NUM_TABLES; t++) begin
+        if (start_valid && start_table == TABLE_W'(t) &&
+            !(finish_valid && finish_table == TABLE_W'(t))) begin
+          counted_now[t] <= counted_now[t] + 1'b1;
+        end else if (finish_valid && finish_table == TABLE_W'(t) &&
+                     !(start_valid && start_table == TABLE_W'(t))) begin
+          counted_now[t] <= counted_now[t] - 1'b1;
+        end
+      end
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
