@@ -81,7 +81,7 @@ def mutate(text, seed):
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--units", required=True,
-                        help="unit=test,... where test is unit:<bench list> or top:<job name>")
+                        help="unit=test,... where test is unit:<bench list>, cocotb:<unit job> or top:<job name>")
     parser.add_argument("--file-tests", default="",
                         help="file=test,... overriding the unit's test for one source file")
     parser.add_argument("--count", type=int, default=30)
@@ -95,7 +95,8 @@ def main():
         lines = [line for line in TABLE.read_text().splitlines() if not line.startswith("#")]
         rows = [line.split("\t") for line in lines[1:] if line.strip()]
     taken = {(row[3], row[4]) for row in rows}
-    next_id = len(rows) + 1
+    # a row that did not build leaves the table, so number after the highest id
+    next_id = max((int(row[0][1:]) for row in rows), default=0) + 1
 
     pool = []
     for unit in sorted(units):

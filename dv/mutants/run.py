@@ -75,6 +75,10 @@ def run_test(work, row, timeout):
     if kind == "unit":
         cmd = [sys.executable, "tools/run_unit.py", "--build-dir", "build/unit", name]
         logs = "build/unit"
+    elif kind == "cocotb":
+        cmd = [sys.executable, "dv/unit/run_cocotb.py", "--build-dir", "build/unit-cocotb",
+               "--jobs", "1", "--filter", f"^{name}$"]
+        logs = "build/unit-cocotb"
     else:
         cmd = [sys.executable, "dv/run_top.py", "--build-dir", "build/top", "--jobs", "1",
                "--filter", f"^{name}$"]

@@ -14,6 +14,9 @@ from io_bench import (INCR, LINE, NUM_IDS, Banks, Burst, Host, LineMemory, Plain
                       Scoreboard, check, closed_monitor, random_burst, reset, response_monitor,
                       tie_off, wait_idle)
 
+# cycle watchdog: 250,000 cycles of the 4 ns clock, over ten times the longest test
+WATCHDOG_NS = 1_000_000
+
 NUM_BANKS = int(os.environ.get("IVTB_NUM_BANKS", "2"))
 PAGES = [0x0000, 0x1000, 0x7000, 0x3_2100_0000]
 
@@ -72,7 +75,7 @@ def report(dut, board, banks):
 # =============================================================================
 # Tests
 # =============================================================================
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_NS, timeout_unit="ns")
 async def RandomTraffic(dut):
     """Every burst type, length and size, several IDs, reads and writes interleaved."""
     rng = random.Random(seed())
@@ -87,7 +90,7 @@ async def RandomTraffic(dut):
             check(board.kinds.get((write, *kind), 0) > 0, f"no {write} {kind} burst was sent")
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_NS, timeout_unit="ns")
 async def SameIdWrites(dut):
     """Back-to-back writes of two IDs over one small window with slow, unordered answers."""
     rng = random.Random(seed() + 100)
@@ -98,7 +101,7 @@ async def SameIdWrites(dut):
     report(dut, board, banks)
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_NS, timeout_unit="ns")
 async def PoisonAndErrors(dut):
     """Poisoned words, bank errors on reads and writes, and FIXED bursts."""
     rng = random.Random(seed() + 200)
@@ -110,7 +113,7 @@ async def PoisonAndErrors(dut):
     check(board.slverr_beats > 0 and board.fixed_events > 0, "no error case was reached")
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_NS, timeout_unit="ns")
 async def Backpressure(dut):
     """Host and bank sides stall often, and the host takes responses slowly."""
     rng = random.Random(seed() + 300)
@@ -121,7 +124,7 @@ async def Backpressure(dut):
     report(dut, board, banks)
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_NS, timeout_unit="ns")
 async def ResetMidTraffic(dut):
     """Reset in mid-traffic, nothing taken while closed, and an access in the
     first cycle the port opens again."""
@@ -161,7 +164,7 @@ async def ResetMidTraffic(dut):
     report(dut, board, banks)
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_NS, timeout_unit="ns")
 async def AxiMasterTraffic(dut):
     """INCR and WRAP bursts through cocotbext-axi's AxiMaster, read back per ID."""
     rng = random.Random(seed() + 500)
@@ -229,7 +232,7 @@ async def AxiMasterTraffic(dut):
     check(banks.ops > 0, "no line operation reached the banks")
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_NS, timeout_unit="ns")
 async def IdPoolFull(dut):
     """Long bursts against slow banks fill every request ID of the pool."""
     rng = random.Random(seed() + 600)
@@ -256,7 +259,7 @@ async def IdPoolFull(dut):
           f"at most {banks.max_outstanding} of {NUM_IDS} request IDs were ever in use")
 
 
-@cocotb.test()
+@cocotb.test(timeout_time=WATCHDOG_NS, timeout_unit="ns")
 async def FastBanks(dut):
     """Answers in the cycle after each line operation, with no stall on either side."""
     rng = random.Random(seed() + 700)
