@@ -24,7 +24,7 @@ class RawBeat:
     it. at_cycle holds the beat until that cycle."""
 
     def __init__(self, opcode, req_id, addr=0, table=0, atomic_op=0, pin=0, data=0,
-                 credit=True, respond=True, at_cycle=None):
+                 credit=True, respond=True, at_cycle=None, result=RES_ERROR, rsp_data=0):
         self.opcode = opcode
         self.id = req_id
         self.addr = addr
@@ -35,6 +35,8 @@ class RawBeat:
         self.credit = credit
         self.respond = respond
         self.at_cycle = at_cycle
+        self.result = result
+        self.rsp_data = rsp_data
         self.sent_cycle = None
         self.beats = []
         self.done_cycle = None
@@ -95,7 +97,7 @@ class RawBfm(L1Bfm):
         return out
 
     # -------------------------------------------------------------------------
-    # Responses to raw beats: one beat, ERROR, nothing else set
+    # Responses to raw beats: one beat with the expected result and data
     # -------------------------------------------------------------------------
     def _response_beat(self, cycle, sig):
         beat = self.raw_outstanding.get(sig["rsp_id"])
@@ -105,8 +107,8 @@ class RawBfm(L1Bfm):
         name = f"raw request {beat}"
         if not sig["rsp_last"]:
             self.fail(f"{name} answered with more than one beat at cycle {cycle}")
-        checks = [("rsp_opcode", beat.opcode), ("rsp_result", RES_ERROR), ("rsp_state", 0),
-                  ("rsp_pin_status", 0), ("rsp_data", 0)]
+        checks = [("rsp_opcode", beat.opcode), ("rsp_result", beat.result), ("rsp_state", 0),
+                  ("rsp_pin_status", 0), ("rsp_data", beat.rsp_data)]
         for field, expected in checks:
             if sig[field] != expected:
                 self.fail(f"{name} answered {field[4:]} {sig[field]:#x}, expected "

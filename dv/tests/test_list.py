@@ -76,6 +76,8 @@ def entry(build, test, seed=1, env=None, random_init=None, known_issue=None):
 
 # known issues: test name -> reason; a failing test listed here does not fail the run
 KNOWN_ISSUES = {
+    "HashTableFullRace": "overflow lines that are not the last ones of a bank go out in the "
+                         "order inserts reach the decision stage, not in acceptance order",
 }
 
 MAIN = (

@@ -9,8 +9,9 @@ import pyuvm
 from env.apb import ApbRegisters
 from env.l1_bfm import BfmConfig
 from env.raw_port import (OP_ATOMIC, OP_DELETE, OP_INSERT, OP_PIN, OP_PROBE, OP_UPSERT_ADD,
-                          RawBeat, RawBfm)
+                          RES_ERROR, RawBeat, RawBfm)
 from model import registers as regs
+from model.hash_table import CardLines, Descriptor, DictLines, HashTableModel, Response
 from model.coherent import I
 from model.registers import RegisterMap as MapModel
 from tests.test_top import DirectedTest, set_lines
@@ -744,9 +745,10 @@ class ErrorBurst(RegisterTest):
 class DescriptorEnable(RegisterTest):
     """A hash operation to a disabled table is refused by the port with
     TABLE_DISABLED. Once the table is enabled through its descriptor, every
-    hash operation is answered with one ERROR beat by the bank, nothing is
-    logged and memory is unchanged. PIN and an aligned Atomic also answer
-    ERROR in this release."""
+    hash operation is answered by the bank as the hash-table model gives, one
+    at a time, also after the key width is changed. PIN answers ERROR in this
+    release, and an aligned Atomic answers its old value. Disabling the table
+    again makes the port refuse it."""
 
     async def body(self):
         p, bench = self.params, self.bench
@@ -754,53 +756,61 @@ class DescriptorEnable(RegisterTest):
                                p.sets + 40, "first credits")
         table, port = 6, 1 % p.ports
 
-        beat = await self.hash_op(port, OP_PROBE, table, 0x1111)
+        beat = await self.hash_op(port, OP_PROBE, table, 0x1111, expect=Response(RES_ERROR))
         self.raise_events([(port, regs.TABLE_DISABLED, beat.addr,
                             regs.engine_info(beat.id, OP_PROBE, beat.atomic_op))])
         await self.settle()
         await self.check_counters("Probe of a disabled table")
         await self.drain_log("Probe of a disabled table")
 
-        await self.write(regs.desc(table, "BASE_LO"), 0x0040_0000)
-        await self.write(regs.desc(table, "BASE_HI"), 0x01)
-        await self.write(regs.desc(table, "OVF_BASE_LO"), 0x0080_0000)
-        await self.write(regs.desc(table, "OVF_LINES_LO"), 0x400)
-        ctrl = regs.DESC_ENABLE | 1 << regs.DESC_CHAIN_SHIFT | 6 << regs.DESC_LOG2_SHIFT
-        await self.write(regs.desc(table, "DESC_CTRL"), ctrl)
-        await self.expect_reg(regs.desc(table, "DESC_CTRL"), ctrl)
+        # empty head buckets in card memory, which the cache holds none of yet
+        desc = Descriptor(enable=True, key16=False, chain_limit=2, log2_buckets=6,
+                          base=0x0040_0000 >> 6, ovf_base=0x0080_0000 >> 6, ovf_lines=0x400)
+        self.model = HashTableModel(DictLines(default=bench.memory.peek), p.banks)
+        self.model.set_descriptor(table, desc)
+        card = HashTableModel(CardLines(bench.memory), p.banks)
+        card.set_descriptor(table, desc)
+        card.clear_heads(table)
+        self.model.clear_heads(table)
+        for field, value in desc.register_writes():
+            await self.write(regs.desc(table, field), value)
+        await self.expect_reg(regs.desc(table, "DESC_CTRL"), desc.ctrl())
 
-        writes = self.memory_writes()
-        beats = []
         for key in range(8):
-            for opcode in (OP_PROBE, OP_INSERT, OP_UPSERT_ADD, OP_DELETE):
-                beats.append(await self.hash_op((port + key) % p.ports, opcode, table,
-                                                0xABCD_0000 + key, value=key + 1))
-        beats.append(await self.hash_op(port, OP_PROBE, table, 0x77, pin=1))
-        ctrl16 = ctrl | regs.DESC_KEY16
-        await self.write(regs.desc(table, "DESC_CTRL"), ctrl16)
-        beats.append(await self.hash_op(port, OP_INSERT, table, (1 << 127) | 5, value=9))
+            for opcode in (OP_PROBE, OP_INSERT, OP_UPSERT_ADD, OP_PROBE, OP_DELETE, OP_INSERT):
+                await self.hash_op((port + key) % p.ports, opcode, table, 0xABCD_0000 + key,
+                                   value=key + 1)
+        await self.hash_op(port, OP_PROBE, table, 0xABCD_0003, pin=1)
+
+        desc16 = desc.copy()
+        desc16.key16 = True
+        self.model.set_descriptor(table, desc16, reset_bump=False)
+        await self.write(regs.desc(table, "DESC_CTRL"), desc16.ctrl())
+        await self.hash_op(port, OP_INSERT, table, (1 << 127) | 5, value=9)
+        await self.hash_op(port, OP_PROBE, table, (1 << 127) | 5)
         await self.settle(100)
-        self.expect(self.memory_writes() == writes,
-                    f"{self.memory_writes() - writes} memory writes after hash operations "
-                    f"on an enabled table, expected none")
         await self.check_counters("hash operations on an enabled table")
         await self.check_log_status("hash operations on an enabled table")
 
-        # PIN and an aligned Atomic
-        for opcode, atomic_op, addr in ((OP_PIN, 0, 0x12_0000_0000),
-                                        (OP_ATOMIC, ATOMIC_ADD, 0x12_0000_0048)):
-            beat = RawBeat(opcode, self.fresh_id(port), addr=addr, atomic_op=atomic_op, data=1)
-            self.raw(port).send_raw(beat)
-            await self.wait_raw([beat])
+        # PIN is refused, an aligned Atomic returns the word's old value
+        pin = RawBeat(OP_PIN, self.fresh_id(port), addr=0x12_0000_0000, data=1)
+        self.raw(port).send_raw(pin)
+        await self.wait_raw([pin])
+        old = self.model.atomic(0x12_0000_0048, ATOMIC_ADD, 1)
+        atomic = RawBeat(OP_ATOMIC, self.fresh_id(port), addr=0x12_0000_0048,
+                         atomic_op=ATOMIC_ADD, data=1, result=old.result,
+                         rsp_data=old.data(atomic=True))
+        self.raw(port).send_raw(atomic)
+        await self.wait_raw([atomic])
         await self.settle(100)
-        self.expect(self.memory_writes() == writes, "memory written by PIN or Atomic")
         await self.check_counters("PIN and aligned Atomic")
         await self.check_log_status("PIN and aligned Atomic")
 
         # disabled again: refused by the port
-        await self.write(regs.desc(table, "DESC_CTRL"), ctrl16 & ~regs.DESC_ENABLE)
-        beat = await self.hash_op(port, OP_DELETE, table, 0x42)
-        other = await self.hash_op(port, OP_PROBE, (table + 1) % 16, 0x43)
+        await self.write(regs.desc(table, "DESC_CTRL"), desc16.ctrl() & ~regs.DESC_ENABLE)
+        beat = await self.hash_op(port, OP_DELETE, table, 0x42, expect=Response(RES_ERROR))
+        other = await self.hash_op(port, OP_PROBE, (table + 1) % 16, 0x43,
+                                   expect=Response(RES_ERROR))
         self.raise_events([(port, regs.TABLE_DISABLED, beat.addr,
                             regs.engine_info(beat.id, OP_DELETE, beat.atomic_op))])
         self.raise_events([(port, regs.TABLE_DISABLED, other.addr,
@@ -810,9 +820,14 @@ class DescriptorEnable(RegisterTest):
         await self.drain_log("table disabled again")
         await self.write(regs.IRQ_STATUS, 0xFF)
 
-    async def hash_op(self, port, opcode, table, key, value=0, pin=0):
+    async def hash_op(self, port, opcode, table, key, value=0, pin=0, expect=None):
+        """Sends one hash operation and waits for its answer, which must equal
+        expect, or the model's outcome when expect is None."""
+        if expect is None:
+            expect = self.model.hash_op(opcode, table, key, value)
         beat = RawBeat(opcode, self.fresh_id(port), addr=0x2A_0000_0000 | (key & 0xFFF) << 6,
-                       table=table, pin=pin, data=(value << 128) | key)
+                       table=table, pin=pin, data=(value << 128) | key, result=expect.result,
+                       rsp_data=expect.data())
         self.raw(port).send_raw(beat)
         await self.wait_raw([beat])
         return beat

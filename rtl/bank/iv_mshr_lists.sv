@@ -68,8 +68,8 @@ module iv_mshr_lists
     list_set_t select;
     select = '0;
     case (id.kind)
-      LIST_LOCK: for (int e = 0; e < NUM_MSHRS; e++) select[e] = (id.index == MSHR_W'(e));
-      LIST_WAY:  for (int e = 0; e < NUM_MSHRS; e++) select[NUM_MSHRS+e] = (id.index == MSHR_W'(e));
+      LIST_LOCK: for (int owner = 0; owner < NUM_MSHRS; owner++) select[owner] = (id.index == MSHR_W'(owner));
+      LIST_WAY:  for (int owner = 0; owner < NUM_MSHRS; owner++) select[NUM_MSHRS+owner] = (id.index == MSHR_W'(owner));
       LIST_HOLD: select[HOLD_LIST] = 1'b1;
       default:   select[RES_LIST] = 1'b1;
     endcase
@@ -79,9 +79,9 @@ module iv_mshr_lists
   function automatic list_id_t list_id(list_set_t select);
     list_id_t id;
     id = '0;
-    for (int e = 0; e < NUM_MSHRS; e++) begin
-      if (select[e]) id = '{kind: LIST_LOCK, index: MSHR_W'(e)};
-      if (select[NUM_MSHRS+e]) id = '{kind: LIST_WAY, index: MSHR_W'(e)};
+    for (int owner = 0; owner < NUM_MSHRS; owner++) begin
+      if (select[owner]) id = '{kind: LIST_LOCK, index: MSHR_W'(owner)};
+      if (select[NUM_MSHRS+owner]) id = '{kind: LIST_WAY, index: MSHR_W'(owner)};
     end
     if (select[RES_LIST]) id = '{kind: LIST_RES, index: '0};
     if (select[HOLD_LIST]) id = '{kind: LIST_HOLD, index: '0};
