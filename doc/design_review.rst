@@ -27,22 +27,24 @@ with the reason.
      - high
      - Every operation whose data write follows its own read takes a transaction entry from B3
        until the write is done, and the B2 lock check sees a lock taken in the same cycle.
-     - not yet covered, atomics not built
+     - ``AtomicSameLine`` (two atomics adding 1 from two ports a cycle apart, and back-to-back
+       atomics and upserts from many ports on one line), ``RandomHash``
    * - DR-2
      - With every entry busy, an UpsertAdd parks without a lock. A later Probe of the same key
        from the same port finds no lock and returns the old payload.
      - high
      - The B2 lock check also matches the lines of parked requests, and a match parks behind
        them.
-     - ``ParkedOrder``, in the main-path form with ReadUnique and ReadShared in place of
-       UpsertAdd and Probe
+     - ``HashParkedProbe`` (an UpsertAdd parked with every entry busy, then a Probe of the same
+       key from the same port), and ``ParkedOrder`` in the main-path form
    * - DR-3
      - A demand read merges into a prefetch fill that waits behind steady demand misses, so the
        demand read waits without bound.
      - medium
      - A demand request that joins a prefetch fill raises it to demand priority in the bank and
        in the memory unit.
-     - not yet covered, prefetcher not built
+     - ``PrefetchPromotion`` (a demand read joins a prefetch held behind steady demand misses
+       and completes within its stated bound)
    * - DR-4
      - A set has all but two ways pinned. Two inserts lock their chain heads in those two ways,
        both chains grow into the same set, and each waits for the other's way.
@@ -50,14 +52,17 @@ with the reason.
      - The chain lock holds only the head's line address and not its way. A bucket is locked
        with its way only for the pass that rewrites it, and one entry fills and allocates every
        bucket of its walk.
-     - not yet covered, hash engine and pinning not built
+     - ``HashWayDeadlock``, with all but two ways of the set locked by fills whose reads are
+       delayed, because pins are not attached to the banks yet
    * - DR-5
      - Engine 3 pins a line and engine 7 unpins it. Either engine 7's count underflows or engine
        3 keeps a count it can never release.
      - medium
      - Every PIN and UNPIN is charged to the engine that sends it. An UNPIN from an engine whose
        count is zero returns ERROR and changes nothing.
-     - not yet covered, pinning not built
+     - in part: the pin table's unit bench and the count proofs of ``make formal-pin``
+       (no underflow, counts equal pins minus unpins). Not covered at the ports, because the
+       pin table is not attached to the banks.
    * - DR-6
      - A clean copies a dirty line into one write-back entry, the line is written again and
        evicted into another entry with another AXI ID, and memory ends with the older data.
@@ -78,15 +83,17 @@ with the reason.
      - medium
      - Only a write of the overflow base or size resets the pointers, and every pointer is
        readable and writable over APB.
-     - not yet covered, hash engine not built
+     - ``HashRewriteLimit`` (chain limit rewritten between inserts, pointers saved and restored
+       over APB), ``RegisterMap``
    * - DR-9
      - Two ports probe two keys in opposite order in two banks while two others insert them.
        With unordered banks no serial order respects both ports' issue order.
      - high
      - Requests are stamped with their acceptance order and the request crossbar delivers to
        each bank in exactly that order.
-     - crossbar proofs ``order_bmc`` (bounded, depth 8) and ``integrity`` (``formal/xbar``),
-       ``RandomMain``
+     - ``HashCrossBank`` (two ports, two banks, opposite orders, two inserting ports),
+       ``RandomHash`` under the linearizability checker, crossbar proofs ``order_bmc``
+       (bounded, depth 8) and ``integrity`` (``formal/xbar``), ``RandomMain``
    * - DR-10
      - Streamed lines are granted E, so victims are held in L1s. Sending the read only after the
        recall makes entries live 140 cycles and caps streaming near 80%.
@@ -148,8 +155,11 @@ resolution.
        update's chain lock.
      - high
      - A walk that meets a request parked for lack of an entry performs that request's fill or
-       snoop with its own HASH entry first. Not built yet.
-     - not yet covered, hash engine not built
+       snoop with its own HASH entry first. Not built: in this release a walk waits behind the
+       parked request, and at most ``NUM_MSHRS`` - 1 entries hold walks, so the parked request
+       always finds an entry.
+     - ``HashParkedDeadlock`` (small build, four entries), which shows that everything
+       finishes but cannot show from the ports that a walk met a parked miss
    * - 3
      - A Probe with the pin flag hits a bucket whose way is chosen as a victim before the pin's
        state write, and the pin lands on a line being evicted.
@@ -169,8 +179,9 @@ resolution.
        buckets in walk order, so TABLE_FULL broke linearizability in acceptance order.
      - medium
      - The exception is removed. Near exhaustion each new insert or upsert is held until older
-       ones finish, so TABLE_FULL follows acceptance order. Not built yet.
-     - not yet covered, hash engine not built
+       ones finish, so TABLE_FULL follows acceptance order.
+     - ``HashTableFullOrder``, ``TableFullOrder`` and ``HashTableFullRace``; the last fails
+       (known issue), because lines that are not the last ones go out in decision order
    * - 6
      - A clean or invalidate sweep finishes while a line in range is still in a write-back entry
        or an in-flight fill, so memory does not yet hold the line when software sees DONE.

@@ -31,16 +31,19 @@ release builds it.
      - built
      - as specified
    * - Hash operations (Probe, Insert, UpsertAdd, Delete)
-     - not built
-     - every hash operation is answered with one ERROR beat: by the port when the table is
-       disabled (section 5.6), and by the bank when it is enabled, with memory unchanged
+     - built
+     - as specified, with three exceptions: the pin flag of a Probe is ignored (pin status
+       NONE); a walk that meets a request parked for lack of an entry waits behind it instead
+       of serving it (section 8.7), and at most ``NUM_MSHRS`` - 1 entries hold walks at once;
+       overflow lines that are not a bank's last ones go out in the order inserts reach the
+       bank's decision stage, which can differ from acceptance order (section 8.6)
    * - Pinning (PIN, UNPIN, pin flag) and per-engine quotas
-     - not built
+     - pin table built, not attached to the banks
      - PIN and UNPIN are answered with one ERROR beat by the bank, and the pin flag of a
        read is ignored (pin status NONE)
    * - 64-bit atomics
-     - not built
-     - Atomic is answered with one ERROR beat by the bank, and memory is unchanged
+     - built
+     - as specified
    * - Host DMA port
      - port built, banks do not serve host line operations
      - the host slave accepts bursts and splits them into line operations as in section 12,
@@ -49,8 +52,8 @@ release builds it.
    * - Registers, error log and interrupt
      - built
      - as specified, except that the maintenance control, range and error-injection
-       registers and the bump pointers are plain storage: a maintenance start has no
-       effect, the maintenance status reads idle and no pointer reaches a bank
+       registers are plain storage: a maintenance start has no effect and the maintenance
+       status reads idle
    * - Data SECDED, tag parity, state SECDED and poison
      - built with the bank
      - poison reaches engines from memory read errors (section 11.3), and error events
@@ -2443,7 +2446,9 @@ The log registers are listed below. They read the oldest entry, and reading does
 (section 8.6) as the byte address of the next line to allocate. Address bits
 ``6+BANK_BITS-1`` to 6 always read as ``b`` and ignore writes, so the pointer stays in its bank.
 The reset value is ``b`` x 64. A write of ``OVF_BASE`` or ``OVF_LINES`` of table ``t`` sets every
-bank's pointer of that table to its starting line.
+bank's pointer of that table to its starting line. Software must quiesce a table before it writes one of its
+pointers, because the bank's count of free overflow lines follows a pointer write a few cycles
+later.
 
 14.9 Interrupt
 --------------
@@ -2531,19 +2536,19 @@ counts start in the cycle the request beat is accepted at the port.
      - Measured by
    * - Unloaded read hit, first data beat
      - at most 14 cycles
-     - not yet
+     - ``ReadHitLatency``
    * - Unloaded resident probe hit, response
      - at most 18 cycles
-     - not yet
+     - ``ProbeHitLatency``
    * - All ports probing random keys in a resident table of single-bucket chains
      - at least 3.0 probes per cycle
-     - not yet
+     - ``ProbeThroughput``
    * - Any read or probe of a pinned line during that saturation test
      - at most 160 cycles
-     - not yet
+     - not yet, pinning is not attached to the banks
    * - Streaming misses against a memory with 60-cycle latency
      - at least 90% of 64 bytes per cycle over both masters
-     - not yet
+     - ``StreamingMisses``, ``PrefetchStreamingOn``, ``PrefetchStreamingOff``
 
 17 Model-Checking Results
 =========================

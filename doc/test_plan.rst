@@ -421,15 +421,17 @@ by fills because pins are not built) and ``WriteBackRefetch`` (refetch during a 
 8 Planned Tests
 ===============
 
-The functions below are not built in this release. Their tests are planned against the
-specification and run on the small build unless stated. Each test checks its responses against
+The hash engine, atomics and the prefetcher are built in this release, and sections 8.1, 8.3
+and 8.7 list their tests, which run in the main list. The other functions are not built, and
+their tests are planned against the specification, on the small build unless stated. Each test checks its responses against
 the reference model (sequential hash-table semantics with ``zlib.crc32`` for every bucket index,
 and pin counts) and the linearizability check of section 7.2 of the specification.
 
 8.1 Hash Operations
 -------------------
 
-The planned hash tests are listed below.
+The hash tests are listed below. The directed tests run on the small and mid builds unless
+stated, and check every response and the final bucket contents against the model.
 
 .. list-table::
    :header-rows: 1
@@ -438,57 +440,58 @@ The planned hash tests are listed below.
    * - Test
      - Stimulus and expected outcome
      - Covers
-   * - ``HashBasic``
-     - Insert, Probe, UpsertAdd and Delete on 8-byte and 16-byte tables, every result code,
-       payload and version checked against the model, bucket index against ``zlib.crc32``
-     - 8.2 to 8.5
-   * - ``HashChain``
-     - chains grown to each depth limit from one to four, CHAIN_LIMIT at the limit, slot reuse
-       after Delete
-     - 8.4, 8.5
-   * - ``ProbeModifiedBucket``
-     - an engine reads a bucket with ReadUnique and stores into it, another port probes a key in
-       it, and the Probe must Downgrade the owner and return the engine's stored payload
-     - 6.2 Probe row, requirement corner case
-   * - ``InsertTableFull``
-     - a bucket full to the chain limit less one while the bank's part of the overflow region
-       is used up, then Insert and UpsertAdd of new keys return TABLE_FULL with the table
-       unchanged, and CHAIN_LIMIT once the chain is at its limit
-     - 8.6, requirement corner case
-   * - ``ProbePoison``
-     - a double-bit error injected into one word of a probed bucket (head and overflow
-       bucket in turn), and every Probe, Insert, UpsertAdd and Delete that reads it returns
-       POISON, never MISS, with the table unchanged
+   * - ``RandomHash``
+     - random Probe, Insert, UpsertAdd, Delete and Atomics from every port mixed with coherent
+       traffic on the small, mid, narrow, wide and default builds, with three tables (8- and
+       16-byte keys, limits 2 and 3, one region that runs out), checked by the linearizability
+       checker, the single-writer invariant and a coherent read-back of every table
+     - 7.2, 8, 9, DR-9
+   * - ``ResetMidHash``
+     - a reset in the middle of hash traffic, then an Atomic and a Probe in the first cycle
+       after the credits return
+     - 15
+   * - ``HashProbeModified``
+     - a probe to a bucket an engine holds Modified must downgrade it and return its data
+     - 6.2, requirement corner case
+   * - ``HashTableFull``, ``TableFullOrder``, ``HashTableFullOrder``, ``HashTableFullRace``
+     - inserts into full chains with the bank's overflow region used up or nearly used up,
+       TABLE_FULL and the last lines in acceptance order
+     - 8.6, second review case 5, requirement corner case
+   * - ``HashPoisonBucket``, ``HashCorruptNext``
+     - a poisoned head or chained bucket returns POISON for every operation, never MISS, and logs
+       DATA_UNCORR; each kind of corrupt ``NEXT`` returns POISON and logs CORRUPT_CHAIN
      - 8.4, 13.1, requirement corner case
-   * - ``CorruptChain``
-     - ``NEXT`` pointers misaligned, outside the region and in another bank return POISON
-     - 8.4
-   * - ``HashLinearizable``
-     - random probes and updates from every port on shared keys across banks, checked for an
-       order that respects acceptance order and every request-to-response interval
-     - 7.2, DR-9
-   * - ``HashParkedUpdate``
+   * - ``HashChainLimit``, ``HashVersionWrap``, ``HashSlotReuse``, ``HashOverflowBucket``
+     - CHAIN_LIMIT at each limit for both key widths, version and upsert wrap, slot reuse after
+       Delete, a new overflow bucket written whole and linked without a memory read of it
+     - 8.3 to 8.6
+   * - ``HashParkedProbe``
      - with every entry of a bank busy, an UpsertAdd and then a Probe of the same key from one
        port, and the Probe sees the update
      - DR-2
-   * - ``HashWalkParkedMiss``
-     - a hash update walks onto a line where a miss is parked for lack of an entry, the walk
-       performs the miss's fill with its own entry and both complete in acceptance order
-     - 8.7, second review case 2
-   * - ``TableFullOrder``
-     - inserts on different chains of one bank race for the last overflow lines, and the
-       buckets and TABLE_FULL results follow acceptance order exactly
-     - 8.6, second review case 5
-   * - ``DescriptorRewrite``
-     - the chain limit is rewritten between inserts and the bump pointers stay, a write of the
-       overflow base resets them, pointers saved and restored over APB
-     - 8.6, DR-8
-   * - ``ChainsIntoPinnedSet``
-     - a set with all but two ways pinned and two concurrent inserts whose chains grow into it,
-       with a cycle watchdog
+   * - ``HashWayDeadlock`` (waywait build)
+     - two inserts whose chains grow into one set with all but two ways locked by fills
      - DR-4
-   * - ``ProbeResidentLatency``
-     - unloaded resident probe hits respond within 18 cycles on the performance build
+   * - ``HashParkedDeadlock`` (small build)
+     - every entry busy with updates whose walks reach lines with parked misses
+     - 8.7, second review case 2
+   * - ``HashRewriteLimit``
+     - the chain limit is rewritten between inserts and the pointers stay, pointers saved and
+       restored over APB
+     - 8.6, DR-8
+   * - ``HashCrossBank``, ``HashChainRace``
+     - opposite probe orders in two banks against two inserting ports, and every operation
+       type from every port on one chain whose second bucket an engine holds Modified
+     - 7.2, DR-9
+   * - ``HashTableDisabled``, ``DescriptorEnable``
+     - a disabled table is refused by the port, an enabled one answered as the model gives
+     - 5.6, 8.1
+   * - ``MissPairs``
+     - an Atomic and a Probe that both miss in one bank at gaps of 0 to 12 cycles
+     - 4 (data-slot reservation)
+   * - ``ProbeHitLatency``, ``ProbeThroughput`` (performance build)
+     - unloaded resident probe hit within 18 cycles, and at least 3.0 probes per cycle from
+       every port on a resident table of single-bucket chains
      - 16
 
 8.2 Pins and Partitions
@@ -535,7 +538,7 @@ The planned pin tests are listed below.
 8.3 Atomics
 -----------
 
-The planned atomic tests are listed below.
+The atomic tests are listed below, on the small and mid builds.
 
 .. list-table::
    :header-rows: 1
@@ -544,18 +547,21 @@ The planned atomic tests are listed below.
    * - Test
      - Stimulus and expected outcome
      - Covers
-   * - ``AtomicOps``
-     - every operation of section 4.2 with edge operands (wrap, signed and unsigned limits, CAS
-       match and mismatch), old value and memory checked against the model
+   * - ``AtomicOperations``
+     - every operation of section 4.2 with edge operands, CAS match and mismatch, old value and
+       memory checked against the model
      - 4.2, 9
-   * - ``AtomicContention``
-     - back-to-back Atomic ADD and UpsertAdd from many ports on one line, final value equals the
-       model's sum
+   * - ``AtomicSameLine``
+     - two atomics adding 1 from two ports a cycle apart, and back-to-back atomics and upserts
+       from many ports on one line, against the model's sum
      - DR-1
-   * - ``AtomicErrors``
-     - misaligned address and unknown operation return ERROR, a poisoned word returns POISON
-       and is not written
-     - 5.6, 9
+   * - ``AtomicHeldLine``
+     - an atomic on a line held by L1s (every copy invalidated, the requester's too) and on a
+       missing line (fetched, granted to no L1)
+     - 6.2, 9
+   * - ``AtomicPoison``
+     - a poisoned word returns POISON with old value zero and is not written
+     - 9
 
 8.4 Host Port
 -------------
@@ -653,7 +659,7 @@ map. The tests are listed below.
 8.7 Prefetcher
 --------------
 
-The planned prefetch tests are listed below.
+The prefetch tests are listed below, on the performance build unless stated.
 
 .. list-table::
    :header-rows: 1
@@ -662,14 +668,24 @@ The planned prefetch tests are listed below.
    * - Test
      - Stimulus and expected outcome
      - Covers
-   * - ``PrefetchStreams``
-     - eight ascending and descending streams are trained and prefetched to the programmed
-       distance, and a prefetch changes no data or state seen at a port
-     - 7.2, 11.1
+   * - ``PrefetchScan``, ``PrefetchScanDescending``
+     - four engines scan with the prefetcher off, on with distance 0 and on with distance 6;
+       nothing is read ahead when off, most later demands hit, every prefetch lies within the
+       distance and no line is read twice
+     - 11.4
+   * - ``PrefetchResetMidScan``
+     - a reset while prefetch reads are outstanding
+     - 15
    * - ``PrefetchPromotion``
-     - a demand read merged into a pending prefetch under continuous demand-miss traffic
-       completes within a stated bound
+     - a demand read merged into a prefetch held behind steady demand misses completes within
+       a bound derived from the memory latency and the queue
      - DR-3
+   * - ``PrefetchStreamingOn``, ``PrefetchStreamingOff``
+     - the streaming target with the prefetcher on and off
+     - 16
+   * - ``PrefetchRandom`` (mid and wide)
+     - random main traffic while two ports scan with the prefetcher on
+     - 7.2
 
 8.8 Saturation
 --------------
@@ -693,13 +709,13 @@ The findings of the design reviews and the tests that cover them are listed belo
    * - Finding
      - Test
    * - DR-1
-     - ``AtomicContention`` (planned)
+     - ``AtomicSameLine``
    * - DR-2
-     - ``ParkedOrder`` on the main path, ``HashParkedUpdate`` (planned)
+     - ``ParkedOrder`` on the main path, ``HashParkedProbe``
    * - DR-3
-     - ``PrefetchPromotion`` (planned)
+     - ``PrefetchPromotion``
    * - DR-4
-     - ``ChainsIntoPinnedSet`` (planned)
+     - ``HashWayDeadlock``, with ways locked by fills (pins are not attached)
    * - DR-5
      - ``UnpinErrors`` (planned)
    * - DR-6
@@ -707,9 +723,9 @@ The findings of the design reviews and the tests that cover them are listed belo
    * - DR-7
      - ``TagStateErrors`` (planned)
    * - DR-8
-     - ``DescriptorRewrite`` (planned)
+     - ``HashRewriteLimit``
    * - DR-9
-     - ``HashLinearizable`` (planned)
+     - ``HashCrossBank``, ``RandomHash``
    * - DR-10, DR-14
      - ``StreamingMisses``
    * - DR-11, DR-12
@@ -719,13 +735,13 @@ The findings of the design reviews and the tests that cover them are listed belo
    * - Second review case 1
      - ``ReviewCase1``
    * - Second review case 2
-     - ``HashWalkParkedMiss`` (planned)
+     - ``HashParkedDeadlock`` (the rule itself is not built)
    * - Second review case 3
      - ``PinningProbeVictim`` (planned)
    * - Second review case 4
      - ``WayWaitRelease``
    * - Second review case 5
-     - ``TableFullOrder`` (planned)
+     - ``TableFullOrder``, ``HashTableFullOrder``, ``HashTableFullRace`` (fails, known issue)
    * - Second review case 6
      - ``SweepCompletion`` (planned)
 

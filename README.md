@@ -4,8 +4,10 @@ Ivrea-L2 is an inclusive, directory-based coherent L2 cache for up to sixteen qu
 caches, written in SystemVerilog. The default build holds 2 MiB in eight banks of 256 sets by
 16 ways, with 16 transaction entries per bank and two 256-bit AXI4 memory masters. The full
 design also walks hash-table buckets inside the cache, pins lines with reference counts,
-performs 64-bit atomics and serves host DMA. This release builds the coherent main path and
-the registers; the rest is specified and listed under Known issues.
+performs 64-bit atomics and serves host DMA. This release builds the coherent main path, the
+hash engine with atomics, the prefetcher and the registers. The pin table and the host port are
+built as units but not yet served by the banks, and scrubbing and sweeps are not built; these
+are listed under Known issues.
 
 ```
    engine ports 0..15                          host AXI4 slave     APB
@@ -49,8 +51,25 @@ the registers; the rest is specified and listed under Known issues.
   buffers and the WUSER poison bit.
 - APB registers: descriptors, partition masks, requester classes, quotas, the error log with
   per-code counters and overflow count, and the interrupt.
-- The hash engine's bucket datapath (`rtl/hash`) is built and passes its unit bench, but is not
-  yet attached to the banks.
+- A hash engine in every bank: Probe, Insert, UpsertAdd and Delete on 8- and 16-byte-key
+  tables, chain walks up to the table's depth limit recirculated at issue, parallel key compare
+  on both bucket beats, POISON on uncorrectable words and corrupt chain pointers, updates under a
+  chain lock on the head and a pass lock on each rewritten bucket, L1 copies recalled first,
+  version and upsert wrap, and new overflow buckets taken from per-bank bump pointers, written
+  whole and then linked. Inserts and upserts are held near the end of a region so that
+  TABLE_FULL follows acceptance order.
+- 64-bit atomics (ADD, AND, OR, XOR, SWAP, CAS, SMIN, SMAX, UMIN, UMAX) under a transaction
+  entry, with every L1 copy invalidated first and POISON on an uncorrectable word.
+- An eight-stream scan prefetcher in the memory unit, ascending and descending, with its
+  distance from `PF_CTRL`. Prefetches enter the bank at the lowest priority, are dropped when
+  the line is present or locked or fewer than four entries are free, and a demand request that
+  joins one raises it to demand priority.
+- The pin table unit (`rtl/pin`: 256 entries of 16-bit counts, per-engine quotas, every refusal
+  case) with its checker, unit bench and count proofs (`make formal-pin`). It is not yet
+  attached to the banks.
+- The host port unit (`rtl/io`: AXI4 slave, INCR and WRAP bursts of any size with strobes,
+  line splitting, per-ID write order, responses in acceptance order, FIXED answered SLVERR) with
+  its own cocotb bench. The banks do not yet serve host line operations.
 
 The specification is `doc/interface.rst`, the microarchitecture `doc/architecture.rst`, the
 review record `doc/design_review.rst` and the test plan `doc/test_plan.rst`. Software sees the
@@ -64,11 +83,11 @@ checks. The targets run from the repository root.
 
 | Target          | What it runs                                                               |
 |-----------------|----------------------------------------------------------------------------|
-| `make lint`     | Verilator `-Wall` and slang on the default, performance, layout and small builds |
+| `make lint`     | Verilator `-Wall` and slang on the default, performance, layout and small builds, and on the pin table alone |
 | `make elab`     | elaboration of the whole design, refusing latches, loops and bad nets      |
-| `make test`     | SystemVerilog unit benches and the cocotb top-level tests, assertions on   |
+| `make test`     | SystemVerilog and cocotb unit benches, the reference model's self-tests and the cocotb top-level tests, assertions on |
 | `make formal`   | the crossbar's SymbiYosys proofs                                           |
-| `make mutants`  | the thirty deliberate faults of `dv/mutants/mutants.tsv`, each on a copy   |
+| `make mutants`  | the deliberate faults of `dv/mutants/mutants.tsv` (deliberate test bugs), each on a copy |
 | `make coverage` | line and branch coverage of the top-level tests under Verilator (not in CI)|
 | `make model`    | the protocol and pipeline models in rumur (not in CI)                      |
 | `make synth`, `make pnr` | synthesis of the default build, layout of the layout build (not in CI) |
