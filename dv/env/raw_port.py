@@ -24,7 +24,8 @@ class RawBeat:
     it. at_cycle holds the beat until that cycle."""
 
     def __init__(self, opcode, req_id, addr=0, table=0, atomic_op=0, pin=0, data=0,
-                 credit=True, respond=True, at_cycle=None, result=RES_ERROR, rsp_data=0):
+                 credit=True, respond=True, at_cycle=None, expect_result=RES_ERROR,
+                 expect_data=0):
         self.opcode = opcode
         self.id = req_id
         self.addr = addr
@@ -35,8 +36,8 @@ class RawBeat:
         self.credit = credit
         self.respond = respond
         self.at_cycle = at_cycle
-        self.result = result
-        self.rsp_data = rsp_data
+        self.expect_result = expect_result
+        self.expect_data = expect_data
         self.sent_cycle = None
         self.beats = []
         self.done_cycle = None
@@ -107,8 +108,8 @@ class RawBfm(L1Bfm):
         name = f"raw request {beat}"
         if not sig["rsp_last"]:
             self.fail(f"{name} answered with more than one beat at cycle {cycle}")
-        checks = [("rsp_opcode", beat.opcode), ("rsp_result", beat.result), ("rsp_state", 0),
-                  ("rsp_pin_status", 0), ("rsp_data", beat.rsp_data)]
+        checks = [("rsp_opcode", beat.opcode), ("rsp_result", beat.expect_result),
+                  ("rsp_state", 0), ("rsp_pin_status", 0), ("rsp_data", beat.expect_data)]
         for field, expected in checks:
             if sig[field] != expected:
                 self.fail(f"{name} answered {field[4:]} {sig[field]:#x}, expected "

@@ -798,8 +798,8 @@ class DescriptorEnable(RegisterTest):
         await self.wait_raw([pin])
         old = self.model.atomic(0x12_0000_0048, ATOMIC_ADD, 1)
         atomic = RawBeat(OP_ATOMIC, self.fresh_id(port), addr=0x12_0000_0048,
-                         atomic_op=ATOMIC_ADD, data=1, result=old.result,
-                         rsp_data=old.data(atomic=True))
+                         atomic_op=ATOMIC_ADD, data=1, expect_result=old.result,
+                         expect_data=old.data(atomic=True))
         self.raw(port).send_raw(atomic)
         await self.wait_raw([atomic])
         await self.settle(100)
@@ -826,8 +826,8 @@ class DescriptorEnable(RegisterTest):
         if expect is None:
             expect = self.model.hash_op(opcode, table, key, value)
         beat = RawBeat(opcode, self.fresh_id(port), addr=0x2A_0000_0000 | (key & 0xFFF) << 6,
-                       table=table, pin=pin, data=(value << 128) | key, result=expect.result,
-                       rsp_data=expect.data())
+                       table=table, pin=pin, data=(value << 128) | key,
+                       expect_result=expect.result, expect_data=expect.data())
         self.raw(port).send_raw(beat)
         await self.wait_raw([beat])
         return beat

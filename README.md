@@ -114,44 +114,69 @@ The results below were measured by the make target named in each row, on the per
 | Result                                          | Make target     | Measured                 | Required                 |
 |-------------------------------------------------|-----------------|--------------------------|--------------------------|
 | Unloaded read hit, first data beat              | `make test`     | 13 cycles                | at most 14 cycles        |
-| Streaming misses, 60-cycle memory, victims in L1s | `make test`   | 97.3% of 64 B per cycle  | at least 90%             |
+| Unloaded resident probe hit                     | `make test`     | 17 cycles                | at most 18 cycles        |
+| Probe throughput, all ports, resident table     | `make test`     | 3.25 probes per cycle    | at least 3.0 per cycle   |
+| Streaming misses, 60-cycle memory, victims in L1s | `make test`   | 98.1% of 64 B per cycle  | at least 90%             |
+| Streaming, prefetcher on and off                | `make test`     | 99.9% and 99.5%          | at least 90%             |
 | Misses outstanding at once (default build)      | `make test`     | 128                      | 128                      |
-| Unloaded resident probe hit                     | `make test`     | not measured (hash engine not attached) | at most 18 cycles |
-| Probe throughput, all ports, resident table     | `make test`     | not measured (hash engine not attached) | at least 3.0 per cycle |
-| Worst read or probe of a pinned line, saturated | `make test`     | not measured (pin table not built) | at most 160 cycles |
+| Worst read or probe of a pinned line, saturated | `make test`     | not measured (pin table not attached) | at most 160 cycles |
 | Line and branch coverage (small and mid builds) | `make coverage` | 87.5% lines, 92.0% branches, measured before the register tests | 90% each |
-| Deliberate faults caught                        | `make mutants`  | 28 of 30 caught, 2 waived with reasons | at most 2 waived |
-| Unit timing at 2.5 ns, slow corner              | `make synth-unit` | every unit meets it by the synthesis estimate | 2.5 ns |
-| Full-size synthesis                             | `make synth`    | not completed            | 2.5 ns clock             |
+| Deliberate faults caught                        | `make mutants`  | 39 of 41 caught, 2 waived with reasons | at most 2 waived |
+| Unit timing at 2.5 ns, slow corner              | `make synth-unit` | every unit run meets it by the layout estimate; ideal-clock misses under Known issues | 2.5 ns |
+| Full-size synthesis, default build              | `make synth`    | 1,827,524 cells (416,163 registers), 552 macros, 1,226,960 um2; worst slack +3 ps by the layout estimate, -592.2 ps with ideal clocks | 2.5 ns clock |
 | Layout build, routed and timed                  | `make pnr`      | not completed            | 2.5 ns, both corners     |
 
 ## Known issues
 
-- Hash engine: the bucket datapath is built but not attached to the banks. Hash operations are
-  answered ERROR (by the port for a disabled table, by the bank for an enabled one).
-- Pin table and quotas: not built. PIN and UNPIN are answered ERROR and the pin flag is ignored.
-- Atomics: not built. Atomic requests are answered ERROR.
-- Host DMA port: not built. Its AXI ready signals are held low.
+- Pin table: the unit is built and proven on its own but not attached to the banks. PIN and
+  UNPIN are answered ERROR, the pin flag is ignored (pin status NONE), and the 160-cycle bound
+  for pinned lines is not measured.
+- Host port: the port is built and passes its own bench, but the banks answer every host line
+  operation ERROR, so every host write response and read beat is SLVERR with the cache and
+  memory unchanged. There are no top-level host tests yet.
 - RAS scrubbing, clean and invalidate sweeps, and error injection: not built. Their registers
-  and the bump-pointer registers are plain storage.
-- Prefetcher: not built. No prefetch reads are issued, so the prefetch tests `PrefetchScan`,
-  `PrefetchScanDescending`, `PrefetchResetMidScan`, `PrefetchPromotion`, `PrefetchStreamingOn`
-  and `PrefetchRandom` fail and are listed as known issues of the test list.
-- The probe-latency, probe-throughput and pinned-line targets are not measured, because the
-  hash engine and the pin table are not in the datapath.
+  are plain storage.
+- Section 8.7 of the specification is not built: a hash walk that meets a request parked for
+  lack of an entry waits behind it instead of serving its fill or snoop. As protection, at
+  most `NUM_MSHRS` - 1 entries hold walks at once (misses can still use all of them).
+- Overflow lines that are not a bank's last ones go out in the order inserts reach the bank's
+  decision stage, which can differ from acceptance order. `HashTableFullRace` fails on this and
+  is listed as a known issue of the test list. The TABLE_FULL results themselves are right.
+- The long random run `wide-RandomHash-s300` (long list, not in CI) hangs: bank 2 stops
+  answering with every replay slot on the list of held inserts and upserts. The cause is not
+  found.
+- A request to a non-head bucket of a chain that an update will write can take effect before
+  that update when it reaches the bank before the walk visits the bucket. This is a gap between
+  the ordering rule of the specification's section 7.2 and the design, not yet settled.
+- Update walks take one bucket pass every four cycles per bank, because each update pass
+  reserves its two rewrite slots even when it only reads. Probes take one pass every two cycles.
+- The bank bench reloads its reference line from memory on every fill and its random phase
+  sends no hash operations, and the hold count and the replay lists have no bounded-wait
+  assertion yet.
+- Timing with ideal clocks at the slow corner still fails on the transaction table's set check
+  into the replay lists (-592.2 ps in the full-size run), the tag array address of the layout
+  build (-299.1 ps, `make synth-unit`), the state array pins (-81.3 ps), the prefetcher's
+  stream match (-98 ps, unit run) and the overflow allocation's restart path (-103 ps, unit
+  run). The layout estimate meets 2.5 ns in each.
+- The full-size synthesis figures were measured on the design before the last changes to the
+  bank's hash logic (the hold list and the decide split). The first attempt of this release was
+  stopped by the machine running out of memory; the second finished.
 - Coverage is below the 90% line target (87.5% on the small and mid builds, measured before
   the register tests were added), and some cover-point bins are missed. It is not re-measured.
-- `make synth` of the full 2 MiB build did not finish: one run was stopped after 27 minutes,
-  before the pseudo-LRU bits moved out of flops, and it has not been run again.
-- `make pnr` on the layout build stopped after detailed placement. Global placement showed
-  -125 ps worst slack before repair. Clock tree, routing, DRC, both-corner timing and the
-  equivalence check of the routed netlist were not reached.
-- Timing with ideal clocks still shows negative slack on the bank's data-array row select
-  (one register drives 49 loads before buffering) and on the tag bypass into the hit decision.
-  The crossbar's snoop-answer ready is a pin-to-pin path with 21 ps of margin by the estimate.
+- The last `make pnr` run on the layout build, before the hash engine was attached, stopped
+  after detailed placement, and it has not been run again. Clock tree, routing, DRC, both-corner timing and the equivalence check of
+  the routed netlist were not reached.
 - The crossbar's formal ordering and age proofs are bounded (depths 8 and 13). The unbounded
-  forms did not converge. Line-lock exclusivity and count-underflow proofs are not written.
+  forms did not converge. The pin table's count proofs (`make formal-pin`) are complete but not
+  in CI. Line-lock exclusivity proofs are not written.
 - The full three-L1, two-line protocol model does not finish within five minutes and is checked
   as two cut-down configurations. Review finding DR-2 cannot occur at the pipeline model's size.
-- The synthesis tool warns that reads of the 24-entry register-file wrapper and of non-power-of-two
-  FIFOs can pass the end of the array; the indices are in range by construction but not asserted.
+- An overflow region that wraps past the top of the line address space is counted modulo
+  2^34 by the banks, which differs from the specification's literal rule. No test covers it.
+- Under streaming the prefetcher drops most of its prefetches, because a bank takes at most one
+  every two cycles behind new requests, and it trains on one demand read per bank per cycle.
+  `PrefetchScanDescending` reports the same figures as `PrefetchScan` and may not exercise a
+  descending stream; `PrefetchPromotion` has not been shown to fail on a design without
+  promotion.
+- A tag error on a pinned way, or an uncorrectable state entry, loses the pin index; this must
+  be settled before the pin table is attached (specification sections 10.1 and 13.2).
