@@ -21,9 +21,10 @@ host port.
 
 The first release builds the main path: engine ports, crossbars, banks with their
 transaction tables and directory, the memory masters with the prefetcher, and in every bank the
-hash engine and the atomics. The pin table, the host port, scrubbing and sweeps and the register
-file are described here as designed and are not yet built. The host port and register unit are
-present as idle shells.
+hash engine and the atomics, and the register unit. The pin table and the host port are built
+as units: the pin table is not yet instantiated in the banks, and the host port is wired in but
+the banks answer its line operations ERROR. Scrubbing and sweeps are described here as designed
+and are not yet built.
 
 2 Units
 =======
@@ -71,7 +72,7 @@ The units are listed below. Per-bank units are instantiated inside ``iv_bank``.
      - bucket parse and compare, chain walk, updates, atomics, bump pointers
    * - ``iv_pin``
      - one per bank
-     - no
+     - unit only
      - pin table, reference counts, two-unpinned-way rule, quotas
    * - ``iv_ras``
      - one per bank
@@ -79,11 +80,11 @@ The units are listed below. Per-bank units are instantiated inside ``iv_bank``.
      - error events, scrub queue, sweeps
    * - ``iv_io``
      - one
-     - shell
+     - yes, not served by the banks
      - host AXI4 slave, burst splitting, per-ID write ordering
    * - ``iv_csr``
      - one
-     - shell
+     - yes
      - APB registers, error log, interrupt
 
 Shared modules (FIFOs, arbiters, age matrix, RAM wrappers, SECDED encoder and decoder, CRC-32,
