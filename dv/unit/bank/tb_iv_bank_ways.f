@@ -1,30 +1,4 @@
-rtl/iv_pkg.sv
-rtl/hash/iv_hash_pkg.sv
-rtl/if/iv_bank_xbar_if.sv
-rtl/if/iv_bank_mem_if.sv
-rtl/if/iv_cfg_if.sv
-rtl/if/iv_dir_if.sv
-rtl/if/iv_err_if.sv
-rtl/if/iv_hash_if.sv
-rtl/if/iv_bump_if.sv
--f rtl/common/common.f
--f rtl/dir/dir.f
--f rtl/hash/hash.f
--f rtl/bank/bank.f
-rtl/sva/iv_chk_reset.sv
-rtl/sva/iv_dir_chk.sv
-rtl/sva/iv_dir_decide_chk.sv
-rtl/sva/iv_dir_bind.sv
-rtl/sva/iv_bank_chk.sv
-rtl/sva/iv_bank_bind.sv
-rtl/sva/iv_bank_pf_chk.sv
-rtl/sva/iv_bank_pf_bind.sv
-rtl/sva/iv_mshr_chk.sv
-rtl/sva/iv_mshr_bind.sv
-rtl/sva/iv_hash_chk.sv
-rtl/sva/iv_hash_bind.sv
-rtl/sva/iv_ram_chk.sv
-rtl/sva/iv_ram_bind.sv
+-f dv/unit/bank/bank_bench.f
 -G NUM_MSHRS=16
 +CYCLES=8000
 +HOT_SETS=1
