@@ -118,22 +118,23 @@ module iv_bank_atomic
   // ===========================================================================
   // A2: operation
   // ===========================================================================
-  // Carry select on the upper half, as in the upsert add, keeps the 64-bit
-  // add within the cycle.
-  logic [  HALF_W:0] sum_low;
-  logic [HALF_W-1:0] sum_high0;
-  logic [HALF_W-1:0] sum_high1;
   logic [WORD_W-1:0] sum;
+
+  // the same split add as the upsert, so the 64-bit add fits the cycle
+  iv_add_split #(
+      .WIDTH(WORD_W)
+  ) u_add (
+      .a  (a1_old),
+      .b  (a1_ctx.operand),
+      .sum(sum)
+  );
+
   logic              signed_less;
   logic              unsigned_less;
   logic              equal;
   logic [WORD_W-1:0] result;
   logic              store;
 
-  assign sum_low   = {1'b0, a1_old[HALF_W-1:0]} + {1'b0, a1_ctx.operand[HALF_W-1:0]};
-  assign sum_high0 = a1_old[WORD_W-1:HALF_W] + a1_ctx.operand[WORD_W-1:HALF_W];
-  assign sum_high1 = a1_old[WORD_W-1:HALF_W] + a1_ctx.operand[WORD_W-1:HALF_W] + HALF_W'(1);
-  assign sum = {sum_low[HALF_W] ? sum_high1 : sum_high0, sum_low[HALF_W-1:0]};
   // The compares are split into halves like the add: the upper halves decide
   // unless they are equal, and the sign only changes the upper compare.
   logic high_less_u;

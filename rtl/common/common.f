@@ -6,6 +6,7 @@ rtl/common/iv_ram_1p.sv
 rtl/common/iv_ram_1r1w.sv
 rtl/common/iv_secded_enc.sv
 rtl/common/iv_secded_dec.sv
+rtl/common/iv_add_split.sv
 rtl/common/iv_crc32_bytes.sv
 rtl/common/iv_plru_pick.sv
 rtl/common/iv_plru_update.sv

@@ -18,19 +18,14 @@ module iv_hash_update
   // ---------------------------------------------------------------------------
   // Arithmetic
   // ---------------------------------------------------------------------------
-  // Carry select on the upper half, so that the two 32-bit adds run side by
-  // side. A plain 64-bit add missed the slow corner by about 20 ps.
-  localparam int HALF_W = HASH_VALUE_W / 2;
+  iv_add_split #(
+      .WIDTH(HASH_VALUE_W)
+  ) u_add (
+      .a  (mid.payload),
+      .b  (mid.delta),
+      .sum(sum)
+  );
 
-  logic [  HALF_W:0] sum_low;
-  logic [HALF_W-1:0] sum_high_carry0;
-  logic [HALF_W-1:0] sum_high_carry1;
-
-  assign sum_low = {1'b0, mid.payload[HALF_W-1:0]} + {1'b0, mid.delta[HALF_W-1:0]};
-  assign sum_high_carry0 = mid.payload[HASH_VALUE_W-1:HALF_W] + mid.delta[HASH_VALUE_W-1:HALF_W];
-  assign sum_high_carry1 = mid.payload[HASH_VALUE_W-1:HALF_W] +
-                           mid.delta[HASH_VALUE_W-1:HALF_W] + HALF_W'(1);
-  assign sum = {sum_low[HALF_W] ? sum_high_carry1 : sum_high_carry0, sum_low[HALF_W-1:0]};
   assign version_next = mid.version_old + HASH_VER_W'(1);
   assign corrupt      = mid.check_next &&
                         (mid.next_misplaced || mid.next_below_base ||
