@@ -9,6 +9,7 @@ rtl/if/iv_bank_xbar_if.sv
 rtl/if/iv_bank_mem_if.sv
 rtl/if/iv_dir_if.sv
 rtl/if/iv_bump_if.sv
+rtl/if/iv_maint_if.sv
 rtl/if/iv_hash_if.sv
 -f rtl/common/common.f
 -f rtl/port/port.f

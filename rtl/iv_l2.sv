@@ -233,6 +233,7 @@ module iv_l2
   iv_bank_xbar_if bank_xbar[NUM_BANKS] ();
   iv_bank_mem_if bank_mem[NUM_BANKS] ();
   iv_bump_if bump[NUM_BANKS] ();
+  iv_maint_if maint[NUM_BANKS] ();
   iv_axi_if #(
       .ID_W  (M_AXI_ID_W),
       .ADDR_W(ADDR_W),
@@ -340,6 +341,7 @@ module iv_l2
         .xbar     (bank_xbar[b]),
         .mem      (bank_mem[b]),
         .bump     (bump[b]),
+        .maint    (maint[b]),
         .err      (err[ERR_BANK0+b])
     );
   end
@@ -376,6 +378,7 @@ module iv_l2
       .apb        (apb),
       .cfg        (cfg),
       .bump       (bump),
+      .maint      (maint),
       .err        (err),
       .irq        (irq)
   );

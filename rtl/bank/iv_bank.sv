@@ -20,6 +20,7 @@ module iv_bank
            iv_bank_xbar_if     xbar,
            iv_bank_mem_if.bank mem,
            iv_bump_if.bank     bump,
+           iv_maint_if.bank    maint,
            iv_err_if.src       err
 );
 
@@ -32,6 +33,15 @@ module iv_bank
   localparam int RB_SLOTS = NUM_MSHRS + 8;
   localparam int IN_DEPTH = 4;
   localparam int RSP_DEPTH = 8;
+
+  // ===========================================================================
+  // Sweeps and error injection
+  // ===========================================================================
+  // Not served yet: no sweep part completes and no injection is applied.
+  assign maint.sweep_done   = 1'b0;
+  assign maint.pinned_valid = 1'b0;
+  assign maint.pinned_line  = '0;
+  assign maint.inject_done  = 1'b0;
 
   // ===========================================================================
   // Directory engine

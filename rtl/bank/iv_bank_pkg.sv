@@ -44,7 +44,9 @@ package iv_bank_pkg;
     BOP_REQ    = 3'd1,  // request flit, new or replayed
     BOP_DRAIN  = 3'd2,  // fill buffer into the data array, tag and state write
     BOP_SNPWR  = 3'd3,  // snoop data from the fill buffer into the data array
-    BOP_TAGFIX = 3'd4   // invalidate a way whose tag failed parity
+    BOP_TAGFIX = 3'd4,  // invalidate a way whose tag failed parity
+    BOP_SCRUB  = 3'd5,  // rewrite a corrected line in place (section 13.1)
+    BOP_SWEEP  = 3'd6   // one line of a clean or invalidate sweep (section 13.4)
   } bank_op_e;
 
   // ---------------------------------------------------------------------------

@@ -19,6 +19,7 @@ module iv_csr
            iv_apb_if.slave apb,
            iv_cfg_if.csr   cfg,
            iv_bump_if.csr  bump       [   NUM_BANKS],
+           iv_maint_if.csr maint      [   NUM_BANKS],
            iv_err_if.dst   err        [NUM_ERR_SRCS],
     output logic           irq
 );
@@ -376,6 +377,19 @@ module iv_csr
         default: ;
       endcase
     end
+  end
+
+  // Nothing is driven to the banks yet: no sweep starts and nothing is armed.
+  for (genvar b = 0; b < NUM_BANKS; b++) begin : g_maint
+    assign maint[b].sweep_start   = 1'b0;
+    assign maint[b].sweep_op      = '0;
+    assign maint[b].range0_lo     = '0;
+    assign maint[b].range0_hi     = '0;
+    assign maint[b].range1_lo     = '0;
+    assign maint[b].range1_hi     = '0;
+    assign maint[b].inject_arm    = 1'b0;
+    assign maint[b].inject_target = '0;
+    assign maint[b].inject_double = 1'b0;
   end
 
   // ===========================================================================

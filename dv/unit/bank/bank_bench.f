@@ -7,6 +7,7 @@ rtl/if/iv_dir_if.sv
 rtl/if/iv_err_if.sv
 rtl/if/iv_hash_if.sv
 rtl/if/iv_bump_if.sv
+rtl/if/iv_maint_if.sv
 -f rtl/common/common.f
 -f rtl/dir/dir.f
 -f rtl/hash/hash.f

@@ -54,6 +54,7 @@ module tb_iv_bank
   iv_bank_mem_if mem ();
   iv_err_if err ();
   iv_bump_if bump ();
+  iv_maint_if maint ();
 
   logic init_done;
 
@@ -72,6 +73,7 @@ module tb_iv_bank
       .xbar     (xbar),
       .mem      (mem),
       .bump     (bump),
+      .maint    (maint),
       .err      (err)
   );
 
@@ -86,6 +88,17 @@ module tb_iv_bank
 
   logic [NUM_CLASSES-1:0][MAX_WAYS-1:0] part_mask;
   assign cfg.part_mask = part_mask;
+
+  // no sweep and no error injection
+  assign maint.sweep_start   = 1'b0;
+  assign maint.sweep_op      = '0;
+  assign maint.range0_lo     = '0;
+  assign maint.range0_hi     = '0;
+  assign maint.range1_lo     = '0;
+  assign maint.range1_hi     = '0;
+  assign maint.inject_arm    = 1'b0;
+  assign maint.inject_target = '0;
+  assign maint.inject_double = 1'b0;
 
   // no register access to the bump pointers
   assign bump.write_lo = 1'b0;

@@ -3,6 +3,7 @@ rtl/if/iv_apb_if.sv
 rtl/if/iv_cfg_if.sv
 rtl/if/iv_err_if.sv
 rtl/if/iv_bump_if.sv
+rtl/if/iv_maint_if.sv
 -f rtl/csr/csr.f
 rtl/hash/iv_hash_alloc.sv
 rtl/sva/iv_chk_reset.sv

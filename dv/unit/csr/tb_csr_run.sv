@@ -46,6 +46,7 @@ module tb_csr_run
   iv_apb_if #(.ADDR_W(APB_ADDR_W)) apb ();
   iv_cfg_if cfg ();
   iv_bump_if bump[NUM_BANKS] ();
+  iv_maint_if maint[NUM_BANKS] ();
   iv_err_if err[NUM_SRCS] ();
 
   logic          [NUM_SRCS-1:0] drive_valid;
@@ -73,9 +74,18 @@ module tb_csr_run
       .apb        (apb),
       .cfg        (cfg),
       .bump       (bump),
+      .maint      (maint),
       .err        (err),
       .irq        (irq)
   );
+
+  // no bank reports sweep progress or injection yet
+  for (genvar b = 0; b < NUM_BANKS; b++) begin : g_maint
+    assign maint[b].sweep_done   = 1'b0;
+    assign maint[b].pinned_valid = 1'b0;
+    assign maint[b].pinned_line  = '0;
+    assign maint[b].inject_done  = 1'b0;
+  end
 
   // each bank's pointers, with no hash traffic
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank

@@ -1,0 +1,74 @@
+// -----------------------------------------------------------------------------
+// iv_maint_if.sv : sweeps and error injection, register unit to one bank
+// -----------------------------------------------------------------------------
+// The register unit resolves a sweep's scope into at most two line ranges when
+// it starts the sweep: the address range, or a table's head buckets and its
+// overflow region. A range with lo >= hi is empty. The scope and the operation
+// stay stable from the start pulse until every bank has reported done.
+
+interface iv_maint_if;
+  import iv_pkg::*;
+
+  // The signals are tied off at both ends until sweeps and injection are built.
+  /* verilator lint_off UNUSEDSIGNAL */
+
+  // ---------------------------------------------------------------------------
+  // Sweep, register unit to bank
+  // ---------------------------------------------------------------------------
+  logic                   sweep_start;     // one cycle: a sweep begins
+  logic [            1:0] sweep_op;        // MAINT_CTRL.OP: 1 clean, 2 invalidate, 3 both
+  logic [LINE_ADDR_W-1:0] range0_lo;       // first range [lo, hi) in lines
+  logic [LINE_ADDR_W-1:0] range0_hi;
+  logic [LINE_ADDR_W-1:0] range1_lo;       // second range, empty for an address range
+  logic [LINE_ADDR_W-1:0] range1_hi;
+
+  // ---------------------------------------------------------------------------
+  // Sweep, bank to register unit
+  // ---------------------------------------------------------------------------
+  logic                   sweep_done;      // this bank's part is complete (section 13.5),
+                                           // held until the next sweep_start
+  logic                   pinned_valid;    // one pinned line met, one cycle each
+  logic [LINE_ADDR_W-1:0] pinned_line;
+
+  // ---------------------------------------------------------------------------
+  // Error injection (section 13.3)
+  // ---------------------------------------------------------------------------
+  logic                   inject_arm;      // RAS_INJECT.ARM for this bank
+  logic [            1:0] inject_target;   // 0 data array, 1 tag, 2 state
+  logic                   inject_double;   // flip two bits instead of one
+  logic                   inject_done;     // one cycle: the corrupted write took place
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  modport csr(
+      output sweep_start,
+      output sweep_op,
+      output range0_lo,
+      output range0_hi,
+      output range1_lo,
+      output range1_hi,
+      input sweep_done,
+      input pinned_valid,
+      input pinned_line,
+      output inject_arm,
+      output inject_target,
+      output inject_double,
+      input inject_done
+  );
+
+  modport bank(
+      input sweep_start,
+      input sweep_op,
+      input range0_lo,
+      input range0_hi,
+      input range1_lo,
+      input range1_hi,
+      output sweep_done,
+      output pinned_valid,
+      output pinned_line,
+      input inject_arm,
+      input inject_target,
+      input inject_double,
+      output inject_done
+  );
+
+endinterface
