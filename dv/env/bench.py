@@ -11,9 +11,11 @@ from cocotb.triggers import ReadOnly, RisingEdge
 
 from builds import BUILDS
 from model.coherent import I, CardMemory, CoherentModel, E, M, STATE_NAMES
+from model.host import HostCoherentModel
 
 from . import coverage
 from .axi_memory import AxiMemory, AxiMemoryConfig
+from .host_agent import HostMaster, HostMonitor
 from .l1_bfm import OP_NAMES, SNP_NAMES, BfmConfig, L1Bfm
 from .pins import HdlPins
 
@@ -68,7 +70,7 @@ class L2Bench:
     the read-only phase, so a handshake seen there completes at the next edge.
     The first check that fails ends the test."""
 
-    def __init__(self, dut, params, seed, pins=None, log=None):
+    def __init__(self, dut, params, seed, pins=None, log=None, host=False):
         self.dut = dut
         self.params = params
         self.seed = seed
@@ -76,7 +78,8 @@ class L2Bench:
         self.rng = random.Random(seed)
         self.errors = []
         self.memory = CardMemory()
-        self.model = CoherentModel(params.ports, self.memory)
+        model_class = HostCoherentModel if host else CoherentModel
+        self.model = model_class(params.ports, self.memory)
         self.bfms = [L1Bfm(p, self.model, BfmConfig(), random.Random(self.rng.getrandbits(32)),
                            self.fail, listener=self) for p in range(params.ports)]
         self.mem_config = AxiMemoryConfig()
@@ -105,6 +108,11 @@ class L2Bench:
         self.reset_cycle = 0
         self.irq = 0
         self.irq_allowed = False
+        self.host = None
+        self.host_monitor = None
+        if host:
+            self.host = HostMaster(dut, random.Random(self.rng.getrandbits(32)))
+            self.host_monitor = HostMonitor(self)
 
     # -------------------------------------------------------------------------
     # Errors
@@ -137,7 +145,7 @@ class L2Bench:
     # -------------------------------------------------------------------------
     def start(self, period_ns=2):
         cocotb.start_soon(Clock(self.dut.clk, period_ns, unit="ns").start())
-        self.pins.write_idle_host()
+        self.pins.write_idle_host(axi=self.host is None)
         self.running = True
         return cocotb.start_soon(self._loop())
 
@@ -152,12 +160,16 @@ class L2Bench:
             master.reset()
         self.model.reset()
         self.open_by_line.clear()
+        if self.host_monitor is not None:
+            self.host_monitor.reset()
 
     def release_reset(self):
         self.rst_n = 1
         self.in_reset = False
         for master in self.masters:
             master.release()
+        if self.host is not None:
+            self.host.release()
         self.last_progress = self.cycle
         self.release_cycle = self.cycle
         self.credit_deadline = self.cycle + self.params.sets + 17
@@ -189,6 +201,7 @@ class L2Bench:
 
     def _drive(self):
         cycle, in_reset = self.cycle, self.in_reset
+        self.model.now = cycle
         ports = [bfm.drive(cycle, in_reset) for bfm in self.bfms]
         self.pins.write(self.rst_n, ports)
 
@@ -206,6 +219,8 @@ class L2Bench:
             bfm.sample(cycle, out)
         for master, out in zip(self.masters, self.masters_out):
             master.sample(cycle, out)
+        if self.host_monitor is not None:
+            self.host_monitor.sample(cycle)
         if self.coverage_on:
             self._sample_backpressure()
         if self.credit_deadline is not None and cycle >= self.credit_deadline:
@@ -239,6 +254,8 @@ class L2Bench:
             active = [f for f in ("arvalid", "awvalid", "wvalid") if out.get(f)]
             if active:
                 self.fail(f"memory master {index} raises {', '.join(active)} in reset")
+        if self.host_monitor is not None:
+            self.host_monitor.check_quiet()
 
     def _sample_backpressure(self):
         for bfm, out in zip(self.bfms, self.ports_out):
@@ -282,6 +299,8 @@ class L2Bench:
                                  f"done, state {STATE_NAMES[request.state]}, "
                                  f"beats {len(request.beats)}, poison {request.poison:#x}")
         self.last_progress = cycle
+        if self.host_monitor is not None and request.opcode in (0, 1, 2):
+            self.host_monitor.granted(bfm.port, request.line, cycle)
         requests = self.open_by_line.get(request.line)
         if requests is not None:
             requests.discard(request)
@@ -343,7 +362,8 @@ class L2Bench:
     # End of test
     # -------------------------------------------------------------------------
     def idle(self):
-        return all(b.idle() for b in self.bfms) and all(m.idle() for m in self.masters)
+        host = self.host is None or (self.host.idle() and self.host_monitor.idle())
+        return host and all(b.idle() for b in self.bfms) and all(m.idle() for m in self.masters)
 
     async def drain(self, limit=20_000):
         for bfm in self.bfms:
@@ -368,6 +388,8 @@ class L2Bench:
         for master in self.masters:
             if not master.idle():
                 self.fail(f"memory master {master.index} has transfers left")
+        if self.host_monitor is not None and not self.host_monitor.idle():
+            self.fail(f"host bursts left: {self.host_monitor.pending_text()}")
         if self.mem_config.write_error_rate and self.coverage_on:
             if any(m.write_errors for m in self.masters):
                 coverage.sample_memory_error("write_error")

@@ -138,12 +138,14 @@ class L2BaseTest(uvm_test):
 
     max_cycles = 200_000
     drain_limit = 30_000
+    host_port = False
 
     def build_phase(self):
         self.seed = int(os.environ.get("IVTB_SEED", "1"))
         self.params = BuildParams.from_env()
         pins = pins_factory(self.params) if pins_factory else None
-        self.bench = L2Bench(cocotb.top, self.params, self.seed, pins=pins, log=self.logger)
+        self.bench = L2Bench(cocotb.top, self.params, self.seed, pins=pins, log=self.logger,
+                             host=self.host_port)
         self.bench.max_cycles = self.max_cycles
         self.configure(self.bench)
         self.env = L2Env("env", self)

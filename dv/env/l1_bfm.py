@@ -443,10 +443,10 @@ class L1Bfm:
                 else:
                     _, value, poisoned = self.lines[line]
                     if tracked:
-                        self.tracked.read(self, request, value, 0xFF if poisoned else 0)
+                        self.tracked.read(self, request, value, int(poisoned))
                     else:
-                        self.model.check_read(self.port, line, value, 0xFF if poisoned else 0,
-                                              cycle)
+                        self.model.check_read(self.port, line, value, int(poisoned),
+                                              cycle, since=request.accept_cycle, exclusive=True)
                     self._set_state(line, E, cycle, value, poisoned)
                     self.granted_at[line] = request.accept_cycle
             elif beats != 2:
@@ -454,12 +454,14 @@ class L1Bfm:
             else:
                 request.with_data = True
                 value = join_beats(request.beats)
-                poisoned = request.poison != 0
+                poisoned = request.poison
                 self._set_state(line, request.state, cycle, value, poisoned)
                 if tracked:
                     self.tracked.read(self, request, value, request.poison)
                 else:
-                    self.model.check_read(self.port, line, value, request.poison, cycle)
+                    self.model.check_read(self.port, line, value, request.poison, cycle,
+                                          since=request.accept_cycle,
+                                          exclusive=request.state == E)
                 if request.state == E:
                     self.granted_at[line] = request.accept_cycle
         else:

@@ -131,9 +131,10 @@ class HdlPins:
         for field, name, width in ENG_INPUTS:
             self.put(name, pack([p[field] for p in ports], width))
 
-    def write_idle_host(self):
+    def write_idle_host(self, axi=True):
         for name, value in HOST_IDLE_INPUTS.items():
-            self.put(name, value)
+            if axi or not name.startswith("s_axi_"):
+                self.put(name, value)
 
     def read(self, ports_out, masters_out):
         n = self.num_ports

@@ -131,7 +131,8 @@ class CoherentModel:
         return f"{what} on line {line:#x}{when} ({held})"
 
     # data checks
-    def check_read(self, port, line, value, poison_words, cycle=None):
+    def check_read(self, port, line, value, poison_words, cycle=None, since=None,
+                   exclusive=False):
         when = "" if cycle is None else f" at cycle {cycle}"
         if self.poisoned(line):
             if poison_words != 0xFF:

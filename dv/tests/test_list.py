@@ -65,7 +65,7 @@ HASH_DIRECTED = [
 
 # cocotb modules that hold the tests above
 TEST_MODULES = ["tests.test_top", "tests.test_regs", "tests.test_prefetch", "tests.test_hash",
-                "tests.test_hash_directed"]
+                "tests.test_hash_directed", "tests.test_host"]
 
 
 # builds are named as in the build table
@@ -182,3 +182,36 @@ UNIT_COCOTB = (
 
 # known issues of the unit benches: "bench.test" -> reason
 UNIT_KNOWN_ISSUES = {}
+
+
+# =============================================================================
+# Host DMA port beside engine traffic
+# =============================================================================
+HOST_DIRECTED = [
+    "HostReadModified",
+    "HostWriteShared",
+    "HostPartialModified",
+    "HostSameIdOrder",
+    "HostPoison",
+    "HostFixedBurst",
+    "HostPinnedWrite",
+]
+
+MAIN += (
+    [entry(build, test) for test in HOST_DIRECTED for build in ("small", "mid")]
+    + [
+        entry("small", "HostRandom", seed=91, env={"IVTB_OPS": "150", "IVTB_HOST_OPS": "200"}),
+        entry("mid", "HostRandom", seed=92, env={"IVTB_OPS": "100", "IVTB_HOST_OPS": "200"}),
+        entry("default", "HostRandom", seed=93, env={"IVTB_OPS": "30", "IVTB_HOST_OPS": "150"}),
+        entry("small", "HostResetMidDma", seed=94),
+        entry("mid", "HostResetMidDma", seed=95),
+    ]
+)
+
+LONG += [
+    entry("small", "HostRandom", seed=seed, env={"IVTB_OPS": "1000", "IVTB_HOST_OPS": "1500"})
+    for seed in (96, 97)
+] + [
+    entry("mid", "HostRandom", seed=98, env={"IVTB_OPS": "600", "IVTB_HOST_OPS": "1000"}),
+    entry("default", "HostRandom", seed=99, env={"IVTB_OPS": "200", "IVTB_HOST_OPS": "800"}),
+]
