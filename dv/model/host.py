@@ -174,8 +174,9 @@ class HostBurst:
 class LineWorlds:
     """Every (value, poison, applied writes) that the line can hold, given
     the host writes still in flight. A write in flight may take effect at
-    any time, but after every earlier write of its AXI ID to the line. The
-    log keeps, from each change on, the values that could be read."""
+    any time, but after every earlier write of its AXI ID to the line, and
+    never while an L1 holds the line E or M (frozen). The log keeps, from
+    each change on, the values that could be read."""
 
     def __init__(self, value, poison):
         value, poison = canonical(value, poison)
@@ -187,7 +188,9 @@ class LineWorlds:
         return all(other.key in applied for other in self.pending
                    if other.axi_id == write.axi_id and other.burst.serial < write.burst.serial)
 
-    def closure(self):
+    def closure(self, frozen=False):
+        if frozen:
+            return set(self.worlds)
         seen = set(self.worlds)
         frontier = list(self.worlds)
         while frontier:
@@ -201,11 +204,11 @@ class LineWorlds:
                     frontier.append(new)
         return seen
 
-    def observable(self):
-        return frozenset((value, poison) for value, poison, _ in self.closure())
+    def observable(self, frozen=False):
+        return frozenset((value, poison) for value, poison, _ in self.closure(frozen))
 
-    def record(self, cycle):
-        self.log.append((cycle, self.observable()))
+    def record(self, cycle, frozen=False):
+        self.log.append((cycle, self.observable(frozen)))
 
     def possible(self, since, until):
         start = 0
@@ -255,6 +258,15 @@ class HostCoherentModel(CoherentModel):
         super().reset()
         self.host_lines.clear()
 
+    def frozen(self, line):
+        return any(state in (E, M) for state in self.holders(line).values())
+
+    def set_state(self, port, line, state, cycle=None):
+        super().set_state(port, line, state, cycle)
+        worlds = self.host_lines.get(line)
+        if worlds is not None:
+            worlds.record(self.now, self.frozen(line))
+
     # -------------------------------------------------------------------------
     # Values as the base model sees them
     # -------------------------------------------------------------------------
@@ -291,7 +303,7 @@ class HostCoherentModel(CoherentModel):
             self.fail(f"port {port} stores to line {line:#x} while not its owner")
         worlds.worlds = {(set_word(value, word_index, word), poison, applied)
                          for value, poison, applied in worlds.worlds}
-        worlds.record(self.now)
+        worlds.record(self.now, frozen=True)
         self.stores += 1
         return self.value(line)
 
@@ -308,7 +320,7 @@ class HostCoherentModel(CoherentModel):
                           f"{self._text(value, poison_words)}, which no order of the host "
                           f"writes gives; possible: {self._choices(worlds.observable())}")
             worlds.worlds = kept
-            worlds.record(self.now)
+            worlds.record(self.now, self.frozen(line))
             return
         end = self.now if cycle is None else cycle
         start = end if since is None else since
@@ -323,22 +335,22 @@ class HostCoherentModel(CoherentModel):
     def host_write_arrived(self, op, cycle):
         worlds = self.line_worlds(op.line)
         worlds.pending.append(op)
-        worlds.record(cycle)
+        worlds.record(cycle, self.frozen(op.line))
 
     def host_write_done(self, op, cycle):
         """The write response of op's burst has been sent, so op must have
         taken effect."""
         worlds = self.line_worlds(op.line)
         kept = set()
-        for value, poison, applied in worlds.closure():
+        for value, poison, applied in worlds.closure(self.frozen(op.line)):
             if op.key in applied:
                 kept.add((value, poison, applied - {op.key}))
         worlds.pending.remove(op)
         if not kept:
-            self.fail(f"write response of {op} at cycle {cycle}, but reads show the write "
-                      f"has not taken effect")
+            self.fail(f"write response of {op} at cycle {cycle}, but the write has not taken "
+                      f"effect: an L1 holds the line exclusive since a grant without it")
         worlds.worlds = kept
-        worlds.record(cycle)
+        worlds.record(cycle, self.frozen(op.line))
         self.retired += 1
 
     def host_write_dropped(self, op):

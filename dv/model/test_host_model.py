@@ -90,9 +90,31 @@ def test_response_before_effect_is_caught():
     model.host_write_arrived(op, 1)
     # the owner was granted the old value, so the write has not taken effect
     model.check_read(0, line, initial_value(line), 0, cycle=2, exclusive=True)
+    with pytest.raises(ModelError):
+        model.host_write_done(op, 3)
+
+
+def test_old_value_after_response_is_caught():
+    model = make_model()
+    line = 0xC0
+    _, (op,) = write_burst(0, 1, line * 64, [7, 7])
+    model.host_write_arrived(op, 1)
     model.host_write_done(op, 3)
     with pytest.raises(ModelError):
         model.check_read(1, line, initial_value(line), 0, cycle=4, since=4)
+
+
+def test_write_waits_for_the_owner():
+    model = make_model()
+    line = 0x1C0
+    model.set_state(0, line, E)
+    _, (op,) = write_burst(0, 1, line * 64, [9, 9])
+    model.now = 5
+    model.host_write_arrived(op, 5)
+    assert model.host_read_possible(line, 5, 5) == {(initial_value(line), 0)}
+    model.now = 8
+    model.set_state(0, line, 0)
+    assert (op.data, 0) in model.host_read_possible(line, 5, 9)
 
 
 def test_engine_store_under_partial_write():
