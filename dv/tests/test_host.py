@@ -10,12 +10,16 @@ from cocotb.triggers import RisingEdge
 from cocotbext.axi import AxiBurstType, AxiResp
 
 from env.apb import ApbRegisters
+from env.hash_port import HashBfm
 from env.l1_bfm import BfmConfig
 from env.raw_port import OP_PIN, OP_UNPIN, RES_ERROR, RawBeat, RawBfm
 from env.traffic import RandomTraffic
 from model import registers as regs
 from model.coherent import I, S, initial_value, set_word
+from model.hash_table import Bucket
 from model.host import LINE_BYTES
+from tests import hash_expect as hx
+from tests.test_hash_directed import HashTest
 from tests.test_top import DirectedTest, RandomBase, env_int, set_lines
 
 INCR, WRAP, FIXED = AxiBurstType.INCR, AxiBurstType.WRAP, AxiBurstType.FIXED
@@ -576,18 +580,45 @@ class HostFixedBurst(HostTest):
 # =============================================================================
 # Host writes to a pinned line
 # =============================================================================
-class PinBfm(RawBfm):
+class PinStatus:
     """Raw beats that may expect a pin status other than NONE."""
 
     def _response_beat(self, cycle, sig):
         beat = self.raw_outstanding.get(sig["rsp_id"])
         if beat is not None and self.rsp_current is None:
-            status = getattr(beat, "expect_pin_status", PIN_NONE)
-            if sig["rsp_pin_status"] != status:
-                self.fail(f"raw request {beat} answered pin status {sig['rsp_pin_status']}, "
-                          f"expected {status}, at cycle {cycle}")
-            sig = dict(sig, rsp_pin_status=PIN_NONE)
+            status = getattr(beat, "expect_pin_status", None)
+            if status is not None:
+                if sig["rsp_pin_status"] != status:
+                    self.fail(f"raw request {beat} answered pin status "
+                              f"{sig['rsp_pin_status']}, expected {status}, at cycle {cycle}")
+                sig = dict(sig, rsp_pin_status=PIN_NONE)
         super()._response_beat(cycle, sig)
+
+
+class PinBfm(PinStatus, RawBfm):
+    pass
+
+
+class PinHashBfm(PinStatus, HashBfm):
+    pass
+
+
+async def pin_op(bench, port, opcode, line, result, status):
+    bfm = bench.bfms[port]
+    beat = RawBeat(opcode, bfm.free_ids()[0], addr=line * LINE_BYTES, expect_result=result)
+    beat.expect_pin_status = status
+    bfm.send_raw(beat)
+    name = "PIN" if opcode == OP_PIN else "UNPIN"
+    await bench.wait_until(lambda: beat.done, 5000, f"{name} of {line:#x} answered")
+
+
+async def evict_pressure(test, bank, set_index):
+    """Every way of the set taken and given back twice over by other lines."""
+    p = test.params
+    for index, line in enumerate(set_lines(p, bank, set_index, 2 * p.ways, first_tag=20)):
+        port = 1 + index % (p.ports - 1)
+        await test.send(port, "RS", line)
+        await test.send(port, "EV", line)
 
 
 @pyuvm.test()
@@ -603,20 +634,6 @@ class HostPinnedWrite(HostTest):
         bench.bfms = [PinBfm(p, bench.model, BfmConfig(), random.Random(bench.rng.getrandbits(32)),
                              bench.fail, listener=bench) for p in range(bench.params.ports)]
 
-    async def pin_op(self, port, opcode, line, result, status):
-        bfm = self.bench.bfms[port]
-        beat = RawBeat(opcode, bfm.free_ids()[0], addr=line * LINE_BYTES, expect_result=result)
-        beat.expect_pin_status = status
-        bfm.send_raw(beat)
-        await self.bench.wait_until(lambda: beat.done, 5000, f"{opcode} of {line:#x} answered")
-
-    async def pressure(self, bank, set_index):
-        p = self.params
-        for index, line in enumerate(set_lines(p, bank, set_index, 2 * p.ways, first_tag=20)):
-            port = 1 + index % (p.ports - 1)
-            await self.send(port, "RS", line)
-            await self.send(port, "EV", line)
-
     async def scenario(self):
         bench, p = self.bench, self.params
         apb = ApbRegisters(bench.dut, bench)
@@ -624,18 +641,18 @@ class HostPinnedWrite(HostTest):
         self.start_memory_log()
         bank, set_index = 0, 12
         x = p.line_at(bank, set_index, 1)
-        await self.pin_op(0, OP_PIN, x, RES_OK, PIN_PINNED)
+        await pin_op(bench, 0, OP_PIN, x, RES_OK, PIN_PINNED)
         reads = self.reads_of(x)
 
         full = bytes((7 * i) & 0xFF for i in range(64))
         await self.write(x * LINE_BYTES, full, axi_id=2)
-        await self.pressure(bank, set_index)
+        await evict_pressure(self, bank, set_index)
         self.expect_line(x, await self.read_line(x), int.from_bytes(full, "little"),
                          "pinned line after host write")
 
         chunk = bytes([0x99] * 10)
         await self.write(x * LINE_BYTES + 30, chunk, axi_id=2)
-        await self.pressure(bank, set_index)
+        await evict_pressure(self, bank, set_index)
         expected = merge(int.from_bytes(full, "little"), 30, chunk)
         await self.send(1, "RS", x)
         self.expect_line(x, self.engine_value(1, x), expected, "pinned line after partial write")
@@ -644,7 +661,50 @@ class HostPinnedWrite(HostTest):
                     f"pinned line {x:#x} was read from memory {self.reads_of(x) - reads} more "
                     f"time(s) after its PIN, so it left the cache")
 
-        await self.pin_op(0, OP_UNPIN, x, RES_OK, PIN_NONE)
-        await self.pin_op(0, OP_UNPIN, x, RES_ERROR, PIN_NONE)
+        await pin_op(bench, 0, OP_UNPIN, x, RES_OK, PIN_NONE)
+        await pin_op(bench, 0, OP_UNPIN, x, RES_ERROR, PIN_NONE)
         apb.stop()
 
+
+@pyuvm.test()
+class HostPinnedBucket(HashTest):
+    """A host full-line write replaces a pinned bucket: Probes answer from
+    the host's image before and after eviction pressure on the set, the
+    bucket is never fetched again, and the pin count is unchanged."""
+
+    host_port = True
+
+    def configure(self, bench):
+        super().configure(bench)
+        bench.bfms = [PinHashBfm(port, bench.model, BfmConfig(),
+                                 random.Random(bench.rng.getrandbits(32)), bench.fail,
+                                 listener=bench) for port in range(self.params.ports)]
+
+    async def body(self):
+        bench, p = self.bench, self.params
+        table = 0
+        await self.table(table, limit=1)
+        head = self.head_line(table, 5)
+        old_key, new_key = self.keys(table, head, 2)
+        await self.run(0, hx.INSERT, table, old_key, 0x1234)
+        await self.apb.write(regs.quota(0), 4)
+        await pin_op(bench, 0, OP_PIN, head, RES_OK, PIN_PINNED)
+        reads = self.reads_of(head)
+
+        image = Bucket(False, version=9, occupancy=1,
+                       slots=[(new_key, 0xBEEF), (0, 0), (0, 0)]).value()
+        resp = await bench.host.write(head * LINE_BYTES, line_bytes(image), 2)
+        self.expect(resp == OKAY, f"host write of the pinned bucket answered {resp}")
+        hit = await self.run(1 % p.ports, hx.PROBE, table, new_key)
+        self.expect(hit.result == hx.RESULT_NAMES.index("HIT"),
+                    f"Probe of the key the host wrote answered {hit.result}")
+        await self.run(1 % p.ports, hx.PROBE, table, old_key)
+
+        bank, set_index = p.bank_of(head), p.set_of(head)
+        await evict_pressure(self, bank, set_index)
+        await self.run(2 % p.ports, hx.PROBE, table, new_key)
+        self.expect(self.reads_of(head) == reads,
+                    f"pinned bucket {head:#x} was read from memory "
+                    f"{self.reads_of(head) - reads} more time(s) after its PIN")
+        await pin_op(bench, 0, OP_UNPIN, head, RES_OK, PIN_NONE)
+        await pin_op(bench, 0, OP_UNPIN, head, RES_ERROR, PIN_NONE)

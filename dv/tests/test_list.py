@@ -195,6 +195,7 @@ HOST_DIRECTED = [
     "HostPoison",
     "HostFixedBurst",
     "HostPinnedWrite",
+    "HostPinnedBucket",
 ]
 
 MAIN += (
@@ -219,4 +220,5 @@ LONG += [
 HOST_ERROR_REASON = "the banks answer every host line operation ERROR, so host bursts end SLVERR"
 KNOWN_ISSUES.update({test: HOST_ERROR_REASON for test in HOST_DIRECTED + ["HostRandom",
                                                                          "HostResetMidDma"]})
-KNOWN_ISSUES["HostPinnedWrite"] = "PIN is answered ERROR until the pin table is attached to the banks"
+for test in ("HostPinnedWrite", "HostPinnedBucket"):
+    KNOWN_ISSUES[test] = "PIN is answered ERROR until the pin table is attached to the banks"
