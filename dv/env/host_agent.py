@@ -225,6 +225,8 @@ class HostMonitor:
         if not burst.fixed:
             for line in burst.lines:
                 self.model.line_worlds(line)
+                held = ("read" if not write else "write", "meets", self._holders(line))
+                self.kinds[held] = self.kinds.get(held, 0) + 1
         if write:
             self.writes.append(burst)
             self.w_open.append(burst)
@@ -366,6 +368,14 @@ class HostMonitor:
                 self.fail(f"port {bfm.port} still holds line {line:#x} in "
                           f"{STATE_NAMES[state]} (granted at cycle {granted}) after {burst} "
                           f"wrote it, answered at cycle {cycle}")
+
+    def _holders(self, line):
+        states = set(self.model.holders(line).values())
+        if M in states:
+            return "modified"
+        if E in states:
+            return "exclusive"
+        return "shared" if states else "none"
 
     @staticmethod
     def _resp(resp):
