@@ -580,12 +580,16 @@ class HostFixedBurst(HostTest):
 # =============================================================================
 # Host writes to a pinned line
 # =============================================================================
+# raw beats that do not check a pin status of their own get the check here
+NATIVE_PIN_STATUS = hasattr(RawBeat(0, 0), "expect_pin_status")
+
+
 class PinStatus:
     """Raw beats that may expect a pin status other than NONE."""
 
     def _response_beat(self, cycle, sig):
         beat = self.raw_outstanding.get(sig["rsp_id"])
-        if beat is not None and self.rsp_current is None:
+        if not NATIVE_PIN_STATUS and beat is not None and self.rsp_current is None:
             status = getattr(beat, "expect_pin_status", None)
             if status is not None:
                 if sig["rsp_pin_status"] != status:
