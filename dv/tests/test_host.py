@@ -455,6 +455,41 @@ class HostPartialModified(HostTest):
 
 
 @pyuvm.test()
+class HostWriteAllocate(HostTest):
+    """A full-line write to a missing line allocates without a fetch, a
+    partial one fetches once and merges; both lines are dirty, so eviction
+    writes them to memory, and they are read back from there."""
+
+    async def scenario(self):
+        bench, p = self.bench, self.params
+        self.start_memory_log()
+        bank, set_index = 1 % p.banks, 13
+        full_line, partial_line = p.line_at(bank, set_index, 1), p.line_at(bank, set_index, 2)
+        full = bytes((3 * i + 1) & 0xFF for i in range(64))
+        await self.write(full_line * LINE_BYTES, full, axi_id=8)
+        self.expect(self.reads_of(full_line) == 0,
+                    f"full-line write fetched line {full_line:#x}")
+        chunk = bytes([0x6B] * 20)
+        await self.write(partial_line * LINE_BYTES + 36, chunk, axi_id=8)
+        self.expect(self.reads_of(partial_line) == 1,
+                    f"partial write read line {partial_line:#x} {self.reads_of(partial_line)} "
+                    f"times from memory, expected once")
+        merged = merge(initial_value(partial_line), 36, chunk)
+
+        await evict_pressure(self, bank, set_index)
+        for line, value in ((full_line, int.from_bytes(full, "little")),
+                            (partial_line, merged)):
+            self.expect(any(e[0] == "write" and e[1] == line for m in bench.masters
+                            for e in m.log), f"dirty line {line:#x} was never written back")
+            self.expect(bench.memory.peek(line) == value,
+                        f"memory holds the wrong data for line {line:#x} after its write-back")
+            self.expect_line(line, await self.read_line(line, axi_id=9), value,
+                             "host read after write-back")
+        self.expect(self.reads_of(full_line) == 1,
+                    f"line {full_line:#x} was not fetched again after its eviction")
+
+
+@pyuvm.test()
 class HostSameIdOrder(HostTest):
     """Writes with one ID take effect in order: eight overlapping writes to
     one line queued back to back, then a write to a line whose owner holds

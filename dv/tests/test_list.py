@@ -191,6 +191,7 @@ HOST_DIRECTED = [
     "HostReadModified",
     "HostWriteShared",
     "HostPartialModified",
+    "HostWriteAllocate",
     "HostSameIdOrder",
     "HostPoison",
     "HostFixedBurst",
