@@ -187,6 +187,10 @@ class HostRandomBase(RandomBase):
         bench.host.set_backpressure(valid_gap=0.2, ready_stall=0.2)
         self.host_ops = env_int("IVTB_HOST_OPS", self.host_ops)
 
+    def expect(self, ok, message):
+        if not ok:
+            self.bench.fail(message)
+
     def host_lines(self, pool):
         """The engines' lines, and as many more that only the host uses."""
         rng = random.Random(self.seed * 104729 + 3)
