@@ -50,11 +50,13 @@ class HostTraffic:
     and a few FIXED. A line has at most max_inflight writes in flight, which
     keeps the model's set of possible values small."""
 
-    def __init__(self, host, rng, lines, ops, ids, fail, max_inflight=2, fixed_rate=0.02,
-                 sparse_rate=0.25, read_share=0.45):
+    def __init__(self, host, rng, lines, ops, ids, fail, hot=(), hot_rate=0.7, max_inflight=2,
+                 fixed_rate=0.02, sparse_rate=0.25, read_share=0.45):
         self.host = host
         self.rng = rng
         self.lines = list(lines)
+        self.hot = list(hot)
+        self.hot_rate = hot_rate
         self.remaining = ops
         self.ids = ids
         self.fail = fail
@@ -73,7 +75,7 @@ class HostTraffic:
     # -------------------------------------------------------------------------
     def shape(self):
         rng = self.rng
-        line = rng.choice(self.lines)
+        line = rng.choice(self.hot if self.hot and rng.random() < self.hot_rate else self.lines)
         roll = rng.random()
         if roll < self.fixed_rate:
             size = rng.choice([3, 4, 5])
@@ -199,9 +201,11 @@ class HostRandomBase(RandomBase):
                            rng.randrange(1, 4 * p.ways)) for _ in range(len(pool) // 2)}
         return sorted(set(pool) | extra)
 
-    def host_traffic(self, lines, ops):
+    def host_traffic(self, lines, ops, hot=()):
+        """Most bursts start in a line that the engines use too."""
         rng = random.Random(self.seed * 7907 + 11)
-        return HostTraffic(self.bench.host, rng, lines, ops, self.host_ids, self.bench.fail)
+        return HostTraffic(self.bench.host, rng, lines, ops, self.host_ids, self.bench.fail,
+                           hot=hot)
 
     async def read_back(self, lines):
         """Every touched line read back whole; the monitor checks the data."""
@@ -228,7 +232,7 @@ class HostRandom(HostRandomBase):
     async def scenario(self):
         pool, _ = self.make_pool(random.Random(self.seed * 7919 + 1))
         lines = self.host_lines(pool)
-        traffic = self.host_traffic(lines, self.host_ops)
+        traffic = self.host_traffic(lines, self.host_ops, hot=pool)
         host_task = cocotb.start_soon(traffic.run())
         await self.run_traffic(self.ops_per_port)
         await host_task
@@ -254,7 +258,7 @@ class HostResetMidDma(HostRandomBase):
         lines = self.host_lines(pool)
         touched = set()
         for round_index in range(2):
-            traffic = self.host_traffic(lines, 10_000)
+            traffic = self.host_traffic(lines, 10_000, hot=pool)
             traffic.flush_allowed = True
             for bfm in bench.bfms:
                 bfm.traffic = RandomTraffic(random.Random(rng.getrandbits(32)), pool,
