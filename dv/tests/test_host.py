@@ -227,15 +227,21 @@ class HostRandomBase(RandomBase):
 @pyuvm.test()
 class HostRandom(HostRandomBase):
     """Random host bursts from five IDs beside random engine traffic on the
-    same lines, then every line the host wrote read back."""
+    same lines, then every line the host wrote read back. IVTB_OPS caps the
+    engine requests per port; engines stop when the host is done."""
 
     async def scenario(self):
         pool, _ = self.make_pool(random.Random(self.seed * 7919 + 1))
         lines = self.host_lines(pool)
         traffic = self.host_traffic(lines, self.host_ops, hot=pool)
         host_task = cocotb.start_soon(traffic.run())
-        await self.run_traffic(self.ops_per_port)
+        engine_task = cocotb.start_soon(self.run_traffic(self.ops_per_port))
         await host_task
+        # engines stop with the host, so the two overlap to the end
+        for bfm in self.bench.bfms:
+            if bfm.traffic is not None:
+                bfm.traffic.remaining = 0
+        await engine_task
         await self.bench.drain(self.drain_limit)
         await self.read_back(traffic.touched)
         self.report(traffic)

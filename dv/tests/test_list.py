@@ -202,20 +202,20 @@ HOST_DIRECTED = [
 MAIN += (
     [entry(build, test) for test in HOST_DIRECTED for build in ("small", "mid")]
     + [
-        entry("small", "HostRandom", seed=91, env={"IVTB_OPS": "150", "IVTB_HOST_OPS": "200"}),
-        entry("mid", "HostRandom", seed=92, env={"IVTB_OPS": "100", "IVTB_HOST_OPS": "200"}),
-        entry("default", "HostRandom", seed=93, env={"IVTB_OPS": "30", "IVTB_HOST_OPS": "150"}),
+        entry("small", "HostRandom", seed=91, env={"IVTB_OPS": "1000", "IVTB_HOST_OPS": "200"}),
+        entry("mid", "HostRandom", seed=92, env={"IVTB_OPS": "1000", "IVTB_HOST_OPS": "200"}),
+        entry("default", "HostRandom", seed=93, env={"IVTB_OPS": "1000", "IVTB_HOST_OPS": "150"}),
         entry("small", "HostResetMidDma", seed=94),
         entry("mid", "HostResetMidDma", seed=95),
     ]
 )
 
 LONG += [
-    entry("small", "HostRandom", seed=seed, env={"IVTB_OPS": "1000", "IVTB_HOST_OPS": "1500"})
+    entry("small", "HostRandom", seed=seed, env={"IVTB_OPS": "10000", "IVTB_HOST_OPS": "1500"})
     for seed in (96, 97)
 ] + [
-    entry("mid", "HostRandom", seed=98, env={"IVTB_OPS": "600", "IVTB_HOST_OPS": "1000"}),
-    entry("default", "HostRandom", seed=99, env={"IVTB_OPS": "200", "IVTB_HOST_OPS": "800"}),
+    entry("mid", "HostRandom", seed=98, env={"IVTB_OPS": "10000", "IVTB_HOST_OPS": "1000"}),
+    entry("default", "HostRandom", seed=99, env={"IVTB_OPS": "10000", "IVTB_HOST_OPS": "800"}),
 ]
 
 HOST_ERROR_REASON = "the banks answer every host line operation ERROR, so host bursts end SLVERR"
