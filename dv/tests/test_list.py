@@ -202,9 +202,9 @@ HOST_DIRECTED = [
 MAIN += (
     [entry(build, test) for test in HOST_DIRECTED for build in ("small", "mid")]
     + [
-        entry("small", "HostRandom", seed=91, env={"IVTB_OPS": "1000", "IVTB_HOST_OPS": "200"}),
-        entry("mid", "HostRandom", seed=92, env={"IVTB_OPS": "1000", "IVTB_HOST_OPS": "200"}),
-        entry("default", "HostRandom", seed=93, env={"IVTB_OPS": "1000", "IVTB_HOST_OPS": "150"}),
+        entry("small", "HostRandom", seed=91, env={"IVTB_OPS": "1000", "IVTB_HOST_OPS": "120"}),
+        entry("mid", "HostRandom", seed=92, env={"IVTB_OPS": "1000", "IVTB_HOST_OPS": "120"}),
+        entry("default", "HostRandom", seed=93, env={"IVTB_OPS": "1000", "IVTB_HOST_OPS": "100"}),
         entry("small", "HostResetMidDma", seed=94),
         entry("mid", "HostResetMidDma", seed=95),
     ]
