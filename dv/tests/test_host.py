@@ -534,21 +534,26 @@ class HostSameIdOrder(HostTest):
         await RisingEdge(bench.dut.clk)
         second_write = cocotb.start_soon(self.write(second * LINE_BYTES, new, axi_id=6))
         reader = 1 % p.ports
-        seen_new = 0
+        held_reads = seen_new = 0
         while not second_write.done():
             await self.send(reader, "RS", second)
             value = self.engine_value(reader, second)
+            owner_done = bench.bfms[0].state(slow) == I
+            held_reads += int(not owner_done)
             if value == int.from_bytes(new, "little"):
                 seen_new += 1
-                self.expect(bench.bfms[0].state(slow) == I,
-                            "the second write with ID 6 was seen while the owner of the "
-                            "first write's line had not answered its Invalidate")
+                self.expect(owner_done, "the second write with ID 6 was seen while the owner of "
+                                        "the first write's line had not answered its Invalidate")
             await self.send(reader, "EV", second)
         await first_write
         await second_write
         bench.bfms[0].config.snoop_delay = (0, 0)
-        self.logger.info(f"second line read {seen_new} times with the new data before its "
-                         f"write response")
+        self.expect(held_reads > 0, "no read of the second line while the first was held")
+        await self.send(reader, "RS", second)
+        self.expect_line(second, self.engine_value(reader, second),
+                         int.from_bytes(new, "little"), "second line after both writes")
+        self.logger.info(f"second line read {held_reads} times while the first was held, "
+                         f"{seen_new} times with the new data before its write response")
 
 
 @pyuvm.test()
