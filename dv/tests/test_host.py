@@ -183,6 +183,7 @@ class HostRandomBase(RandomBase):
     error_lines = 0
     host_ops = 200
     host_ids = (0, 1, 5, 0x80, 0xFF)
+    max_inflight = 2
 
     def configure(self, bench):
         super().configure(bench)
@@ -205,7 +206,7 @@ class HostRandomBase(RandomBase):
         """Most bursts start in a line that the engines use too."""
         rng = random.Random(self.seed * 7907 + 11)
         return HostTraffic(self.bench.host, rng, lines, ops, self.host_ids, self.bench.fail,
-                           hot=hot)
+                           hot=hot, max_inflight=self.max_inflight)
 
     async def read_back(self, lines):
         """Every touched line read back whole; the monitor checks the data."""
@@ -247,6 +248,31 @@ class HostRandom(HostRandomBase):
         self.report(traffic)
         self.expect(traffic.done["write"] > 0 and traffic.done["read"] > 0,
                     "random host traffic made no write or no read")
+
+
+@pyuvm.test()
+class HostHotLines(HostRandom):
+    """Random host and engine traffic on six lines only, with up to three
+    host writes in flight per line, so that most operations meet another
+    one on their line."""
+
+    pool_lines = 6
+    host_ids = (0, 1, 2, 3)
+    max_inflight = 3
+
+    def host_lines(self, pool):
+        return list(pool)
+
+
+@pyuvm.test()
+class HostBackpressure(HostRandom):
+    """Random traffic with the host slow to offer data and slower to take
+    responses, and engines slow to take theirs."""
+
+    def configure(self, bench):
+        super().configure(bench)
+        bench.host.set_backpressure(valid_gap=0.6, ready_stall=0.85)
+        bench.configure_bfms(rsp_stall=0.5, snp_stall=0.5)
 
 
 @pyuvm.test()
@@ -501,6 +527,83 @@ class HostWriteAllocate(HostTest):
                              "host read after write-back")
         self.expect(self.reads_of(full_line) == 1,
                     f"line {full_line:#x} was not fetched again after its eviction")
+
+
+@pyuvm.test()
+class HostWriteBackHazard(HostTest):
+    """A dirty line waits in the write-back buffer with its memory write
+    response held back. A host read and a partial host write of the line
+    must see the engine's data, and any fetch of it must wait for the write
+    response (the memory model refuses a read of a line being written)."""
+
+    max_cycles = 150_000
+
+    async def scenario(self):
+        bench, p = self.bench, self.params
+        self.start_memory_log()
+        bank, set_index = 0, 14
+        x = p.line_at(bank, set_index, 1)
+        master = bench.masters[bench.masters[0].master_of(x)]
+        await self.send(0, "RU", x)
+        await self.store(0, x, 4, 0x4444_0000_4444_0000)
+        await self.send(0, "WB", x)
+        master.held_lines.add(x)
+        for index, line in enumerate(set_lines(p, bank, set_index, 2 * p.ways, first_tag=2)):
+            await self.send(1 + index % (p.ports - 1), "RS", line)
+            await self.send(1 + index % (p.ports - 1), "EV", line)
+            if any(e[0] == "write" and e[1] == x for e in master.log):
+                break
+        self.expect(any(e[0] == "write" and e[1] == x for e in master.log),
+                    f"line {x:#x} was never written back")
+
+        owner = set_word(initial_value(x), 4, 0x4444_0000_4444_0000)
+        read = cocotb.start_soon(self.read_line(x, axi_id=1))
+        chunk = bytes([0x77] * 6)
+        write = cocotb.start_soon(self.write(x * LINE_BYTES + 35, chunk, axi_id=2))
+        await bench.cycles(400)
+        master.held_lines.discard(x)
+        self.expect_line(x, await read, owner, "host read of a line in the write-back buffer")
+        await write
+        self.expect_line(x, await self.read_line(x, axi_id=1), merge(owner, 35, chunk),
+                         "partial write to a line in the write-back buffer")
+
+
+@pyuvm.test()
+class HostFullTable(HostTest):
+    """Host writes and reads of one bank while every transaction entry of
+    the bank waits on a slow memory: they wait, keep their order per ID and
+    complete with the right data."""
+
+    max_cycles = 150_000
+    read_latency = 1500
+
+    def configure(self, bench):
+        bench.configure_memory(read_latency=self.read_latency)
+        bench.stall_limit = 3 * self.read_latency + 5000
+        bench.host_monitor.stall_limit = 6 * self.read_latency + 5000
+
+    async def scenario(self):
+        bench, p = self.bench, self.params
+        resident = [p.line_at(0, 15 % p.sets, t) for t in (1, 2)]
+        for line in resident:
+            await self.send(0, "RS", line)
+        misses = [p.line_at(0, s % p.sets, 200 + s // p.sets) for s in range(2 * p.mshrs)]
+        items = [await self.send(i % p.ports, "RS", line, wait=False)
+                 for i, line in enumerate(misses)]
+        await bench.wait_until(lambda: sum(m.outstanding_reads() for m in bench.masters)
+                               >= p.mshrs, 5000, "transaction table full")
+        targets = resident + [p.line_at(0, 9 % p.sets, 300 + t) for t in range(3)]
+        tasks = []
+        for index, line in enumerate(targets):
+            data = bytes([0x40 + index] * (64 if index % 2 == 0 else 24))
+            tasks.append(cocotb.start_soon(self.write(line * LINE_BYTES + (index % 2) * 8,
+                                                      data, axi_id=5)))
+            tasks.append(cocotb.start_soon(self.read(line * LINE_BYTES, LINE_BYTES,
+                                                     axi_id=6)))
+        for task in tasks:
+            await task
+        for item in items:
+            await item.done.wait()
 
 
 @pyuvm.test()

@@ -192,6 +192,8 @@ HOST_DIRECTED = [
     "HostWriteShared",
     "HostPartialModified",
     "HostWriteAllocate",
+    "HostWriteBackHazard",
+    "HostFullTable",
     "HostSameIdOrder",
     "HostPoison",
     "HostFixedBurst",
@@ -205,6 +207,8 @@ MAIN += (
         entry("small", "HostRandom", seed=91, env={"IVTB_OPS": "1000", "IVTB_HOST_OPS": "120"}),
         entry("mid", "HostRandom", seed=92, env={"IVTB_OPS": "1000", "IVTB_HOST_OPS": "120"}),
         entry("default", "HostRandom", seed=93, env={"IVTB_OPS": "1000", "IVTB_HOST_OPS": "100"}),
+        entry("small", "HostHotLines", seed=101, env={"IVTB_OPS": "1000", "IVTB_HOST_OPS": "150"}),
+        entry("mid", "HostBackpressure", seed=102, env={"IVTB_OPS": "1000", "IVTB_HOST_OPS": "80"}),
         entry("small", "HostResetMidDma", seed=94),
         entry("mid", "HostResetMidDma", seed=95),
     ]
@@ -219,7 +223,7 @@ LONG += [
 ]
 
 HOST_ERROR_REASON = "the banks answer every host line operation ERROR, so host bursts end SLVERR"
-KNOWN_ISSUES.update({test: HOST_ERROR_REASON for test in HOST_DIRECTED + ["HostRandom",
-                                                                         "HostResetMidDma"]})
+KNOWN_ISSUES.update({test: HOST_ERROR_REASON for test in HOST_DIRECTED + [
+    "HostRandom", "HostHotLines", "HostBackpressure", "HostResetMidDma"]})
 for test in ("HostPinnedWrite", "HostPinnedBucket"):
     KNOWN_ISSUES[test] = "PIN is answered ERROR until the pin table is attached to the banks"
