@@ -11,11 +11,11 @@ from cocotbext.axi import AxiBurstType, AxiResp
 
 from env.apb import ApbRegisters
 from env.hash_port import HashBfm
-from env.l1_bfm import BfmConfig
+from env.l1_bfm import BfmConfig, L1Op
 from env.raw_port import OP_PIN, OP_UNPIN, RES_ERROR, RawBeat, RawBfm
 from env.traffic import RandomTraffic
 from model import registers as regs
-from model.coherent import I, S, initial_value, set_word
+from model.coherent import I, M, S, initial_value, set_word
 from model.hash_table import Bucket
 from model.host import LINE_BYTES
 from tests import hash_expect as hx
@@ -456,6 +456,48 @@ class HostWriteShared(HostTest):
         await self.send(0, "RS", partial)
         self.expect_line(partial, self.engine_value(0, partial), expected,
                          "engine read after partial write")
+
+
+@pyuvm.test()
+class HostVisibleAtResponse(HostTest):
+    """An engine read sent in the cycle after a host write response must
+    see the write, for full and partial writes to lines held by engines,
+    missing or resident."""
+
+    async def scenario(self):
+        bench, p = self.bench, self.params
+        rng = random.Random(self.seed + 17)
+        reads = []
+
+        def on_response(kind, burst, cycle):
+            if kind != "write":
+                return
+            for line in burst.lines:
+                port = next((b.port for b in bench.bfms if b.state(line) == I
+                             and line not in b.line_busy and not b.queue), None)
+                if port is not None:
+                    reads.append((port, line))
+                    bench.bfms[port].enqueue(L1Op("RS", line))
+
+        bench.host_monitor.watchers.append(on_response)
+        lines = [self.line(bank=b % p.banks, set_index=2, tag=t) for b in range(2)
+                 for t in range(1, 4)]
+        for round_index in range(24):
+            line = rng.choice(lines)
+            holder = rng.randrange(p.ports)
+            if rng.random() < 0.5 and self.state(holder, line) == I:
+                await self.send(holder, rng.choice(["RS", "RU"]), line)
+            offset = rng.choice([0, 0, 8, 17])
+            length = LINE_BYTES - offset if rng.random() < 0.5 else rng.randint(1, 40)
+            await self.write(line * LINE_BYTES + offset,
+                             bytes(rng.getrandbits(8) for _ in range(length)), axi_id=3)
+            await bench.cycles(4)
+            for port in range(p.ports):
+                state = self.state(port, line)
+                if state != I and line not in bench.bfms[port].line_busy:
+                    await self.send(port, "WB" if state == M else "EV", line)
+        bench.host_monitor.watchers.remove(on_response)
+        self.expect(len(reads) >= 20, f"only {len(reads)} reads followed a write response")
 
 
 @pyuvm.test()

@@ -190,6 +190,7 @@ UNIT_KNOWN_ISSUES = {}
 HOST_DIRECTED = [
     "HostReadModified",
     "HostWriteShared",
+    "HostVisibleAtResponse",
     "HostPartialModified",
     "HostWriteAllocate",
     "HostWriteBackHazard",
