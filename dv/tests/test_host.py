@@ -491,7 +491,8 @@ class HostVisibleAtResponse(HostTest):
             length = LINE_BYTES - offset if rng.random() < 0.5 else rng.randint(1, 40)
             await self.write(line * LINE_BYTES + offset,
                              bytes(rng.getrandbits(8) for _ in range(length)), axi_id=3)
-            await bench.cycles(4)
+            await bench.wait_until(lambda: all(b.idle() for b in bench.bfms), 5000,
+                                   "reads after the write response answered")
             for port in range(p.ports):
                 state = self.state(port, line)
                 if state != I and line not in bench.bfms[port].line_busy:
