@@ -348,6 +348,8 @@ class L2Bench:
 
     def _memory_event(self, kind, master, line, cycle):
         self.trace(line, f"memory master {master} {kind}")
+        if kind == "read" and self.host_monitor is not None:
+            self.model.memory_fill(line)
         if kind == "read":
             requests = self.open_by_line.get(line, ())
             for request in requests:

@@ -359,6 +359,14 @@ class HostCoherentModel(CoherentModel):
         if worlds is not None and op in worlds.pending:
             worlds.pending.remove(op)
 
+    def memory_fill(self, line):
+        """A fill from a failing memory read poisons every word."""
+        worlds = self.host_lines.get(line)
+        if worlds is None or not self.memory.read_fails(line):
+            return
+        worlds.worlds = {(0, ALL_WORDS, applied) for _, _, applied in worlds.worlds}
+        worlds.record(self.now, self.frozen(line))
+
     def host_read_possible(self, line, since, until):
         return self.line_worlds(line).possible(since, until)
 

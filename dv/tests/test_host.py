@@ -66,6 +66,7 @@ class HostTraffic:
         self.read_share = read_share
         self.inflight = {}
         self.touched = set()
+        self.poisoned = set()
         self.flush_allowed = False
         self.flushed = 0
         self.done = {"write": 0, "read": 0, "fixed": 0, "sparse": 0, "wrap": 0, "full": 0}
@@ -143,7 +144,9 @@ class HostTraffic:
                 await RisingEdge(self.host.axi.write_if.clock)
                 continue
             self.remaining -= 1
-            expected = SLVERR if kind == FIXED else OKAY
+            expected = {SLVERR} if kind == FIXED else {OKAY}
+            if not write and self.poisoned.intersection(lines):
+                expected.add(SLVERR)
             if write:
                 strobes = None
                 if kind != FIXED and rng.random() < self.sparse_rate:
@@ -172,15 +175,13 @@ class HostTraffic:
                     self.fail(f"host {'write' if write else 'read'} at {addr:#x} flushed "
                               f"without a reset")
                 self.flushed += 1
-            elif resp != expected:
+            elif resp not in expected:
                 self.fail(f"host {'write' if write else 'read'} {kind.name} at {addr:#x} "
-                          f"length {length} size {size} answered {resp.name}, expected "
-                          f"{expected.name}")
+                          f"length {length} size {size} answered {resp.name}")
 
 
 class HostRandomBase(RandomBase):
     host_port = True
-    error_lines = 0
     host_ops = 200
     host_ids = (0, 1, 5, 0x80, 0xFF)
     max_inflight = 2
@@ -203,18 +204,21 @@ class HostRandomBase(RandomBase):
         return sorted(set(pool) | extra)
 
     def host_traffic(self, lines, ops, hot=()):
-        """Most bursts start in a line that the engines use too."""
+        """Most bursts start in a line that the engines use too. Lines whose
+        memory fails reads may answer reads SLVERR."""
         rng = random.Random(self.seed * 7907 + 11)
-        return HostTraffic(self.bench.host, rng, lines, ops, self.host_ids, self.bench.fail,
-                           hot=hot, max_inflight=self.max_inflight)
+        traffic = HostTraffic(self.bench.host, rng, lines, ops, self.host_ids, self.bench.fail,
+                              hot=hot, max_inflight=self.max_inflight)
+        traffic.poisoned = set(self.bench.memory.error_lines)
+        return traffic
 
     async def read_back(self, lines):
-        """Every touched line read back whole; the monitor checks the data."""
+        """Every touched line read back whole; the monitor checks the data
+        and the SLVERR of poisoned words."""
         host = self.bench.host
         for index, line in enumerate(sorted(lines)):
             answer = await host.read(line * LINE_BYTES, LINE_BYTES, index % 4)
-            self.expect(answer is not None and answer[0] == OKAY,
-                        f"read-back of line {line:#x} answered {answer and answer[0]}")
+            self.expect(answer is not None, f"read-back of line {line:#x} flushed")
 
     def report(self, traffic):
         monitor = self.bench.host_monitor
@@ -232,7 +236,8 @@ class HostRandom(HostRandomBase):
     engine requests per port; engines stop when the host is done."""
 
     async def scenario(self):
-        pool, _ = self.make_pool(random.Random(self.seed * 7919 + 1))
+        pool, errors = self.make_pool(random.Random(self.seed * 7919 + 1))
+        self.bench.memory.error_lines = errors
         lines = self.host_lines(pool)
         traffic = self.host_traffic(lines, self.host_ops, hot=pool)
         host_task = cocotb.start_soon(traffic.run())
