@@ -15,7 +15,7 @@ from env.l1_bfm import BfmConfig, L1Op
 from env.raw_port import OP_PIN, OP_UNPIN, RES_ERROR, RawBeat, RawBfm
 from env.traffic import RandomTraffic
 from model import registers as regs
-from model.coherent import I, M, S, initial_value, set_word
+from model.coherent import E, I, M, S, initial_value, set_word
 from model.hash_table import Bucket
 from model.host import LINE_BYTES
 from tests import hash_expect as hx
@@ -185,6 +185,7 @@ class HostRandomBase(RandomBase):
     host_ops = 200
     host_ids = (0, 1, 5, 0x80, 0xFF)
     max_inflight = 2
+    engine_weights = None
 
     def configure(self, bench):
         super().configure(bench)
@@ -242,6 +243,10 @@ class HostRandom(HostRandomBase):
         traffic = self.host_traffic(lines, self.host_ops, hot=pool)
         host_task = cocotb.start_soon(traffic.run())
         engine_task = cocotb.start_soon(self.run_traffic(self.ops_per_port))
+        if self.engine_weights:
+            await RisingEdge(self.bench.dut.clk)
+            for bfm in self.bench.bfms:
+                bfm.traffic.weights = self.engine_weights
         await host_task
         # engines stop with the host, so the two overlap to the end
         for bfm in self.bench.bfms:
@@ -259,11 +264,17 @@ class HostRandom(HostRandomBase):
 class HostHotLines(HostRandom):
     """Random host and engine traffic on six lines only, with up to three
     host writes in flight per line, so that most operations meet another
-    one on their line."""
+    one on their line. Engines mostly take lines unique and write them."""
 
     pool_lines = 6
     host_ids = (0, 1, 2, 3)
     max_inflight = 3
+    engine_weights = {
+        I: [("RS", 25), ("RU", 75)],
+        S: [("UPG", 70), ("EV", 20), ("DROP", 10)],
+        E: [("EV", 15), ("DROP", 5), ("STORE", 80)],
+        M: [("WB", 25), ("STORE", 75)],
+    }
 
     def host_lines(self, pool):
         return list(pool)
