@@ -761,6 +761,55 @@ class HostPoison(HostTest):
 
 
 @pyuvm.test()
+class HostPartitionClass(HostTest):
+    """The host port allocates in its own class: with an empty class mask
+    every host miss that allocates widens and is counted as PART_WIDENED,
+    a host hit is not, and with a one-way mask a second host miss to a set
+    evicts the first host line."""
+
+    async def scenario(self):
+        bench, p = self.bench, self.params
+        apb = ApbRegisters(bench.dut, bench)
+        self.start_memory_log()
+        await apb.write(regs.REQ_CLASS1, 1)
+        await apb.write(regs.part_mask(1), 0)
+        misses = [p.line_at(b % p.banks, 6, 40 + b) for b in range(6)]
+        for index, line in enumerate(misses):
+            if index % 3 == 0:
+                await self.read_line(line)
+            elif index % 3 == 1:
+                await self.write(line * LINE_BYTES, bytes([index] * 64), axi_id=1)
+            else:
+                await self.write(line * LINE_BYTES + 5, bytes([index] * 9), axi_id=1)
+        for line in misses[:2]:
+            await self.read_line(line)
+        widened = await apb.read(regs.err_count(regs.PART_WIDENED))
+        self.expect(widened == len(misses), f"PART_WIDENED counts {widened} after "
+                                            f"{len(misses)} host misses with an empty mask")
+        logged = await apb.read(regs.ERR_LOG_STATUS)
+        self.expect(logged & 0x1F == 0, f"PART_WIDENED left {logged & 0x1F} log entries")
+
+        await apb.write(regs.REQ_CLASS1, 2)
+        await apb.write(regs.part_mask(2), 1 << (p.ways - 1))
+        first, second = p.line_at(0, 7, 1), p.line_at(0, 7, 2)
+        data = bytes((5 * i) & 0xFF for i in range(64))
+        await self.write(first * LINE_BYTES, data, axi_id=2)
+        await self.read_line(second)
+        self.expect(any(e[0] == "write" and e[1] == first for m in bench.masters
+                        for e in m.log),
+                    f"host line {first:#x} was not evicted by a second host miss to its set "
+                    f"with a one-way class mask")
+        reads = self.reads_of(first)
+        self.expect_line(first, await self.read_line(first), int.from_bytes(data, "little"),
+                         "host line after its eviction")
+        self.expect(self.reads_of(first) == reads + 1, f"line {first:#x} was still cached")
+        await apb.write(regs.REQ_CLASS1, 0)
+        await apb.write(regs.part_mask(1), (1 << p.ways) - 1)
+        await apb.write(regs.part_mask(2), (1 << p.ways) - 1)
+        apb.stop()
+
+
+@pyuvm.test()
 class HostFixedBurst(HostTest):
     """FIXED bursts are answered SLVERR (reads with zero data), their write
     data is dropped, and each is logged as IO_FIXED_BURST of the host port."""

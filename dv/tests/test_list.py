@@ -198,6 +198,7 @@ HOST_DIRECTED = [
     "HostSameIdOrder",
     "HostPoison",
     "HostFixedBurst",
+    "HostPartitionClass",
     "HostPinnedWrite",
     "HostPinnedBucket",
 ]
