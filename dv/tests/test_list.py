@@ -222,6 +222,15 @@ LONG += [
 ] + [
     entry("mid", "HostRandom", seed=98, env={"IVTB_OPS": "10000", "IVTB_HOST_OPS": "1000"}),
     entry("default", "HostRandom", seed=99, env={"IVTB_OPS": "10000", "IVTB_HOST_OPS": "800"}),
+    entry("wide", "HostRandom", seed=111, env={"IVTB_OPS": "10000", "IVTB_HOST_OPS": "300"}),
+    entry("narrow", "HostRandom", seed=112, env={"IVTB_OPS": "10000", "IVTB_HOST_OPS": "400"}),
+    entry("waywait", "HostRandom", seed=113, env={"IVTB_OPS": "10000", "IVTB_HOST_OPS": "400"}),
+    entry("mid", "HostHotLines", seed=204, env={"IVTB_OPS": "10000", "IVTB_HOST_OPS": "400"}),
+    entry("narrow", "HostBackpressure", seed=205, env={"IVTB_OPS": "10000", "IVTB_HOST_OPS": "200"}),
+    entry("wide", "HostResetMidDma", seed=207),
+] + [
+    entry("small", "HostHotLines", seed=seed, env={"IVTB_OPS": "10000", "IVTB_HOST_OPS": "400"})
+    for seed in (201, 202, 203)
 ]
 
 HOST_ERROR_REASON = "the banks answer every host line operation ERROR, so host bursts end SLVERR"
