@@ -15,3 +15,4 @@ rtl/bank/iv_bank_err.sv
 rtl/bank/iv_bank_atomic.sv
 rtl/bank/iv_bank_hash.sv
 rtl/bank/iv_bank.sv
+rtl/bank/iv_bank_io.sv

@@ -317,6 +317,8 @@ module iv_bank
   logic           [   MSHR_W-1:0] image_we_entry;
   logic                           atomic_launch;
   logic           [    WAY_W-1:0] launch_way;
+  logic                           io_full;
+  logic                           io_launch;
 
   iv_bank_decide #(
       .BANK_INDEX(BANK_INDEX),
@@ -367,6 +369,7 @@ module iv_bank
       .finish_valid   (finish_valid),
       .finish_table   (finish_table),
       .image_room     (image_room),
+      .io_full        (io_full),
       .cmd            (cmd),
       .drain_done     (drain_done),
       .snpwr_done     (snpwr_done),
@@ -397,6 +400,7 @@ module iv_bank
       .atomic_launch  (atomic_launch),
       .launch_way     (launch_way),
       .rsp_return     (rsp_return),
+      .io_launch      (io_launch),
       .b3_new         (b3_new),
       .tagfix_req     (tagfix_req),
       .tagfix_line    (tagfix_line),
@@ -455,6 +459,7 @@ module iv_bank
       .image_valid   (image_valid),
       .image_entry   (image_entry),
       .image_req     (b3_flit.req),
+      .image_io      (b3_flit.req.src == SRC_IO),
       .image_room    (image_room),
       .image_we      (image_we),
       .image_we_entry(image_we_entry),
@@ -490,6 +495,8 @@ module iv_bank
   logic [  DCODE_W-1:0] atomic_late_code;
   logic                 rmw_done;
   logic [   MSHR_W-1:0] rmw_entry;
+  logic                 atomic_done;
+  logic [   MSHR_W-1:0] atomic_done_entry;
 
   iv_bank_atomic #(
       .BANK_INDEX(BANK_INDEX)
@@ -511,9 +518,51 @@ module iv_bank
       .late_way    (atomic_late_way),
       .late_beat   (atomic_late_beat),
       .late_code   (atomic_late_code),
-      .done_valid  (rmw_done),
-      .done_entry  (rmw_entry)
+      .done_valid  (atomic_done),
+      .done_entry  (atomic_done_entry)
   );
+
+  // ===========================================================================
+  // Host write merge
+  // ===========================================================================
+  logic                 io_late_we;
+  logic [    SET_W-1:0] io_late_set;
+  logic [    WAY_W-1:0] io_late_way;
+  logic                 io_late_beat;
+  logic [  DCODE_W-1:0] io_late_code;
+  logic                 io_done;
+  logic [   MSHR_W-1:0] io_done_entry;
+
+  iv_bank_io u_io (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .b1_valid    (b1_valid),
+      .b1_strobe   (b1_flit.req.strobe),
+      .b3_valid    (b3_valid),
+      .b3_strobe   (b3_flit.req.strobe),
+      .b3_data     (b3_flit.req.data),
+      .full_line   (io_full),
+      .launch      (io_launch),
+      .launch_set  (b3_flit.set),
+      .launch_way  (launch_way),
+      .launch_entry(cmd.entry),
+      .rmw_valid   (rmw_valid),
+      .rmw_beat    (rmw_beat),
+      .rmw_data    (rmw_data),
+      .rmw_double  (rmw_double),
+      .late_we     (io_late_we),
+      .late_set    (io_late_set),
+      .late_way    (io_late_way),
+      .late_beat   (io_late_beat),
+      .late_code   (io_late_code),
+      .done_valid  (io_done),
+      .done_entry  (io_done_entry)
+  );
+
+  // An atomic ends in its write slot and a merge in its second one, so the
+  // two never end in the same cycle.
+  assign rmw_done  = atomic_done || io_done;
+  assign rmw_entry = io_done ? io_done_entry : atomic_done_entry;
 
 
   // ===========================================================================
@@ -591,11 +640,19 @@ module iv_bank
   );
 
   // Late rewrites use slots reserved at issue, so the two never meet.
-  assign late_we   = atomic_late_we || hash_late_we;
-  assign late_set  = hash_late_we ? hash_late_set : atomic_late_set;
-  assign late_way  = hash_late_we ? hash_late_way : atomic_late_way;
-  assign late_beat = hash_late_we ? hash_late_beat : atomic_late_beat;
-  assign late_code = hash_late_we ? hash_late_code : atomic_late_code;
+  always_comb begin
+    late_we   = atomic_late_we || hash_late_we || io_late_we;
+    late_set  = hash_late_we ? hash_late_set : atomic_late_set;
+    late_way  = hash_late_we ? hash_late_way : atomic_late_way;
+    late_beat = hash_late_we ? hash_late_beat : atomic_late_beat;
+    late_code = hash_late_we ? hash_late_code : atomic_late_code;
+    if (io_late_we) begin
+      late_set  = io_late_set;
+      late_way  = io_late_way;
+      late_beat = io_late_beat;
+      late_code = io_late_code;
+    end
+  end
 
   // ===========================================================================
   // Responses and commits

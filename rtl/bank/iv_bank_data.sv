@@ -43,6 +43,8 @@ module iv_bank_data
     /* verilator lint_off UNUSEDSIGNAL */
     input  iv_req_beat_t      image_req,
     /* verilator lint_on UNUSEDSIGNAL */
+    // a whole host line, whose beats are the request data of two flits
+    input  logic              image_io,
     output logic              image_room,
     output logic              image_we,
     output logic [MSHR_W-1:0] image_we_entry,
@@ -132,9 +134,16 @@ module iv_bank_data
     end
   end
 
+  logic image_io_q;
+
   always_ff @(posedge clk) begin
-    if (!rst_n) image_second_q <= 1'b0;
-    else image_second_q <= image_valid;
+    if (!rst_n) begin
+      image_second_q <= 1'b0;
+      image_io_q     <= 1'b0;
+    end else begin
+      image_second_q <= image_valid;
+      image_io_q     <= image_valid && image_io;
+    end
   end
 
   always_ff @(posedge clk) begin
@@ -145,8 +154,9 @@ module iv_bank_data
   end
 
   assign image_push = image_valid || image_second_q;
-  assign image_push_data = image_second_q ? {image_entry_q, 1'b1, image_high_q} :
-      {image_entry, 1'b0, image[0+:BEAT_W]};
+  assign image_push_data = image_second_q ?
+      {image_entry_q, 1'b1, (image_io_q ? image_req.data : image_high_q)} :
+      {image_entry, 1'b0, (image_io ? image_req.data : image[0+:BEAT_W])};
   assign image_room = (32'(image_count) + 32'(image_second_q)) <= IMAGE_DEPTH - 2;
 
   iv_fifo #(

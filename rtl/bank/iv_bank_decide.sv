@@ -63,6 +63,8 @@ module iv_bank_decide
     input logic                           finish_valid,
     input logic           [  TABLE_W-1:0] finish_table,
     input logic                           image_room,
+    // a host write whose strobes cover the whole line
+    input logic                           io_full,
 
     // transaction table commands
     output b3_cmd_t              cmd,
@@ -108,6 +110,8 @@ module iv_bank_decide
     output logic             atomic_launch,
     output logic [WAY_W-1:0] launch_way,
     output logic [       1:0] rsp_return,
+    // strobe merge of a partial host write
+    output logic              io_launch,
     output logic              b3_new,
 
     // tag repair
@@ -174,6 +178,8 @@ module iv_bank_decide
   logic         line_op;
   logic         is_read;
   logic         is_release;
+  logic         from_host;
+  logic         is_io_write;
 
   assign req = b3_flit.req;
   assign is_req = b3_valid && (b3_flit.op == BOP_REQ);
@@ -189,7 +195,10 @@ module iv_bank_decide
   assign own_walk = b3_flit.walk.hashing;
   assign alloc_step = own_walk && (b3_flit.walk.step == STEP_ALLOC);
   assign line_op = !is_probe && !is_atomic && !is_update;
-  assign supported = from_engine && (is_read || is_release || is_probe || is_atomic || is_update);
+  assign from_host = (req.src == SRC_IO);
+  assign is_io_write = from_host && (req.opcode == OP_IO_WRITE);
+  assign supported = (from_engine && (is_read || is_release || is_probe || is_atomic || is_update)) ||
+      (from_host && (req.opcode == OP_IO_READ || req.opcode == OP_IO_WRITE));
 
   // ===========================================================================
   // Locks and parked requests
@@ -335,7 +344,8 @@ module iv_bank_decide
     ACT_PASS,      // bucket pass into the hash engine
     ACT_ATOMIC,    // take or convert an entry and run the atomic
     ACT_UPDATE,    // bucket pass of an update under its HASH entry
-    ACT_ALLOC      // install a new overflow bucket, then link it
+    ACT_ALLOC,     // install a new overflow bucket, then link it
+    ACT_MERGE      // take or convert an entry and merge a partial host write
   } action_e;
 
   action_e                 action;
@@ -363,6 +373,9 @@ module iv_bank_decide
   logic                    held;
   logic                    bucket_alloc;
   logic                    alloc_miss;
+  logic                    io_alloc;
+  logic                    io_merge;
+  logic                    io_merge_wait;
 
   assign lead_clear = is_lead && supported && !park_match && !locked && !held;
   assign recall = lead_clear && b3_hit && hit_double;
@@ -424,13 +437,20 @@ module iv_bank_decide
   assign update_alloc = clean_hit && is_update && !own_walk && hit_entry && hash_room && !held;
   assign update_go = update_alloc || (clean_hit && is_update && own_walk && !alloc_step);
   assign bucket_alloc = (action == ACT_ALLOC);
+  // A host write that covers the line is allocated without a fetch. A partial
+  // one is merged under its own entry, which it waits for if none is free.
+  assign io_alloc      = is_io_write && io_full;
+  assign io_merge      = clean_hit && is_io_write && !io_full;
+  assign io_merge_wait = io_merge && !hit_entry;
+  assign io_launch     = (action == ACT_MERGE);
   assign alloc_miss = bucket_alloc && !b3_hit;
   assign responds   = is_lead && !is_prefetch && (!supported ||
-      (lead_clear && (b3_hit ? (!hit_double && dir_out.respond && line_op) : is_release)));
+      (lead_clear && (b3_hit ? (!hit_double && dir_out.respond && line_op && !io_merge_wait) :
+      is_release)));
   // An atomic leaves its line dirty with no copy in any L1.
   assign hit_write  = lead_clear && b3_hit && (hit_double ? hit_entry :
       (dir_out.respond ? ((is_atomic || is_update) ? (atomic_go || update_go) :
-      (dir_out.state_write || applied)) :
+      ((dir_out.state_write || applied) && !io_merge_wait)) :
       (hit_entry && applied)));
 
   always_comb begin
@@ -476,6 +496,9 @@ module iv_bank_decide
           // and upserts, so a counted one never waits behind a younger held one.
           action  = update_go ? ACT_UPDATE : ACT_PARK;
           park_to = '{kind: LIST_RES, index: '0};
+        end else if (dir_out.respond && io_merge) begin
+          action  = hit_entry ? ACT_MERGE : ACT_PARK;
+          park_to = '{kind: LIST_RES, index: '0};
         end else if (dir_out.respond) begin
           action        = ACT_RESPOND;
           respond_data  = dir_out.with_data;
@@ -498,12 +521,12 @@ module iv_bank_decide
         '{kind: LIST_WAY, index: way_owner}
         :
         '{kind: LIST_RES, index: '0};
-      end else if ((victim_wb && !wb_free_valid) || (alloc_step && !image_room)) begin
+      end else if ((victim_wb && !wb_free_valid) || ((alloc_step || io_alloc) && !image_room)) begin
         action  = ACT_PARK;
         park_to = '{kind: LIST_RES, index: '0};
       end else begin
-        // a new overflow bucket is allocated without a fetch
-        action = alloc_step ? ACT_ALLOC : ACT_FILL;
+        // a new overflow bucket or a whole host line is allocated without a fetch
+        action = (alloc_step || io_alloc) ? ACT_ALLOC : ACT_FILL;
       end
     end
   end
@@ -557,13 +580,14 @@ module iv_bank_decide
     cmd.release_list = is_req && b3_flit.replay && b3_flit.last_flit;
 
     cmd.alloc = (action == ACT_COHERENT) || (action == ACT_FILL) || (action == ACT_ATOMIC) ||
-        update_go || bucket_alloc;
+        update_go || bucket_alloc || (action == ACT_MERGE);
     cmd.own = own_walk;
     cmd.entry = alloc_entry;
     if (action == ACT_FILL) cmd.kind = KIND_FILL;
     else if (action == ACT_ATOMIC) cmd.kind = KIND_ATOMIC;
     else if (update_go) cmd.kind = KIND_HASH;
     else if (bucket_alloc) cmd.kind = KIND_ALLOC;
+    else if (action == ACT_MERGE) cmd.kind = KIND_IO;
     else cmd.kind = KIND_COHERENT;
     cmd.line = b3_flit.line;
     cmd.set = b3_flit.set;
@@ -581,7 +605,7 @@ module iv_bank_decide
     cmd.wb_dirty = victim_dirty;
     cmd.consume_done = applied && (action == ACT_RESPOND || action == ACT_COHERENT ||
         action == ACT_PASS || action == ACT_ATOMIC || action == ACT_UPDATE ||
-        action == ACT_ALLOC);
+        action == ACT_ALLOC || action == ACT_MERGE);
     cmd.pass_lock = update_go;
     cmd.pass_entry = update_alloc ? alloc_entry : b3_flit.walk.entry;
     cmd.pass_way = b3_hit_way;
@@ -685,7 +709,7 @@ module iv_bank_decide
     if (arrival && !held) park_walk.counted = 1'b1;
     if (held) park_walk.waited = 1'b1;
     park_line = b3_flit.line;
-    if (bucket_alloc) begin
+    if (bucket_alloc && own_walk) begin
       park_req.line  = b3_flit.walk.other;
       park_walk.step = STEP_LINK;
       park_walk.other = b3_flit.line;
@@ -738,6 +762,10 @@ module iv_bank_decide
       data_op.single = atomic_go;
       data_op.beat   = req.offset[LINE_OFF_W-1];
       data_op.word   = req.offset[LINE_OFF_W-2:3];
+    end else if (action == ACT_MERGE) begin
+      data_op.valid = 1'b1;
+      data_op.way   = b3_hit_way;
+      data_op.dest  = DEST_RMW;
     end else if (responds && respond_write) begin
       data_op.valid = 1'b1;
       data_op.write = 1'b1;

@@ -159,6 +159,15 @@ module iv_bank_issue
         ((commit_q & commit_mask(cls)) == '0);
   endfunction
 
+  // Every host write holds the late write slots of a partial merge, because
+  // whether it merges is known only at decide.
+  function automatic slots_t io_mask(logic [SRC_W-1:0] src, iv_opcode_e opcode);
+    if (src == SRC_IO && opcode == OP_IO_WRITE) begin
+      return slot(IO_WRITE_OFFSET) | slot(IO_WRITE_OFFSET + 1);
+    end
+    return '0;
+  endfunction
+
   req_class_e new_class;
   req_class_e replay_class;
   req_class_e recirc_class;
@@ -175,9 +184,11 @@ module iv_bank_issue
   assign new_class    = req_class(in_head.src < SRC_W'(NUM_PORTS), in_head.opcode);
   assign replay_class = req_class(rp_flit.req.src < SRC_W'(NUM_PORTS), rp_flit.req.opcode);
   assign recirc_class = req_class(rc_flit.req.src < SRC_W'(NUM_PORTS), rc_flit.req.opcode);
-  assign new_free     = request_free(new_class, data_busy_q, rsp_busy_q, commit_busy_q);
+  assign new_free     = request_free(new_class, data_busy_q, rsp_busy_q, commit_busy_q) &&
+      ((data_busy_q & io_mask(in_head.src, in_head.opcode)) == '0);
   assign replay_free  = rp_flit.follower ||
-      request_free(replay_class, data_busy_q, rsp_busy_q, commit_busy_q);
+      (request_free(replay_class, data_busy_q, rsp_busy_q, commit_busy_q) &&
+      ((data_busy_q & io_mask(rp_flit.req.src, rp_flit.req.opcode)) == '0));
   assign recirc_free  = request_free(recirc_class, data_busy_q, rsp_busy_q, commit_busy_q);
   assign prefetch_free = request_free(CLS_LINE, data_busy_q, rsp_busy_q, commit_busy_q);
 
@@ -198,7 +209,7 @@ module iv_bank_issue
     commit_claim = '0;
     if (issue && uses_data) begin
       if (flit.op == BOP_REQ) begin
-        data_claim   = data_mask(flit_class);
+        data_claim   = data_mask(flit_class) | io_mask(flit.req.src, flit.req.opcode);
         rsp_claim    = rsp_mask(flit_class);
         commit_claim = commit_mask(flit_class);
       end else begin

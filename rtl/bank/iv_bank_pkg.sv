@@ -28,6 +28,8 @@ package iv_bank_pkg;
   localparam int ATOMIC_WRITE_OFFSET = 8;
   localparam int HASH_DEC_OFFSET = 9;
   localparam int HASH_WRITE_OFFSET = 10;
+  // a partial host write reads its line at 4 and 5 and writes it back at 8 and 9
+  localparam int IO_WRITE_OFFSET = 8;
   localparam int HORIZON = HASH_WRITE_OFFSET + 2;
 
   // bucket passes in flight beyond decide, and recirculation buffer depth
