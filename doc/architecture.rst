@@ -21,10 +21,9 @@ host port.
 
 The first release builds the main path: engine ports, crossbars, banks with their
 transaction tables and directory, the memory masters with the prefetcher, and in every bank the
-hash engine and the atomics, and the register unit. The pin table and the host port are built
-as units: the pin table is not yet instantiated in the banks, and the host port is wired in but
-the banks answer its line operations ERROR. Scrubbing and sweeps are described here as designed
-and are not yet built.
+hash engine and the atomics, the host port with its line operations in every bank, and the
+register unit. The pin table is built as a unit and is not yet instantiated in the banks.
+Scrubbing and sweeps are described here as designed and are not yet built.
 
 2 Units
 =======
@@ -812,6 +811,63 @@ buffer for lines in scope and finish only after those write responses and fills 
 
 Error events from ports, banks, the memory unit and the host port reach the register unit through
 a registered collector. ``irq`` is the OR of the enabled interrupt status bits.
+
+10.1 Host Line Operations in the Bank
+-------------------------------------
+
+A host line operation enters the bank like an engine request, from requester ``NUM_PORTS``,
+and meets the same lock check, parked requests, wait lists and transaction entries. A host
+read is one flit and a host write two, each beat with its data and a 32-bit strobe (beat 0
+holds bytes 0 to 31). The directory decision treats the host port as a requester that is never
+a sharer, so no host operation adds a sharer bit, and responses to the host are never counted
+as commits to an engine port. Every answer to the host carries grant I.
+
+The outcomes at decide are listed below. "Copies" are L1 sharers of the line, an exclusive
+owner included.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Case
+     - Action
+   * - Read, hit, no exclusive owner
+     - two data beats with the poison bit of every word, as for an engine read
+   * - Read, hit, exclusive owner
+     - COHERENT entry, Downgrade to the owner, M data written into the line, then replayed
+   * - Read, miss
+     - FILL entry with a victim chosen in the host port's class, then replayed
+   * - Write, hit, copies
+     - COHERENT entry, Invalidate to every holder, M data written into the line, then replayed
+   * - Write covering the line, hit, no copies
+     - both beats written at issue plus 4 and 5 as for a WriteBack, the line dirty, one
+       acknowledge beat
+   * - Write covering the line, miss
+     - ALLOC entry with a victim and no memory read, the two beats written into the entry's
+       fill buffer, the line installed dirty by the drain, then replayed as a hit
+   * - Partial write, hit, no copies
+     - IO entry, strobe merge, one acknowledge beat at commit
+   * - Partial write, miss
+     - FILL entry, then replayed as a hit
+
+The full-line test needs both strobes at decide. The second flit of a write always issues in
+the cycle after the first, so ``iv_bank_io`` keeps the strobe of the flit in B2 and the first
+flit at B3 sees both.
+
+A partial write takes an IO entry at decide, or converts the FILL or COHERENT entry it replays
+from, which locks the line and its way until the merge is written. The acknowledge leaves at
+commit like any line response, because every later request to the line waits on the lock. The
+line is read at issue plus 4 and 5 into the merge unit, which registers each old beat, selects
+each byte by its strobe in the next cycle, encodes the SECDED check bytes in the one after and
+writes the beats back at issue plus 8 and 9 through the late write port that atomics and
+bucket rewrites also use. A 64-bit word whose eight strobe bits are all set is written with
+fresh check bits and loses its poison. A poisoned word written in part keeps the poison
+pattern. The entry ends with the second write. Because the merge is chosen only at decide,
+every host write reserves the read slots at 4 and 5, the write slots at 8 and 9 and the
+response slots of a line request. A full-line write leaves the late slots unused.
+
+The line state written by a host write keeps the pinned bit and pin index, sets dirty and
+leaves no sharer, whatever path the write took.
 
 11 Boundary Rules
 =================

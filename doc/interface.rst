@@ -45,10 +45,8 @@ release builds it.
      - built
      - as specified
    * - Host DMA port
-     - port built, banks do not serve host line operations
-     - the host slave accepts bursts and splits them into line operations as in section 12,
-       but the banks answer every host line operation ERROR: every write response and every
-       read beat is SLVERR with read data zero, and memory and the cache are unchanged
+     - built
+     - as specified
    * - Registers, error log and interrupt
      - built
      - as specified, except that the maintenance control, range and error-injection
@@ -1716,7 +1714,8 @@ no interleaving of read data.
 A FIXED burst is answered SLVERR on its write response or on every read beat, with read data
 zero. Its write data is taken and discarded, and it is logged as ``IO_FIXED_BURST`` (unit 16).
 A read beat whose bytes include a poisoned 64-bit word is answered SLVERR. A write that covers
-a whole poisoned word clears that word's poison.
+a whole poisoned word clears that word's poison. A poisoned word that a write covers in part
+stays poisoned, and the write response is still OKAY.
 
 13 RAS and Maintenance
 ======================
