@@ -388,6 +388,24 @@ module tb_iv_bank
     req_queue.push_back(beat);
   endtask
 
+  // Random host operations beside engine traffic: reads, whole-line writes
+  // and partial writes of any line, at most four outstanding.
+  localparam int HOST_MAX_OUT = 4;
+  int host_pct;
+
+  task automatic host_step();
+    int         lidx;
+    int         roll;
+    line_data_t data;
+    if (io_outstanding >= HOST_MAX_OUT || ($urandom % 100) >= host_pct) return;
+    lidx = $urandom % NUM_LINES;
+    roll = $urandom % 100;
+    data = random_line();
+    if (roll < 45) io_send(lidx, OP_IO_READ, '0, '0);
+    else if (roll < 65) io_send(lidx, OP_IO_WRITE, data, '1);
+    else io_send(lidx, OP_IO_WRITE, data, {$urandom, $urandom});
+  endtask
+
   task automatic finish_host(iv_rsp_beat_t first, iv_rsp_beat_t last, int beats);
     int         id;
     int         lidx;
@@ -672,6 +690,7 @@ module tb_iv_bank
       // engines
       if (stim_on && now < cycles_stim) begin
         for (int p = 0; p < NUM_PORTS; p++) engine_step(p);
+        host_step();
       end
       for (int l = 0; l < NUM_LINES; l++) check_exclusive(l, "cycle");
     end
@@ -869,9 +888,21 @@ module tb_iv_bank
   int cov_atomic_write;
   int cov_new_bucket;
   int cov_table_full;
+  int cov_host_merge;
+  int cov_host_alloc;
+  int cov_host_snoop;
+  int cov_host_fill;
+  int cov_host_merge_wait;
 
   always @(posedge clk) begin
     if (rst_n) begin
+      if (dut.u_io.launch) cov_host_merge++;
+      if (dut.u_decide.cmd.valid && dut.u_decide.cmd.alloc && dut.b3_flit.req.src == SRC_IO) begin
+        if (dut.u_decide.cmd.kind == iv_bank_pkg::KIND_ALLOC) cov_host_alloc++;
+        else if (dut.u_decide.cmd.kind == iv_bank_pkg::KIND_COHERENT) cov_host_snoop++;
+        else if (dut.u_decide.cmd.kind == iv_bank_pkg::KIND_FILL) cov_host_fill++;
+      end
+      if (dut.u_decide.io_merge_wait && dut.u_decide.is_lead) cov_host_merge_wait++;
       if (dut.dir_if.job_valid && dut.dir_if.job_ready) begin
         if (dut.dir_if.job.kind == SNP_DOWNGRADE) cov_downgrade++;
         else cov_invalidate++;
@@ -1802,6 +1833,7 @@ module tb_iv_bank
     if (!$value$plusargs("RSP_READY=%d", rsp_ready_pct)) rsp_ready_pct = 80;
     if (!$value$plusargs("HOT_SETS=%d", hot_sets)) hot_sets = 4;
     if (!$value$plusargs("PF=%d", prefetch_pct)) prefetch_pct = 0;
+    if (!$value$plusargs("HOST=%d", host_pct)) host_pct = 5;
     error_count        = 0;
     count_error_rsp    = 0;
     max_latency        = 0;
@@ -1821,6 +1853,11 @@ module tb_iv_bank
     cov_atomic_write = 0;
     cov_new_bucket = 0;
     cov_table_full = 0;
+    cov_host_merge = 0;
+    cov_host_alloc = 0;
+    cov_host_snoop = 0;
+    cov_host_fill = 0;
+    cov_host_merge_wait = 0;
     count_uncorr = 0;
     hash_errors_expected = 1'b0;
     probe_corrupt_expected = 0;
@@ -1922,6 +1959,11 @@ module tb_iv_bank
     $display("tb_iv_bank: drains %0d, parked on lock %0d, on way %0d, on resources %0d", cov_drain,
              cov_park_lock, cov_park_way, cov_park_res);
     $display("tb_iv_bank: host reads %0d, host writes %0d", count_host_reads, count_host_writes);
+    $display("tb_iv_bank: host merges %0d (%0d waited for an entry), allocations %0d, snoops %0d,",
+             cov_host_merge, cov_host_merge_wait, cov_host_alloc, cov_host_snoop);
+    $display("tb_iv_bank: host fills %0d", cov_host_fill);
+    check(cov_host_merge != 0 && cov_host_alloc != 0 && cov_host_snoop != 0 && cov_host_fill != 0,
+          "a host path was never taken");
     check(io_outstanding == 0, $sformatf("%0d host requests unanswered", io_outstanding));
     if (prefetch_pct > 0) begin
       $display("tb_iv_bank: prefetches offered %0d, taken %0d, read %0d, promoted %0d",
