@@ -1711,13 +1711,21 @@ module tb_iv_bank
   localparam int HOST_POISONED = 18;
   localparam int HOST_FULL_MISS = 3;
   localparam int HOST_PART_MISS = 7;
+  localparam int HOST_HALF_MISS = 11;
   localparam logic [LINE_BYTES-1:0] ALL_BYTES = '1;
 
   function automatic logic [LINE_BYTES-1:0] random_strobe();
     return {$urandom, $urandom};
   endfunction
 
-  task automatic host_write_check_reads(int lidx, logic [LINE_BYTES-1:0] strobe, int reads);
+  function automatic logic [127:0] head_key();
+    for (int i = 0; i < BKT_SLOTS8; i++) begin
+      if (ref_data[HEAD][8*BKT_OCC_OFF+i]) return 128'(ref_data[HEAD][8*(BKT_SLOT_OFF+16*i)+:64]);
+    end
+    return 128'h12;
+  endfunction
+
+  task automatic host_write_read_back(int lidx, logic [LINE_BYTES-1:0] strobe, int reads);
     int reads_before;
     reads_before = count_reads;
     io_send(lidx, OP_IO_WRITE, random_line(), strobe);
@@ -1725,6 +1733,8 @@ module tb_iv_bank
     check(count_reads == reads_before + reads, $sformatf(
           "host write of line %0d made %0d memory reads, expected %0d", lidx, count_reads - reads_before,
           reads));
+    io_send(lidx, OP_IO_READ, '0, '0);
+    wait_all();
   endtask
 
   task automatic host_tests();
@@ -1747,26 +1757,26 @@ module tb_iv_bank
     wait_all();
 
     // full-line writes: a hit, a line shared by every port, a miss
-    host_write_check_reads(HOST_READ, ALL_BYTES, 0);
+    host_write_read_back(HOST_READ, ALL_BYTES, 0);
     io_send(HOST_READ, OP_IO_READ, '0, '0);
     wait_all();
     for (int p = 0; p < NUM_PORTS; p++) begin
       send(p, HOST_SHARED, OP_READ_SHARED);
       wait_all();
     end
-    host_write_check_reads(HOST_SHARED, ALL_BYTES, 0);
+    host_write_read_back(HOST_SHARED, ALL_BYTES, 0);
     send(0, HOST_SHARED, OP_READ_SHARED);
     wait_all();
-    host_write_check_reads(HOST_FULL_MISS, ALL_BYTES, 0);
+    host_write_read_back(HOST_FULL_MISS, ALL_BYTES, 0);
     io_send(HOST_FULL_MISS, OP_IO_READ, '0, '0);
     wait_all();
 
     // partial writes: a hit, a miss, a line held modified, and two in a row
     // with a read behind them
-    host_write_check_reads(HOST_READ, random_strobe(), 0);
+    host_write_read_back(HOST_READ, random_strobe(), 0);
     io_send(HOST_READ, OP_IO_READ, '0, '0);
     wait_all();
-    host_write_check_reads(HOST_PART_MISS, random_strobe(), 1);
+    host_write_read_back(HOST_PART_MISS, random_strobe(), 1);
     io_send(HOST_PART_MISS, OP_IO_READ, '0, '0);
     wait_all();
     send(2, HOST_MERGE_M, OP_READ_UNIQUE);
@@ -1774,13 +1784,42 @@ module tb_iv_bank
     l1_state[2][HOST_MERGE_M] = MESI_M;
     l1_data[2][HOST_MERGE_M]  = random_line();
     ref_data[HOST_MERGE_M]    = l1_data[2][HOST_MERGE_M];
-    host_write_check_reads(HOST_MERGE_M, random_strobe(), 0);
+    host_write_read_back(HOST_MERGE_M, random_strobe(), 0);
     send(3, HOST_MERGE_M, OP_READ_SHARED);
     wait_all();
     io_send(HOST_READ, OP_IO_WRITE, random_line(), random_strobe());
     io_send(HOST_READ, OP_IO_WRITE, random_line(), random_strobe());
     io_send(HOST_READ, OP_IO_READ, '0, '0);
     send(1, HOST_READ, OP_READ_SHARED);
+    wait_all();
+
+    // one beat whole and the other not is a partial write, on a miss and a hit
+    host_write_read_back(HOST_HALF_MISS, {32'h0, 32'hFFFF_FFFF}, 1);
+    host_write_read_back(HOST_HALF_MISS, {32'hFFFF_FFFF, 32'h00FF_FF00}, 0);
+    host_write_read_back(HOST_HALF_MISS, {32'hFF00_00FF, 32'hFFFF_FFFF}, 0);
+    io_send(HOST_HALF_MISS, OP_IO_READ, '0, '0);
+    wait_all();
+
+    // Merges that start at once, each followed by engine read hits that
+    // would use the array in the merge's write slots if it had not kept them.
+    for (int r = 0; r < 4; r++) begin
+      io_send(HOST_PART_MISS, OP_IO_WRITE, random_line(), random_strobe());
+      for (int p = 0; p < NUM_PORTS; p++) send(p, HOST_OWNED, OP_READ_SHARED);
+    end
+    io_send(HOST_PART_MISS, OP_IO_READ, '0, '0);
+    wait_all();
+
+    // A host write that issues two cycles after a bucket update would write
+    // its merge in the update's rewrite slots if it had not checked them. The
+    // update adds to a key of the resident head bucket, so it rewrites it.
+    hash_update(0, OP_UPSERT_ADD, HEAD, head_key(), 0, 4, 64'h1);
+    wait_all();
+    for (int r = 0; r < 3; r++) begin
+      hash_update(r % NUM_PORTS, OP_UPSERT_ADD, HEAD, head_key(), 0, 4, 64'h1);
+      io_send(HOST_PART_MISS, OP_IO_WRITE, random_line(), random_strobe());
+      wait_all();
+    end
+    io_send(HOST_PART_MISS, OP_IO_READ, '0, '0);
     wait_all();
 
     // A poisoned line: word 1 written whole loses its poison, word 5 written
@@ -1793,12 +1832,12 @@ module tb_iv_bank
     strobe = '0;
     strobe[15:8] = 8'hFF;
     strobe[43:40] = 4'hF;
-    host_write_check_reads(HOST_POISONED, strobe, 0);
+    host_write_read_back(HOST_POISONED, strobe, 0);
     check(host_poison[HOST_POISONED] == 8'hFD, "poison reference not narrowed");
     io_send(HOST_POISONED, OP_IO_READ, '0, '0);
     send(0, HOST_POISONED, OP_READ_SHARED);
     wait_all();
-    host_write_check_reads(HOST_POISONED, ALL_BYTES, 0);
+    host_write_read_back(HOST_POISONED, ALL_BYTES, 0);
     check(!ref_poison[HOST_POISONED], "full-line host write left the reference poisoned");
     io_send(HOST_POISONED, OP_IO_READ, '0, '0);
     send(1, HOST_POISONED, OP_READ_SHARED);
