@@ -326,7 +326,8 @@ The unit benches are listed below. They are SystemVerilog, self-checking and run
    * - ``tb_iv_xbar``, ``tb_iv_xbar_full``
      - request, response and snoop crossbars, small and default sizes
    * - ``tb_iv_bank`` (base, layout, poison, random, ways)
-     - one bank with L1 and memory models
+     - one bank with L1, host port and memory models, host reads and full and partial host
+       writes directed and random beside engine traffic
    * - ``tb_dir``
      - directory decisions and snoop engine against a reference coherence table
    * - ``tb_mem``
