@@ -271,6 +271,81 @@
     wait_all();
   endtask
 
+  // ===========================================================================
+  // Pinned line
+  // ===========================================================================
+  // The pin table is not attached, so the pinned bit and pin index are set in
+  // the state array directly, with their check bits.
+  localparam int HOST_PINNED = 15;
+
+  logic [    STATE_W-1:0] pin_state_in;
+  logic [STATE_ECC_W-1:0] pin_state_check;
+  logic [      WAY_W-1:0] host_way       [NUM_LINES];
+
+  iv_secded_enc #(
+      .DATA_W(STATE_W)
+  ) u_pin_enc (
+      .data (pin_state_in),
+      .check(pin_state_check)
+  );
+
+  // the way of each line a host operation last hit
+  always @(posedge clk) begin
+    if (rst_n && dut.u_decide.is_lead && dut.u_decide.from_host && dut.b3_hit &&
+        line_index(dut.b3_flit.line) >= 0) begin
+      host_way[line_index(dut.b3_flit.line)] = dut.b3_hit_way;
+    end
+  end
+
+  function automatic iv_line_state_t stored_state(int lidx);
+    return iv_line_state_t'(
+        dut.u_arrays.u_state_ram.g_array.mem[lidx % hot_sets][host_way[lidx]*STATE_CODE_W+:STATE_W]);
+  endfunction
+
+  task automatic store_state(int lidx, iv_line_state_t state);
+    pin_state_in = state;
+    #1;
+    dut.u_arrays.u_state_ram.g_array.mem[lidx % hot_sets][host_way[lidx]*STATE_CODE_W+:STATE_CODE_W]
+        = {pin_state_check, pin_state_in};
+  endtask
+
+  task automatic check_pinned(int lidx, string where);
+    iv_line_state_t state;
+    state = stored_state(lidx);
+    check(state.pinned && state.pin_index == 8'hA5, $sformatf(
+          "%s: pinned %0d, pin index %h", where, state.pinned, state.pin_index));
+    check(state.dirty && state.sharers == '0 && !state.exclusive, $sformatf(
+          "%s: dirty %0d, sharers %h", where, state.dirty, state.sharers));
+  endtask
+
+  task automatic host_pinned_tests();
+    iv_line_state_t state;
+    io_send(HOST_PINNED, OP_IO_READ, '0, '0);
+    wait_all();
+    send(0, HOST_PINNED, OP_READ_SHARED);
+    send(1, HOST_PINNED, OP_READ_SHARED);
+    wait_all();
+    state           = stored_state(HOST_PINNED);
+    state.pinned    = 1'b1;
+    state.pin_index = 8'hA5;
+    store_state(HOST_PINNED, state);
+
+    // a whole-line write and a partial one, each over L1 copies
+    host_write_read_back(HOST_PINNED, ALL_BYTES, 0);
+    check_pinned(HOST_PINNED, "pinned line after a full host write");
+    send(2, HOST_PINNED, OP_READ_SHARED);
+    wait_all();
+    check(l1_state[2][HOST_PINNED] == MESI_S, "pinned line granted E");
+    host_write_read_back(HOST_PINNED, random_strobe(), 0);
+    check_pinned(HOST_PINNED, "pinned line after a partial host write");
+
+    // unpinned again, so later traffic may evict it
+    state           = stored_state(HOST_PINNED);
+    state.pinned    = 1'b0;
+    state.pin_index = '0;
+    store_state(HOST_PINNED, state);
+  endtask
+
   task automatic host_tests();
     logic [LINE_BYTES-1:0] strobe;
 
@@ -376,6 +451,7 @@
     io_send(HOST_POISONED, OP_IO_READ, '0, '0);
     send(1, HOST_POISONED, OP_READ_SHARED);
     wait_all();
+    host_pinned_tests();
     $display("tb_iv_bank: host operations done, %0d reads, %0d writes", count_host_reads,
              count_host_writes);
   endtask
