@@ -844,7 +844,8 @@ owner included.
        acknowledge beat
    * - Write covering the line, miss
      - ALLOC entry with a victim and no memory read, the two beats written into the entry's
-       fill buffer, the line installed dirty by the drain, then replayed as a hit
+       fill buffer, the line installed dirty by the drain, then replayed as a hit, which
+       writes the line again and answers
    * - Partial write, hit, no copies
      - IO entry, strobe merge, one acknowledge beat at commit
    * - Partial write, miss
