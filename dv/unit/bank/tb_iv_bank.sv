@@ -345,6 +345,10 @@ module tb_iv_bank
     int         lidx;
     iv_opcode_e op;
     line_data_t data;
+    if (last.dst == SRC_IO) begin
+      finish_host(first, last, beats);
+      return;
+    end
     port = int'(last.dst);
     id   = int'(last.id);
     check(port < NUM_PORTS && id_used[port][id], $sformatf(
@@ -409,7 +413,9 @@ module tb_iv_bank
               op == OP_READ_SHARED ? (last.state == MESI_S || last.state == MESI_E) :
                 last.state == MESI_E,
               $sformatf("read of line %0d granted %0d", lidx, last.state));
-          if (ref_poison[lidx]) begin
+          if (host_mixed(lidx)) begin
+            check_mixed_read(port, lidx, first, last);
+          end else if (ref_poison[lidx]) begin
             check(first.poison != '0 && last.poison != '0, "poisoned line read clean");
           end else begin
             check(first.poison == '0 && last.poison == '0, "clean line read poisoned");
@@ -537,6 +543,7 @@ module tb_iv_bank
       // engines
       if (stim_on && now < cycles_stim) begin
         for (int p = 0; p < NUM_PORTS; p++) engine_step(p);
+        host_step();
       end
       for (int l = 0; l < NUM_LINES; l++) check_exclusive(l, "cycle");
     end
@@ -623,6 +630,7 @@ module tb_iv_bank
           // the cache holds no copy while it fetches, so memory is current
           ref_poison[lidx] = bad || backing_poison[lidx] || fill_poison[lidx];
           ref_data[lidx]   = backing[lidx];
+          host_fill(lidx);
         end
       end
 
@@ -684,7 +692,7 @@ module tb_iv_bank
   bit state_corr_expected;
 
   function automatic bit poison_known(int lidx);
-    return ref_poison[lidx] || backing_poison[lidx] || fill_poison[lidx];
+    return ref_poison[lidx] || backing_poison[lidx] || fill_poison[lidx] || host_poison_known(lidx);
   endfunction
 
   always @(posedge clk) begin
@@ -816,6 +824,7 @@ module tb_iv_bank
       outstanding[p] = 0;
       for (int i = 0; i < NUM_IDS; i++) id_used[p][i] = 1'b0;
     end
+    host_reset();
     for (int i = 0; i < NUM_LINES; i++) begin
       ref_data[i]   = backing[i];
       ref_poison[i] = backing_poison[i];
@@ -1225,7 +1234,7 @@ module tb_iv_bank
     bit idle;
     for (int t = 0; t < 4000; t++) begin
       @(posedge clk);
-      idle = (req_queue.size() == 0) && (answer_queue.size() == 0);
+      idle = (req_queue.size() == 0) && (answer_queue.size() == 0) && host_idle();
       for (int p = 0; p < NUM_PORTS; p++) idle = idle && (outstanding[p] == 0);
       if (idle) return;
     end
@@ -1528,6 +1537,8 @@ module tb_iv_bank
     $display("tb_iv_bank: atomics done, %0d beats written", cov_atomic_write);
   endtask
 
+  `include "tb_iv_bank_host.svh"
+
   // ===========================================================================
   // Test sequence
   // ===========================================================================
@@ -1603,6 +1614,7 @@ module tb_iv_bank
       count_done[p]  = 0;
       for (int i = 0; i < NUM_IDS; i++) id_used[p][i] = 1'b0;
     end
+    host_init();
 
     rst_n = 1'b0;
     repeat (5) @(posedge clk);
@@ -1625,6 +1637,7 @@ module tb_iv_bank
     hash_tests();
     update_tests();
     atomic_tests();
+    host_tests();
     directed = 1'b0;
 
     // random traffic with a reset halfway, then drain
@@ -1648,7 +1661,7 @@ module tb_iv_bank
     while (now < cycles_stim) @(posedge clk);
     for (int t = 0; t < TIMEOUT; t++) begin
       @(posedge clk);
-      idle = (req_queue.size() == 0) && (answer_queue.size() == 0);
+      idle = (req_queue.size() == 0) && (answer_queue.size() == 0) && host_idle();
       for (int p = 0; p < NUM_PORTS; p++) idle = idle && (outstanding[p] == 0);
       if (idle) break;
     end
@@ -1666,6 +1679,7 @@ module tb_iv_bank
              cov_downgrade, cov_invalidate, cov_m_data, cov_snoop_write);
     $display("tb_iv_bank: drains %0d, parked on lock %0d, on way %0d, on resources %0d", cov_drain,
              cov_park_lock, cov_park_way, cov_park_res);
+    host_report();
     if (prefetch_pct > 0) begin
       $display("tb_iv_bank: prefetches offered %0d, taken %0d, read %0d, promoted %0d",
                count_pf_offered, count_pf_taken, count_pf_reads, count_promotes);
