@@ -233,8 +233,5 @@ LONG += [
     for seed in (201, 202, 203)
 ]
 
-HOST_ERROR_REASON = "the banks answer every host line operation ERROR, so host bursts end SLVERR"
-KNOWN_ISSUES.update({test: HOST_ERROR_REASON for test in HOST_DIRECTED + [
-    "HostRandom", "HostHotLines", "HostBackpressure", "HostResetMidDma"]})
 for test in ("HostPinnedWrite", "HostPinnedBucket"):
     KNOWN_ISSUES[test] = "PIN is answered ERROR until the pin table is attached to the banks"
