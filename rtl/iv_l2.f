@@ -11,6 +11,8 @@ rtl/if/iv_dir_if.sv
 rtl/if/iv_bump_if.sv
 rtl/if/iv_maint_if.sv
 rtl/if/iv_hash_if.sv
+rtl/pin/iv_pin_pkg.sv
+rtl/if/iv_pin_if.sv
 -f rtl/common/common.f
 -f rtl/port/port.f
 -f rtl/xbar/xbar.f

@@ -15,3 +15,6 @@ rtl/bank/iv_bank_err.sv
 rtl/bank/iv_bank_atomic.sv
 rtl/bank/iv_bank_hash.sv
 rtl/bank/iv_bank.sv
+rtl/pin/iv_pin_free.sv
+rtl/pin/iv_pin.sv
+rtl/bank/iv_bank_pin.sv

@@ -266,6 +266,22 @@ module iv_bank
   );
 
   // ===========================================================================
+  // Pin table
+  // ===========================================================================
+  iv_pin_if pin_if ();
+
+  iv_pin #(
+      .BANK_INDEX(BANK_INDEX),
+      .NUM_PORTS (NUM_PORTS),
+      .NUM_WAYS  (NUM_WAYS)
+  ) u_pin (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .quota(cfg.quota[NUM_PORTS-1:0]),
+      .pin  (pin_if)
+  );
+
+  // ===========================================================================
   // B3 decide
   // ===========================================================================
   logic           [NUM_MSHRS-1:0] lock_match;
@@ -331,6 +347,7 @@ module iv_bank
       .clk            (clk),
       .rst_n          (rst_n),
       .cfg            (cfg),
+      .pin            (pin_if),
       .b2_src         (b2_src),
       .b3_valid       (b3_valid),
       .b3_flit        (b3_flit),
@@ -736,6 +753,8 @@ module iv_bank
       .data_event  (data_err_event),
       .hash_valid  (hash_err_valid),
       .hash_event  (hash_err_event),
+      .pin_valid   (pin_if.valid && pin_if.err_valid),
+      .pin_event   (pin_if.err),
       .err         (err),
       .dropped     (err_dropped)
   );

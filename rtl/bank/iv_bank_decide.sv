@@ -19,6 +19,7 @@ module iv_bank_decide
     input logic rst_n,
 
     iv_cfg_if.user cfg,
+    iv_pin_if.bank pin,
 
     // stage B2 requester, for its class mask
     input logic [SRC_W-1:0] b2_src,
@@ -156,6 +157,30 @@ module iv_bank_decide
   end
 
   // ===========================================================================
+  // Pin table requests
+  // ===========================================================================
+  // A request reaches the table on the pass that commits its response. The
+  // plain hit_pinned of the hit way is for operations that must keep a
+  // pinned line in place.
+  logic                   pin_op;
+  logic                   unpin;
+  logic                   no_fetch;
+  logic                   flag_granted;
+  // left for sweeps and host writes, which must not drop a pinned line
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                   hit_pinned;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                   pin_answers;
+  logic                   pin_write;
+  logic                   pin_answers_any;
+  logic                   pin_new_pinned;
+  logic [PIN_INDEX_W-1:0] pin_new_index;
+  iv_result_e             pin_result;
+  iv_pin_status_e         pin_status;
+  iv_line_state_t         pin_next;
+  logic [   NUM_WAYS-1:0] way_pinned;
+
+  // ===========================================================================
   // Request classification
   // ===========================================================================
   // hash, atomic and host fields of the request are not used by this stage
@@ -189,7 +214,8 @@ module iv_bank_decide
   assign own_walk = b3_flit.walk.hashing;
   assign alloc_step = own_walk && (b3_flit.walk.step == STEP_ALLOC);
   assign line_op = !is_probe && !is_atomic && !is_update;
-  assign supported = from_engine && (is_read || is_release || is_probe || is_atomic || is_update);
+  assign supported = from_engine && (is_read || is_release || is_probe || is_atomic || is_update ||
+      pin_op);
 
   // ===========================================================================
   // Locks and parked requests
@@ -256,7 +282,10 @@ module iv_bank_decide
   assign dir_in.opcode = req.opcode;
   assign dir_in.src    = req.src;
   assign dir_in.hit    = b3_hit;
-  assign dir_in.state  = dir_state;
+  always_comb begin
+    dir_in.state        = dir_state;
+    dir_in.state.pinned = dir_state.pinned || flag_granted;
+  end
 
   iv_dir_decide u_decide (
       .in (dir_in),
@@ -426,11 +455,11 @@ module iv_bank_decide
   assign bucket_alloc = (action == ACT_ALLOC);
   assign alloc_miss = bucket_alloc && !b3_hit;
   assign responds   = is_lead && !is_prefetch && (!supported ||
-      (lead_clear && (b3_hit ? (!hit_double && dir_out.respond && line_op) : is_release)));
+      (lead_clear && (b3_hit ? (!hit_double && dir_out.respond && line_op) : no_fetch)));
   // An atomic leaves its line dirty with no copy in any L1.
   assign hit_write  = lead_clear && b3_hit && (hit_double ? hit_entry :
       (dir_out.respond ? ((is_atomic || is_update) ? (atomic_go || update_go) :
-      (dir_out.state_write || applied)) :
+      (dir_out.state_write || applied || pin_write)) :
       (hit_entry && applied)));
 
   always_comb begin
@@ -486,8 +515,9 @@ module iv_bank_decide
           action  = ACT_PARK;
           park_to = '{kind: LIST_RES, index: '0};
         end
-      end else if (is_release) begin
-        // a stale write-back or evict of a line the cache no longer holds
+      end else if (no_fetch) begin
+        // a stale write-back or evict of a line the cache no longer holds, or
+        // an UNPIN of a missing line
         action = ACT_RESPOND;
       end else if (wb_holds || !hit_entry) begin
         action  = ACT_PARK;
@@ -505,6 +535,51 @@ module iv_bank_decide
         // a new overflow bucket is allocated without a fetch
         action = alloc_step ? ACT_ALLOC : ACT_FILL;
       end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Pin table
+  // ---------------------------------------------------------------------------
+  for (genvar w = 0; w < NUM_WAYS; w++) begin : g_way_pinned
+    assign way_pinned[w] = b3_tag_valid[w] && way_state[w].pinned;
+  end
+
+  iv_bank_pin #(
+      .NUM_PORTS(NUM_PORTS),
+      .NUM_WAYS (NUM_WAYS)
+  ) u_pin_req (
+      .lead         (is_lead),
+      .opcode       (req.opcode),
+      .src          (req.src),
+      .line         (b3_flit.line),
+      .flag         (req.pin),
+      .hit          (b3_hit),
+      .hit_pinned_in(hit_state.pinned),
+      .hit_index    (hit_state.pin_index),
+      .way_pinned   (way_pinned),
+      .commit       (responds),
+      .pin_op       (pin_op),
+      .unpin        (unpin),
+      .flag_granted (flag_granted),
+      .hit_pinned   (hit_pinned),
+      .taken        (pin_answers_any),
+      .state_write  (pin_write),
+      .new_pinned   (pin_new_pinned),
+      .new_pin_index(pin_new_index),
+      .result       (pin_result),
+      .status       (pin_status),
+      .pin          (pin)
+  );
+
+  assign no_fetch    = is_release || unpin;
+  assign pin_answers = pin_answers_any && pin_op;
+
+  always_comb begin
+    pin_next = dir_out.next_state;
+    if (pin_write) begin
+      pin_next.pinned    = pin_new_pinned;
+      pin_next.pin_index = pin_new_index;
     end
   end
 
@@ -635,8 +710,8 @@ module iv_bank_decide
       .hit_write     (hit_write),
       .recall        (recall),
       .rmw_go        (atomic_go || update_go),
-      .dir_write     (dir_out.respond && dir_out.state_write),
-      .dir_next      (dir_out.next_state),
+      .dir_write     (dir_out.respond && (dir_out.state_write || pin_write)),
+      .dir_next      (pin_next),
       .applied_state (applied_state),
       .dir_state     (dir_state),
       .plru_touch    (plru_touch),
@@ -715,9 +790,9 @@ module iv_bank_decide
     rsp_op.beat.bank       = BANK_W'(BANK_INDEX);
     rsp_op.beat.id         = req.id;
     rsp_op.beat.opcode     = req.opcode;
-    rsp_op.beat.result     = result;
-    rsp_op.beat.state      = (result == RES_OK) ? dir_out.grant : MESI_I;
-    rsp_op.beat.pin_status = PIN_STATUS_NONE;
+    rsp_op.beat.result     = pin_answers ? pin_result : result;
+    rsp_op.beat.state      = (rsp_op.beat.result == RES_OK) ? dir_out.grant : MESI_I;
+    rsp_op.beat.pin_status = pin_status;
   end
 
   always_comb begin

@@ -16,6 +16,8 @@ module iv_bank_err
     input iv_err_event_t data_event,
     input logic          hash_valid,
     input iv_err_event_t hash_event,
+    input logic          pin_valid,
+    input iv_err_event_t pin_event,
 
     iv_err_if.src err,
 
@@ -23,7 +25,7 @@ module iv_bank_err
     output logic dropped
 );
 
-  localparam int SOURCES = 3;
+  localparam int SOURCES = 4;
   localparam int EVENT_W = $bits(iv_err_event_t);
   localparam int CNT_W = $clog2(DEPTH + 1);
 
@@ -40,8 +42,8 @@ module iv_bank_err
   logic          [  CNT_W-1:0] count      [SOURCES];
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign push_valid = {hash_valid, data_valid, lookup_valid};
-  assign push_event = {hash_event, data_event, lookup_event};
+  assign push_valid = {pin_valid, hash_valid, data_valid, lookup_valid};
+  assign push_event = {pin_event, hash_event, data_event, lookup_event};
 
   for (genvar i = 0; i < SOURCES; i++) begin : g_queue
     iv_fifo #(

@@ -28,3 +28,7 @@ rtl/sva/iv_io_chk.sv
 rtl/sva/iv_io_bind.sv
 rtl/sva/iv_hash_alloc_chk.sv
 rtl/sva/iv_hash_alloc_bind.sv
+rtl/sva/iv_pin_chk.sv
+rtl/sva/iv_pin_bind.sv
+rtl/sva/iv_bank_pin_chk.sv
+rtl/sva/iv_bank_pin_bind.sv
