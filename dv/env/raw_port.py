@@ -15,6 +15,9 @@ OP_UNPIN = 10
 OP_ATOMIC = 11
 
 RES_ERROR = 8
+RES_PIN_REFUSED = 9
+
+PIN_STATUS_REFUSED = 2
 
 
 class RawBeat:
@@ -25,7 +28,7 @@ class RawBeat:
 
     def __init__(self, opcode, req_id, addr=0, table=0, atomic_op=0, pin=0, data=0,
                  credit=True, respond=True, at_cycle=None, expect_result=RES_ERROR,
-                 expect_data=0):
+                 expect_data=0, expect_pin_status=0):
         self.opcode = opcode
         self.id = req_id
         self.addr = addr
@@ -38,6 +41,7 @@ class RawBeat:
         self.at_cycle = at_cycle
         self.expect_result = expect_result
         self.expect_data = expect_data
+        self.expect_pin_status = expect_pin_status
         self.sent_cycle = None
         self.beats = []
         self.done_cycle = None
@@ -109,7 +113,7 @@ class RawBfm(L1Bfm):
         if not sig["rsp_last"]:
             self.fail(f"{name} answered with more than one beat at cycle {cycle}")
         checks = [("rsp_opcode", beat.opcode), ("rsp_result", beat.expect_result),
-                  ("rsp_state", 0), ("rsp_pin_status", 0), ("rsp_data", beat.expect_data)]
+                  ("rsp_state", 0), ("rsp_pin_status", beat.expect_pin_status), ("rsp_data", beat.expect_data)]
         for field, expected in checks:
             if sig[field] != expected:
                 self.fail(f"{name} answered {field[4:]} {sig[field]:#x}, expected "

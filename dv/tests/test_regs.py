@@ -9,7 +9,7 @@ import pyuvm
 from env.apb import ApbRegisters
 from env.l1_bfm import BfmConfig
 from env.raw_port import (OP_ATOMIC, OP_DELETE, OP_INSERT, OP_PIN, OP_PROBE, OP_UPSERT_ADD,
-                          RES_ERROR, RawBeat, RawBfm)
+                          PIN_STATUS_REFUSED, RES_ERROR, RES_PIN_REFUSED, RawBeat, RawBfm)
 from model import registers as regs
 from model.hash_table import CardLines, Descriptor, DictLines, HashTableModel, Response
 from model.coherent import I
@@ -746,9 +746,9 @@ class DescriptorEnable(RegisterTest):
     """A hash operation to a disabled table is refused by the port with
     TABLE_DISABLED. Once the table is enabled through its descriptor, every
     hash operation is answered by the bank as the hash-table model gives, one
-    at a time, also after the key width is changed. PIN answers ERROR in this
-    release, and an aligned Atomic answers its old value. Disabling the table
-    again makes the port refuse it."""
+    at a time, also after the key width is changed. A PIN under the reset
+    quota of zero is refused, and an aligned Atomic answers its old value.
+    Disabling the table again makes the port refuse it."""
 
     async def body(self):
         p, bench = self.params, self.bench
@@ -793,7 +793,8 @@ class DescriptorEnable(RegisterTest):
         await self.check_log_status("hash operations on an enabled table")
 
         # PIN is refused, an aligned Atomic returns the word's old value
-        pin = RawBeat(OP_PIN, self.fresh_id(port), addr=0x12_0000_0000, data=1)
+        pin = RawBeat(OP_PIN, self.fresh_id(port), addr=0x12_0000_0000, data=1,
+                      expect_result=RES_PIN_REFUSED, expect_pin_status=PIN_STATUS_REFUSED)
         self.raw(port).send_raw(pin)
         await self.wait_raw([pin])
         old = self.model.atomic(0x12_0000_0048, ATOMIC_ADD, 1)

@@ -8,6 +8,8 @@ rtl/if/iv_err_if.sv
 rtl/if/iv_hash_if.sv
 rtl/if/iv_bump_if.sv
 rtl/if/iv_maint_if.sv
+rtl/pin/iv_pin_pkg.sv
+rtl/if/iv_pin_if.sv
 -f rtl/common/common.f
 -f rtl/dir/dir.f
 -f rtl/hash/hash.f
@@ -26,3 +28,7 @@ rtl/sva/iv_hash_chk.sv
 rtl/sva/iv_hash_bind.sv
 rtl/sva/iv_ram_chk.sv
 rtl/sva/iv_ram_bind.sv
+rtl/sva/iv_pin_chk.sv
+rtl/sva/iv_pin_bind.sv
+rtl/sva/iv_bank_pin_chk.sv
+rtl/sva/iv_bank_pin_bind.sv

@@ -35,7 +35,7 @@ module tb_iv_bank
   int                     count_pf_taken;
   int                     count_pf_reads;
   int                     count_promotes;
-  int unsupported_pct;
+  int pin_pct;
   int hot_sets;
 
   typedef logic [2*BEAT_W-1:0] line_data_t;
@@ -79,7 +79,8 @@ module tb_iv_bank
 
   iv_desc_t [NUM_TABLES-1:0] desc;
   assign cfg.desc        = desc;
-  assign cfg.quota       = '0;
+  logic [MAX_PORTS-1:0][PIN_COUNT_W-1:0] quota;
+  assign cfg.quota       = quota;
   assign cfg.pf_enable   = 1'b0;
   assign cfg.pf_distance = '0;
   logic [NUM_TABLES-1:0] ovf_reset;
@@ -163,6 +164,14 @@ module tb_iv_bank
 
   iv_req_beat_t req_queue       [        $];
 
+  // pin model, section Pins below
+  int           pin_count       [NUM_LINES];
+  int           engine_pins     [NUM_PORTS];
+  int           unpin_open      [NUM_LINES];
+  int           fetched         [NUM_LINES];
+  int           entries_lost;
+  bit           id_flag         [NUM_PORTS] [  NUM_IDS];
+
   // snoops to each port, processed after a random delay
   typedef struct {
     logic [LINE_ADDR_W-1:0] line;
@@ -200,7 +209,7 @@ module tb_iv_bank
   endfunction
 
   // Build one request message and queue it for the crossbar.
-  task automatic send(int port, int lidx, iv_opcode_e op);
+  task automatic send(int port, int lidx, iv_opcode_e op, bit flag = 1'b0);
     iv_req_beat_t beat;
     int           id;
     id = free_id(port);
@@ -208,15 +217,18 @@ module tb_iv_bank
     id_line[port][id]  = lidx;
     id_op[port][id]    = op;
     id_start[port][id] = now;
+    id_flag[port][id]  = flag;
     outstanding[port]++;
     count_sent[port]++;
     if (lidx >= 0) l1_busy[port][lidx] = 1'b1;
+    if (op == OP_UNPIN) unpin_open[lidx]++;
 
     beat        = '0;
     beat.src    = SRC_W'(port);
     beat.id     = ID_W'(id);
     beat.opcode = op;
     beat.line   = (lidx >= 0) ? line_addr[lidx] : line_addr[0];
+    beat.pin    = flag;
     beat.last   = 1'b1;
     if (op == OP_WRITE_BACK) begin
       beat.last = 1'b0;
@@ -236,17 +248,17 @@ module tb_iv_bank
     if (outstanding[port] >= MAX_OUT) return;
     if (($urandom % 100) >= 30) return;
 
-    if (($urandom % 1000) < unsupported_pct * 10) begin
-      send(port, -1, OP_PIN);
-      return;
-    end
-
     lidx = $urandom % NUM_LINES;
     if (l1_busy[port][lidx] || wb_pending[port][lidx]) return;
     roll = $urandom % 100;
 
+    if (($urandom % 1000) < pin_pct * 10) begin
+      send(port, lidx, (roll < 55) ? OP_PIN : OP_UNPIN);
+      return;
+    end
+
     unique case (l1_state[port][lidx])
-      MESI_I:  send(port, lidx, (roll < 60) ? OP_READ_SHARED : OP_READ_UNIQUE);
+      MESI_I:  send(port, lidx, (roll < 60) ? OP_READ_SHARED : OP_READ_UNIQUE, ($urandom % 8) == 0);
       MESI_S: begin
         if (roll < 35) send(port, lidx, OP_UPGRADE);
         else if (roll < 65) begin
@@ -358,9 +370,10 @@ module tb_iv_bank
     if (now - id_start[port][id] > max_latency) max_latency = now - id_start[port][id];
     last_latency = id_first[port][id] - id_accept[port][id];
 
-    if (op == OP_PIN) begin
-      check(beats == 1 && last.result == RES_ERROR, "unsupported request not answered ERROR");
-      count_error_rsp++;
+    if (op == OP_PIN || op == OP_UNPIN) begin
+      check_pin_answer(port, lidx, op, beats, last);
+      if (last.result != RES_OK) count_error_rsp++;
+      l1_busy[port][lidx] = 1'b0;
     end else if (op == OP_PROBE || op == OP_ATOMIC || op == OP_INSERT || op == OP_UPSERT_ADD ||
                  op == OP_DELETE) begin
       check(beats == 1 && last.last, $sformatf("port %0d id %0d: %0d beats", port, id, beats));
@@ -371,6 +384,7 @@ module tb_iv_bank
             "port %0d id %0d op %0d line %0d: data %h, expected %h", port, id, op, lidx,
             last.data[95:0], id_payload[port][id]));
       check(last.state == MESI_I && last.poison == '0, "hash or atomic answer with a state");
+      check(last.pin_status == PIN_STATUS_NONE, "hash or atomic answer with a pin status");
       if (op == OP_INSERT || op == OP_UPSERT_ADD || op == OP_DELETE) begin
         if (id_added[port][id] >= 0) begin
           ref_data[id_added[port][id]]   = id_added_image[port][id];
@@ -416,6 +430,7 @@ module tb_iv_bank
             check(data == ref_data[lidx], $sformatf("port %0d line %0d read stale data", port, lidx
                   ));
           end
+          check_read_pin(port, id, lidx, op, last);
           l1_state[port][lidx] = last.state;
           l1_data[port][lidx]  = data;
         end
@@ -438,6 +453,7 @@ module tb_iv_bank
         end
         OP_WRITE_BACK: begin
           check(beats == 1, "write-back ack has data");
+          check(last.pin_status == PIN_STATUS_NONE, "write-back ack with a pin status");
           wb_pending[port][lidx] = 1'b0;
         end
         OP_EVICT: check(beats == 1, "evict ack has data");
@@ -604,6 +620,9 @@ module tb_iv_bank
         lidx = line_index(mem.rd_req.line);
         check(lidx >= 0, "read of an unknown line");
         if (lidx >= 0) begin
+          fetched[lidx]++;
+          check(pin_count[lidx] == 0 || unpin_open[lidx] != 0, $sformatf(
+                "pinned line %0d fetched from memory", lidx));
           check(!wb_open[lidx], $sformatf("line %0d read while its write-back is open", lidx));
           count_reads++;
           due          = now + 10 + ($urandom % 40);
@@ -698,6 +717,9 @@ module tb_iv_bank
         // a line known to be poisoned, read again, or an eviction of a
         // poisoned L2 copy whose L1 owner has since written it
         count_uncorr++;
+      end else if (err.event_data.code == ERR_UNPIN_UNPINNED ||
+                   err.event_data.code == ERR_QUOTA_UNDERFLOW) begin
+        pin_event_check(err.event_data);
       end else if (state_err_expected && err.event_data.code == ERR_STATE_UNCORR) begin
         count_state_uncorr++;
       end else if (state_corr_expected && err.event_data.code == ERR_STATE_CORRECTED) begin
@@ -1529,6 +1551,389 @@ module tb_iv_bank
   endtask
 
   // ===========================================================================
+  // Pins
+  // ===========================================================================
+  // Pin requests answer from the decide stage through the line response queue,
+  // so their answers arrive in the order the table saw them and the model is
+  // applied at each answer. The rules are those of the interface
+  // specification, section 10.1.
+  localparam int PIN_TABLE = 256;
+  localparam int COUNT_MAX = 65535;
+
+  int  pin_events_expected[2];
+  int  pin_events_seen [2];
+  int  cov_pin_ok;
+  int  cov_pin_refused;
+  int  cov_unpin_ok;
+  int  cov_unpin_error;
+  int  cov_flag_shared;
+
+  function automatic int line_set(int lidx);
+    return int'(line_addr[lidx][BANK_BITS+:SET_BITS]);
+  endfunction
+
+  function automatic int set_pinned(int lidx);
+    int n;
+    n = 0;
+    for (int l = 0; l < NUM_LINES; l++) if (line_set(l) == line_set(lidx) && pin_count[l] > 0) n++;
+    return n;
+  endfunction
+
+  function automatic int entries_used();
+    int n;
+    n = entries_lost;
+    for (int l = 0; l < NUM_LINES; l++) if (pin_count[l] > 0) n++;
+    return n;
+  endfunction
+
+  // one reference added, or the reason it is refused
+  function automatic bit model_pin(int port, int lidx);
+    bit granted;
+    if (pin_count[lidx] > 0) begin
+      granted = (pin_count[lidx] < COUNT_MAX) && (engine_pins[port] < int'(quota[port]));
+    end else begin
+      granted = (set_pinned(lidx) < NUM_WAYS - 2) && (entries_used() < PIN_TABLE) &&
+          (engine_pins[port] < int'(quota[port]));
+    end
+    if (granted) begin
+      pin_count[lidx]++;
+      engine_pins[port]++;
+      cov_pin_ok++;
+    end else begin
+      cov_pin_refused++;
+    end
+    return granted;
+  endfunction
+
+  task automatic pin_reset_model();
+    for (int l = 0; l < NUM_LINES; l++) begin
+      pin_count[l]  = 0;
+      unpin_open[l] = 0;
+    end
+    for (int p = 0; p < NUM_PORTS; p++) engine_pins[p] = 0;
+    entries_lost = 0;
+  endtask
+
+  task automatic check_pin_answer(int port, int lidx, iv_opcode_e op, int beats,
+                                  iv_rsp_beat_t last);
+    iv_result_e result;
+    check(beats == 1 && last.data == '0 && last.state == MESI_I, $sformatf(
+          "port %0d line %0d: pin answer with data or a state", port, lidx));
+    if (op == OP_PIN) begin
+      result = model_pin(port, lidx) ? RES_OK : RES_PIN_REFUSED;
+      check(last.result == result && last.pin_status == ((result == RES_OK) ?
+            PIN_STATUS_PINNED : PIN_STATUS_REFUSED), $sformatf(
+            "port %0d PIN of line %0d: result %0d status %0d, expected %0d", port, lidx,
+            last.result, last.pin_status, result));
+    end else begin
+      unpin_open[lidx]--;
+      result = RES_ERROR;
+      if (pin_count[lidx] == 0) begin
+        pin_events_expected[0]++;
+      end else if (engine_pins[port] == 0) begin
+        pin_events_expected[1]++;
+      end else begin
+        result = RES_OK;
+        pin_count[lidx]--;
+        engine_pins[port]--;
+      end
+      if (result == RES_OK) cov_unpin_ok++;
+      else cov_unpin_error++;
+      check(last.result == result && last.pin_status == PIN_STATUS_NONE, $sformatf(
+            "port %0d UNPIN of line %0d: result %0d status %0d, expected %0d", port, lidx,
+            last.result, last.pin_status, result));
+    end
+  endtask
+
+  // A flagged read adds a reference like a PIN and keeps its own result,
+  // except that a ReadShared that pins, or reads a pinned line, is granted S.
+  task automatic check_read_pin(int port, int id, int lidx, iv_opcode_e op, iv_rsp_beat_t last);
+    iv_pin_status_e status;
+    status = PIN_STATUS_NONE;
+    if (id_flag[port][id]) status = model_pin(port, lidx) ? PIN_STATUS_PINNED : PIN_STATUS_REFUSED;
+    check(last.pin_status == status, $sformatf(
+          "port %0d read of line %0d: pin status %0d, expected %0d", port, lidx, last.pin_status,
+          status));
+    if (op == OP_READ_SHARED && pin_count[lidx] > 0) begin
+      check(last.state == MESI_S, $sformatf("pinned line %0d granted %0d to a ReadShared", lidx,
+                                            last.state));
+      if (id_flag[port][id]) cov_flag_shared++;
+    end
+  endtask
+
+  task automatic pin_event_check(iv_err_event_t event_data);
+    int lidx;
+    lidx = line_index(event_data.addr[ADDR_W-1:LINE_OFF_W]);
+    check(lidx >= 0 && event_data.unit == ERR_UNIT_BANK + 5'(BANK_INDEX), $sformatf(
+          "pin error event at %h from unit %0d", event_data.addr, event_data.unit));
+    pin_events_seen[(event_data.code == ERR_QUOTA_UNDERFLOW) ? 1 : 0]++;
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Directed pin tests
+  // ---------------------------------------------------------------------------
+  // lines of one set, and lines never fetched so far
+  int set_lines[$];
+
+  function automatic int unfetched_line(int set);
+    for (int l = 0; l < NUM_LINES; l++) begin
+      if (line_set(l) == set && fetched[l] == 0 && atomic_pending[l] == 0) return l;
+    end
+    return -1;
+  endfunction
+
+  task automatic pin_wait(int port, int lidx);
+    wait_idle(port, lidx);
+  endtask
+
+  // Line requests issue at most every second cycle, so the closest meeting
+  // has the victim's set read at B1 in the cycle the UNPIN writes the row at
+  // B3 (gap 2), or the UNPIN's read in the victim choice's cycle (gap -2).
+  // The bench records the decide cycle of each.
+  int unpin_cycle;
+  int victim_cycle;
+  logic [LINE_ADDR_W-1:0] victim_for;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (dut.pin_if.valid && dut.pin_if.op == iv_pin_pkg::PIN_OP_UNPIN) unpin_cycle = now;
+      if (dut.u_decide.cmd.valid && dut.u_decide.cmd.arm_later &&
+          dut.u_decide.b3_flit.line == victim_for) begin
+        victim_cycle = now;
+      end
+    end
+  end
+
+  task automatic unpin_race(int order, int pinned, int miss, int reader, output int gap);
+    unpin_cycle  = -100;
+    victim_cycle = -200;
+    victim_for   = line_addr[miss];
+    // both requests enter the queue together, one cycle apart at the bank
+    @(negedge clk);
+    if (order == 0) begin
+      send(0, pinned, OP_UNPIN);
+      send(reader, miss, OP_READ_SHARED);
+    end else begin
+      send(reader, miss, OP_READ_SHARED);
+      send(0, pinned, OP_UNPIN);
+    end
+    wait_all();
+    gap = victim_cycle - unpin_cycle;
+  endtask
+
+  task automatic unpin_all();
+    for (int l = 0; l < NUM_LINES; l++) begin
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        while (pin_count[l] > 0 && engine_pins[p] > 0) begin
+          send(p, l, OP_UNPIN);
+          pin_wait(p, l);
+        end
+      end
+    end
+  endtask
+
+  task automatic pin_tests();
+    int pinned[$];
+    int others[$];
+    int spare[$];
+    int lidx;
+    int gap;
+    bit seen_after;
+    bit seen_before;
+    int events_before[2];
+
+    for (int p = 0; p < NUM_PORTS; p++) quota[p] = PIN_COUNT_W'(1000);
+    events_before = pin_events_seen;
+
+    // PIN of a missing line fetches it, a second PIN hits
+    lidx = unfetched_line(1 % hot_sets);
+    check(lidx >= 0, "no unfetched line in set 1");
+    send(0, lidx, OP_PIN);
+    pin_wait(0, lidx);
+    check(fetched[lidx] == 1 && pin_count[lidx] == 1, "PIN of a missing line not fetched and pinned");
+    send(1, lidx, OP_PIN);
+    pin_wait(1, lidx);
+    check(fetched[lidx] == 1 && pin_count[lidx] == 2, "PIN hit not pinned without a fetch");
+
+    // UNPIN errors: count zero, unpinned line, missing line
+    send(2, lidx, OP_UNPIN);
+    pin_wait(2, lidx);
+    send(0, lidx, OP_UNPIN);
+    pin_wait(0, lidx);
+    send(0, lidx, OP_UNPIN);
+    pin_wait(0, lidx);
+    check(pin_count[lidx] == 1, "UNPIN error changed the count");
+    send(1, lidx, OP_UNPIN);
+    pin_wait(1, lidx);
+    send(1, lidx, OP_UNPIN);
+    pin_wait(1, lidx);
+    lidx = unfetched_line(1 % hot_sets);
+    check(lidx >= 0, "no second unfetched line in set 1");
+    send(3, lidx, OP_UNPIN);
+    pin_wait(3, lidx);
+    check(fetched[lidx] == 0, "UNPIN of a missing line fetched it");
+    repeat (20) @(posedge clk);
+    check(pin_events_seen[0] - events_before[0] == 2 && pin_events_seen[1] - events_before[1] == 2,
+          $sformatf("UNPIN errors logged %0d and %0d times, expected 2 and 2",
+                    pin_events_seen[0] - events_before[0], pin_events_seen[1] - events_before[1]));
+
+    // quota: port 2 may hold one reference
+    quota[2] = PIN_COUNT_W'(1);
+    send(2, lidx, OP_PIN);
+    pin_wait(2, lidx);
+    send(2, lidx, OP_PIN);
+    pin_wait(2, lidx);
+    check(pin_count[lidx] == 1, "quota not enforced");
+    send(2, lidx, OP_UNPIN);
+    pin_wait(2, lidx);
+    quota[2] = '0;
+    send(2, lidx, OP_PIN);
+    pin_wait(2, lidx);
+    check(pin_count[lidx] == 0, "quota of zero pinned a line");
+    quota[2] = PIN_COUNT_W'(1000);
+
+    // pin flags: a ReadShared that pins is granted S, a refused one keeps E
+    lidx = unfetched_line(2 % hot_sets);
+    check(lidx >= 0, "no unfetched line in set 2");
+    send(1, lidx, OP_READ_SHARED, 1'b1);
+    pin_wait(1, lidx);
+    check(l1_state[1][lidx] == MESI_S && pin_count[lidx] == 1, "flagged ReadShared not pinned S");
+    l1_state[1][lidx] = MESI_I;
+    send(1, lidx, OP_EVICT);
+    pin_wait(1, lidx);
+    quota[3] = '0;
+    lidx = unfetched_line(2 % hot_sets);
+    send(3, lidx, OP_READ_SHARED, 1'b1);
+    pin_wait(3, lidx);
+    check(l1_state[3][lidx] == MESI_E && pin_count[lidx] == 0, "refused pin flag changed the grant");
+    l1_state[3][lidx] = MESI_I;
+    send(3, lidx, OP_EVICT);
+    pin_wait(3, lidx);
+    quota[3] = PIN_COUNT_W'(1000);
+    send(2, lidx, OP_READ_UNIQUE, 1'b1);
+    pin_wait(2, lidx);
+    check(l1_state[2][lidx] == MESI_E && pin_count[lidx] == 1, "flagged ReadUnique not pinned E");
+    l1_state[2][lidx] = MESI_I;
+    send(2, lidx, OP_EVICT);
+    pin_wait(2, lidx);
+
+    // Set 0 with all but two ways pinned. A PIN of a further line is
+    // refused, and a PIN of a pinned line is not.
+    unpin_all();
+    for (int l = 0; l < NUM_LINES; l++) begin
+      if (line_set(l) == 0 && atomic_pending[l] == 0 && pin_count[l] == 0) begin
+        if (pinned.size() < NUM_WAYS - 2) pinned.push_back(l);
+        else if (others.size() < 2) others.push_back(l);
+        else spare.push_back(l);
+      end
+    end
+    if (pinned.size() < NUM_WAYS - 2 || others.size() < 2 || spare.size() < 3) begin
+      $display("tb_iv_bank: set 0 holds too few lines for the unpin race at %0d ways", NUM_WAYS);
+      check(NUM_WAYS > 8, "unpin race not run");
+    end else begin
+      foreach (pinned[i]) begin
+        send(0, pinned[i], OP_PIN);
+        pin_wait(0, pinned[i]);
+      end
+      foreach (others[i]) begin
+        send(1, others[i], OP_READ_SHARED);
+        pin_wait(1, others[i]);
+      end
+      send(2, spare[0], OP_PIN);
+      pin_wait(2, spare[0]);
+      check(pin_count[spare[0]] == 0, "set limit not enforced");
+      send(2, pinned[0], OP_PIN);
+      pin_wait(2, pinned[0]);
+      send(2, pinned[0], OP_UNPIN);
+      pin_wait(2, pinned[0]);
+
+      // each round unpins one line while a miss chooses its victim in the set,
+      // then pins the line again
+      seen_after  = 1'b0;
+      seen_before = 1'b0;
+      for (int round = 0; round < 8; round++) begin
+        int pick;
+        int miss;
+        pick = pinned[round % pinned.size()];
+        miss = spare[(round + 1) % spare.size()];
+        if (l1_state[3][miss] != MESI_I) begin
+          l1_state[3][miss] = MESI_I;
+          send(3, miss, OP_EVICT);
+          pin_wait(3, miss);
+        end
+        unpin_race(round % 2, pick, miss, 3, gap);
+        if (victim_cycle >= 0 && gap == 2) seen_after = 1'b1;
+        if (victim_cycle >= 0 && gap == -2) seen_before = 1'b1;
+        send(0, pick, OP_PIN);
+        pin_wait(0, pick);
+        check(pin_count[pick] == 1, "line not pinned again after the race");
+      end
+      check(seen_after && seen_before,
+            $sformatf("unpin and victim choice not aligned (after %0d, before %0d)", seen_after,
+                      seen_before));
+
+      // every pinned line is still cached
+      foreach (pinned[i]) begin
+        int reads;
+        reads = fetched[pinned[i]];
+        send(1, pinned[i], OP_READ_SHARED);
+        pin_wait(1, pinned[i]);
+        check(fetched[pinned[i]] == reads, "pinned line missed after the race");
+        l1_state[1][pinned[i]] = MESI_I;
+        send(1, pinned[i], OP_EVICT);
+        pin_wait(1, pinned[i]);
+      end
+      foreach (pinned[i]) begin
+        send(0, pinned[i], OP_UNPIN);
+        pin_wait(0, pinned[i]);
+      end
+    end
+
+    // An uncorrectable state entry loses the pin. The line is recalled and
+    // the table entry and the engine's reference stay charged until reset.
+    lidx = unfetched_line(3 % hot_sets);
+    check(lidx >= 0, "no unfetched line in set 3");
+    send(1, lidx, OP_PIN);
+    pin_wait(1, lidx);
+    check(pin_count[lidx] == 1, "line for the state error not pinned");
+    begin
+      int base;
+      int uncorr_before;
+      base = int'(last_drain_way) * STATE_CODE_W;
+      uncorr_before = count_state_uncorr;
+      dut.u_arrays.u_state_ram.g_array.mem[line_set(lidx)][base+2] ^= 1'b1;
+      dut.u_arrays.u_state_ram.g_array.mem[line_set(lidx)][base+9] ^= 1'b1;
+      pin_count[lidx] = 0;
+      entries_lost++;
+      state_err_expected = 1'b1;
+      send(2, lidx, OP_READ_SHARED);
+      pin_wait(2, lidx);
+      repeat (20) @(posedge clk);
+      state_err_expected = 1'b0;
+      check(count_state_uncorr == uncorr_before + 1, "uncorrectable state of a pinned line not logged");
+      l1_state[2][lidx] = MESI_I;
+      send(2, lidx, OP_EVICT);
+      pin_wait(2, lidx);
+      send(1, lidx, OP_UNPIN);
+      pin_wait(1, lidx);
+      // the lost reference still counts against the engine's quota
+      quota[1] = PIN_COUNT_W'(engine_pins[1]);
+      send(1, lidx, OP_PIN);
+      pin_wait(1, lidx);
+      check(pin_count[lidx] == 0, "lost reference not charged to its engine");
+      quota[1] = PIN_COUNT_W'(1000);
+    end
+
+    // the random traffic starts with no pins
+    unpin_all();
+    repeat (20) @(posedge clk);
+    check(pin_events_seen == pin_events_expected, "UNPIN error events differ from the answers");
+    for (int p = 0; p < NUM_PORTS; p++) quota[p] = PIN_COUNT_W'(3);
+    $display("tb_iv_bank: pin tests done, %0d granted, %0d refused, %0d unpin errors", cov_pin_ok,
+             cov_pin_refused, cov_unpin_error);
+  endtask
+
+  // ===========================================================================
   // Test sequence
   // ===========================================================================
   task automatic wait_idle(int port, int lidx);
@@ -1550,7 +1955,7 @@ module tb_iv_bank
     int busy_at_reset;
     if (!$value$plusargs("CYCLES=%d", cycles_stim)) cycles_stim = 20000;
     if (!$value$plusargs("FILL_ERR=%d", fill_error_pct)) fill_error_pct = 0;
-    if (!$value$plusargs("UNSUP=%d", unsupported_pct)) unsupported_pct = 2;
+    if (!$value$plusargs("PIN=%d", pin_pct)) pin_pct = 4;
     if (!$value$plusargs("RSP_READY=%d", rsp_ready_pct)) rsp_ready_pct = 80;
     if (!$value$plusargs("HOT_SETS=%d", hot_sets)) hot_sets = 4;
     if (!$value$plusargs("PF=%d", prefetch_pct)) prefetch_pct = 0;
@@ -1603,6 +2008,10 @@ module tb_iv_bank
       count_done[p]  = 0;
       for (int i = 0; i < NUM_IDS; i++) id_used[p][i] = 1'b0;
     end
+    pin_reset_model();
+    quota = '0;
+    for (int p = 0; p < NUM_PORTS; p++) quota[p] = PIN_COUNT_W'(3);
+    for (int i = 0; i < NUM_LINES; i++) fetched[i] = 0;
 
     rst_n = 1'b0;
     repeat (5) @(posedge clk);
@@ -1625,6 +2034,7 @@ module tb_iv_bank
     hash_tests();
     update_tests();
     atomic_tests();
+    pin_tests();
     directed = 1'b0;
 
     // random traffic with a reset halfway, then drain
@@ -1640,6 +2050,7 @@ module tb_iv_bank
     rst_n <= 1'b0;
     repeat (3) @(posedge clk);
     reset_models();
+    pin_reset_model();
     @(posedge clk);
     rst_n <= 1'b1;
     first_cycle_access(1, 1);
@@ -1671,6 +2082,8 @@ module tb_iv_bank
                count_pf_offered, count_pf_taken, count_pf_reads, count_promotes);
       check(count_pf_reads != 0, "no prefetch reached memory");
     end
+    $display("tb_iv_bank: pins granted %0d, refused %0d, unpins %0d, unpin errors %0d", cov_pin_ok,
+             cov_pin_refused, cov_unpin_ok, cov_unpin_error);
     if (error_count == 0) $display("tb_iv_bank: passed");
     else $fatal(1, "tb_iv_bank: FAIL with %0d errors", error_count);
     $finish;
