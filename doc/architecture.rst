@@ -72,7 +72,7 @@ The units are listed below. Per-bank units are instantiated inside ``iv_bank``.
      - bucket parse and compare, chain walk, updates, atomics, bump pointers
    * - ``iv_pin``
      - one per bank
-     - unit only
+     - yes
      - pin table, reference counts, two-unpinned-way rule, quotas
    * - ``iv_ras``
      - one per bank
@@ -681,8 +681,9 @@ field to the answer, meets the 2.5 ns clock at the slow corner with about 90 ps 
 8.4 Attachment to the Bank
 --------------------------
 
-The unit is built and verified alone and is not yet instantiated in ``iv_bank``. The work each
-stage has to add is listed below.
+Each bank instantiates ``iv_pin`` and reaches it through ``iv_pin_if`` from the decide stage.
+The request side sits in ``iv_bank_pin``, a sub-module of ``iv_bank_decide``, which forms the
+request from the B3 flit and the bypassed state row. The work of each stage is listed below.
 
 .. list-table::
    :header-rows: 1
@@ -691,40 +692,57 @@ stage has to add is listed below.
    * - Stage
      - Bank work
    * - B1, B2
-     - none beyond today's state read and bypass. The pinned-way count may be formed at B2
-       from the B2 row and corrected at B3 for the B4 bypass, to keep a popcount off B3.
+     - none beyond the state read and bypass
    * - B3
-     - present the request from the hit way of the bypassed row, set ``valid`` on the pass
-       that commits the response, write ``new_pinned`` and ``new_pin_index`` into the way's
-       state with the directory's next state, put ``result`` and ``status`` in the response
-       and pass ``err`` to the error merge
+     - count the pinned valid ways of the bypassed row for ``set_pinned``, present the hit
+       way's ``pinned`` and ``pin_index``, and set ``valid`` on the pass that commits the
+       response. ``new_pinned`` and ``new_pin_index`` replace the pin fields of the
+       directory's next state, and ``result`` and ``status`` go into the response.
    * - B4
      - none, the count write is inside the unit
 
+The pinned-way count is a popcount of the row at B3, beside the 256-to-1 flag select of the
+table, so it does not lengthen the unit's worst path.
+
 The operations meet the rest of the pipeline as follows.
 
-* A PIN that hits is pinned without a snoop. A PIN that misses opens a FILL and is decided when
-  it replays, so a refused PIN of a missing line leaves the line cached. An UNPIN of a missing
-  line is presented with ``pinned`` low and answered ``UNPIN_UNPINNED``.
+* A PIN or UNPIN is a line request with no data. A PIN that hits is pinned without a snoop. A
+  PIN that misses opens a FILL like a read and is decided when it replays, so a refused PIN of
+  a missing line leaves the line cached. An UNPIN of a missing line takes no entry and is
+  presented with ``pinned`` low, so it answers ERROR with ``UNPIN_UNPINNED``.
 * A ReadShared or ReadUnique with the pin flag presents PIN on the pass that commits its
-  response. A pass that must first snoop leaves ``valid`` low, and the replay after the snoop
-  presents it again. The directory decision takes the line as pinned when it is pinned or when
-  the flag's pin is granted, so a ReadShared that pins the line is granted S and never E.
-* A Probe with the pin flag holds a HASH entry that locks each bucket it reads from B3. When the
-  compare hits, the entry replays one pass for the bucket that hit, and that pass presents PIN
-  with the probe's engine and commits the HIT response with the pin status. The bucket stays
-  locked from its read to this pass, so no request changes its state or evicts it in between.
+  response. A pass that must first snoop or fill leaves ``valid`` low, and the replay presents
+  it again. The directory decision takes the line as pinned when it is pinned or when the
+  table would grant the flag's pin, so a ReadShared that pins the line is granted S and never
+  E. A refused flag leaves the grant that the read would have had. The pin flag of any other
+  request is ignored.
+* The pin flag of a Probe is ignored in this release (section 5.3). The planned design gives a
+  flagged Probe a HASH entry that locks each bucket it reads from B3 until the compare rejects
+  it. On HIT the entry replays one pass for the bucket, which presents PIN with the probe's
+  engine and commits the HIT with the pin status.
 * The victim choice excludes ways whose bypassed state is pinned, the same row that gives
-  ``set_pinned``. A pin or unpin at B3 and a victim choice of the same set in the next cycle
-  therefore see each other, and the set limit keeps two unpinned ways in every set. A victim's
-  line is locked, so no pin reaches B3 for a line being evicted.
-* The decide stage raises one error event per cycle today. An UNPIN error can meet a state or
-  tag event of the same flit, so the error merge must take both.
-* The design file list must name the pin package before ``iv_pin_if``, and the checker list
-  must add ``iv_pin_chk`` and its bind file.
+  ``set_pinned``. Line requests issue at most every second cycle, so the closest meeting of a
+  pin change and a victim choice of one set has the victim's set read at B1 in the cycle the
+  pin change writes the row at B3. The bypass covers that case, and the set limit keeps two
+  unpinned ways in every set. A victim's line is locked, so no pin reaches B3 for a line being
+  evicted.
+* The error merge has a fourth queue for the unit's UNPIN errors, so an UNPIN error and a tag
+  or state event of the same flit are both logged.
+* The decide stage carries ``hit_pinned``, the plain pinned bit of the hit way after the
+  bypass. Sweeps and host writes use it to keep a pinned line in place.
 
-A tag error that invalidates a pinned way, or an uncorrectable state entry, loses the pin index.
-The entry and the engine counts charged to it then stay allocated until reset.
+Every other state write keeps the pin fields of the row. Only the last UNPIN clears them, and a
+tag error on a pinned way or an uncorrectable state entry loses them. In the second case the
+table entry and the engine counts charged to it stay allocated until reset. The checker
+``iv_bank_pin_chk`` asserts that no pinned way is chosen as a victim, that no state write
+clears a pinned bit except these three, that every set keeps two unpinned ways, that the table
+is used only by a pass that responds, and that the engine counts change only two cycles after
+a granted operation.
+
+A PIN or flagged read that waits for a fill or a snoop is decided on its replay. Requests to
+one line keep their order, but a later request of the same engine to another line can be
+decided first. The quota and set-limit outcomes of such a pair then follow the order of the
+decisions, which the interface specification lists as an exception of this release.
 
 8.5 Replacement
 ---------------

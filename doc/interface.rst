@@ -38,9 +38,12 @@ release builds it.
        overflow lines that are not a bank's last ones go out in the order inserts reach the
        bank's decision stage, which can differ from acceptance order (section 8.6)
    * - Pinning (PIN, UNPIN, pin flag) and per-engine quotas
-     - pin table built, not attached to the banks
-     - PIN and UNPIN are answered with one ERROR beat by the bank, and the pin flag of a
-       read is ignored (pin status NONE)
+     - built
+     - as specified, with two exceptions: the pin flag of a Probe is ignored (pin status
+       NONE, section 8.7), and a PIN or flagged read that must first wait for a fill or a
+       snoop is counted against the quota and the set limit when it is decided after that
+       wait, so against requests to other lines its outcome can follow that order instead of
+       acceptance order (section 7.2)
    * - 64-bit atomics
      - built
      - as specified
@@ -1588,6 +1591,12 @@ REFUSED. A refused pin flag leaves the request's own result unchanged and report
 A successful PIN returns OK with status PINNED. It adds one to the line's count and one to the
 engine's count in the bank. A refused PIN of a missing line may leave the line cached.
 
+A tag parity error on the way of a pinned line, or an uncorrectable error in its state entry,
+unpins the line and loses its references (section 13.2). The line can then be evicted, and an
+UNPIN of it answers ERROR with ``UNPIN_UNPINNED``. The table entry and every engine reference
+counted for the line stay in use until reset, so they still count against the pin table and
+against each engine's quota.
+
 UNPIN removes one reference. It returns OK when the line is pinned and the engine's count in
 the bank is not zero, subtracts one from both counts, and unpins the line when its count
 reaches zero. The errors are listed below. Either one changes nothing.
@@ -1763,6 +1772,10 @@ State entries (sharers, unique, dirty, pinned and pin index) carry SECDED. A sin
 corrected and logged as ``STATE_CORRECTED``. An uncorrectable state error is logged as
 ``STATE_UNCORR``, the line is recalled from every engine port with Invalidate and treated as
 dirty before any request to it is served.
+
+Neither error can be repaired on a pinned line, because the pin index is lost with the tag or
+the state entry. The line is left unpinned, with the consequences given in section 10.1, and the
+event is logged as uncorrectable (``TAG_UNCORR`` or ``STATE_UNCORR``).
 
 13.3 Error Injection
 --------------------
