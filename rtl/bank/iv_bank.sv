@@ -315,6 +315,7 @@ module iv_bank
   logic           [   PORT_W-1:0] b3_commit_port;
   logic                           pass_launch;
   walk_t                          launch_walk;
+  iv_pin_status_e                 launch_pin_status;
   logic                           hash_room;
   logic                           entry_alloc;
   logic                           alloc_hold;
@@ -403,6 +404,7 @@ module iv_bank
       .commit_port    (b3_commit_port),
       .pass_launch    (pass_launch),
       .launch_walk    (launch_walk),
+      .launch_pin_status(launch_pin_status),
       .image_valid    (image_valid),
       .image_entry    (image_entry),
       .park_req       (park_req),
@@ -571,6 +573,7 @@ module iv_bank
       .launch_flit (b3_flit),
       .launch_walk (launch_walk),
       .launch_way  (launch_way),
+      .launch_pin_status(launch_pin_status),
       .rmw_valid   (rmw_valid),
       .rmw_beat    (rmw_beat),
       .rmw_data    (rmw_data),

@@ -93,6 +93,7 @@ module iv_bank_decide
     // bucket pass and atomic launch, with the way they read
     output logic             pass_launch,
     output walk_t            launch_walk,
+    output iv_pin_status_e   launch_pin_status,
 
     // a new overflow bucket installed without a fetch, and the flit that parks
     // to link it
@@ -179,6 +180,8 @@ module iv_bank_decide
   iv_pin_status_e         pin_status;
   iv_line_state_t         pin_next;
   logic [   NUM_WAYS-1:0] way_pinned;
+  logic                   pin_probe;
+  logic                   pin_pass;
 
   // ===========================================================================
   // Request classification
@@ -399,7 +402,11 @@ module iv_bank_decide
   // way, with its own HASH entry, which keeps the chain lock meanwhile.
   assign hit_entry = own_walk || reuse || free_valid;
   assign clean_hit = lead_clear && b3_hit && !hit_double && dir_out.respond;
-  assign passes = clean_hit && is_probe;
+  // A Probe with the pin flag walks under a HASH entry like an update, so
+  // each bucket it reads stays locked until it is rejected or pinned.
+  assign pin_probe = is_probe && req.pin && from_engine;
+  assign pin_pass  = own_walk && b3_flit.walk.pin_pass;
+  assign passes = clean_hit && is_probe && !pin_probe;
   assign atomic_go = clean_hit && is_atomic && hit_entry;
   // An update takes a HASH entry at its first bucket and keeps it to the end.
   // One entry always stays outside HASH use, so fills that walks wait for
@@ -450,8 +457,10 @@ module iv_bank_decide
       held_count[req.table_id] <= held_count[req.table_id] - 1'b1;
     end
   end
-  assign update_alloc = clean_hit && is_update && !own_walk && hit_entry && hash_room && !held;
-  assign update_go = update_alloc || (clean_hit && is_update && own_walk && !alloc_step);
+  assign update_alloc = clean_hit && (is_update || pin_probe) && !own_walk && hit_entry &&
+      hash_room && !held;
+  assign update_go = update_alloc || (clean_hit && (is_update || pin_probe) && own_walk &&
+      !alloc_step);
   assign bucket_alloc = (action == ACT_ALLOC);
   assign alloc_miss = bucket_alloc && !b3_hit;
   assign responds   = is_lead && !is_prefetch && (!supported ||
@@ -490,7 +499,7 @@ module iv_bank_decide
           // an uncorrectable state is recalled before any request is served
           action  = hit_entry ? ACT_COHERENT : ACT_PARK;
           park_to = '{kind: LIST_RES, index: '0};
-        end else if (dir_out.respond && is_probe) begin
+        end else if (dir_out.respond && is_probe && !pin_probe) begin
           action = ACT_PASS;
         end else if (dir_out.respond && is_atomic) begin
           action  = hit_entry ? ACT_ATOMIC : ACT_PARK;
@@ -499,7 +508,7 @@ module iv_bank_decide
           // the new bucket was cached already, so it is overwritten in place
           action  = (hit_entry && image_room) ? ACT_ALLOC : ACT_PARK;
           park_to = '{kind: LIST_RES, index: '0};
-        end else if (dir_out.respond && is_update) begin
+        end else if (dir_out.respond && (is_update || pin_probe)) begin
           // An update with no room for another walk waits on the resource list,
           // which a walk's end also wakes. The hold list keeps only held inserts
           // and upserts, so a counted one never waits behind a younger held one.
@@ -554,11 +563,12 @@ module iv_bank_decide
       .src          (req.src),
       .line         (b3_flit.line),
       .flag         (req.pin),
+      .pin_pass     (pin_pass),
       .hit          (b3_hit),
       .hit_pinned_in(hit_state.pinned),
       .hit_index    (hit_state.pin_index),
       .way_pinned   (way_pinned),
-      .commit       (responds),
+      .commit       (responds || (update_go && pin_pass)),
       .pin_op       (pin_op),
       .unpin        (unpin),
       .flag_granted (flag_granted),
@@ -709,7 +719,7 @@ module iv_bank_decide
       .entry_alloc   (entry_alloc),
       .hit_write     (hit_write),
       .recall        (recall),
-      .rmw_go        (atomic_go || update_go),
+      .rmw_go        (atomic_go || (update_go && !is_probe)),
       .dir_write     (dir_out.respond && (dir_out.state_write || pin_write)),
       .dir_next      (pin_next),
       .applied_state (applied_state),
@@ -740,6 +750,7 @@ module iv_bank_decide
   assign rsp_return   = is_req ? (b3_flit.rsp_credits - beats_used) : 2'd0;
   assign commit_valid = (responds || atomic_go) && from_engine;
   assign pass_launch = passes || update_go;
+  assign launch_pin_status = pin_status;
 
   always_comb begin
     launch_walk = b3_flit.walk;

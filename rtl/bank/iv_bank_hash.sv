@@ -24,6 +24,7 @@ module iv_bank_hash
     /* verilator lint_on UNUSEDSIGNAL */
     input walk_t            launch_walk,
     input logic [WAY_W-1:0] launch_way,
+    input iv_pin_status_e   launch_pin_status,
 
     // bucket beats, read at issue plus 4 and 5
     input logic                      rmw_valid,
@@ -86,6 +87,7 @@ module iv_bank_hash
   walk_t                    ctx_walk     [CTX_TAGS];
   logic         [SET_W-1:0] ctx_set      [CTX_TAGS];
   logic         [WAY_W-1:0] ctx_way      [CTX_TAGS];
+  iv_pin_status_e           ctx_pin      [CTX_TAGS];
   logic         [CTX_W-1:0] next_tag;
   logic         [      2:0] stage_valid;
   logic         [CTX_W-1:0] stage_tag    [3];
@@ -109,6 +111,7 @@ module iv_bank_hash
       ctx_walk[next_tag] <= launch_walk;
       ctx_set[next_tag]  <= launch_flit.set;
       ctx_way[next_tag]  <= launch_way;
+      ctx_pin[next_tag]  <= launch_pin_status;
     end
   end
 
@@ -185,6 +188,7 @@ module iv_bank_hash
   logic                  dec_full;
   logic                  dec_write;
   logic                  dec_update;
+  logic                  dec_pin;
   logic     [CTX_W-1:0]  dec_tag;
 
   assign dec_tag     = hash_if.dec.tag[CTX_W-1:0];
@@ -193,8 +197,13 @@ module iv_bank_hash
   assign dec_revisit = hash_if.dec_valid && (hash_if.dec.kind == HASH_REVISIT);
   assign dec_new     = hash_if.dec_valid && (hash_if.dec.kind == HASH_NEW_BUCKET);
   assign dec_full    = dec_new && !alloc_ok;
+  // A flagged probe that hits goes back to the same bucket, still locked, for
+  // the pass that pins it and answers.
+  assign dec_pin     = hash_if.dec_valid && dec_update && (dec_req.opcode == OP_PROBE) &&
+      dec_req.pin && !ctx_walk[dec_tag].pin_pass && (hash_if.dec.kind == HASH_DONE) &&
+      (hash_if.dec.result == RES_HIT);
   assign dec_next    = (hash_if.dec_valid && (hash_if.dec.kind == HASH_NEXT)) || dec_revisit ||
-      (dec_new && alloc_ok);
+      (dec_new && alloc_ok) || dec_pin;
   assign dec_done    = hash_if.dec_valid && !dec_next;
   assign dec_write   = dec_done && dec_update && (hash_if.dec.kind == HASH_DONE) &&
       (hash_if.dec.write_beats != '0);
@@ -210,6 +219,10 @@ module iv_bank_hash
     if (dec_new) begin
       dec_walk.step  = STEP_ALLOC;
       dec_walk.other = hash_if.dec.line;
+    end
+    if (dec_pin) begin
+      dec_walk.depth    = ctx_walk[dec_tag].depth;
+      dec_walk.pin_pass = 1'b1;
     end
   end
 
@@ -245,7 +258,7 @@ module iv_bank_hash
     rsp_beat.opcode     = dec_req.opcode;
     rsp_beat.result     = dec_full ? RES_TABLE_FULL : hash_if.dec.result;
     rsp_beat.state      = MESI_I;
-    rsp_beat.pin_status = PIN_STATUS_NONE;
+    rsp_beat.pin_status = ctx_pin[dec_tag];
     rsp_beat.last       = 1'b1;
     if (!dec_full) begin
       rsp_beat.data[HRSP_PAYLOAD_LSB+:HASH_VALUE_W] = hash_if.dec.payload;
@@ -311,7 +324,7 @@ module iv_bank_hash
   // ---------------------------------------------------------------------------
   // The pass lock ends when the pass is decided, or with the rewrite, which
   // also ends the walk.
-  assign pass_clear           = dec_next && dec_update;
+  assign pass_clear           = dec_next && dec_update && !dec_pin;
 
   // The bucket that holds the first free slot, and a tail that a new bucket
   // will be linked to, stay locked by line until the walk writes them, so no
@@ -344,7 +357,7 @@ module iv_bank_hash
     next_flit.new_slot  = 1'b1;
     next_flit.last_flit = 1'b1;
     next_flit.req       = dec_req;
-    next_flit.req.line  = dec_new ? alloc_line : hash_if.dec.line;
+    next_flit.req.line  = dec_pin ? dec_req.line : (dec_new ? alloc_line : hash_if.dec.line);
     next_flit.line      = next_flit.req.line;
     next_flit.set       = SET_W'(next_flit.req.line[BANK_BITS+:SET_BITS]);
     next_flit.walk      = dec_walk;

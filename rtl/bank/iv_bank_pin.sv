@@ -15,6 +15,7 @@ module iv_bank_pin
     input logic [      SRC_W-1:0] src,
     input logic [LINE_ADDR_W-1:0] line,
     input logic                   flag,
+    input logic                   pin_pass,
     input logic                   hit,
     input logic                   hit_pinned_in,
     input logic [PIN_INDEX_W-1:0] hit_index,
@@ -47,7 +48,8 @@ module iv_bank_pin
   assign from_engine = (src < SRC_W'(NUM_PORTS));
   assign pin_op      = (opcode == OP_PIN) || (opcode == OP_UNPIN);
   assign unpin       = (opcode == OP_UNPIN);
-  assign flag_read   = flag && ((opcode == OP_READ_SHARED) || (opcode == OP_READ_UNIQUE));
+  assign flag_read   = flag && ((opcode == OP_READ_SHARED) || (opcode == OP_READ_UNIQUE) ||
+      ((opcode == OP_PROBE) && pin_pass));
   assign asks        = lead && from_engine && (pin_op || flag_read);
   assign hit_pinned  = hit && hit_pinned_in;
 

@@ -114,6 +114,7 @@ package iv_bank_pkg;
   typedef struct packed {
     logic                   counted;     // an insert or upsert counted as unfinished
     logic                   waited;      // held at its arrival, not counted yet
+    logic                   pin_pass;    // a flagged probe back at the bucket it hit
     logic                   hashing;     // holds a HASH entry and its chain lock
     logic [MSHR_W-1:0]      entry;
     logic [LINE_ADDR_W-1:0] head;

@@ -14,6 +14,7 @@ bind iv_bank iv_bank_pin_chk #(
     .pin_state_write(pin_if.state_write),
     .pin_new_pinned (pin_if.new_pinned),
     .b3_commit      (b3_commit_valid),
+    .pass_launch    (pass_launch),
     .opcode         (b3_flit.req.opcode),
     .rsp_valid      (u_decide.rsp_op.valid),
     .rsp_result     (u_decide.rsp_op.beat.result),

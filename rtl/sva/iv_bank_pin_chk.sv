@@ -21,6 +21,7 @@ module iv_bank_pin_chk
 
     // the decide stage around it
     input logic              b3_commit,
+    input logic              pass_launch,
     input iv_opcode_e        opcode,
     input logic              rsp_valid,
     input iv_result_e        rsp_result,
@@ -100,8 +101,10 @@ module iv_bank_pin_chk
   // ---------------------------------------------------------------------------
   // Table use
   // ---------------------------------------------------------------------------
-  // one operation per cycle, on the pass that commits the response
-  assert property (@(posedge clk) disable iff (!active) pin_valid |-> b3_commit && rsp_valid)
+  // one operation per cycle, on the pass that commits the response or the
+  // probe pass that answers at its decision
+  assert property (@(posedge clk) disable iff (!active)
+      pin_valid |-> (b3_commit && rsp_valid) || (pass_launch && opcode == OP_PROBE))
   else $error("iv_bank_pin_chk: pin table used by a pass that does not respond");
 
   assert property (@(posedge clk) disable iff (!active)
