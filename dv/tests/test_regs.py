@@ -11,7 +11,8 @@ from env.l1_bfm import BfmConfig
 from env.raw_port import (OP_ATOMIC, OP_DELETE, OP_INSERT, OP_PIN, OP_PROBE, OP_UPSERT_ADD,
                           PIN_STATUS_REFUSED, RES_ERROR, RES_PIN_REFUSED, RawBeat, RawBfm)
 from model import registers as regs
-from model.hash_table import CardLines, Descriptor, DictLines, HashTableModel, Response
+from model.hash_table import (RES_HIT, CardLines, Descriptor, DictLines, HashTableModel,
+                              Response)
 from model.coherent import I
 from model.registers import RegisterMap as MapModel
 from tests.test_top import DirectedTest, set_lines
@@ -826,9 +827,12 @@ class DescriptorEnable(RegisterTest):
         expect, or the model's outcome when expect is None."""
         if expect is None:
             expect = self.model.hash_op(opcode, table, key, value)
+        # no quota is written here, so every pin of a flagged Probe that hits is refused
+        pin_status = PIN_STATUS_REFUSED if pin and expect.result == RES_HIT else 0
         beat = RawBeat(opcode, self.fresh_id(port), addr=0x2A_0000_0000 | (key & 0xFFF) << 6,
                        table=table, pin=pin, data=(value << 128) | key,
-                       expect_result=expect.result, expect_data=expect.data())
+                       expect_result=expect.result, expect_data=expect.data(),
+                       expect_pin_status=pin_status)
         self.raw(port).send_raw(beat)
         await self.wait_raw([beat])
         return beat

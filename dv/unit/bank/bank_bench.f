@@ -32,3 +32,4 @@ rtl/sva/iv_pin_chk.sv
 rtl/sva/iv_pin_bind.sv
 rtl/sva/iv_bank_pin_chk.sv
 rtl/sva/iv_bank_pin_bind.sv
++incdir+dv/unit/bank
