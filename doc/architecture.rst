@@ -323,7 +323,10 @@ replays its head, in arrival order, when a walk ends or its previous head leaves
 
 A Probe takes no entry. It waits behind any chain lock, pass lock, line lock or parked request
 on its bucket, is recalled from an L1 owner with Downgrade through a COHERENT entry, and takes a
-FILL entry for a bucket that misses. The pin flag of a Probe is ignored in this release.
+FILL entry for a bucket that misses. A Probe with the pin flag walks under a HASH entry instead,
+like an update, and holds the pass lock of each bucket until the compare rejects it. On HIT the
+lock is kept and the walk recirculates once more to the same bucket, for the pass that pins it
+(section 8.4).
 
 An atomic takes an ATOMIC entry at decide, after every L1 copy has been recalled, and holds the
 line and its way until its beat is rewritten. Two atomics to one line a cycle apart therefore
@@ -387,7 +390,7 @@ A second review of the plan changed the points below. The last column says where
    * - Pinning probes
      - A Probe with the pin flag takes an entry and locks each bucket it reads until the
        compare rejects it or the pin is written (section 5.3).
-     - later units
+     - this release
    * - Overflow exhaustion
      - The TABLE_FULL exception to acceptance order is removed. Near exhaustion new inserts
        and upserts wait for older ones (section 5.3).
@@ -716,10 +719,14 @@ The operations meet the rest of the pipeline as follows.
   table would grant the flag's pin, so a ReadShared that pins the line is granted S and never
   E. A refused flag leaves the grant that the read would have had. The pin flag of any other
   request is ignored.
-* The pin flag of a Probe is ignored in this release (section 5.3). The planned design gives a
-  flagged Probe a HASH entry that locks each bucket it reads from B3 until the compare rejects
-  it. On HIT the entry replays one pass for the bucket, which presents PIN with the probe's
-  engine and commits the HIT with the pin status.
+* A Probe with the pin flag takes a HASH entry at its first bucket, like an update, and each
+  pass takes the bucket's pass lock (line, set and way) at B3. A pass that the compare rejects
+  releases it as it moves on. A HIT keeps the lock and recirculates the walk once more to the
+  same bucket, marked as the pin pass. That pass presents PIN with the probe's engine at B3,
+  writes the pin with the directory's next state, and carries the pin status through the pass
+  context to the HIT answer at its decision, which ends the walk and frees the entry. The
+  chain lock and the pass lock keep the bucket unchanged and in place between the two
+  compares. A probe that misses or is poisoned pins nothing and answers NONE.
 * The victim choice excludes ways whose bypassed state is pinned, the same row that gives
   ``set_pinned``. Line requests issue at most every second cycle, so the closest meeting of a
   pin change and a victim choice of one set has the victim's set read at B1 in the cycle the

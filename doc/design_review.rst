@@ -164,9 +164,11 @@ resolution.
      - A Probe with the pin flag hits a bucket whose way is chosen as a victim before the pin's
        state write, and the pin lands on a line being evicted.
      - high
-     - A pinning Probe takes an entry and locks each bucket it reads from B3 until the compare
-       rejects it or the pin is written. Not built yet.
-     - not yet covered, pinning not built
+     - Fixed. A pinning Probe takes an entry and locks each bucket it reads from B3 until the
+       compare rejects it or the pin is written.
+     - bank testbench (flagged probes on head and later buckets, and the unpin race against a
+       victim choice), with the bank pin checker's victim assertion; ``PinningProbeVictim`` at
+       the top level is planned
    * - 4
      - Requests waiting for a victim way sat on a lock's wait list and kept the lock from being
        released, so the way they waited for was never freed.

@@ -32,18 +32,17 @@ release builds it.
      - as specified
    * - Hash operations (Probe, Insert, UpsertAdd, Delete)
      - built
-     - as specified, with three exceptions: the pin flag of a Probe is ignored (pin status
-       NONE); a walk that meets a request parked for lack of an entry waits behind it instead
-       of serving it (section 8.7), and at most ``NUM_MSHRS`` - 1 entries hold walks at once;
+     - as specified, with two exceptions: a walk that meets a request parked for lack of an
+       entry waits behind it instead of serving it (section 8.7), and at most ``NUM_MSHRS`` - 1
+       entries hold walks at once, a Probe with the pin flag counted among them;
        overflow lines that are not a bank's last ones go out in the order inserts reach the
        bank's decision stage, which can differ from acceptance order (section 8.6)
    * - Pinning (PIN, UNPIN, pin flag) and per-engine quotas
      - built
-     - as specified, with two exceptions: the pin flag of a Probe is ignored (pin status
-       NONE, section 8.7), and a PIN or flagged read that must first wait for a fill or a
-       snoop is counted against the quota and the set limit when it is decided after that
-       wait, so against requests to other lines its outcome can follow that order instead of
-       acceptance order (section 7.2)
+     - as specified, with one exception: a PIN or flagged read that must first wait for a
+       fill or a snoop is counted against the quota and the set limit when it is decided
+       after that wait, so against requests to other lines its outcome can follow that order
+       instead of acceptance order (section 7.2)
    * - 64-bit atomics
      - built
      - as specified
@@ -1614,6 +1613,9 @@ reaches zero. The errors are listed below. Either one changes nothing.
    * - the line is pinned and the engine's count in the bank is zero
      - ERROR
      - ``QUOTA_UNDERFLOW``
+
+Both errors are logged by the line's bank (unit 24 plus the bank number) with the line's byte
+address, and the info field holds the port number of the sending engine.
 
 10.2 Way-Partition Classes
 --------------------------
