@@ -84,6 +84,8 @@ def main():
                         help="unit=test,... where test is unit:<bench list>, cocotb:<unit job> or top:<job name>")
     parser.add_argument("--file-tests", default="",
                         help="file=test,... overriding the unit's test for one source file")
+    parser.add_argument("--files", default="",
+                        help="comma-separated source files, drawing only from these")
     parser.add_argument("--count", type=int, default=30)
     parser.add_argument("--seed", type=int, default=2027)
     args = parser.parse_args()
@@ -101,6 +103,8 @@ def main():
     pool = []
     for unit in sorted(units):
         files = sorted(pathlib.Path(f"rtl/{unit}").glob("*.sv"))
+        if args.files:
+            files = [f for f in files if str(f) in args.files.split(",")]
         pool += [(unit,) + c for c in candidates(files) if (c[0], str(c[1])) not in taken]
     control = [p for p in pool if p[3] == "control"]
     data = [p for p in pool if p[3] == "data"]
