@@ -58,7 +58,7 @@ lint-%:
 	@echo "PASS lint-slang-$*"
 
 # -----------------------------------------------------------------------------
-# Pin table alone, until the bank instantiates it (default and small sizes)
+# Pin table alone, for its own lint and proofs (default and small sizes)
 # -----------------------------------------------------------------------------
 PIN_LIST   := rtl/iv_pkg.sv -f rtl/pin/pin.f rtl/if/iv_pin_if.sv rtl/common/iv_ram_1p.sv rtl/common/iv_ram_1r1w.sv \
               rtl/sva/iv_chk_reset.sv rtl/sva/iv_ram_chk.sv rtl/sva/iv_ram_bind.sv rtl/sva/iv_pin_chk.sv rtl/sva/iv_pin_bind.sv \
