@@ -285,15 +285,32 @@ module iv_bank_decide
   assign dir_in.opcode = req.opcode;
   assign dir_in.src    = req.src;
   assign dir_in.hit    = b3_hit;
-  always_comb begin
-    dir_in.state        = dir_state;
-    dir_in.state.pinned = dir_state.pinned || flag_granted;
-  end
+  assign dir_in.state  = dir_state;
+
+  iv_dir_in_t  dir_in_pinned;
+  /* verilator lint_off UNUSEDSIGNAL */
+  iv_dir_out_t dir_out_plain;
+  iv_dir_out_t dir_out_pinned;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   iv_dir_decide u_decide (
       .in (dir_in),
-      .out(dir_out)
+      .out(dir_out_plain)
   );
+
+  // A flagged read decides as on a pinned line when the table would grant its
+  // pin. The grant settles late, so both decisions are formed and it selects.
+  always_comb begin
+    dir_in_pinned              = dir_in;
+    dir_in_pinned.state.pinned = 1'b1;
+  end
+
+  iv_dir_decide u_decide_pinned (
+      .in (dir_in_pinned),
+      .out(dir_out_pinned)
+  );
+
+  assign dir_out = flag_granted ? dir_out_pinned : dir_out_plain;
 
   // ===========================================================================
   // Victim choice
