@@ -21,7 +21,7 @@ module iv_bank_pin
     input logic [PIN_INDEX_W-1:0] hit_index,
     input logic [   NUM_WAYS-1:0] way_pinned,
 
-    // the pass commits its response
+    // the pass commits its response, or launches the pin pass of a probe
     input logic commit,
 
     output logic                   pin_op,
