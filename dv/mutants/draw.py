@@ -85,7 +85,8 @@ def main():
     parser.add_argument("--file-tests", default="",
                         help="file=test,... overriding the unit's test for one source file")
     parser.add_argument("--files", default="",
-                        help="comma-separated source files, drawing only from these")
+                        help="comma list of sources that alone form the pool, for a share drawn "
+                             "from one part of a unit")
     parser.add_argument("--count", type=int, default=30)
     parser.add_argument("--seed", type=int, default=2027)
     args = parser.parse_args()

@@ -171,7 +171,7 @@ module tb_iv_bank
   int           fetched         [NUM_LINES];
   int           entries_lost;
   bit           id_flag         [NUM_PORTS] [  NUM_IDS];
-  iv_pin_status_e id_pin_expect [NUM_PORTS] [  NUM_IDS];
+  int           id_pin_line     [NUM_PORTS] [  NUM_IDS];
   int           ref_hit_line;
 
   // snoops to each port, processed after a random delay
@@ -359,6 +359,10 @@ module tb_iv_bank
     int         lidx;
     iv_opcode_e op;
     line_data_t data;
+    if (last.dst == SRC_IO) begin
+      finish_host(first, last, beats);
+      return;
+    end
     port = int'(last.dst);
     id   = int'(last.id);
     check(port < NUM_PORTS && id_used[port][id], $sformatf(
@@ -386,9 +390,7 @@ module tb_iv_bank
             "port %0d id %0d op %0d line %0d: data %h, expected %h", port, id, op, lidx,
             last.data[95:0], id_payload[port][id]));
       check(last.state == MESI_I && last.poison == '0, "hash or atomic answer with a state");
-      check(last.pin_status == id_pin_expect[port][id], $sformatf(
-            "port %0d id %0d op %0d: pin status %0d, expected %0d", port, id, op, last.pin_status,
-            id_pin_expect[port][id]));
+      check_probe_pin(port, id, op, last);
       if (op == OP_INSERT || op == OP_UPSERT_ADD || op == OP_DELETE) begin
         if (id_added[port][id] >= 0) begin
           ref_data[id_added[port][id]]   = id_added_image[port][id];
@@ -427,7 +429,9 @@ module tb_iv_bank
               op == OP_READ_SHARED ? (last.state == MESI_S || last.state == MESI_E) :
                 last.state == MESI_E,
               $sformatf("read of line %0d granted %0d", lidx, last.state));
-          if (ref_poison[lidx]) begin
+          if (host_mixed(lidx)) begin
+            check_mixed_read(port, lidx, first, last);
+          end else if (ref_poison[lidx]) begin
             check(first.poison != '0 && last.poison != '0, "poisoned line read clean");
           end else begin
             check(first.poison == '0 && last.poison == '0, "clean line read poisoned");
@@ -557,6 +561,7 @@ module tb_iv_bank
       // engines
       if (stim_on && now < cycles_stim) begin
         for (int p = 0; p < NUM_PORTS; p++) engine_step(p);
+        host_step();
       end
       for (int l = 0; l < NUM_LINES; l++) check_exclusive(l, "cycle");
     end
@@ -646,6 +651,7 @@ module tb_iv_bank
           // the cache holds no copy while it fetches, so memory is current
           ref_poison[lidx] = bad || backing_poison[lidx] || fill_poison[lidx];
           ref_data[lidx]   = backing[lidx];
+          host_fill(lidx);
         end
       end
 
@@ -707,7 +713,7 @@ module tb_iv_bank
   bit state_corr_expected;
 
   function automatic bit poison_known(int lidx);
-    return ref_poison[lidx] || backing_poison[lidx] || fill_poison[lidx];
+    return ref_poison[lidx] || backing_poison[lidx] || fill_poison[lidx] || host_poison_known(lidx);
   endfunction
 
   always @(posedge clk) begin
@@ -842,6 +848,7 @@ module tb_iv_bank
       outstanding[p] = 0;
       for (int i = 0; i < NUM_IDS; i++) id_used[p][i] = 1'b0;
     end
+    host_reset();
     for (int i = 0; i < NUM_LINES; i++) begin
       ref_data[i]   = backing[i];
       ref_poison[i] = backing_poison[i];
@@ -1185,7 +1192,7 @@ module tb_iv_bank
     id_op[port][id]      = beat.opcode;
     id_start[port][id]   = now;
     id_result[port][id]  = result;
-    id_pin_expect[port][id] = PIN_STATUS_NONE;
+    id_pin_line[port][id] = -1;
     id_payload[port][id] = payload;
     outstanding[port]++;
     count_sent[port]++;
@@ -1253,7 +1260,7 @@ module tb_iv_bank
     bit idle;
     for (int t = 0; t < 4000; t++) begin
       @(posedge clk);
-      idle = (req_queue.size() == 0) && (answer_queue.size() == 0);
+      idle = (req_queue.size() == 0) && (answer_queue.size() == 0) && host_idle();
       for (int p = 0; p < NUM_PORTS; p++) idle = idle && (outstanding[p] == 0);
       if (idle) return;
     end
@@ -1556,6 +1563,7 @@ module tb_iv_bank
     $display("tb_iv_bank: atomics done, %0d beats written", cov_atomic_write);
   endtask
 
+  `include "tb_iv_bank_host.svh"
   `include "tb_iv_bank_pin.svh"
 
   // ===========================================================================
@@ -1633,6 +1641,7 @@ module tb_iv_bank
       count_done[p]  = 0;
       for (int i = 0; i < NUM_IDS; i++) id_used[p][i] = 1'b0;
     end
+    host_init();
     pin_reset_model();
     quota = '0;
     for (int p = 0; p < NUM_PORTS; p++) quota[p] = PIN_COUNT_W'(3);
@@ -1659,6 +1668,7 @@ module tb_iv_bank
     hash_tests();
     update_tests();
     atomic_tests();
+    host_tests();
     pin_tests();
     directed = 1'b0;
 
@@ -1684,7 +1694,7 @@ module tb_iv_bank
     while (now < cycles_stim) @(posedge clk);
     for (int t = 0; t < TIMEOUT; t++) begin
       @(posedge clk);
-      idle = (req_queue.size() == 0) && (answer_queue.size() == 0);
+      idle = (req_queue.size() == 0) && (answer_queue.size() == 0) && host_idle();
       for (int p = 0; p < NUM_PORTS; p++) idle = idle && (outstanding[p] == 0);
       if (idle) break;
     end
@@ -1702,6 +1712,7 @@ module tb_iv_bank
              cov_downgrade, cov_invalidate, cov_m_data, cov_snoop_write);
     $display("tb_iv_bank: drains %0d, parked on lock %0d, on way %0d, on resources %0d", cov_drain,
              cov_park_lock, cov_park_way, cov_park_res);
+    host_report();
     if (prefetch_pct > 0) begin
       $display("tb_iv_bank: prefetches offered %0d, taken %0d, read %0d, promoted %0d",
                count_pf_offered, count_pf_taken, count_pf_reads, count_promotes);

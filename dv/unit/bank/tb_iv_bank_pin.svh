@@ -193,22 +193,10 @@
     iv_result_e     result;
     logic [95:0]    payload;
     bit             corrupt;
-    iv_pin_status_e status;
     int             id;
     ref_hit_line = -1;
     ref_probe(head, key, 1'b0, 4, result, payload, corrupt);
-    status = PIN_STATUS_NONE;
-    last_probe_line = -1;
-    if (result == RES_HIT) begin
-      last_probe_line = ref_hit_line;
-      if (model_pin(port, ref_hit_line)) begin
-        status = PIN_STATUS_PINNED;
-        cov_probe_pinned++;
-      end else begin
-        status = PIN_STATUS_REFUSED;
-        cov_probe_refused++;
-      end
-    end
+    last_probe_line = (result == RES_HIT) ? ref_hit_line : -1;
     beat                = '0;
     beat.opcode         = OP_PROBE;
     beat.line           = line_addr[head];
@@ -218,7 +206,24 @@
     beat.data[127:0]    = key;
     id = free_id(port);
     send_expect(port, head, beat, result, payload);
-    id_pin_expect[port][id] = status;
+    id_pin_line[port][id] = last_probe_line;
+  endtask
+
+  // A flagged probe's pin is judged at its answer, in the order the table saw it
+  task automatic check_probe_pin(int port, int id, iv_opcode_e op, iv_rsp_beat_t last);
+    iv_pin_status_e status;
+    status = PIN_STATUS_NONE;
+    if (id_pin_line[port][id] >= 0) begin
+      if (model_pin(port, id_pin_line[port][id])) begin
+        status = PIN_STATUS_PINNED;
+        cov_probe_pinned++;
+      end else begin
+        status = PIN_STATUS_REFUSED;
+        cov_probe_refused++;
+      end
+    end
+    check(last.pin_status == status, $sformatf("port %0d id %0d op %0d: pin status %0d, expected %0d",
+                                               port, id, op, last.pin_status, status));
   endtask
 
   task automatic pin_tests();
@@ -405,6 +410,9 @@
 
     // An uncorrectable state entry loses the pin. The line is recalled and
     // the table entry and the engine's reference stay charged until reset.
+    // The line may be cached already, so its way is found as the only pinned
+    // way of the set.
+    unpin_all();
     lidx = unfetched_line(3 % hot_sets);
     check(lidx >= 0, "no unfetched line in set 3");
     send(1, lidx, OP_PIN);
@@ -413,7 +421,16 @@
     begin
       int base;
       int uncorr_before;
-      base = int'(last_drain_way) * STATE_CODE_W;
+      int found;
+      base  = 0;
+      found = 0;
+      for (int w = 0; w < NUM_WAYS; w++) begin
+        if (dut.u_arrays.u_state_ram.g_array.mem[line_set(lidx)][w*STATE_CODE_W+PIN_INDEX_W]) begin
+          base = w * STATE_CODE_W;
+          found++;
+        end
+      end
+      check(found == 1, $sformatf("%0d pinned ways in the set of the state error", found));
       uncorr_before = count_state_uncorr;
       dut.u_arrays.u_state_ram.g_array.mem[line_set(lidx)][base+2] ^= 1'b1;
       dut.u_arrays.u_state_ram.g_array.mem[line_set(lidx)][base+9] ^= 1'b1;
