@@ -16,3 +16,6 @@ rtl/bank/iv_bank_atomic.sv
 rtl/bank/iv_bank_hash.sv
 rtl/bank/iv_bank.sv
 rtl/bank/iv_bank_io.sv
+rtl/pin/iv_pin_free.sv
+rtl/pin/iv_pin.sv
+rtl/bank/iv_bank_pin.sv

@@ -266,6 +266,22 @@ module iv_bank
   );
 
   // ===========================================================================
+  // Pin table
+  // ===========================================================================
+  iv_pin_if pin_if ();
+
+  iv_pin #(
+      .BANK_INDEX(BANK_INDEX),
+      .NUM_PORTS (NUM_PORTS),
+      .NUM_WAYS  (NUM_WAYS)
+  ) u_pin (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .quota(cfg.quota[NUM_PORTS-1:0]),
+      .pin  (pin_if)
+  );
+
+  // ===========================================================================
   // B3 decide
   // ===========================================================================
   logic           [NUM_MSHRS-1:0] lock_match;
@@ -299,6 +315,7 @@ module iv_bank
   logic           [   PORT_W-1:0] b3_commit_port;
   logic                           pass_launch;
   walk_t                          launch_walk;
+  iv_pin_status_e                 launch_pin_status;
   logic                           hash_room;
   logic                           entry_alloc;
   logic                           alloc_hold;
@@ -333,6 +350,7 @@ module iv_bank
       .clk            (clk),
       .rst_n          (rst_n),
       .cfg            (cfg),
+      .pin            (pin_if),
       .b2_src         (b2_src),
       .b3_valid       (b3_valid),
       .b3_flit        (b3_flit),
@@ -389,6 +407,7 @@ module iv_bank
       .commit_port    (b3_commit_port),
       .pass_launch    (pass_launch),
       .launch_walk    (launch_walk),
+      .launch_pin_status(launch_pin_status),
       .image_valid    (image_valid),
       .image_entry    (image_entry),
       .park_req       (park_req),
@@ -603,6 +622,7 @@ module iv_bank
       .launch_flit (b3_flit),
       .launch_walk (launch_walk),
       .launch_way  (launch_way),
+      .launch_pin_status(launch_pin_status),
       .rmw_valid   (rmw_valid),
       .rmw_beat    (rmw_beat),
       .rmw_data    (rmw_data),
@@ -793,6 +813,8 @@ module iv_bank
       .data_event  (data_err_event),
       .hash_valid  (hash_err_valid),
       .hash_event  (hash_err_event),
+      .pin_valid   (pin_if.valid && pin_if.err_valid),
+      .pin_event   (pin_if.err),
       .err         (err),
       .dropped     (err_dropped)
   );
