@@ -246,3 +246,26 @@ def err_log_code(code, unit):
 
 def engine_info(req_id, opcode, atomic_op=0):
     return (req_id & 0x1F) | (opcode & 0xF) << 8 | (atomic_op & 0xF) << 12
+
+
+class RegisterFile:
+    """Values of the RW registers as software last wrote them, for models
+    that read configuration (quotas) at the time a request is accepted."""
+
+    def __init__(self, params):
+        self.map = RegisterMap(params)
+        self.values = {r.offset: r.reset for r in self.map}
+
+    def write(self, offset, value):
+        register = self.map[offset]
+        if register.access == RW:
+            self.values[offset] = register.read_back(value)
+
+    def read(self, offset):
+        return self.values[offset]
+
+    def quota(self, port):
+        return self.values[quota(port)] & 0xFFFF
+
+    def reset(self):
+        self.values = {r.offset: r.reset for r in self.map}
