@@ -93,6 +93,7 @@ class L2Bench:
         self.stall_limit = 20_000
         self.last_progress = 0
         self.cycle_hooks = []
+        self.observers = []
         self.open_by_line = {}
         self.back_invalidations = 0
         self.coverage_on = True
@@ -276,6 +277,8 @@ class L2Bench:
         request.miss = False
         request.snooped = False
         self.open_by_line.setdefault(request.line, set()).add(request)
+        for observer in self.observers:
+            observer.request_accepted(bfm, request, cycle)
 
     def request_done(self, bfm, request, cycle):
         self.trace(request.line, f"port {bfm.port} {OP_NAMES[request.opcode]} id {request.id} "
@@ -287,6 +290,8 @@ class L2Bench:
             requests.discard(request)
             if not requests:
                 del self.open_by_line[request.line]
+        for observer in self.observers:
+            observer.request_done(bfm, request, cycle)
         if not self.coverage_on or request.opcode not in COHERENT_OPCODES:
             return
         name = OP_NAMES[request.opcode]
@@ -311,6 +316,8 @@ class L2Bench:
 
     def snoop_received(self, bfm, kind, line, cycle):
         self.trace(line, f"port {bfm.port} takes {SNP_NAMES[kind]}")
+        for observer in self.observers:
+            observer.snoop_received(bfm, kind, line, cycle)
         for request in self.open_by_line.get(line, ()):
             if request.line == line and bfm.outstanding.get(request.id) is request:
                 request.snooped = True

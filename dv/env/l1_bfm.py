@@ -5,7 +5,8 @@
 from collections import deque
 
 from model.coherent import E, I, M, S, STATE_NAMES, join_beats, set_word, split_beats
-from model.hash_table import HASH_OP_NAMES, OP_ATOMIC, OP_PROBE, RES_OK, Response
+from model.hash_table import (HASH_OP_NAMES, OP_ATOMIC, OP_PIN, OP_PROBE, OP_UNPIN, RES_OK,
+                              Response)
 
 OP_READ_SHARED = 0
 OP_READ_UNIQUE = 1
@@ -50,8 +51,9 @@ class L1Op:
     held line (STORE) or a silent drop of a clean line (DROP)."""
 
     def __init__(self, kind, line, word=0, value=0, on_done=None, expect_state=None,
-                 optional=False):
+                 optional=False, pin=0):
         self.optional = optional
+        self.pin = pin
         self.kind = kind
         self.line = line
         self.word = word
@@ -100,6 +102,24 @@ class HashOp(L1Op):
         if self.kind == "ATOMIC":
             return f"Atomic(op {self.atomic_op}, {self.addr:#x})"
         return f"{OP_NAMES[self.opcode]}(table {self.table}, key {self.key:#x})"
+
+
+class PinOp(L1Op):
+    """PIN (kind PIN) or UNPIN (kind UNPIN) of one line, sent as opcode 9 or
+    10 with the line's byte address."""
+
+    def __init__(self, kind, line, on_done=None, addr_low=0):
+        super().__init__(kind, line, on_done=on_done)
+        self.opcode = OP_PIN if kind == "PIN" else OP_UNPIN
+        self.pin = int(kind == "PIN")
+        self.addr_low = addr_low
+
+    def fields(self):
+        return {"req_addr": self.line << 6 | self.addr_low, "req_atomic_op": 0,
+                "req_table": 0, "req_pin": 0, "req_data": 0}
+
+    def __repr__(self):
+        return f"{self.kind}({self.line:#x})"
 
 
 class Request:
@@ -271,7 +291,7 @@ class L1Bfm:
     def _can_issue(self, op):
         if self.credits < 1 or len(self.outstanding) >= self.config.max_outstanding:
             return False
-        if op.kind == "HASH":
+        if op.kind in ("HASH", "PIN", "UNPIN"):
             return True
         if op.kind == "ATOMIC":
             return op.line not in self.wb_buffer
@@ -280,7 +300,7 @@ class L1Bfm:
         return True
 
     def _issue(self, op, cycle, out):
-        if op.kind in ("HASH", "ATOMIC"):
+        if op.kind in ("HASH", "ATOMIC", "PIN", "UNPIN"):
             self._issue_hash(op, cycle, out)
             return
         opcode = BUS_OPS[op.kind]
@@ -302,6 +322,8 @@ class L1Bfm:
         self.outstanding[req_id] = request
         self.line_busy[op.line] = request
         self._put_beat(out, request, split_beats(data)[0] if data is not None else 0)
+        if op.kind in ("RS", "RU"):
+            out["req_pin"] = op.pin
         self.credits -= 1
         if op.kind == "WB":
             self.second_beat = request
@@ -429,6 +451,9 @@ class L1Bfm:
         if request.result != RES_OK:
             self.fail(f"{name} of {line:#x} id {request.id} answered result "
                       f"{request.result} at cycle {cycle}")
+        if not request.op.pin and request.pin_status != PIN_NONE:
+            self.fail(f"{name} of {line:#x} id {request.id} answered pin status "
+                      f"{request.pin_status} without the pin flag at cycle {cycle}")
         if request.opcode in (OP_READ_SHARED, OP_READ_UNIQUE, OP_UPGRADE):
             expected = (S, E) if request.opcode == OP_READ_SHARED else (E,)
             if request.state not in expected:

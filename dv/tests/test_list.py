@@ -182,3 +182,36 @@ UNIT_COCOTB = (
 
 # known issues of the unit benches: "bench.test" -> reason
 UNIT_KNOWN_ISSUES = {}
+
+# pins, unpins, pin flags and quotas
+PIN_DIRECTED = [
+    "PinHitMiss",
+    "PinSetLimit",
+    "PinQuota",
+    "UnpinErrors",
+    "CrossEngineUnpin",
+    "PinFlagReads",
+    "PinFlagProbe",
+    "UnpinVictimRace",
+    "WayWaitPinned",
+    "PinProbeVictimRace",
+]
+TEST_MODULES.append("tests.test_pin")
+MAIN += (
+    [entry(build, test) for test in PIN_DIRECTED for build in ("small", "mid")]
+    + [
+        entry("mid", "PinTableFull"),
+        entry("small", "PinCountSaturated"),
+        entry("small", "PinRandomMain", seed=91, env={"IVTB_OPS": "300"}),
+        entry("mid", "PinRandomMain", seed=92, env={"IVTB_OPS": "200"}),
+        entry("small", "PinRandomHash", seed=93, env={"IVTB_OPS": "120"}),
+        entry("mid", "PinRandomHash", seed=94, env={"IVTB_OPS": "80"}),
+        entry("performance", "PinnedLatency"),
+    ]
+)
+KNOWN_ISSUES.update({
+    test: "pinning is not attached to the banks: PIN and UNPIN answer ERROR and pin flags "
+          "are ignored"
+    for test in PIN_DIRECTED + ["PinTableFull", "PinCountSaturated", "PinRandomMain",
+                                "PinRandomHash", "PinnedLatency"]
+})
