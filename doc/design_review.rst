@@ -60,9 +60,10 @@ with the reason.
      - medium
      - Every PIN and UNPIN is charged to the engine that sends it. An UNPIN from an engine whose
        count is zero returns ERROR and changes nothing.
-     - in part: the pin table's unit bench and the count proofs of ``make formal-pin``
-       (no underflow, counts equal pins minus unpins). Not covered at the ports, because the
-       pin table is not attached to the banks.
+     - ``CrossEngineUnpin`` (an engine with a count in the bank unpins another engine's line,
+       an engine with none gets ``QUOTA_UNDERFLOW``, repeated without drift), ``UnpinErrors``,
+       ``PinQuota`` (known issues while pinning is not attached to the banks), the pin table's
+       unit bench and the count proofs of ``make formal-pin``
    * - DR-6
      - A clean copies a dirty line into one write-back entry, the line is written again and
        evicted into another entry with another AXI ID, and memory ends with the older data.
@@ -106,14 +107,17 @@ with the reason.
        engine's Downgrade answer, which the cache cannot bound.
      - high
      - A ReadShared to a pinned line is granted S, never E.
-     - not yet covered, pinning not built
+     - ``PinnedReadShared`` (with and without the pin flag, also after a Downgrade of the
+       owner), ``PinnedLatency``, and the pin checker on every ReadShared of the pin tests, all
+       known issues while pinning is not attached to the banks
    * - DR-12
      - With eight credits per port the worst wait of a pinned-line read is about 277 cycles,
        beyond the 160-cycle target.
      - medium
      - ``REQ_CREDITS`` is 4, which gives 149 cycles.
-     - in part, by the crossbar proof ``age``. The pinned-line bound is not measured, because
-       pinning is not built.
+     - ``PinnedLatency`` (performance build, every port probing a resident table while reads
+       and probes go to pinned heads, worst first response beat against 160 cycles), and the
+       crossbar proof ``age``. The test is a known issue while pinning is not attached.
    * - DR-13
      - Two entries per bank reserved for hash walks left only 112 misses outstanding, short of
        the required 128.
@@ -166,14 +170,16 @@ resolution.
      - high
      - A pinning Probe takes an entry and locks each bucket it reads from B3 until the compare
        rejects it or the pin is written. Not built yet.
-     - not yet covered, pinning not built
+     - ``PinningProbeVictim`` (a pinning Probe and a miss whose only victim is the probed
+       bucket, at offsets of -5 to +5 cycles), a known issue while pinning is not attached
    * - 4
      - Requests waiting for a victim way sat on a lock's wait list and kept the lock from being
        released, so the way they waited for was never freed.
      - high
      - Fixed. Way-waiters wait on a per-set list that never delays lock release and replay in
        arrival order when a way of the set is unlocked.
-     - ``WayWaitRelease`` (fails, known issue), model run ``pipeline_way_wait_on_lock``
+     - ``WayWaitPinned`` (all but two ways pinned, two held fills, an Atomic waiting for a
+       way, a known issue while pinning is not attached), ``WayWaitRelease`` (fails, known issue), model run ``pipeline_way_wait_on_lock``
    * - 5
      - When an overflow region ran out, racing inserts on different chains of a bank got the last
        buckets in walk order, so TABLE_FULL broke linearizability in acceptance order.

@@ -497,7 +497,13 @@ stated, and check every response and the final bucket contents against the model
 8.2 Pins and Partitions
 -----------------------
 
-The planned pin tests are listed below.
+The pin tests are listed below, on the small and mid builds unless a build is named. In every
+one the pin checker follows each request through the reference model in acceptance order and
+judges each PIN, UNPIN and pin flag. A line counts as pinned from the first response that pinned
+it until the UNPIN of its last reference is accepted. In that time the memory masters must not
+read it or write it back, and no L1 copy of it may be invalidated unless an open request
+takes the line. At the end every reference is removed one UNPIN at a time: the last
+one of each line answers OK, one more answers ERROR, and the error counters equal the model's.
 
 .. list-table::
    :header-rows: 1
@@ -506,30 +512,59 @@ The planned pin tests are listed below.
    * - Test
      - Stimulus and expected outcome
      - Covers
-   * - ``PinBasic``
-     - PIN of absent and present lines, pin flag on ReadShared, ReadUnique and Probe, UNPIN to
-       zero, and a pinned line never evicted while its set is filled many times over
+   * - ``PinHitMiss``
+     - PIN of a resident line reads no memory, PIN of a missing line reads it once, and both
+       stay while their sets are refilled twice over
+     - 6.2, 10.1
+   * - ``PinSetLimit``
+     - ``NUM_WAYS`` - 2 pinned lines in a set, then PIN and pin flag of another line refused,
+       more references on a pinned line accepted, and misses still served by the two free ways
      - 10.1
-   * - ``PinRefusals``
-     - set limit at ``NUM_WAYS`` - 2, quota, full pin table and saturated count each return
-       PIN_REFUSED or REFUSED and change nothing
+   * - ``PinQuota``
+     - quota exhaustion and release, a quota per bank, a quota lowered below the count, and a
+       quota of zero refusing PIN and the pin flags of ReadShared and ReadUnique
+     - 10.1, 14.5
+   * - ``PinTableFull`` (mid)
+     - 256 pinned lines in one bank, then a further line refused, an entry freed and reused
+     - 10.1
+   * - ``PinCountSaturated`` (small)
+     - 65535 PINs of one line from every port at full rate, the next refused below the quota,
+       then every reference removed at full rate and one more UNPIN answered ERROR
      - 10.1
    * - ``UnpinErrors``
-     - UNPIN of an unpinned line and a cross-engine UNPIN with a zero count return ERROR and
-       change nothing
+     - UNPIN of a missing, a resident unpinned and a pinned line from an engine with no count,
+       with the error counters, log entries and interrupt status. The log's unit may be the
+       port or the bank, because the specification names neither.
+     - 10.1, 14.7
+   * - ``CrossEngineUnpin``
+     - UNPIN of another engine's line from an engine with and without a count in the bank,
+       repeated 24 times without any count drifting
      - 10.1, DR-5
-   * - ``UnpinAtVictimChoice``
-     - a set with all but two ways pinned, an UNPIN that takes effect in the same cycle as a
-       miss chooses a victim in that set, swept over relative offsets of a few cycles, and the
-       pinned lines never leave while the count equals pins minus unpins
-     - 10.1, requirement corner case
    * - ``PinnedReadShared``
-     - ReadShared of a pinned line with no other holder is granted S, never E
-     - 6.2 pinned column, DR-11
+     - ReadShared with the pin flag of a line no one holds, and every ReadShared of a pinned
+       line, granted S, also after a Downgrade; ReadUnique with the pin flag granted E and
+       pinned; a refused flag leaves the grant unchanged
+     - 6.2 pinned column, 10.1, DR-11
+   * - ``PinFlagProbe``
+     - Probe with the pin flag that hits in a head, hits in a chained bucket (only that bucket
+       is pinned), misses (status NONE) and is refused by a quota (HIT with REFUSED)
+     - 8.5, 10.1
+   * - ``UnpinAtVictimChoice``
+     - a set with all but two ways pinned, a miss to the set and an UNPIN of one of its lines
+       accepted at offsets of -6 to +6 cycles, and the pinned lines never leave
+     - 10.1, requirement corner case
    * - ``PinningProbeVictim``
-     - a Probe with the pin flag hits a bucket in a set where a miss chooses a victim in the
-       same cycles, and the pin never lands on a way being evicted
+     - a Probe with the pin flag and a miss whose only candidate victim is the probed bucket,
+       at offsets of -5 to +5 cycles, and the pin never lands on a line being evicted
      - 8.7, second review case 3
+   * - ``WayWaitPinned``
+     - all but two ways of a set pinned and both others held by fills, an Atomic to the set
+       waits for a way and completes when one fill is let go while the other is held
+     - 7.2, second review case 4
+   * - ``PinRandomMain``, ``PinRandomHash``
+     - PINs, UNPINs and pin flags mixed into random coherent and hash traffic under random
+       quotas, with one quota changed in mid-run
+     - 10.1, 7.2
    * - ``PartitionClasses``
      - class masks restrict victims, widening is counted as ``PART_WIDENED`` when no way
        qualifies
@@ -694,8 +729,9 @@ The saturation test runs on the performance build with a resident table of singl
 chains. Every port probes random keys with all credits in use while some ports also read and
 probe pinned buckets with ReadShared. It must sustain at least 3.0 probes per cycle over the
 measurement window, and no read or probe of a pinned line may take more than 160 cycles from
-acceptance to its first response beat. It also reports the worst wait of a request behind older
-requests to its bank (DR-11, DR-12).
+acceptance to its first response beat (DR-11, DR-12). ``PinnedLatency`` pins two heads per bank,
+sends one probe in eight to them and has four ports read them with ReadShared and drop them.
+It reports the worst first and last response beat of those requests and the probe rate.
 
 9 Design-Review Coverage
 ========================
@@ -717,7 +753,7 @@ The findings of the design reviews and the tests that cover them are listed belo
    * - DR-4
      - ``HashWayDeadlock``, with ways locked by fills (pins are not attached)
    * - DR-5
-     - ``UnpinErrors`` (planned)
+     - ``CrossEngineUnpin``, ``UnpinErrors``
    * - DR-6
      - ``WriteBackRefetch`` on the main path, ``SweepCompletion`` (planned)
    * - DR-7
@@ -729,7 +765,7 @@ The findings of the design reviews and the tests that cover them are listed belo
    * - DR-10, DR-14
      - ``StreamingMisses``
    * - DR-11, DR-12
-     - ``PinnedReadShared`` and the saturation test (planned)
+     - ``PinnedReadShared``, ``PinnedLatency``
    * - DR-13
      - ``OutstandingMisses``
    * - Second review case 1
@@ -737,9 +773,9 @@ The findings of the design reviews and the tests that cover them are listed belo
    * - Second review case 2
      - ``HashParkedDeadlock`` (the rule itself is not built)
    * - Second review case 3
-     - ``PinningProbeVictim`` (planned)
+     - ``PinningProbeVictim``
    * - Second review case 4
-     - ``WayWaitRelease``
+     - ``WayWaitRelease``, ``WayWaitPinned``
    * - Second review case 5
      - ``TableFullOrder``, ``HashTableFullOrder``, ``HashTableFullRace`` (fails, known issue)
    * - Second review case 6

@@ -190,11 +190,11 @@ PIN_DIRECTED = [
     "PinQuota",
     "UnpinErrors",
     "CrossEngineUnpin",
-    "PinFlagReads",
+    "PinnedReadShared",
     "PinFlagProbe",
-    "UnpinVictimRace",
+    "UnpinAtVictimChoice",
     "WayWaitPinned",
-    "PinProbeVictimRace",
+    "PinningProbeVictim",
 ]
 TEST_MODULES.append("tests.test_pin")
 MAIN += (

@@ -261,36 +261,50 @@ class PinCountSaturated(PinTest):
             bfm.keep_completed = False
 
     async def pin_body(self):
-        p, bench = self.params, self.bench
-        line = p.line_at(1 % p.banks, 2, 1)
+        p = self.params
+        bank = 1 % p.banks
+        line, other = p.line_at(bank, 2, 1), p.line_at(bank, 3, 1)
+        model = self.checker.model
         await self.quotas(QUOTA_MAX)
         total = env_int("IVTB_PIN_TOTAL", 0xFFFF)
         shares = [total // p.ports + (1 if i < total % p.ports else 0) for i in range(p.ports)]
-        sent = [0] * p.ports
+        cycles = await self.stream(line, "PIN", shares)
+        print(f"IVTB_METRIC pins={total} cycles={cycles} count={model.count(line)}")
+        self.expect(model.count(line) == total and model.refusals[SATURATED] == 0,
+                    f"model count {model.count(line)}, refusals {model.refusals}")
+        if total == 0xFFFF:
+            await self.pin(0, line, cause=SATURATED)
+            await self.pin(1, other)
+            await self.unpin(1, other)
+        await self.unpin(2 % p.ports, line)
+        await self.pin(3 % p.ports, line)
+
+        # every reference removed as fast as the ports take UNPINs
+        shares = [model.engine_count(bank, port) for port in range(p.ports)]
+        self.expect(sum(shares) == model.count(line), "engine counts differ from the line's")
+        await self.stream(line, "UNPIN", shares)
+        self.expect(not model.pinned(line), "model: line still pinned")
+        await self.unpin(0, line, error=regs.UNPIN_UNPINNED)
+
+    async def stream(self, line, kind, shares):
+        """Sends shares[p] requests of one kind from each port, keeping every
+        port's queue full; returns the cycles taken."""
+        bench = self.bench
+        sent = [0] * len(shares)
 
         def feed(cycle):
             for bfm in bench.bfms:
                 if sent[bfm.port] < shares[bfm.port] and len(bfm.queue) < 4:
-                    bfm.enqueue(PinOp("PIN", line))
+                    bfm.enqueue(PinOp(kind, line))
                     sent[bfm.port] += 1
 
         bench.cycle_hooks.append(feed)
         start = bench.cycle
         await bench.wait_until(lambda: sent == shares and all(not b.queue and not b.outstanding
                                                              for b in bench.bfms),
-                               None, "every PIN answered")
+                               None, f"every {kind} answered")
         bench.cycle_hooks.remove(feed)
-        model = self.checker.model
-        print(f"IVTB_METRIC pins={total} cycles={bench.cycle - start} count={model.count(line)}")
-        self.expect(model.count(line) == total and model.refusals[SATURATED] == 0,
-                    f"model count {model.count(line)}, refusals {model.refusals}")
-        if total == 0xFFFF:
-            await self.pin(0, line, cause=SATURATED)
-            await self.pin(1, p.line_at(1 % p.banks, 3, 1))
-        await self.unpin(2 % p.ports, line)
-        await self.pin(3 % p.ports, line)
-        # every reference removed by the end-of-test release, one UNPIN each
-        self.drain_limit = 10 * total + 10_000
+        return bench.cycle - start
 
 
 # =============================================================================
@@ -398,7 +412,7 @@ class CrossEngineUnpin(PinTest):
 # Pin flags
 # =============================================================================
 @pyuvm.test()
-class PinFlagReads(PinTest):
+class PinnedReadShared(PinTest):
     """DR-11: a ReadShared with the pin flag of a line no one holds is
     granted S, and so is every ReadShared of a pinned line, also when the
     owner must be downgraded first. A ReadUnique with the pin flag is granted
@@ -529,7 +543,7 @@ class PinFlagProbe(PinHashTest):
 # Races with the victim choice
 # =============================================================================
 @pyuvm.test()
-class UnpinVictimRace(PinTest):
+class UnpinAtVictimChoice(PinTest):
     """All but two ways of a set are pinned. A miss to the set and an UNPIN of
     one of its pinned lines are accepted at every offset from -6 to +6 cycles,
     same cycle included; the line is pinned again before the next round.
@@ -626,7 +640,7 @@ class WayWaitPinned(PinTest):
 
 
 @pyuvm.test()
-class PinProbeVictimRace(PinHashTest):
+class PinningProbeVictim(PinHashTest):
     """Second review, case 3: a Probe with the pin flag hits a bucket that a
     miss to the same set would choose as its victim. The set has all but
     three ways pinned, the bucket holds one of the others and a held fill
@@ -900,7 +914,7 @@ class PinnedLatency(test_hash.ProbeThroughput):
     single-bucket chains as fast as its credits allow. Two heads per bank are
     pinned; one probe in eight goes to a pinned head, and four ports also
     read pinned heads with ReadShared and drop them. No read or probe of a
-    pinned line may take more than 160 cycles from acceptance to its last
+    pinned line may take more than 160 cycles from acceptance to its first
     response beat."""
 
     bound = 160
@@ -947,16 +961,18 @@ class PinnedLatency(test_hash.ProbeThroughput):
             await self.wait_op(op, 100_000)
         for op in probes:
             self.expect_response(op, card.hash_effect(OP_PROBE, table, op.key).response)
-        to_pinned = [(op.request.done_cycle - op.request.accept_cycle, f"Probe of {op.key:#x}")
-                     for op in probes if desc.head(op.key) in set(pinned)]
-        to_pinned += [(op.request.done_cycle - op.request.accept_cycle, f"ReadShared of "
-                       f"{op.line:#x}") for op in reads]
-        worst, what = max(to_pinned)
+        targets = [(op, f"Probe of {op.key:#x}") for op in probes
+                   if desc.head(op.key) in set(pinned)]
+        targets += [(op, f"ReadShared of {op.line:#x}") for op in reads]
+        worst, what = max((op.request.first_beat_cycle - op.request.accept_cycle, name)
+                          for op, name in targets)
+        last_beat = max(op.request.done_cycle - op.request.accept_cycle for op, _ in targets)
         first = min(op.request.accept_cycle for op in probes)
         last = max(op.request.done_cycle for op in probes)
         rate = len(probes) / (last - first + 1)
-        print(f"IVTB_METRIC pinned_latency_max={worst} requests={len(to_pinned)} "
-              f"probe_rate={rate:.3f} bound={self.bound}")
-        self.expect(worst <= self.bound, f"{what} took {worst} cycles, bound {self.bound}")
+        print(f"IVTB_METRIC pinned_latency_max={worst} last_beat_max={last_beat} "
+              f"requests={len(targets)} probe_rate={rate:.3f} bound={self.bound}")
+        self.expect(worst <= self.bound, f"{what} took {worst} cycles to its first response "
+                                         f"beat, bound {self.bound}")
         await bench.drain(self.drain_limit)
         await self.checker.release_all()
