@@ -54,6 +54,7 @@ class L1Op:
                  optional=False, pin=0):
         self.optional = optional
         self.pin = pin
+        self.stray_pin = 0
         self.kind = kind
         self.line = line
         self.word = word
@@ -92,11 +93,13 @@ class HashOp(L1Op):
             data = (self.value & ((1 << 64) - 1)) | (self.compare & ((1 << 64) - 1)) << 64
             data |= extra.get("data", 0) << 128
             return {"req_addr": self.addr, "req_atomic_op": self.atomic_op,
-                    "req_table": extra.get("table", 0), "req_pin": 0, "req_data": data}
+                    "req_table": extra.get("table", 0), "req_pin": extra.get("pin", 0),
+                    "req_data": data}
         data = (self.key & ((1 << 128) - 1)) | (self.value & ((1 << 64) - 1)) << 128
         data |= extra.get("data", 0) << 192
         return {"req_addr": extra.get("addr", 0), "req_atomic_op": extra.get("atomic_op", 0),
-                "req_table": self.table, "req_pin": self.pin, "req_data": data}
+                "req_table": self.table, "req_pin": self.pin | extra.get("pin", 0),
+                "req_data": data}
 
     def __repr__(self):
         if self.kind == "ATOMIC":
@@ -116,7 +119,7 @@ class PinOp(L1Op):
 
     def fields(self):
         return {"req_addr": self.line << 6 | self.addr_low, "req_atomic_op": 0,
-                "req_table": 0, "req_pin": 0, "req_data": 0}
+                "req_table": 0, "req_pin": self.stray_pin, "req_data": 0}
 
     def __repr__(self):
         return f"{self.kind}({self.line:#x})"
@@ -322,8 +325,7 @@ class L1Bfm:
         self.outstanding[req_id] = request
         self.line_busy[op.line] = request
         self._put_beat(out, request, split_beats(data)[0] if data is not None else 0)
-        if op.kind in ("RS", "RU"):
-            out["req_pin"] = op.pin
+        out["req_pin"] = op.pin if op.kind in ("RS", "RU") else op.stray_pin
         self.credits -= 1
         if op.kind == "WB":
             self.second_beat = request

@@ -107,6 +107,7 @@ class HashTraffic(RandomTraffic):
             extra = self._extra()
             if extra:
                 extra["data"] = rng.getrandbits(128)
+                extra["pin"] = extra["table"] & 1
             return HashOp(OP_ATOMIC, addr=addr, atomic_op=rng.randrange(NUM_ATOMIC_OPS),
                           value=self._value(), compare=self._value(), on_done=done,
                           extra=extra)
@@ -120,8 +121,12 @@ class HashTraffic(RandomTraffic):
             if pick < weight:
                 break
             pick -= weight
-        return HashOp(opcode, table=table, key=key, value=self._value(), on_done=done,
-                      extra=self._extra())
+        value = self._value()
+        extra = self._extra()
+        # the pin flag is ignored by every hash operation but Probe
+        if extra and opcode != OP_PROBE:
+            extra["pin"] = extra["addr"] >> 7 & 1
+        return HashOp(opcode, table=table, key=key, value=value, on_done=done, extra=extra)
 
     def step(self, bfm, cycle):
         if self.remaining > 0 and not bfm.queue and self.rng.random() < self.hash_rate:

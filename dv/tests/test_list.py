@@ -195,6 +195,7 @@ PIN_DIRECTED = [
     "UnpinAtVictimChoice",
     "WayWaitPinned",
     "PinningProbeVictim",
+    "PinFlagIgnored",
 ]
 TEST_MODULES.append("tests.test_pin")
 MAIN += (

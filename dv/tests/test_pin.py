@@ -12,8 +12,9 @@ from env.pin_check import PinChecker
 from env.traffic import HashTraffic, RandomTraffic
 from model import registers as regs
 from model.coherent import E, I, S
-from model.hash_table import (ATOMIC_ADD, OP_ATOMIC, OP_PROBE, RES_HIT, RES_MISS, Bucket,
-                              CardLines, HashTableModel)
+from model.hash_table import (ATOMIC_ADD, OP_ATOMIC, OP_DELETE, OP_INSERT, OP_PROBE,
+                              OP_UPSERT_ADD, RES_HIT, RES_MISS, Bucket, CardLines, DictLines,
+                              HashTableModel)
 from model.pin_table import (PIN_NONE, PIN_PINNED, PIN_REFUSED, QUOTA, SATURATED, SET_LIMIT,
                              TABLE_ENTRIES, TABLE_FULL)
 from tests import test_hash
@@ -539,6 +540,59 @@ class PinFlagProbe(PinHashTest):
             await self.probe(0, key, pin=0)
 
 
+@pyuvm.test()
+class PinFlagIgnored(PinHashTest):
+    """The pin flag is a field of ReadShared, ReadUnique and Probe only. Set
+    on Upgrade, WriteBack, Evict, Insert, UpsertAdd, Delete, Atomic and UNPIN
+    it pins nothing and every response reports NONE; an UNPIN of each line
+    afterwards answers ERROR."""
+
+    async def pin_body(self):
+        p, bench = self.params, self.bench
+        desc = await self.chains()
+        await self.quotas(8)
+        x, y = p.line_at(0, 5, 6), p.line_at(1 % p.banks, 5, 6)
+        await self.send(0, "RS", x)
+        await self.send(1, "RS", x)
+        await self.stray(1, L1Op("UPG", x), expect=E)
+        await self.store(1, x, 2, 0x5EED)
+        await self.stray(1, L1Op("WB", x))
+        await self.read(2 % p.ports, "RS", x, expect=E)
+        await self.stray(2 % p.ports, L1Op("EV", x))
+
+        live = HashTableModel(DictLines(default=bench.memory.peek), p.banks)
+        live.set_descriptor(self.table, desc)
+        stored = sorted(self.key_line)
+        atomic = HashOp(OP_ATOMIC, addr=(y << 6) + 16, atomic_op=ATOMIC_ADD, value=7,
+                        extra={"pin": 1})
+        expected = live.atomic((y << 6) + 16, ATOMIC_ADD, 7)
+        await self.stray(3 % p.ports, atomic)
+        self.expect_response(atomic, expected)
+        touched = [x, y]
+        for opcode, key in ((OP_INSERT, stored[0]), (OP_UPSERT_ADD, stored[1]),
+                            (OP_DELETE, stored[2])):
+            op = HashOp(opcode, table=self.table, key=key, value=3, extra={"pin": 1})
+            expected = live.hash_op(opcode, self.table, key, 3)
+            await self.stray(opcode % p.ports, op)
+            self.expect_response(op, expected)
+            touched.append(self.key_line[key])
+        unpin = PinOp("UNPIN", x)
+        unpin.stray_pin = 1
+        await self.stray(0, unpin)
+        for line in touched:
+            await self.unpin(1, line, error=regs.UNPIN_UNPINNED)
+
+    async def stray(self, port, op, expect=None):
+        if isinstance(op, L1Op) and not isinstance(op, (HashOp, PinOp)):
+            op.stray_pin = 1
+            op.expect_state = expect
+        self.bench.bfms[port].enqueue(op)
+        await self.wait_op(op, 20_000)
+        self.expect(op.request.pin_status == PIN_NONE,
+                    f"{op} with the pin flag set answered pin status {op.request.pin_status}")
+        return op
+
+
 # =============================================================================
 # Races with the victim choice
 # =============================================================================
@@ -546,8 +600,10 @@ class PinFlagProbe(PinHashTest):
 class UnpinAtVictimChoice(PinTest):
     """All but two ways of a set are pinned. A miss to the set and an UNPIN of
     one of its pinned lines are accepted at every offset from -6 to +6 cycles,
-    same cycle included; the line is pinned again before the next round.
-    Pinned lines must never leave, and every request completes."""
+    same cycle included. In the UNPIN's cycle a higher port pins a missing
+    line of the set, which only fits because the UNPIN is older. Both are let
+    go and the line pinned again before the next round. Pinned lines must
+    never leave, and every request completes."""
 
     max_cycles = 300_000
 
@@ -562,27 +618,31 @@ class UnpinAtVictimChoice(PinTest):
             await self.send(2 % p.ports, "RS", line)
             await self.send(2 % p.ports, "EV", line)
         tag = 100
+        reader, pinner = 2 % p.ports, 3 % p.ports
         for round_index, offset in enumerate(range(-6, 7)):
             target = pinned[round_index % len(pinned)]
             owner = pinned.index(target) % 2
-            miss = p.line_at(bank, set_index, tag)
-            tag += 1
-            reader = 2 % p.ports
-            first, second = ((owner, "UNPIN"), (reader, "RS")) if offset < 0 else \
-                ((reader, "RS"), (owner, "UNPIN"))
-            ops = []
-            for position, (port, kind) in enumerate((first, second)):
+            miss, extra = p.line_at(bank, set_index, tag), p.line_at(bank, set_index, tag + 1)
+            tag += 2
+            ops, unpin_first = [], offset < 0
+            for position in range(2):
                 if position == 1:
                     await bench.cycles(abs(offset))
-                if kind == "UNPIN":
-                    ops.append(await self.unpin(port, target, wait=False))
+                if (position == 0) == unpin_first:
+                    ops.append(await self.unpin(owner, target, wait=False))
+                    ops.append(await self.pin(pinner, extra, wait=False))
                 else:
-                    ops.append(await self.read(port, "RS", miss, wait=False))
+                    ops.insert(0, await self.read(reader, "RS", miss, wait=False))
             for op in ops:
                 await self.wait_op(op, 20_000)
-            accepts = [op.request.accept_cycle for op in ops]
-            self.expect(accepts[1] - accepts[0] == abs(offset),
-                        f"offset {offset}: accepted at cycles {accepts}")
+            read, unpin, pin = (op.request for op in ops)
+            gap = unpin.accept_cycle - read.accept_cycle
+            self.expect(gap == offset and pin.accept_cycle == unpin.accept_cycle,
+                        f"offset {offset}: miss accepted at cycle {read.accept_cycle}, UNPIN "
+                        f"at {unpin.accept_cycle}, PIN at {pin.accept_cycle}")
+            self.expect_cause(ops[2], None)
+            for port, line in self.checker.model.release_plan(extra):
+                await self.unpin(port, line)
             await self.send(reader, "EV", miss)
             await self.pin(owner, target)
         for line in pinned:
