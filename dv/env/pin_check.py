@@ -2,6 +2,8 @@
 # pin_check.py : pin outcomes and pinned-line invariants at the ports
 # -----------------------------------------------------------------------------
 
+import os
+
 from model import registers as regs
 from model.coherent import E, S, STATE_NAMES
 from model.hash_table import OP_ATOMIC, OP_DELETE, OP_INSERT, OP_PROBE, OP_UPSERT_ADD, RES_HIT
@@ -39,6 +41,7 @@ class PinChecker:
         self.allow_writes = False
         self.pinned_reads = 0
         self.explained_invalidates = 0
+        self.tracing = bool(os.environ.get("IVTB_PIN_TRACE"))
         bench.observers.append(self)
         for master in bench.masters:
             master.watchers.append(self.memory_event)
@@ -80,6 +83,12 @@ class PinChecker:
         if request.line is not None:
             request.pinned_before = model.pinned(request.line)
             request.pin_epoch_before = model.epoch(request.line)
+        if self.tracing and request.pin_expect is not None:
+            line = getattr(request, "pin_line", request.line)
+            self.bench.info(f"pin model: port {port} {op} id {request.id} accepted {cycle}: "
+                            f"{request.pin_expect}; line count {model.count(line)}, engine "
+                            f"count {model.engine_count(model.bank_of(line), port)}, set pins "
+                            f"{model.set_pins(line)}")
 
     # -------------------------------------------------------------------------
     # Responses
@@ -126,8 +135,10 @@ class PinChecker:
 
     def _judge_status(self, name, request, status, cycle):
         if request.pin_status != status:
+            expect = getattr(request, "pin_expect", None)
+            cause = f" ({expect.cause})" if expect is not None and expect.cause else ""
             self.fail(f"{name} answered pin status {PIN_STATUS_NAMES[request.pin_status]} at "
-                      f"cycle {cycle}, expected {PIN_STATUS_NAMES[status]}")
+                      f"cycle {cycle}, expected {PIN_STATUS_NAMES[status]}{cause}")
 
     def _judge_shared(self, name, request, cycle):
         """A ReadShared of a line pinned when it is served is granted S, and

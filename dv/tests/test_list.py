@@ -202,17 +202,28 @@ MAIN += (
     [entry(build, test) for test in PIN_DIRECTED for build in ("small", "mid")]
     + [
         entry("mid", "PinTableFull"),
-        entry("small", "PinCountSaturated"),
         entry("small", "PinRandomMain", seed=91, env={"IVTB_OPS": "300"}),
         entry("mid", "PinRandomMain", seed=92, env={"IVTB_OPS": "200"}),
         entry("small", "PinRandomHash", seed=93, env={"IVTB_OPS": "120"}),
         entry("mid", "PinRandomHash", seed=94, env={"IVTB_OPS": "80"}),
         entry("performance", "PinnedLatency"),
+        entry("small", "PinRandomSerial", seed=95, env={"IVTB_OPS": "300"}),
+        entry("mid", "PinRandomSerial", seed=96, env={"IVTB_OPS": "200"}),
+        entry("small", "PinRandomHashSerial", seed=97, env={"IVTB_OPS": "120"}),
+        entry("mid", "PinRandomHashSerial", seed=98, env={"IVTB_OPS": "80"}),
     ]
 )
+# 65535 PINs and UNPINs of one line take about 15 minutes
+LONG.append(entry("small", "PinCountSaturated"))
+
+# the first group passes once pinning is attached; the others keep their second reason
+PIN_NOT_ATTACHED = ("pinning is not attached to the banks: PIN and UNPIN answer ERROR and pin "
+                    "flags are ignored")
+KNOWN_ISSUES.update({test: PIN_NOT_ATTACHED for test in PIN_DIRECTED + [
+    "PinTableFull", "PinCountSaturated", "PinnedLatency", "PinRandomSerial"]})
 KNOWN_ISSUES.update({
-    test: "pinning is not attached to the banks: PIN and UNPIN answer ERROR and pin flags "
-          "are ignored"
-    for test in PIN_DIRECTED + ["PinTableFull", "PinCountSaturated", "PinRandomMain",
-                                "PinRandomHash", "PinnedLatency"]
+    test: PIN_NOT_ATTACHED + ", and the pin flag of a Probe is not built (status NONE)"
+    for test in ["PinFlagProbe", "PinningProbeVictim", "PinRandomHash", "PinRandomHashSerial"]
 })
+KNOWN_ISSUES["PinRandomMain"] = (PIN_NOT_ATTACHED + ", and a PIN or flagged read that waits for "
+                                 "a fill is decided after the wait, not in acceptance order")

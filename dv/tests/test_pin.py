@@ -96,6 +96,26 @@ class PinTest(HashTest):
             await self.send(port, "RS", line)
             await self.send(port, "EV", line)
 
+    async def at_offsets(self, plan, wait=True):
+        """Enqueues (offset, port, op) items so that each is driven in cycle
+        start + offset, start being a few cycles ahead, and returns the ops in
+        plan order, answered when wait is set."""
+        bench = self.bench
+        start = bench.cycle + 3 - min(offset for offset, _, _ in plan)
+        pending = list(plan)
+
+        def release(cycle):
+            for item in [i for i in pending if start + i[0] == cycle + 1]:
+                bench.bfms[item[1]].enqueue(item[2])
+                pending.remove(item)
+
+        bench.cycle_hooks.append(release)
+        await bench.wait_until(lambda: not pending, 100, "scheduled requests queued")
+        bench.cycle_hooks.remove(release)
+        for _, _, op in plan if wait else ():
+            await self.wait_op(op, 20_000)
+        return [op for _, _, op in plan]
+
     def reader_of(self, line):
         return next(b.port for b in self.bench.bfms
                     if b.state(line) == I and line not in b.line_busy)
@@ -624,25 +644,16 @@ class UnpinAtVictimChoice(PinTest):
             owner = pinned.index(target) % 2
             miss, extra = p.line_at(bank, set_index, tag), p.line_at(bank, set_index, tag + 1)
             tag += 2
-            ops, unpin_first = [], offset < 0
-            for position in range(2):
-                if position == 1:
-                    await bench.cycles(abs(offset))
-                if (position == 0) == unpin_first:
-                    ops.append(await self.unpin(owner, target, wait=False))
-                    ops.append(await self.pin(pinner, extra, wait=False))
-                else:
-                    ops.insert(0, await self.read(reader, "RS", miss, wait=False))
-            for op in ops:
-                await self.wait_op(op, 20_000)
+            ops = await self.at_offsets([(0, reader, L1Op("RS", miss)),
+                                         (offset, owner, PinOp("UNPIN", target)),
+                                         (offset, pinner, PinOp("PIN", extra))])
             read, unpin, pin = (op.request for op in ops)
             gap = unpin.accept_cycle - read.accept_cycle
             self.expect(gap == offset and pin.accept_cycle == unpin.accept_cycle,
                         f"offset {offset}: miss accepted at cycle {read.accept_cycle}, UNPIN "
                         f"at {unpin.accept_cycle}, PIN at {pin.accept_cycle}")
             self.expect_cause(ops[2], None)
-            for port, line in self.checker.model.release_plan(extra):
-                await self.unpin(port, line)
+            await self.unpin(pinner, extra)
             await self.send(reader, "EV", miss)
             await self.pin(owner, target)
         for line in pinned:
@@ -732,20 +743,16 @@ class PinningProbeVictim(PinHashTest):
             hold_reads(bench, [held], True)
             fill = await self.read(1, "RS", held, wait=False)
             await bench.wait_until(lambda: self.reads_of(held) == 1, 3000, "fill sent")
-            first_probe = offset <= 0
-            ops = []
-            for position in range(2):
-                if position == 1:
-                    await bench.cycles(abs(offset))
-                if (position == 0) == first_probe:
-                    ops.append(await self.probe(2 % p.ports, key, wait=False))
-                else:
-                    ops.append(await self.read(3 % p.ports, "RS", miss, wait=False))
+            probe = HashOp(OP_PROBE, table=self.table, key=key, pin=1)
+            ops = await self.at_offsets([(0, 3 % p.ports, L1Op("RS", miss)),
+                                         (offset, 2 % p.ports, probe)], wait=False)
             await bench.cycles(300)
             hold_reads(bench, [held], False)
             for op in ops + [fill]:
                 await self.wait_op(op, 10_000)
-            probe = ops[0] if first_probe else ops[1]
+            self.expect(probe.request.accept_cycle - ops[0].request.accept_cycle == offset,
+                        f"offset {offset}: miss accepted at cycle "
+                        f"{ops[0].request.accept_cycle}, Probe at {probe.request.accept_cycle}")
             self.expect_response(probe, self.card.hash_effect(OP_PROBE, self.table,
                                                               key).response)
             await self.send(3 % p.ports, "EV", miss)
@@ -756,22 +763,43 @@ class PinningProbeVictim(PinHashTest):
 # =============================================================================
 # Random traffic with pins
 # =============================================================================
+def pin_kind(op):
+    return op.kind in ("PIN", "UNPIN") or bool(getattr(op, "pin", 0))
+
+
+class PinGate:
+    """Open while no PIN, UNPIN or pin flag is queued or outstanding at any
+    port, for traffic that sends them one at a time."""
+
+    def __init__(self, bfms):
+        self.bfms = bfms
+
+    def busy(self):
+        for bfm in self.bfms:
+            if any(pin_kind(op) for op in bfm.queue) or \
+                    any(pin_kind(r.op) for r in bfm.outstanding.values()):
+                return True
+        return False
+
+
 class PinMix:
     """Adds PINs, UNPINs and pin flags to a port's random traffic. UNPINs go
-    mostly to lines the model holds pinned, and some to any line."""
+    mostly to lines the model holds pinned, and some to any line. With a
+    gate, a new one waits until the last one is answered."""
 
-    def __init__(self, rng, lines, model, pin_rate=0.08, flag_rate=0.3, probe=None):
+    def __init__(self, rng, lines, model, pin_rate=0.08, flag_rate=0.3, probe=None, gate=None):
         self.rng = rng
         self.lines = list(lines)
         self.model = model
         self.pin_rate = pin_rate
         self.flag_rate = flag_rate
         self.probe = probe
+        self.gate = gate
         self.paused = False
 
     def step(self, traffic, bfm, cycle):
         rng = self.rng
-        if self.paused:
+        if self.paused or (self.gate is not None and self.gate.busy()):
             return False
         if traffic.remaining > 0 and not bfm.queue and rng.random() < self.pin_rate:
             traffic.remaining -= 1
@@ -788,11 +816,12 @@ class PinMix:
         return False
 
     def flag(self, bfm, before):
-        if self.paused:
+        if self.paused or (self.gate is not None and self.gate.busy()):
             return
         for op in list(bfm.queue)[before:]:
             if op.kind in ("RS", "RU") and self.rng.random() < self.flag_rate:
                 op.pin = 1
+                return
 
 
 class PinRandomTraffic(RandomTraffic):
@@ -817,6 +846,8 @@ class PinRandomMain(RandomBase):
     lines, under random quotas. The pin checker judges every pin outcome and
     watches the pinned lines; at the end every reference is removed."""
 
+    serial = False
+
     def configure(self, bench):
         super().configure(bench)
         self.checker = PinChecker(bench)
@@ -832,8 +863,10 @@ class PinRandomMain(RandomBase):
         pool, errors = self.make_pool(rng)
         bench.memory.error_lines = errors
         traffic = []
+        gate = PinGate(bench.bfms) if self.serial else None
         for bfm in bench.bfms:
-            mix = PinMix(random.Random(rng.getrandbits(32)), pool, self.checker.model)
+            mix = PinMix(random.Random(rng.getrandbits(32)), pool, self.checker.model,
+                         gate=gate)
             bfm.traffic = PinRandomTraffic(mix, random.Random(rng.getrandbits(32)), pool,
                                            self.ops_per_port, read_only=errors)
             traffic.append(bfm.traffic)
@@ -894,6 +927,7 @@ class PinRandomHash(RandomHash):
     that nothing updates. Every check of RandomHash applies."""
 
     static_table = 9
+    serial = False
 
     def configure(self, bench):
         super().configure(bench)
@@ -929,6 +963,7 @@ class PinRandomHash(RandomHash):
             await self.checker.write_quota(self.apb, port, rng.choice(QUOTA_CHOICES[1:]))
 
         mixes = []
+        gate = PinGate(bench.bfms) if self.serial else None
 
         def make_probe(bfm):
             key = self.rng.choice(self.static_all)
@@ -939,7 +974,7 @@ class PinRandomHash(RandomHash):
             def __init__(inner, rng_inner, pool, *args, **kwargs):
                 super().__init__(rng_inner, pool, *args, **kwargs)
                 inner.mix = PinMix(random.Random(rng_inner.getrandbits(32)), pool,
-                                   self.checker.model, probe=make_probe)
+                                   self.checker.model, probe=make_probe, gate=gate)
                 mixes.append(inner.mix)
 
         saved = test_hash.HashTraffic
@@ -963,6 +998,22 @@ class PinRandomHash(RandomHash):
     def check_memory_reads(self, events, known, allocated):
         heads = {self.static_desc.head_of_index(i) for i in range(self.static_desc.buckets)}
         super().check_memory_reads(events, set(known) | heads, allocated)
+
+
+@pyuvm.test()
+class PinRandomSerial(PinRandomMain):
+    """PinRandomMain with one PIN, UNPIN or pin flag in flight at a time, so
+    their outcomes do not depend on the order in which waiting requests are
+    decided."""
+
+    serial = True
+
+
+@pyuvm.test()
+class PinRandomHashSerial(PinRandomHash):
+    """PinRandomHash with one PIN, UNPIN or pin flag in flight at a time."""
+
+    serial = True
 
 
 # =============================================================================
