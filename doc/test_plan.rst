@@ -527,7 +527,7 @@ one of each line answers OK, one more answers ERROR, and the error counters equa
    * - ``PinTableFull`` (mid)
      - 256 pinned lines in one bank, then a further line refused, an entry freed and reused
      - 10.1
-   * - ``PinCountSaturated`` (small)
+   * - ``PinCountSaturated`` (small, long list)
      - 65535 PINs of one line from every port at full rate, the next refused below the quota,
        then every reference removed at full rate and one more UNPIN answered ERROR
      - 10.1
@@ -561,10 +561,20 @@ one of each line answers OK, one more answers ERROR, and the error counters equa
      - all but two ways of a set pinned and both others held by fills, an Atomic to the set
        waits for a way and completes when one fill is let go while the other is held
      - 7.2, second review case 4
+   * - ``PinFlagIgnored``
+     - the pin flag set on Upgrade, WriteBack, Evict, Insert, UpsertAdd, Delete, Atomic and
+       UNPIN pins nothing and reports NONE. Random hash traffic also sets it on every
+       operation but Probe.
+     - 3.2, 5.3
    * - ``PinRandomMain``, ``PinRandomHash``
      - PINs, UNPINs and pin flags mixed into random coherent and hash traffic under random
-       quotas, with one quota changed in mid-run
+       quotas, with one quota changed in mid-run, and Probes with the pin flag of a table that
+       nothing updates
      - 10.1, 7.2
+   * - ``PinRandomSerial``, ``PinRandomHashSerial``
+     - as above with one PIN, UNPIN or pin flag in flight at a time, so pins are held across
+       random traffic without depending on the order of waiting pin requests
+     - 10.1
    * - ``PartitionClasses``
      - class masks restrict victims, widening is counted as ``PART_WIDENED`` when no way
        qualifies
@@ -806,6 +816,38 @@ The runs behind this plan are listed below. Every job not listed was not run for
      - ``RandomInitialState`` stops on a FIFO count assertion at time zero with random initial
        state on both builds, and ``RandomMain`` on small stopped on the request crossbar's
        wait-bound assertion on an earlier snapshot of the RTL
+
+The pin tests were run on a merge of this branch with the bank's pin attachment, under the
+simulator. On main they fail at the first PIN, which is answered ERROR.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 18 48
+
+   * - Run
+     - Result
+     - Notes
+   * - Pin directed tests on small and mid, ``PinTableFull`` on mid
+     - pass but three
+     - ``PinFlagProbe`` and ``PinningProbeVictim`` fail because the pin flag of a Probe is not
+       built (status NONE)
+   * - ``PinCountSaturated`` on small
+     - pass
+     - 65535 PINs of one line in 393,284 cycles, about 15 minutes with the release
+   * - ``PinnedLatency`` on performance
+     - pass
+     - worst first response beat of a read or probe of a pinned line 69 cycles, 2.85 probes
+       per cycle with the reads mixed in
+   * - ``PinRandomSerial`` on small and mid, ``PinRandomHashSerial`` on small
+     - pass
+     -
+   * - ``PinRandomMain`` on small and mid
+     - fail
+     - a PIN or flagged read that waits for a fill is decided after the wait, so its outcome
+       does not follow acceptance order
+   * - ``PinRandomHash`` on small and mid, ``PinRandomHashSerial`` on mid
+     - fail
+     - Probe pin flag not built
 
 Line and branch coverage were measured under Verilator on the small and on the mid build,
 each merged over its jobs of the main list and reported separately, because the RTL changed
