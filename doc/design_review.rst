@@ -170,8 +170,7 @@ resolution.
      - high
      - A pinning Probe takes an entry and locks each bucket it reads from B3 until the compare
        rejects it or the pin is written. Not built yet.
-     - ``PinningProbeVictim`` (a pinning Probe and a miss whose only victim is the probed
-       bucket, at offsets of -5 to +5 cycles), a known issue while pinning is not attached
+     - not yet covered, pinning not built
    * - 4
      - Requests waiting for a victim way sat on a lock's wait list and kept the lock from being
        released, so the way they waited for was never freed.
