@@ -178,7 +178,8 @@ resolution.
      - Fixed. Way-waiters wait on a per-set list that never delays lock release and replay in
        arrival order when a way of the set is unlocked.
      - ``WayWaitPinned`` (all but two ways pinned, two held fills, an Atomic waiting for a
-       way, a known issue while pinning is not attached), ``WayWaitRelease`` (fails, known issue), model run ``pipeline_way_wait_on_lock``
+       way, a known issue while pinning is not attached), ``WayWaitRelease`` (fails, known
+       issue), model run ``pipeline_way_wait_on_lock``
    * - 5
      - When an overflow region ran out, racing inserts on different chains of a bank got the last
        buckets in walk order, so TABLE_FULL broke linearizability in acceptance order.
