@@ -220,10 +220,10 @@ LONG.append(entry("small", "PinCountSaturated"))
 PIN_NOT_ATTACHED = ("pinning is not attached to the banks: PIN and UNPIN answer ERROR and pin "
                     "flags are ignored")
 KNOWN_ISSUES.update({test: PIN_NOT_ATTACHED for test in PIN_DIRECTED + [
-    "PinTableFull", "PinCountSaturated", "PinnedLatency", "PinRandomSerial"]})
+    "PinTableFull", "PinCountSaturated", "PinnedLatency", "PinRandomSerial",
+    "PinRandomHashSerial"]})
 KNOWN_ISSUES.update({
-    test: PIN_NOT_ATTACHED + ", and the pin flag of a Probe is not built (status NONE)"
-    for test in ["PinFlagProbe", "PinningProbeVictim", "PinRandomHash", "PinRandomHashSerial"]
+    test: PIN_NOT_ATTACHED + ", and a PIN or flagged read that waits for a fill is decided "
+                             "after the wait, not in acceptance order"
+    for test in ["PinRandomMain", "PinRandomHash"]
 })
-KNOWN_ISSUES["PinRandomMain"] = (PIN_NOT_ATTACHED + ", and a PIN or flagged read that waits for "
-                                 "a fill is decided after the wait, not in acceptance order")

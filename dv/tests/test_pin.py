@@ -336,7 +336,8 @@ class UnpinErrors(PinTest):
     """UNPIN of a missing line and of a resident unpinned line answers ERROR
     with UNPIN_UNPINNED; UNPIN of a pinned line from an engine with no count
     in the bank answers ERROR with QUOTA_UNDERFLOW and leaves the count.
-    The error counters, log entries and interrupt status follow."""
+    The error counters, the bank's log entries with the line's address and
+    the sending port, and the interrupt status follow."""
 
     async def pin_body(self):
         p = self.params
@@ -360,30 +361,23 @@ class UnpinErrors(PinTest):
         await self.settle()
         await self.checker.check_error_counts(self.apb)
 
-        # log: code, unit (the port or the line's bank, the specification names
-        # neither) and address, in event order
+        # log: code, the line's bank as unit, the line's address and the port
         count = await self.apb.read(regs.ERR_LOG_STATUS)
         self.expect(count & 0x1F == len(events), f"ERR_LOG_STATUS.COUNT reads {count}, "
                                                  f"expected {len(events)}")
         for index, (code, port, op) in enumerate(events):
             value = await self.apb.read(regs.ERR_LOG_CODE)
-            unit = value >> 8 & 0x1F
-            bank_unit = regs.UNIT_BANK0 + p.bank_of(op.line)
-            self.expect(value & regs.LOG_CODE_VALID and value & 0x1F == code
-                        and unit in (port, bank_unit),
-                        f"log entry {index}: ERR_LOG_CODE {value:#010x}, expected code {code} "
-                        f"from unit {port} or {bank_unit}")
+            wanted = regs.err_log_code(code, regs.UNIT_BANK0 + p.bank_of(op.line))
+            self.expect(value == wanted, f"log entry {index}: ERR_LOG_CODE {value:#010x}, "
+                                         f"expected {wanted:#010x}")
             low = await self.apb.read(regs.ERR_LOG_ADDR_LO)
             high = await self.apb.read(regs.ERR_LOG_ADDR_HI)
             addr = (high & 0xFF) << 32 | low
-            self.expect(addr in (op.line << 6, op.line << 6 | op.addr_low),
-                        f"log entry {index}: address {addr:#x}, expected the line "
-                        f"{op.line << 6:#x}")
-            if unit == port:
-                info = await self.apb.read(regs.ERR_LOG_INFO)
-                wanted = regs.engine_info(op.request.id, op.opcode)
-                self.expect(info & 0xFFFF == wanted, f"log entry {index}: ERR_LOG_INFO "
-                                                     f"{info:#x}, expected {wanted:#x}")
+            self.expect(addr == op.line << 6, f"log entry {index}: address {addr:#x}, "
+                                              f"expected the line {op.line << 6:#x}")
+            info = await self.apb.read(regs.ERR_LOG_INFO)
+            self.expect(info & 0xFFFF == port, f"log entry {index}: ERR_LOG_INFO {info:#x}, "
+                                               f"expected port {port}")
             await self.apb.write(regs.ERR_LOG_POP, 0)
         status = await self.apb.read(regs.IRQ_STATUS)
         self.expect(status == regs.IRQ_PROTOCOL, f"IRQ_STATUS reads {status:#x}, expected "
