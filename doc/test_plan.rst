@@ -533,8 +533,8 @@ one of each line answers OK, one more answers ERROR, and the error counters equa
      - 10.1
    * - ``UnpinErrors``
      - UNPIN of a missing, a resident unpinned and a pinned line from an engine with no count,
-       with the error counters, log entries and interrupt status. The log's unit may be the
-       port or the bank, because the specification names neither.
+       with the error counters, the bank's log entries (line address, sending port) and the
+       interrupt status
      - 10.1, 14.7
    * - ``CrossEngineUnpin``
      - UNPIN of another engine's line from an engine with and without a count in the bank,
@@ -828,9 +828,8 @@ simulator. On main they fail at the first PIN, which is answered ERROR.
      - Result
      - Notes
    * - Pin directed tests on small and mid, ``PinTableFull`` on mid
-     - pass but three
-     - ``PinFlagProbe`` and ``PinningProbeVictim`` fail because the pin flag of a Probe is not
-       built (status NONE)
+     - pass
+     -
    * - ``PinCountSaturated`` on small
      - pass
      - 65535 PINs of one line in 393,284 cycles, about 15 minutes with the release
@@ -838,16 +837,13 @@ simulator. On main they fail at the first PIN, which is answered ERROR.
      - pass
      - worst first response beat of a read or probe of a pinned line 69 cycles, 2.85 probes
        per cycle with the reads mixed in
-   * - ``PinRandomSerial`` on small and mid, ``PinRandomHashSerial`` on small
+   * - ``PinRandomSerial``, ``PinRandomHashSerial`` on small and mid
      - pass
      -
-   * - ``PinRandomMain`` on small and mid
+   * - ``PinRandomMain``, ``PinRandomHash`` on small and mid
      - fail
-     - a PIN or flagged read that waits for a fill is decided after the wait, so its outcome
-       does not follow acceptance order
-   * - ``PinRandomHash`` on small and mid, ``PinRandomHashSerial`` on mid
-     - fail
-     - Probe pin flag not built
+     - a PIN or flagged read that waits for a fill is decided after the wait, so its outcome,
+       and the engine count an UNPIN of another line sees, do not follow acceptance order
 
 Line and branch coverage were measured under Verilator on the small and on the mid build,
 each merged over its jobs of the main list and reported separately, because the RTL changed
