@@ -184,6 +184,15 @@ class PinChecker:
         self.fail(f"port {bfm.port} got an Invalidate of pinned line {line:#x} at cycle "
                   f"{cycle} with no request open that takes the line: a back-invalidation")
 
+    def reset(self):
+        """Block reset: every pin, quota and error counter is lost."""
+        self.model.reset()
+        self.registers.reset()
+        self.resident.clear()
+        self.open_updates = 0
+        for events in self.errors_expected.values():
+            events.clear()
+
     # -------------------------------------------------------------------------
     # Quotas and the end of a test
     # -------------------------------------------------------------------------

@@ -196,6 +196,7 @@ PIN_DIRECTED = [
     "WayWaitPinned",
     "PinningProbeVictim",
     "PinFlagIgnored",
+    "PinReset",
 ]
 TEST_MODULES.append("tests.test_pin")
 MAIN += (

@@ -607,6 +607,44 @@ class PinFlagIgnored(PinHashTest):
         return op
 
 
+@pyuvm.test()
+class PinReset(PinTest):
+    """A reset while PINs, UNPINs and flagged reads are in flight loses every
+    pin and quota. A PIN sent in the first cycle after reset is refused by
+    the reset quota of zero, an UNPIN of a line pinned before answers ERROR,
+    and pins work again once the quotas are written."""
+
+    async def pin_body(self):
+        p, bench = self.params, self.bench
+        await self.quotas(8)
+        lines = [p.line_at(b % p.banks, 6, 1 + b) for b in range(4)]
+        for index, line in enumerate(lines[:2]):
+            await self.pin(index, line)
+        for index, line in enumerate(lines):
+            await self.checker.send(index % p.ports, "PIN", line, wait=False)
+        await self.read(2 % p.ports, "RS", p.line_at(0, 7, 1), pin=1, wait=False)
+        await bench.wait_until(lambda: sum(len(b.outstanding) for b in bench.bfms) >= 3, 200,
+                               "pins in flight")
+        bench.assert_reset()
+        self.checker.reset()
+        await bench.cycles(12)
+        first = await self.checker.send(0, "PIN", lines[0], wait=False)
+        bench.release_reset()
+        await self.checker.wait(first, p.sets + 200)
+        self.expect_cause(first, QUOTA)
+        after = [c for c in bench.bfms[0].credit_cycles if c >= bench.release_cycle]
+        self.expect(after and first.request.accept_cycle == after[0] + 1,
+                    f"PIN accepted at cycle {first.request.accept_cycle}, first credit after "
+                    f"reset at {after[0] if after else None}")
+        await self.first_credits()
+        for index, line in enumerate(lines[:2]):
+            await self.unpin(index, line, error=regs.UNPIN_UNPINNED)
+        await self.quotas(2)
+        for index, line in enumerate(lines):
+            await self.pin(index % p.ports, line)
+        await self.read(3 % p.ports, "RS", lines[0], expect=S)
+
+
 # =============================================================================
 # Races with the victim choice
 # =============================================================================
