@@ -566,6 +566,11 @@ one of each line answers OK, one more answers ERROR, and the error counters equa
        UNPIN pins nothing and reports NONE. Random hash traffic also sets it on every
        operation but Probe.
      - 3.2, 5.3
+   * - ``PinReset``
+     - a reset with PINs, UNPINs and a flagged read in flight, then a PIN in the first cycle
+       after reset refused by the reset quota, UNPINs of lines pinned before answered ERROR,
+       and pins accepted again once the quotas are written
+     - 10.1, 15
    * - ``PinRandomMain``, ``PinRandomHash``
      - PINs, UNPINs and pin flags mixed into random coherent and hash traffic under random
        quotas, with one quota changed in mid-run, and Probes with the pin flag of a table that
