@@ -800,24 +800,29 @@ def pin_kind(op):
 
 
 class PinGate:
-    """Open while no PIN, UNPIN or pin flag is queued or outstanding at any
-    port, for traffic that sends them one at a time."""
+    """Open for a bank while no PIN, UNPIN or pin flag of that bank is queued
+    or outstanding at any port, for traffic that sends them one at a time
+    per bank. A Probe's bank is not known, so it closes every bank."""
 
-    def __init__(self, bfms):
+    def __init__(self, bfms, bank_of):
         self.bfms = bfms
+        self.bank_of = bank_of
 
-    def busy(self):
+    def busy(self, line):
         for bfm in self.bfms:
-            if any(pin_kind(op) for op in bfm.queue) or \
-                    any(pin_kind(r.op) for r in bfm.outstanding.values()):
-                return True
+            ops = list(bfm.queue) + [r.op for r in bfm.outstanding.values()]
+            for op in ops:
+                if pin_kind(op) and (op.line is None or line is None
+                                     or self.bank_of(op.line) == self.bank_of(line)):
+                    return True
         return False
 
 
 class PinMix:
     """Adds PINs, UNPINs and pin flags to a port's random traffic. UNPINs go
-    mostly to lines the model holds pinned, and some to any line. With a
-    gate, a new one waits until the last one is answered."""
+    mostly to pinned lines of banks where the port holds references, and
+    some to any line. With a gate, a new one waits until the last one is
+    answered."""
 
     def __init__(self, rng, lines, model, pin_rate=0.08, flag_rate=0.3, probe=None, gate=None):
         self.rng = rng
@@ -831,28 +836,40 @@ class PinMix:
 
     def step(self, traffic, bfm, cycle):
         rng = self.rng
-        if self.paused or (self.gate is not None and self.gate.busy()):
+        if self.paused:
             return False
         if traffic.remaining > 0 and not bfm.queue and rng.random() < self.pin_rate:
+            op = self.make(bfm)
+            if self.gate is not None and self.gate.busy(op.line):
+                return False
             traffic.remaining -= 1
-            pinned = self.model.pinned_lines()
-            if self.probe is not None and rng.random() < 0.25:
-                bfm.enqueue(self.probe(bfm))
-            elif rng.random() < 0.5:
-                bfm.enqueue(PinOp("PIN", rng.choice(self.lines)))
-            else:
-                line = rng.choice(pinned) if pinned and rng.random() < 0.8 \
-                    else rng.choice(self.lines)
-                bfm.enqueue(PinOp("UNPIN", line))
+            bfm.enqueue(op)
             return True
         return False
 
+    def make(self, bfm):
+        rng = self.rng
+        pinned = self.model.pinned_lines()
+        if self.probe is not None and rng.random() < 0.25:
+            return self.probe(bfm)
+        if rng.random() < 0.5:
+            return PinOp("PIN", rng.choice(self.lines))
+        held = [line for line in pinned
+                if self.model.engine_count(self.model.bank_of(line), bfm.port)]
+        pick = rng.random()
+        if held and pick < 0.75:
+            return PinOp("UNPIN", rng.choice(held))
+        if pinned and pick < 0.9:
+            return PinOp("UNPIN", rng.choice(pinned))
+        return PinOp("UNPIN", rng.choice(self.lines))
+
     def flag(self, bfm, before):
-        if self.paused or (self.gate is not None and self.gate.busy()):
+        if self.paused:
             return
         for op in list(bfm.queue)[before:]:
             if op.kind in ("RS", "RU") and self.rng.random() < self.flag_rate:
-                op.pin = 1
+                if self.gate is None or not self.gate.busy(op.line):
+                    op.pin = 1
                 return
 
 
@@ -870,6 +887,8 @@ class PinRandomTraffic(RandomTraffic):
 
 
 QUOTA_CHOICES = (0, 1, 3, 8, 40)
+SERIAL_QUOTAS = (2, 6, 40)
+SERIAL_PIN_RATE = 0.25
 
 
 @pyuvm.test()
@@ -890,15 +909,16 @@ class PinRandomMain(RandomBase):
         self.apb = ApbRegisters(bench.dut, bench)
         await bench.wait_until(lambda: all(b.credits == regs.REQ_CREDITS for b in bench.bfms),
                                p.sets + 60, "first credits")
+        quotas = SERIAL_QUOTAS if self.serial else QUOTA_CHOICES
         for port in range(p.ports):
-            await self.checker.write_quota(self.apb, port, rng.choice(QUOTA_CHOICES))
+            await self.checker.write_quota(self.apb, port, rng.choice(quotas))
         pool, errors = self.make_pool(rng)
         bench.memory.error_lines = errors
         traffic = []
-        gate = PinGate(bench.bfms) if self.serial else None
+        gate = PinGate(bench.bfms, p.bank_of) if self.serial else None
         for bfm in bench.bfms:
             mix = PinMix(random.Random(rng.getrandbits(32)), pool, self.checker.model,
-                         gate=gate)
+                         pin_rate=SERIAL_PIN_RATE if self.serial else 0.08, gate=gate)
             bfm.traffic = PinRandomTraffic(mix, random.Random(rng.getrandbits(32)), pool,
                                            self.ops_per_port, read_only=errors)
             traffic.append(bfm.traffic)
@@ -991,11 +1011,12 @@ class PinRandomHash(RandomHash):
             card.write_bucket(desc.head(key), bucket)
             self.static_keys[key] = desc.head(key)
         self.static_all = keys
+        quotas = SERIAL_QUOTAS if self.serial else QUOTA_CHOICES[1:]
         for port in range(p.ports):
-            await self.checker.write_quota(self.apb, port, rng.choice(QUOTA_CHOICES[1:]))
+            await self.checker.write_quota(self.apb, port, rng.choice(quotas))
 
         mixes = []
-        gate = PinGate(bench.bfms) if self.serial else None
+        gate = PinGate(bench.bfms, p.bank_of) if self.serial else None
 
         def make_probe(bfm):
             key = self.rng.choice(self.static_all)
@@ -1006,7 +1027,8 @@ class PinRandomHash(RandomHash):
             def __init__(inner, rng_inner, pool, *args, **kwargs):
                 super().__init__(rng_inner, pool, *args, **kwargs)
                 inner.mix = PinMix(random.Random(rng_inner.getrandbits(32)), pool,
-                                   self.checker.model, probe=make_probe, gate=gate)
+                                   self.checker.model, probe=make_probe, gate=gate,
+                                   pin_rate=SERIAL_PIN_RATE if self.serial else 0.08)
                 mixes.append(inner.mix)
 
         saved = test_hash.HashTraffic
@@ -1034,7 +1056,7 @@ class PinRandomHash(RandomHash):
 
 @pyuvm.test()
 class PinRandomSerial(PinRandomMain):
-    """PinRandomMain with one PIN, UNPIN or pin flag in flight at a time, so
+    """PinRandomMain with one PIN, UNPIN or pin flag in flight per bank, so
     their outcomes do not depend on the order in which waiting requests are
     decided."""
 
@@ -1043,7 +1065,7 @@ class PinRandomSerial(PinRandomMain):
 
 @pyuvm.test()
 class PinRandomHashSerial(PinRandomHash):
-    """PinRandomHash with one PIN, UNPIN or pin flag in flight at a time."""
+    """PinRandomHash with one PIN, UNPIN or pin flag in flight per bank."""
 
     serial = True
 
