@@ -577,7 +577,7 @@ one of each line answers OK, one more answers ERROR, and the error counters equa
        nothing updates
      - 10.1, 7.2
    * - ``PinRandomSerial``, ``PinRandomHashSerial``
-     - as above with one PIN, UNPIN or pin flag in flight at a time, so pins are held across
+     - as above with one PIN, UNPIN or pin flag in flight per bank, so pins are held across
        random traffic without depending on the order of waiting pin requests
      - 10.1
    * - ``PartitionClasses``
