@@ -208,7 +208,8 @@ class PinQuota(PinTest):
         await self.quota(port, 4)
         await self.pin(port, lines[3])
         await self.pin(port, lines[3])
-        self.expect(self.checker.model.engine_count(0, port) == 4, "engine count before lowering")
+        self.expect(self.checker.model.engine_count(0, port) == 4,
+                    "engine count before lowering")
         await self.quota(port, 1)
         await self.pin(port, lines[4], cause=QUOTA)
         await self.unpin(port, lines[3])
