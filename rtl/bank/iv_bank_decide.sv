@@ -451,8 +451,12 @@ module iv_bank_decide
         action  = ACT_PARK;
         park_to = '{kind: LIST_HOLD, index: '0};
       end else if (park_match) begin
+        // Only held inserts and upserts wait on the hold list. A request that
+        // follows one of them waits on the resource list instead, which every
+        // departure from the hold list wakes, so no counted operation ever
+        // queues behind a held one that waits for it to finish.
         action  = ACT_PARK;
-        park_to = park_list;
+        park_to = (park_list.kind == LIST_HOLD) ? '{kind: LIST_RES, index: '0} : park_list;
       end else if (locked) begin
         action  = ACT_PARK;
         park_to = '{kind: LIST_LOCK, index: lock_entry};
@@ -531,7 +535,7 @@ module iv_bank_decide
   // there. It then moves to the tail, behind that request.
   logic requeue;
 
-  assign requeue = (action == ACT_PARK) && park_match && b3_flit.replay &&
+  assign requeue = (action == ACT_PARK) && park_match && b3_flit.replay && !held &&
       (park_list == b3_flit.list);
   // a follower repeats exactly what its first flit did
   // The resource list is served from its head, so a head that must wait

@@ -140,6 +140,7 @@ module iv_mshr_lists
   // List update
   // ===========================================================================
   logic                       res_pop;
+  logic                       hold_leave;
   logic                       do_pop;
   logic                       do_push;
   list_set_t                  pop_select;
@@ -190,6 +191,7 @@ module iv_mshr_lists
   assign lock_push = push_select[NUM_MSHRS-1:0];
   assign way_push  = push_select[2*NUM_MSHRS-1:NUM_MSHRS];
   assign res_pop   = do_pop && pop_select[RES_LIST];
+  assign hold_leave = do_pop && pop_select[HOLD_LIST];
 
   // ---------------------------------------------------------------------------
   // Replay launch
@@ -317,11 +319,16 @@ module iv_mshr_lists
 
       // the resource list replays once per freed resource or departure
       // A head that parks again goes to the tail and lets the next one try.
-      if (res_event || (res_pop && !(own_tail && push_select[RES_LIST]))) res_armed <= 1'b1;
+      // Requests that follow a held update wait there too, so a departure
+      // from the hold list also wakes it.
+      if (res_event || (res_pop && !(own_tail && push_select[RES_LIST])) || hold_leave) begin
+        res_armed <= 1'b1;
+      end else if (launch && grant[RES_LIST]) begin
+        res_armed <= 1'b0;
+      end
       // the hold list replays its head once per finished walk or departure
-      if (hold_event || (do_pop && pop_select[HOLD_LIST])) hold_armed <= 1'b1;
+      if (hold_event || hold_leave) hold_armed <= 1'b1;
       else if (launch && grant[HOLD_LIST]) hold_armed <= 1'b0;
-      else if (launch && grant[RES_LIST]) res_armed <= 1'b0;
 
       // a way list also replays once per lock released in its set
       way_armed <= (way_armed & ~(launch ? grant[2*NUM_MSHRS-1:NUM_MSHRS] : '0)) | way_wake;
