@@ -303,11 +303,16 @@ The bucket that holds the first free slot, and a tail that a new bucket will be 
 locked by line address from the pass that finds them until the walk writes them, so no later
 request to them takes effect before the update. Like the chain lock, this lock holds no way.
 
-The rule of the interface specification, section 8.7, is not built. A walk that reaches a bucket
-on which an older request is parked waits behind it. To keep such a wait from holding every
-entry, at most ``NUM_MSHRS`` - 1 entries hold walks at a time, and a new insert, upsert or delete
-that finds no such room waits on the resource list, which the end of a walk also wakes. The remaining entry is free for misses, so
-every entry can still hold a miss.
+A walk that reaches a bucket other than its head does not wait for requests parked on that line
+on the resource list, which wait for an entry or a write-back slot. The B2 match of parked
+requests leaves them out for a walk's flit, and the walk's own entry performs the bucket's fill
+or recall as for any bucket. A walk therefore never waits for an entry other than its own, and
+every entry can hold a walk. The parked request replays later and takes effect after the walk
+has passed the bucket. Keeping it ahead of the walk would need the entry to serve the parked
+request while it still holds the chain lock, whose waiters share the entry's list and replay
+only at the end of the walk. The interface specification, section 7.2, leaves the order of a
+bucket line's requests and an update of its chain free while both are in flight, because the
+bank learns which lines a chain holds only as the walk reads them.
 
 A new overflow bucket is asked of the bank's allocation unit one cycle before the pass that
 needs it is decided. When the unit has no line left the operation answers TABLE_FULL. Otherwise
@@ -319,7 +324,17 @@ lines in a bank do not exceed its unfinished inserts and upserts there, a new in
 is held. An insert or upsert counts as unfinished from its first decide stage, whatever it then
 waits for, until it answers. A held one is not counted, waits on the hold list, and every later
 one of its table is held behind it, so none is counted ahead of an older one. The hold list
-replays its head, in arrival order, when a walk ends or its previous head leaves.
+replays its head, in arrival order, when a walk ends or its previous head leaves. Only held
+operations wait on it. A head that is still held keeps its place. A request that follows a held
+operation on its line waits on the resource list, which every departure from the hold list also
+wakes, so no counted operation ever queues behind a held one that waits for it to finish.
+
+The hold decides which operations receive the last lines of a bank's region. The lines
+themselves are taken in the order in which walks reach their allocation step, so an older
+insert whose head must first be fetched can receive a higher line than a younger one on a
+resident chain. Taking lines strictly in acceptance order would hold a walk, with its entry, at
+its allocation step behind every older unfinished insert, and an older one may be waiting for
+an entry.
 
 A Probe takes no entry. It waits behind any chain lock, pass lock, line lock or parked request
 on its bucket, is recalled from an L1 owner with Downgrade through a COHERENT entry, and takes a
@@ -381,9 +396,9 @@ A second review of the plan changed the points below. The last column says where
        so lock release is never delayed (section 5.2).
      - this release
    * - Chain lock and parked requests
-     - A walk that meets a request parked for lack of an entry performs its fill or snoop with
-       the walk's own HASH entry, then continues (section 5.3).
-     - not yet built
+     - A walk that meets a request parked for lack of an entry performs the bucket's fill or
+       recall with its own HASH entry and continues (section 5.3).
+     - this release
    * - Pinning probes
      - A Probe with the pin flag takes an entry and locks each bucket it reads until the
        compare rejects it or the pin is written (section 5.3).

@@ -154,10 +154,10 @@ resolution.
      - A hash update waits for an entry held by a parked miss, while the miss waits behind the
        update's chain lock.
      - high
-     - A walk that meets a request parked for lack of an entry performs that request's fill or
-       snoop with its own HASH entry first. Not built: in this release a walk waits behind the
-       parked request, and at most ``NUM_MSHRS`` - 1 entries hold walks, so the parked request
-       always finds an entry.
+     - Fixed. A walk does not wait for requests parked on a bucket line for lack of an entry.
+       Its own HASH entry performs the bucket's fill or recall, and the parked request takes
+       effect after the walk, which the specification's ordering rule for bucket lines allows.
+       Every entry can hold a walk.
      - ``HashParkedDeadlock`` (small build, four entries), which shows that everything
        finishes but cannot show from the ports that a walk met a parked miss
    * - 3
@@ -179,9 +179,10 @@ resolution.
        buckets in walk order, so TABLE_FULL broke linearizability in acceptance order.
      - medium
      - The exception is removed. Near exhaustion each new insert or upsert is held until older
-       ones finish, so TABLE_FULL follows acceptance order.
+       ones finish, so TABLE_FULL follows acceptance order. Operations in flight together take
+       the free lines in the order they reach their allocation, as the specification states.
      - ``HashTableFullOrder``, ``TableFullOrder`` and ``HashTableFullRace``; the last fails
-       (known issue), because lines that are not the last ones go out in decision order
+       (known issue), because it expects the lines themselves in acceptance order
    * - 6
      - A clean or invalidate sweep finishes while a line in range is still in a write-back entry
        or an in-flight fill, so memory does not yet hold the line when software sees DONE.

@@ -32,11 +32,7 @@ release builds it.
      - as specified
    * - Hash operations (Probe, Insert, UpsertAdd, Delete)
      - built
-     - as specified, with three exceptions: the pin flag of a Probe is ignored (pin status
-       NONE); a walk that meets a request parked for lack of an entry waits behind it instead
-       of serving it (section 8.7), and at most ``NUM_MSHRS`` - 1 entries hold walks at once;
-       overflow lines that are not a bank's last ones go out in the order inserts reach the
-       bank's decision stage, which can differ from acceptance order (section 8.6)
+     - as specified, except that the pin flag of a Probe is ignored (pin status NONE)
    * - Pinning (PIN, UNPIN, pin flag) and per-engine quotas
      - pin table built, not attached to the banks
      - PIN and UNPIN are answered with one ERROR beat by the bank, and the pin flag of a
@@ -1238,15 +1234,20 @@ The outcome wherever requests can meet on one address or resource is listed belo
      - requests reach the bank in acceptance order
    * - One line
      - every request to the line, from any engine or the host port, takes effect in
-       acceptance order
+       acceptance order, except for bucket lines as stated below
    * - One hash chain
      - every hash operation on the chain takes effect in acceptance order
+   * - A bucket other than the head, and a hash update of its chain
+     - a request to the bucket's line that is accepted after the update's response takes
+       effect after the update, and while both are in flight their order is free
+       (section 8.7)
    * - Overflow region of one table in one bank
-     - buckets are allocated in acceptance order, and TABLE_FULL is given in acceptance
-       order with no exception (section 8.6)
+     - the operations that receive buckets, and those that get TABLE_FULL, follow
+       acceptance order with no exception, and operations in flight together can receive
+       the free lines in another order (section 8.6)
    * - Different lines or different banks
      - the order in which they take effect is free, but acceptance order is always a valid
-       serial order
+       serial order, except for the two cases above
    * - Responses of one port
      - free, responses may return in any order
    * - Snoops and responses of one port
@@ -1278,9 +1279,10 @@ The outcome wherever requests can meet on one address or resource is listed belo
      - free, a prefetch changes no data and no coherence state seen at a port, except that
        its fill can evict a victim like any miss (section 11.4)
 
-Hash operations are therefore linearizable. Every response and the final table equal those
-of applying the operations serially in acceptance order, which respects each port's issue
-order and each operation's request-to-response interval.
+Hash operations are therefore linearizable. Every response equals that of applying the
+operations serially in acceptance order, which respects each port's issue order and each
+operation's request-to-response interval. The final table equals it too, except that new
+overflow buckets taken by operations in flight together can sit at each other's lines.
 
 7.3 Snoop After Response
 ------------------------
@@ -1515,21 +1517,28 @@ starting lines. Other descriptor writes leave them. Every pointer can be read an
 APB (section 14.8), so software can save them and restore them after a reset. Deleted slots are
 reused by later inserts into the same chain, but overflow buckets are never freed.
 
-Allocation follows acceptance order with no exception. While a table's free overflow lines in
-a bank do not exceed its unfinished Insert and UpsertAdd operations in that bank, each new such
-operation is held before it takes a transaction entry until every older one has finished. The
-operations that receive the last lines, and those that get TABLE_FULL, are therefore exactly
-those of the serial execution in acceptance order.
+Which operations receive a line follows acceptance order with no exception. While a table's
+free overflow lines in a bank do not exceed its unfinished Insert and UpsertAdd operations in
+that bank, each new such operation is held before it takes a transaction entry until every
+older one has finished. The operations that receive the last lines, and those that get
+TABLE_FULL, are therefore exactly those of the serial execution in acceptance order.
+
+The lines themselves are taken in the order in which the operations reach their allocation,
+which can differ from acceptance order among operations in flight together, for example when
+an older insert must first fetch its head. An engine that needs two of its own inserts to take
+lines in issue order sends the second after the first one's response.
 
 8.7 Waiting Requests and Pinning Probes
 ---------------------------------------
 
 Two further rules keep hash operations ordered and free of deadlock.
 
-A hash walk that reaches a line on which an older request is parked for lack of a transaction
-entry does not wait for an entry to free. Its own HASH entry performs that request's fill or
-snoop first, then the walk continues. The parked request keeps its place before the walk, and
-hash updates and parked misses can never deadlock over transaction entries.
+A hash walk that reaches a bucket other than its head, on which an older request is parked
+for lack of a transaction entry or a write-back slot, does not wait for it. The walk's own
+HASH entry performs the bucket's fill or recall, and the walk continues. The parked request
+takes effect after the walk has passed the bucket, as section 7.2 allows. Hash updates and
+parked misses therefore never deadlock over transaction entries, and every entry can hold a
+walk.
 
 A Probe with the pin flag takes a transaction entry like an update. It locks each bucket it
 reads from the decision stage until the compare rejects the bucket or the pin's state write is

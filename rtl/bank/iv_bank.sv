@@ -299,7 +299,6 @@ module iv_bank
   logic           [   PORT_W-1:0] b3_commit_port;
   logic                           pass_launch;
   walk_t                          launch_walk;
-  logic                           hash_room;
   logic                           entry_alloc;
   logic                           alloc_hold;
   logic                           image_room;
@@ -361,7 +360,6 @@ module iv_bank
       .token_outcome  (token_outcome),
       .entry_poison   (entry_poison),
       .pf_room        (pf_room),
-      .hash_room      (hash_room),
       .entry_alloc    (entry_alloc),
       .alloc_hold     (alloc_hold),
       .finish_valid   (finish_valid),
@@ -641,7 +639,6 @@ module iv_bank
       .token_outcome  (token_outcome),
       .entry_poison   (entry_poison),
       .pf_room        (pf_room),
-      .hash_room      (hash_room),
       .entry_alloc    (entry_alloc),
       .park_req       (park_req),
       .park_walk      (park_walk),

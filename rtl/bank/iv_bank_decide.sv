@@ -57,7 +57,6 @@ module iv_bank_decide
     input iv_snoop_done_t                 token_outcome,
     input logic                           entry_poison,
     input logic                           pf_room,
-    input logic                           hash_room,
     input logic                           entry_alloc,
     input logic                           alloc_hold,
     input logic                           finish_valid,
@@ -373,8 +372,6 @@ module iv_bank_decide
   assign passes = clean_hit && is_probe;
   assign atomic_go = clean_hit && is_atomic && hit_entry;
   // An update takes a HASH entry at its first bucket and keeps it to the end.
-  // One entry always stays outside HASH use, so fills that walks wait for
-  // can always be served.
   // An insert or upsert is counted as unfinished at its first decide, whatever
   // it then waits for, unless it is held there because the free overflow
   // lines do not exceed the older unfinished ones. Allocation and TABLE_FULL
@@ -421,7 +418,7 @@ module iv_bank_decide
       held_count[req.table_id] <= held_count[req.table_id] - 1'b1;
     end
   end
-  assign update_alloc = clean_hit && is_update && !own_walk && hit_entry && hash_room && !held;
+  assign update_alloc = clean_hit && is_update && !own_walk && hit_entry && !held;
   assign update_go = update_alloc || (clean_hit && is_update && own_walk && !alloc_step);
   assign bucket_alloc = (action == ACT_ALLOC);
   assign alloc_miss = bucket_alloc && !b3_hit;
@@ -475,9 +472,7 @@ module iv_bank_decide
           action  = (hit_entry && image_room) ? ACT_ALLOC : ACT_PARK;
           park_to = '{kind: LIST_RES, index: '0};
         end else if (dir_out.respond && is_update) begin
-          // An update with no room for another walk waits on the resource list,
-          // which a walk's end also wakes. The hold list keeps only held inserts
-          // and upserts, so a counted one never waits behind a younger held one.
+          // an update with no free entry waits on the resource list
           action  = update_go ? ACT_UPDATE : ACT_PARK;
           park_to = '{kind: LIST_RES, index: '0};
         end else if (dir_out.respond) begin

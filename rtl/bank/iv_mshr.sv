@@ -36,7 +36,6 @@ module iv_mshr
     output iv_snoop_done_t                 token_outcome,
     output logic                           entry_poison,
     output logic                           pf_room,
-    output logic                           hash_room,
     output logic                           entry_alloc,
 
     // what a parking flit leaves in the replay buffer
@@ -234,13 +233,6 @@ module iv_mshr
     else pf_room <= 32'(free_count) >= PF_SPARE + 32'(cmd.valid && cmd.alloc);
   end
 
-  always_comb begin
-    int hashing;
-    hashing = 0;
-    for (int e = 0; e < NUM_MSHRS; e++) hashing += int'(chain_valid[e]);
-    hash_room = hashing < NUM_MSHRS - 1;
-  end
-
   assign token_done        = outcome_valid[query_entry];
   assign token_job.entry   = MSHR_W'(query_entry);
   assign token_job.line    = line[query_entry];
@@ -276,6 +268,10 @@ module iv_mshr
       .b3_line   (park_line),
       .b3_skip   (b3_flit.walk.hashing),
       .b3_skip_all(b3_flit.walk.hashing && b3_flit.line == b3_flit.walk.head),
+      // A walk does not wait for requests parked on its bucket for lack of an
+      // entry or a write-back slot. Its own entry serves the bucket's fill or
+      // recall, so walks and parked misses never wait on each other.
+      .b3_skip_res(b3_flit.walk.hashing),
       .b3_skip_list('{kind: LIST_LOCK, index: b3_flit.walk.entry}),
       .park_match(park_match),
       .park_list (park_list),

@@ -28,6 +28,7 @@ module iv_mshr_lists
     // any request parked on its head, which all came after it took the chain
     input  logic                           b3_skip,
     input  logic                           b3_skip_all,
+    input  logic                           b3_skip_res,
     input  list_id_t                       b3_skip_list,
     output logic                           park_match,
     output list_id_t                       park_list,
@@ -124,7 +125,8 @@ module iv_mshr_lists
   for (genvar i = 0; i < SLOT_DEPTH; i++) begin : g_match
     assign same_line[i] = slot_valid[i] && (slot_line[i] == query_line);
     assign ahead[i]     = same_line[i] && (!b3_replay || older[i][own_slot]) &&
-        !(b3_skip && slot_list[i] == b3_skip_list) && !b3_skip_all;
+        !(b3_skip && slot_list[i] == b3_skip_list) && !b3_skip_all &&
+        !(b3_skip_res && slot_list[i].kind == LIST_RES);
     assign youngest[i]  = ahead[i] && ((ahead & older[i]) == '0);
   end
 

@@ -186,17 +186,6 @@ module iv_mshr_chk
   assert property (@(posedge clk) disable iff (!active)
       pass_end |-> pass_valid[pass_end_entry[$clog2(NUM_MSHRS)-1:0]]);
 
-  // at most NUM_MSHRS - 1 entries hold walks, so fills are always served
-  int hashing;
-
-  always_comb begin
-    hashing = 0;
-    for (int e = 0; e < NUM_MSHRS; e++) hashing += int'(chain_valid[e]);
-  end
-
-  a_walks_leave_an_entry :
-  assert property (@(posedge clk) disable iff (!active) hashing < NUM_MSHRS);
-
   a_one_lock_per_line :
   assert property (@(posedge clk) disable iff (!active) !lock_conflict);
 
