@@ -243,6 +243,10 @@ module tb_iv_bank
 
     lidx = $urandom % NUM_LINES;
     if (l1_busy[port][lidx] || wb_pending[port][lidx]) return;
+    if (hash_line(lidx)) begin
+      hash_step(port, lidx);
+      return;
+    end
     roll = $urandom % 100;
 
     unique case (l1_state[port][lidx])
@@ -620,9 +624,14 @@ module tb_iv_bank
           f.beat.beat = 1'b1;
           f.beat.data = backing[lidx][2*BEAT_W-1:BEAT_W];
           fill_queue.push_back(f);
-          // the cache holds no copy while it fetches, so memory is current
+          // The cache holds no copy while it fetches, so memory must already
+          // hold the coherent value. A lost or corrupt write-back shows here.
+          if (!poison_known(lidx)) begin
+            check(backing[lidx] == ref_data[lidx],
+                  $sformatf("line %0d fetched from memory differs from its coherent value",
+                            lidx));
+          end
           ref_poison[lidx] = bad || backing_poison[lidx] || fill_poison[lidx];
-          ref_data[lidx]   = backing[lidx];
         end
       end
 
@@ -656,6 +665,10 @@ module tb_iv_bank
             w.lidx = lidx;
             w.data = {mem.wb_beat.data, wb_collect[mem.wb_beat.wb][BEAT_W-1:0]};
             w.poison = mem.wb_beat.poison || wb_collect_poison[mem.wb_beat.wb];
+            if (!w.poison && !poison_known(lidx) && !l1_holds_modified(lidx)) begin
+              check(w.data == ref_data[lidx],
+                    $sformatf("line %0d written back with other than its coherent value", lidx));
+            end
             write_queue.push_back(w);
             count_writes++;
           end
@@ -682,6 +695,11 @@ module tb_iv_bank
   int count_state_corr;
   bit state_err_expected;
   bit state_corr_expected;
+
+  function automatic bit l1_holds_modified(int lidx);
+    for (int p = 0; p < NUM_PORTS; p++) if (l1_state[p][lidx] == MESI_M) return 1'b1;
+    return 1'b0;
+  endfunction
 
   function automatic bit poison_known(int lidx);
     return ref_poison[lidx] || backing_poison[lidx] || fill_poison[lidx];
@@ -817,9 +835,10 @@ module tb_iv_bank
       for (int i = 0; i < NUM_IDS; i++) id_used[p][i] = 1'b0;
     end
     for (int i = 0; i < NUM_LINES; i++) begin
-      ref_data[i]   = backing[i];
-      ref_poison[i] = backing_poison[i];
-      wb_open[i]    = 1'b0;
+      ref_data[i]       = backing[i];
+      ref_poison[i]     = backing_poison[i];
+      wb_open[i]        = 1'b0;
+      atomic_pending[i] = 0;
       for (int p = 0; p < NUM_PORTS; p++) begin
         l1_state[p][i]   = MESI_I;
         l1_busy[p][i]    = 1'b0;
@@ -1529,6 +1548,83 @@ module tb_iv_bank
   endtask
 
   // ===========================================================================
+  // Random hash traffic
+  // ===========================================================================
+  // During the random phase two chains and one atomic line take Probe,
+  // Insert, UpsertAdd, Delete and Atomic from every port and no coherent
+  // requests, so their answers follow from the reference at send time. They
+  // share set 2 with random lines and meet victims, snoops and the reset.
+  localparam int RANDOM_HEAD = 10;
+  localparam int RANDOM_SECOND = 14;
+  localparam int RANDOM_WIDE = 18;
+  localparam int RANDOM_ATOMIC = 22;
+  localparam int RANDOM_KEYS = 7;
+  localparam logic [63:0] RANDOM_KEY_BASE = 64'h5EED_0000_0000_0100;
+
+  bit random_hash;
+  int count_random_hash;
+
+  function automatic bit hash_line(int lidx);
+    return random_hash && (lidx == RANDOM_HEAD || lidx == RANDOM_SECOND ||
+                           lidx == RANDOM_WIDE || lidx == RANDOM_ATOMIC);
+  endfunction
+
+  function automatic logic [127:0] random_key(bit key16);
+    logic [63:0] low;
+    low = RANDOM_KEY_BASE + 64'($urandom % RANDOM_KEYS);
+    return key16 ? {~low, low} : 128'(low);
+  endfunction
+
+  task automatic random_hash_setup();
+    line_data_t b;
+    b = make_bucket(addr_of(RANDOM_SECOND), 32'd10, 3'b101);
+    b = set_slot(b, 0, 1'b0, random_key(1'b0), 64'h100);
+    b = set_slot(b, 2, 1'b0, random_key(1'b0), 64'h102);
+    backing[RANDOM_HEAD] = b;
+    b = make_bucket('0, 32'hFFFF_FFFE, 3'b010);
+    b = set_slot(b, 1, 1'b0, random_key(1'b0), 64'h201);
+    backing[RANDOM_SECOND] = b;
+    b = make_bucket('0, 32'd3, 3'b001);
+    b = set_slot(b, 0, 1'b1, random_key(1'b1), 64'h300);
+    backing[RANDOM_WIDE] = b;
+    backing[RANDOM_ATOMIC] = random_line();
+    foreach (backing[i]) begin
+      if (i == RANDOM_HEAD || i == RANDOM_SECOND || i == RANDOM_WIDE || i == RANDOM_ATOMIC) begin
+        backing_poison[i] = 1'b0;
+        ref_data[i]       = backing[i];
+        ref_poison[i]     = 1'b0;
+      end
+    end
+    random_hash       = 1'b1;
+    count_random_hash = 0;
+  endtask
+
+  task automatic hash_step(int port, int lidx);
+    int         roll;
+    int         word;
+    iv_opcode_e op;
+    roll = $urandom % 100;
+    word = $urandom % 8;
+    count_random_hash++;
+    if (lidx == RANDOM_ATOMIC) begin
+      atomic(port, RANDOM_ATOMIC, word, iv_atomic_e'($urandom % 10), {$urandom, $urandom},
+             (roll < 50) ? line_view(RANDOM_ATOMIC)[word*64+:64] : 64'd0);
+      return;
+    end
+    if (roll < 30) op = OP_PROBE;
+    else if (roll < 55) op = OP_INSERT;
+    else if (roll < 80) op = OP_UPSERT_ADD;
+    else op = OP_DELETE;
+    if (lidx == RANDOM_WIDE) begin
+      if (op == OP_PROBE) probe(port, RANDOM_WIDE, random_key(1'b1), 1'b1, 1);
+      else hash_update(port, op, RANDOM_WIDE, random_key(1'b1), 1'b1, 1, {$urandom, $urandom});
+    end else begin
+      if (op == OP_PROBE) probe(port, RANDOM_HEAD, random_key(1'b0), 1'b0, 2);
+      else hash_update(port, op, RANDOM_HEAD, random_key(1'b0), 1'b0, 2, {$urandom, $urandom});
+    end
+  endtask
+
+  // ===========================================================================
   // Test sequence
   // ===========================================================================
   task automatic wait_idle(int port, int lidx);
@@ -1579,6 +1675,8 @@ module tb_iv_bank
     desc = '0;
     ovf_reset = '0;
     directed = 1'b0;
+    random_hash = 1'b0;
+    count_random_hash = 0;
 
     for (int i = 0; i < NUM_LINES; i++) begin
       set               = i % hot_sets;
@@ -1626,6 +1724,7 @@ module tb_iv_bank
     update_tests();
     atomic_tests();
     directed = 1'b0;
+    if (fill_error_pct == 0) random_hash_setup();
 
     // random traffic with a reset halfway, then drain
     half_stim   = now + cycles_stim / 2;
@@ -1666,6 +1765,8 @@ module tb_iv_bank
              cov_downgrade, cov_invalidate, cov_m_data, cov_snoop_write);
     $display("tb_iv_bank: drains %0d, parked on lock %0d, on way %0d, on resources %0d", cov_drain,
              cov_park_lock, cov_park_way, cov_park_res);
+    $display("tb_iv_bank: random hash and atomic requests %0d", count_random_hash);
+    if (random_hash) check(count_random_hash != 0, "no random hash request sent");
     if (prefetch_pct > 0) begin
       $display("tb_iv_bank: prefetches offered %0d, taken %0d, read %0d, promoted %0d",
                count_pf_offered, count_pf_taken, count_pf_reads, count_promotes);
