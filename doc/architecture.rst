@@ -173,7 +173,8 @@ in a one-line holding register until a lookup slot is left over. It reserves no 
 and no replay slot, because it never answers and never parks. A line read or write uses two
 consecutive data-array cycles at a fixed offset from issue. The issue stage keeps a reservation
 table of future data slots, so operations never collide on the data array. A probe reserves two
-read slots, an update two read and two write slots, and an atomic one of each.
+read slots, an update two read and two write slots, and an atomic one of each. A later bucket
+pass of an update that only walks reserves the read slots of a probe (section 7.2).
 
 The stages are listed below.
 
@@ -471,8 +472,12 @@ slots because one that misses moves its dirty victim in two beats.
      - 4, 5
      - 9
      - 9
-   * - Insert, UpsertAdd, Delete
+   * - Insert, UpsertAdd, Delete, first pass, revisit and link
      - 4, 5, 10, 11
+     - 9
+     - 9
+   * - Insert, UpsertAdd, Delete, later walking pass
+     - 4, 5
      - 9
      - 9
    * - Atomic
@@ -499,6 +504,16 @@ bucket read. Insert and UpsertAdd record the first free slot and walk the whole 
 they write. A resident probe hit answers 4 cycles after a read hit's first data beat, which puts
 it at 17 cycles against the 18-cycle target. A bank starts at most one pass every two cycles,
 because each pass uses two data slots.
+
+The first pass of an update, and its revisit and link passes, reserve the two rewrite slots at
+issue. A later pass that walks the chain reserves only the read slots, so a walk reads one
+bucket every two cycles like a probe. When such a pass finds that it must write its bucket (the
+key is found by UpsertAdd or Delete, or Insert and UpsertAdd find the chain's first free slot at
+its end), it neither writes nor answers. It recirculates to the same bucket once with a rewrite
+flag, and that pass reserves the rewrite slots and decides again. On the head the chain lock
+keeps the bucket unchanged in between. A bucket further down can change in between only
+through requests whose order against the update is free (interface specification, section 7.2),
+and the free slot such an insert found stays locked from the first pass.
 
 7.3 Atomics
 -----------

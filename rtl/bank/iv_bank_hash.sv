@@ -185,6 +185,7 @@ module iv_bank_hash
   logic                  dec_full;
   logic                  dec_write;
   logic                  dec_update;
+  logic                  dec_retry;
   logic     [CTX_W-1:0]  dec_tag;
 
   assign dec_tag     = hash_if.dec.tag[CTX_W-1:0];
@@ -193,8 +194,14 @@ module iv_bank_hash
   assign dec_revisit = hash_if.dec_valid && (hash_if.dec.kind == HASH_REVISIT);
   assign dec_new     = hash_if.dec_valid && (hash_if.dec.kind == HASH_NEW_BUCKET);
   assign dec_full    = dec_new && !alloc_ok;
+  // A pass that claimed no rewrite slots and must write goes round again to
+  // the same bucket, this time with them.
+  assign dec_retry   = hash_if.dec_valid && (hash_if.dec.kind == HASH_DONE) &&
+      (hash_if.dec.write_beats != '0) && dec_update &&
+      (pass_class(CLS_UPDATE, ctx_walk[dec_tag].hashing, ctx_walk[dec_tag].step,
+      ctx_walk[dec_tag].rewrite) != CLS_UPDATE);
   assign dec_next    = (hash_if.dec_valid && (hash_if.dec.kind == HASH_NEXT)) || dec_revisit ||
-      (dec_new && alloc_ok);
+      (dec_new && alloc_ok) || dec_retry;
   assign dec_done    = hash_if.dec_valid && !dec_next;
   assign dec_write   = dec_done && dec_update && (hash_if.dec.kind == HASH_DONE) &&
       (hash_if.dec.write_beats != '0);
@@ -207,9 +214,14 @@ module iv_bank_hash
     dec_walk.free_line  = hash_if.dec.free_line;
     dec_walk.free_slot  = hash_if.dec.free_slot;
     dec_walk.step       = dec_revisit ? STEP_REVISIT : STEP_WALK;
+    dec_walk.rewrite    = 1'b0;
     if (dec_new) begin
       dec_walk.step  = STEP_ALLOC;
       dec_walk.other = hash_if.dec.line;
+    end
+    if (dec_retry) begin
+      dec_walk         = ctx_walk[dec_tag];
+      dec_walk.rewrite = 1'b1;
     end
   end
 

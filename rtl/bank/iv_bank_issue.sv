@@ -173,8 +173,12 @@ module iv_bank_issue
   logic       is_hash_flit;
 
   assign new_class    = req_class(in_head.src < SRC_W'(NUM_PORTS), in_head.opcode);
-  assign replay_class = req_class(rp_flit.req.src < SRC_W'(NUM_PORTS), rp_flit.req.opcode);
-  assign recirc_class = req_class(rc_flit.req.src < SRC_W'(NUM_PORTS), rc_flit.req.opcode);
+  assign replay_class = pass_class(req_class(rp_flit.req.src < SRC_W'(NUM_PORTS),
+                                            rp_flit.req.opcode), rp_flit.walk.hashing,
+                                  rp_flit.walk.step, rp_flit.walk.rewrite);
+  assign recirc_class = pass_class(req_class(rc_flit.req.src < SRC_W'(NUM_PORTS),
+                                            rc_flit.req.opcode), rc_flit.walk.hashing,
+                                  rc_flit.walk.step, rc_flit.walk.rewrite);
   assign new_free     = request_free(new_class, data_busy_q, rsp_busy_q, commit_busy_q);
   assign replay_free  = rp_flit.follower ||
       request_free(replay_class, data_busy_q, rsp_busy_q, commit_busy_q);
@@ -395,7 +399,8 @@ module iv_bank_issue
     if (pick_recirc) flit.rsp_credits = 2'd1;
   end
 
-  assign flit_class   = req_class(flit.req.src < SRC_W'(NUM_PORTS), flit.req.opcode);
+  assign flit_class   = pass_class(req_class(flit.req.src < SRC_W'(NUM_PORTS), flit.req.opcode),
+                                   flit.walk.hashing, flit.walk.step, flit.walk.rewrite);
   assign is_hash_flit = (flit.op == BOP_REQ) && !flit.follower && is_hash_class(flit_class);
 
   assign uses_data   = (flit.op != BOP_NONE && flit.op != BOP_TAGFIX && !flit.follower);

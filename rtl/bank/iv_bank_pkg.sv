@@ -123,9 +123,18 @@ package iv_bank_pkg;
     logic                   free_valid;  // first free slot in walk order
     logic [LINE_ADDR_W-1:0] free_line;
     logic [1:0]             free_slot;
+    logic                   rewrite;     // back at a bucket it must write, with write slots
   } walk_t;
 
   localparam int WALK_W = $bits(walk_t);
+
+  // A later bucket pass of an update claims no rewrite slots. A pass that then
+  // finds it must write comes back to the bucket once, with them.
+  function automatic req_class_e pass_class(req_class_e cls, logic hashing, walk_step_e step,
+                                            logic rewrite);
+    if (cls == CLS_UPDATE && hashing && step == STEP_WALK && !rewrite) return CLS_PROBE;
+    return cls;
+  endfunction
 
   // ---------------------------------------------------------------------------
   // Pipeline flit

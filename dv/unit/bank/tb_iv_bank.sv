@@ -744,6 +744,7 @@ module tb_iv_bank
   logic [WAY_W-1:0] last_drain_way;
   int cov_next;
   int cov_revisit;
+  int cov_rewrite;
   int cov_bucket_write;
   int cov_walk_fill;
   int cov_walk_snoop;
@@ -767,6 +768,7 @@ module tb_iv_bank
         if (dut.u_hash.hash_if.dec.kind == iv_hash_pkg::HASH_NEXT) cov_next++;
         if (dut.u_hash.hash_if.dec.kind == iv_hash_pkg::HASH_REVISIT) cov_revisit++;
       end
+      if (dut.u_hash.dec_retry) cov_rewrite++;
       if (dut.u_hash.late_we && !dut.u_hash.late_beat) cov_bucket_write++;
       if (dut.u_atomic.late_we) cov_atomic_write++;
       if (xbar.rsp_valid && xbar.rsp_ready && xbar.rsp_beat.result == RES_TABLE_FULL) begin
@@ -1448,10 +1450,12 @@ module tb_iv_bank
     check(count_corrupt == probe_corrupt_expected, "corrupt chain pointers not logged once each");
     $display("tb_iv_bank: hash updates done, %0d next buckets, %0d revisits, %0d bucket writes,",
              cov_next, cov_revisit, cov_bucket_write);
+    $display("tb_iv_bank: %0d passes without rewrite slots came back to write", cov_rewrite);
     $display("tb_iv_bank: walks took %0d fill and %0d snoop entries of their own", cov_walk_fill,
              cov_walk_snoop);
     check(cov_revisit != 0 && cov_bucket_write != 0 && cov_next != 0 && cov_walk_fill != 0 &&
-          cov_walk_snoop != 0, "update tests did not walk, revisit, fill, snoop and rewrite");
+          cov_walk_snoop != 0 && cov_rewrite != 0,
+          "update tests did not walk, revisit, fill, snoop and rewrite");
   endtask
 
   task automatic alloc_tests();
@@ -1663,6 +1667,7 @@ module tb_iv_bank
     count_corrupt = 0;
     cov_next = 0;
     cov_revisit = 0;
+    cov_rewrite = 0;
     cov_bucket_write = 0;
     cov_walk_fill = 0;
     cov_walk_snoop = 0;
