@@ -309,7 +309,9 @@ on the resource list, which wait for an entry or a write-back slot. The B2 match
 requests leaves them out for a walk's flit, and the walk's own entry performs the bucket's fill
 or recall as for any bucket. A walk therefore never waits for an entry other than its own, and
 every entry can hold a walk. The parked request replays later and takes effect after the walk
-has passed the bucket. Keeping it ahead of the walk would need the entry to serve the parked
+has passed the bucket. A walk that replays at the head of another entry's lock list may pass that
+lock for its bucket pass, but its own entry takes the line for a fill or recall only once the
+other entry has released it, so meanwhile the walk waits on the resource list. Keeping it ahead of the walk would need the entry to serve the parked
 request while it still holds the chain lock, whose waiters share the entry's list and replay
 only at the end of the walk. The interface specification, section 7.2, leaves the order of a
 bucket line's requests and an update of its chain free while both are in flight, because the

@@ -158,8 +158,8 @@ resolution.
        Its own HASH entry performs the bucket's fill or recall, and the parked request takes
        effect after the walk, which the specification's ordering rule for bucket lines allows.
        Every entry can hold a walk.
-     - ``HashParkedDeadlock`` (small build, four entries), which shows that everything
-       finishes but cannot show from the ports that a walk met a parked miss
+     - ``HashParkedDeadlock`` (small build, four entries) and ``HashWalkParkedMiss``, in
+       which every entry holds a walk that meets a parked miss and which hangs without the fix
    * - 3
      - A Probe with the pin flag hits a bucket whose way is chosen as a victim before the pin's
        state write, and the pin lands on a line being evicted.

@@ -475,6 +475,10 @@ stated, and check every response and the final bucket contents against the model
    * - ``HashParkedDeadlock`` (small build)
      - every entry busy with updates whose walks reach lines with parked misses
      - 8.7, second review case 2
+   * - ``HashWalkParkedMiss``
+     - every entry holds a walk while misses to the walks' second buckets park for lack of an
+       entry, and each walk fills its bucket with its own entry
+     - 8.7, second review case 2
    * - ``HashRewriteLimit``
      - the chain limit is rewritten between inserts and the pointers stay, pointers saved and
        restored over APB

@@ -1119,3 +1119,51 @@ class HashTableDisabled(HashTest):
                     "memory written by refused operations")
         head = self.head_line(9, 1)
         await self.run(0, hx.INSERT, 9, self.keys(9, head, 1)[0], 3)
+
+
+@pyuvm.test()
+class HashWalkParkedMiss(HashTest):
+    """An engine holds the heads of resident chains of one bank shared and
+    answers snoops 60 cycles late. Inserts on those chains take every
+    transaction entry of the bank to recall the heads, and ReadShared misses
+    to the chains' second buckets then park for lack of an entry. Each walk
+    meets a parked miss on its second bucket, which it must fill with its own
+    entry, then goes back to write the free slot of its head. The second
+    buckets are never written, so every miss sees its bucket as memory holds
+    it, and every request must finish."""
+
+    async def body(self):
+        p, bench = self.params, self.bench
+        table, bank = 12, 1 % p.banks
+        holder = p.ports - 1
+        desc = await self.table(table, limit=2, log2=6, base=0x190000, ovf_base=0x1D0000,
+                                ovf_lines=16 * p.banks)
+        heads = [self.head_line(table, bank + p.banks * (2 + k)) for k in range(p.mshrs)]
+        seconds = [desc.ovf_base + bank + p.banks * (3 + k) for k in range(p.mshrs)]
+        new_keys, stored = [], []
+        for head, second in zip(heads, seconds):
+            keys = self.keys(table, head, 6)
+            self.put(head, hx.make_bucket(False, [(s, keys[s], s) for s in range(2)],
+                                          next_addr=second << 6, version=4))
+            self.put(second, hx.make_bucket(False, [(s, keys[2 + s], 9 + s) for s in range(3)],
+                                            version=2))
+            new_keys.append(keys[5])
+            stored.append(keys[0])
+        # a Probe of a key in the head fetches the head and not the second bucket
+        for index, key in enumerate(stored):
+            await self.run(index % p.ports, hx.PROBE, table, key)
+        bench.configure_bfms(snoop_delay=(60, 60))
+        for head in heads:
+            await self.send(holder, "RS", head)
+
+        inserts = [self.hash(k % p.ports, hx.INSERT, table, key, 0x8800 + k)
+                   for k, key in enumerate(new_keys)]
+        await bench.cycles(20)
+        misses = [await self.send(k % p.ports, "RS", line, wait=False)
+                  for k, line in enumerate(seconds)]
+        await self.done(inserts, 10_000)
+        for item in misses:
+            await item.done.wait()
+        bench.configure_bfms(snoop_delay=(0, 0))
+        self.expect(all(self.reads_of(line) == 1 for line in seconds),
+                    "a second bucket was not fetched exactly once")

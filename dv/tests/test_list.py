@@ -76,8 +76,9 @@ def entry(build, test, seed=1, env=None, random_init=None, known_issue=None):
 
 # known issues: test name -> reason; a failing test listed here does not fail the run
 KNOWN_ISSUES = {
-    "HashTableFullRace": "overflow lines that are not the last ones of a bank go out in the "
-                         "order inserts reach the decision stage, not in acceptance order",
+    "HashTableFullRace": "expects the overflow lines themselves in acceptance order, which the "
+                         "specification, section 8.6, leaves to the order operations in flight "
+                         "together reach their allocation",
 }
 
 MAIN = (
@@ -128,6 +129,8 @@ MAIN = (
     + [
         entry("waywait", "HashWayDeadlock"),
         entry("small", "HashParkedDeadlock"),
+        entry("small", "HashWalkParkedMiss"),
+        entry("mid", "HashWalkParkedMiss"),
     ]
 )
 

@@ -363,11 +363,17 @@ module iv_bank_decide
   logic                    bucket_alloc;
   logic                    alloc_miss;
 
+  logic                    handover;
+
+  assign handover   = own_walk && b3_flit.token && (b3_flit.entry != b3_flit.walk.entry);
   assign lead_clear = is_lead && supported && !park_match && !locked && !held;
   assign recall = lead_clear && b3_hit && hit_double;
   // A walk serves every bucket, and every fill, recall or new bucket on the
   // way, with its own HASH entry, which keeps the chain lock meanwhile.
-  assign hit_entry = own_walk || reuse || free_valid;
+  // A walk that replays at the head of another entry's lock list may pass
+  // that lock for a bucket pass, but its own entry takes the line only after
+  // the other one has let it go, so meanwhile it waits on the resource list.
+  assign hit_entry = own_walk ? !handover : (reuse || free_valid);
   assign clean_hit = lead_clear && b3_hit && !hit_double && dir_out.respond;
   assign passes = clean_hit && is_probe;
   assign atomic_go = clean_hit && is_atomic && hit_entry;
