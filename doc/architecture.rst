@@ -308,14 +308,25 @@ A walk that reaches a bucket other than its head does not wait for requests park
 on the resource list, which wait for an entry or a write-back slot. The B2 match of parked
 requests leaves them out for a walk's flit, and the walk's own entry performs the bucket's fill
 or recall as for any bucket. A walk therefore never waits for an entry other than its own, and
-every entry can hold a walk. The parked request replays later and takes effect after the walk
-has passed the bucket. A walk that replays at the head of another entry's lock list may pass that
-lock for its bucket pass, but its own entry takes the line for a fill or recall only once the
-other entry has released it, so meanwhile the walk waits on the resource list. Keeping it ahead of the walk would need the entry to serve the parked
-request while it still holds the chain lock, whose waiters share the entry's list and replay
-only at the end of the walk. The interface specification, section 7.2, leaves the order of a
-bucket line's requests and an update of its chain free while both are in flight, because the
-bank learns which lines a chain holds only as the walk reads them.
+every entry can hold a walk.
+
+A Probe of the chain parked on such a bucket must still read it before the walk, so replay slots
+record whether they hold a hash operation. When the walk's entry has filled or recalled the
+bucket and the walk finds such a Probe on the resource list, the entry serves the head again,
+without a pass lock, and the walk parks on the resource list behind the Probe. Its parking wakes
+that list. A Probe that meets the line lock of a walk's entry on one of the walk's buckets also
+parks on the resource list, because the entry's own list replays only at the end of the walk.
+
+A coherent request, atomic or host operation parked on the bucket takes effect after the walk
+has passed it. Keeping it ahead of the walk would need the entry to serve that request while it
+still holds the chain lock, whose waiters share the entry's list. The interface specification,
+section 7.2, leaves the order of a bucket line's requests and an update of its chain free while
+both are in flight, because the bank learns which lines a chain holds only as the walk reads
+them.
+
+A walk that replays at the head of another entry's lock list may pass that lock for its bucket
+pass, but its own entry takes the line for a fill or recall only once the other entry has
+released it, so meanwhile the walk waits on the resource list.
 
 A new overflow bucket is asked of the bank's allocation unit one cycle before the pass that
 needs it is decided. When the unit has no line left the operation answers TABLE_FULL. Otherwise

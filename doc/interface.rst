@@ -1534,11 +1534,12 @@ lines in issue order sends the second after the first one's response.
 Two further rules keep hash operations ordered and free of deadlock.
 
 A hash walk that reaches a bucket other than its head, on which an older request is parked
-for lack of a transaction entry or a write-back slot, does not wait for it. The walk's own
-HASH entry performs the bucket's fill or recall, and the walk continues. The parked request
-takes effect after the walk has passed the bucket, as section 7.2 allows. Hash updates and
-parked misses therefore never deadlock over transaction entries, and every entry can hold a
-walk.
+for lack of a transaction entry or a write-back slot, does not wait for an entry to free. The
+walk's own HASH entry performs the bucket's fill or recall first. A parked Probe of the chain
+then reads the bucket before the walk continues, so hash operations on the chain keep
+acceptance order. Any other parked request takes effect after the walk has passed the bucket,
+as section 7.2 allows. Hash updates and parked misses therefore never deadlock over
+transaction entries, and every entry can hold a walk.
 
 A Probe with the pin flag takes a transaction entry like an update. It locks each bucket it
 reads from the decision stage until the compare rejects the bucket or the pin's state write is

@@ -279,6 +279,8 @@ module iv_bank
   logic           [     WB_W-1:0] wb_free;
   logic                           wb_holds;
   logic                           park_match;
+  logic                           res_hash_match;
+  logic                           walk_lock;
   list_id_t                       park_list;
   logic                           token_done;
   iv_snoop_job_t                  token_job;
@@ -354,6 +356,8 @@ module iv_bank
       .wb_free        (wb_free),
       .wb_holds       (wb_holds),
       .park_match     (park_match),
+      .res_hash_match (res_hash_match),
+      .walk_lock      (walk_lock),
       .park_list      (park_list),
       .token_done     (token_done),
       .token_job      (token_job),
@@ -633,6 +637,8 @@ module iv_bank
       .wb_free        (wb_free),
       .wb_holds       (wb_holds),
       .park_match     (park_match),
+      .res_hash_match (res_hash_match),
+      .walk_lock      (walk_lock),
       .park_list      (park_list),
       .token_done     (token_done),
       .token_job      (token_job),

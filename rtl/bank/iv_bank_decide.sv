@@ -51,6 +51,8 @@ module iv_bank_decide
     input logic           [     WB_W-1:0] wb_free,
     input logic                           wb_holds,
     input logic                           park_match,
+    input logic                           res_hash_match,
+    input logic                           walk_lock,
     input list_id_t                       park_list,
     input logic                           token_done,
     input iv_snoop_job_t                  token_job,
@@ -425,14 +427,22 @@ module iv_bank_decide
     end
   end
   assign update_alloc = clean_hit && is_update && !own_walk && hit_entry && !held;
-  assign update_go = update_alloc || (clean_hit && is_update && own_walk && !alloc_step);
+  // A walk that finds an older hash operation parked on its bucket for lack
+  // of an entry, once its own entry has filled or recalled the bucket, hands
+  // the line back: the entry serves the head again and the walk parks on the
+  // resource list behind it, so the parked operation reads the bucket first.
+  logic yield;
+
+  assign yield = clean_hit && is_update && own_walk && res_hash_match &&
+      (b3_flit.walk.step == STEP_WALK);
+  assign update_go = update_alloc || (clean_hit && is_update && own_walk && !alloc_step && !yield);
   assign bucket_alloc = (action == ACT_ALLOC);
   assign alloc_miss = bucket_alloc && !b3_hit;
   assign responds   = is_lead && !is_prefetch && (!supported ||
       (lead_clear && (b3_hit ? (!hit_double && dir_out.respond && line_op) : is_release)));
   // An atomic leaves its line dirty with no copy in any L1.
   assign hit_write  = lead_clear && b3_hit && (hit_double ? hit_entry :
-      (dir_out.respond ? ((is_atomic || is_update) ? (atomic_go || update_go) :
+      (dir_out.respond ? ((is_atomic || is_update) ? (atomic_go || update_go || (yield && applied)) :
       (dir_out.state_write || applied)) :
       (hit_entry && applied)));
 
@@ -461,8 +471,12 @@ module iv_bank_decide
         action  = ACT_PARK;
         park_to = (park_list.kind == LIST_HOLD) ? '{kind: LIST_RES, index: '0} : park_list;
       end else if (locked) begin
+        // A Probe that meets a walk's entry on one of the walk's buckets waits
+        // on the resource list, because the entry's own list replays only at
+        // the end of the walk, and the walk hands the bucket back to it first.
         action  = ACT_PARK;
-        park_to = '{kind: LIST_LOCK, index: lock_entry};
+        park_to = (is_probe && walk_lock) ? '{kind: LIST_RES, index: '0} :
+            '{kind: LIST_LOCK, index: lock_entry};
       end else if (b3_hit) begin
         if (hit_double) begin
           // an uncorrectable state is recalled before any request is served
@@ -562,12 +576,12 @@ module iv_bank_decide
     cmd.release_list = is_req && b3_flit.replay && b3_flit.last_flit;
 
     cmd.alloc = (action == ACT_COHERENT) || (action == ACT_FILL) || (action == ACT_ATOMIC) ||
-        update_go || bucket_alloc;
+        update_go || bucket_alloc || yield;
     cmd.own = own_walk;
     cmd.entry = alloc_entry;
     if (action == ACT_FILL) cmd.kind = KIND_FILL;
     else if (action == ACT_ATOMIC) cmd.kind = KIND_ATOMIC;
-    else if (update_go) cmd.kind = KIND_HASH;
+    else if (update_go || yield) cmd.kind = KIND_HASH;
     else if (bucket_alloc) cmd.kind = KIND_ALLOC;
     else cmd.kind = KIND_COHERENT;
     cmd.line = b3_flit.line;
@@ -586,7 +600,7 @@ module iv_bank_decide
     cmd.wb_dirty = victim_dirty;
     cmd.consume_done = applied && (action == ACT_RESPOND || action == ACT_COHERENT ||
         action == ACT_PASS || action == ACT_ATOMIC || action == ACT_UPDATE ||
-        action == ACT_ALLOC);
+        action == ACT_ALLOC || yield);
     cmd.pass_lock = update_go;
     cmd.pass_entry = update_alloc ? alloc_entry : b3_flit.walk.entry;
     cmd.pass_way = b3_hit_way;

@@ -31,6 +31,8 @@ module iv_mshr
     output logic                           wb_holds,
     output logic                           park_match,
     output list_id_t                       park_list,
+    output logic                           res_hash_match,
+    output logic                           walk_lock,
     output logic                           token_done,
     output iv_snoop_job_t                  token_job,
     output iv_snoop_done_t                 token_outcome,
@@ -185,6 +187,17 @@ module iv_mshr
     assign holds_way[e] = locked[e] && kind[e] != KIND_HASH;
   end
 
+  // a line that a walk's own entry serves as a bucket other than its head
+  always_comb begin
+    walk_lock = 1'b0;
+    for (int e = 0; e < NUM_MSHRS; e++) begin
+      if (locked[e] && chain_valid[e] && kind[e] != KIND_HASH && line[e] == b3_flit.line &&
+          line[e] != chain_line[e]) begin
+        walk_lock = 1'b1;
+      end
+    end
+  end
+
   always_comb begin
     way_locked      = '0;
     way_owner_valid = 1'b0;
@@ -275,6 +288,7 @@ module iv_mshr
       .b3_skip_list('{kind: LIST_LOCK, index: b3_flit.walk.entry}),
       .park_match(park_match),
       .park_list (park_list),
+      .res_hash_match(res_hash_match),
       .res_event (res_event),
       .hold_event(walk_done || walk_done_late),
       .lock_ready(lock_ready),
@@ -304,8 +318,10 @@ module iv_mshr
         !way_busy[e] && !way_push[e];
   end
 
-  // The end of a walk also frees room for walks and for held inserts.
-  assign res_event = (|release_entry) || wb_freed || walk_done || walk_done_late;
+  // The end of a walk also frees room for held inserts, and a walk that
+  // yields its bucket to a parked hash operation wakes the list it joins.
+  assign res_event = (|release_entry) || wb_freed || walk_done || walk_done_late ||
+      (cmd.valid && cmd.push && cmd.to_list.kind == LIST_RES && b3_flit.walk.hashing);
 
   // Requests waiting for a way park on the list of one locked entry of their
   // set, but any lock released in that set may free the way they need.

@@ -32,6 +32,7 @@ module iv_mshr_lists
     input  list_id_t                       b3_skip_list,
     output logic                           park_match,
     output list_id_t                       park_list,
+    output logic                           res_hash_match,
 
     // list state for the transaction table
     input  logic                 res_event,
@@ -117,6 +118,8 @@ module iv_mshr_lists
   // however the older ones move between lists.
   logic      [ SLOT_DEPTH-1:0] same_line;
   logic      [ SLOT_DEPTH-1:0] ahead;
+  logic      [ SLOT_DEPTH-1:0] res_hash;
+  logic      [ SLOT_DEPTH-1:0] slot_hash;
   logic      [ SLOT_DEPTH-1:0] youngest;
   slot_t                       own_slot;
 
@@ -128,7 +131,11 @@ module iv_mshr_lists
         !(b3_skip && slot_list[i] == b3_skip_list) && !b3_skip_all &&
         !(b3_skip_res && slot_list[i].kind == LIST_RES);
     assign youngest[i]  = ahead[i] && ((ahead & older[i]) == '0);
+    assign res_hash[i]  = same_line[i] && (!b3_replay || older[i][own_slot]) && !b3_skip_all &&
+        slot_hash[i] && slot_list[i].kind == LIST_RES;
   end
+
+  assign res_hash_match = |res_hash;
 
   always_comb begin
     park_match = |ahead;
@@ -348,6 +355,22 @@ module iv_mshr_lists
       end
     end else begin : g_unused
       assign slot_line[i] = '0;
+    end
+  end
+
+  // hash operations among the parked flits
+  logic store_hash;
+
+  assign store_hash = (b3_req.opcode == OP_PROBE) || (b3_req.opcode == OP_INSERT) ||
+      (b3_req.opcode == OP_UPSERT_ADD) || (b3_req.opcode == OP_DELETE);
+
+  for (genvar i = 0; i < SLOT_DEPTH; i++) begin : g_hash
+    if (i < RB_SLOTS) begin : g_used
+      always_ff @(posedge clk) begin
+        if (rb_store && push_slot == slot_t'(i)) slot_hash[i] <= store_hash;
+      end
+    end else begin : g_unused
+      assign slot_hash[i] = 1'b0;
     end
   end
 
