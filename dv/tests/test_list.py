@@ -148,8 +148,7 @@ LONG = [
     entry("small", "RandomHash", seed=seed, env={"IVTB_OPS": "800"}) for seed in (81, 82)
 ] + [
     entry("small", "RandomHash", seed=201, env={"IVTB_OPS": "300"}),
-    entry("wide", "RandomHash", seed=300, env={"IVTB_OPS": "100"},
-          known_issue="bank 2 stops answering with most waiting requests on one head"),
+    entry("wide", "RandomHash", seed=300, env={"IVTB_OPS": "100"}),
     entry("mid", "RandomHash", seed=83, env={"IVTB_OPS": "400"}),
     entry("narrow", "RandomHash", seed=84, env={"IVTB_OPS": "600"}),
     entry("default", "RandomHash", seed=85, env={"IVTB_OPS": "200"}),
