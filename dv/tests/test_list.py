@@ -76,8 +76,9 @@ def entry(build, test, seed=1, env=None, random_init=None, known_issue=None):
 
 # known issues: test name -> reason; a failing test listed here does not fail the run
 KNOWN_ISSUES = {
-    "HashTableFullRace": "overflow lines that are not the last ones of a bank go out in the "
-                         "order inserts reach the decision stage, not in acceptance order",
+    "HashTableFullRace": "expects the overflow lines themselves in acceptance order, which the "
+                         "specification, section 8.6, leaves to the order operations in flight "
+                         "together reach their allocation",
 }
 
 MAIN = (
@@ -128,6 +129,8 @@ MAIN = (
     + [
         entry("waywait", "HashWayDeadlock"),
         entry("small", "HashParkedDeadlock"),
+        entry("small", "HashWalkParkedMiss"),
+        entry("mid", "HashWalkParkedMiss"),
     ]
 )
 
@@ -145,8 +148,7 @@ LONG = [
     entry("small", "RandomHash", seed=seed, env={"IVTB_OPS": "800"}) for seed in (81, 82)
 ] + [
     entry("small", "RandomHash", seed=201, env={"IVTB_OPS": "300"}),
-    entry("wide", "RandomHash", seed=300, env={"IVTB_OPS": "100"},
-          known_issue="bank 2 stops answering with most waiting requests on one head"),
+    entry("wide", "RandomHash", seed=300, env={"IVTB_OPS": "100"}),
     entry("mid", "RandomHash", seed=83, env={"IVTB_OPS": "400"}),
     entry("narrow", "RandomHash", seed=84, env={"IVTB_OPS": "600"}),
     entry("default", "RandomHash", seed=85, env={"IVTB_OPS": "200"}),

@@ -295,6 +295,8 @@ module iv_bank
   logic           [     WB_W-1:0] wb_free;
   logic                           wb_holds;
   logic                           park_match;
+  logic                           res_hash_match;
+  logic                           walk_lock;
   list_id_t                       park_list;
   logic                           token_done;
   iv_snoop_job_t                  token_job;
@@ -316,7 +318,6 @@ module iv_bank
   logic                           pass_launch;
   walk_t                          launch_walk;
   iv_pin_status_e                 launch_pin_status;
-  logic                           hash_room;
   logic                           entry_alloc;
   logic                           alloc_hold;
   logic                           image_room;
@@ -375,13 +376,14 @@ module iv_bank
       .wb_free        (wb_free),
       .wb_holds       (wb_holds),
       .park_match     (park_match),
+      .res_hash_match (res_hash_match),
+      .walk_lock      (walk_lock),
       .park_list      (park_list),
       .token_done     (token_done),
       .token_job      (token_job),
       .token_outcome  (token_outcome),
       .entry_poison   (entry_poison),
       .pf_room        (pf_room),
-      .hash_room      (hash_room),
       .entry_alloc    (entry_alloc),
       .alloc_hold     (alloc_hold),
       .finish_valid   (finish_valid),
@@ -712,13 +714,14 @@ module iv_bank
       .wb_free        (wb_free),
       .wb_holds       (wb_holds),
       .park_match     (park_match),
+      .res_hash_match (res_hash_match),
+      .walk_lock      (walk_lock),
       .park_list      (park_list),
       .token_done     (token_done),
       .token_job      (token_job),
       .token_outcome  (token_outcome),
       .entry_poison   (entry_poison),
       .pf_room        (pf_room),
-      .hash_room      (hash_room),
       .entry_alloc    (entry_alloc),
       .park_req       (park_req),
       .park_walk      (park_walk),

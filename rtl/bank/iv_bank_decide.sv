@@ -52,13 +52,14 @@ module iv_bank_decide
     input logic           [     WB_W-1:0] wb_free,
     input logic                           wb_holds,
     input logic                           park_match,
+    input logic                           res_hash_match,
+    input logic                           walk_lock,
     input list_id_t                       park_list,
     input logic                           token_done,
     input iv_snoop_job_t                  token_job,
     input iv_snoop_done_t                 token_outcome,
     input logic                           entry_poison,
     input logic                           pf_room,
-    input logic                           hash_room,
     input logic                           entry_alloc,
     input logic                           alloc_hold,
     input logic                           finish_valid,
@@ -425,11 +426,17 @@ module iv_bank_decide
   logic                    io_merge;
   logic                    io_merge_wait;
 
+  logic                    handover;
+
+  assign handover   = own_walk && b3_flit.token && (b3_flit.entry != b3_flit.walk.entry);
   assign lead_clear = is_lead && supported && !park_match && !locked && !held;
   assign recall = lead_clear && b3_hit && hit_double;
   // A walk serves every bucket, and every fill, recall or new bucket on the
   // way, with its own HASH entry, which keeps the chain lock meanwhile.
-  assign hit_entry = own_walk || reuse || free_valid;
+  // A walk that replays at the head of another entry's lock list may pass
+  // that lock for a bucket pass, but its own entry takes the line only after
+  // the other one has let it go, so meanwhile it waits on the resource list.
+  assign hit_entry = own_walk ? !handover : (reuse || free_valid);
   assign clean_hit = lead_clear && b3_hit && !hit_double && dir_out.respond;
   // A Probe with the pin flag walks under a HASH entry like an update, so
   // each bucket it reads stays locked until it is rejected or pinned.
@@ -438,8 +445,6 @@ module iv_bank_decide
   assign passes = clean_hit && is_probe && !pin_probe;
   assign atomic_go = clean_hit && is_atomic && hit_entry;
   // An update takes a HASH entry at its first bucket and keeps it to the end.
-  // One entry always stays outside HASH use, so fills that walks wait for
-  // can always be served.
   // An insert or upsert is counted as unfinished at its first decide, whatever
   // it then waits for, unless it is held there because the free overflow
   // lines do not exceed the older unfinished ones. Allocation and TABLE_FULL
@@ -486,10 +491,19 @@ module iv_bank_decide
       held_count[req.table_id] <= held_count[req.table_id] - 1'b1;
     end
   end
-  assign update_alloc = clean_hit && (is_update || pin_probe) && !own_walk && hit_entry &&
-      hash_room && !held;
+  assign update_alloc = clean_hit && (is_update || pin_probe) && !own_walk && hit_entry && !held;
+  // A walk that finds an older hash operation parked on its bucket for lack
+  // of an entry, once its own entry has filled or recalled the bucket, hands
+  // the line back: the entry serves the head again and the walk parks on the
+  // resource list behind it, so the parked operation reads the bucket first.
+  logic yield;
+
+  // The pass that pins a flagged probe's bucket never hands it back, because
+  // the bucket must not change between its read and the pin.
+  assign yield = clean_hit && (is_update || pin_probe) && own_walk && res_hash_match &&
+      (b3_flit.walk.step == STEP_WALK) && !pin_pass;
   assign update_go = update_alloc || (clean_hit && (is_update || pin_probe) && own_walk &&
-      !alloc_step);
+      !alloc_step && !yield);
   assign bucket_alloc = (action == ACT_ALLOC);
   // A host write that covers the line is allocated without a fetch. A partial
   // one is merged under its own entry, which it waits for if none is free.
@@ -503,7 +517,7 @@ module iv_bank_decide
       no_fetch)));
   // An atomic leaves its line dirty with no copy in any L1.
   assign hit_write  = lead_clear && b3_hit && (hit_double ? hit_entry :
-      (dir_out.respond ? ((is_atomic || is_update) ? (atomic_go || update_go) :
+      (dir_out.respond ? ((is_atomic || is_update) ? (atomic_go || update_go || (yield && applied)) :
       ((dir_out.state_write || applied || pin_write) && !io_merge_wait)) :
       (hit_entry && applied)));
 
@@ -525,11 +539,19 @@ module iv_bank_decide
         action  = ACT_PARK;
         park_to = '{kind: LIST_HOLD, index: '0};
       end else if (park_match) begin
+        // Only held inserts and upserts wait on the hold list. A request that
+        // follows one of them waits on the resource list instead, which every
+        // departure from the hold list wakes, so no counted operation ever
+        // queues behind a held one that waits for it to finish.
         action  = ACT_PARK;
-        park_to = park_list;
+        park_to = (park_list.kind == LIST_HOLD) ? '{kind: LIST_RES, index: '0} : park_list;
       end else if (locked) begin
+        // A Probe that meets a walk's entry on one of the walk's buckets waits
+        // on the resource list, because the entry's own list replays only at
+        // the end of the walk, and the walk hands the bucket back to it first.
         action  = ACT_PARK;
-        park_to = '{kind: LIST_LOCK, index: lock_entry};
+        park_to = (is_probe && walk_lock) ? '{kind: LIST_RES, index: '0} :
+            '{kind: LIST_LOCK, index: lock_entry};
       end else if (b3_hit) begin
         if (hit_double) begin
           // an uncorrectable state is recalled before any request is served
@@ -545,9 +567,7 @@ module iv_bank_decide
           action  = (hit_entry && image_room) ? ACT_ALLOC : ACT_PARK;
           park_to = '{kind: LIST_RES, index: '0};
         end else if (dir_out.respond && (is_update || pin_probe)) begin
-          // An update with no room for another walk waits on the resource list,
-          // which a walk's end also wakes. The hold list keeps only held inserts
-          // and upserts, so a counted one never waits behind a younger held one.
+          // an update with no free entry waits on the resource list
           action  = update_go ? ACT_UPDATE : ACT_PARK;
           park_to = '{kind: LIST_RES, index: '0};
         end else if (dir_out.respond && io_merge) begin
@@ -655,7 +675,7 @@ module iv_bank_decide
   // there. It then moves to the tail, behind that request.
   logic requeue;
 
-  assign requeue = (action == ACT_PARK) && park_match && b3_flit.replay &&
+  assign requeue = (action == ACT_PARK) && park_match && b3_flit.replay && !held &&
       (park_list == b3_flit.list);
   // a follower repeats exactly what its first flit did
   // The resource list is served from its head, so a head that must wait
@@ -681,12 +701,12 @@ module iv_bank_decide
     cmd.release_list = is_req && b3_flit.replay && b3_flit.last_flit;
 
     cmd.alloc = (action == ACT_COHERENT) || (action == ACT_FILL) || (action == ACT_ATOMIC) ||
-        update_go || bucket_alloc || (action == ACT_MERGE);
+        update_go || bucket_alloc || (action == ACT_MERGE) || yield;
     cmd.own = own_walk;
     cmd.entry = alloc_entry;
     if (action == ACT_FILL) cmd.kind = KIND_FILL;
     else if (action == ACT_ATOMIC) cmd.kind = KIND_ATOMIC;
-    else if (update_go) cmd.kind = KIND_HASH;
+    else if (update_go || yield) cmd.kind = KIND_HASH;
     else if (bucket_alloc) cmd.kind = KIND_ALLOC;
     else if (action == ACT_MERGE) cmd.kind = KIND_IO;
     else cmd.kind = KIND_COHERENT;
@@ -706,7 +726,7 @@ module iv_bank_decide
     cmd.wb_dirty = victim_dirty;
     cmd.consume_done = applied && (action == ACT_RESPOND || action == ACT_COHERENT ||
         action == ACT_PASS || action == ACT_ATOMIC || action == ACT_UPDATE ||
-        action == ACT_ALLOC || action == ACT_MERGE);
+        action == ACT_ALLOC || action == ACT_MERGE || yield);
     cmd.pass_lock = update_go;
     cmd.pass_entry = update_alloc ? alloc_entry : b3_flit.walk.entry;
     cmd.pass_way = b3_hit_way;

@@ -189,6 +189,7 @@ module iv_bank_hash
   logic                  dec_write;
   logic                  dec_update;
   logic                  dec_pin;
+  logic                  dec_retry;
   logic     [CTX_W-1:0]  dec_tag;
 
   assign dec_tag     = hash_if.dec.tag[CTX_W-1:0];
@@ -202,8 +203,14 @@ module iv_bank_hash
   assign dec_pin     = hash_if.dec_valid && dec_update && (dec_req.opcode == OP_PROBE) &&
       dec_req.pin && !ctx_walk[dec_tag].pin_pass && (hash_if.dec.kind == HASH_DONE) &&
       (hash_if.dec.result == RES_HIT);
+  // A pass that claimed no rewrite slots and must write goes round again to
+  // the same bucket, this time with them.
+  assign dec_retry   = hash_if.dec_valid && (hash_if.dec.kind == HASH_DONE) &&
+      (hash_if.dec.write_beats != '0) && dec_update &&
+      (pass_class(CLS_UPDATE, ctx_walk[dec_tag].hashing, ctx_walk[dec_tag].step,
+      ctx_walk[dec_tag].rewrite) != CLS_UPDATE);
   assign dec_next    = (hash_if.dec_valid && (hash_if.dec.kind == HASH_NEXT)) || dec_revisit ||
-      (dec_new && alloc_ok) || dec_pin;
+      (dec_new && alloc_ok) || dec_pin || dec_retry;
   assign dec_done    = hash_if.dec_valid && !dec_next;
   assign dec_write   = dec_done && dec_update && (hash_if.dec.kind == HASH_DONE) &&
       (hash_if.dec.write_beats != '0);
@@ -216,6 +223,7 @@ module iv_bank_hash
     dec_walk.free_line  = hash_if.dec.free_line;
     dec_walk.free_slot  = hash_if.dec.free_slot;
     dec_walk.step       = dec_revisit ? STEP_REVISIT : STEP_WALK;
+    dec_walk.rewrite    = 1'b0;
     if (dec_new) begin
       dec_walk.step  = STEP_ALLOC;
       dec_walk.other = hash_if.dec.line;
@@ -223,6 +231,10 @@ module iv_bank_hash
     if (dec_pin) begin
       dec_walk.depth    = ctx_walk[dec_tag].depth;
       dec_walk.pin_pass = 1'b1;
+    end
+    if (dec_retry) begin
+      dec_walk         = ctx_walk[dec_tag];
+      dec_walk.rewrite = 1'b1;
     end
   end
 

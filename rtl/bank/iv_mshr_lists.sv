@@ -28,9 +28,11 @@ module iv_mshr_lists
     // any request parked on its head, which all came after it took the chain
     input  logic                           b3_skip,
     input  logic                           b3_skip_all,
+    input  logic                           b3_skip_res,
     input  list_id_t                       b3_skip_list,
     output logic                           park_match,
     output list_id_t                       park_list,
+    output logic                           res_hash_match,
 
     // list state for the transaction table
     input  logic                 res_event,
@@ -116,6 +118,8 @@ module iv_mshr_lists
   // however the older ones move between lists.
   logic      [ SLOT_DEPTH-1:0] same_line;
   logic      [ SLOT_DEPTH-1:0] ahead;
+  logic      [ SLOT_DEPTH-1:0] res_hash;
+  logic      [ SLOT_DEPTH-1:0] slot_hash;
   logic      [ SLOT_DEPTH-1:0] youngest;
   slot_t                       own_slot;
 
@@ -124,9 +128,14 @@ module iv_mshr_lists
   for (genvar i = 0; i < SLOT_DEPTH; i++) begin : g_match
     assign same_line[i] = slot_valid[i] && (slot_line[i] == query_line);
     assign ahead[i]     = same_line[i] && (!b3_replay || older[i][own_slot]) &&
-        !(b3_skip && slot_list[i] == b3_skip_list) && !b3_skip_all;
+        !(b3_skip && slot_list[i] == b3_skip_list) && !b3_skip_all &&
+        !(b3_skip_res && slot_list[i].kind == LIST_RES);
     assign youngest[i]  = ahead[i] && ((ahead & older[i]) == '0);
+    assign res_hash[i]  = same_line[i] && (!b3_replay || older[i][own_slot]) && !b3_skip_all &&
+        slot_hash[i] && slot_list[i].kind == LIST_RES;
   end
+
+  assign res_hash_match = |res_hash;
 
   always_comb begin
     park_match = |ahead;
@@ -140,6 +149,7 @@ module iv_mshr_lists
   // List update
   // ===========================================================================
   logic                       res_pop;
+  logic                       hold_leave;
   logic                       do_pop;
   logic                       do_push;
   list_set_t                  pop_select;
@@ -190,6 +200,7 @@ module iv_mshr_lists
   assign lock_push = push_select[NUM_MSHRS-1:0];
   assign way_push  = push_select[2*NUM_MSHRS-1:NUM_MSHRS];
   assign res_pop   = do_pop && pop_select[RES_LIST];
+  assign hold_leave = do_pop && pop_select[HOLD_LIST];
 
   // ---------------------------------------------------------------------------
   // Replay launch
@@ -317,11 +328,16 @@ module iv_mshr_lists
 
       // the resource list replays once per freed resource or departure
       // A head that parks again goes to the tail and lets the next one try.
-      if (res_event || (res_pop && !(own_tail && push_select[RES_LIST]))) res_armed <= 1'b1;
+      // Requests that follow a held update wait there too, so a departure
+      // from the hold list also wakes it.
+      if (res_event || (res_pop && !(own_tail && push_select[RES_LIST])) || hold_leave) begin
+        res_armed <= 1'b1;
+      end else if (launch && grant[RES_LIST]) begin
+        res_armed <= 1'b0;
+      end
       // the hold list replays its head once per finished walk or departure
-      if (hold_event || (do_pop && pop_select[HOLD_LIST])) hold_armed <= 1'b1;
+      if (hold_event || hold_leave) hold_armed <= 1'b1;
       else if (launch && grant[HOLD_LIST]) hold_armed <= 1'b0;
-      else if (launch && grant[RES_LIST]) res_armed <= 1'b0;
 
       // a way list also replays once per lock released in its set
       way_armed <= (way_armed & ~(launch ? grant[2*NUM_MSHRS-1:NUM_MSHRS] : '0)) | way_wake;
@@ -339,6 +355,22 @@ module iv_mshr_lists
       end
     end else begin : g_unused
       assign slot_line[i] = '0;
+    end
+  end
+
+  // hash operations among the parked flits
+  logic store_hash;
+
+  assign store_hash = (b3_req.opcode == OP_PROBE) || (b3_req.opcode == OP_INSERT) ||
+      (b3_req.opcode == OP_UPSERT_ADD) || (b3_req.opcode == OP_DELETE);
+
+  for (genvar i = 0; i < SLOT_DEPTH; i++) begin : g_hash
+    if (i < RB_SLOTS) begin : g_used
+      always_ff @(posedge clk) begin
+        if (rb_store && push_slot == slot_t'(i)) slot_hash[i] <= store_hash;
+      end
+    end else begin : g_unused
+      assign slot_hash[i] = 1'b0;
     end
   end
 

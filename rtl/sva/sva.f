@@ -34,3 +34,5 @@ rtl/sva/iv_pin_chk.sv
 rtl/sva/iv_pin_bind.sv
 rtl/sva/iv_bank_pin_chk.sv
 rtl/sva/iv_bank_pin_bind.sv
+rtl/sva/iv_bank_hold_chk.sv
+rtl/sva/iv_bank_hold_bind.sv

@@ -35,3 +35,5 @@ rtl/sva/iv_pin_bind.sv
 rtl/sva/iv_bank_pin_chk.sv
 rtl/sva/iv_bank_pin_bind.sv
 +incdir+dv/unit/bank
+rtl/sva/iv_bank_hold_chk.sv
+rtl/sva/iv_bank_hold_bind.sv
