@@ -5,6 +5,7 @@
 module iv_bank
   import iv_pkg::*;
   import iv_bank_pkg::*;
+  import iv_sweep_pkg::*;
 #(
     parameter int BANK_INDEX = 0,
     parameter int NUM_PORTS  = 16,
@@ -35,13 +36,10 @@ module iv_bank
   localparam int RSP_DEPTH = 8;
 
   // ===========================================================================
-  // Sweeps and error injection
+  // Error injection
   // ===========================================================================
-  // Not served yet: no sweep part completes and no injection is applied.
-  assign maint.sweep_done   = 1'b0;
-  assign maint.pinned_valid = 1'b0;
-  assign maint.pinned_line  = '0;
-  assign maint.inject_done  = 1'b0;
+  // Not served yet: no injection is applied.
+  assign maint.inject_done = 1'b0;
 
   // ===========================================================================
   // Directory engine
@@ -123,6 +121,9 @@ module iv_bank
   bank_flit_t                   rc_flit;
   logic                         rc_take;
   logic       [   RC_CNT_W-1:0] hash_live;
+  logic                         sweep_valid;
+  bank_flit_t                   sweep_flit;
+  logic                         sweep_take;
 
   iv_bank_issue #(
       .NUM_PORTS(NUM_PORTS),
@@ -148,6 +149,9 @@ module iv_bank
       .tagfix_line(tagfix_line),
       .tagfix_way (tagfix_way),
       .tagfix_done(tagfix_done),
+      .sweep_valid(sweep_valid),
+      .sweep_flit (sweep_flit),
+      .sweep_take (sweep_take),
       .pf_valid   (mem.pf_valid),
       .pf_line    (mem.pf_line),
       .pf_ready   (mem.pf_ready),
@@ -317,6 +321,13 @@ module iv_bank
   logic           [   MSHR_W-1:0] image_we_entry;
   logic                           atomic_launch;
   logic           [    WAY_W-1:0] launch_way;
+  logic                           sweep_scan;
+  logic                           sweep_result_valid;
+  sweep_result_e                  sweep_result;
+  logic           [   MSHR_W-1:0] sweep_entry;
+  logic                           sweep_pinned;
+  logic                           sweep_finish;
+  logic                           sweep_keep;
 
   iv_bank_decide #(
       .BANK_INDEX(BANK_INDEX),
@@ -402,6 +413,13 @@ module iv_bank
       .tagfix_line    (tagfix_line),
       .tagfix_way     (tagfix_way),
       .tagfix_done    (tagfix_done),
+      .sweep_scan        (sweep_scan),
+      .sweep_result_valid(sweep_result_valid),
+      .sweep_result      (sweep_result),
+      .sweep_entry       (sweep_entry),
+      .sweep_pinned      (sweep_pinned),
+      .sweep_finish      (sweep_finish),
+      .sweep_keep        (sweep_keep),
       .err_valid      (lookup_err_valid),
       .err_event      (lookup_err_event)
   );
@@ -615,6 +633,10 @@ module iv_bank
   // ===========================================================================
   // Transaction table
   // ===========================================================================
+  logic [ NUM_MSHRS-1:0] maint_ready;
+  logic [ NUM_MSHRS-1:0] fill_busy;
+  logic [WB_ENTRIES-1:0] wb_busy;
+
   iv_mshr #(
       .NUM_WAYS (NUM_WAYS),
       .NUM_MSHRS(NUM_MSHRS),
@@ -663,6 +685,12 @@ module iv_bank
       .walk_done_entry(walk_done_entry),
       .walk_done_late (walk_done_late),
       .walk_done_late_entry(walk_done_late_entry),
+      .maint_finish   (sweep_finish),
+      .maint_finish_entry(sweep_entry),
+      .wb_keep        (sweep_keep),
+      .maint_ready    (maint_ready),
+      .fill_busy      (fill_busy),
+      .wb_busy        (wb_busy),
       .drain_valid    (drain_valid),
       .drain_op       (drain_op),
       .drain_entry    (drain_entry),
@@ -688,6 +716,45 @@ module iv_bank
       .snoop_to_wb    (snoop_to_wb),
       .snoop_wb_ready (snoop_wb_ready),
       .mem            (mem)
+  );
+
+  // ===========================================================================
+  // Sweeps
+  // ===========================================================================
+  iv_ras_sweep #(
+      .BANK_INDEX(BANK_INDEX),
+      .NUM_BANKS (NUM_BANKS),
+      .NUM_WAYS  (NUM_WAYS),
+      .NUM_MSHRS (NUM_MSHRS),
+      .NUM_SETS  (NUM_SETS),
+      .TAG_W     (TAG_W)
+  ) u_sweep (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .init_done     (init_done),
+      .sweep_start   (maint.sweep_start),
+      .sweep_op      (maint.sweep_op),
+      .range0_lo     (maint.range0_lo),
+      .range0_hi     (maint.range0_hi),
+      .range1_lo     (maint.range1_lo),
+      .range1_hi     (maint.range1_hi),
+      .sweep_done    (maint.sweep_done),
+      .pinned_valid  (maint.pinned_valid),
+      .pinned_line   (maint.pinned_line),
+      .sweep_valid   (sweep_valid),
+      .sweep_flit    (sweep_flit),
+      .sweep_take    (sweep_take),
+      .scan_valid    (sweep_scan),
+      .scan_tag_row  (b3_tag_row),
+      .scan_tag_valid(b3_tag_valid),
+      .result_valid  (sweep_result_valid),
+      .result        (sweep_result),
+      .result_entry  (sweep_entry),
+      .result_pinned (sweep_pinned),
+      .result_line   (b3_flit.line),
+      .maint_ready   (maint_ready),
+      .fill_busy     (fill_busy),
+      .wb_busy       (wb_busy)
   );
 
   // ===========================================================================

@@ -5,6 +5,7 @@
 module iv_bank_decide
   import iv_pkg::*;
   import iv_bank_pkg::*;
+  import iv_sweep_pkg::*;
 #(
     parameter int BANK_INDEX = 0,
     parameter int NUM_PORTS  = 16,
@@ -115,6 +116,15 @@ module iv_bank_decide
     output logic [LINE_ADDR_W-1:0] tagfix_line,
     output logic [      WAY_W-1:0] tagfix_way,
     output logic                   tagfix_done,
+
+    // sweep steps
+    output logic                sweep_scan,
+    output logic                sweep_result_valid,
+    output sweep_result_e       sweep_result,
+    output logic [MSHR_W-1:0]   sweep_entry,
+    output logic                sweep_pinned,
+    output logic                sweep_finish,
+    output logic                sweep_keep,
 
     // error event
     output logic          err_valid,
@@ -304,6 +314,50 @@ module iv_bank_decide
       .victim_dirty  (victim_dirty),
       .victim_snoop  (victim_snoop),
       .victim_targets(victim_targets)
+  );
+
+  // ===========================================================================
+  // Sweep steps
+  // ===========================================================================
+  logic           sweep_active;
+  b3_cmd_t        sweep_cmd;
+  data_op_t       sweep_data_op;
+  logic           sweep_write;
+  iv_line_state_t sweep_state;
+  logic           sweep_drop;
+  logic           sweep_arm;
+
+  iv_ras_sweep_step u_sweep_step (
+      .b3_valid     (b3_valid),
+      .b3_flit      (b3_flit),
+      .hit          (b3_hit),
+      .hit_way      (b3_hit_way),
+      .hit_double   (hit_double),
+      .locked       (locked),
+      .state        (dir_state),
+      .applied      (applied),
+      .snoop        (dir_out.snoop),
+      .snoop_kind   (dir_out.snoop_kind),
+      .snoop_targets(dir_out.targets),
+      .free_valid   (free_valid),
+      .free_entry   (free_entry),
+      .wb_free_valid(wb_free_valid),
+      .wb_free      (wb_free),
+      .wb_holds     (wb_holds),
+      .active       (sweep_active),
+      .cmd          (sweep_cmd),
+      .data_op      (sweep_data_op),
+      .state_write  (sweep_write),
+      .state_next   (sweep_state),
+      .drop         (sweep_drop),
+      .keep         (sweep_keep),
+      .arm          (sweep_arm),
+      .finish_entry (sweep_finish),
+      .entry        (sweep_entry),
+      .scan_valid   (sweep_scan),
+      .result_valid (sweep_result_valid),
+      .result       (sweep_result),
+      .pinned       (sweep_pinned)
   );
 
   // ===========================================================================
@@ -586,6 +640,7 @@ module iv_bank_decide
     cmd.pass_entry = update_alloc ? alloc_entry : b3_flit.walk.entry;
     cmd.pass_way = b3_hit_way;
     cmd.prefetch = is_prefetch;
+    if (sweep_active) cmd = sweep_cmd;
   end
 
   assign b3_new = b3_valid && b3_flit.new_slot;
@@ -641,6 +696,9 @@ module iv_bank_decide
       .dir_state     (dir_state),
       .plru_touch    (plru_touch),
       .plru_bits     (plru_bits),
+      .sweep_write   (sweep_write),
+      .sweep_state   (sweep_state),
+      .sweep_drop    (sweep_drop),
       .code_row      (code_row),
       .tag_row       (b3_tag_row),
       .way_write     (way_write),
@@ -753,6 +811,7 @@ module iv_bank_decide
       data_op.poison    = is_drain && entry_poison;
       data_op.way       = b3_flit.way;
     end
+    if (sweep_data_op.valid) data_op = sweep_data_op;
   end
 
   // ===========================================================================
@@ -802,6 +861,9 @@ module iv_bank_decide
       err_valid      = 1'b1;
       err_event.code = ERR_PART_WIDENED;
       err_event.info = 16'(req.src);
+    end else if (sweep_pinned) begin
+      err_valid      = 1'b1;
+      err_event.code = ERR_PINNED_IN_SWEEP;
     end
   end
 
@@ -833,7 +895,7 @@ module iv_bank_decide
       prev_list   <= wait_list;
       // a fill's victim job starts once its victim has moved to the
       // write-back buffer, three cycles after allocation
-      arm_d1      <= (action == ACT_FILL) || alloc_miss;
+      arm_d1      <= (action == ACT_FILL) || alloc_miss || sweep_arm;
       arm_d2      <= arm_d1;
       arm_valid   <= arm_d2;
     end
@@ -843,7 +905,7 @@ module iv_bank_decide
     b4_state_wrow <= state_wrow;
     b4_double     <= double_error & ~(way_write ? NUM_WAYS'(1) << write_way : '0);
     b4_plru_wrow  <= plru_wrow;
-    arm_entry_d1  <= alloc_entry;
+    arm_entry_d1  <= sweep_arm ? sweep_entry : alloc_entry;
     arm_entry_d2  <= arm_entry_d1;
     arm_entry     <= arm_entry_d2;
   end

@@ -36,6 +36,11 @@ module iv_bank_issue
     input logic [      WAY_W-1:0] tagfix_way,
     input logic                   tagfix_done,
 
+    // sweep steps
+    input  logic       sweep_valid,
+    input  bank_flit_t sweep_flit,
+    output logic       sweep_take,
+
     // prefetches from the memory unit
     input  logic                   pf_valid,
     input  logic [LINE_ADDR_W-1:0] pf_line,
@@ -102,6 +107,7 @@ module iv_bank_issue
   logic                         pick_follow_replay;
   logic                         pick_drain;
   logic                         pick_tagfix;
+  logic                         pick_sweep;
   logic                         pick_replay;
   logic                         pick_recirc;
   logic                         pick_new;
@@ -287,6 +293,7 @@ module iv_bank_issue
     pick_follow_replay = 1'b0;
     pick_drain         = 1'b0;
     pick_tagfix        = 1'b0;
+    pick_sweep         = 1'b0;
     pick_replay        = 1'b0;
     pick_recirc        = 1'b0;
     pick_new           = 1'b0;
@@ -326,6 +333,10 @@ module iv_bank_issue
       pick_tagfix = 1'b1;
       blocked     = 1'b1;
     end
+    if (!blocked && sweep_valid && data_free && tag_read_free && tag_write_free) begin
+      pick_sweep = 1'b1;
+      blocked    = 1'b1;
+    end
 
     // new requests
     if (!blocked && init_done && in_valid && data_free && tag_read_free &&
@@ -342,11 +353,12 @@ module iv_bank_issue
   end
 
   assign issue       = pick_follow_queue || pick_follow_replay || pick_drain || pick_tagfix ||
-      pick_replay || pick_recirc || pick_new || pick_prefetch;
+      pick_replay || pick_recirc || pick_new || pick_prefetch || pick_sweep;
   assign in_pop = pick_new || pick_follow_queue;
   assign rp_take = pick_replay || pick_follow_replay;
   assign drain_take = pick_drain;
   assign rc_take = pick_recirc;
+  assign sweep_take = pick_sweep;
 
   // ---------------------------------------------------------------------------
   // Issued flit
@@ -376,6 +388,8 @@ module iv_bank_issue
       flit.op   = BOP_TAGFIX;
       flit.way  = tagfix_way_q;
       flit.line = tagfix_line_q;
+    end else if (pick_sweep) begin
+      flit = sweep_flit;
     end else if (pick_prefetch) begin
       flit.op         = BOP_REQ;
       flit.last_flit  = 1'b1;
@@ -399,7 +413,7 @@ module iv_bank_issue
   assign is_hash_flit = (flit.op == BOP_REQ) && !flit.follower && is_hash_class(flit_class);
 
   assign uses_data   = (flit.op != BOP_NONE && flit.op != BOP_TAGFIX && !flit.follower);
-  assign writes_tag  = (flit.op == BOP_DRAIN || flit.op == BOP_TAGFIX);
+  assign writes_tag  = (flit.op == BOP_DRAIN || flit.op == BOP_TAGFIX || flit.op == BOP_SWEEP);
   assign reads_tag   = (flit.op == BOP_REQ && !flit.follower) || writes_tag;
   // a walk's next pass keeps the credit its first pass reserved
   assign rsp_reserve = (issue && !pick_recirc) ? flit.rsp_credits : 2'd0;

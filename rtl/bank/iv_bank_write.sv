@@ -32,6 +32,11 @@ module iv_bank_write
     input iv_line_state_t dir_state,
     input logic           plru_touch,
 
+    // sweep step: rewrite or drop the hit way
+    input logic           sweep_write,
+    input iv_line_state_t sweep_state,
+    input logic           sweep_drop,
+
     // rows after the bypass
     input logic [              PLRU_W-1:0] plru_bits,
     input logic [NUM_WAYS*STATE_CODE_W-1:0] code_row,
@@ -103,6 +108,10 @@ module iv_bank_write
       else if (dir_write) write_state = dir_next;
       else write_state = applied_state;
     end
+    if (sweep_write) begin
+      write_way   = hit_way[WAY_BITS-1:0];
+      write_state = sweep_state;
+    end
   end
 
   iv_secded_enc #(
@@ -113,7 +122,7 @@ module iv_bank_write
   );
 
   // A pseudo-LRU touch alone rewrites the row with its ways unchanged.
-  assign way_write = hit_write || is_drain || fix_now;
+  assign way_write = hit_write || is_drain || fix_now || sweep_write;
   assign state_we  = way_write || plru_touch;
   assign state_set = set;
 
@@ -129,12 +138,13 @@ module iv_bank_write
   // ===========================================================================
   assign tag_entry = is_drain ?
       {^{1'b1, line[BANK_BITS+SET_BITS+:TAG_W]}, 1'b1, line[BANK_BITS+SET_BITS+:TAG_W]} : '0;
-  assign tag_we = is_drain || fix_now;
+  assign tag_we = is_drain || fix_now || sweep_drop;
   assign tag_set = set;
 
   always_comb begin
     tag_wrow = tag_row;
-    tag_wrow[flit_way[WAY_BITS-1:0]*TAG_E_W+:TAG_E_W] = tag_entry;
+    if (sweep_drop) tag_wrow[hit_way[WAY_BITS-1:0]*TAG_E_W+:TAG_E_W] = '0;
+    else tag_wrow[flit_way[WAY_BITS-1:0]*TAG_E_W+:TAG_E_W] = tag_entry;
   end
 
 endmodule

@@ -69,7 +69,15 @@ module iv_mshr
     input  logic           [   MSHR_W-1:0] walk_done_entry,
     input  logic                           walk_done_late,
     input  logic           [   MSHR_W-1:0] walk_done_late_entry,
+    input  logic                           maint_finish,
+    input  logic           [   MSHR_W-1:0] maint_finish_entry,
     /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                           wb_keep,
+
+    // sweep progress
+    output logic           [NUM_MSHRS-1:0] maint_ready,
+    output logic           [NUM_MSHRS-1:0] fill_busy,
+    output logic          [WB_ENTRIES-1:0] wb_busy,
 
     // issue stage
     output logic                         drain_valid,
@@ -172,6 +180,10 @@ module iv_mshr
   logic           [  NUM_MSHRS-1:0] release_lock;
   logic           [  NUM_MSHRS-1:0] release_entry;
   logic                             wb_freed;
+  // small builds use fewer ways than the buffer reports
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic           [   MAX_WAYS-1:0] wb_way_held;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // ===========================================================================
   // Lookups for the decide stage
@@ -208,6 +220,7 @@ module iv_mshr
         free_entry = MSHR_W'(e);
       end
     end
+    way_locked = wb_way_held[NUM_WAYS-1:0];
     for (int e = 0; e < NUM_MSHRS; e++) begin
       if (holds_way[e] && set[e] == query_set) way_locked[way[e][WAY_BITS-1:0]] = 1'b1;
       if (pass_valid[e] && pass_set[e] == query_set) way_locked[pass_way[e][WAY_BITS-1:0]] = 1'b1;
@@ -340,7 +353,8 @@ module iv_mshr
     assign drain_ready[e] = valid[e] && busy[e] && (kind[e] == KIND_FILL || kind[e] == KIND_ALLOC) &&
         fill_beats[e] == 2'd2 &&
         job_armed[e] && !job_pending[e] && !job_active[e] && !drain_issued[e];
-    assign snpwr_ready[e] = valid[e] && busy[e] && kind[e] == KIND_COHERENT &&
+    assign snpwr_ready[e] = valid[e] && busy[e] &&
+        (kind[e] == KIND_COHERENT || kind[e] == KIND_MAINT) &&
         snpwr_needed[e] && !snpwr_issued[e];
   end
 
@@ -516,6 +530,12 @@ module iv_mshr
       .alloc_line    (cmd.victim_line),
       .alloc_dirty   (cmd.wb_dirty),
       .alloc_wait_job(cmd.job),
+      .alloc_keep    (wb_keep),
+      .alloc_set     (cmd.set),
+      .alloc_way     (cmd.way),
+      .query_set     (query_set),
+      .way_held      (wb_way_held),
+      .busy          (wb_busy),
       .free_valid    (wb_free_valid),
       .free_index    (wb_free),
       .query_line    (b3_flit.line),
@@ -542,6 +562,15 @@ module iv_mshr
       .wb_done       (mem.wb_done),
       .freed         (wb_freed)
   );
+
+  // ===========================================================================
+  // Sweep progress
+  // ===========================================================================
+  for (genvar e = 0; e < NUM_MSHRS; e++) begin : g_sweep
+    assign maint_ready[e] = valid[e] && busy[e] && kind[e] == KIND_MAINT && outcome_valid[e] &&
+        (!snpwr_needed[e] || snpwr_issued[e]);
+    assign fill_busy[e] = valid[e] && busy[e] && (kind[e] == KIND_FILL || kind[e] == KIND_ALLOC);
+  end
 
   // ===========================================================================
   // Entry updates
@@ -646,6 +675,13 @@ module iv_mshr
           if (done.dirty) snpwr_needed[done_index] <= 1'b1;
           else busy[done_index] <= 1'b0;
         end
+        // A recall for a sweep keeps its entry busy, so no waiter passes the
+        // lock before the sweep's second step has finished the line.
+        if (kind[done_index] == KIND_MAINT) begin
+          outcome_valid[done_index] <= 1'b1;
+          outcome[done_index]       <= done;
+          if (done.dirty) snpwr_needed[done_index] <= 1'b1;
+        end
       end
 
       if (mem.rd_valid && mem.rd_ready) rd_pending[rd_pick] <= 1'b0;
@@ -663,7 +699,11 @@ module iv_mshr
       if (drain_take && drain_op == BOP_SNPWR) snpwr_issued[drain_entry[ENTRY_BITS-1:0]] <= 1'b1;
       // Once the new line is in, the victim line is gone from the tags and its
       // lock ends. Its waiters stay in order on this entry's list.
-      if (drain_done || snpwr_done) busy[done_op_index] <= 1'b0;
+      if (drain_done || (snpwr_done && kind[done_op_index] != KIND_MAINT)) begin
+        busy[done_op_index] <= 1'b0;
+      end
+      if (arm_valid && kind[arm_index] == KIND_MAINT) busy[arm_index] <= 1'b0;
+      if (maint_finish) busy[maint_finish_entry[ENTRY_BITS-1:0]] <= 1'b0;
       if (rmw_done) busy[rmw_entry[ENTRY_BITS-1:0]] <= 1'b0;
 
       // bucket pass locks, and the end of a walk

@@ -14,6 +14,14 @@ module iv_mshr_wb
     input  logic [LINE_ADDR_W-1:0] alloc_line,
     input  logic                   alloc_dirty,
     input  logic                   alloc_wait_job,
+    // a cleaned line stays in its way, which no victim choice may take
+    // before the write response
+    input  logic                   alloc_keep,
+    input  logic [      SET_W-1:0] alloc_set,
+    input  logic [      WAY_W-1:0] alloc_way,
+    input  logic [      SET_W-1:0] query_set,
+    output logic [   MAX_WAYS-1:0] way_held,
+    output logic [ WB_ENTRIES-1:0] busy,
     output logic                   free_valid,
     output logic [       WB_W-1:0] free_index,
 
@@ -61,6 +69,18 @@ module iv_mshr_wb
   logic [ WB_ENTRIES-1:0] is_moved;
   logic [ WB_ENTRIES-1:0] job_wait;
   logic [            1:0] poison   [WB_ENTRIES];
+  logic [ WB_ENTRIES-1:0] keep;
+  logic [      SET_W-1:0] keep_set [WB_ENTRIES];
+  logic [      WAY_W-1:0] keep_way [WB_ENTRIES];
+
+  assign busy = valid;
+
+  always_comb begin
+    way_held = '0;
+    for (int i = 0; i < WB_ENTRIES; i++) begin
+      if (valid[i] && keep[i] && keep_set[i] == query_set) way_held[keep_way[i]] = 1'b1;
+    end
+  end
 
   // ---------------------------------------------------------------------------
   // Free slot and line lookup
@@ -217,6 +237,7 @@ module iv_mshr_wb
       is_moved <= '0;
       job_wait <= '0;
       started  <= '0;
+      keep     <= '0;
       for (int i = 0; i < WB_ENTRIES; i++) poison[i] <= '0;
     end else begin
       for (int i = 0; i < WB_ENTRIES; i++) begin
@@ -227,6 +248,7 @@ module iv_mshr_wb
           job_wait[i] <= alloc_wait_job;
           started[i]  <= 1'b0;
           poison[i]   <= '0;
+          keep[i]     <= alloc_keep;
         end else begin
           if (move_we && move_index == WB_W'(i)) poison[i][move_beat] <= move_poison;
           if (snoop_we && snoop_ready && snoop_index == WB_W'(i)) poison[i][snoop_beat] <= 1'b0;
@@ -244,7 +266,11 @@ module iv_mshr_wb
 
   always_ff @(posedge clk) begin
     for (int i = 0; i < WB_ENTRIES; i++) begin
-      if (alloc && alloc_index == WB_W'(i)) line[i] <= alloc_line;
+      if (alloc && alloc_index == WB_W'(i)) begin
+        line[i]     <= alloc_line;
+        keep_set[i] <= alloc_set;
+        keep_way[i] <= alloc_way;
+      end
     end
   end
 

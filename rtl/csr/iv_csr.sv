@@ -334,13 +334,7 @@ module iv_csr
   // ===========================================================================
   // Maintenance and injection
   // ===========================================================================
-  // Sweeps and injection are not built in this release. The fields hold what
-  // is written, START has no effect and the status reads idle.
-  logic [            1:0] maint_op;
-  logic                   maint_by_table;
-  logic [    TABLE_W-1:0] maint_table;
-  logic [LINE_ADDR_W-1:0] maint_start;
-  logic [LINE_ADDR_W-1:0] maint_end;
+  // Injection is not built in this release. Its fields hold what is written.
   logic                   ras_arm;
   logic [            1:0] ras_target;
   logic                   ras_double;
@@ -348,26 +342,12 @@ module iv_csr
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      maint_op       <= '0;
-      maint_by_table <= 1'b0;
-      maint_table    <= '0;
-      maint_start    <= '0;
-      maint_end      <= '0;
       ras_arm        <= 1'b0;
       ras_target     <= '0;
       ras_double     <= 1'b0;
       ras_bank       <= '0;
     end else if (write_fire) begin
       unique case (sel.kind)
-        REG_MAINT_CTRL: begin
-          maint_op       <= apb_pwdata[5:4];
-          maint_by_table <= apb_pwdata[8];
-          maint_table    <= apb_pwdata[15:12];
-        end
-        REG_MAINT_START_LO: maint_start[25:0] <= apb_pwdata[31:6];
-        REG_MAINT_START_HI: maint_start[33:26] <= apb_pwdata[7:0];
-        REG_MAINT_END_LO:   maint_end[25:0] <= apb_pwdata[31:6];
-        REG_MAINT_END_HI:   maint_end[33:26] <= apb_pwdata[7:0];
         REG_RAS_INJECT: begin
           ras_arm    <= apb_pwdata[0];
           ras_target <= apb_pwdata[5:4];
@@ -379,14 +359,72 @@ module iv_csr
     end
   end
 
-  // Nothing is driven to the banks yet: no sweep starts and nothing is armed.
+  // Sweeps
+  logic                                  sweep_start;
+  logic [                           1:0] sweep_op;
+  logic [                LINE_ADDR_W-1:0] range0_lo;
+  logic [                LINE_ADDR_W-1:0] range0_hi;
+  logic [                LINE_ADDR_W-1:0] range1_lo;
+  logic [                LINE_ADDR_W-1:0] range1_hi;
+  logic [                  NUM_BANKS-1:0] bank_done;
+  logic [                  NUM_BANKS-1:0] bank_pinned;
+  logic [NUM_BANKS-1:0][LINE_ADDR_W-1:0] bank_pinned_line;
+  logic [                          31:0] maint_ctrl_value;
+  logic [                          31:0] maint_status_value;
+  logic [                          31:0] maint_start_lo_value;
+  logic [                          31:0] maint_start_hi_value;
+  logic [                          31:0] maint_end_lo_value;
+  logic [                          31:0] maint_end_hi_value;
+  logic [                          31:0] maint_pinned_count_value;
+  logic [                          31:0] maint_pinned_lo_value;
+  logic [                          31:0] maint_pinned_hi_value;
+  logic                                  maint_done;
+
+  iv_csr_maint #(
+      .NUM_BANKS(NUM_BANKS)
+  ) u_maint (
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .ctrl_write        (write_fire && sel.kind == REG_MAINT_CTRL),
+      .status_write      (write_fire && sel.kind == REG_MAINT_STATUS),
+      .start_lo_write    (write_fire && sel.kind == REG_MAINT_START_LO),
+      .start_hi_write    (write_fire && sel.kind == REG_MAINT_START_HI),
+      .end_lo_write      (write_fire && sel.kind == REG_MAINT_END_LO),
+      .end_hi_write      (write_fire && sel.kind == REG_MAINT_END_HI),
+      .wdata             (apb_pwdata),
+      .desc              (desc),
+      .sweep_start       (sweep_start),
+      .sweep_op          (sweep_op),
+      .range0_lo         (range0_lo),
+      .range0_hi         (range0_hi),
+      .range1_lo         (range1_lo),
+      .range1_hi         (range1_hi),
+      .bank_done         (bank_done),
+      .bank_pinned       (bank_pinned),
+      .bank_pinned_line  (bank_pinned_line),
+      .ctrl_value        (maint_ctrl_value),
+      .status_value      (maint_status_value),
+      .start_lo_value    (maint_start_lo_value),
+      .start_hi_value    (maint_start_hi_value),
+      .end_lo_value      (maint_end_lo_value),
+      .end_hi_value      (maint_end_hi_value),
+      .pinned_count_value(maint_pinned_count_value),
+      .pinned_lo_value   (maint_pinned_lo_value),
+      .pinned_hi_value   (maint_pinned_hi_value),
+      .maint_done        (maint_done)
+  );
+
+  // Nothing is armed for injection yet.
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_maint
-    assign maint[b].sweep_start   = 1'b0;
-    assign maint[b].sweep_op      = '0;
-    assign maint[b].range0_lo     = '0;
-    assign maint[b].range0_hi     = '0;
-    assign maint[b].range1_lo     = '0;
-    assign maint[b].range1_hi     = '0;
+    assign maint[b].sweep_start   = sweep_start;
+    assign maint[b].sweep_op      = sweep_op;
+    assign maint[b].range0_lo     = range0_lo;
+    assign maint[b].range0_hi     = range0_hi;
+    assign maint[b].range1_lo     = range1_lo;
+    assign maint[b].range1_hi     = range1_hi;
+    assign bank_done[b]           = maint[b].sweep_done;
+    assign bank_pinned[b]         = maint[b].pinned_valid;
+    assign bank_pinned_line[b]    = maint[b].pinned_line;
     assign maint[b].inject_arm    = 1'b0;
     assign maint[b].inject_target = '0;
     assign maint[b].inject_double = 1'b0;
@@ -464,7 +502,7 @@ module iv_csr
       .log_info      (log_info),
       .irq_clear     (irq_clear),
       .irq_enable    (irq_enable),
-      .maint_done    (1'b0),
+      .maint_done    (maint_done),
       .irq_status    (irq_status),
       .irq           (irq)
   );
@@ -556,11 +594,15 @@ module iv_csr
       REG_REQ_CLASS1: read_value = {28'd0, prefetch_class, host_class};
       REG_QUOTA: read_value = 32'(read_quota);
       REG_PF_CTRL: read_value = {24'd0, pf_distance, 3'd0, pf_enable};
-      REG_MAINT_CTRL: read_value = {16'd0, maint_table, 3'd0, maint_by_table, 2'd0, maint_op, 4'd0};
-      REG_MAINT_START_LO: read_value = {maint_start[25:0], 6'd0};
-      REG_MAINT_START_HI: read_value = {24'd0, maint_start[33:26]};
-      REG_MAINT_END_LO: read_value = {maint_end[25:0], 6'd0};
-      REG_MAINT_END_HI: read_value = {24'd0, maint_end[33:26]};
+      REG_MAINT_CTRL: read_value = maint_ctrl_value;
+      REG_MAINT_STATUS: read_value = maint_status_value;
+      REG_MAINT_START_LO: read_value = maint_start_lo_value;
+      REG_MAINT_START_HI: read_value = maint_start_hi_value;
+      REG_MAINT_END_LO: read_value = maint_end_lo_value;
+      REG_MAINT_END_HI: read_value = maint_end_hi_value;
+      REG_MAINT_PINNED_COUNT: read_value = maint_pinned_count_value;
+      REG_MAINT_PINNED_ADDR_LO: read_value = maint_pinned_lo_value;
+      REG_MAINT_PINNED_ADDR_HI: read_value = maint_pinned_hi_value;
       REG_RAS_INJECT:
       read_value = {17'd0, ras_bank, 3'd0, ras_double, 2'd0, ras_target, 3'd0, ras_arm};
       REG_ERR_COUNT: read_value = read_count;

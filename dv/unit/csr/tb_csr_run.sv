@@ -36,6 +36,11 @@ module tb_csr_run
   localparam int K_IRQ_STATUS = 10;
   localparam int K_BUMP_LO = 11;
   localparam int K_BUMP_HI = 12;
+  localparam int K_MAINT_CTRL = 13;
+  localparam int K_MAINT_STATUS = 14;
+  localparam int K_PIN_COUNT = 15;
+  localparam int K_PIN_LO = 16;
+  localparam int K_PIN_HI = 17;
 
   // ===========================================================================
   // Unit under test
@@ -79,12 +84,69 @@ module tb_csr_run
       .irq        (irq)
   );
 
-  // no bank reports sweep progress or injection yet
+  // ===========================================================================
+  // Bank sweep models
+  // ===========================================================================
+  // A bank finishes its part a few cycles after the start, later for higher
+  // banks, unless the test holds every bank busy. Pinned lines are reported
+  // when the test drives them.
+  localparam int SWEEP_CYCLES = 3;
+
+  bit                                   bank_hold;
+  logic [NUM_BANKS-1:0]                 pin_drive;
+  logic [NUM_BANKS-1:0][LINE_ADDR_W-1:0] pin_drive_line;
+  int                                   sweep_starts;
+  logic [            1:0]               seen_op;
+  logic [LINE_ADDR_W-1:0]               seen_range[4];
+
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_maint
-    assign maint[b].sweep_done   = 1'b0;
-    assign maint[b].pinned_valid = 1'b0;
-    assign maint[b].pinned_line  = '0;
+    logic bank_done;
+    int   remaining;
+
+    always @(posedge clk) begin
+      if (!rst_n) begin
+        bank_done <= 1'b0;
+        remaining <= 0;
+      end else if (maint[b].sweep_start) begin
+        bank_done <= 1'b0;
+        remaining <= SWEEP_CYCLES + b;
+      end else if (remaining > 1) begin
+        remaining <= remaining - 1;
+      end else if (remaining == 1 && !bank_hold) begin
+        remaining <= 0;
+        bank_done <= 1'b1;
+      end
+    end
+
+    assign maint[b].sweep_done   = bank_done;
+    assign maint[b].pinned_valid = pin_drive[b];
+    assign maint[b].pinned_line  = pin_drive_line[b];
     assign maint[b].inject_done  = 1'b0;
+  end
+
+  // every bank gets the same scope
+  always @(posedge clk) begin
+    if (rst_n && maint[0].sweep_start) begin
+      sweep_starts++;
+      seen_op       <= maint[0].sweep_op;
+      seen_range[0] <= maint[0].range0_lo;
+      seen_range[1] <= maint[0].range0_hi;
+      seen_range[2] <= maint[0].range1_lo;
+      seen_range[3] <= maint[0].range1_hi;
+    end
+  end
+
+  for (genvar b = 1; b < NUM_BANKS; b++) begin : g_same_scope
+    always @(posedge clk) begin
+      if (rst_n && maint[0].sweep_start) begin
+        if (maint[b].sweep_start !== 1'b1 || maint[b].range0_lo !== maint[0].range0_lo ||
+            maint[b].range0_hi !== maint[0].range0_hi || maint[b].range1_lo !== maint[0].range1_lo ||
+            maint[b].range1_hi !== maint[0].range1_hi || maint[b].sweep_op !== maint[0].sweep_op) begin
+          $display("ERROR %m: bank %0d sweep start differs from bank 0", b);
+          errors++;
+        end
+      end
+    end
   end
 
   // each bank's pointers, with no hash traffic
@@ -138,6 +200,13 @@ module tb_csr_run
   logic         [31:0] m_count       [      1:19];
   logic         [31:0] m_overflow;
   logic         [ 7:0] m_status;
+  bit                  m_busy;
+  bit                  m_done;
+  logic         [31:0] m_pin_count;
+  bit                  m_pin_valid;
+  logic         [33:0] m_pin_line;
+  logic         [ 1:0] m_sweep_op;
+  logic         [33:0] m_range         [4];
   model_entry_t        m_log         [         $];
   logic         [33:0] m_bump        [ NUM_BANKS] [NUM_TABLES];
   int                  m_ovf_writes  [NUM_TABLES];
@@ -185,15 +254,15 @@ module tb_csr_run
     add_reg('h0314, K_RW, 0, 32'hF, 0);
     for (int p = 0; p < NUM_PORTS; p++) add_reg('h0340 + 4 * p, K_RW, p, 32'hFFFF, 0);
     add_reg('h0380, K_RW, 0, 32'hF1, 0);
-    add_reg('h0400, K_RW, 0, 32'hF130, 0);
-    add_reg('h0404, K_RW, 0, 0, 0);
+    add_reg('h0400, K_MAINT_CTRL, 0, 32'hF130, 0);
+    add_reg('h0404, K_MAINT_STATUS, 0, 0, 0);
     add_reg('h0408, K_RW, 0, 32'hFFFF_FFC0, 0);
     add_reg('h040C, K_RW, 0, 32'hFF, 0);
     add_reg('h0410, K_RW, 0, 32'hFFFF_FFC0, 0);
     add_reg('h0414, K_RW, 0, 32'hFF, 0);
-    add_reg('h0418, K_RW, 0, 0, 0);
-    add_reg('h041C, K_RW, 0, 0, 0);
-    add_reg('h0420, K_RW, 0, 0, 0);
+    add_reg('h0418, K_PIN_COUNT, 0, 0, 0);
+    add_reg('h041C, K_PIN_LO, 0, 0, 0);
+    add_reg('h0420, K_PIN_HI, 0, 0, 0);
     add_reg('h0430, K_RW, 0, 32'h7131, 0);
     for (int n = 1; n <= 19; n++) add_reg('h0500 + 4 * n, K_ERR_COUNT, n, 0, 0);
     add_reg('h0600, K_LOG_STATUS, 0, 0, 0);
@@ -218,6 +287,11 @@ module tb_csr_run
     for (int n = 1; n <= 19; n++) m_count[n] = 0;
     m_overflow = 0;
     m_status   = 0;
+    m_busy      = 0;
+    m_done      = 0;
+    m_pin_count = 0;
+    m_pin_valid = 0;
+    m_pin_line  = 0;
     m_log.delete();
     for (int b = 0; b < NUM_BANKS; b++) begin
       for (int t = 0; t < NUM_TABLES; t++) m_bump[b][t] = 34'(b);
@@ -273,6 +347,11 @@ module tb_csr_run
       K_IRQ_STATUS: return {24'd0, m_status};
       K_BUMP_LO: return {m_bump[index/NUM_TABLES][index%NUM_TABLES][25:0], 6'd0};
       K_BUMP_HI: return {24'd0, m_bump[index/NUM_TABLES][index%NUM_TABLES][33:26]};
+      K_MAINT_CTRL: return reg_value[addr];
+      K_MAINT_STATUS: return {30'd0, m_done, m_busy};
+      K_PIN_COUNT: return m_pin_count;
+      K_PIN_LO: return {m_pin_line[25:0], 6'd0};
+      K_PIN_HI: return {m_pin_valid, 23'd0, m_pin_line[33:26]};
       default: return 'x;
     endcase
   endfunction
@@ -295,6 +374,30 @@ module tb_csr_run
       K_LOG_OVERFLOW: m_overflow = 0;
       K_LOG_POP:      if (m_log.size() != 0) void'(m_log.pop_front());
       K_IRQ_STATUS:   m_status &= ~data[7:0];
+      K_MAINT_CTRL: begin
+        reg_value[addr] = data & reg_mask[addr];
+        if (data[0] && !m_busy) begin
+          m_busy      = 1;
+          m_pin_count = 0;
+          m_pin_valid = 0;
+          m_sweep_op  = data[5:4];
+          // scope of the interface specification, section 13.4, resolved at
+          // the start
+          if (data[8]) begin
+            t = int'(data[15:12]);
+            m_range[0] = line_of('h0104 + 'h20 * t);
+            m_range[1] = m_range[0] + (34'd1 << reg_value['h0100+'h20*t][12:8]);
+            m_range[2] = ovf_base_of(t);
+            m_range[3] = m_range[2] + {reg_value['h0118+'h20*t][1:0], reg_value['h0114+'h20*t]};
+          end else begin
+            m_range[0] = line_of('h0408);
+            m_range[1] = line_of('h0410);
+            m_range[2] = 0;
+            m_range[3] = 0;
+          end
+        end
+      end
+      K_MAINT_STATUS: if (data[1]) m_done = 0;
       K_BUMP_LO: begin
         b = index / NUM_TABLES;
         t = index % NUM_TABLES;
@@ -419,8 +522,34 @@ module tb_csr_run
                expected);
       errors++;
     end
-    if (write && !expected_error) model_write(int'(addr), wdata);
+    if (write && !expected_error) begin
+      if (reg_kind[int'(addr)] == K_MAINT_CTRL && wdata[0] && !m_busy && !bank_hold) begin
+        model_write(int'(addr), wdata);
+        idle(SWEEP_CYCLES + NUM_BANKS + 6);
+        check_sweep_start();
+        sweep_complete();
+      end else begin
+        model_write(int'(addr), wdata);
+      end
+    end
   endtask
+
+  // the scope every bank saw at the last start
+  task automatic check_sweep_start();
+    if (seen_op !== m_sweep_op || seen_range[0] !== m_range[0] || seen_range[1] !== m_range[1] ||
+        seen_range[2] !== m_range[2] || seen_range[3] !== m_range[3]) begin
+      $display("ERROR %m: sweep op %0d scope %h %h %h %h, expected %0d %h %h %h %h", seen_op,
+               seen_range[0], seen_range[1], seen_range[2], seen_range[3], m_sweep_op, m_range[0],
+               m_range[1], m_range[2], m_range[3]);
+      errors++;
+    end
+  endtask
+
+  function automatic void sweep_complete();
+    m_busy   = 0;
+    m_done   = 1;
+    m_status |= 8'h80;
+  endfunction
 
   task automatic read_all();
     foreach (mapped_list[i]) checked(1'b0, 16'(mapped_list[i]), 0, 0);
@@ -705,6 +834,95 @@ module tb_csr_run
     check_ovf_resets();
   endtask
 
+  // ---------------------------------------------------------------------------
+  // Sweeps held busy, pinned reports, completion and table scope
+  // ---------------------------------------------------------------------------
+  task automatic pin_report(logic [NUM_BANKS-1:0] banks);
+    int first;
+    first = -1;
+    @(negedge clk);
+    pin_drive = banks;
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      pin_drive_line[b] = 34'({$urandom, $urandom});
+      if (banks[b]) begin
+        m_pin_count++;
+        if (first < 0) first = b;
+      end
+    end
+    if (first >= 0 && !m_pin_valid) begin
+      m_pin_valid = 1;
+      m_pin_line  = pin_drive_line[first];
+    end
+    @(negedge clk);
+    pin_drive = '0;
+  endtask
+
+  task automatic test_sweep();
+    int starts;
+    int table_index;
+    bank_hold = 1'b1;
+    checked(1'b1, 16'h0704, 32'h80, 4'hF);
+    checked(1'b1, 16'h0700, 32'hFF, 4'hF);
+    checked(1'b1, 16'h0408, 32'h0001_2340, 4'hF);
+    checked(1'b1, 16'h040C, 32'h0000_0012, 4'hF);
+    checked(1'b1, 16'h0410, 32'h0004_0000, 4'hF);
+    checked(1'b1, 16'h0414, 32'h0000_0012, 4'hF);
+    starts = sweep_starts;
+    checked(1'b1, 16'h0400, 32'h0000_0011, 4'hF);
+    idle(4);
+    check_sweep_start();
+    checked(1'b0, 16'h0404, 0, 0);
+
+    // a second start while busy is ignored, the fields still change
+    checked(1'b1, 16'h0400, 32'h0000_0021, 4'hF);
+    checked(1'b0, 16'h0400, 0, 0);
+    idle(4);
+    if (sweep_starts != starts + 1) begin
+      $display("ERROR %m: %0d sweep starts for one accepted start", sweep_starts - starts);
+      errors++;
+    end
+
+    // pinned lines: two banks in one cycle, the lowest gives the address
+    pin_report(NUM_BANKS'(3) << (NUM_BANKS - 2));
+    pin_report(NUM_BANKS'(1));
+    pin_report('1);
+    checked(1'b0, 16'h0418, 0, 0);
+    checked(1'b0, 16'h041C, 0, 0);
+    checked(1'b0, 16'h0420, 0, 0);
+    checked(1'b0, 16'h0404, 0, 0);
+    checked(1'b0, 16'h0700, 0, 0);
+    check_irq();
+
+    // completion sets DONE and the interrupt, and DONE is cleared by a 1
+    bank_hold = 1'b0;
+    idle(SWEEP_CYCLES + NUM_BANKS + 6);
+    sweep_complete();
+    checked(1'b0, 16'h0404, 0, 0);
+    checked(1'b0, 16'h0700, 0, 0);
+    check_irq();
+    checked(1'b1, 16'h0404, 32'h1, 4'hF);
+    checked(1'b0, 16'h0404, 0, 0);
+    checked(1'b1, 16'h0404, 32'h2, 4'hF);
+    checked(1'b0, 16'h0404, 0, 0);
+    checked(1'b1, 16'h0700, 32'h80, 4'hF);
+    check_irq();
+
+    // a table's head buckets and overflow region, and START clears the count
+    table_index = 5;
+    checked(1'b1, 16'('h0100 + 'h20 * table_index), 32'h0000_0A01, 4'hF);
+    checked(1'b1, 16'('h0104 + 'h20 * table_index), 32'hFFFF_FFC0, 4'hF);
+    checked(1'b1, 16'('h0108 + 'h20 * table_index), 32'h0000_0003, 4'hF);
+    checked(1'b1, 16'('h010C + 'h20 * table_index), 32'h8000_0000, 4'hF);
+    checked(1'b1, 16'('h0110 + 'h20 * table_index), 32'h0000_0004, 4'hF);
+    checked(1'b1, 16'('h0114 + 'h20 * table_index), 32'hFFFF_FFF0, 4'hF);
+    checked(1'b1, 16'('h0118 + 'h20 * table_index), 32'h0000_0001, 4'hF);
+    checked(1'b1, 16'h0400, 32'h0000_5131, 4'hF);
+    checked(1'b0, 16'h0404, 0, 0);
+    checked(1'b0, 16'h0418, 0, 0);
+    checked(1'b0, 16'h0420, 0, 0);
+    read_all();
+  endtask
+
   // reset in the middle of bus and event traffic, then an access in the first
   // cycle after the reset ends
   task automatic test_reset_mid_traffic();
@@ -759,6 +977,10 @@ module tb_csr_run
     done        = 1'b0;
     drive_valid = '0;
     drive_event = '0;
+    bank_hold   = 1'b0;
+    pin_drive   = '0;
+    pin_drive_line = '0;
+    sweep_starts = 0;
     apb.psel    = 1'b0;
     apb.penable = 1'b0;
     apb.pwrite  = 1'b0;
@@ -780,6 +1002,7 @@ module tb_csr_run
     test_event_burst();
     test_event_random();
     test_random_access();
+    test_sweep();
     test_reset_mid_traffic();
 
     $display("tb_csr_run %0d ports %0d banks: %0d errors", NUM_PORTS, NUM_BANKS, errors);

@@ -1,0 +1,193 @@
+// -----------------------------------------------------------------------------
+// iv_csr_maint.sv : sweep control, status and pinned-line registers
+// -----------------------------------------------------------------------------
+
+module iv_csr_maint
+  import iv_pkg::*;
+#(
+    parameter int NUM_BANKS = 8
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // register writes
+    input logic        ctrl_write,
+    input logic        status_write,
+    input logic        start_lo_write,
+    input logic        start_hi_write,
+    input logic        end_lo_write,
+    input logic        end_hi_write,
+    input logic [31:0] wdata,
+
+    // table scopes
+    input iv_desc_t [NUM_TABLES-1:0] desc,
+
+    // banks
+    output logic                                  sweep_start,
+    output logic [                           1:0] sweep_op,
+    output logic [                LINE_ADDR_W-1:0] range0_lo,
+    output logic [                LINE_ADDR_W-1:0] range0_hi,
+    output logic [                LINE_ADDR_W-1:0] range1_lo,
+    output logic [                LINE_ADDR_W-1:0] range1_hi,
+    input  logic [                  NUM_BANKS-1:0] bank_done,
+    input  logic [                  NUM_BANKS-1:0] bank_pinned,
+    input  logic [NUM_BANKS-1:0][LINE_ADDR_W-1:0] bank_pinned_line,
+
+    // read values and interrupt
+    output logic [31:0] ctrl_value,
+    output logic [31:0] status_value,
+    output logic [31:0] start_lo_value,
+    output logic [31:0] start_hi_value,
+    output logic [31:0] end_lo_value,
+    output logic [31:0] end_hi_value,
+    output logic [31:0] pinned_count_value,
+    output logic [31:0] pinned_lo_value,
+    output logic [31:0] pinned_hi_value,
+    output logic        maint_done
+);
+
+  localparam int COUNT_W = $clog2(NUM_BANKS + 1);
+
+  // ===========================================================================
+  // Fields
+  // ===========================================================================
+  logic [            1:0] op;
+  logic                   by_table;
+  logic [    TABLE_W-1:0] table_id;
+  logic [LINE_ADDR_W-1:0] start_line;
+  logic [LINE_ADDR_W-1:0] end_line;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      op         <= '0;
+      by_table   <= 1'b0;
+      table_id   <= '0;
+      start_line <= '0;
+      end_line   <= '0;
+    end else begin
+      if (ctrl_write) begin
+        op       <= wdata[5:4];
+        by_table <= wdata[8];
+        table_id <= wdata[15:12];
+      end
+      if (start_lo_write) start_line[25:0] <= wdata[31:6];
+      if (start_hi_write) start_line[33:26] <= wdata[7:0];
+      if (end_lo_write) end_line[25:0] <= wdata[31:6];
+      if (end_hi_write) end_line[33:26] <= wdata[7:0];
+    end
+  end
+
+  // ===========================================================================
+  // Start, scope and completion
+  // ===========================================================================
+  // The scope is resolved in the cycle after the START write, from the
+  // fields that write left, and the banks see the start one cycle later.
+  // Their done flags are looked at only once they have seen it.
+  logic launch;
+  logic resolve;
+  logic watch;
+  logic busy;
+  logic done;
+  logic complete;
+  // only the table's head and overflow lines are needed
+  /* verilator lint_off UNUSEDSIGNAL */
+  iv_desc_t scope_desc;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign launch     = ctrl_write && wdata[0] && !busy;
+  assign complete   = busy && watch && (&bank_done);
+  assign scope_desc = desc[table_id];
+  assign maint_done = complete;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      busy        <= 1'b0;
+      done        <= 1'b0;
+      resolve     <= 1'b0;
+      watch       <= 1'b0;
+      sweep_start <= 1'b0;
+      sweep_op    <= '0;
+      range0_lo   <= '0;
+      range0_hi   <= '0;
+      range1_lo   <= '0;
+      range1_hi   <= '0;
+    end else begin
+      resolve     <= launch;
+      sweep_start <= resolve;
+      if (launch) busy <= 1'b1;
+      if (sweep_start) watch <= 1'b1;
+      if (complete) begin
+        busy  <= 1'b0;
+        watch <= 1'b0;
+      end
+      if (complete) done <= 1'b1;
+      else if (status_write && wdata[1]) done <= 1'b0;
+
+      if (resolve) begin
+        sweep_op <= op;
+        if (by_table) begin
+          range0_lo <= scope_desc.base_line;
+          range0_hi <= scope_desc.base_line + (LINE_ADDR_W'(1) << scope_desc.log2_buckets);
+          range1_lo <= scope_desc.ovf_base_line;
+          range1_hi <= scope_desc.ovf_base_line + scope_desc.ovf_lines;
+        end else begin
+          range0_lo <= start_line;
+          range0_hi <= end_line;
+          range1_lo <= '0;
+          range1_hi <= '0;
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Pinned lines met
+  // ===========================================================================
+  // Banks reporting in one cycle are counted together, and the lowest bank
+  // gives the first address.
+  logic [           31:0] pinned_count;
+  logic                   pinned_valid;
+  logic [LINE_ADDR_W-1:0] pinned_line;
+  logic [    COUNT_W-1:0] reports;
+  logic [LINE_ADDR_W-1:0] first_line;
+
+  always_comb begin
+    reports    = '0;
+    first_line = '0;
+    for (int b = NUM_BANKS - 1; b >= 0; b--) begin
+      reports = reports + COUNT_W'(bank_pinned[b]);
+      if (bank_pinned[b]) first_line = bank_pinned_line[b];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pinned_count <= '0;
+      pinned_valid <= 1'b0;
+      pinned_line  <= '0;
+    end else if (launch) begin
+      pinned_count <= '0;
+      pinned_valid <= 1'b0;
+    end else if (bank_pinned != '0) begin
+      pinned_count <= pinned_count + 32'(reports);
+      if (!pinned_valid) begin
+        pinned_valid <= 1'b1;
+        pinned_line  <= first_line;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Read values
+  // ===========================================================================
+  assign ctrl_value         = {16'd0, table_id, 3'd0, by_table, 2'd0, op, 4'd0};
+  assign status_value       = {30'd0, done, busy};
+  assign start_lo_value     = {start_line[25:0], 6'd0};
+  assign start_hi_value     = {24'd0, start_line[33:26]};
+  assign end_lo_value       = {end_line[25:0], 6'd0};
+  assign end_hi_value       = {24'd0, end_line[33:26]};
+  assign pinned_count_value = pinned_count;
+  assign pinned_lo_value    = {pinned_line[25:0], 6'd0};
+  assign pinned_hi_value    = {pinned_valid, 23'd0, pinned_line[33:26]};
+
+endmodule

@@ -1,0 +1,3 @@
+rtl/ras/iv_sweep_pkg.sv
+rtl/ras/iv_ras_sweep_step.sv
+rtl/ras/iv_ras_sweep.sv
