@@ -89,13 +89,17 @@ module tb_iv_bank
   logic [NUM_CLASSES-1:0][MAX_WAYS-1:0] part_mask;
   assign cfg.part_mask = part_mask;
 
-  // no sweep and no error injection
-  assign maint.sweep_start   = 1'b0;
-  assign maint.sweep_op      = '0;
-  assign maint.range0_lo     = '0;
-  assign maint.range0_hi     = '0;
-  assign maint.range1_lo     = '0;
-  assign maint.range1_hi     = '0;
+  // sweeps from the directed tests, no error injection
+  logic                   sweep_start_q;
+  logic [            1:0] sweep_op_q;
+  logic [LINE_ADDR_W-1:0] sweep_range_q[4];
+
+  assign maint.sweep_start   = sweep_start_q;
+  assign maint.sweep_op      = sweep_op_q;
+  assign maint.range0_lo     = sweep_range_q[0];
+  assign maint.range0_hi     = sweep_range_q[1];
+  assign maint.range1_lo     = sweep_range_q[2];
+  assign maint.range1_hi     = sweep_range_q[3];
   assign maint.inject_arm    = 1'b0;
   assign maint.inject_target = '0;
   assign maint.inject_double = 1'b0;
@@ -560,6 +564,7 @@ module tb_iv_bank
     logic            poison;
   } write_t;
 
+  bit         wb_hold;
   fill_t      fill_queue       [         $];
   write_t     write_queue      [         $];
   line_data_t wb_collect       [WB_ENTRIES];
@@ -662,7 +667,7 @@ module tb_iv_bank
         end
       end
 
-      if (write_queue.size() != 0 && write_queue[0].due <= now) begin
+      if (write_queue.size() != 0 && write_queue[0].due <= now && !wb_hold) begin
         backing[write_queue[0].lidx] = write_queue[0].data;
         backing_poison[write_queue[0].lidx] = write_queue[0].poison;
         wb_open[write_queue[0].lidx] = 1'b0;
@@ -1529,6 +1534,190 @@ module tb_iv_bank
   endtask
 
   // ===========================================================================
+  // Sweeps
+  // ===========================================================================
+  // Expected outcomes are those of the interface specification, sections 13.4
+  // and 13.5, on the coherent line values and memory of the models.
+  localparam int SWEEP_TIMEOUT = 20000;
+
+  int         count_pinned_reports;
+  iv_mesi_e   l1_before    [NUM_PORTS][NUM_LINES];
+  line_data_t backing_before[NUM_LINES];
+
+  always @(posedge clk) if (rst_n && maint.pinned_valid) count_pinned_reports++;
+
+  function automatic bit in_sweep(int lidx);
+    logic [LINE_ADDR_W-1:0] line;
+    line = line_addr[lidx];
+    return (line >= sweep_range_q[0] && line < sweep_range_q[1]) ||
+        (line >= sweep_range_q[2] && line < sweep_range_q[3]);
+  endfunction
+
+  task automatic run_sweep(int op, int lo0, int hi0, int lo1, int hi1);
+    int waited;
+    for (int l = 0; l < NUM_LINES; l++) begin
+      backing_before[l] = backing[l];
+      for (int p = 0; p < NUM_PORTS; p++) l1_before[p][l] = l1_state[p][l];
+    end
+    @(negedge clk);
+    sweep_start_q    = 1'b1;
+    sweep_op_q       = 2'(op);
+    sweep_range_q[0] = line_addr[lo0];
+    sweep_range_q[1] = line_addr[hi0];
+    sweep_range_q[2] = (lo1 < 0) ? '0 : line_addr[lo1];
+    sweep_range_q[3] = (lo1 < 0) ? '0 : line_addr[hi1];
+    @(negedge clk);
+    sweep_start_q = 1'b0;
+    repeat (2) @(posedge clk);
+    waited = 0;
+    while (!maint.sweep_done && waited < SWEEP_TIMEOUT) begin
+      @(posedge clk);
+      waited++;
+    end
+    check(maint.sweep_done, $sformatf("sweep %0d not done after %0d cycles", op, waited));
+    if (!maint.sweep_done) dump_state();
+    $display("tb_iv_bank: sweep %0d done after %0d cycles", op, waited);
+  endtask
+
+  // every line's outcome against the models, then every line read back
+  task automatic check_sweep(int op);
+    bit l1_kept;
+    for (int l = 0; l < NUM_LINES; l++) begin
+      if (ref_poison[l] || backing_poison[l]) continue;
+      if (!in_sweep(l)) begin
+        for (int p = 0; p < NUM_PORTS; p++) begin
+          check(l1_state[p][l] == l1_before[p][l], $sformatf(
+                "sweep %0d changed port %0d copy of line %0d out of scope", op, p, l));
+        end
+        check(backing[l] == backing_before[l], $sformatf(
+              "sweep %0d wrote line %0d out of scope", op, l));
+        continue;
+      end
+      l1_kept = 1'b0;
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        if (op == 1) l1_kept |= (l1_state[p][l] == MESI_E || l1_state[p][l] == MESI_M);
+        else l1_kept |= (l1_state[p][l] != MESI_I);
+      end
+      check(!l1_kept, $sformatf("sweep %0d left an L1 copy of line %0d", op, l));
+      if (op == 2) begin
+        check(backing[l] == backing_before[l], $sformatf("invalidate wrote line %0d", l));
+        ref_data[l] = backing[l];
+      end else begin
+        check(backing[l] == ref_data[l], $sformatf("sweep %0d left line %0d unwritten", op, l));
+      end
+    end
+    read_back();
+  endtask
+
+  task automatic read_back();
+    for (int l = 0; l < NUM_LINES; l++) begin
+      if (l1_state[l % NUM_PORTS][l] == MESI_I) send(l % NUM_PORTS, l, OP_READ_SHARED);
+      if (l % 8 == 7) wait_all();
+    end
+    wait_all();
+    for (int l = 0; l < NUM_LINES; l++) begin
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        if (l1_state[p][l] != MESI_I && l1_state[p][l] != MESI_M) begin
+          l1_state[p][l] = MESI_I;
+          send(p, l, OP_EVICT);
+        end
+      end
+      if (l % 8 == 7) wait_all();
+    end
+    wait_all();
+  endtask
+
+  // Lines of the scope held Modified, shared, dirty in the bank only and
+  // clean, and the same kinds outside it.
+  task automatic sweep_setup(int base);
+    // Modified in port 0
+    send(0, base, OP_READ_UNIQUE);
+    wait_all();
+    l1_state[0][base] = MESI_M;
+    l1_data[0][base]  = random_line();
+    ref_data[base]    = l1_data[0][base];
+    // shared by ports 1 and 2
+    send(1, base + 1, OP_READ_SHARED);
+    send(2, base + 1, OP_READ_SHARED);
+    // dirty in the bank, no copy
+    send(3, base + 2, OP_READ_UNIQUE);
+    wait_all();
+    l1_data[3][base+2]     = random_line();
+    ref_data[base+2]       = l1_data[3][base+2];
+    wb_copy[3][base+2]     = l1_data[3][base+2];
+    wb_pending[3][base+2]  = 1'b1;
+    l1_state[3][base+2]    = MESI_I;
+    send(3, base + 2, OP_WRITE_BACK);
+    // clean, no copy
+    send(1, base + 3, OP_READ_SHARED);
+    wait_all();
+    l1_state[1][base+3] = MESI_I;
+    send(1, base + 3, OP_EVICT);
+    // exclusive, unmodified, in port 2
+    send(2, base + 4, OP_READ_UNIQUE);
+    wait_all();
+  endtask
+
+  task automatic sweep_tests();
+    int writes_before;
+    // each operation on an address range: lines 0 to 4 in scope, 12 to 16
+    // outside it
+    for (int op = 1; op <= 3; op++) begin
+      sweep_setup(0);
+      sweep_setup(12);
+      run_sweep(op, 0, 5, -1, -1);
+      check_sweep(op);
+    end
+
+    // both ranges, as for a table, the second one holding lines 20 to 24
+    sweep_setup(0);
+    sweep_setup(20);
+    run_sweep(3, 0, 3, 20, 25);
+    check_sweep(3);
+
+    // A clean whose write response is held: the sweep must not finish, and
+    // the cleaned line, written again and pushed out of its set, must not
+    // reach memory a second time before that response.
+    sweep_setup(0);
+    wb_hold = 1'b1;
+    writes_before = count_writes;
+    fork
+      run_sweep(1, 0, 5, -1, -1);
+      begin
+        repeat (400) @(posedge clk);
+        check(!maint.sweep_done, "clean finished with its write response held");
+        check(count_writes > writes_before, "clean sent no write");
+        send(3, 2, OP_READ_UNIQUE);
+        wait_all();
+        l1_state[3][2] = MESI_M;
+        l1_data[3][2]  = random_line();
+        ref_data[2]    = l1_data[3][2];
+        wb_copy[3][2]     = l1_data[3][2];
+        wb_pending[3][2]  = 1'b1;
+        l1_state[3][2]    = MESI_I;
+        send(3, 2, OP_WRITE_BACK);
+        wait_all();
+        for (int l = 6; l < NUM_LINES; l += hot_sets) send(l % NUM_PORTS, l, OP_READ_SHARED);
+        repeat (300) @(posedge clk);
+        check(!maint.sweep_done, "clean finished with its write response held");
+        wb_hold = 1'b0;
+      end
+    join
+    wait_all();
+    // lines 0, 1, 3 and 4 were not written after the start
+    for (int l = 0; l < 5; l++) begin
+      if (l != 2) check(backing[l] == ref_data[l], $sformatf("clean left line %0d unwritten", l));
+    end
+    // the line written again goes out once the first write has completed
+    read_back();
+    for (int l = 2; l < NUM_LINES; l += hot_sets) send(l % NUM_PORTS, l, OP_READ_SHARED);
+    wait_all();
+    read_back();
+    $display("tb_iv_bank: sweeps done, %0d pinned lines reported", count_pinned_reports);
+    check(count_pinned_reports == 0, "pinned line reported with no pin in the bank");
+  endtask
+
+  // ===========================================================================
   // Test sequence
   // ===========================================================================
   task automatic wait_idle(int port, int lidx);
@@ -1576,6 +1765,11 @@ module tb_iv_bank
     count_uncorr = 0;
     hash_errors_expected = 1'b0;
     probe_corrupt_expected = 0;
+    sweep_start_q = 1'b0;
+    sweep_op_q = '0;
+    for (int r = 0; r < 4; r++) sweep_range_q[r] = '0;
+    wb_hold = 1'b0;
+    count_pinned_reports = 0;
     desc = '0;
     ovf_reset = '0;
     directed = 1'b0;
@@ -1625,6 +1819,7 @@ module tb_iv_bank
     hash_tests();
     update_tests();
     atomic_tests();
+    sweep_tests();
     directed = 1'b0;
 
     // random traffic with a reset halfway, then drain
