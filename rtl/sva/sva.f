@@ -28,3 +28,7 @@ rtl/sva/iv_io_chk.sv
 rtl/sva/iv_io_bind.sv
 rtl/sva/iv_hash_alloc_chk.sv
 rtl/sva/iv_hash_alloc_bind.sv
+rtl/sva/iv_ras_sweep_chk.sv
+rtl/sva/iv_ras_sweep_bind.sv
+rtl/sva/iv_csr_maint_chk.sv
+rtl/sva/iv_csr_maint_bind.sv

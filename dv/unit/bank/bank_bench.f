@@ -26,3 +26,5 @@ rtl/sva/iv_hash_chk.sv
 rtl/sva/iv_hash_bind.sv
 rtl/sva/iv_ram_chk.sv
 rtl/sva/iv_ram_bind.sv
+rtl/sva/iv_ras_sweep_chk.sv
+rtl/sva/iv_ras_sweep_bind.sv

@@ -11,5 +11,7 @@ rtl/sva/iv_hash_alloc_chk.sv
 rtl/sva/iv_hash_alloc_bind.sv
 rtl/sva/iv_csr_chk.sv
 rtl/sva/iv_csr_bind.sv
+rtl/sva/iv_csr_maint_chk.sv
+rtl/sva/iv_csr_maint_bind.sv
 dv/unit/csr/tb_csr_run.sv
 dv/unit/csr/tb_csr.sv
