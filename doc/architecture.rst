@@ -341,6 +341,11 @@ written into the buffer only while the buffer does not already hold it, and ever
 a line, with or without a fetch, waits while the buffer holds that line. A re-fetch is therefore
 ordered behind the write-back, and two writes of one line are never outstanding together.
 
+A clean leaves its line valid, so the line could be written again and evicted while its first
+write is still open. The buffer entry of a clean therefore records the line's set and way, and
+victim choice treats that way as locked until the write response returns. A clean of a line the
+buffer already holds waits and is tried again.
+
 A FILL sends its memory read when it is allocated, in parallel with the eviction of its victim.
 The read data lands in the entry's fill buffer, so AXI read data is always accepted. The line
 moves from the fill buffer into the data array, at the top issue priority, once the victim way is
@@ -394,8 +399,8 @@ A second review of the plan changed the points below. The last column says where
      - this release
    * - Sweep completion
      - Sweeps check transaction entries and write-back buffers and finish only after those
-       writes and fills are handled (section 10).
-     - later units
+       writes and fills are handled (section 10.1).
+     - this release
 
 6 Coherence
 ===========
@@ -806,12 +811,62 @@ burst with that ID has completed, and responses return in acceptance order.
 
 Every 64 data bits carry eight SECDED check bits, and poison is a reserved check pattern (the
 encoder's check bits with the two low bits inverted) that always decodes as uncorrectable. Tags
-carry parity and state entries carry SECDED. Sweeps run per bank at low issue priority and open a
-MAINT entry for every valid line in scope. They also check transaction entries and the write-back
-buffer for lines in scope and finish only after those write responses and fills are handled.
+carry parity and state entries carry SECDED.
 
 Error events from ports, banks, the memory unit and the host port reach the register unit through
 a registered collector. ``irq`` is the OR of the enabled interrupt status bits.
+
+10.1 Sweeps
+-----------
+
+The register unit resolves the scope when software starts a sweep: the address range, or a
+table's head buckets and its overflow region, as two line ranges. Both are sent to every bank
+with the operation in one start pulse. ``MAINT_STATUS.BUSY`` stays set until every bank reports
+its part done, and pinned lines reported by the banks are counted in the cycle they arrive, the
+lowest bank first.
+
+Each bank walks its sets in order with one flit in the pipeline at a time, at the issue priority
+of scrub and sweep steps (section 4.2). A scan flit reads one set's tags. The tags of valid ways
+are compared with the two ranges in the next cycle, and the lines in scope are then visited one at
+a time by step flits, which look the line up again and are decided at B3 like any lookup. The
+outcomes of a step are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Line at B3
+     - Step
+   * - absent
+     - finished, it left the cache since the scan
+   * - under another entry's lock, chain lock or pass lock
+     - tried again 16 cycles later
+   * - held by an L1 (clean with an owner, invalidate with any copy)
+     - a MAINT entry is opened with the snoop job and keeps its lock. M data is written into the
+       line as for a COHERENT entry. The entry stays busy after the job, so no waiter passes the
+       lock, and a second step flit applies the job's outcome and finishes the line
+   * - no L1 copy left to recall
+     - the state row is rewritten at B3. A clean of a dirty line takes a MAINT entry and a
+       write-back buffer entry and moves the line in the two data cycles, as for a dirty
+       victim, and clears the dirty bit. An invalidate clears the tag and state unless the line
+       is pinned
+   * - no free entry or write-back slot, or the buffer holds the line
+     - tried again 16 cycles later
+
+A pinned line is read from the bypassed state row. It is never dropped, its L1 copies are
+invalidated where the operation invalidates and it is cleaned where the operation cleans, and it
+is reported to the register unit and as a ``PINNED_IN_SWEEP`` event. A line whose state is
+uncorrectable is skipped, and the recall of its next request repairs it.
+
+Completion waits for a snapshot. While the walk runs, every busy fill entry and every valid
+write-back buffer entry joins the snapshot, whatever its line, so write-backs and fills that
+were in flight when the walk passed their set are included. After the last step has settled, the
+snapshot only drains, and new traffic never delays the bank's done. A reset in mid-sweep clears
+the walk, the snapshot and the register unit's status with every other control register.
+
+A line whose lock is handed from waiter to waiter without a pause keeps its step retrying. The
+sweep finishes once traffic to that line pauses.
+
 
 11 Boundary Rules
 =================

@@ -51,14 +51,17 @@ release builds it.
        read beat is SLVERR with read data zero, and memory and the cache are unchanged
    * - Registers, error log and interrupt
      - built
-     - as specified, except that the maintenance control, range and error-injection
-       registers are plain storage: a maintenance start has no effect and the maintenance
-       status reads idle
+     - as specified, except that the error-injection register is plain storage
    * - Data SECDED, tag parity, state SECDED and poison
      - built with the bank
      - poison reaches engines from memory read errors (section 11.3), and error events
        reach the error log
-   * - Scrubbing, clean and invalidate sweeps, error injection
+   * - Clean, invalidate and clean-invalidate sweeps
+     - built
+     - as specified, with two exceptions: a line whose state is uncorrectable is left to the
+       recall of its next request and is not cleaned; no line is reported pinned, because
+       pinning is not attached to the banks
+   * - Scrubbing, error injection
      - not built
      - none
    * - Prefetcher
