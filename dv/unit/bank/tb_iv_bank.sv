@@ -1615,9 +1615,15 @@ module tb_iv_bank
       if (l % 8 == 7) wait_all();
     end
     wait_all();
+    // every L1 copy is given back, so the next setup starts from no holder
     for (int l = 0; l < NUM_LINES; l++) begin
       for (int p = 0; p < NUM_PORTS; p++) begin
-        if (l1_state[p][l] != MESI_I && l1_state[p][l] != MESI_M) begin
+        if (l1_state[p][l] == MESI_M) begin
+          wb_copy[p][l]    = l1_data[p][l];
+          wb_pending[p][l] = 1'b1;
+          l1_state[p][l]   = MESI_I;
+          send(p, l, OP_WRITE_BACK);
+        end else if (l1_state[p][l] != MESI_I) begin
           l1_state[p][l] = MESI_I;
           send(p, l, OP_EVICT);
         end
