@@ -635,6 +635,7 @@ module iv_bank
   // ===========================================================================
   logic [ NUM_MSHRS-1:0] maint_ready;
   logic [ NUM_MSHRS-1:0] fill_busy;
+  logic [LINE_ADDR_W-1:0] fill_line [NUM_MSHRS];
   logic [WB_ENTRIES-1:0] wb_busy;
 
   iv_mshr #(
@@ -690,6 +691,7 @@ module iv_bank
       .wb_keep        (sweep_keep),
       .maint_ready    (maint_ready),
       .fill_busy      (fill_busy),
+      .fill_line      (fill_line),
       .wb_busy        (wb_busy),
       .drain_valid    (drain_valid),
       .drain_op       (drain_op),
@@ -754,6 +756,7 @@ module iv_bank
       .result_line   (b3_flit.line),
       .maint_ready   (maint_ready),
       .fill_busy     (fill_busy),
+      .fill_line     (fill_line),
       .wb_busy       (wb_busy)
   );
 

@@ -77,6 +77,7 @@ module iv_mshr
     // sweep progress
     output logic           [NUM_MSHRS-1:0] maint_ready,
     output logic           [NUM_MSHRS-1:0] fill_busy,
+    output logic         [LINE_ADDR_W-1:0] fill_line [NUM_MSHRS],
     output logic          [WB_ENTRIES-1:0] wb_busy,
 
     // issue stage
@@ -570,6 +571,7 @@ module iv_mshr
     assign maint_ready[e] = valid[e] && busy[e] && kind[e] == KIND_MAINT && outcome_valid[e] &&
         (!snpwr_needed[e] || snpwr_issued[e]);
     assign fill_busy[e] = valid[e] && busy[e] && (kind[e] == KIND_FILL || kind[e] == KIND_ALLOC);
+    assign fill_line[e] = line[e];
   end
 
   // ===========================================================================

@@ -53,6 +53,7 @@ module iv_ras_sweep
     // transaction table and write-back buffer
     input logic [ NUM_MSHRS-1:0] maint_ready,
     input logic [ NUM_MSHRS-1:0] fill_busy,
+    input logic [LINE_ADDR_W-1:0] fill_line [NUM_MSHRS],
     input logic [WB_ENTRIES-1:0] wb_busy
 );
 
@@ -75,6 +76,8 @@ module iv_ras_sweep
     ST_STEP_WAIT,    // step flit in the pipeline
     ST_BACKOFF,      // wait before a retry
     ST_ENTRY_WAIT,   // recall in progress
+    ST_REVISIT,      // next line filled by a fill that was in flight at the start
+    ST_REVISIT_CHECK,// that line against the scope
     ST_SETTLE,       // last allocations reach the buffer
     ST_DRAIN,        // snapshot of write-backs and fills drains
     ST_DONE
@@ -97,6 +100,33 @@ module iv_ras_sweep
   logic   [ NUM_MSHRS-1:0] pending_fill;
   logic   [WB_ENTRIES-1:0] pending_wb;
   logic                    walking;
+
+  // Lines whose fill was in flight at the start are visited again once the
+  // fill has drained, so a request older than the sweep never keeps a line
+  // that the sweep was to clean or invalidate.
+  logic [  NUM_MSHRS-1:0] revisit;
+  logic [  NUM_MSHRS-1:0] revisit_open;
+  logic [LINE_ADDR_W-1:0] revisit_line [NUM_MSHRS];
+  logic                   revisiting;
+  logic [ ENTRY_BITS-1:0] revisit_index;
+  logic [LINE_ADDR_W-1:0] step_line;
+  logic                   revisit_ready;
+  logic [ ENTRY_BITS-1:0] revisit_next;
+  logic                   step_in_scope;
+
+  always_comb begin
+    revisit_ready = 1'b0;
+    revisit_next  = '0;
+    for (int e = NUM_MSHRS - 1; e >= 0; e--) begin
+      if (revisit[e] && !revisit_open[e]) begin
+        revisit_ready = 1'b1;
+        revisit_next  = ENTRY_BITS'(e);
+      end
+    end
+  end
+
+  assign step_in_scope = (step_line >= lo0 && step_line < hi0) ||
+      (step_line >= lo1 && step_line < hi1);
 
   // ===========================================================================
   // Scope of each way of the scanned set
@@ -141,13 +171,22 @@ module iv_ras_sweep
       second     <= 1'b0;
       entry      <= '0;
       wait_count <= '0;
+      revisiting    <= 1'b0;
+      revisit       <= '0;
+      revisit_open  <= '0;
+      revisit_index <= '0;
+      step_line     <= '0;
     end else begin
+      revisit_open <= revisit_open & fill_busy;
       unique case (state)
         ST_IDLE, ST_DONE: begin
           if (sweep_start) begin
             op     <= sweep_op;
             set    <= '0;
             second <= 1'b0;
+            revisiting   <= 1'b0;
+            revisit      <= (sweep_op == 2'd0) ? '0 : fill_busy;
+            revisit_open <= fill_busy;
             state  <= (sweep_op == 2'd0) ? ST_SETTLE : ST_SCAN;
             wait_count <= BACKOFF_W'(SETTLE);
           end
@@ -163,8 +202,7 @@ module iv_ras_sweep
             way   <= first_way;
             state <= ST_STEP;
           end else if (last_set) begin
-            wait_count <= BACKOFF_W'(SETTLE);
-            state      <= ST_SETTLE;
+            state <= ST_REVISIT;
           end else begin
             set   <= set + 1'b1;
             state <= ST_SCAN;
@@ -184,9 +222,14 @@ module iv_ras_sweep
                 state  <= ST_ENTRY_WAIT;
               end
               default: begin
-                second    <= 1'b0;
-                todo[way] <= 1'b0;
-                state     <= ST_PICK;
+                second <= 1'b0;
+                if (revisiting) begin
+                  revisit[revisit_index] <= 1'b0;
+                  state                  <= ST_REVISIT;
+                end else begin
+                  todo[way] <= 1'b0;
+                  state     <= ST_PICK;
+                end
               end
             endcase
           end
@@ -196,6 +239,26 @@ module iv_ras_sweep
           if (wait_count == BACKOFF_W'(1)) state <= ST_STEP;
         end
         ST_ENTRY_WAIT: if (maint_ready[entry]) state <= ST_STEP;
+        ST_REVISIT: begin
+          if (revisit == '0) begin
+            revisiting <= 1'b0;
+            wait_count <= BACKOFF_W'(SETTLE);
+            state      <= ST_SETTLE;
+          end else if (revisit_ready) begin
+            revisit_index <= revisit_next;
+            step_line     <= revisit_line[revisit_next];
+            state         <= ST_REVISIT_CHECK;
+          end
+        end
+        ST_REVISIT_CHECK: begin
+          if (step_in_scope) begin
+            revisiting <= 1'b1;
+            state      <= ST_STEP;
+          end else begin
+            revisit[revisit_index] <= 1'b0;
+            state                  <= ST_REVISIT;
+          end
+        end
         ST_SETTLE: begin
           wait_count <= wait_count - 1'b1;
           if (wait_count == BACKOFF_W'(1)) state <= ST_DRAIN;
@@ -214,9 +277,11 @@ module iv_ras_sweep
       lo1       <= '0;
       hi1       <= '0;
       row_valid <= '0;
+      for (int e = 0; e < NUM_MSHRS; e++) revisit_line[e] <= '0;
       for (int w = 0; w < NUM_WAYS; w++) row[w] <= '0;
     end else begin
       if (sweep_start && (state == ST_IDLE || state == ST_DONE)) begin
+        for (int e = 0; e < NUM_MSHRS; e++) revisit_line[e] <= fill_line[e];
         lo0 <= range0_lo;
         hi0 <= range0_hi;
         lo1 <= range1_lo;
@@ -291,7 +356,8 @@ module iv_ras_sweep
     sweep_flit.req.src    = SRC_SWEEP;
     sweep_flit.req.opcode = step_opcode;
     sweep_flit.req.last   = (state == ST_STEP);
-    sweep_flit.line       = (state == ST_STEP) ? way_line[way] : line_of('0, set);
+    sweep_flit.line       = (state != ST_STEP) ? line_of('0, set) :
+        (revisiting ? step_line : way_line[way]);
     sweep_flit.req.line   = sweep_flit.line;
   end
 
