@@ -703,6 +703,8 @@ module tb_iv_bank
         // a line known to be poisoned, read again, or an eviction of a
         // poisoned L2 copy whose L1 owner has since written it
         count_uncorr++;
+      end else if (pinned_events_expected && err.event_data.code == ERR_PINNED_IN_SWEEP) begin
+        count_pinned_events++;
       end else if (state_err_expected && err.event_data.code == ERR_STATE_UNCORR) begin
         count_state_uncorr++;
       end else if (state_corr_expected && err.event_data.code == ERR_STATE_CORRECTED) begin
@@ -1541,6 +1543,8 @@ module tb_iv_bank
   localparam int SWEEP_TIMEOUT = 20000;
 
   int         count_pinned_reports;
+  int         count_pinned_events;
+  bit         pinned_events_expected;
   iv_mesi_e   l1_before    [NUM_PORTS][NUM_LINES];
   line_data_t backing_before[NUM_LINES];
 
@@ -1719,8 +1723,112 @@ module tb_iv_bank
     for (int l = 2; l < NUM_LINES; l += hot_sets) send(l % NUM_PORTS, l, OP_READ_SHARED);
     wait_all();
     read_back();
-    $display("tb_iv_bank: sweeps done, %0d pinned lines reported", count_pinned_reports);
     check(count_pinned_reports == 0, "pinned line reported with no pin in the bank");
+    pinned_sweep_tests();
+    $display("tb_iv_bank: sweeps done, %0d pinned lines reported, %0d events", count_pinned_reports,
+             count_pinned_events);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Pinned lines
+  // ---------------------------------------------------------------------------
+  // Pins are set in the state array directly, with their check bits, because
+  // the pin table is not attached to the bank.
+  localparam int TAG_BITS = LINE_ADDR_W - BANK_BITS - SET_BITS;
+
+  iv_line_state_t             poke_state;
+  logic [STATE_ECC_W-1:0]     poke_check;
+
+  iv_secded_enc #(
+      .DATA_W(STATE_W)
+  ) u_poke_enc (
+      .data (poke_state),
+      .check(poke_check)
+  );
+
+  function automatic int way_of(int lidx);
+    int                    set;
+    logic [TAG_BITS+1:0]   entry;
+    set = int'(line_addr[lidx][BANK_BITS+:SET_BITS]);
+    for (int w = 0; w < NUM_WAYS; w++) begin
+      entry = dut.u_arrays.u_tag_ram.g_array.mem[set][w*(TAG_BITS+2)+:TAG_BITS+2];
+      if (entry[TAG_BITS] && entry[TAG_BITS-1:0] == line_addr[lidx][LINE_ADDR_W-1-:TAG_BITS]) begin
+        return w;
+      end
+    end
+    return -1;
+  endfunction
+
+  task automatic set_pinned(int lidx, bit pin);
+    int                      set;
+    int                      way;
+    logic [STATE_CODE_W-1:0] code;
+    set = int'(line_addr[lidx][BANK_BITS+:SET_BITS]);
+    way = way_of(lidx);
+    check(way >= 0, $sformatf("line %0d to pin is not cached", lidx));
+    if (way < 0) return;
+    code = dut.u_arrays.u_state_ram.g_array.mem[set][way*STATE_CODE_W+:STATE_CODE_W];
+    poke_state        = iv_line_state_t'(code[STATE_W-1:0]);
+    poke_state.pinned = pin;
+    #1;
+    dut.u_arrays.u_state_ram.g_array.mem[set][way*STATE_CODE_W+:STATE_CODE_W] =
+        {poke_check, poke_state};
+  endtask
+
+  // Lines 0 (Modified in port 0), 2 (dirty, no copy) and 3 (clean) are
+  // pinned. Every operation keeps them cached, invalidates their copies where
+  // it invalidates, cleans them where it cleans, and reports each once.
+  task automatic pinned_sweep_tests();
+    int reports_before;
+    int events_before;
+    pinned_events_expected = 1'b1;
+    for (int op = 1; op <= 3; op++) begin
+      sweep_setup(0);
+      repeat (20) @(posedge clk);
+      set_pinned(0, 1'b1);
+      set_pinned(2, 1'b1);
+      set_pinned(3, 1'b1);
+      reports_before = count_pinned_reports;
+      events_before  = count_pinned_events;
+      run_sweep(op, 0, 5, -1, -1);
+      repeat (20) @(posedge clk);
+      check(count_pinned_reports - reports_before == 3, $sformatf(
+            "sweep %0d reported %0d pinned lines, expected 3", op,
+            count_pinned_reports - reports_before));
+      check(count_pinned_events - events_before == 3, $sformatf(
+            "sweep %0d logged %0d pinned events, expected 3", op,
+            count_pinned_events - events_before));
+      for (int l = 0; l < 5; l++) begin
+        if (l == 0 || l == 2 || l == 3) begin
+          check(way_of(l) >= 0, $sformatf("sweep %0d dropped pinned line %0d", op, l));
+        end else if (op != 1) begin
+          check(way_of(l) < 0, $sformatf("sweep %0d kept line %0d", op, l));
+        end
+      end
+      for (int l = 0; l < NUM_LINES; l++) begin
+        for (int p = 0; p < NUM_PORTS; p++) begin
+          if (in_sweep(l)) begin
+            if (op == 1) check(l1_state[p][l] != MESI_E && l1_state[p][l] != MESI_M,
+                               $sformatf("clean left port %0d owning line %0d", p, l));
+            else check(l1_state[p][l] == MESI_I, $sformatf(
+                       "sweep %0d left port %0d a copy of line %0d", op, p, l));
+          end
+        end
+        if (!in_sweep(l) || ref_poison[l] || backing_poison[l]) continue;
+        if (op == 2) begin
+          check(backing[l] == backing_before[l], $sformatf("invalidate wrote line %0d", l));
+          // a pinned line keeps its data, the others fall back to memory
+          if (!(l == 0 || l == 2 || l == 3)) ref_data[l] = backing[l];
+        end else begin
+          check(backing[l] == ref_data[l], $sformatf("sweep %0d left line %0d unwritten", op, l));
+        end
+      end
+      set_pinned(0, 1'b0);
+      set_pinned(2, 1'b0);
+      set_pinned(3, 1'b0);
+      read_back();
+    end
+    pinned_events_expected = 1'b0;
   endtask
 
   // ===========================================================================
@@ -1776,6 +1884,8 @@ module tb_iv_bank
     for (int r = 0; r < 4; r++) sweep_range_q[r] = '0;
     wb_hold = 1'b0;
     count_pinned_reports = 0;
+    count_pinned_events = 0;
+    pinned_events_expected = 1'b0;
     desc = '0;
     ovf_reset = '0;
     directed = 1'b0;
