@@ -858,10 +858,16 @@ invalidated where the operation invalidates and it is cleaned where the operatio
 is reported to the register unit and as a ``PINNED_IN_SWEEP`` event. A line whose state is
 uncorrectable is skipped, and the recall of its next request repairs it.
 
-Completion waits for a snapshot. While the walk runs, every busy fill entry and every valid
-write-back buffer entry joins the snapshot, whatever its line, so write-backs and fills that
-were in flight when the walk passed their set are included. After the last step has settled, the
-snapshot only drains, and new traffic never delays the bank's done. A reset in mid-sweep clears
+A fill that is in flight when the sweep starts belongs to a request older than the sweep, and it
+can install its line after the walk has passed the set. The sweep therefore keeps the line of
+every fill entry busy at the start, and once the walk has ended it visits each of those lines
+again after its fill has drained, when the line is in scope. A step waits behind the fill's lock
+like any other, so the requester has its response before the line is cleaned or invalidated.
+
+Completion waits for a snapshot. While the walk and these visits run, every busy fill entry and
+every valid write-back buffer entry joins the snapshot, whatever its line, so write-backs and
+fills that were in flight when the walk passed their set are included. After the last step has
+settled, the snapshot only drains, and new traffic never delays the bank's done. A reset in mid-sweep clears
 the walk, the snapshot and the register unit's status with every other control register.
 
 A line whose lock is handed from waiter to waiter without a pause keeps its step retrying. The
