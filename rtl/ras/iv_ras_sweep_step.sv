@@ -137,6 +137,8 @@ module iv_ras_sweep_step
     cmd.wb_dirty     = 1'b1;
     cmd.arm_later    = move;
     cmd.consume_done = second && applied;
+    // the second step owns its entry's lock, as the head of that lock's list does
+    cmd.from_list    = '{kind: LIST_LOCK, index: b3_flit.entry};
   end
 
   always_comb begin

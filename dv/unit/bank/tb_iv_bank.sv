@@ -1729,6 +1729,39 @@ module tb_iv_bank
              count_pinned_events);
   endtask
 
+  // Clean sweeps over random ranges while the engines run. A clean changes no
+  // value that a port can see, so the models stay exact, and every sweep must
+  // finish while traffic goes on.
+  int count_traffic_sweeps;
+
+  task automatic traffic_sweeps(int stop_at);
+    int lo;
+    int hi;
+    int waited;
+    while (now + 600 < stop_at) begin
+      lo = $urandom % NUM_LINES;
+      hi = lo + 1 + $urandom % (NUM_LINES - lo);
+      @(negedge clk);
+      sweep_start_q    = 1'b1;
+      sweep_op_q       = 2'd1;
+      sweep_range_q[0] = line_addr[lo];
+      sweep_range_q[1] = (hi < NUM_LINES) ? line_addr[hi] : '1;
+      sweep_range_q[2] = '0;
+      sweep_range_q[3] = '0;
+      @(negedge clk);
+      sweep_start_q = 1'b0;
+      repeat (2) @(posedge clk);
+      waited = 0;
+      while (!maint.sweep_done && waited < SWEEP_TIMEOUT) begin
+        @(posedge clk);
+        waited++;
+      end
+      check(maint.sweep_done, $sformatf("clean under traffic not done after %0d cycles", waited));
+      count_traffic_sweeps++;
+      repeat ($urandom % 200) @(posedge clk);
+    end
+  endtask
+
   // ---------------------------------------------------------------------------
   // Pinned lines
   // ---------------------------------------------------------------------------
@@ -1885,6 +1918,7 @@ module tb_iv_bank
     wb_hold = 1'b0;
     count_pinned_reports = 0;
     count_pinned_events = 0;
+    count_traffic_sweeps = 0;
     pinned_events_expected = 1'b0;
     desc = '0;
     ovf_reset = '0;
@@ -1942,6 +1976,9 @@ module tb_iv_bank
     half_stim   = now + cycles_stim / 2;
     cycles_stim = cycles_stim + now;
     stim_on     = 1'b1;
+    fork
+      traffic_sweeps(half_stim);
+    join_none
     while (now < half_stim) @(posedge clk);
     busy_at_reset = 0;
     for (int p = 0; p < NUM_PORTS; p++) busy_at_reset += outstanding[p];
@@ -1977,6 +2014,8 @@ module tb_iv_bank
              cov_downgrade, cov_invalidate, cov_m_data, cov_snoop_write);
     $display("tb_iv_bank: drains %0d, parked on lock %0d, on way %0d, on resources %0d", cov_drain,
              cov_park_lock, cov_park_way, cov_park_res);
+    $display("tb_iv_bank: %0d clean sweeps under traffic", count_traffic_sweeps);
+    check(count_traffic_sweeps != 0, "no clean sweep ran under traffic");
     if (prefetch_pct > 0) begin
       $display("tb_iv_bank: prefetches offered %0d, taken %0d, read %0d, promoted %0d",
                count_pf_offered, count_pf_taken, count_pf_reads, count_promotes);
