@@ -636,6 +636,8 @@ module iv_bank
   logic [ NUM_MSHRS-1:0] maint_ready;
   logic [ NUM_MSHRS-1:0] fill_busy;
   logic [LINE_ADDR_W-1:0] fill_line [NUM_MSHRS];
+  logic [   RB_SLOTS-1:0] parked;
+  logic [LINE_ADDR_W-1:0] parked_line [RB_SLOTS];
   logic [WB_ENTRIES-1:0] wb_busy;
 
   iv_mshr #(
@@ -692,6 +694,8 @@ module iv_bank
       .maint_ready    (maint_ready),
       .fill_busy      (fill_busy),
       .fill_line      (fill_line),
+      .parked         (parked),
+      .parked_line    (parked_line),
       .wb_busy        (wb_busy),
       .drain_valid    (drain_valid),
       .drain_op       (drain_op),
@@ -729,6 +733,7 @@ module iv_bank
       .NUM_WAYS  (NUM_WAYS),
       .NUM_MSHRS (NUM_MSHRS),
       .NUM_SETS  (NUM_SETS),
+      .RB_SLOTS  (RB_SLOTS),
       .TAG_W     (TAG_W)
   ) u_sweep (
       .clk           (clk),
@@ -757,6 +762,8 @@ module iv_bank
       .maint_ready   (maint_ready),
       .fill_busy     (fill_busy),
       .fill_line     (fill_line),
+      .parked        (parked),
+      .parked_line   (parked_line),
       .wb_busy       (wb_busy)
   );
 

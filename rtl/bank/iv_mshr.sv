@@ -78,6 +78,8 @@ module iv_mshr
     output logic           [NUM_MSHRS-1:0] maint_ready,
     output logic           [NUM_MSHRS-1:0] fill_busy,
     output logic         [LINE_ADDR_W-1:0] fill_line [NUM_MSHRS],
+    output logic           [ RB_SLOTS-1:0] parked,
+    output logic         [LINE_ADDR_W-1:0] parked_line [RB_SLOTS],
     output logic          [WB_ENTRIES-1:0] wb_busy,
 
     // issue stage
@@ -305,6 +307,8 @@ module iv_mshr
       .lock_push (lock_push),
       .way_push  (way_push),
       .rb_free   (rb_free),
+      .parked    (parked),
+      .parked_line(parked_line),
       .rp_valid  (rp_valid),
       .rp_flit   (rp_flit),
       .rp_take   (rp_take)

@@ -46,6 +46,10 @@ module iv_mshr_lists
     output logic [NUM_MSHRS-1:0] way_push,
     output logic [       RB_W:0] rb_free,
 
+    // parked requests, for sweeps
+    output logic [    RB_SLOTS-1:0] parked,
+    output logic [LINE_ADDR_W-1:0] parked_line [RB_SLOTS],
+
     // replays into the issue stage
     output logic       rp_valid,
     output bank_flit_t rp_flit,
@@ -415,6 +419,11 @@ module iv_mshr_lists
   // ===========================================================================
   // Outputs
   // ===========================================================================
+  for (genvar i = 0; i < RB_SLOTS; i++) begin : g_parked
+    assign parked[i]      = slot_valid[i];
+    assign parked_line[i] = slot_line[i];
+  end
+
   for (genvar e = 0; e < NUM_MSHRS; e++) begin : g_out
     assign lock_empty[e] = !filled[e];
     assign way_empty[e]  = !filled[NUM_MSHRS+e];

@@ -12,6 +12,7 @@ module iv_ras_sweep
     parameter int NUM_WAYS   = 16,
     parameter int NUM_MSHRS  = 16,
     parameter int NUM_SETS   = 256,
+    parameter int RB_SLOTS   = 24,
     parameter int TAG_W      = 23
 ) (
     input logic clk,
@@ -54,6 +55,8 @@ module iv_ras_sweep
     input logic [ NUM_MSHRS-1:0] maint_ready,
     input logic [ NUM_MSHRS-1:0] fill_busy,
     input logic [LINE_ADDR_W-1:0] fill_line [NUM_MSHRS],
+    input logic [   RB_SLOTS-1:0] parked,
+    input logic [LINE_ADDR_W-1:0] parked_line [RB_SLOTS],
     input logic [WB_ENTRIES-1:0] wb_busy
 );
 
@@ -101,26 +104,42 @@ module iv_ras_sweep
   logic   [WB_ENTRIES-1:0] pending_wb;
   logic                    walking;
 
-  // Lines whose fill was in flight at the start are visited again once the
-  // fill has drained, so a request older than the sweep never keeps a line
-  // that the sweep was to clean or invalidate.
-  logic [  NUM_MSHRS-1:0] revisit;
-  logic [  NUM_MSHRS-1:0] revisit_open;
-  logic [LINE_ADDR_W-1:0] revisit_line [NUM_MSHRS];
+  // Lines of the fills and parked requests in the bank at the start are
+  // visited again once that fill has drained or that request has left, so a
+  // request older than the sweep never keeps a line that the sweep was to
+  // clean or invalidate.
+  localparam int REVISITS = NUM_MSHRS + RB_SLOTS;
+  localparam int REVISIT_W = $clog2(REVISITS);
+
+  logic [   REVISITS-1:0] revisit;
+  logic [   REVISITS-1:0] revisit_open;
+  logic [LINE_ADDR_W-1:0] revisit_line [REVISITS];
+  logic [   REVISITS-1:0] in_bank;
+  logic [LINE_ADDR_W-1:0] in_bank_line [REVISITS];
   logic                   revisiting;
-  logic [ ENTRY_BITS-1:0] revisit_index;
+  logic [  REVISIT_W-1:0] revisit_index;
   logic [LINE_ADDR_W-1:0] step_line;
   logic                   revisit_ready;
-  logic [ ENTRY_BITS-1:0] revisit_next;
+  logic [  REVISIT_W-1:0] revisit_next;
   logic                   step_in_scope;
+
+  assign in_bank = {parked, fill_busy};
+
+  for (genvar i = 0; i < REVISITS; i++) begin : g_in_bank
+    if (i < NUM_MSHRS) begin : g_fill
+      assign in_bank_line[i] = fill_line[i];
+    end else begin : g_parked
+      assign in_bank_line[i] = parked_line[i-NUM_MSHRS];
+    end
+  end
 
   always_comb begin
     revisit_ready = 1'b0;
     revisit_next  = '0;
-    for (int e = NUM_MSHRS - 1; e >= 0; e--) begin
-      if (revisit[e] && !revisit_open[e]) begin
+    for (int i = REVISITS - 1; i >= 0; i--) begin
+      if (revisit[i] && !revisit_open[i]) begin
         revisit_ready = 1'b1;
-        revisit_next  = ENTRY_BITS'(e);
+        revisit_next  = REVISIT_W'(i);
       end
     end
   end
@@ -177,7 +196,7 @@ module iv_ras_sweep
       revisit_index <= '0;
       step_line     <= '0;
     end else begin
-      revisit_open <= revisit_open & fill_busy;
+      revisit_open <= revisit_open & in_bank;
       unique case (state)
         ST_IDLE, ST_DONE: begin
           if (sweep_start) begin
@@ -185,8 +204,8 @@ module iv_ras_sweep
             set    <= '0;
             second <= 1'b0;
             revisiting   <= 1'b0;
-            revisit      <= (sweep_op == 2'd0) ? '0 : fill_busy;
-            revisit_open <= fill_busy;
+            revisit      <= (sweep_op == 2'd0) ? '0 : in_bank;
+            revisit_open <= in_bank;
             state  <= (sweep_op == 2'd0) ? ST_SETTLE : ST_SCAN;
             wait_count <= BACKOFF_W'(SETTLE);
           end
@@ -277,11 +296,11 @@ module iv_ras_sweep
       lo1       <= '0;
       hi1       <= '0;
       row_valid <= '0;
-      for (int e = 0; e < NUM_MSHRS; e++) revisit_line[e] <= '0;
+      for (int i = 0; i < REVISITS; i++) revisit_line[i] <= '0;
       for (int w = 0; w < NUM_WAYS; w++) row[w] <= '0;
     end else begin
       if (sweep_start && (state == ST_IDLE || state == ST_DONE)) begin
-        for (int e = 0; e < NUM_MSHRS; e++) revisit_line[e] <= fill_line[e];
+        for (int i = 0; i < REVISITS; i++) revisit_line[i] <= in_bank_line[i];
         lo0 <= range0_lo;
         hi0 <= range0_hi;
         lo1 <= range1_lo;
