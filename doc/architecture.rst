@@ -858,11 +858,14 @@ invalidated where the operation invalidates and it is cleaned where the operatio
 is reported to the register unit and as a ``PINNED_IN_SWEEP`` event. A line whose state is
 uncorrectable is skipped, and the recall of its next request repairs it.
 
-A fill that is in flight when the sweep starts belongs to a request older than the sweep, and it
-can install its line after the walk has passed the set. The sweep therefore keeps the line of
-every fill entry busy at the start, and once the walk has ended it visits each of those lines
-again after its fill has drained, when the line is in scope. A step waits behind the fill's lock
-like any other, so the requester has its response before the line is cleaned or invalidated.
+A fill that is in flight when the sweep starts, or a request parked in the replay buffer then,
+belongs to a request older than the sweep, and it can install or take its line after the walk
+has passed the set. The sweep therefore keeps the line of every busy fill entry and every
+parked request at the start, and once the walk has ended it visits each of those lines again,
+when it is in scope, after the fill has drained or the request has left the buffer. A step waits
+behind the fill's lock like any other, and its snoops wait for the requester's response, so the
+requester has its grant before the line is cleaned or invalidated. Requests still in the
+crossbar or the bank's input queue at the start are not followed.
 
 Completion waits for a snapshot. While the walk and these visits run, every busy fill entry and
 every valid write-back buffer entry joins the snapshot, whatever its line, so write-backs and
