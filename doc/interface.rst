@@ -1797,7 +1797,9 @@ Three maintenance operations run by address range or by table. The range is
 A pinned line is never dropped. Invalidate and clean-invalidate invalidate its L1 copies, and
 clean and clean-invalidate clean it. Every pinned line met is counted in
 ``MAINT_PINNED_COUNT`` and as ``PINNED_IN_SWEEP``, and the first one's address is kept in
-``MAINT_PINNED_ADDR``.
+``MAINT_PINNED_ADDR``. Pinned lines met in one cycle by different banks are counted together,
+and the line met by the lowest bank is the first. A start with ``OP`` 0 touches no line and
+completes like the other operations.
 
 13.5 Sweep Completion
 ---------------------
