@@ -23,15 +23,15 @@ module iv_csr_maint
     input iv_desc_t [NUM_TABLES-1:0] desc,
 
     // banks
-    output logic                                  sweep_start,
-    output logic [                           1:0] sweep_op,
-    output logic [                LINE_ADDR_W-1:0] range0_lo,
-    output logic [                LINE_ADDR_W-1:0] range0_hi,
-    output logic [                LINE_ADDR_W-1:0] range1_lo,
-    output logic [                LINE_ADDR_W-1:0] range1_hi,
-    input  logic [                  NUM_BANKS-1:0] bank_done,
-    input  logic [                  NUM_BANKS-1:0] bank_pinned,
-    input  logic [NUM_BANKS-1:0][LINE_ADDR_W-1:0] bank_pinned_line,
+    output logic                                    sweep_start,
+    output logic [            1:0]                  sweep_op,
+    output logic [LINE_ADDR_W-1:0]                  range0_lo,
+    output logic [LINE_ADDR_W-1:0]                  range0_hi,
+    output logic [LINE_ADDR_W-1:0]                  range1_lo,
+    output logic [LINE_ADDR_W-1:0]                  range1_hi,
+    input  logic [  NUM_BANKS-1:0]                  bank_done,
+    input  logic [  NUM_BANKS-1:0]                  bank_pinned,
+    input  logic [  NUM_BANKS-1:0][LINE_ADDR_W-1:0] bank_pinned_line,
 
     // read values and interrupt
     output logic [31:0] ctrl_value,

@@ -36,20 +36,20 @@ module iv_ras_sweep
     input  logic       sweep_take,
 
     // decide stage
-    input logic                          scan_valid,
+    input logic                                   scan_valid,
     // the parity and valid bits of each entry are not needed
     /* verilator lint_off UNUSEDSIGNAL */
-    input logic [NUM_WAYS*(TAG_W+2)-1:0] scan_tag_row,
+    input logic          [NUM_WAYS*(TAG_W+2)-1:0] scan_tag_row,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic [          NUM_WAYS-1:0] scan_tag_valid,
-    input logic                          result_valid,
-    input sweep_result_e                 result,
+    input logic          [          NUM_WAYS-1:0] scan_tag_valid,
+    input logic                                   result_valid,
+    input sweep_result_e                          result,
     // entry numbers are carried at full width, small builds use fewer bits
     /* verilator lint_off UNUSEDSIGNAL */
-    input logic [            MSHR_W-1:0] result_entry,
+    input logic          [            MSHR_W-1:0] result_entry,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic                          result_pinned,
-    input logic [       LINE_ADDR_W-1:0] result_line,
+    input logic                                   result_pinned,
+    input logic          [       LINE_ADDR_W-1:0] result_line,
 
     // transaction table and write-back buffer
     input logic [ NUM_MSHRS-1:0] maint_ready,
@@ -71,18 +71,18 @@ module iv_ras_sweep
 
   typedef enum logic [3:0] {
     ST_IDLE,
-    ST_SCAN,         // scan flit offered
-    ST_SCAN_WAIT,    // scan flit in the pipeline
-    ST_COMPARE,      // tags against the scope
-    ST_PICK,         // next line of the set, or the next set
-    ST_STEP,         // step flit offered
-    ST_STEP_WAIT,    // step flit in the pipeline
-    ST_BACKOFF,      // wait before a retry
-    ST_ENTRY_WAIT,   // recall in progress
-    ST_REVISIT,      // next line filled by a fill that was in flight at the start
-    ST_REVISIT_CHECK,// that line against the scope
-    ST_SETTLE,       // last allocations reach the buffer
-    ST_DRAIN,        // snapshot of write-backs and fills drains
+    ST_SCAN,           // scan flit offered
+    ST_SCAN_WAIT,      // scan flit in the pipeline
+    ST_COMPARE,        // tags against the scope
+    ST_PICK,           // next line of the set, or the next set
+    ST_STEP,           // step flit offered
+    ST_STEP_WAIT,      // step flit in the pipeline
+    ST_BACKOFF,        // wait before a retry
+    ST_ENTRY_WAIT,     // recall in progress
+    ST_REVISIT,        // next line of a fill or parked request from the start
+    ST_REVISIT_CHECK,  // that line against the scope
+    ST_SETTLE,         // last allocations reach the buffer
+    ST_DRAIN,          // snapshot of write-backs and fills drains
     ST_DONE
   } state_e;
 
@@ -98,11 +98,11 @@ module iv_ras_sweep
   logic                     second;
   logic   [ ENTRY_BITS-1:0] entry;
   logic   [  BACKOFF_W-1:0] wait_count;
-  logic   [      TAG_W-1:0] row [NUM_WAYS];
+  logic   [      TAG_W-1:0] row          [NUM_WAYS];
   logic   [   NUM_WAYS-1:0] row_valid;
-  logic   [ NUM_MSHRS-1:0] pending_fill;
-  logic   [WB_ENTRIES-1:0] pending_wb;
-  logic                    walking;
+  logic   [  NUM_MSHRS-1:0] pending_fill;
+  logic   [ WB_ENTRIES-1:0] pending_wb;
+  logic                     walking;
 
   // Lines of the fills and parked requests in the bank at the start are
   // visited again once that fill has drained or that request has left, so a
@@ -113,9 +113,9 @@ module iv_ras_sweep
 
   logic [   REVISITS-1:0] revisit;
   logic [   REVISITS-1:0] revisit_open;
-  logic [LINE_ADDR_W-1:0] revisit_line [REVISITS];
+  logic [LINE_ADDR_W-1:0] revisit_line  [REVISITS];
   logic [   REVISITS-1:0] in_bank;
-  logic [LINE_ADDR_W-1:0] in_bank_line [REVISITS];
+  logic [LINE_ADDR_W-1:0] in_bank_line  [REVISITS];
   logic                   revisiting;
   logic [  REVISIT_W-1:0] revisit_index;
   logic [LINE_ADDR_W-1:0] step_line;
@@ -182,14 +182,14 @@ module iv_ras_sweep
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      state      <= ST_IDLE;
-      op         <= '0;
-      set        <= '0;
-      todo       <= '0;
-      way        <= '0;
-      second     <= 1'b0;
-      entry      <= '0;
-      wait_count <= '0;
+      state         <= ST_IDLE;
+      op            <= '0;
+      set           <= '0;
+      todo          <= '0;
+      way           <= '0;
+      second        <= 1'b0;
+      entry         <= '0;
+      wait_count    <= '0;
       revisiting    <= 1'b0;
       revisit       <= '0;
       revisit_open  <= '0;
@@ -200,18 +200,18 @@ module iv_ras_sweep
       unique case (state)
         ST_IDLE, ST_DONE: begin
           if (sweep_start) begin
-            op     <= sweep_op;
-            set    <= '0;
-            second <= 1'b0;
+            op           <= sweep_op;
+            set          <= '0;
+            second       <= 1'b0;
             revisiting   <= 1'b0;
             revisit      <= (sweep_op == 2'd0) ? '0 : in_bank;
             revisit_open <= in_bank;
-            state  <= (sweep_op == 2'd0) ? ST_SETTLE : ST_SCAN;
-            wait_count <= BACKOFF_W'(SETTLE);
+            state        <= (sweep_op == 2'd0) ? ST_SETTLE : ST_SCAN;
+            wait_count   <= BACKOFF_W'(SETTLE);
           end
         end
-        ST_SCAN: if (sweep_take) state <= ST_SCAN_WAIT;
-        ST_SCAN_WAIT: if (scan_valid) state <= ST_COMPARE;
+        ST_SCAN:       if (sweep_take) state <= ST_SCAN_WAIT;
+        ST_SCAN_WAIT:  if (scan_valid) state <= ST_COMPARE;
         ST_COMPARE: begin
           todo  <= in_scope;
           state <= ST_PICK;
@@ -227,7 +227,7 @@ module iv_ras_sweep
             state <= ST_SCAN;
           end
         end
-        ST_STEP: if (sweep_take) state <= ST_STEP_WAIT;
+        ST_STEP:       if (sweep_take) state <= ST_STEP_WAIT;
         ST_STEP_WAIT: begin
           if (result_valid) begin
             unique case (result)
@@ -282,8 +282,8 @@ module iv_ras_sweep
           wait_count <= wait_count - 1'b1;
           if (wait_count == BACKOFF_W'(1)) state <= ST_DRAIN;
         end
-        ST_DRAIN: if (pending_fill == '0 && pending_wb == '0) state <= ST_DONE;
-        default: state <= ST_IDLE;
+        ST_DRAIN:      if (pending_fill == '0 && pending_wb == '0) state <= ST_DONE;
+        default:       state <= ST_IDLE;
       endcase
     end
   end
@@ -365,19 +365,19 @@ module iv_ras_sweep
   assign sweep_valid = init_done && (state == ST_SCAN || state == ST_STEP);
 
   always_comb begin
-    sweep_flit            = '0;
-    sweep_flit.op         = BOP_SWEEP;
-    sweep_flit.last_flit  = 1'b1;
-    sweep_flit.set        = SET_W'(set);
-    sweep_flit.way        = WAY_W'(way);
-    sweep_flit.token      = second;
-    sweep_flit.entry      = MSHR_W'(entry);
-    sweep_flit.req.src    = SRC_SWEEP;
+    sweep_flit = '0;
+    sweep_flit.op = BOP_SWEEP;
+    sweep_flit.last_flit = 1'b1;
+    sweep_flit.set = SET_W'(set);
+    sweep_flit.way = WAY_W'(way);
+    sweep_flit.token = second;
+    sweep_flit.entry = MSHR_W'(entry);
+    sweep_flit.req.src = SRC_SWEEP;
     sweep_flit.req.opcode = step_opcode;
-    sweep_flit.req.last   = (state == ST_STEP);
-    sweep_flit.line       = (state != ST_STEP) ? line_of('0, set) :
-        (revisiting ? step_line : way_line[way]);
-    sweep_flit.req.line   = sweep_flit.line;
+    sweep_flit.req.last = (state == ST_STEP);
+    sweep_flit.line = (state != ST_STEP) ?
+        line_of('0, set) : (revisiting ? step_line : way_line[way]);
+    sweep_flit.req.line = sweep_flit.line;
   end
 
 endmodule

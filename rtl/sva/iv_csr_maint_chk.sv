@@ -37,8 +37,11 @@ module iv_csr_maint_chk #(
   assert property (@(posedge clk) disable iff (!active || !rst_n) sweep_start |-> busy);
 
   a_done_when_banks_done :
-  assert property (@(posedge clk) disable iff (!active || !rst_n)
-      $rose(done) |-> $past(busy && (&bank_done)));
+  assert property (@(posedge clk) disable iff (!active || !rst_n) $rose(
+      done
+  ) |-> $past(
+      busy && (&bank_done)
+  ));
 
   a_busy_ends_done :
   assert property (@(posedge clk) disable iff (!active || !rst_n) $fell(busy) |-> done);

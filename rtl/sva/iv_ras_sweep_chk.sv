@@ -36,10 +36,10 @@ module iv_ras_sweep_chk
     // transaction table and write-back buffer
     input logic        [  NUM_MSHRS-1:0] entry_valid,
     input logic        [  NUM_MSHRS-1:0] entry_busy,
-    input entry_kind_e                   entry_kind  [NUM_MSHRS],
-    input logic        [LINE_ADDR_W-1:0] entry_line  [NUM_MSHRS],
+    input entry_kind_e                   entry_kind    [ NUM_MSHRS],
+    input logic        [LINE_ADDR_W-1:0] entry_line    [ NUM_MSHRS],
     input logic        [ WB_ENTRIES-1:0] wb_valid,
-    input logic        [LINE_ADDR_W-1:0] wb_line     [WB_ENTRIES],
+    input logic        [LINE_ADDR_W-1:0] wb_line       [WB_ENTRIES],
     input logic                          wb_alloc,
     input logic        [       WB_W-1:0] wb_alloc_index,
     input entry_kind_e                   wb_alloc_kind
@@ -62,16 +62,16 @@ module iv_ras_sweep_chk
   // Write-backs and fills of lines in scope that were in flight at the start,
   // and every write-back that the sweep itself opened, must be gone when the
   // bank reports done.
-  logic [            1:0] op;
-  logic                   running;
-  logic [ WB_ENTRIES-1:0] owed_wb;
-  logic [  NUM_MSHRS-1:0] owed_fill;
-  int                     scans;
-  logic                   in_flight;
+  logic [           1:0] op;
+  logic                  running;
+  logic [WB_ENTRIES-1:0] owed_wb;
+  logic [ NUM_MSHRS-1:0] owed_fill;
+  int                    scans;
+  logic                  in_flight;
 
-  function automatic logic in_scope(logic [LINE_ADDR_W-1:0] line,
-                                    logic [LINE_ADDR_W-1:0] l0, logic [LINE_ADDR_W-1:0] h0,
-                                    logic [LINE_ADDR_W-1:0] l1, logic [LINE_ADDR_W-1:0] h1);
+  function automatic logic in_scope(logic [LINE_ADDR_W-1:0] line, logic [LINE_ADDR_W-1:0] l0,
+                                    logic [LINE_ADDR_W-1:0] h0, logic [LINE_ADDR_W-1:0] l1,
+                                    logic [LINE_ADDR_W-1:0] h1);
     return (line >= l0 && line < h0) || (line >= l1 && line < h1);
   endfunction
 
@@ -121,7 +121,9 @@ module iv_ras_sweep_chk
   // ---------------------------------------------------------------------------
   a_flit_stable :
   assert property (@(posedge clk) disable iff (!active)
-      sweep_valid && !sweep_take |=> sweep_valid && $stable(sweep_flit));
+      sweep_valid && !sweep_take |=> sweep_valid && $stable(
+      sweep_flit
+  ));
 
   a_one_flit :
   assert property (@(posedge clk) disable iff (!active) sweep_take |-> !in_flight);
@@ -131,8 +133,9 @@ module iv_ras_sweep_chk
       sweep_take && !sweep_flit.req.last |-> sweep_flit.set == SET_W'(scans));
 
   a_every_set :
-  assert property (@(posedge clk) disable iff (!active)
-      running && $rose(sweep_done) && op != 2'd0 |-> scans == NUM_SETS);
+  assert property (@(posedge clk) disable iff (!active) running && $rose(
+      sweep_done
+  ) && op != 2'd0 |-> scans == NUM_SETS);
 
   a_second_step_owns_entry :
   assert property (@(posedge clk) disable iff (!active)
