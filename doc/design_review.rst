@@ -69,8 +69,7 @@ with the reason.
      - high
      - A line enters the write-back buffer only while the buffer does not hold it, and every
        allocation of the line waits while it does.
-     - ``WriteBackRefetch``, with an eviction in place of the clean, and the bank testbench's
-       clean whose write response is held while the line is written again and its set refilled
+     - ``WriteBackRefetch``, with an eviction in place of the clean (sweeps not built)
    * - DR-7
      - A tag parity error on a line that an L1 holds in M is treated as clean, and a later
        ReadUnique fetches stale memory. A flipped pinned bit lets a pinned line be evicted.
@@ -188,6 +187,5 @@ resolution.
        or an in-flight fill, so memory does not yet hold the line when software sees DONE.
      - medium
      - Sweeps also check transaction entries and write-back buffers, and finish only after those
-       write responses and fills are handled.
-     - the bank testbench's sweep tests and the completion assertion of the sweep checker; no
-       top-level sweep test yet
+       write responses and fills are handled. Not built yet.
+     - not yet covered, sweeps not built
