@@ -35,13 +35,12 @@ module iv_bank
   localparam int RSP_DEPTH = 8;
 
   // ===========================================================================
-  // Sweeps and error injection
+  // Sweeps
   // ===========================================================================
-  // Not served yet: no sweep part completes and no injection is applied.
+  // Not served yet: no sweep part completes.
   assign maint.sweep_done   = 1'b0;
   assign maint.pinned_valid = 1'b0;
   assign maint.pinned_line  = '0;
-  assign maint.inject_done  = 1'b0;
 
   // ===========================================================================
   // Directory engine
@@ -109,6 +108,10 @@ module iv_bank
   logic       [LINE_ADDR_W-1:0] tagfix_line;
   logic       [      WAY_W-1:0] tagfix_way;
   logic                         tagfix_done;
+  logic                         scrub_step_valid;
+  logic       [LINE_ADDR_W-1:0] scrub_step_line;
+  logic       [      WAY_W-1:0] scrub_step_way;
+  logic                         scrub_step_take;
   logic                         rp_valid;
   bank_flit_t                   rp_flit;
   logic                         rp_take;
@@ -148,6 +151,10 @@ module iv_bank
       .tagfix_line(tagfix_line),
       .tagfix_way (tagfix_way),
       .tagfix_done(tagfix_done),
+      .scrub_valid(scrub_step_valid),
+      .scrub_line (scrub_step_line),
+      .scrub_way  (scrub_step_way),
+      .scrub_take (scrub_step_take),
       .pf_valid   (mem.pf_valid),
       .pf_line    (mem.pf_line),
       .pf_ready   (mem.pf_ready),
@@ -182,6 +189,8 @@ module iv_bank
   logic [   SET_BITS-1:0] state_set;
   logic [STATE_ROW_W-1:0] state_wrow;
   logic [     PLRU_W-1:0] plru_wrow;
+  logic [  TAG_ROW_W-1:0] tag_flip;
+  logic [STATE_ROW_W-1:0] state_flip;
 
   iv_bank_arrays #(
       .NUM_SETS   (NUM_SETS),
@@ -203,7 +212,9 @@ module iv_bank
       .state_we  (state_we),
       .state_set (state_set),
       .state_wrow(state_wrow),
-      .plru_wrow (plru_wrow)
+      .plru_wrow (plru_wrow),
+      .tag_flip  (tag_flip),
+      .state_flip(state_flip)
   );
 
   // ===========================================================================
@@ -317,6 +328,11 @@ module iv_bank
   logic           [   MSHR_W-1:0] image_we_entry;
   logic                           atomic_launch;
   logic           [    WAY_W-1:0] launch_way;
+  logic                           scrub_go;
+  logic                           scrub_drop;
+  logic                           scrub_retry;
+  logic                           state_way_we;
+  logic           [ $clog2(NUM_WAYS)-1:0] state_way;
 
   iv_bank_decide #(
       .BANK_INDEX(BANK_INDEX),
@@ -402,6 +418,11 @@ module iv_bank
       .tagfix_line    (tagfix_line),
       .tagfix_way     (tagfix_way),
       .tagfix_done    (tagfix_done),
+      .scrub_go       (scrub_go),
+      .scrub_drop     (scrub_drop),
+      .scrub_retry    (scrub_retry),
+      .state_way_we   (state_way_we),
+      .state_way      (state_way),
       .err_valid      (lookup_err_valid),
       .err_event      (lookup_err_event)
   );
@@ -428,6 +449,13 @@ module iv_bank
   logic          [ WAY_W-1:0] late_way;
   logic                       late_beat;
   logic         [DCODE_W-1:0] late_code;
+  logic                       corrected_valid;
+  logic     [LINE_ADDR_W-1:0] corrected_line;
+  logic           [WAY_W-1:0] corrected_way;
+  logic          [BEAT_W-1:0] read_data;
+  logic  [WORDS_PER_BEAT-1:0] read_uncorr;
+  logic         [DCODE_W-1:0] data_flip;
+  logic                       array_write;
 
   assign b3_fill_read = b3_valid && (b3_flit.op == BOP_DRAIN || b3_flit.op == BOP_SNPWR);
 
@@ -475,7 +503,14 @@ module iv_bank
       .wb_data       (move_data),
       .wb_poison     (move_poison),
       .err_valid     (data_err_valid),
-      .err_event     (data_err_event)
+      .err_event     (data_err_event),
+      .corrected_valid(corrected_valid),
+      .corrected_line(corrected_line),
+      .corrected_way (corrected_way),
+      .read_data     (read_data),
+      .read_uncorr   (read_uncorr),
+      .inject_flip   (data_flip),
+      .array_write   (array_write)
   );
 
   assign dir_if.data_ready = snoop_to_wb ? snoop_wb_ready : fb_snoop_ready;
@@ -590,12 +625,92 @@ module iv_bank
       .err_event   (hash_err_event)
   );
 
-  // Late rewrites use slots reserved at issue, so the two never meet.
-  assign late_we   = atomic_late_we || hash_late_we;
-  assign late_set  = hash_late_we ? hash_late_set : atomic_late_set;
-  assign late_way  = hash_late_we ? hash_late_way : atomic_late_way;
-  assign late_beat = hash_late_we ? hash_late_beat : atomic_late_beat;
-  assign late_code = hash_late_we ? hash_late_code : atomic_late_code;
+  // ===========================================================================
+  // Scrub queue
+  // ===========================================================================
+  logic                 scrub_late_we;
+  logic [    SET_W-1:0] scrub_late_set;
+  logic [    WAY_W-1:0] scrub_late_way;
+  logic                 scrub_late_beat;
+  logic [  DCODE_W-1:0] scrub_late_code;
+  logic                 scrub_done;
+  logic [   MSHR_W-1:0] scrub_entry;
+  // a full queue drops the line, whose next corrected read queues it again
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                 scrub_dropped;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  iv_ras_scrub u_scrub (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .corrected_valid(corrected_valid),
+      .corrected_line (corrected_line),
+      .corrected_way  (corrected_way),
+      .dropped        (scrub_dropped),
+      .step_valid     (scrub_step_valid),
+      .step_line      (scrub_step_line),
+      .step_way       (scrub_step_way),
+      .step_take      (scrub_step_take),
+      .step_go        (scrub_go),
+      .step_drop      (scrub_drop),
+      .step_retry     (scrub_retry),
+      .step_entry     (cmd.entry),
+      .step_set       (b3_flit.set),
+      .read_data      (read_data),
+      .read_double    (read_uncorr),
+      .late_we        (scrub_late_we),
+      .late_set       (scrub_late_set),
+      .late_way       (scrub_late_way),
+      .late_beat      (scrub_late_beat),
+      .late_code      (scrub_late_code),
+      .done_valid     (scrub_done),
+      .done_entry     (scrub_entry)
+  );
+
+  // ===========================================================================
+  // Error injection
+  // ===========================================================================
+  iv_ras_inject #(
+      .NUM_WAYS(NUM_WAYS),
+      .TAG_W   (TAG_W)
+  ) u_inject (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .arm         (maint.inject_arm),
+      .target      (maint.inject_target),
+      .double_flip (maint.inject_double),
+      .done        (maint.inject_done),
+      .tag_we      (tag_we),
+      .tag_way     (b3_flit.way),
+      .tag_valid   (b3_tag_valid),
+      .tag_flip    (tag_flip),
+      .state_way_we(state_way_we),
+      .state_way   (state_way),
+      .state_flip  (state_flip),
+      .data_we     (array_write),
+      .data_flip   (data_flip)
+  );
+
+  // Late rewrites use slots reserved at issue, so no two of them meet.
+  always_comb begin
+    late_we   = atomic_late_we || hash_late_we || scrub_late_we;
+    late_set  = atomic_late_set;
+    late_way  = atomic_late_way;
+    late_beat = atomic_late_beat;
+    late_code = atomic_late_code;
+    if (hash_late_we) begin
+      late_set  = hash_late_set;
+      late_way  = hash_late_way;
+      late_beat = hash_late_beat;
+      late_code = hash_late_code;
+    end
+    if (scrub_late_we) begin
+      late_set  = scrub_late_set;
+      late_way  = scrub_late_way;
+      late_beat = scrub_late_beat;
+      late_code = scrub_late_code;
+    end
+  end
 
   // ===========================================================================
   // Responses and commits
@@ -653,8 +768,8 @@ module iv_bank
       .done_entry     (done_entry),
       .arm_valid      (arm_valid),
       .arm_entry      (arm_entry),
-      .rmw_done       (rmw_done),
-      .rmw_entry      (rmw_entry),
+      .rmw_done       (rmw_done || scrub_done),
+      .rmw_entry      (scrub_done ? scrub_entry : rmw_entry),
       .pass_clear     (pass_clear),
       .pass_clear_entry(pass_clear_entry),
       .keep_set       (keep_set),

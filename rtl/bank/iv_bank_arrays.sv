@@ -28,7 +28,11 @@ module iv_bank_arrays
     input logic                        state_we,
     input logic [$clog2(NUM_SETS)-1:0] state_set,
     input logic [     STATE_ROW_W-1:0] state_wrow,
-    input logic [          PLRU_W-1:0] plru_wrow
+    input logic [          PLRU_W-1:0] plru_wrow,
+
+    // error injection, flipped in the stored row only
+    input logic [  TAG_ROW_W-1:0] tag_flip,
+    input logic [STATE_ROW_W-1:0] state_flip
 );
 
   localparam int SET_BITS = $clog2(NUM_SETS);
@@ -75,7 +79,7 @@ module iv_bank_arrays
       .en   (tag_en),
       .we   (tag_write),
       .addr (tag_addr),
-      .wdata(sweeping ? '0 : tag_wrow),
+      .wdata(sweeping ? '0 : (tag_wrow ^ tag_flip)),
       .rdata(tag_row)
   );
 
@@ -95,7 +99,7 @@ module iv_bank_arrays
       .rdata({plru_row, state_row}),
       .we   (sweeping || state_we),
       .waddr(sweeping ? sweep_set : state_set),
-      .wdata(sweeping ? '0 : {plru_wrow, state_wrow})
+      .wdata(sweeping ? '0 : {plru_wrow, state_wrow ^ state_flip})
   );
 
 endmodule

@@ -74,7 +74,18 @@ module iv_bank_data
 
     // error event
     output logic          err_valid,
-    output iv_err_event_t err_event
+    output iv_err_event_t err_event,
+
+    // scrub queue feed and scrub read data
+    output logic                      corrected_valid,
+    output logic [   LINE_ADDR_W-1:0] corrected_line,
+    output logic [         WAY_W-1:0] corrected_way,
+    output logic [        BEAT_W-1:0] read_data,
+    output logic [WORDS_PER_BEAT-1:0] read_uncorr,
+
+    // error injection
+    input  logic [DCODE_W-1:0] inject_flip,
+    output logic               array_write
 );
 
   localparam int SET_BITS = $clog2(NUM_SETS);
@@ -327,9 +338,11 @@ module iv_bank_data
       .en   (array_en),
       .we   (access_write),
       .addr (data_addr),
-      .wdata(late_we ? late_code : write_code),
+      .wdata((late_we ? late_code : write_code) ^ inject_flip),
       .rdata(data_rdata)
   );
+
+  assign array_write = array_en && access_write;
 
   // ===========================================================================
   // Read return and decode
@@ -439,5 +452,12 @@ module iv_bank_data
         (return_op.single ? ADDR_W'({return_op.word, 3'd0}) : '0)));
     err_event.info = 16'({any_double, any_single});
   end
+
+  // A scrub reads with no destination, so it neither logs nor queues itself.
+  assign corrected_valid = err_valid && ((any_single & err_words) != '0);
+  assign corrected_line  = return_op.line;
+  assign corrected_way   = return_op.way;
+  assign read_data       = read_beat;
+  assign read_uncorr     = read_double;
 
 endmodule

@@ -116,6 +116,13 @@ module iv_bank_decide
     output logic [      WAY_W-1:0] tagfix_way,
     output logic                   tagfix_done,
 
+    // scrub step outcome, and the state entry written for error injection
+    output logic                   scrub_go,
+    output logic                   scrub_drop,
+    output logic                   scrub_retry,
+    output logic                   state_way_we,
+    output logic [$clog2(NUM_WAYS)-1:0] state_way,
+
     // error event
     output logic          err_valid,
     output iv_err_event_t err_event
@@ -542,7 +549,7 @@ module iv_bank_decide
 
   always_comb begin
     cmd = '0;
-    cmd.valid = is_req;
+    cmd.valid = is_req || scrub_go;
     cmd.from_list = b3_flit.list;
     cmd.to_list = wait_list;
     cmd.slot = b3_flit.slot;
@@ -557,13 +564,14 @@ module iv_bank_decide
     cmd.release_list = is_req && b3_flit.replay && b3_flit.last_flit;
 
     cmd.alloc = (action == ACT_COHERENT) || (action == ACT_FILL) || (action == ACT_ATOMIC) ||
-        update_go || bucket_alloc;
+        update_go || bucket_alloc || scrub_go;
     cmd.own = own_walk;
     cmd.entry = alloc_entry;
     if (action == ACT_FILL) cmd.kind = KIND_FILL;
     else if (action == ACT_ATOMIC) cmd.kind = KIND_ATOMIC;
     else if (update_go) cmd.kind = KIND_HASH;
     else if (bucket_alloc) cmd.kind = KIND_ALLOC;
+    else if (scrub_go) cmd.kind = KIND_MAINT;
     else cmd.kind = KIND_COHERENT;
     cmd.line = b3_flit.line;
     cmd.set = b3_flit.set;
@@ -609,6 +617,17 @@ module iv_bank_decide
   assign done_entry = b3_flit.entry;
   assign tagfix_done = is_tagfix;
 
+  // A scrub rewrites its line under a MAINT entry, and only while the line is
+  // still valid in the way that was read. A locked line is tried again later.
+  logic is_scrub;
+  logic scrub_same;
+
+  assign is_scrub    = b3_valid && (b3_flit.op == BOP_SCRUB);
+  assign scrub_same  = b3_hit && (b3_hit_way == b3_flit.way) && !hit_double;
+  assign scrub_go    = is_scrub && scrub_same && !locked && !park_match && free_valid;
+  assign scrub_drop  = is_scrub && !scrub_same;
+  assign scrub_retry = is_scrub && scrub_same && !scrub_go;
+
   // ===========================================================================
   // Array writes
   // ===========================================================================
@@ -653,6 +672,9 @@ module iv_bank_decide
       .tag_set       (tag_set),
       .tag_wrow      (tag_wrow)
   );
+
+  assign state_way_we = state_we && way_write;
+  assign state_way    = write_way;
 
   // ===========================================================================
   // Responses and directory commit
@@ -752,6 +774,9 @@ module iv_bank_decide
       data_op.from_fill = 1'b1;
       data_op.poison    = is_drain && entry_poison;
       data_op.way       = b3_flit.way;
+    end else if (scrub_go) begin
+      data_op.valid = 1'b1;
+      data_op.way   = b3_hit_way;
     end
   end
 
@@ -775,8 +800,9 @@ module iv_bank_decide
   end
 
   assign error_state = way_state[error_way[WAY_BITS-1:0]];
+  // a state that cannot be decoded may hide any of these
   assign error_held  = (error_state.sharers != '0) || error_state.exclusive ||
-      error_state.dirty || error_state.pinned;
+      error_state.dirty || error_state.pinned || double_error[error_way[WAY_BITS-1:0]];
 
   assign tagfix_req = (any_tag_error != '0);
   assign tagfix_line = b3_flit.line;

@@ -36,6 +36,12 @@ module iv_bank_issue
     input logic [      WAY_W-1:0] tagfix_way,
     input logic                   tagfix_done,
 
+    // scrub steps
+    input  logic                   scrub_valid,
+    input  logic [LINE_ADDR_W-1:0] scrub_line,
+    input  logic [      WAY_W-1:0] scrub_way,
+    output logic                   scrub_take,
+
     // prefetches from the memory unit
     input  logic                   pf_valid,
     input  logic [LINE_ADDR_W-1:0] pf_line,
@@ -102,6 +108,7 @@ module iv_bank_issue
   logic                         pick_follow_replay;
   logic                         pick_drain;
   logic                         pick_tagfix;
+  logic                         pick_scrub;
   logic                         pick_replay;
   logic                         pick_recirc;
   logic                         pick_new;
@@ -201,6 +208,8 @@ module iv_bank_issue
         data_claim   = data_mask(flit_class);
         rsp_claim    = rsp_mask(flit_class);
         commit_claim = commit_mask(flit_class);
+      end else if (flit.op == BOP_SCRUB) begin
+        data_claim = data_mask(CLS_UPDATE);
       end else begin
         data_claim = data_mask(CLS_LINE);
       end
@@ -287,6 +296,7 @@ module iv_bank_issue
     pick_follow_replay = 1'b0;
     pick_drain         = 1'b0;
     pick_tagfix        = 1'b0;
+    pick_scrub         = 1'b0;
     pick_replay        = 1'b0;
     pick_recirc        = 1'b0;
     pick_new           = 1'b0;
@@ -326,6 +336,11 @@ module iv_bank_issue
       pick_tagfix = 1'b1;
       blocked     = 1'b1;
     end
+    if (!blocked && scrub_valid && tag_read_free &&
+        ((data_busy_q & data_mask(CLS_UPDATE)) == '0)) begin
+      pick_scrub = 1'b1;
+      blocked    = 1'b1;
+    end
 
     // new requests
     if (!blocked && init_done && in_valid && data_free && tag_read_free &&
@@ -342,11 +357,12 @@ module iv_bank_issue
   end
 
   assign issue       = pick_follow_queue || pick_follow_replay || pick_drain || pick_tagfix ||
-      pick_replay || pick_recirc || pick_new || pick_prefetch;
+      pick_scrub || pick_replay || pick_recirc || pick_new || pick_prefetch;
   assign in_pop = pick_new || pick_follow_queue;
   assign rp_take = pick_replay || pick_follow_replay;
   assign drain_take = pick_drain;
   assign rc_take = pick_recirc;
+  assign scrub_take = pick_scrub;
 
   // ---------------------------------------------------------------------------
   // Issued flit
@@ -376,6 +392,10 @@ module iv_bank_issue
       flit.op   = BOP_TAGFIX;
       flit.way  = tagfix_way_q;
       flit.line = tagfix_line_q;
+    end else if (pick_scrub) begin
+      flit.op   = BOP_SCRUB;
+      flit.way  = scrub_way;
+      flit.line = scrub_line;
     end else if (pick_prefetch) begin
       flit.op         = BOP_REQ;
       flit.last_flit  = 1'b1;
@@ -400,7 +420,7 @@ module iv_bank_issue
 
   assign uses_data   = (flit.op != BOP_NONE && flit.op != BOP_TAGFIX && !flit.follower);
   assign writes_tag  = (flit.op == BOP_DRAIN || flit.op == BOP_TAGFIX);
-  assign reads_tag   = (flit.op == BOP_REQ && !flit.follower) || writes_tag;
+  assign reads_tag   = (flit.op == BOP_REQ && !flit.follower) || flit.op == BOP_SCRUB || writes_tag;
   // a walk's next pass keeps the credit its first pass reserved
   assign rsp_reserve = (issue && !pick_recirc) ? flit.rsp_credits : 2'd0;
 

@@ -334,17 +334,13 @@ module iv_csr
   // ===========================================================================
   // Maintenance and injection
   // ===========================================================================
-  // Sweeps and injection are not built in this release. The fields hold what
-  // is written, START has no effect and the status reads idle.
+  // Sweeps are not built in this release. The fields hold what is written,
+  // START has no effect and the status reads idle.
   logic [            1:0] maint_op;
   logic                   maint_by_table;
   logic [    TABLE_W-1:0] maint_table;
   logic [LINE_ADDR_W-1:0] maint_start;
   logic [LINE_ADDR_W-1:0] maint_end;
-  logic                   ras_arm;
-  logic [            1:0] ras_target;
-  logic                   ras_double;
-  logic [            2:0] ras_bank;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -353,10 +349,6 @@ module iv_csr
       maint_table    <= '0;
       maint_start    <= '0;
       maint_end      <= '0;
-      ras_arm        <= 1'b0;
-      ras_target     <= '0;
-      ras_double     <= 1'b0;
-      ras_bank       <= '0;
     end else if (write_fire) begin
       unique case (sel.kind)
         REG_MAINT_CTRL: begin
@@ -368,28 +360,53 @@ module iv_csr
         REG_MAINT_START_HI: maint_start[33:26] <= apb_pwdata[7:0];
         REG_MAINT_END_LO:   maint_end[25:0] <= apb_pwdata[31:6];
         REG_MAINT_END_HI:   maint_end[33:26] <= apb_pwdata[7:0];
-        REG_RAS_INJECT: begin
-          ras_arm    <= apb_pwdata[0];
-          ras_target <= apb_pwdata[5:4];
-          ras_double <= apb_pwdata[8];
-          ras_bank   <= apb_pwdata[14:12];
-        end
         default: ;
       endcase
     end
   end
 
-  // Nothing is driven to the banks yet: no sweep starts and nothing is armed.
+  // Nothing is driven to the banks yet: no sweep starts.
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_maint
-    assign maint[b].sweep_start   = 1'b0;
-    assign maint[b].sweep_op      = '0;
-    assign maint[b].range0_lo     = '0;
-    assign maint[b].range0_hi     = '0;
-    assign maint[b].range1_lo     = '0;
-    assign maint[b].range1_hi     = '0;
-    assign maint[b].inject_arm    = 1'b0;
-    assign maint[b].inject_target = '0;
-    assign maint[b].inject_double = 1'b0;
+    assign maint[b].sweep_start = 1'b0;
+    assign maint[b].sweep_op    = '0;
+    assign maint[b].range0_lo   = '0;
+    assign maint[b].range0_hi   = '0;
+    assign maint[b].range1_lo   = '0;
+    assign maint[b].range1_hi   = '0;
+  end
+
+  // ===========================================================================
+  // Error injection
+  // ===========================================================================
+  // ARM stays set until the armed bank reports its corrupted write. A bank
+  // number beyond the build arms no bank.
+  logic                 ras_arm;
+  logic [          1:0] ras_target;
+  logic                 ras_double;
+  logic [          2:0] ras_bank;
+  logic [NUM_BANKS-1:0] inject_done;
+
+  for (genvar b = 0; b < NUM_BANKS; b++) begin : g_inject
+    assign maint[b].inject_arm    = ras_arm && ras_bank == 3'(b);
+    assign maint[b].inject_target = ras_target;
+    assign maint[b].inject_double = ras_double;
+    assign inject_done[b]         = maint[b].inject_done;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ras_arm    <= 1'b0;
+      ras_target <= '0;
+      ras_double <= 1'b0;
+      ras_bank   <= '0;
+    end else if (write_fire && sel.kind == REG_RAS_INJECT) begin
+      ras_arm    <= apb_pwdata[0];
+      ras_target <= apb_pwdata[5:4];
+      ras_double <= apb_pwdata[8];
+      ras_bank   <= apb_pwdata[14:12];
+    end else if (inject_done != '0) begin
+      ras_arm <= 1'b0;
+    end
   end
 
   // ===========================================================================

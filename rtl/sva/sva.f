@@ -28,3 +28,5 @@ rtl/sva/iv_io_chk.sv
 rtl/sva/iv_io_bind.sv
 rtl/sva/iv_hash_alloc_chk.sv
 rtl/sva/iv_hash_alloc_bind.sv
+rtl/sva/iv_ras_chk.sv
+rtl/sva/iv_ras_bind.sv

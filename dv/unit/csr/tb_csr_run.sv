@@ -79,12 +79,20 @@ module tb_csr_run
       .irq        (irq)
   );
 
-  // no bank reports sweep progress or injection yet
+  // no bank reports sweep progress yet; injection done is driven by the tests
+  logic [NUM_BANKS-1:0] inject_done;
+  logic [NUM_BANKS-1:0] seen_arm;
+  logic [NUM_BANKS-1:0] seen_double;
+  logic [          1:0] seen_target[NUM_BANKS];
+
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_maint
     assign maint[b].sweep_done   = 1'b0;
     assign maint[b].pinned_valid = 1'b0;
     assign maint[b].pinned_line  = '0;
-    assign maint[b].inject_done  = 1'b0;
+    assign maint[b].inject_done  = inject_done[b];
+    assign seen_arm[b]           = maint[b].inject_arm;
+    assign seen_double[b]        = maint[b].inject_double;
+    assign seen_target[b]        = maint[b].inject_target;
   end
 
   // each bank's pointers, with no hash traffic
@@ -532,6 +540,20 @@ module tb_csr_run
     end
   endtask
 
+  // RAS_INJECT reaches the bank it names, and only that bank
+  task automatic check_inject();
+    logic [31:0] value;
+    value = reg_value['h0430];
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      if (seen_arm[b] !== (value[0] && value[14:12] == 3'(b)) ||
+          seen_target[b] !== value[5:4] || seen_double[b] !== value[8]) begin
+        $display("ERROR %m: bank %0d injection arm %b target %0d double %b for RAS_INJECT %h",
+                 b, seen_arm[b], seen_target[b], seen_double[b], value);
+        errors++;
+      end
+    end
+  endtask
+
   task automatic check_irq();
     logic expected;
     idle(3);
@@ -707,6 +729,32 @@ module tb_csr_run
 
   // reset in the middle of bus and event traffic, then an access in the first
   // cycle after the reset ends
+  // ARM clears when the armed bank reports its corrupted write, and the other
+  // fields stay
+  task automatic test_inject();
+    logic [31:0] value;
+    int          bank;
+    for (int round = 0; round < 48; round++) begin
+      value    = $urandom;
+      value[0] = (round % 4 != 3);
+      if (round % 3 == 0) value[14:12] = 3'(round % NUM_BANKS);
+      checked(1'b1, 16'h0430, value, 4'hF);
+      idle(2);
+      check_inject();
+      bank = int'(reg_value['h0430][14:12]);
+      if (reg_value['h0430][0] && bank < NUM_BANKS && round % 2 == 0) begin
+        @(negedge clk);
+        inject_done[bank] = 1'b1;
+        @(negedge clk);
+        inject_done = '0;
+        reg_value['h0430][0] = 1'b0;
+        idle(2);
+      end
+      checked(1'b0, 16'h0430, 0, 0);
+      check_inject();
+    end
+  endtask
+
   task automatic test_reset_mid_traffic();
     logic [31:0] rdata;
     bit          slverr;
@@ -759,6 +807,7 @@ module tb_csr_run
     done        = 1'b0;
     drive_valid = '0;
     drive_event = '0;
+    inject_done = '0;
     apb.psel    = 1'b0;
     apb.penable = 1'b0;
     apb.pwrite  = 1'b0;
@@ -780,6 +829,7 @@ module tb_csr_run
     test_event_burst();
     test_event_random();
     test_random_access();
+    test_inject();
     test_reset_mid_traffic();
 
     $display("tb_csr_run %0d ports %0d banks: %0d errors", NUM_PORTS, NUM_BANKS, errors);

@@ -1,0 +1,2 @@
+rtl/ras/iv_ras_scrub.sv
+rtl/ras/iv_ras_inject.sv
