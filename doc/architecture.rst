@@ -806,7 +806,40 @@ burst with that ID has completed, and responses return in acceptance order.
 
 Every 64 data bits carry eight SECDED check bits, and poison is a reserved check pattern (the
 encoder's check bits with the two low bits inverted) that always decodes as uncorrectable. Tags
-carry parity and state entries carry SECDED. Sweeps run per bank at low issue priority and open a
+carry parity and state entries carry SECDED.
+
+Each bank has a scrub queue of four lines (``iv_ras_scrub``). Every data-array read that
+corrects a single-bit error pushes its line and way, unless the line is already queued or being
+scrubbed. A full queue drops the line. The queue offers one step at a time to the issue stage at
+the priority of scrub and sweep steps, above sweeps. The step looks up its line like a request.
+At decide it goes ahead only when the line still hits in the same way, its state decodes, no
+lock or parked request covers it and an entry is free. It then takes a MAINT entry, which locks
+the line and its way, and reads both beats with no destination, so the read is neither answered
+nor logged. The decoded beats are re-encoded, poisoned words with the poison pattern, and
+written back through the late-write port in the two slots that a bucket rewrite uses (issue plus
+10 and 11), which the issue stage reserves with the read slots. The entry is released with the
+second write. A step whose line has left its way is dropped. A step that meets a lock, a parked
+request or no free entry stays queued, and the queue waits 32 cycles before its next step, so a
+busy line cannot take the issue slots of new requests.
+
+Error injection (``iv_ras_inject``) sits beside the arrays. While the register unit arms the
+bank, the bank XORs a flip pattern into the write data of the target array at its RAM input,
+after the bypass paths, so only a later read of the array sees the error. A data flip is applied
+at the data RAM port to the next beat written by any source. A tag flip is placed in the row
+written by a fill drain or a tag repair, in the lowest other valid way of the set read with it,
+so lines already resident can be reached. A state flip lands in the entry of the way that the
+decide stage rewrites. The bank raises ``inject_done`` for one cycle after the corrupted write
+and ignores ARM until the register unit has cleared it, which the register unit does on
+``inject_done``.
+
+A tag error is found at B2, where a way with bad parity counts as invalid, so a request to that
+line misses. The decide stage logs the lowest such way, as ``TAG_UNCORR`` when its decoded state
+shows a holder, dirty data or a pin or does not decode, and asks the issue stage for a tag
+repair, which clears the tag and state of the way unless a transaction has locked it meanwhile.
+The holders of the lost line are not recalled, since its address is unknown. A request that hits
+a way whose state does not decode takes a COHERENT entry, recalls the line from every port with
+Invalidate and writes the state clean with the dirty bit set before it is served. A victim whose
+state does not decode is recalled from every port and written back. Sweeps run per bank at low issue priority and open a
 MAINT entry for every valid line in scope. They also check transaction entries and the write-back
 buffer for lines in scope and finish only after those write responses and fills are handled.
 

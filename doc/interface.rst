@@ -51,14 +51,15 @@ release builds it.
        read beat is SLVERR with read data zero, and memory and the cache are unchanged
    * - Registers, error log and interrupt
      - built
-     - as specified, except that the maintenance control, range and error-injection
-       registers are plain storage: a maintenance start has no effect and the maintenance
-       status reads idle
+     - as specified, except that the maintenance control and range registers are plain
+       storage: a maintenance start has no effect and the maintenance status reads idle
    * - Data SECDED, tag parity, state SECDED and poison
      - built with the bank
-     - poison reaches engines from memory read errors (section 11.3), and error events
-       reach the error log
-   * - Scrubbing, clean and invalidate sweeps, error injection
+     - as specified
+   * - Scrubbing and error injection
+     - built
+     - as specified
+   * - Clean and invalidate sweeps
      - not built
      - none
    * - Prefetcher
@@ -1726,8 +1727,18 @@ a whole poisoned word clears that word's poison.
 
 Every 64 data bits in the data array carry eight SECDED check bits. A single-bit error is
 corrected on read, logged as ``DATA_CORRECTED``, and the line is queued for scrubbing in a
-four-entry queue per bank. The scrub rewrites the corrected line under the line lock. A scrub
-that finds the queue full is dropped, and the event is still logged.
+four-entry queue per bank. Every read of the data array queues its line this way, whether it
+serves an engine, a hash operation, an atomic, the host port or an eviction. A line already in
+the queue is not queued again. A line that finds the queue full is not queued, and the event is
+still logged. The error then stays in the array until the line is written or its next read
+queues it.
+
+The scrub reads the queued line and writes it back with every word corrected, without waiting
+for another access. It holds the line lock from its read to its write, so requests to the line
+take effect before or after it. A line that is no longer valid in the way it was read from is
+dropped from the queue unscrubbed, because it has been evicted or written since. A scrub that
+finds the line locked tries again later. The read of a scrub is not logged. A poisoned word in a
+scrubbed line is written back poisoned.
 
 An uncorrectable error is logged as ``DATA_UNCORR`` and the word is poisoned. Poison is stored as
 a reserved check pattern that always decodes as uncorrectable, so it stays in the array until the
@@ -1758,17 +1769,50 @@ write and a memory fill without error replace the line's words and clear their p
 -----------------------------
 
 Tag entries carry parity. A tag error invalidates the way. It is logged as ``TAG_UNCORR`` when
-the line's state shows a sharer, an owner, dirty data or a pin, and as ``TAG_PARITY`` otherwise.
+the line's state shows a sharer, an owner, dirty data or a pin, or cannot be decoded, and as
+``TAG_PARITY`` otherwise. The event is raised by the request whose lookup finds the error and
+carries that request's line address, because the address of the damaged line is lost. For the
+same reason the L1 copies of that line are not recalled, and its dirty data is lost. A later
+WriteBack or Evict of it meets an absent line (section 6.2), and a read of it fetches memory. A
+``TAG_UNCORR`` event therefore means that coherence of one unknown line of the bank is lost.
+
 State entries (sharers, unique, dirty, pinned and pin index) carry SECDED. A single-bit error is
-corrected and logged as ``STATE_CORRECTED``. An uncorrectable state error is logged as
-``STATE_UNCORR``, the line is recalled from every engine port with Invalidate and treated as
-dirty before any request to it is served.
+corrected and logged as ``STATE_CORRECTED``, and the corrected entry is stored by the next write
+of the entry. An uncorrectable state error is logged as ``STATE_UNCORR``, the line is recalled
+from every engine port with Invalidate and treated as dirty before any request to it is served.
+The recalled line is no longer pinned. Every request that looks up the set before the line is
+recalled logs the event again.
 
 13.3 Error Injection
 --------------------
 
 Tests reach the error paths through ``RAS_INJECT`` (section 14.6), which corrupts the next write
-of one array in one bank, and through error responses on the memory masters.
+of one array in one bank, and through error responses on the memory masters. The bank flips bits
+of the stored code as listed below, so the write itself and requests already past it see the
+intended value, and the next read of the array finds the error.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 30 56
+
+   * - Target
+     - Next write
+     - Bits flipped
+   * - Data
+     - any write of one 32-byte half of a line, the first half for a line write
+     - bit 0 of the lowest 64-bit word of that half, and bit 1 with ``DOUBLE``
+   * - Tag
+     - the fill of a line or the invalidation of a way, which rewrites the tags of its set
+     - the lowest tag bit of one other valid line of the set, the one in the lowest way, or of
+       the line written when the set holds no other valid line
+   * - State
+     - a change of one line's entry, such as a new sharer, a grant, a release or a fill
+     - the pinned bit of that entry, and its unique bit with ``DOUBLE``
+
+The bank reports the corrupted write to the register unit, which clears ``ARM`` a few cycles
+later. Exactly one write is corrupted for each write that sets ``ARM``. A write of
+``RAS_INJECT`` replaces the setting, also while ``ARM`` is set. Target 3 and a bank number of a bank that the build
+does not have corrupt nothing, and ``ARM`` stays set.
 
 13.4 Sweeps
 -----------
@@ -2265,7 +2309,8 @@ The maintenance and error-injection registers are listed below.
    * - ``RAS_INJECT``
      - 0
      - ``ARM``
-     - the next write of ``TARGET`` in bank ``BANK`` is corrupted, cleared when done
+     - the next write of ``TARGET`` in bank ``BANK`` is corrupted (section 13.3), cleared when
+       done
    * -
      - 5:4
      - ``TARGET``

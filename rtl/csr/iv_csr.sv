@@ -379,18 +379,26 @@ module iv_csr
   // Error injection
   // ===========================================================================
   // ARM stays set until the armed bank reports its corrupted write. A bank
-  // number beyond the build arms no bank.
+  // number beyond the build arms no bank. Every write drops the bank's arm
+  // for a cycle, so a bank that has just corrupted a write is armed afresh
+  // even when the write meets its done.
   logic                 ras_arm;
+  logic                 ras_written;
   logic [          1:0] ras_target;
   logic                 ras_double;
   logic [          2:0] ras_bank;
   logic [NUM_BANKS-1:0] inject_done;
 
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_inject
-    assign maint[b].inject_arm    = ras_arm && ras_bank == 3'(b);
+    assign maint[b].inject_arm    = ras_arm && !ras_written && ras_bank == 3'(b);
     assign maint[b].inject_target = ras_target;
     assign maint[b].inject_double = ras_double;
     assign inject_done[b]         = maint[b].inject_done;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) ras_written <= 1'b0;
+    else ras_written <= write_fire && sel.kind == REG_RAS_INJECT;
   end
 
   always_ff @(posedge clk) begin

@@ -101,6 +101,9 @@ module iv_ras_chk
       scrub_set == $past(b3_set, 7)) ##1 (scrub_we && scrub_done &&
       scrub_way == $past(b3_hit_way, 8) && scrub_entry == $past(step_entry, 8)));
 
+  a_scrub_done_with_last_write :
+  assert property (@(posedge clk) disable iff (!active) scrub_done |-> scrub_we && $past(scrub_we));
+
   a_scrub_writes_only_after_go :
   assert property (@(posedge clk) disable iff (!active)
       scrub_we |-> ($past(step_go, 7) || $past(step_go, 8)));
