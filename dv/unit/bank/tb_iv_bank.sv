@@ -700,6 +700,9 @@ module tb_iv_bank
   int count_code[32];
   logic [2*WORDS_PER_BEAT-1:0] word_poison[NUM_LINES];
   int reads_of[NUM_LINES];
+  int flip_pct;  // single-bit data flips per thousand cycles of random traffic
+  int count_flips;
+  int count_flip_corrected;
   int count_state_uncorr;
   int count_state_corr;
   bit state_err_expected;
@@ -726,6 +729,8 @@ module tb_iv_bank
         count_state_corr++;
       end else if (ras_expected) begin
         count_code[err.event_data.code]++;
+      end else if (flip_pct > 0 && err.event_data.code == ERR_DATA_CORRECTED) begin
+        count_flip_corrected++;
       end else if (fill_error_pct == 0) begin
         check(1'b0, $sformatf(
               "unexpected error event %0d at %h", err.event_data.code, err.event_data.addr));
@@ -2010,6 +2015,9 @@ module tb_iv_bank
     if (!$value$plusargs("RSP_READY=%d", rsp_ready_pct)) rsp_ready_pct = 80;
     if (!$value$plusargs("HOT_SETS=%d", hot_sets)) hot_sets = 4;
     if (!$value$plusargs("PF=%d", prefetch_pct)) prefetch_pct = 0;
+    if (!$value$plusargs("FLIP=%d", flip_pct)) flip_pct = 0;
+    count_flips = 0;
+    count_flip_corrected = 0;
     error_count        = 0;
     count_error_rsp    = 0;
     max_latency        = 0;
@@ -2132,6 +2140,11 @@ module tb_iv_bank
              cov_downgrade, cov_invalidate, cov_m_data, cov_snoop_write);
     $display("tb_iv_bank: drains %0d, parked on lock %0d, on way %0d, on resources %0d", cov_drain,
              cov_park_lock, cov_park_way, cov_park_res);
+    if (flip_pct > 0) begin
+      $display("tb_iv_bank: %0d bits flipped, %0d corrected reads, %0d scrubs, %0d dropped",
+               count_flips, count_flip_corrected, count_scrub_go, count_scrub_dropped);
+      check(count_flip_corrected != 0 && count_scrub_go != 0, "flipped bits never scrubbed");
+    end
     if (prefetch_pct > 0) begin
       $display("tb_iv_bank: prefetches offered %0d, taken %0d, read %0d, promoted %0d",
                count_pf_offered, count_pf_taken, count_pf_reads, count_promotes);
@@ -2189,6 +2202,23 @@ module tb_iv_bank
         check(pf_read_open[mem.promote_entry], $sformatf(
               "promotion of entry %0d with no prefetch read", mem.promote_entry));
         pf_read_open[mem.promote_entry] = 1'b0;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Single-bit flips under random traffic
+  // ===========================================================================
+  // Resident lines take single-bit data errors while requests run, so scrubs
+  // meet writes and locks on their lines. The same bit always flips, so a
+  // word never holds two errors, and poisoned lines are left alone.
+  always @(negedge clk) begin
+    if (rst_n && stim_on && flip_pct > 0 && ($urandom % 1000) < flip_pct) begin
+      int lidx;
+      lidx = $urandom % NUM_LINES;
+      if (way_of(lidx) >= 0 && !poison_known(lidx)) begin
+        dut.u_data.u_data_ram.g_array.mem[data_index(lidx, $urandom % 2)][0] ^= 1'b1;
+        count_flips++;
       end
     end
   end
