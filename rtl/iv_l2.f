@@ -21,4 +21,3 @@ rtl/if/iv_hash_if.sv
 -f rtl/io/io.f
 -f rtl/csr/csr.f
 rtl/iv_l2.sv
--f rtl/ras/ras.f

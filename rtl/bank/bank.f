@@ -1,4 +1,5 @@
 rtl/bank/iv_bank_pkg.sv
+-f rtl/ras/ras.f
 rtl/bank/iv_bank_queues.sv
 rtl/bank/iv_bank_arrays.sv
 rtl/bank/iv_bank_issue.sv

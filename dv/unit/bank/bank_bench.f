@@ -26,6 +26,5 @@ rtl/sva/iv_hash_chk.sv
 rtl/sva/iv_hash_bind.sv
 rtl/sva/iv_ram_chk.sv
 rtl/sva/iv_ram_bind.sv
--f rtl/ras/ras.f
 rtl/sva/iv_ras_chk.sv
 rtl/sva/iv_ras_bind.sv
