@@ -76,7 +76,9 @@ with the reason.
      - high
      - A tag error on a held, dirty or pinned line is logged as uncorrectable. State entries
        carry SECDED, and an uncorrectable state error recalls the line from every port first.
-     - not yet covered, error injection not built
+     - bank testbench, by injection: tag errors on lines held E, M and shared, on a dirty line
+       and on a clean one, and uncorrectable states on shared and M lines. Pinned lines are not
+       covered, because pins are not attached to the banks.
    * - DR-8
      - Software changes only a table's chain limit, the write resets the bump pointers, and the
        next allocation reuses a bucket already linked in another chain.
