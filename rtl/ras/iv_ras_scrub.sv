@@ -62,6 +62,21 @@ module iv_ras_scrub
   logic                   free_any;
   logic                   duplicate;
 
+  // corrected read, registered off the decoder
+  logic                   found_valid;
+  logic [LINE_ADDR_W-1:0] found_line;
+  logic [      WAY_W-1:0] found_way;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) found_valid <= 1'b0;
+    else found_valid <= corrected_valid;
+  end
+
+  always_ff @(posedge clk) begin
+    found_line <= corrected_line;
+    found_way  <= corrected_way;
+  end
+
   // step in flight, from issue to its rewrite
   logic                   busy;
   logic                   writing;
@@ -70,7 +85,7 @@ module iv_ras_scrub
   logic [      WAY_W-1:0] busy_way;
   logic [     HOLD_W-1:0] hold;
 
-  // oldest valid slot at or after the turn pointer
+  // first valid slot at or after the turn pointer
   always_comb begin
     pick      = turn;
     any_valid = 1'b0;
@@ -85,7 +100,7 @@ module iv_ras_scrub
   always_comb begin
     free_slot = '0;
     free_any  = 1'b0;
-    duplicate = writing && busy_line == corrected_line;
+    duplicate = writing && busy_line == found_line;
     for (int k = DEPTH - 1; k >= 0; k--) begin
       if (!slot_valid[k]) begin
         free_slot = SLOT_W'(k);
@@ -93,14 +108,14 @@ module iv_ras_scrub
       end
     end
     for (int k = 0; k < DEPTH; k++) begin
-      if (slot_valid[k] && slot_line[k] == corrected_line) duplicate = 1'b1;
+      if (slot_valid[k] && slot_line[k] == found_line) duplicate = 1'b1;
     end
   end
 
   assign step_valid = any_valid && !busy && hold == '0;
   assign step_line  = slot_line[pick];
   assign step_way   = slot_way[pick];
-  assign dropped    = corrected_valid && !duplicate && !free_any;
+  assign dropped    = found_valid && !duplicate && !free_any;
 
   // ===========================================================================
   // Queue and step control
@@ -118,7 +133,7 @@ module iv_ras_scrub
     end else begin
       if (hold != '0) hold <= hold - 1'b1;
 
-      if (corrected_valid && !duplicate && free_any) slot_valid[free_slot] <= 1'b1;
+      if (found_valid && !duplicate && free_any) slot_valid[free_slot] <= 1'b1;
 
       if (step_take) begin
         busy      <= 1'b1;
@@ -139,9 +154,9 @@ module iv_ras_scrub
   end
 
   always_ff @(posedge clk) begin
-    if (corrected_valid && !duplicate && free_any) begin
-      slot_line[free_slot] <= corrected_line;
-      slot_way[free_slot]  <= corrected_way;
+    if (found_valid && !duplicate && free_any) begin
+      slot_line[free_slot] <= found_line;
+      slot_way[free_slot]  <= found_way;
     end
     if (step_take) begin
       busy_line <= step_line;

@@ -10,7 +10,7 @@ bind iv_bank iv_ras_chk #(
     .rst_n           (rst_n),
     .slot_valid      (u_scrub.slot_valid),
     .slot_line       (u_scrub.slot_line),
-    .push            (u_scrub.corrected_valid && !u_scrub.duplicate && u_scrub.free_any),
+    .push            (u_scrub.found_valid && !u_scrub.duplicate && u_scrub.free_any),
     .push_slot       (u_scrub.free_slot),
     .step_valid      (scrub_step_valid),
     .step_take       (scrub_step_take),
