@@ -632,6 +632,7 @@ module iv_bank_decide
   // Array writes
   // ===========================================================================
   logic                plru_touch;
+  logic                state_fix;
   logic [WAY_BITS-1:0] write_way;
   logic                way_write;
 
@@ -659,6 +660,7 @@ module iv_bank_decide
       .applied_state (applied_state),
       .dir_state     (dir_state),
       .plru_touch    (plru_touch),
+      .rewrite_row   (state_fix),
       .plru_bits     (plru_bits),
       .code_row      (code_row),
       .tag_row       (b3_tag_row),
@@ -804,6 +806,11 @@ module iv_bank_decide
   assign error_held  = (error_state.sharers != '0) || error_state.exclusive ||
       error_state.dirty || error_state.pinned || double_error[error_way[WAY_BITS-1:0]];
 
+  // A corrected state entry is logged and its row rewritten by the lookup
+  // that finds it, unless that lookup logs a tag or uncorrectable error.
+  assign state_fix = (is_lead || is_drain || is_tagfix) && (single_error != '0) &&
+      (any_tag_error == '0) && !(is_lead && double_error != '0);
+
   assign tagfix_req = (any_tag_error != '0);
   assign tagfix_line = b3_flit.line;
   assign tagfix_way = error_way;
@@ -821,7 +828,7 @@ module iv_bank_decide
     end else if (is_lead && double_error != '0) begin
       err_valid      = 1'b1;
       err_event.code = ERR_STATE_UNCORR;
-    end else if (is_lead && single_error != '0) begin
+    end else if (state_fix) begin
       err_valid      = 1'b1;
       err_event.code = ERR_STATE_CORRECTED;
     end else if ((action == ACT_FILL || alloc_miss) && widened) begin

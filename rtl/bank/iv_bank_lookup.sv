@@ -234,10 +234,20 @@ module iv_bank_lookup
         .double_error(state_double[w])
     );
 
-    // Corrected data with the stored check bits; the check bits are only
-    // rewritten when the way itself is written.
+    // A corrected entry is re-encoded, so a flipped check bit is repaired
+    // too when the row is written. An uncorrectable entry keeps its stored
+    // check bits, so it stays uncorrectable.
+    logic [STATE_ECC_W-1:0] check;
+
+    iv_secded_enc #(
+        .DATA_W(STATE_W)
+    ) u_enc (
+        .data (corrected),
+        .check(check)
+    );
+
     assign state_fixed[w*STATE_CODE_W+:STATE_CODE_W] = {
-      state_row[w*STATE_CODE_W+STATE_W+:STATE_ECC_W], corrected
+      state_double[w] ? state_row[w*STATE_CODE_W+STATE_W+:STATE_ECC_W] : check, corrected
     };
   end
 

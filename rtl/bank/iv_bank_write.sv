@@ -31,6 +31,7 @@ module iv_bank_write
     input iv_line_state_t applied_state,
     input iv_line_state_t dir_state,
     input logic           plru_touch,
+    input logic           rewrite_row,  // store corrected entries as they are
 
     // rows after the bypass
     input logic [              PLRU_W-1:0] plru_bits,
@@ -114,7 +115,7 @@ module iv_bank_write
 
   // A pseudo-LRU touch alone rewrites the row with its ways unchanged.
   assign way_write = hit_write || is_drain || fix_now;
-  assign state_we  = way_write || plru_touch;
+  assign state_we  = way_write || plru_touch || rewrite_row;
   assign state_set = set;
 
   always_comb begin

@@ -416,6 +416,32 @@
     ras_expected = 1'b0;
   endtask
 
+  // A flipped check bit of a held line's state is repaired by the first
+  // lookup that finds it, which logs it once although the request that
+  // finds it passes twice (a Downgrade comes between).
+  task automatic state_check_bit_case();
+    int a;
+    bench_reset();
+    a = 1;
+    request(0, a, OP_READ_SHARED);
+    wait_quiet();
+    ras_expected = 1'b1;
+    clear_counts();
+    dut.u_arrays.u_state_ram.g_array.mem[set_of(a)][way_of(a)*STATE_CODE_W+STATE_W+1] ^= 1'b1;
+    request(1, a, OP_READ_SHARED);
+    repeat (40) @(posedge clk);
+    check(count_code[ERR_STATE_CORRECTED] == 1, $sformatf(
+          "state check bit error logged %0d times", count_code[ERR_STATE_CORRECTED]));
+    request(2, a, OP_READ_SHARED);
+    repeat (40) @(posedge clk);
+    check(count_code[ERR_STATE_CORRECTED] == 1, "state check bit error not repaired");
+    for (int c = 0; c < 32; c++) begin
+      if (c != ERR_STATE_CORRECTED) check(count_code[c] == 0, $sformatf(
+            "state check bit error logged code %0d", c));
+    end
+    ras_expected = 1'b0;
+  endtask
+
   task automatic ras_tests();
     inject_data_test(1'b0);
     inject_data_test(1'b1);
@@ -427,6 +453,7 @@
     tag_case(HELD_DIRTY, 1'b0);
     state_case(1'b0);
     state_case(1'b1);
+    state_check_bit_case();
 
     // an M holder's data survives an uncorrectable state
     bench_reset();
