@@ -1777,8 +1777,8 @@ WriteBack or Evict of it meets an absent line (section 6.2), and a read of it fe
 ``TAG_UNCORR`` event therefore means that coherence of one unknown line of the bank is lost.
 
 State entries (sharers, unique, dirty, pinned and pin index) carry SECDED. A single-bit error is
-corrected and logged as ``STATE_CORRECTED``, and the corrected entry is stored by the next write
-of the entry. An uncorrectable state error is logged as ``STATE_UNCORR``, the line is recalled
+corrected, logged once as ``STATE_CORRECTED`` and stored corrected by the lookup that finds it.
+A lookup that also finds a tag error or an uncorrectable entry in the set logs only that event. An uncorrectable state error is logged as ``STATE_UNCORR``, the line is recalled
 from every engine port with Invalidate and treated as dirty before any request to it is served.
 The recalled line is no longer pinned. Every request that looks up the set before the line is
 recalled logs the event again.
@@ -1808,6 +1808,12 @@ intended value, and the next read of the array finds the error.
    * - State
      - a change of one line's entry, such as a new sharer, a grant, a release or a fill
      - the pinned bit of that entry, and its unique bit with ``DOUBLE``
+
+When the tag flip lands in the line being filled, the request that caused the fill finds the
+error as it is served. The entry's state still shows no holder then, so ``TAG_PARITY`` is
+logged, the way is invalidated and the line is fetched again. A tag error on a held line is
+reached by filling the line first and then arming the injection before the fill of another line
+of the same set.
 
 The bank reports the corrupted write to the register unit, which clears ``ARM`` a few cycles
 later. Exactly one write is corrupted for each write that sets ``ARM``. A write of
