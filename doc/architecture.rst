@@ -836,7 +836,10 @@ A tag error is found at B2, where a way with bad parity counts as invalid, so a 
 line misses. The decide stage logs the lowest such way, as ``TAG_UNCORR`` when its decoded state
 shows a holder, dirty data or a pin or does not decode, and asks the issue stage for a tag
 repair, which clears the tag and state of the way unless a transaction has locked it meanwhile.
-The holders of the lost line are not recalled, since its address is unknown. A request that hits
+The holders of the lost line are not recalled, since its address is unknown. State entries are
+decoded at B2, and a corrected entry is re-encoded there, so every row written at B3 carries it
+clean. The request, drain or tag repair whose lookup finds a single-bit state error logs it and
+rewrites the row in the same pass, so the error is logged once. A request that hits
 a way whose state does not decode takes a COHERENT entry, recalls the line from every port with
 Invalidate and writes the state clean with the dirty bit set before it is served. A victim whose
 state does not decode is recalled from every port and written back. Sweeps run per bank at low issue priority and open a
