@@ -170,6 +170,7 @@ module iv_bank_decide
   iv_req_beat_t req;
   /* verilator lint_on UNUSEDSIGNAL */
   logic         is_req;
+  logic         is_scrub;
   logic         is_lead;
   logic         from_engine;
   logic         supported;
@@ -184,6 +185,7 @@ module iv_bank_decide
 
   assign req = b3_flit.req;
   assign is_req = b3_valid && (b3_flit.op == BOP_REQ);
+  assign is_scrub = b3_valid && (b3_flit.op == BOP_SCRUB);
   assign is_lead = is_req && !b3_flit.follower;
   assign from_engine = (req.src < SRC_W'(NUM_PORTS));
   assign is_read     = (req.opcode == OP_READ_SHARED) || (req.opcode == OP_READ_UNIQUE) ||
@@ -549,7 +551,8 @@ module iv_bank_decide
 
   always_comb begin
     cmd = '0;
-    cmd.valid = is_req || scrub_go;
+    // a scrub step that does not go ahead leaves every command field clear
+    cmd.valid = is_req || is_scrub;
     cmd.from_list = b3_flit.list;
     cmd.to_list = wait_list;
     cmd.slot = b3_flit.slot;
@@ -619,10 +622,8 @@ module iv_bank_decide
 
   // A scrub rewrites its line under a MAINT entry, and only while the line is
   // still valid in the way that was read. A locked line is tried again later.
-  logic is_scrub;
   logic scrub_same;
 
-  assign is_scrub    = b3_valid && (b3_flit.op == BOP_SCRUB);
   assign scrub_same  = b3_hit && (b3_hit_way == b3_flit.way) && !hit_double;
   assign scrub_go    = is_scrub && scrub_same && !locked && !park_match && free_valid;
   assign scrub_drop  = is_scrub && !scrub_same;
