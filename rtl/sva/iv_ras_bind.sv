@@ -31,6 +31,7 @@ bind iv_bank iv_ras_chk #(
     .scrub_entry     (scrub_entry),
     .atomic_we       (atomic_late_we),
     .hash_we         (hash_late_we),
+    .io_we           (io_late_we),
     .b4_data_valid   (b4_data_op.valid),
     .b5_second_access(u_data.second_access),
     .arm             (maint.inject_arm),

@@ -40,6 +40,7 @@ module iv_ras_chk
     input logic [MSHR_W-1:0] scrub_entry,
     input logic             atomic_we,
     input logic             hash_we,
+    input logic             io_we,
     input logic             b4_data_valid,
     input logic             b5_second_access,
 
@@ -115,7 +116,7 @@ module iv_ras_chk
 
   a_scrub_write_alone :
   assert property (@(posedge clk) disable iff (!active)
-      scrub_we |-> !atomic_we && !hash_we && !b4_data_valid && !b5_second_access);
+      scrub_we |-> !atomic_we && !hash_we && !io_we && !b4_data_valid && !b5_second_access);
 
   // ---------------------------------------------------------------------------
   // Injection
