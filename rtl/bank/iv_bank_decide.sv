@@ -121,6 +121,13 @@ module iv_bank_decide
     output logic [      WAY_W-1:0] tagfix_way,
     output logic                   tagfix_done,
 
+    // scrub step outcome, and the state entry written for error injection
+    output logic                   scrub_go,
+    output logic                   scrub_drop,
+    output logic                   scrub_retry,
+    output logic                   state_way_we,
+    output logic [$clog2(NUM_WAYS)-1:0] state_way,
+
     // sweep steps
     output logic                sweep_scan,
     output logic                sweep_result_valid,
@@ -177,6 +184,7 @@ module iv_bank_decide
   iv_req_beat_t req;
   /* verilator lint_on UNUSEDSIGNAL */
   logic         is_req;
+  logic         is_scrub;
   logic         is_lead;
   logic         from_engine;
   logic         supported;
@@ -193,6 +201,7 @@ module iv_bank_decide
 
   assign req = b3_flit.req;
   assign is_req = b3_valid && (b3_flit.op == BOP_REQ);
+  assign is_scrub = b3_valid && (b3_flit.op == BOP_SCRUB);
   assign is_lead = is_req && !b3_flit.follower;
   assign from_engine = (req.src < SRC_W'(NUM_PORTS));
   assign is_read     = (req.opcode == OP_READ_SHARED) || (req.opcode == OP_READ_UNIQUE) ||
@@ -619,7 +628,8 @@ module iv_bank_decide
 
   always_comb begin
     cmd = '0;
-    cmd.valid = is_req;
+    // a scrub step that does not go ahead leaves every command field clear
+    cmd.valid = is_req || is_scrub;
     cmd.from_list = b3_flit.list;
     cmd.to_list = wait_list;
     cmd.slot = b3_flit.slot;
@@ -634,7 +644,7 @@ module iv_bank_decide
     cmd.release_list = is_req && b3_flit.replay && b3_flit.last_flit;
 
     cmd.alloc = (action == ACT_COHERENT) || (action == ACT_FILL) || (action == ACT_ATOMIC) ||
-        update_go || bucket_alloc || (action == ACT_MERGE);
+        update_go || bucket_alloc || (action == ACT_MERGE) || scrub_go;
     cmd.own = own_walk;
     cmd.entry = alloc_entry;
     if (action == ACT_FILL) cmd.kind = KIND_FILL;
@@ -642,6 +652,7 @@ module iv_bank_decide
     else if (update_go) cmd.kind = KIND_HASH;
     else if (bucket_alloc) cmd.kind = KIND_ALLOC;
     else if (action == ACT_MERGE) cmd.kind = KIND_IO;
+    else if (scrub_go) cmd.kind = KIND_MAINT;
     else cmd.kind = KIND_COHERENT;
     cmd.line = b3_flit.line;
     cmd.set = b3_flit.set;
@@ -688,10 +699,20 @@ module iv_bank_decide
   assign done_entry = b3_flit.entry;
   assign tagfix_done = is_tagfix;
 
+  // A scrub rewrites its line under a MAINT entry, and only while the line is
+  // still valid in the way that was read. A locked line is tried again later.
+  logic scrub_same;
+
+  assign scrub_same  = b3_hit && (b3_hit_way == b3_flit.way) && !hit_double;
+  assign scrub_go    = is_scrub && scrub_same && !locked && !park_match && free_valid;
+  assign scrub_drop  = is_scrub && !scrub_same;
+  assign scrub_retry = is_scrub && scrub_same && !scrub_go;
+
   // ===========================================================================
   // Array writes
   // ===========================================================================
   logic                plru_touch;
+  logic                state_fix;
   logic [WAY_BITS-1:0] write_way;
   logic                way_write;
 
@@ -719,6 +740,7 @@ module iv_bank_decide
       .applied_state (applied_state),
       .dir_state     (dir_state),
       .plru_touch    (plru_touch),
+      .rewrite_row   (state_fix),
       .plru_bits     (plru_bits),
       .sweep_write   (sweep_write),
       .sweep_state   (sweep_state),
@@ -735,6 +757,9 @@ module iv_bank_decide
       .tag_set       (tag_set),
       .tag_wrow      (tag_wrow)
   );
+
+  assign state_way_we = state_we && way_write;
+  assign state_way    = write_way;
 
   // ===========================================================================
   // Responses and directory commit
@@ -838,6 +863,9 @@ module iv_bank_decide
       data_op.from_fill = 1'b1;
       data_op.poison    = is_drain && entry_poison;
       data_op.way       = b3_flit.way;
+    end else if (scrub_go) begin
+      data_op.valid = 1'b1;
+      data_op.way   = b3_hit_way;
     end
     if (sweep_data_op.valid) data_op = sweep_data_op;
   end
@@ -862,8 +890,14 @@ module iv_bank_decide
   end
 
   assign error_state = way_state[error_way[WAY_BITS-1:0]];
+  // a state that cannot be decoded may hide any of these
   assign error_held  = (error_state.sharers != '0) || error_state.exclusive ||
-      error_state.dirty || error_state.pinned;
+      error_state.dirty || error_state.pinned || double_error[error_way[WAY_BITS-1:0]];
+
+  // A corrected state entry is logged and its row rewritten by the lookup
+  // that finds it, unless that lookup logs a tag or uncorrectable error.
+  assign state_fix = (is_lead || is_drain || is_tagfix) && (single_error != '0) &&
+      (any_tag_error == '0) && !(is_lead && double_error != '0);
 
   assign tagfix_req = (any_tag_error != '0);
   assign tagfix_line = b3_flit.line;
@@ -882,7 +916,7 @@ module iv_bank_decide
     end else if (is_lead && double_error != '0) begin
       err_valid      = 1'b1;
       err_event.code = ERR_STATE_UNCORR;
-    end else if (is_lead && single_error != '0) begin
+    end else if (state_fix) begin
       err_valid      = 1'b1;
       err_event.code = ERR_STATE_CORRECTED;
     end else if ((action == ACT_FILL || alloc_miss) && widened) begin

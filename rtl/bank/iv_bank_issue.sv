@@ -36,6 +36,11 @@ module iv_bank_issue
     input logic [      WAY_W-1:0] tagfix_way,
     input logic                   tagfix_done,
 
+    // scrub steps
+    input  logic                   scrub_valid,
+    input  logic [LINE_ADDR_W-1:0] scrub_line,
+    input  logic [      WAY_W-1:0] scrub_way,
+    output logic                   scrub_take,
     // sweep steps
     input  logic       sweep_valid,
     input  bank_flit_t sweep_flit,
@@ -107,6 +112,7 @@ module iv_bank_issue
   logic                         pick_follow_replay;
   logic                         pick_drain;
   logic                         pick_tagfix;
+  logic                         pick_scrub;
   logic                         pick_sweep;
   logic                         pick_replay;
   logic                         pick_recirc;
@@ -218,6 +224,8 @@ module iv_bank_issue
         data_claim   = data_mask(flit_class) | io_mask(flit.req.src, flit.req.opcode);
         rsp_claim    = rsp_mask(flit_class);
         commit_claim = commit_mask(flit_class);
+      end else if (flit.op == BOP_SCRUB) begin
+        data_claim = data_mask(CLS_UPDATE);
       end else begin
         data_claim = data_mask(CLS_LINE);
       end
@@ -304,6 +312,7 @@ module iv_bank_issue
     pick_follow_replay = 1'b0;
     pick_drain         = 1'b0;
     pick_tagfix        = 1'b0;
+    pick_scrub         = 1'b0;
     pick_sweep         = 1'b0;
     pick_replay        = 1'b0;
     pick_recirc        = 1'b0;
@@ -344,6 +353,11 @@ module iv_bank_issue
       pick_tagfix = 1'b1;
       blocked     = 1'b1;
     end
+    if (!blocked && scrub_valid && tag_read_free &&
+        ((data_busy_q & data_mask(CLS_UPDATE)) == '0)) begin
+      pick_scrub = 1'b1;
+      blocked    = 1'b1;
+    end
     if (!blocked && sweep_valid && data_free && tag_read_free && tag_write_free) begin
       pick_sweep = 1'b1;
       blocked    = 1'b1;
@@ -364,11 +378,12 @@ module iv_bank_issue
   end
 
   assign issue       = pick_follow_queue || pick_follow_replay || pick_drain || pick_tagfix ||
-      pick_replay || pick_recirc || pick_new || pick_prefetch || pick_sweep;
+      pick_scrub || pick_replay || pick_recirc || pick_new || pick_prefetch || pick_sweep;
   assign in_pop = pick_new || pick_follow_queue;
   assign rp_take = pick_replay || pick_follow_replay;
   assign drain_take = pick_drain;
   assign rc_take = pick_recirc;
+  assign scrub_take = pick_scrub;
   assign sweep_take = pick_sweep;
 
   // ---------------------------------------------------------------------------
@@ -399,6 +414,10 @@ module iv_bank_issue
       flit.op   = BOP_TAGFIX;
       flit.way  = tagfix_way_q;
       flit.line = tagfix_line_q;
+    end else if (pick_scrub) begin
+      flit.op   = BOP_SCRUB;
+      flit.way  = scrub_way;
+      flit.line = scrub_line;
     end else if (pick_sweep) begin
       flit = sweep_flit;
     end else if (pick_prefetch) begin
@@ -425,7 +444,7 @@ module iv_bank_issue
 
   assign uses_data   = (flit.op != BOP_NONE && flit.op != BOP_TAGFIX && !flit.follower);
   assign writes_tag  = (flit.op == BOP_DRAIN || flit.op == BOP_TAGFIX || flit.op == BOP_SWEEP);
-  assign reads_tag   = (flit.op == BOP_REQ && !flit.follower) || writes_tag;
+  assign reads_tag   = (flit.op == BOP_REQ && !flit.follower) || flit.op == BOP_SCRUB || writes_tag;
   // a walk's next pass keeps the credit its first pass reserved
   assign rsp_reserve = (issue && !pick_recirc) ? flit.rsp_credits : 2'd0;
 

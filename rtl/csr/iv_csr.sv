@@ -332,34 +332,8 @@ module iv_csr
   end
 
   // ===========================================================================
-  // Maintenance and injection
-  // ===========================================================================
-  // Injection is not built in this release. Its fields hold what is written.
-  logic                   ras_arm;
-  logic [            1:0] ras_target;
-  logic                   ras_double;
-  logic [            2:0] ras_bank;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      ras_arm        <= 1'b0;
-      ras_target     <= '0;
-      ras_double     <= 1'b0;
-      ras_bank       <= '0;
-    end else if (write_fire) begin
-      unique case (sel.kind)
-        REG_RAS_INJECT: begin
-          ras_arm    <= apb_pwdata[0];
-          ras_target <= apb_pwdata[5:4];
-          ras_double <= apb_pwdata[8];
-          ras_bank   <= apb_pwdata[14:12];
-        end
-        default: ;
-      endcase
-    end
-  end
-
   // Sweeps
+  // ===========================================================================
   logic                                  sweep_start;
   logic [                           1:0] sweep_op;
   logic [                LINE_ADDR_W-1:0] range0_lo;
@@ -414,20 +388,58 @@ module iv_csr
       .maint_done        (maint_done)
   );
 
-  // Nothing is armed for injection yet.
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_maint
-    assign maint[b].sweep_start   = sweep_start;
-    assign maint[b].sweep_op      = sweep_op;
-    assign maint[b].range0_lo     = range0_lo;
-    assign maint[b].range0_hi     = range0_hi;
-    assign maint[b].range1_lo     = range1_lo;
-    assign maint[b].range1_hi     = range1_hi;
-    assign bank_done[b]           = maint[b].sweep_done;
-    assign bank_pinned[b]         = maint[b].pinned_valid;
-    assign bank_pinned_line[b]    = maint[b].pinned_line;
-    assign maint[b].inject_arm    = 1'b0;
-    assign maint[b].inject_target = '0;
-    assign maint[b].inject_double = 1'b0;
+    assign maint[b].sweep_start = sweep_start;
+    assign maint[b].sweep_op    = sweep_op;
+    assign maint[b].range0_lo   = range0_lo;
+    assign maint[b].range0_hi   = range0_hi;
+    assign maint[b].range1_lo   = range1_lo;
+    assign maint[b].range1_hi   = range1_hi;
+    assign bank_done[b]         = maint[b].sweep_done;
+    assign bank_pinned[b]       = maint[b].pinned_valid;
+    assign bank_pinned_line[b]  = maint[b].pinned_line;
+  end
+
+  // ===========================================================================
+  // Error injection
+  // ===========================================================================
+  // ARM stays set until the armed bank reports its corrupted write. A bank
+  // number beyond the build arms no bank. Every write drops the bank's arm
+  // for a cycle, so a bank that has just corrupted a write is armed afresh
+  // even when the write meets its done.
+  logic                 ras_arm;
+  logic                 ras_written;
+  logic [          1:0] ras_target;
+  logic                 ras_double;
+  logic [          2:0] ras_bank;
+  logic [NUM_BANKS-1:0] inject_done;
+
+  for (genvar b = 0; b < NUM_BANKS; b++) begin : g_inject
+    assign maint[b].inject_arm    = ras_arm && !ras_written && ras_bank == 3'(b);
+    assign maint[b].inject_target = ras_target;
+    assign maint[b].inject_double = ras_double;
+    assign inject_done[b]         = maint[b].inject_done;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) ras_written <= 1'b0;
+    else ras_written <= write_fire && sel.kind == REG_RAS_INJECT;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ras_arm    <= 1'b0;
+      ras_target <= '0;
+      ras_double <= 1'b0;
+      ras_bank   <= '0;
+    end else if (write_fire && sel.kind == REG_RAS_INJECT) begin
+      ras_arm    <= apb_pwdata[0];
+      ras_target <= apb_pwdata[5:4];
+      ras_double <= apb_pwdata[8];
+      ras_bank   <= apb_pwdata[14:12];
+    end else if (inject_done != '0) begin
+      ras_arm <= 1'b0;
+    end
   end
 
   // ===========================================================================

@@ -28,7 +28,7 @@ bind iv_bank iv_ras_sweep_chk #(
     .entry_line    (u_mshr.line),
     .wb_valid      (u_mshr.u_wb.valid),
     .wb_line       (u_mshr.u_wb.line),
-    .wb_alloc      (u_mshr.cmd.valid && u_mshr.cmd.alloc && u_mshr.cmd.wb_alloc),
+    .wb_alloc      (u_mshr.cmd.valid && u_mshr.cmd.alloc && u_mshr.cmd.wb_alloc && u_decide.sweep_active),
     .wb_alloc_index(u_mshr.cmd.wb),
     .wb_alloc_kind (u_mshr.cmd.kind)
 );

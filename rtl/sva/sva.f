@@ -30,6 +30,8 @@ rtl/sva/iv_hash_alloc_chk.sv
 rtl/sva/iv_hash_alloc_bind.sv
 rtl/sva/iv_bank_io_chk.sv
 rtl/sva/iv_bank_io_bind.sv
+rtl/sva/iv_ras_chk.sv
+rtl/sva/iv_ras_bind.sv
 rtl/sva/iv_ras_sweep_chk.sv
 rtl/sva/iv_ras_sweep_bind.sv
 rtl/sva/iv_csr_maint_chk.sv

@@ -28,5 +28,7 @@ rtl/sva/iv_ram_chk.sv
 rtl/sva/iv_ram_bind.sv
 rtl/sva/iv_bank_io_chk.sv
 rtl/sva/iv_bank_io_bind.sv
+rtl/sva/iv_ras_chk.sv
+rtl/sva/iv_ras_bind.sv
 rtl/sva/iv_ras_sweep_chk.sv
 rtl/sva/iv_ras_sweep_bind.sv

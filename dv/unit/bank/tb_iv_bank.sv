@@ -89,10 +89,14 @@ module tb_iv_bank
   logic [NUM_CLASSES-1:0][MAX_WAYS-1:0] part_mask;
   assign cfg.part_mask = part_mask;
 
-  // sweeps from the directed tests, no error injection
+  // sweeps from the directed tests; injection is armed by the RAS tests and
+  // cleared on done, as the register unit does
   logic                   sweep_start_q;
   logic [            1:0] sweep_op_q;
   logic [LINE_ADDR_W-1:0] sweep_range_q[4];
+  logic                   inject_arm_q;
+  logic [            1:0] inject_target_q;
+  logic                   inject_double_q;
 
   assign maint.sweep_start   = sweep_start_q;
   assign maint.sweep_op      = sweep_op_q;
@@ -100,9 +104,9 @@ module tb_iv_bank
   assign maint.range0_hi     = sweep_range_q[1];
   assign maint.range1_lo     = sweep_range_q[2];
   assign maint.range1_hi     = sweep_range_q[3];
-  assign maint.inject_arm    = 1'b0;
-  assign maint.inject_target = '0;
-  assign maint.inject_double = 1'b0;
+  assign maint.inject_arm    = inject_arm_q;
+  assign maint.inject_target = inject_target_q;
+  assign maint.inject_double = inject_double_q;
 
   // no register access to the bump pointers
   assign bump.write_lo = 1'b0;
@@ -419,6 +423,16 @@ module tb_iv_bank
               $sformatf("read of line %0d granted %0d", lidx, last.state));
           if (host_mixed(lidx)) begin
             check_mixed_read(port, lidx, first, last);
+          end else if (word_poison[lidx] != '0) begin
+            check({last.poison, first.poison} == word_poison[lidx], $sformatf(
+                  "line %0d read with poison %b, expected %b", lidx, {last.poison, first.poison},
+                  word_poison[lidx]));
+            for (int w = 0; w < 2 * WORDS_PER_BEAT; w++) begin
+              if (!word_poison[lidx][w]) begin
+                check(data[w*64+:64] == ref_data[lidx][w*64+:64], $sformatf(
+                      "line %0d word %0d read stale data next to a poisoned word", lidx, w));
+              end
+            end
           end else if (ref_poison[lidx]) begin
             check(first.poison != '0 && last.poison != '0, "poisoned line read clean");
           end else begin
@@ -618,6 +632,7 @@ module tb_iv_bank
         if (lidx >= 0) begin
           check(!wb_open[lidx], $sformatf("line %0d read while its write-back is open", lidx));
           count_reads++;
+          reads_of[lidx]++;
           due          = now + 10 + ($urandom % 40);
           // directed tests compute their answers ahead, so they see no
           // injected read errors
@@ -717,6 +732,10 @@ module tb_iv_bank
         count_state_uncorr++;
       end else if (state_corr_expected && err.event_data.code == ERR_STATE_CORRECTED) begin
         count_state_corr++;
+      end else if (ras_expected) begin
+        count_code[err.event_data.code]++;
+      end else if (flip_pct > 0 && err.event_data.code == ERR_DATA_CORRECTED) begin
+        count_flip_corrected++;
       end else if (fill_error_pct == 0) begin
         check(1'b0, $sformatf(
               "unexpected error event %0d at %h", err.event_data.code, err.event_data.addr));
@@ -1778,8 +1797,6 @@ module tb_iv_bank
   // ---------------------------------------------------------------------------
   // Pins are set in the state array directly, with their check bits, because
   // the pin table is not attached to the bank.
-  localparam int TAG_BITS = LINE_ADDR_W - BANK_BITS - SET_BITS;
-
   iv_line_state_t             poke_state;
   logic [STATE_ECC_W-1:0]     poke_check;
 
@@ -1789,19 +1806,6 @@ module tb_iv_bank
       .data (poke_state),
       .check(poke_check)
   );
-
-  function automatic int way_of(int lidx);
-    int                    set;
-    logic [TAG_BITS+1:0]   entry;
-    set = int'(line_addr[lidx][BANK_BITS+:SET_BITS]);
-    for (int w = 0; w < NUM_WAYS; w++) begin
-      entry = dut.u_arrays.u_tag_ram.g_array.mem[set][w*(TAG_BITS+2)+:TAG_BITS+2];
-      if (entry[TAG_BITS] && entry[TAG_BITS-1:0] == line_addr[lidx][LINE_ADDR_W-1-:TAG_BITS]) begin
-        return w;
-      end
-    end
-    return -1;
-  endfunction
 
   task automatic set_pinned(int lidx, bit pin);
     int                      set;
@@ -1934,6 +1938,7 @@ module tb_iv_bank
     desc = '0;
     ovf_reset = '0;
     directed = 1'b0;
+    ras_init();
 
     for (int i = 0; i < NUM_LINES; i++) begin
       set               = i % hot_sets;
@@ -1983,6 +1988,7 @@ module tb_iv_bank
     atomic_tests();
     host_tests();
     sweep_tests();
+    ras_tests();
     directed = 1'b0;
 
     // random traffic with a reset halfway, then drain
@@ -2030,6 +2036,7 @@ module tb_iv_bank
     host_report();
     $display("tb_iv_bank: %0d clean sweeps under traffic", count_traffic_sweeps);
     check(count_traffic_sweeps != 0, "no clean sweep ran under traffic");
+    ras_report();
     if (prefetch_pct > 0) begin
       $display("tb_iv_bank: prefetches offered %0d, taken %0d, read %0d, promoted %0d",
                count_pf_offered, count_pf_taken, count_pf_reads, count_promotes);
@@ -2090,5 +2097,10 @@ module tb_iv_bank
       end
     end
   end
+
+  // ===========================================================================
+  // Scrub, error injection, and tag and state errors
+  // ===========================================================================
+`include "tb_iv_bank_ras.svh"
 
 endmodule

@@ -89,15 +89,19 @@ module tb_csr_run
   // ===========================================================================
   // A bank finishes its part a few cycles after the start, later for higher
   // banks, unless the test holds every bank busy. Pinned lines are reported
-  // when the test drives them.
+  // when the test drives them. Injection done is driven by the tests.
   localparam int SWEEP_CYCLES = 3;
 
-  bit                                   bank_hold;
-  logic [NUM_BANKS-1:0]                 pin_drive;
+  bit                                    bank_hold;
+  logic [NUM_BANKS-1:0]                  pin_drive;
   logic [NUM_BANKS-1:0][LINE_ADDR_W-1:0] pin_drive_line;
-  int                                   sweep_starts;
-  logic [            1:0]               seen_op;
-  logic [LINE_ADDR_W-1:0]               seen_range[4];
+  int                                    sweep_starts;
+  logic [            1:0]                seen_op;
+  logic [LINE_ADDR_W-1:0]                seen_range[4];
+  logic [NUM_BANKS-1:0]                  inject_done;
+  logic [NUM_BANKS-1:0]                  seen_arm;
+  logic [NUM_BANKS-1:0]                  seen_double;
+  logic [            1:0]                seen_target[NUM_BANKS];
 
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_maint
     logic bank_done;
@@ -121,7 +125,10 @@ module tb_csr_run
     assign maint[b].sweep_done   = bank_done;
     assign maint[b].pinned_valid = pin_drive[b];
     assign maint[b].pinned_line  = pin_drive_line[b];
-    assign maint[b].inject_done  = 1'b0;
+    assign maint[b].inject_done  = inject_done[b];
+    assign seen_arm[b]           = maint[b].inject_arm;
+    assign seen_double[b]        = maint[b].inject_double;
+    assign seen_target[b]        = maint[b].inject_target;
   end
 
   // every bank gets the same scope
@@ -661,6 +668,20 @@ module tb_csr_run
     end
   endtask
 
+  // RAS_INJECT reaches the bank it names, and only that bank
+  task automatic check_inject();
+    logic [31:0] value;
+    value = reg_value['h0430];
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      if (seen_arm[b] !== (value[0] && value[14:12] == 3'(b)) ||
+          seen_target[b] !== value[5:4] || seen_double[b] !== value[8]) begin
+        $display("ERROR %m: bank %0d injection arm %b target %0d double %b for RAS_INJECT %h",
+                 b, seen_arm[b], seen_target[b], seen_double[b], value);
+        errors++;
+      end
+    end
+  endtask
+
   task automatic check_irq();
     logic expected;
     idle(3);
@@ -925,6 +946,32 @@ module tb_csr_run
 
   // reset in the middle of bus and event traffic, then an access in the first
   // cycle after the reset ends
+  // ARM clears when the armed bank reports its corrupted write, and the other
+  // fields stay
+  task automatic test_inject();
+    logic [31:0] value;
+    int          bank;
+    for (int round = 0; round < 48; round++) begin
+      value    = $urandom;
+      value[0] = (round % 4 != 3);
+      if (round % 3 == 0) value[14:12] = 3'(round % NUM_BANKS);
+      checked(1'b1, 16'h0430, value, 4'hF);
+      idle(2);
+      check_inject();
+      bank = int'(reg_value['h0430][14:12]);
+      if (reg_value['h0430][0] && bank < NUM_BANKS && round % 2 == 0) begin
+        @(negedge clk);
+        inject_done[bank] = 1'b1;
+        @(negedge clk);
+        inject_done = '0;
+        reg_value['h0430][0] = 1'b0;
+        idle(2);
+      end
+      checked(1'b0, 16'h0430, 0, 0);
+      check_inject();
+    end
+  endtask
+
   task automatic test_reset_mid_traffic();
     logic [31:0] rdata;
     bit          slverr;
@@ -981,6 +1028,7 @@ module tb_csr_run
     pin_drive   = '0;
     pin_drive_line = '0;
     sweep_starts = 0;
+    inject_done = '0;
     apb.psel    = 1'b0;
     apb.penable = 1'b0;
     apb.pwrite  = 1'b0;
@@ -1003,6 +1051,7 @@ module tb_csr_run
     test_event_random();
     test_random_access();
     test_sweep();
+    test_inject();
     test_reset_mid_traffic();
 
     $display("tb_csr_run %0d ports %0d banks: %0d errors", NUM_PORTS, NUM_BANKS, errors);
