@@ -372,6 +372,11 @@ written into the buffer only while the buffer does not already hold it, and ever
 a line, with or without a fetch, waits while the buffer holds that line. A re-fetch is therefore
 ordered behind the write-back, and two writes of one line are never outstanding together.
 
+A clean leaves its line valid, so the line could be written again and evicted while its first
+write is still open. The buffer entry of a clean therefore records the line's set and way, and
+victim choice treats that way as locked until the write response returns. A clean of a line the
+buffer already holds waits and is tried again.
+
 A FILL sends its memory read when it is allocated, in parallel with the eviction of its victim.
 The read data lands in the entry's fill buffer, so AXI read data is always accepted. The line
 moves from the fill buffer into the data array, at the top issue priority, once the victim way is
@@ -425,8 +430,8 @@ A second review of the plan changed the points below. The last column says where
      - this release
    * - Sweep completion
      - Sweeps check transaction entries and write-back buffers and finish only after those
-       writes and fills are handled (section 10).
-     - later units
+       writes and fills are handled (section 10.2).
+     - this release
 
 6 Coherence
 ===========
@@ -873,7 +878,43 @@ burst with that ID has completed, and responses return in acceptance order.
 
 Every 64 data bits carry eight SECDED check bits, and poison is a reserved check pattern (the
 encoder's check bits with the two low bits inverted) that always decodes as uncorrectable. Tags
-carry parity and state entries carry SECDED. Sweeps run per bank at low issue priority and open a
+carry parity and state entries carry SECDED.
+
+Each bank has a scrub queue of four lines (``iv_ras_scrub``). Every data-array read that
+corrects a single-bit error pushes its line and way, unless the line is already queued or being
+scrubbed. A full queue drops the line. The queue offers one step at a time to the issue stage at
+the priority of scrub and sweep steps, above sweeps. The step looks up its line like a request.
+At decide it goes ahead only when the line still hits in the same way, its state decodes, no
+lock or parked request covers it and an entry is free. It then takes a MAINT entry, which locks
+the line and its way, and reads both beats with no destination, so the read is neither answered
+nor logged. The decoded beats are re-encoded, poisoned words with the poison pattern, and
+written back through the late-write port in the two slots that a bucket rewrite uses (issue plus
+10 and 11), which the issue stage reserves with the read slots. The entry is released with the
+second write. A step whose line has left its way is dropped. A step that meets a lock, a parked
+request or no free entry stays queued, and the queue waits 32 cycles before its next step, so a
+busy line cannot take the issue slots of new requests.
+
+Error injection (``iv_ras_inject``) sits beside the arrays. While the register unit arms the
+bank, the bank XORs a flip pattern into the write data of the target array at its RAM input,
+after the bypass paths, so only a later read of the array sees the error. A data flip is applied
+at the data RAM port to the next beat written by any source. A tag flip is placed in the row
+written by a fill drain or a tag repair, in the lowest other valid way of the set read with it,
+so lines already resident can be reached. A state flip lands in the entry of the way that the
+decide stage rewrites. The bank raises ``inject_done`` for one cycle after the corrupted write
+and ignores ARM until the register unit has cleared it, which the register unit does on
+``inject_done``.
+
+A tag error is found at B2, where a way with bad parity counts as invalid, so a request to that
+line misses. The decide stage logs the lowest such way, as ``TAG_UNCORR`` when its decoded state
+shows a holder, dirty data or a pin or does not decode, and asks the issue stage for a tag
+repair, which clears the tag and state of the way unless a transaction has locked it meanwhile.
+The holders of the lost line are not recalled, since its address is unknown. State entries are
+decoded at B2, and a corrected entry is re-encoded there, so every row written at B3 carries it
+clean. The request, drain or tag repair whose lookup finds a single-bit state error logs it and
+rewrites the row in the same pass, so the error is logged once. A request that hits
+a way whose state does not decode takes a COHERENT entry, recalls the line from every port with
+Invalidate and writes the state clean with the dirty bit set before it is served. A victim whose
+state does not decode is recalled from every port and written back. Sweeps run per bank at low issue priority and open a
 MAINT entry for every valid line in scope. They also check transaction entries and the write-back
 buffer for lines in scope and finish only after those write responses and fills are handled.
 
@@ -937,6 +978,67 @@ response slots of a line request. A full-line write leaves the late slots unused
 
 The line state written by a host write keeps the pinned bit and pin index, sets dirty and
 leaves no sharer, whatever path the write took.
+
+10.2 Sweeps
+-----------
+
+The register unit resolves the scope when software starts a sweep: the address range, or a
+table's head buckets and its overflow region, as two line ranges. Both are sent to every bank
+with the operation in one start pulse. ``MAINT_STATUS.BUSY`` stays set until every bank reports
+its part done, and pinned lines reported by the banks are counted in the cycle they arrive, the
+lowest bank first.
+
+Each bank walks its sets in order with one flit in the pipeline at a time, at the issue priority
+of scrub and sweep steps (section 4.2). A scan flit reads one set's tags. The tags of valid ways
+are compared with the two ranges in the next cycle, and the lines in scope are then visited one at
+a time by step flits, which look the line up again and are decided at B3 like any lookup. The
+outcomes of a step are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Line at B3
+     - Step
+   * - absent
+     - finished, it left the cache since the scan
+   * - under another entry's lock, chain lock or pass lock
+     - tried again 16 cycles later
+   * - held by an L1 (clean with an owner, invalidate with any copy)
+     - a MAINT entry is opened with the snoop job and keeps its lock. M data is written into the
+       line as for a COHERENT entry. The entry stays busy after the job, so no waiter passes the
+       lock, and a second step flit applies the job's outcome and finishes the line
+   * - no L1 copy left to recall
+     - the state row is rewritten at B3. A clean of a dirty line takes a MAINT entry and a
+       write-back buffer entry and moves the line in the two data cycles, as for a dirty
+       victim, and clears the dirty bit. An invalidate clears the tag and state unless the line
+       is pinned
+   * - no free entry or write-back slot, or the buffer holds the line
+     - tried again 16 cycles later
+
+A pinned line is read from the bypassed state row. It is never dropped, its L1 copies are
+invalidated where the operation invalidates and it is cleaned where the operation cleans, and it
+is reported to the register unit and as a ``PINNED_IN_SWEEP`` event. A line whose state is
+uncorrectable is skipped, and the recall of its next request repairs it.
+
+A fill that is in flight when the sweep starts, or a request parked in the replay buffer then,
+belongs to a request older than the sweep, and it can install or take its line after the walk
+has passed the set. The sweep therefore keeps the line of every busy fill entry and every
+parked request at the start, and once the walk has ended it visits each of those lines again,
+when it is in scope, after the fill has drained or the request has left the buffer. A step waits
+behind the fill's lock like any other, and its snoops wait for the requester's response, so the
+requester has its grant before the line is cleaned or invalidated. Requests still in the
+crossbar or the bank's input queue at the start are not followed.
+
+Completion waits for a snapshot. While the walk and these visits run, every busy fill entry and
+every valid write-back buffer entry joins the snapshot, whatever its line, so write-backs and
+fills that were in flight when the walk passed their set are included. After the last step has
+settled, the snapshot only drains, and new traffic never delays the bank's done. A reset in mid-sweep clears
+the walk, the snapshot and the register unit's status with every other control register.
+
+A line whose lock is handed from waiter to waiter without a pause keeps its step retrying. The
+sweep finishes once traffic to that line pauses.
+
 
 11 Boundary Rules
 =================

@@ -5,6 +5,7 @@
 module iv_bank_decide
   import iv_pkg::*;
   import iv_bank_pkg::*;
+  import iv_sweep_pkg::*;
 #(
     parameter int BANK_INDEX = 0,
     parameter int NUM_PORTS  = 16,
@@ -123,6 +124,22 @@ module iv_bank_decide
     output logic [      WAY_W-1:0] tagfix_way,
     output logic                   tagfix_done,
 
+    // scrub step outcome, and the state entry written for error injection
+    output logic                   scrub_go,
+    output logic                   scrub_drop,
+    output logic                   scrub_retry,
+    output logic                   state_way_we,
+    output logic [$clog2(NUM_WAYS)-1:0] state_way,
+
+    // sweep steps
+    output logic                sweep_scan,
+    output logic                sweep_result_valid,
+    output sweep_result_e       sweep_result,
+    output logic [MSHR_W-1:0]   sweep_entry,
+    output logic                sweep_pinned,
+    output logic                sweep_finish,
+    output logic                sweep_keep,
+
     // error event
     output logic          err_valid,
     output iv_err_event_t err_event
@@ -196,6 +213,7 @@ module iv_bank_decide
   iv_req_beat_t req;
   /* verilator lint_on UNUSEDSIGNAL */
   logic         is_req;
+  logic         is_scrub;
   logic         is_lead;
   logic         from_engine;
   logic         supported;
@@ -212,6 +230,7 @@ module iv_bank_decide
 
   assign req = b3_flit.req;
   assign is_req = b3_valid && (b3_flit.op == BOP_REQ);
+  assign is_scrub = b3_valid && (b3_flit.op == BOP_SCRUB);
   assign is_lead = is_req && !b3_flit.follower;
   assign from_engine = (req.src < SRC_W'(NUM_PORTS));
   assign is_read     = (req.opcode == OP_READ_SHARED) || (req.opcode == OP_READ_UNIQUE) ||
@@ -362,6 +381,50 @@ module iv_bank_decide
       .victim_dirty  (victim_dirty),
       .victim_snoop  (victim_snoop),
       .victim_targets(victim_targets)
+  );
+
+  // ===========================================================================
+  // Sweep steps
+  // ===========================================================================
+  logic           sweep_active;
+  b3_cmd_t        sweep_cmd;
+  data_op_t       sweep_data_op;
+  logic           sweep_write;
+  iv_line_state_t sweep_state;
+  logic           sweep_drop;
+  logic           sweep_arm;
+
+  iv_ras_sweep_step u_sweep_step (
+      .b3_valid     (b3_valid),
+      .b3_flit      (b3_flit),
+      .hit          (b3_hit),
+      .hit_way      (b3_hit_way),
+      .hit_double   (hit_double),
+      .locked       (locked),
+      .state        (dir_state),
+      .applied      (applied),
+      .snoop        (dir_out.snoop),
+      .snoop_kind   (dir_out.snoop_kind),
+      .snoop_targets(dir_out.targets),
+      .free_valid   (free_valid),
+      .free_entry   (free_entry),
+      .wb_free_valid(wb_free_valid),
+      .wb_free      (wb_free),
+      .wb_holds     (wb_holds),
+      .active       (sweep_active),
+      .cmd          (sweep_cmd),
+      .data_op      (sweep_data_op),
+      .state_write  (sweep_write),
+      .state_next   (sweep_state),
+      .drop         (sweep_drop),
+      .keep         (sweep_keep),
+      .arm          (sweep_arm),
+      .finish_entry (sweep_finish),
+      .entry        (sweep_entry),
+      .scan_valid   (sweep_scan),
+      .result_valid (sweep_result_valid),
+      .result       (sweep_result),
+      .pinned       (sweep_pinned)
   );
 
   // ===========================================================================
@@ -686,7 +749,8 @@ module iv_bank_decide
 
   always_comb begin
     cmd = '0;
-    cmd.valid = is_req;
+    // a scrub step that does not go ahead leaves every command field clear
+    cmd.valid = is_req || is_scrub;
     cmd.from_list = b3_flit.list;
     cmd.to_list = wait_list;
     cmd.slot = b3_flit.slot;
@@ -701,7 +765,7 @@ module iv_bank_decide
     cmd.release_list = is_req && b3_flit.replay && b3_flit.last_flit;
 
     cmd.alloc = (action == ACT_COHERENT) || (action == ACT_FILL) || (action == ACT_ATOMIC) ||
-        update_go || bucket_alloc || (action == ACT_MERGE) || yield;
+        update_go || bucket_alloc || (action == ACT_MERGE) || yield || scrub_go;
     cmd.own = own_walk;
     cmd.entry = alloc_entry;
     if (action == ACT_FILL) cmd.kind = KIND_FILL;
@@ -709,6 +773,7 @@ module iv_bank_decide
     else if (update_go || yield) cmd.kind = KIND_HASH;
     else if (bucket_alloc) cmd.kind = KIND_ALLOC;
     else if (action == ACT_MERGE) cmd.kind = KIND_IO;
+    else if (scrub_go) cmd.kind = KIND_MAINT;
     else cmd.kind = KIND_COHERENT;
     cmd.line = b3_flit.line;
     cmd.set = b3_flit.set;
@@ -731,6 +796,7 @@ module iv_bank_decide
     cmd.pass_entry = update_alloc ? alloc_entry : b3_flit.walk.entry;
     cmd.pass_way = b3_hit_way;
     cmd.prefetch = is_prefetch;
+    if (sweep_active) cmd = sweep_cmd;
   end
 
   assign b3_new = b3_valid && b3_flit.new_slot;
@@ -754,10 +820,20 @@ module iv_bank_decide
   assign done_entry = b3_flit.entry;
   assign tagfix_done = is_tagfix;
 
+  // A scrub rewrites its line under a MAINT entry, and only while the line is
+  // still valid in the way that was read. A locked line is tried again later.
+  logic scrub_same;
+
+  assign scrub_same  = b3_hit && (b3_hit_way == b3_flit.way) && !hit_double;
+  assign scrub_go    = is_scrub && scrub_same && !locked && !park_match && free_valid;
+  assign scrub_drop  = is_scrub && !scrub_same;
+  assign scrub_retry = is_scrub && scrub_same && !scrub_go;
+
   // ===========================================================================
   // Array writes
   // ===========================================================================
   logic                plru_touch;
+  logic                state_fix;
   logic [WAY_BITS-1:0] write_way;
   logic                way_write;
 
@@ -785,7 +861,11 @@ module iv_bank_decide
       .applied_state (applied_state),
       .dir_state     (dir_state),
       .plru_touch    (plru_touch),
+      .rewrite_row   (state_fix),
       .plru_bits     (plru_bits),
+      .sweep_write   (sweep_write),
+      .sweep_state   (sweep_state),
+      .sweep_drop    (sweep_drop),
       .code_row      (code_row),
       .tag_row       (b3_tag_row),
       .way_write     (way_write),
@@ -798,6 +878,9 @@ module iv_bank_decide
       .tag_set       (tag_set),
       .tag_wrow      (tag_wrow)
   );
+
+  assign state_way_we = state_we && way_write;
+  assign state_way    = write_way;
 
   // ===========================================================================
   // Responses and directory commit
@@ -902,7 +985,11 @@ module iv_bank_decide
       data_op.from_fill = 1'b1;
       data_op.poison    = is_drain && entry_poison;
       data_op.way       = b3_flit.way;
+    end else if (scrub_go) begin
+      data_op.valid = 1'b1;
+      data_op.way   = b3_hit_way;
     end
+    if (sweep_data_op.valid) data_op = sweep_data_op;
   end
 
   // ===========================================================================
@@ -925,8 +1012,14 @@ module iv_bank_decide
   end
 
   assign error_state = way_state[error_way[WAY_BITS-1:0]];
+  // a state that cannot be decoded may hide any of these
   assign error_held  = (error_state.sharers != '0) || error_state.exclusive ||
-      error_state.dirty || error_state.pinned;
+      error_state.dirty || error_state.pinned || double_error[error_way[WAY_BITS-1:0]];
+
+  // A corrected state entry is logged and its row rewritten by the lookup
+  // that finds it, unless that lookup logs a tag or uncorrectable error.
+  assign state_fix = (is_lead || is_drain || is_tagfix) && (single_error != '0) &&
+      (any_tag_error == '0) && !(is_lead && double_error != '0);
 
   assign tagfix_req = (any_tag_error != '0);
   assign tagfix_line = b3_flit.line;
@@ -945,13 +1038,16 @@ module iv_bank_decide
     end else if (is_lead && double_error != '0) begin
       err_valid      = 1'b1;
       err_event.code = ERR_STATE_UNCORR;
-    end else if (is_lead && single_error != '0) begin
+    end else if (state_fix) begin
       err_valid      = 1'b1;
       err_event.code = ERR_STATE_CORRECTED;
     end else if ((action == ACT_FILL || alloc_miss) && widened) begin
       err_valid      = 1'b1;
       err_event.code = ERR_PART_WIDENED;
       err_event.info = 16'(req.src);
+    end else if (sweep_pinned) begin
+      err_valid      = 1'b1;
+      err_event.code = ERR_PINNED_IN_SWEEP;
     end
   end
 
@@ -983,7 +1079,7 @@ module iv_bank_decide
       prev_list   <= wait_list;
       // a fill's victim job starts once its victim has moved to the
       // write-back buffer, three cycles after allocation
-      arm_d1      <= (action == ACT_FILL) || alloc_miss;
+      arm_d1      <= (action == ACT_FILL) || alloc_miss || sweep_arm;
       arm_d2      <= arm_d1;
       arm_valid   <= arm_d2;
     end
@@ -993,7 +1089,7 @@ module iv_bank_decide
     b4_state_wrow <= state_wrow;
     b4_double     <= double_error & ~(way_write ? NUM_WAYS'(1) << write_way : '0);
     b4_plru_wrow  <= plru_wrow;
-    arm_entry_d1  <= alloc_entry;
+    arm_entry_d1  <= sweep_arm ? sweep_entry : alloc_entry;
     arm_entry_d2  <= arm_entry_d1;
     arm_entry     <= arm_entry_d2;
   end

@@ -31,6 +31,12 @@ module iv_bank_write
     input iv_line_state_t applied_state,
     input iv_line_state_t dir_state,
     input logic           plru_touch,
+    input logic           rewrite_row,  // store corrected entries as they are
+
+    // sweep step: rewrite or drop the hit way
+    input logic           sweep_write,
+    input iv_line_state_t sweep_state,
+    input logic           sweep_drop,
 
     // rows after the bypass
     input logic [              PLRU_W-1:0] plru_bits,
@@ -103,6 +109,10 @@ module iv_bank_write
       else if (dir_write) write_state = dir_next;
       else write_state = applied_state;
     end
+    if (sweep_write) begin
+      write_way   = hit_way[WAY_BITS-1:0];
+      write_state = sweep_state;
+    end
   end
 
   iv_secded_enc #(
@@ -113,8 +123,8 @@ module iv_bank_write
   );
 
   // A pseudo-LRU touch alone rewrites the row with its ways unchanged.
-  assign way_write = hit_write || is_drain || fix_now;
-  assign state_we  = way_write || plru_touch;
+  assign way_write = hit_write || is_drain || fix_now || sweep_write;
+  assign state_we  = way_write || plru_touch || rewrite_row;
   assign state_set = set;
 
   always_comb begin
@@ -129,12 +139,13 @@ module iv_bank_write
   // ===========================================================================
   assign tag_entry = is_drain ?
       {^{1'b1, line[BANK_BITS+SET_BITS+:TAG_W]}, 1'b1, line[BANK_BITS+SET_BITS+:TAG_W]} : '0;
-  assign tag_we = is_drain || fix_now;
+  assign tag_we = is_drain || fix_now || sweep_drop;
   assign tag_set = set;
 
   always_comb begin
     tag_wrow = tag_row;
-    tag_wrow[flit_way[WAY_BITS-1:0]*TAG_E_W+:TAG_E_W] = tag_entry;
+    if (sweep_drop) tag_wrow[hit_way[WAY_BITS-1:0]*TAG_E_W+:TAG_E_W] = '0;
+    else tag_wrow[flit_way[WAY_BITS-1:0]*TAG_E_W+:TAG_E_W] = tag_entry;
   end
 
 endmodule

@@ -36,3 +36,9 @@ rtl/sva/iv_bank_pin_chk.sv
 rtl/sva/iv_bank_pin_bind.sv
 rtl/sva/iv_bank_hold_chk.sv
 rtl/sva/iv_bank_hold_bind.sv
+rtl/sva/iv_ras_chk.sv
+rtl/sva/iv_ras_bind.sv
+rtl/sva/iv_ras_sweep_chk.sv
+rtl/sva/iv_ras_sweep_bind.sv
+rtl/sva/iv_csr_maint_chk.sv
+rtl/sva/iv_csr_maint_bind.sv

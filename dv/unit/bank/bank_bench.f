@@ -37,3 +37,7 @@ rtl/sva/iv_bank_pin_bind.sv
 +incdir+dv/unit/bank
 rtl/sva/iv_bank_hold_chk.sv
 rtl/sva/iv_bank_hold_bind.sv
+rtl/sva/iv_ras_chk.sv
+rtl/sva/iv_ras_bind.sv
+rtl/sva/iv_ras_sweep_chk.sv
+rtl/sva/iv_ras_sweep_bind.sv

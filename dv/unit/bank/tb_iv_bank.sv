@@ -90,16 +90,24 @@ module tb_iv_bank
   logic [NUM_CLASSES-1:0][MAX_WAYS-1:0] part_mask;
   assign cfg.part_mask = part_mask;
 
-  // no sweep and no error injection
-  assign maint.sweep_start   = 1'b0;
-  assign maint.sweep_op      = '0;
-  assign maint.range0_lo     = '0;
-  assign maint.range0_hi     = '0;
-  assign maint.range1_lo     = '0;
-  assign maint.range1_hi     = '0;
-  assign maint.inject_arm    = 1'b0;
-  assign maint.inject_target = '0;
-  assign maint.inject_double = 1'b0;
+  // sweeps from the directed tests; injection is armed by the RAS tests and
+  // cleared on done, as the register unit does
+  logic                   sweep_start_q;
+  logic [            1:0] sweep_op_q;
+  logic [LINE_ADDR_W-1:0] sweep_range_q[4];
+  logic                   inject_arm_q;
+  logic [            1:0] inject_target_q;
+  logic                   inject_double_q;
+
+  assign maint.sweep_start   = sweep_start_q;
+  assign maint.sweep_op      = sweep_op_q;
+  assign maint.range0_lo     = sweep_range_q[0];
+  assign maint.range0_hi     = sweep_range_q[1];
+  assign maint.range1_lo     = sweep_range_q[2];
+  assign maint.range1_hi     = sweep_range_q[3];
+  assign maint.inject_arm    = inject_arm_q;
+  assign maint.inject_target = inject_target_q;
+  assign maint.inject_double = inject_double_q;
 
   // no register access to the bump pointers
   assign bump.write_lo = 1'b0;
@@ -435,6 +443,16 @@ module tb_iv_bank
               $sformatf("read of line %0d granted %0d", lidx, last.state));
           if (host_mixed(lidx)) begin
             check_mixed_read(port, lidx, first, last);
+          end else if (word_poison[lidx] != '0) begin
+            check({last.poison, first.poison} == word_poison[lidx], $sformatf(
+                  "line %0d read with poison %b, expected %b", lidx, {last.poison, first.poison},
+                  word_poison[lidx]));
+            for (int w = 0; w < 2 * WORDS_PER_BEAT; w++) begin
+              if (!word_poison[lidx][w]) begin
+                check(data[w*64+:64] == ref_data[lidx][w*64+:64], $sformatf(
+                      "line %0d word %0d read stale data next to a poisoned word", lidx, w));
+              end
+            end
           end else if (ref_poison[lidx]) begin
             check(first.poison != '0 && last.poison != '0, "poisoned line read clean");
           end else begin
@@ -589,6 +607,7 @@ module tb_iv_bank
     logic            poison;
   } write_t;
 
+  bit         wb_hold;
   fill_t      fill_queue       [         $];
   write_t     write_queue      [         $];
   line_data_t wb_collect       [WB_ENTRIES];
@@ -638,6 +657,7 @@ module tb_iv_bank
                 "pinned line %0d fetched from memory", lidx));
           check(!wb_open[lidx], $sformatf("line %0d read while its write-back is open", lidx));
           count_reads++;
+          reads_of[lidx]++;
           due          = now + 10 + ($urandom % 40);
           // directed tests compute their answers ahead, so they see no
           // injected read errors
@@ -704,7 +724,7 @@ module tb_iv_bank
         end
       end
 
-      if (write_queue.size() != 0 && write_queue[0].due <= now) begin
+      if (write_queue.size() != 0 && write_queue[0].due <= now && !wb_hold) begin
         backing[write_queue[0].lidx] = write_queue[0].data;
         backing_poison[write_queue[0].lidx] = write_queue[0].poison;
         wb_open[write_queue[0].lidx] = 1'b0;
@@ -748,10 +768,16 @@ module tb_iv_bank
       end else if (err.event_data.code == ERR_UNPIN_UNPINNED ||
                    err.event_data.code == ERR_QUOTA_UNDERFLOW) begin
         pin_event_check(err.event_data);
+      end else if (pinned_events_expected && err.event_data.code == ERR_PINNED_IN_SWEEP) begin
+        count_pinned_events++;
       end else if (state_err_expected && err.event_data.code == ERR_STATE_UNCORR) begin
         count_state_uncorr++;
       end else if (state_corr_expected && err.event_data.code == ERR_STATE_CORRECTED) begin
         count_state_corr++;
+      end else if (ras_expected) begin
+        count_code[err.event_data.code]++;
+      end else if (flip_pct > 0 && err.event_data.code == ERR_DATA_CORRECTED) begin
+        count_flip_corrected++;
       end else if (fill_error_pct == 0) begin
         check(1'b0, $sformatf(
               "unexpected error event %0d at %h", err.event_data.code, err.event_data.addr));
@@ -1715,11 +1741,20 @@ module tb_iv_bank
     count_uncorr = 0;
     hash_errors_expected = 1'b0;
     probe_corrupt_expected = 0;
+    sweep_start_q = 1'b0;
+    sweep_op_q = '0;
+    for (int r = 0; r < 4; r++) sweep_range_q[r] = '0;
+    wb_hold = 1'b0;
+    count_pinned_reports = 0;
+    count_pinned_events = 0;
+    count_traffic_sweeps = 0;
+    pinned_events_expected = 1'b0;
     desc = '0;
     ovf_reset = '0;
     directed = 1'b0;
     random_hash = 1'b0;
     count_random_hash = 0;
+    ras_init();
 
     for (int i = 0; i < NUM_LINES; i++) begin
       set               = i % hot_sets;
@@ -1773,6 +1808,8 @@ module tb_iv_bank
     atomic_tests();
     host_tests();
     pin_tests();
+    sweep_tests();
+    ras_tests();
     directed = 1'b0;
     if (fill_error_pct == 0) random_hash_setup();
 
@@ -1780,6 +1817,9 @@ module tb_iv_bank
     half_stim   = now + cycles_stim / 2;
     cycles_stim = cycles_stim + now;
     stim_on     = 1'b1;
+    fork
+      traffic_sweeps(half_stim);
+    join_none
     while (now < half_stim) @(posedge clk);
     busy_at_reset = 0;
     for (int p = 0; p < NUM_PORTS; p++) busy_at_reset += outstanding[p];
@@ -1819,6 +1859,9 @@ module tb_iv_bank
     host_report();
     $display("tb_iv_bank: random hash and atomic requests %0d", count_random_hash);
     if (random_hash) check(count_random_hash != 0, "no random hash request sent");
+    $display("tb_iv_bank: %0d clean sweeps under traffic", count_traffic_sweeps);
+    check(count_traffic_sweeps != 0, "no clean sweep ran under traffic");
+    ras_report();
     if (prefetch_pct > 0) begin
       $display("tb_iv_bank: prefetches offered %0d, taken %0d, read %0d, promoted %0d",
                count_pf_offered, count_pf_taken, count_pf_reads, count_promotes);
@@ -1881,5 +1924,15 @@ module tb_iv_bank
       end
     end
   end
+
+  // ===========================================================================
+  // Scrub, error injection, and tag and state errors
+  // ===========================================================================
+`include "tb_iv_bank_ras.svh"
+
+  // ===========================================================================
+  // Sweeps
+  // ===========================================================================
+`include "tb_iv_bank_sweep.svh"
 
 endmodule
