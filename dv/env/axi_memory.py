@@ -400,7 +400,8 @@ class AxiMemory:
             line, awid = self.aw_queue.popleft()
             beats = self.w_complete.popleft()
             poison = any(b[1] for b in beats)
-            self._check(not poison or line in self.memory.error_lines,
+            self._check(not poison or line in self.memory.error_lines
+                        or line in self.memory.poison_expected,
                         f"write-back of line {line:#x} carries poison")
             self.memory.write(line, join_beats([beats[0][0], beats[1][0]]), poison)
             error = self.rng.random() < self.config.write_error_rate

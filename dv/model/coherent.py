@@ -51,6 +51,8 @@ class CardMemory:
         self.lines = {}
         self.poisoned = set()
         self.error_lines = set()
+        # lines whose write-back may carry poison from a corrupted data array
+        self.poison_expected = set()
 
     def peek(self, line):
         value = self.lines.get(line)
@@ -85,6 +87,7 @@ class CoherentModel:
         self.states = {}
         self.errors = []
         self.stores = 0
+        self.watchers = []
 
     # values
     def value(self, line):
@@ -100,6 +103,8 @@ class CoherentModel:
                       f"{STATE_NAMES[self.state(port, line)]}")
         self.values[line] = set_word(self.value(line), word_index, word)
         self.stores += 1
+        for watcher in self.watchers:
+            watcher(line, self.values[line])
         return self.values[line]
 
     # states

@@ -120,10 +120,47 @@ LOG_CODE_VALID = 1 << 31
 
 
 # =============================================================================
+# Maintenance and injection fields
+# =============================================================================
+MAINT_START = 1 << 0
+MAINT_OP_SHIFT = 4
+MAINT_BY_TABLE = 1 << 8
+MAINT_TABLE_SHIFT = 12
+
+OP_NONE, OP_CLEAN, OP_INVALIDATE, OP_CLEAN_INVALIDATE = 0, 1, 2, 3
+MAINT_OP_NAMES = ("none", "clean", "invalidate", "clean-invalidate")
+
+MAINT_BUSY = 1 << 0
+MAINT_DONE = 1 << 1
+PINNED_ADDR_VALID = 1 << 31
+
+INJECT_ARM = 1 << 0
+INJECT_TARGET_SHIFT = 4
+INJECT_DOUBLE = 1 << 8
+INJECT_BANK_SHIFT = 12
+
+TARGET_DATA, TARGET_TAG, TARGET_STATE = 0, 1, 2
+TARGET_NAMES = ("data", "tag", "state")
+
+
+def maint_ctrl(op, table=None, start=True):
+    value = op << MAINT_OP_SHIFT | (MAINT_START if start else 0)
+    if table is not None:
+        value |= MAINT_BY_TABLE | table << MAINT_TABLE_SHIFT
+    return value
+
+
+def ras_inject(target, bank, double=False, arm=True):
+    return (target << INJECT_TARGET_SHIFT | bank << INJECT_BANK_SHIFT
+            | (INJECT_DOUBLE if double else 0) | (INJECT_ARM if arm else 0))
+
+
+# =============================================================================
 # Registers of one build
 # =============================================================================
 class Register:
-    def __init__(self, name, offset, access, reset=0, mask=0, fixed_mask=0, fixed=0):
+    def __init__(self, name, offset, access, reset=0, mask=0, fixed_mask=0, fixed=0,
+                 action_mask=0):
         self.name = name
         self.offset = offset
         self.access = access
@@ -132,6 +169,12 @@ class Register:
         # bits that read a constant and ignore writes (bank bits of a bump pointer)
         self.fixed_mask = fixed_mask
         self.fixed = fixed
+        # bits that start an action when written as 1 (a sweep, an injection)
+        self.action_mask = action_mask
+
+    def quiet(self, value):
+        """value with the bits that would start an action cleared."""
+        return value & ~self.action_mask
 
     def read_back(self, written):
         """Value read after a write of written over the reset value."""
@@ -167,7 +210,7 @@ class RegisterMap:
         for port in range(p.ports):
             self.add(f"QUOTA({port})", quota(port), RW, 0, 0xFFFF)
         self.add("PF_CTRL", PF_CTRL, RW, 0, 0xF1)
-        self.add("MAINT_CTRL", MAINT_CTRL, RW, 0, 0xF130)
+        self.add("MAINT_CTRL", MAINT_CTRL, RW, 0, 0xF130, action_mask=MAINT_START)
         self.add("MAINT_STATUS", MAINT_STATUS, W1C, 0)
         self.add("MAINT_START_LO", MAINT_START_LO, RW, 0, ADDR_LO_MASK)
         self.add("MAINT_START_HI", MAINT_START_HI, RW, 0, ADDR_HI_MASK)
@@ -176,7 +219,7 @@ class RegisterMap:
         self.add("MAINT_PINNED_COUNT", MAINT_PINNED_COUNT, RO, 0)
         self.add("MAINT_PINNED_ADDR_LO", MAINT_PINNED_ADDR_LO, RO, 0)
         self.add("MAINT_PINNED_ADDR_HI", MAINT_PINNED_ADDR_HI, RO, 0)
-        self.add("RAS_INJECT", RAS_INJECT, RW, 0, 0x7131)
+        self.add("RAS_INJECT", RAS_INJECT, RW, 0, 0x7131, action_mask=INJECT_ARM)
         for code in range(1, NUM_CODES + 1):
             self.add(f"ERR_COUNT({code})", err_count(code), WC, 0)
         self.add("ERR_LOG_STATUS", ERR_LOG_STATUS, RO, 0)
@@ -195,8 +238,9 @@ class RegisterMap:
                          fixed_mask=bank_field, fixed=b << 6)
                 self.add(f"BUMP_HI({b},{t})", bump_hi(b, t), RW, 0, ADDR_HI_MASK)
 
-    def add(self, name, offset, access, reset=0, mask=0, fixed_mask=0, fixed=0):
-        self.registers[offset] = Register(name, offset, access, reset, mask, fixed_mask, fixed)
+    def add(self, name, offset, access, reset=0, mask=0, fixed_mask=0, fixed=0, action_mask=0):
+        self.registers[offset] = Register(name, offset, access, reset, mask, fixed_mask, fixed,
+                                          action_mask)
 
     def __getitem__(self, offset):
         return self.registers[offset]
@@ -246,3 +290,91 @@ def err_log_code(code, unit):
 
 def engine_info(req_id, opcode, atomic_op=0):
     return (req_id & 0x1F) | (opcode & 0xF) << 8 | (atomic_op & 0xF) << 12
+
+
+# =============================================================================
+# Maintenance and injection behaviour
+# =============================================================================
+class MaintRegisters:
+    """Expected MAINT_* reads. START begins a sweep unless one is running,
+    clears the pinned-line count and address, and leaves DONE as it was;
+    completion clears BUSY and sets DONE and IRQ_STATUS.MAINT_DONE."""
+
+    def __init__(self):
+        self.reset()
+
+    def reset(self):
+        self.ctrl = 0
+        self.busy = False
+        self.done = False
+        self.pinned_count = 0
+        self.pinned_addr = None
+        self.irq_done = False
+
+    def write_ctrl(self, value):
+        """Returns True when the write starts a sweep."""
+        self.ctrl = value & 0xF130
+        if not value & MAINT_START or self.busy:
+            return False
+        self.busy = True
+        self.pinned_count = 0
+        self.pinned_addr = None
+        return True
+
+    def write_status(self, value):
+        if value & MAINT_DONE:
+            self.done = False
+
+    def pinned_met(self, line):
+        self.pinned_count = min(self.pinned_count + 1, 0xFFFF_FFFF)
+        if self.pinned_addr is None:
+            self.pinned_addr = line << 6
+
+    def complete(self):
+        self.busy = False
+        self.done = True
+        self.irq_done = True
+
+    def status(self):
+        return (MAINT_BUSY if self.busy else 0) | (MAINT_DONE if self.done else 0)
+
+    def addr_lo(self):
+        return 0 if self.pinned_addr is None else self.pinned_addr & ADDR_LO_MASK
+
+    def addr_hi(self):
+        if self.pinned_addr is None:
+            return 0
+        return PINNED_ADDR_VALID | (self.pinned_addr >> 32) & ADDR_HI_MASK
+
+
+class InjectRegister:
+    """Expected RAS_INJECT reads: the fields as written, ARM until the
+    corrupted write has been made."""
+
+    MASK = 0x7131
+
+    def __init__(self):
+        self.value = 0
+
+    def write(self, value):
+        self.value = value & self.MASK
+
+    def fired(self):
+        self.value &= ~INJECT_ARM
+
+    @property
+    def armed(self):
+        return bool(self.value & INJECT_ARM)
+
+    @property
+    def target(self):
+        return self.value >> INJECT_TARGET_SHIFT & 0x3
+
+    @property
+    def bank(self):
+        return self.value >> INJECT_BANK_SHIFT & 0x7
+
+    @property
+    def double(self):
+        # the tag array always takes a single flip
+        return bool(self.value & INJECT_DOUBLE) and self.target != TARGET_TAG

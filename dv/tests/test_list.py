@@ -63,9 +63,31 @@ HASH_DIRECTED = [
     "HashTableDisabled",
 ]
 
+# sweeps, scrubbing and error injection, on the small and mid builds
+RAS_DIRECTED = [
+    "SweepCleanRange",
+    "SweepInvalidateRange",
+    "SweepCleanInvalidateRange",
+    "SweepCleanTable",
+    "SweepInvalidateTable",
+    "SweepCleanInvalidateTable",
+    "SweepPinned",
+    "SweepEvictionHeld",
+    "SweepFillVictim",
+    "CleanDirtyEvict",
+    "SweepStartBusy",
+    "SweepResetMid",
+    "TagErrors",
+    "StateErrorSingle",
+    "StateErrorDouble",
+    "InjectionTargets",
+    "ScrubSingleBit",
+    "ScrubQueueFull",
+]
+
 # cocotb modules that hold the tests above
 TEST_MODULES = ["tests.test_top", "tests.test_regs", "tests.test_prefetch", "tests.test_hash",
-                "tests.test_hash_directed"]
+                "tests.test_hash_directed", "tests.test_ras"]
 
 
 # builds are named as in the build table
@@ -79,6 +101,17 @@ KNOWN_ISSUES = {
     "HashTableFullRace": "overflow lines that are not the last ones of a bank go out in the "
                          "order inserts reach the decision stage, not in acceptance order",
 }
+SWEEP_MISSING = "sweeps are not built: START leaves MAINT_STATUS at zero"
+PIN_MISSING = "PIN is answered ERROR: the pin table is not attached to the banks"
+INJECT_MISSING = "error injection is not built: RAS_INJECT.ARM never clears"
+KNOWN_ISSUES.update({test: SWEEP_MISSING for test in (
+    "SweepCleanRange", "SweepInvalidateRange", "SweepCleanInvalidateRange", "SweepCleanTable",
+    "SweepInvalidateTable", "SweepCleanInvalidateTable", "SweepEvictionHeld",
+    "SweepFillVictim", "CleanDirtyEvict", "SweepStartBusy", "RandomSweeps")})
+KNOWN_ISSUES.update({test: PIN_MISSING for test in ("SweepPinned", "SweepResetMid")})
+KNOWN_ISSUES.update({test: INJECT_MISSING for test in (
+    "TagErrors", "StateErrorSingle", "StateErrorDouble", "InjectionTargets", "ScrubSingleBit",
+    "ScrubQueueFull")})
 
 MAIN = (
     [entry("small", test) for test in DIRECTED]
@@ -128,6 +161,11 @@ MAIN = (
     + [
         entry("waywait", "HashWayDeadlock"),
         entry("small", "HashParkedDeadlock"),
+    ]
+    + [entry(build, test) for test in RAS_DIRECTED for build in ("small", "mid")]
+    + [
+        entry("small", "RandomSweeps", seed=91, env={"IVTB_OPS": "150"}),
+        entry("mid", "RandomSweeps", seed=92, env={"IVTB_OPS": "100"}),
     ]
 )
 

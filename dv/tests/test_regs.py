@@ -276,8 +276,10 @@ class RegisterMap(RegisterTest):
         return chosen
 
     def legal(self, register, value):
-        # RAS_INJECT.BANK keeps to banks of the build: whether a write naming
-        # a missing bank there is refused is not specified
+        # START and ARM stay clear, so the map checks run no sweep and corrupt
+        # no array. RAS_INJECT.BANK keeps to banks of the build: whether a
+        # write naming a missing bank there is refused is not specified.
+        value = register.quiet(value)
         if register.offset != regs.RAS_INJECT:
             return value
         bank = (value >> 12 & 0x7) % self.params.banks
@@ -323,13 +325,16 @@ class RegisterMap(RegisterTest):
         await self.write(regs.MAINT_STATUS, 0xFFFF_FFFF)
         await self.expect_reg(regs.MAINT_STATUS, 0)
 
-        # a maintenance start has no effect in this release
-        await self.write(regs.MAINT_CTRL, 0x1 | 3 << 4)
+        # every field of MAINT_CTRL and RAS_INJECT written, START and ARM never
+        await self.write(regs.MAINT_CTRL, 0xFFFF_FFFE)
+        await self.write(regs.RAS_INJECT, self.legal(self.map[regs.RAS_INJECT], 0xFFFF_FFFF))
         await self.bench.cycles(20)
-        await self.expect_reg(regs.MAINT_CTRL, 3 << 4, "MAINT_CTRL after START")
-        await self.expect_reg(regs.MAINT_STATUS, 0, "MAINT_STATUS after START")
-        await self.expect_reg(regs.IRQ_STATUS, 0, "IRQ_STATUS after a maintenance START")
+        await self.expect_reg(regs.MAINT_STATUS, 0, "MAINT_STATUS with START never written")
+        await self.expect_reg(regs.MAINT_PINNED_ADDR_HI, 0,
+                              "MAINT_PINNED_ADDR_HI with START never written")
+        await self.expect_reg(regs.IRQ_STATUS, 0, "IRQ_STATUS with START never written")
         await self.write(regs.MAINT_CTRL, 0)
+        await self.write(regs.RAS_INJECT, 0)
 
     async def check_errors(self):
         for offset in self.map.unmapped():
