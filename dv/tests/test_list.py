@@ -107,8 +107,8 @@ INJECT_MISSING = "error injection is not built: RAS_INJECT.ARM never clears"
 KNOWN_ISSUES.update({test: SWEEP_MISSING for test in (
     "SweepCleanRange", "SweepInvalidateRange", "SweepCleanInvalidateRange", "SweepCleanTable",
     "SweepInvalidateTable", "SweepCleanInvalidateTable", "SweepEvictionHeld",
-    "SweepFillVictim", "CleanDirtyEvict", "SweepStartBusy", "RandomSweeps")})
-KNOWN_ISSUES.update({test: PIN_MISSING for test in ("SweepPinned", "SweepResetMid")})
+    "SweepFillVictim", "CleanDirtyEvict", "SweepStartBusy", "SweepResetMid", "RandomSweeps")})
+KNOWN_ISSUES.update({test: PIN_MISSING for test in ("SweepPinned",)})
 KNOWN_ISSUES.update({test: INJECT_MISSING for test in (
     "TagErrors", "StateErrorSingle", "StateErrorDouble", "InjectionTargets", "ScrubSingleBit",
     "ScrubQueueFull")})

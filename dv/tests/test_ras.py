@@ -572,7 +572,7 @@ class SweepStartBusy(RasTest):
 
 @pyuvm.test()
 class SweepResetMid(RasTest):
-    """Reset while a clean is BUSY and an injection is armed. After reset the
+    """Reset while a clean-invalidate is BUSY and an injection is armed. After reset the
     maintenance and injection registers read their reset values from the
     first APB access, a ReadShared is sent in the cycle after the first
     credit, no error event appears, and a new sweep completes."""
@@ -581,14 +581,12 @@ class SweepResetMid(RasTest):
         bench, p = self.bench, self.params
         first = 0x2_C000
         lines = list(range(first, first + 4))
-        await self.set_quotas()
         for index, line in enumerate(lines):
             await self.make_dirty(line, index % p.ports)
-        await self.pin(0, lines[1])
+        await self.make_shared(lines[1], (0, 1))
         held = lines[2]
         self.master_of(held).held_lines.add(held)
-        sweep = await self.maint.start(OP_CLEAN_INVALIDATE, SweepScope.by_range(first, first + 4),
-                                       pinned={lines[1]})
+        sweep = await self.maint.start(OP_CLEAN_INVALIDATE, SweepScope.by_range(first, first + 4))
         await bench.cycles(60)
         await self.maint.expect_not_done("clean-invalidate with a write response held")
         await self.maint.arm(TARGET_DATA, 0, double=True)
@@ -700,12 +698,6 @@ class TagErrors(InjectionTest):
                 await self.send(port, "DROP", x[2])
         await self.read_back(x[2], 1)
 
-        # pinned, no holder
-        await self.inject_fill(TARGET_TAG, x[3], lambda: self.pin(2, x[3]))
-        await self.trigger_set(x[3], 1)
-        await self.expect_events("tag error on a pinned line",
-                                 [self.tag_event(regs.TAG_UNCORR, bank)])
-
         # no holder, clean: a Probe fills the head bucket of a one-bucket table
         table = 3
         desc = Descriptor(enable=True, log2_buckets=0, base=x[4], ovf_base=0x5_0000 + bank,
@@ -729,6 +721,12 @@ class TagErrors(InjectionTest):
         await self.expect_events("tag error on a line with no holder",
                                  [self.tag_event(regs.TAG_PARITY, bank)])
         await self.read_back(x[4], 0)
+
+        # pinned, no holder
+        await self.inject_fill(TARGET_TAG, x[3], lambda: self.pin(2, x[3]))
+        await self.trigger_set(x[3], 1)
+        await self.expect_events("tag error on a pinned line",
+                                 [self.tag_event(regs.TAG_UNCORR, bank)])
         await self.clear_irq()
 
 
