@@ -150,8 +150,10 @@ class RasTest(RegisterTest):
         unit = regs.UNIT_BANK0 + self.params.bank_of(line)
         return unit, code, None if line is None else line << 6
 
-    def tag_event(self, code, bank):
-        return regs.UNIT_BANK0 + bank, code, None
+    def tag_event(self, code, finder):
+        """A tag error carries the line of the request whose lookup found it,
+        because the damaged line's own address is lost."""
+        return self.bank_event(code, finder)
 
     async def expect_events(self, what, events):
         """Takes events into the error model, then checks counters, log status,
@@ -176,6 +178,30 @@ class RasTest(RegisterTest):
                             f"line {addr:#x}")
             await self.pop()
             index += 1
+        await self.check_log_status(f"{what}, log drained")
+
+    async def expect_repeated_event(self, what, code, line):
+        """A state error is logged by every lookup that reads the damaged
+        entry before it is rewritten, so one request may log it more than
+        once. At least one event is expected, and every entry must be code at
+        line's address."""
+        await self.settle()
+        count = await self.read(regs.err_count(code)) - self.counts[code]
+        self.expect(count >= 1, f"{what}: no event of code {code} counted")
+        self.bench.info(f"{what}: {count} events of code {code}")
+        self.raise_events([self.bank_event(code, line) + (None,)] * count)
+        await self.check_counters(what)
+        await self.check_log_status(what)
+        unit = regs.UNIT_BANK0 + self.params.bank_of(line)
+        for index in range(count):
+            value = await self.read(regs.ERR_LOG_CODE)
+            low = await self.read(regs.ERR_LOG_ADDR_LO)
+            high = await self.read(regs.ERR_LOG_ADDR_HI)
+            logged = (high & 0xFF) << 32 | low
+            self.expect(value == regs.err_log_code(code, unit) and logged & ~0x3F == line << 6,
+                        f"{what}, entry {index}: code {value:#010x} at {logged:#x}, expected "
+                        f"{regs.err_log_code(code, unit):#010x} at line {line << 6:#x}")
+            await self.pop()
         await self.check_log_status(f"{what}, log drained")
 
     async def expect_no_events(self, what):
@@ -644,11 +670,12 @@ class InjectionTest(RasTest):
 
     async def trigger_set(self, line, port, tag=60):
         """A miss to another line of line's set, which reads every tag of the
-        set, then its Evict."""
+        set, then its Evict. Returns that line."""
         p = self.params
         other = p.line_at(p.bank_of(line), p.set_of(line), tag)
         await self.send(port, "RS", other)
         await self.send(port, "EV", other)
+        return other
 
 
 @pyuvm.test()
@@ -657,8 +684,8 @@ class TagErrors(InjectionTest):
     finds it. A line held E, M or shared, or pinned, logs TAG_UNCORR and an
     UNCORRECTED status; a line with no holder, pin or dirty data (filled by
     a Probe) logs TAG_PARITY and a CORRECTED status. DOUBLE is ignored for
-    the tag. After the error the L1 copy is given up and the line reads as
-    memory holds it."""
+    the tag. The event carries the line of the request that found it. After
+    the error the L1 copy is given up and the line reads as memory holds it."""
 
     async def ras_body(self):
         bench, p = self.bench, self.params
@@ -668,9 +695,9 @@ class TagErrors(InjectionTest):
 
         # E
         await self.inject_fill(TARGET_TAG, x[0], lambda: self.send(0, "RS", x[0], expect=E))
-        await self.trigger_set(x[0], 2)
+        finder = await self.trigger_set(x[0], 2)
         await self.expect_events("tag error on a line held E",
-                                 [self.tag_event(regs.TAG_UNCORR, bank)])
+                                 [self.tag_event(regs.TAG_UNCORR, finder)])
         await self.send(0, "DROP", x[0])
         await self.read_back(x[0], 1)
 
@@ -679,9 +706,9 @@ class TagErrors(InjectionTest):
             await self.send(1, "RU", x[1])
         await self.inject_fill(TARGET_TAG, x[1], modified, double=True)
         await self.store(1, x[1], 4, 0x4D4D)
-        await self.trigger_set(x[1], 2)
+        finder = await self.trigger_set(x[1], 2)
         await self.expect_events("tag error on a line held M",
-                                 [self.tag_event(regs.TAG_UNCORR, bank)])
+                                 [self.tag_event(regs.TAG_UNCORR, finder)])
         await self.send(1, "WB", x[1])
         bench.model.values.pop(x[1], None)
         await self.read_back(x[1], 3)
@@ -690,9 +717,9 @@ class TagErrors(InjectionTest):
         async def shared():
             await self.send_together([(0, "RS", x[2]), (3 % p.ports, "RS", x[2])])
         await self.inject_fill(TARGET_TAG, x[2], shared)
-        await self.trigger_set(x[2], 2)
+        finder = await self.trigger_set(x[2], 2)
         await self.expect_events("tag error on a shared line",
-                                 [self.tag_event(regs.TAG_UNCORR, bank)])
+                                 [self.tag_event(regs.TAG_UNCORR, finder)])
         for port in (0, 3 % p.ports):
             if self.state(port, x[2]) != I:
                 await self.send(port, "DROP", x[2])
@@ -717,23 +744,35 @@ class TagErrors(InjectionTest):
             self.raw(1).send_raw(beat)
             await self.wait_raw([beat])
         await self.inject_fill(TARGET_TAG, x[4], probe)
-        await self.trigger_set(x[4], 2)
+        finder = await self.trigger_set(x[4], 2)
         await self.expect_events("tag error on a line with no holder",
-                                 [self.tag_event(regs.TAG_PARITY, bank)])
+                                 [self.tag_event(regs.TAG_PARITY, finder)])
         await self.read_back(x[4], 0)
+
+        # E, damaged by the fill of another line of its set
+        await self.send(0, "RS", x[5], expect=E)
+        second = p.line_at(bank, p.set_of(x[5]), 2)
+        await self.inject_fill(TARGET_TAG, x[5], lambda: self.send(1, "RS", second))
+        finder = await self.trigger_set(x[5], 2)
+        await self.expect_events("tag error on a line held E, found after another fill",
+                                 [self.tag_event(regs.TAG_UNCORR, finder)])
+        await self.send(1, "EV", second)
+        await self.send(0, "DROP", x[5])
+        await self.read_back(x[5], 3 % p.ports)
 
         # pinned, no holder
         await self.inject_fill(TARGET_TAG, x[3], lambda: self.pin(2, x[3]))
-        await self.trigger_set(x[3], 1)
+        finder = await self.trigger_set(x[3], 1)
         await self.expect_events("tag error on a pinned line",
-                                 [self.tag_event(regs.TAG_UNCORR, bank)])
+                                 [self.tag_event(regs.TAG_UNCORR, finder)])
         await self.clear_irq()
 
 
 class StateErrors(InjectionTest):
     """The state write of a request to a resident line is corrupted, and the
     next request to the line reads it. With one flip the error is corrected,
-    STATE_CORRECTED is logged and the request is served as usual. With two
+    STATE_CORRECTED is logged until the entry is rewritten, and the request
+    is served as usual. With two
     the error is STATE_UNCORR, every L1 copy is recalled with Invalidate
     before the request is served, and the line is treated as dirty, so it is
     written to memory when it is evicted."""
@@ -753,7 +792,7 @@ class StateErrors(InjectionTest):
         await self.inject_fill(TARGET_STATE, x[0], lambda: self.send(0, "RS", x[0], expect=E),
                                self.double)
         await self.send(1, "RS", x[0])
-        await self.expect_events("state error on a line held E", [self.bank_event(code, x[0])])
+        await self.expect_repeated_event("state error on a line held E", code, x[0])
         await self.check_after(x[0], holders=[0], requester=1, what="held E")
 
         # M
@@ -761,7 +800,7 @@ class StateErrors(InjectionTest):
         await self.inject_fill(TARGET_STATE, x[1], lambda: self.send(0, "RU", x[1]), self.double)
         await self.store(0, x[1], 6, 0x6D6D_0000 | x[1])
         await self.send(1, "RS", x[1])
-        await self.expect_events("state error on a line held M", [self.bank_event(code, x[1])])
+        await self.expect_repeated_event("state error on a line held M", code, x[1])
         await self.check_after(x[1], holders=[0], requester=1, what="held M")
 
         # shared by two ports, a third port joins with the corrupted write
@@ -769,7 +808,7 @@ class StateErrors(InjectionTest):
         await self.inject_fill(TARGET_STATE, x[2], lambda: self.send(2 % p.ports, "RS", x[2]),
                                self.double)
         await self.send(last, "RS", x[2])
-        await self.expect_events("state error on a shared line", [self.bank_event(code, x[2])])
+        await self.expect_repeated_event("state error on a shared line", code, x[2])
         await self.check_after(x[2], holders=[0, 1, 2 % p.ports], requester=last,
                                what="shared")
 
@@ -779,7 +818,7 @@ class StateErrors(InjectionTest):
         await self.inject_fill(TARGET_STATE, x[3], lambda: self.send(0, "RS", x[3], expect=S),
                                self.double)
         await self.send(2 % p.ports, "RS", x[3])
-        await self.expect_events("state error on a pinned line", [self.bank_event(code, x[3])])
+        await self.expect_repeated_event("state error on a pinned line", code, x[3])
         if self.double:
             self.expect(self.state(0, x[3]) == I,
                         f"port 0 still holds pinned line {x[3]:#x} after STATE_UNCORR")
@@ -930,14 +969,14 @@ class InjectionTargets(InjectionTest):
             what = f"{regs.TARGET_NAMES[target]}{' DOUBLE' if double else ''}"
             if target == TARGET_TAG:
                 await self.inject_fill(target, line, lambda l=line: self.send(2, "RS", l), double)
-                await self.trigger_set(line, 3 % p.ports)
-                await self.expect_events(what, [self.tag_event(code, bank)])
+                finder = await self.trigger_set(line, 3 % p.ports)
+                await self.expect_events(what, [self.tag_event(code, finder)])
                 await self.send(2, "DROP", line)
             else:
                 await self.make_clean(line, 0)
                 await self.inject_fill(target, line, lambda l=line: self.send(2, "RS", l), double)
                 await self.send(3 % p.ports, "RS", line)
-                await self.expect_events(what, [self.bank_event(code, line)])
+                await self.expect_repeated_event(what, code, line)
                 for port in (2, 3 % p.ports):
                     if self.state(port, line) != I:
                         await self.send(port, "EV", line)
