@@ -150,10 +150,13 @@ class RasTest(RegisterTest):
         unit = regs.UNIT_BANK0 + self.params.bank_of(line)
         return unit, code, None if line is None else line << 6
 
-    def tag_event(self, code, finder):
+    def tag_event(self, code, *finders):
         """A tag error carries the line of the request whose lookup found it,
-        because the damaged line's own address is lost."""
-        return self.bank_event(code, finder)
+        because the damaged line's own address is lost. That may be the later
+        pass of the request whose fill made the damaged write, or the next
+        request to the set."""
+        unit = regs.UNIT_BANK0 + self.params.bank_of(finders[0])
+        return unit, code, frozenset(line << 6 for line in finders)
 
     async def expect_events(self, what, events):
         """Takes events into the error model, then checks counters, log status,
@@ -173,9 +176,10 @@ class RasTest(RegisterTest):
                 low = await self.read(regs.ERR_LOG_ADDR_LO)
                 high = await self.read(regs.ERR_LOG_ADDR_HI)
                 logged = (high & 0xFF) << 32 | low
-                self.expect(logged & ~0x3F == addr,
+                allowed = addr if isinstance(addr, frozenset) else {addr}
+                self.expect(logged & ~0x3F in allowed,
                             f"{what}, entry {index}: logged address {logged:#x}, expected "
-                            f"line {addr:#x}")
+                            f"line {' or '.join(hex(a) for a in sorted(allowed))}")
             await self.pop()
             index += 1
         await self.check_log_status(f"{what}, log drained")
@@ -533,6 +537,9 @@ class CleanDirtyEvict(RasTest):
             await item.done.wait()
         await self.maint.wait_done(sweep)
         self.irq_status |= regs.IRQ_MAINT_DONE
+        waited = self.writes_of(x, start) == 2
+        bench.info(f"eviction of {x:#x} {'waited for' if waited else 'did not meet'} the "
+                   f"clean's write")
         for line in fillers:
             for bfm in bench.bfms:
                 if bfm.state(line) != I:
@@ -697,7 +704,7 @@ class TagErrors(InjectionTest):
         await self.inject_fill(TARGET_TAG, x[0], lambda: self.send(0, "RS", x[0], expect=E))
         finder = await self.trigger_set(x[0], 2)
         await self.expect_events("tag error on a line held E",
-                                 [self.tag_event(regs.TAG_UNCORR, finder)])
+                                 [self.tag_event(regs.TAG_UNCORR, finder, x[0])])
         await self.send(0, "DROP", x[0])
         await self.read_back(x[0], 1)
 
@@ -708,7 +715,7 @@ class TagErrors(InjectionTest):
         await self.store(1, x[1], 4, 0x4D4D)
         finder = await self.trigger_set(x[1], 2)
         await self.expect_events("tag error on a line held M",
-                                 [self.tag_event(regs.TAG_UNCORR, finder)])
+                                 [self.tag_event(regs.TAG_UNCORR, finder, x[1])])
         await self.send(1, "WB", x[1])
         bench.model.values.pop(x[1], None)
         await self.read_back(x[1], 3)
@@ -719,7 +726,7 @@ class TagErrors(InjectionTest):
         await self.inject_fill(TARGET_TAG, x[2], shared)
         finder = await self.trigger_set(x[2], 2)
         await self.expect_events("tag error on a shared line",
-                                 [self.tag_event(regs.TAG_UNCORR, finder)])
+                                 [self.tag_event(regs.TAG_UNCORR, finder, x[2])])
         for port in (0, 3 % p.ports):
             if self.state(port, x[2]) != I:
                 await self.send(port, "DROP", x[2])
@@ -746,7 +753,7 @@ class TagErrors(InjectionTest):
         await self.inject_fill(TARGET_TAG, x[4], probe)
         finder = await self.trigger_set(x[4], 2)
         await self.expect_events("tag error on a line with no holder",
-                                 [self.tag_event(regs.TAG_PARITY, finder)])
+                                 [self.tag_event(regs.TAG_PARITY, finder, x[4])])
         await self.read_back(x[4], 0)
 
         # E, damaged by the fill of another line of its set
@@ -755,7 +762,7 @@ class TagErrors(InjectionTest):
         await self.inject_fill(TARGET_TAG, x[5], lambda: self.send(1, "RS", second))
         finder = await self.trigger_set(x[5], 2)
         await self.expect_events("tag error on a line held E, found after another fill",
-                                 [self.tag_event(regs.TAG_UNCORR, finder)])
+                                 [self.tag_event(regs.TAG_UNCORR, finder, second)])
         await self.send(1, "EV", second)
         await self.send(0, "DROP", x[5])
         await self.read_back(x[5], 3 % p.ports)
@@ -764,7 +771,7 @@ class TagErrors(InjectionTest):
         await self.inject_fill(TARGET_TAG, x[3], lambda: self.pin(2, x[3]))
         finder = await self.trigger_set(x[3], 1)
         await self.expect_events("tag error on a pinned line",
-                                 [self.tag_event(regs.TAG_UNCORR, finder)])
+                                 [self.tag_event(regs.TAG_UNCORR, finder, x[3])])
         await self.clear_irq()
 
 
@@ -902,7 +909,8 @@ class PoisonWord:
 class InjectionTargets(InjectionTest):
     """Every target and kind: the logged code and unit, the interrupt status
     bits and the interrupt output, and ARM, which stays set while only other
-    banks or other arrays are written and clears with the corrupted write."""
+    banks are written or the target names no array, and clears with the
+    corrupted write."""
 
     async def ras_body(self):
         bench, p = self.bench, self.params
@@ -911,6 +919,14 @@ class InjectionTargets(InjectionTest):
         bank = p.banks - 1
         other_bank = 0 if bank else 1 % p.banks
         x = [p.line_at(bank, s, 2) for s in range(1, 8)]
+
+        # target 3 names no array: nothing is corrupted and ARM stays
+        await self.maint.arm(3, bank)
+        await self.make_dirty(p.line_at(bank, 9, 1), 1)
+        await self.read_back(p.line_at(bank, 9, 1), 2)
+        await bench.cycles(50)
+        await self.maint.expect_armed("target 3 armed, writes in its bank")
+        await self.expect_no_events("target 3 armed")
 
         # armed in one bank, writes only in another: ARM stays
         await self.send(0, "RU", x[0])
@@ -970,7 +986,7 @@ class InjectionTargets(InjectionTest):
             if target == TARGET_TAG:
                 await self.inject_fill(target, line, lambda l=line: self.send(2, "RS", l), double)
                 finder = await self.trigger_set(line, 3 % p.ports)
-                await self.expect_events(what, [self.tag_event(code, finder)])
+                await self.expect_events(what, [self.tag_event(code, finder, line)])
                 await self.send(2, "DROP", line)
             else:
                 await self.make_clean(line, 0)
