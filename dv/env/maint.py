@@ -5,7 +5,10 @@
 from model import registers as regs
 from model.sweep import SweepCheck
 
-from .raw_port import RawBfm
+from .raw_port import RawBeat, RawBfm
+
+# raw beats that check the pin status themselves need no help here
+NATIVE_PIN_STATUS = hasattr(RawBeat(0, 0), "expect_pin_status")
 
 
 class PinBfm(RawBfm):
@@ -15,7 +18,8 @@ class PinBfm(RawBfm):
     def _response_beat(self, cycle, sig):
         beat = self.raw_outstanding.get(sig["rsp_id"])
         expected = getattr(beat, "expect_pin_status", None)
-        if beat is None or expected is None or self.rsp_current is not None:
+        if NATIVE_PIN_STATUS or beat is None or expected is None \
+                or self.rsp_current is not None:
             super()._response_beat(cycle, sig)
             return
         if sig["rsp_pin_status"] != expected:
@@ -140,15 +144,16 @@ class MaintDriver:
 
     async def check_pinned(self, what, count, addresses=None):
         """MAINT_PINNED_COUNT equals count, and ADDR with VALID names one of
-        addresses (byte addresses), or is clear when count is zero."""
+        addresses (byte addresses), or VALID is clear when count is zero."""
         value = await self.apb.read(regs.MAINT_PINNED_COUNT)
         if value != count:
             self.fail(f"{what}: MAINT_PINNED_COUNT reads {value}, expected {count}")
         low = await self.apb.read(regs.MAINT_PINNED_ADDR_LO)
         high = await self.apb.read(regs.MAINT_PINNED_ADDR_HI)
         if count == 0:
-            if low or high:
-                self.fail(f"{what}: MAINT_PINNED_ADDR reads {high:#x}_{low:#010x} with no "
+            # START clears VALID; the address bits may keep an older sweep's line
+            if high & regs.PINNED_ADDR_VALID:
+                self.fail(f"{what}: MAINT_PINNED_ADDR_HI.VALID set ({high:#x}) with no "
                           f"pinned line met")
             return None
         if not high & regs.PINNED_ADDR_VALID:

@@ -297,8 +297,9 @@ def engine_info(req_id, opcode, atomic_op=0):
 # =============================================================================
 class MaintRegisters:
     """Expected MAINT_* reads. START begins a sweep unless one is running,
-    clears the pinned-line count and address, and leaves DONE as it was;
-    completion clears BUSY and sets DONE and IRQ_STATUS.MAINT_DONE."""
+    clears the pinned-line count and ADDR.VALID, and leaves DONE as it was;
+    completion clears BUSY and sets DONE and IRQ_STATUS.MAINT_DONE. The
+    address bits keep the last pinned line met until another is met."""
 
     def __init__(self):
         self.reset()
@@ -309,6 +310,7 @@ class MaintRegisters:
         self.done = False
         self.pinned_count = 0
         self.pinned_addr = None
+        self.last_addr = 0
         self.irq_done = False
 
     def write_ctrl(self, value):
@@ -329,6 +331,7 @@ class MaintRegisters:
         self.pinned_count = min(self.pinned_count + 1, 0xFFFF_FFFF)
         if self.pinned_addr is None:
             self.pinned_addr = line << 6
+            self.last_addr = self.pinned_addr
 
     def complete(self):
         self.busy = False
@@ -339,12 +342,11 @@ class MaintRegisters:
         return (MAINT_BUSY if self.busy else 0) | (MAINT_DONE if self.done else 0)
 
     def addr_lo(self):
-        return 0 if self.pinned_addr is None else self.pinned_addr & ADDR_LO_MASK
+        return self.last_addr & ADDR_LO_MASK
 
     def addr_hi(self):
-        if self.pinned_addr is None:
-            return 0
-        return PINNED_ADDR_VALID | (self.pinned_addr >> 32) & ADDR_HI_MASK
+        valid = PINNED_ADDR_VALID if self.pinned_addr is not None else 0
+        return valid | (self.last_addr >> 32) & ADDR_HI_MASK
 
 
 class InjectRegister:

@@ -141,6 +141,7 @@ def test_start_ignored_while_busy():
     maint.write_status(regs.MAINT_DONE)
     assert maint.write_ctrl(regs.maint_ctrl(regs.OP_CLEAN, table=3))
     assert maint.status() == regs.MAINT_BUSY and maint.pinned_count == 0
+    assert maint.addr_hi() & regs.PINNED_ADDR_VALID == 0 and maint.addr_lo() == 0x40 << 6
     assert maint.ctrl == regs.MAINT_BY_TABLE | 3 << 12 | regs.OP_CLEAN << 4
 
 

@@ -184,30 +184,6 @@ class RasTest(RegisterTest):
             index += 1
         await self.check_log_status(f"{what}, log drained")
 
-    async def expect_repeated_event(self, what, code, line):
-        """A state error is logged by every lookup that reads the damaged
-        entry before it is rewritten, so one request may log it more than
-        once. At least one event is expected, and every entry must be code at
-        line's address."""
-        await self.settle()
-        count = await self.read(regs.err_count(code)) - self.counts[code]
-        self.expect(count >= 1, f"{what}: no event of code {code} counted")
-        self.bench.info(f"{what}: {count} events of code {code}")
-        self.raise_events([self.bank_event(code, line) + (None,)] * count)
-        await self.check_counters(what)
-        await self.check_log_status(what)
-        unit = regs.UNIT_BANK0 + self.params.bank_of(line)
-        for index in range(count):
-            value = await self.read(regs.ERR_LOG_CODE)
-            low = await self.read(regs.ERR_LOG_ADDR_LO)
-            high = await self.read(regs.ERR_LOG_ADDR_HI)
-            logged = (high & 0xFF) << 32 | low
-            self.expect(value == regs.err_log_code(code, unit) and logged & ~0x3F == line << 6,
-                        f"{what}, entry {index}: code {value:#010x} at {logged:#x}, expected "
-                        f"{regs.err_log_code(code, unit):#010x} at line {line << 6:#x}")
-            await self.pop()
-        await self.check_log_status(f"{what}, log drained")
-
     async def expect_no_events(self, what):
         await self.settle()
         await self.check_counters(what)
@@ -684,102 +660,97 @@ class InjectionTest(RasTest):
         await self.send(port, "EV", other)
         return other
 
+    async def damage(self, line, what, code, double=False):
+        """Arms the tag array, fills another line of the set, which damages
+        line's tag, then sends a miss to a third line of the set."""
+        p = self.params
+        other = p.line_at(p.bank_of(line), p.set_of(line), 50)
+        await self.inject_fill(TARGET_TAG, line,
+                               lambda: self.send(self.port_other_than(*self.holders(line)),
+                                                 "RS", other), double)
+        finder = await self.trigger_set(line, 1)
+        await self.expect_events(f"tag error on {what}",
+                                 [self.tag_event(code, other, finder)])
+        for bfm in self.bench.bfms:
+            if bfm.state(other) != I:
+                await self.send(bfm.port, "EV", other)
+
+    def holders(self, line):
+        return [b.port for b in self.bench.bfms if b.state(line) != I]
+
+    async def refetch(self, line, port):
+        since = self.bench.cycle
+        await self.read_back(line, port)
+        self.expect(self.reads_since(line, since) == 1,
+                    f"line {line:#x} still cached after a tag error invalidated its way")
+
 
 @pyuvm.test()
 class TagErrors(InjectionTest):
-    """The tag written by a fill is corrupted, and another miss to the set
-    finds it. A line held E, M or shared, or pinned, logs TAG_UNCORR and an
-    UNCORRECTED status; a line with no holder, pin or dirty data (filled by
-    a Probe) logs TAG_PARITY and a CORRECTED status. DOUBLE is ignored for
-    the tag. The event carries the line of the request that found it. After
-    the error the L1 copy is given up and the line reads as memory holds it."""
+    """A resident line is damaged through the fill of another line of its
+    set. Held E, M or shared, dirty with no holder, or pinned, the error is
+    TAG_UNCORR with an UNCORRECTED status; clean with no holder it is
+    TAG_PARITY with a CORRECTED status. The event carries the line of the
+    request that found it. The way is invalidated, so the L1 copy is given
+    up, dirty data is lost, and the line then reads as memory holds it.
+    When the flip lands in the line being filled, its own request finds it
+    with no holder yet: TAG_PARITY, the line is fetched again and granted."""
 
     async def ras_body(self):
         bench, p = self.bench, self.params
         await self.set_quotas()
         bank = 1 % p.banks
-        x = [p.line_at(bank, s, 1) for s in range(1, 7)]
+        x = [p.line_at(bank, s, 1) for s in range(1, 8)]
 
-        # E
-        await self.inject_fill(TARGET_TAG, x[0], lambda: self.send(0, "RS", x[0], expect=E))
-        finder = await self.trigger_set(x[0], 2)
-        await self.expect_events("tag error on a line held E",
-                                 [self.tag_event(regs.TAG_UNCORR, finder, x[0])])
+        await self.send(0, "RS", x[0], expect=E)
+        await self.damage(x[0], "a line held E", regs.TAG_UNCORR)
         await self.send(0, "DROP", x[0])
-        await self.read_back(x[0], 1)
+        await self.refetch(x[0], 1)
 
-        # M, with DOUBLE set: still one flip
-        async def modified():
-            await self.send(1, "RU", x[1])
-        await self.inject_fill(TARGET_TAG, x[1], modified, double=True)
+        await self.send(1, "RU", x[1])
         await self.store(1, x[1], 4, 0x4D4D)
-        finder = await self.trigger_set(x[1], 2)
-        await self.expect_events("tag error on a line held M",
-                                 [self.tag_event(regs.TAG_UNCORR, finder, x[1])])
+        await self.damage(x[1], "a line held M", regs.TAG_UNCORR, double=True)
         await self.send(1, "WB", x[1])
         bench.model.values.pop(x[1], None)
-        await self.read_back(x[1], 3)
+        await self.refetch(x[1], 3 % p.ports)
 
-        # shared by two ports through one merged fill
-        async def shared():
-            await self.send_together([(0, "RS", x[2]), (3 % p.ports, "RS", x[2])])
-        await self.inject_fill(TARGET_TAG, x[2], shared)
-        finder = await self.trigger_set(x[2], 2)
-        await self.expect_events("tag error on a shared line",
-                                 [self.tag_event(regs.TAG_UNCORR, finder, x[2])])
+        await self.make_shared(x[2], (0, 3 % p.ports))
+        await self.damage(x[2], "a shared line", regs.TAG_UNCORR)
         for port in (0, 3 % p.ports):
-            if self.state(port, x[2]) != I:
-                await self.send(port, "DROP", x[2])
-        await self.read_back(x[2], 1)
+            await self.send(port, "DROP", x[2])
+        await self.refetch(x[2], 1)
 
-        # no holder, clean: a Probe fills the head bucket of a one-bucket table
-        table = 3
-        desc = Descriptor(enable=True, log2_buckets=0, base=x[4], ovf_base=0x5_0000 + bank,
-                          ovf_lines=16)
-        card = HashTableModel(CardLines(bench.memory), p.banks)
-        card.set_descriptor(table, desc)
-        card.clear_heads(table)
-        model = HashTableModel(DictLines(default=bench.memory.peek), p.banks)
-        model.set_descriptor(table, desc)
-        await self.maint.write_descriptor(table, desc)
-        key = 0x7A61_0001
-        expect = model.hash_op(OP_PROBE, table, key)
+        await self.make_dirty(x[3], 2)
+        await self.damage(x[3], "a dirty line with no holder", regs.TAG_UNCORR)
+        bench.model.values.pop(x[3], None)
+        await self.refetch(x[3], 1)
 
-        async def probe():
-            beat = RawBeat(OP_PROBE, self.fresh_id(1), table=table, data=key,
-                           expect_result=expect.result, expect_data=expect.data())
-            self.raw(1).send_raw(beat)
-            await self.wait_raw([beat])
-        await self.inject_fill(TARGET_TAG, x[4], probe)
-        finder = await self.trigger_set(x[4], 2)
-        await self.expect_events("tag error on a line with no holder",
-                                 [self.tag_event(regs.TAG_PARITY, finder, x[4])])
-        await self.read_back(x[4], 0)
+        await self.make_clean(x[4], 2)
+        await self.damage(x[4], "a clean line with no holder", regs.TAG_PARITY)
+        await self.refetch(x[4], 0)
 
-        # E, damaged by the fill of another line of its set
-        await self.send(0, "RS", x[5], expect=E)
-        second = p.line_at(bank, p.set_of(x[5]), 2)
-        await self.inject_fill(TARGET_TAG, x[5], lambda: self.send(1, "RS", second))
-        finder = await self.trigger_set(x[5], 2)
-        await self.expect_events("tag error on a line held E, found after another fill",
-                                 [self.tag_event(regs.TAG_UNCORR, finder, second)])
-        await self.send(1, "EV", second)
-        await self.send(0, "DROP", x[5])
-        await self.read_back(x[5], 3 % p.ports)
+        # the flip lands in the line being filled
+        since = bench.cycle
+        await self.inject_fill(TARGET_TAG, x[5], lambda: self.send(0, "RS", x[5], expect=E))
+        await self.trigger_set(x[5], 2)
+        await self.expect_events("tag error in the line being filled",
+                                 [self.bank_event(regs.TAG_PARITY, x[5])])
+        self.expect(self.reads_since(x[5], since) == 2,
+                    f"line {x[5]:#x} read {self.reads_since(x[5], since)} times from memory, "
+                    f"expected a second fetch after the tag error")
+        await self.read_back(x[5], 1)
 
-        # pinned, no holder
-        await self.inject_fill(TARGET_TAG, x[3], lambda: self.pin(2, x[3]))
-        finder = await self.trigger_set(x[3], 1)
-        await self.expect_events("tag error on a pinned line",
-                                 [self.tag_event(regs.TAG_UNCORR, finder, x[3])])
+        await self.make_clean(x[6], 2)
+        await self.pin(2, x[6])
+        await self.damage(x[6], "a pinned line", regs.TAG_UNCORR)
         await self.clear_irq()
 
 
 class StateErrors(InjectionTest):
     """The state write of a request to a resident line is corrupted, and the
     next request to the line reads it. With one flip the error is corrected,
-    STATE_CORRECTED is logged until the entry is rewritten, and the request
-    is served as usual. With two
+    STATE_CORRECTED is logged once, and the request is served as usual.
+    With two
     the error is STATE_UNCORR, every L1 copy is recalled with Invalidate
     before the request is served, and the line is treated as dirty, so it is
     written to memory when it is evicted."""
@@ -799,7 +770,7 @@ class StateErrors(InjectionTest):
         await self.inject_fill(TARGET_STATE, x[0], lambda: self.send(0, "RS", x[0], expect=E),
                                self.double)
         await self.send(1, "RS", x[0])
-        await self.expect_repeated_event("state error on a line held E", code, x[0])
+        await self.expect_events("state error on a line held E", [self.bank_event(code, x[0])])
         await self.check_after(x[0], holders=[0], requester=1, what="held E")
 
         # M
@@ -807,7 +778,7 @@ class StateErrors(InjectionTest):
         await self.inject_fill(TARGET_STATE, x[1], lambda: self.send(0, "RU", x[1]), self.double)
         await self.store(0, x[1], 6, 0x6D6D_0000 | x[1])
         await self.send(1, "RS", x[1])
-        await self.expect_repeated_event("state error on a line held M", code, x[1])
+        await self.expect_events("state error on a line held M", [self.bank_event(code, x[1])])
         await self.check_after(x[1], holders=[0], requester=1, what="held M")
 
         # shared by two ports, a third port joins with the corrupted write
@@ -815,7 +786,7 @@ class StateErrors(InjectionTest):
         await self.inject_fill(TARGET_STATE, x[2], lambda: self.send(2 % p.ports, "RS", x[2]),
                                self.double)
         await self.send(last, "RS", x[2])
-        await self.expect_repeated_event("state error on a shared line", code, x[2])
+        await self.expect_events("state error on a shared line", [self.bank_event(code, x[2])])
         await self.check_after(x[2], holders=[0, 1, 2 % p.ports], requester=last,
                                what="shared")
 
@@ -825,7 +796,7 @@ class StateErrors(InjectionTest):
         await self.inject_fill(TARGET_STATE, x[3], lambda: self.send(0, "RS", x[3], expect=S),
                                self.double)
         await self.send(2 % p.ports, "RS", x[3])
-        await self.expect_repeated_event("state error on a pinned line", code, x[3])
+        await self.expect_events("state error on a pinned line", [self.bank_event(code, x[3])])
         if self.double:
             self.expect(self.state(0, x[3]) == I,
                         f"port 0 still holds pinned line {x[3]:#x} after STATE_UNCORR")
@@ -984,15 +955,14 @@ class InjectionTargets(InjectionTest):
             line = x[3 + index]
             what = f"{regs.TARGET_NAMES[target]}{' DOUBLE' if double else ''}"
             if target == TARGET_TAG:
-                await self.inject_fill(target, line, lambda l=line: self.send(2, "RS", l), double)
-                finder = await self.trigger_set(line, 3 % p.ports)
-                await self.expect_events(what, [self.tag_event(code, finder, line)])
+                await self.send(2, "RS", line, expect=E)
+                await self.damage(line, what, code, double)
                 await self.send(2, "DROP", line)
             else:
                 await self.make_clean(line, 0)
                 await self.inject_fill(target, line, lambda l=line: self.send(2, "RS", l), double)
                 await self.send(3 % p.ports, "RS", line)
-                await self.expect_repeated_event(what, code, line)
+                await self.expect_events(what, [self.bank_event(code, line)])
                 for port in (2, 3 % p.ports):
                     if self.state(port, line) != I:
                         await self.send(port, "EV", line)
