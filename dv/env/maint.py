@@ -85,8 +85,9 @@ class MaintDriver:
         if not started:
             self.fail(f"START of a {regs.MAINT_OP_NAMES[op]} written while the model "
                       f"expects a sweep running")
+        fills = set().union(*(master.reads_by_line for master in bench.masters))
         check = SweepCheck(op, scope, bench.model, bench.bfms, transfer.cycle, pinned,
-                           self.slack)
+                           self.slack, fills)
         bench.info(f"{check.name} of {scope} started at cycle {transfer.cycle}")
         return Sweep(op, scope, check, transfer.cycle)
 

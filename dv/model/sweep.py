@@ -50,12 +50,13 @@ class SweepCheck:
     Clean and clean-invalidate: memory holds, for every line in scope, the
     line's value at the start or a later one. Invalidate and
     clean-invalidate: no L1 holds a line in scope unless it requested the
-    line again after the start. Clean: no L1 that held a line in scope in
+    line again after the start, or its request was still waiting at the
+    start with no fill of the line in flight. Clean: no L1 that held a line in scope in
     E or M at the start still holds it so without a new request. Invalidate
     drops dirty data, so the model's value of each line in scope that was
     not requested again falls back to memory."""
 
-    def __init__(self, op, scope, model, bfms, cycle, pinned=(), slack=0):
+    def __init__(self, op, scope, model, bfms, cycle, pinned=(), slack=0, fills=()):
         self.op = op
         self.scope = scope
         self.model = model
@@ -64,6 +65,9 @@ class SweepCheck:
         # requests accepted this many cycles before START may still reach
         # their bank after the sweep has passed the line
         self.slack = slack
+        # lines with a memory read outstanding at START: their fills are in
+        # flight, and the sweep must handle them
+        self.fills = frozenset(fills)
         self.pinned = set(pinned)
         self.before = {line: value for line, value in model.values.items() if line in scope}
         self.later = {}
@@ -84,9 +88,15 @@ class SweepCheck:
             self.later.setdefault(line, []).append(value)
 
     def requested_again(self, bfm, line):
+        """A request accepted after START, or one still waiting at START
+        without a fill in flight, may meet the line before or after the
+        sweep passes it."""
         for request in bfm.completed:
-            if request.line == line and request.opcode in READ_OPCODES \
-                    and request.accept_cycle >= self.start_cycle - self.slack:
+            if request.line != line or request.opcode not in READ_OPCODES:
+                continue
+            if request.accept_cycle >= self.start_cycle - self.slack:
+                return True
+            if request.done_cycle >= self.start_cycle and line not in self.fills:
                 return True
         return False
 

@@ -9,10 +9,11 @@ from model.sweep import SweepCheck, SweepScope
 
 
 class Request:
-    def __init__(self, line, opcode, accept_cycle):
+    def __init__(self, line, opcode, accept_cycle, done_cycle=None):
         self.line = line
         self.opcode = opcode
         self.accept_cycle = accept_cycle
+        self.done_cycle = accept_cycle + 10 if done_cycle is None else done_cycle
 
 
 class Port:
@@ -103,12 +104,27 @@ def test_invalidate_accepts_a_copy_requested_after_start():
     ports[0].completed.append(Request(0x10, 0, 120))
     check = SweepCheck(regs.OP_INVALIDATE, SweepScope.by_range(0x10, 0x11), model, ports, 100)
     assert check.finish(memory, 200) == []
-    ports[0].completed[0].accept_cycle = 90
+    ports[0].completed[0].accept_cycle = 80
+    ports[0].completed[0].done_cycle = 95
     check = SweepCheck(regs.OP_INVALIDATE, SweepScope.by_range(0x10, 0x11), model, ports, 100)
     assert check.finish(memory, 200)
     check = SweepCheck(regs.OP_INVALIDATE, SweepScope.by_range(0x10, 0x11), model, ports, 100,
                        slack=20)
     assert check.finish(memory, 200) == []
+
+
+def test_request_waiting_at_start_may_keep_the_line_unless_its_fill_was_in_flight():
+    memory, model, ports = setup()
+    ports[0].hold(model, 0x10, E)
+    ports[0].completed.append(Request(0x10, 1, 50, done_cycle=150))
+    scope = SweepScope.by_range(0x10, 0x11)
+    check = SweepCheck(regs.OP_INVALIDATE, scope, model, ports, 100)
+    assert check.finish(memory, 200) == []
+    check = SweepCheck(regs.OP_INVALIDATE, scope, model, ports, 100, fills={0x10})
+    assert check.finish(memory, 200)
+    ports[0].completed[0].done_cycle = 90
+    check = SweepCheck(regs.OP_INVALIDATE, scope, model, ports, 100)
+    assert check.finish(memory, 200)
 
 
 def test_invalidate_drops_dirty_data_except_pinned():

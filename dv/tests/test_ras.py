@@ -1090,15 +1090,19 @@ class RandomSweeps(RasTest):
             bfm.traffic = RandomTraffic(random.Random(rng.getrandbits(32)), pool,
                                         self.ops_per_port, read_only=set(read_only))
         sweeps = {OP_CLEAN: 0, OP_INVALIDATE: 0, OP_CLEAN_INVALIDATE: 0}
-        while not all(b.traffic.done() for b in bench.bfms):
-            op = rng.choice((OP_CLEAN, OP_CLEAN_INVALIDATE, OP_INVALIDATE))
+        order = [OP_CLEAN, OP_CLEAN_INVALIDATE, OP_INVALIDATE]
+        rng.shuffle(order)
+        count = 0
+        while count < len(order) or not all(b.traffic.done() for b in bench.bfms):
+            op = order[count] if count < len(order) else rng.choice(order)
+            count += 1
             lines = read_only if op == OP_INVALIDATE else pool
             first = rng.randrange(len(lines))
             end = rng.randrange(first + 1, len(lines) + 1)
             await self.sweep(op, SweepScope.by_range(lines[first], lines[end - 1] + 1),
                              limit=40_000)
             sweeps[op] += 1
-            await bench.cycles(rng.randrange(0, 200))
+            await bench.cycles(rng.randrange(0, 100))
         for bfm in bench.bfms:
             bfm.traffic = None
         await bench.drain()
