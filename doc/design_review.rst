@@ -69,19 +69,20 @@ with the reason.
      - high
      - A line enters the write-back buffer only while the buffer does not hold it, and every
        allocation of the line waits while it does.
-     - ``WriteBackRefetch`` with an eviction in place of the clean, and ``CleanDirtyEvict``
-       (a clean whose write response is held, the line written again and forced out, then
-       read back)
+     - ``WriteBackRefetch`` with an eviction in place of the clean, ``CleanDirtyEvict`` (a
+       clean whose write response is held, the line written again and forced out, then read
+       back), and the bank testbench's clean whose write response is held while the line is
+       written again and its set refilled
    * - DR-7
      - A tag parity error on a line that an L1 holds in M is treated as clean, and a later
        ReadUnique fetches stale memory. A flipped pinned bit lets a pinned line be evicted.
      - high
      - A tag error on a held, dirty or pinned line is logged as uncorrectable. State entries
        carry SECDED, and an uncorrectable state error recalls the line from every port first.
-     - ``TagErrors`` (tag errors on lines held E, M, shared and pinned, and on a line with no
-       holder), ``StateErrorSingle`` and ``StateErrorDouble`` (state errors on lines held E, M,
-       shared and pinned, with the recall and the write-back after an uncorrectable one),
-       ``InjectionTargets``
+     - ``TagErrors`` (tag errors on lines held E, M and shared, on dirty and clean lines with
+       no holder, and on a pinned line), ``StateErrorSingle`` and ``StateErrorDouble`` (state
+       errors on lines held E, M, shared and pinned, with the recall and the write-back after
+       an uncorrectable one), ``InjectionTargets``, and the bank testbench's injection cases
    * - DR-8
      - Software changes only a table's chain limit, the write resets the bump pointers, and the
        next allocation reuses a bucket already linked in another chain.
@@ -192,7 +193,8 @@ resolution.
        or an in-flight fill, so memory does not yet hold the line when software sees DONE.
      - medium
      - Sweeps also check transaction entries and write-back buffers, and finish only after those
-       write responses and fills are handled. Not built yet.
+       write responses and fills are handled.
      - ``SweepEvictionHeld`` (a clean racing an eviction whose write is held by address
-       backpressure, then by a held response) and ``SweepFillVictim`` (an invalidate racing a
-       fill that waits for its victim), ``RandomSweeps``
+       backpressure, then by a held response), ``SweepFillVictim`` (an invalidate racing a
+       fill that waits for its victim), ``RandomSweeps``, the bank testbench's sweep tests and
+       the completion assertion of the sweep checker
