@@ -9,11 +9,11 @@ import pyuvm
 
 from env.l1_bfm import BfmConfig
 from env.maint import MaintDriver, PinBfm
-from env.raw_port import OP_PIN, OP_PROBE, RawBeat
+from env.raw_port import OP_PIN, RawBeat
 from env.traffic import RandomTraffic
 from model import registers as regs
 from model.coherent import E, I, M, S, STATE_NAMES
-from model.hash_table import (RES_OK, CardLines, Descriptor, DictLines, HashTableModel)
+from model.hash_table import RES_OK, Descriptor
 from model.registers import (OP_CLEAN, OP_CLEAN_INVALIDATE, OP_INVALIDATE, TARGET_DATA,
                              TARGET_STATE, TARGET_TAG)
 from model.sweep import SweepScope
@@ -123,7 +123,7 @@ class RasTest(RegisterTest):
         await self.send(port, "EV", line)
         return item
 
-    async def cached(self, line, what):
+    async def cached(self, line):
         """True when a read of line from a non-holder is a hit."""
         since = self.bench.cycle
         await self.read_back(line)
@@ -240,13 +240,13 @@ class SweepKinds(RasTest):
                                          f"{writes} times")
         for line in inside:
             if self.op == OP_CLEAN:
-                self.expect(await self.cached(line, "clean"),
+                self.expect(await self.cached(line),
                             f"line {line:#x} left the cache in a clean")
             else:
-                self.expect(not await self.cached(line, "dropped"),
+                self.expect(not await self.cached(line),
                             f"line {line:#x} still cached after a {sweep.check.name}")
         for line in outside:
-            self.expect(await self.cached(line, "outside"),
+            self.expect(await self.cached(line),
                         f"line {line:#x} outside the scope left the cache")
         bench.info(f"{sweep.check.name}: {len(inside)} lines in scope, done "
                    f"{done - start} cycles after START")
@@ -363,10 +363,10 @@ class SweepPinned(RasTest):
                 self.expect(writes == 1, f"{name} wrote dirty pinned line {pinned_dirty:#x} "
                                          f"{writes} times")
             for line in (pinned_dirty, pinned_held, pinned_outside):
-                self.expect(await self.cached(line, name),
+                self.expect(await self.cached(line),
                             f"{name}: pinned line {line:#x} left the cache")
             if op != OP_CLEAN:
-                self.expect(not await self.cached(plain, name),
+                self.expect(not await self.cached(plain),
                             f"{name}: unpinned line {plain:#x} still cached")
             await self.send(3, "EV", pinned_outside)
             await self.clear_irq()
@@ -567,7 +567,7 @@ class SweepStartBusy(RasTest):
         self.expect(value == 0, f"MAINT_STATUS reads {value:#x} after DONE was cleared: a "
                                 f"START written while BUSY was not ignored")
         for line in lines[1:]:
-            self.expect(await self.cached(line, "ignored START"),
+            self.expect(await self.cached(line),
                         f"line {line:#x} dropped: the invalidate written while BUSY ran")
         self.expect(all(self.writes_of(line, start) == 0 for line in lines[1:]),
                     "lines written again after the clean were written to memory")
@@ -804,7 +804,7 @@ class StateErrors(InjectionTest):
             await self.send(2 % p.ports, "EV", x[3])
             await self.send(0, "EV", x[3])
             await self.evict_set_of(x[3], first_tag=20)
-            self.expect(await self.cached(x[3], "pinned"),
+            self.expect(await self.cached(x[3]),
                         f"pinned line {x[3]:#x} evicted after a corrected state error")
         await self.clear_irq()
 
@@ -829,7 +829,7 @@ class StateErrors(InjectionTest):
                 await self.send(bfm.port, "EV", line)
         start = bench.cycle
         await self.evict_set_of(line, first_tag=20)
-        self.expect(not await self.cached(line, what), f"{what}: line {line:#x} not evicted")
+        self.expect(not await self.cached(line), f"{what}: line {line:#x} not evicted")
         if self.double:
             self.expect(self.writes_of(line, start) == 1,
                         f"{what}: line {line:#x} with an uncorrectable state error was not "
