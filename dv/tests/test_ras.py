@@ -538,7 +538,8 @@ class CleanDirtyEvict(RasTest):
 class SweepStartBusy(RasTest):
     """A clean is held BUSY by a write response that memory holds back. An
     invalidate START written meanwhile is ignored: the dirty lines in scope
-    keep their data and stay cached, and DONE is set once."""
+    keep their data and stay cached, and DONE is set once. irq follows
+    IRQ_STATUS.MAINT_DONE with its enable set."""
 
     async def ras_body(self):
         bench, p = self.bench, self.params
@@ -549,6 +550,8 @@ class SweepStartBusy(RasTest):
             await self.make_dirty(line, index % p.ports, word=index, value=0xB5 << 56 | index)
         held = lines[0]
         self.master_of(held).held_lines.add(held)
+        bench.irq_allowed = True
+        await self.write(regs.IRQ_ENABLE, regs.IRQ_MAINT_DONE)
         sweep = await self.maint.start(OP_CLEAN, scope)
         await bench.wait_until(lambda: all(self.writes_of(line, sweep.start_cycle) == 1
                                            for line in lines), 4000, "clean's writes")
@@ -558,10 +561,21 @@ class SweepStartBusy(RasTest):
         for index, line in enumerate(lines[1:]):
             await self.store_again(line, 1 + index % (p.ports - 1), index)
         await bench.cycles(50)
+        self.expect(bench.irq == 0, "irq high while the clean is BUSY")
         self.master_of(held).held_lines.discard(held)
         await self.maint.wait_done(sweep)
         self.irq_status |= regs.IRQ_MAINT_DONE
+        await bench.cycles(4)
+        self.expect(bench.irq == 1, "irq low after DONE with IRQ_ENABLE.MAINT_DONE set")
         await self.maint.clear_done()
+        await bench.cycles(4)
+        self.expect(bench.irq == 1, "irq fell when MAINT_STATUS.DONE was cleared, with "
+                                       "IRQ_STATUS.MAINT_DONE still set")
+        await self.clear_irq()
+        await bench.cycles(4)
+        self.expect(bench.irq == 0, "irq high after IRQ_STATUS was cleared")
+        await self.write(regs.IRQ_ENABLE, 0)
+        bench.irq_allowed = False
         await bench.cycles(200)
         value = await self.maint.status()
         self.expect(value == 0, f"MAINT_STATUS reads {value:#x} after DONE was cleared: a "
