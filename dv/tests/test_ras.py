@@ -478,56 +478,69 @@ class SweepFillVictim(RasTest):
 @pyuvm.test()
 class CleanDirtyEvict(RasTest):
     """A clean writes dirty line X while memory holds back the write
-    response. X is then written again through an L1 and forced out of the
-    cache: its eviction must wait until the first write has completed (the
-    memory model fails two writes of one line outstanding), memory must end
-    with the second value, and the clean is DONE only after its write."""
+    response, and X is written again through an L1. Port 2 belongs to a
+    class whose mask holds one way, so X, which port 2 first fetched, sits
+    in that way, and port 2's next miss to the set must either wait for X's
+    way or widen its choice (counted as PART_WIDENED) while the clean's
+    write is outstanding. X is never written twice at once (the memory model
+    fails two writes of one line outstanding), the clean is DONE only after
+    its write, and once X is forced out memory holds the second value."""
 
     max_cycles = 200_000
 
     async def ras_body(self):
         bench, p = self.bench, self.params
+        narrow, other = 2 % p.ports, 1
+        one_way = 1 << (p.ways - 1)
+        await self.write(regs.part_mask(1), one_way)
+        await self.write(regs.REQ_CLASS0, 1 << (2 * narrow))
         x = p.line_at(0, 7, 1)
         master = self.master_of(x)
-        await self.make_dirty(x, 0, word=2, value=0x1111)
+        await self.make_dirty(x, narrow, word=2, value=0x1111)
+
         master.held_lines.add(x)
         start = bench.cycle
         sweep = await self.maint.start(OP_CLEAN, SweepScope.by_range(x, x + 1))
         await bench.wait_until(lambda: self.writes_of(x, start) == 1, 2000,
                                f"clean's write of {x:#x}")
+        await self.send(other, "RU", x)
+        await self.store(other, x, 3, 0x2222)
+        await self.send(other, "WB", x)
 
-        await self.send(1, "RU", x)
-        await self.store(1, x, 3, 0x2222)
-        await self.send(1, "WB", x)
-        fillers = set_lines(p, 0, 7, 2 * p.ways, first_tag=2)
-        items = []
-        for index, line in enumerate(fillers):
-            port = 2 + index % (p.ports - 2) if p.ports > 2 else index % p.ports
-            items.append(await self.send(port, "RS", line, wait=False))
-        await bench.cycles(500)
+        # X's way may wait for the write-back buffer, or count as in use, in
+        # which case the choice widens beyond the class mask
+        evictor = p.line_at(0, 7, 2)
+        miss = await self.send(narrow, "RS", evictor, wait=False)
+        await bench.cycles(400)
         self.expect(self.writes_of(x, start) == 1,
                     f"line {x:#x} written again while its first write was outstanding")
         await self.maint.expect_not_done("clean with its write response held")
+        widened = miss.done.is_set()
+        if widened:
+            self.counts[regs.PART_WIDENED] += 1
+            await self.check_counters(f"miss to {evictor:#x} done while {x:#x} was held")
+        bench.info(f"miss in a one-way class {'widened' if widened else 'waited for'} the "
+                   f"way of {x:#x} while the clean's write was outstanding")
+
         master.held_lines.discard(x)
-        for item in items:
-            await item.done.wait()
+        await miss.done.wait()
+        if widened:
+            await self.send(narrow, "EV", evictor)
+            evictor = p.line_at(0, 7, 3)
+            await self.send(narrow, "RS", evictor)
+        await bench.wait_until(lambda: self.writes_of(x, start) == 2, 2000,
+                               f"eviction of {x:#x} after the clean's write completed")
         await self.maint.wait_done(sweep)
         self.irq_status |= regs.IRQ_MAINT_DONE
-        waited = self.writes_of(x, start) == 2
-        bench.info(f"eviction of {x:#x} {'waited for' if waited else 'did not meet'} the "
-                   f"clean's write")
-        for line in fillers:
-            for bfm in bench.bfms:
-                if bfm.state(line) != I:
-                    await self.send(bfm.port, "EV", line)
-        await self.evict_set_of(x, first_tag=2 + 2 * p.ways)
-        await bench.cycles(200)
-        self.expect(self.writes_of(x, start) == 2,
-                    f"line {x:#x} written {self.writes_of(x, start)} times, expected the clean "
-                    f"and the eviction")
+        await bench.cycles(100)
         self.expect(bench.memory.peek(x) == bench.model.value(x),
                     f"memory ends with an older value of line {x:#x}")
+        await self.send(narrow, "EV", evictor)
+        await self.write(regs.REQ_CLASS0, 0)
+        await self.write(regs.part_mask(1), (1 << p.ways) - 1)
+        since = bench.cycle
         await self.read_back(x)
+        self.expect(self.reads_since(x, since) == 1, f"line {x:#x} still cached after eviction")
         await self.expect_no_events("clean, rewrite and eviction")
 
 
