@@ -164,8 +164,8 @@ MAIN = (
     ]
     + [entry(build, test) for test in RAS_DIRECTED for build in ("small", "mid")]
     + [
-        entry("small", "RandomSweeps", seed=91, env={"IVTB_OPS": "150"}),
-        entry("mid", "RandomSweeps", seed=92, env={"IVTB_OPS": "100"}),
+        entry("small", "RandomSweeps", seed=91, env={"IVTB_OPS": "300"}),
+        entry("mid", "RandomSweeps", seed=92, env={"IVTB_OPS": "200"}),
     ]
 )
 
@@ -189,6 +189,12 @@ LONG = [
     entry("narrow", "RandomHash", seed=84, env={"IVTB_OPS": "600"}),
     entry("default", "RandomHash", seed=85, env={"IVTB_OPS": "200"}),
     entry("wide", "ResetMidHash", seed=86),
+] + [
+    entry("small", "RandomSweeps", seed=seed, env={"IVTB_OPS": "1500"}) for seed in (93, 94)
+] + [
+    entry("mid", "RandomSweeps", seed=95, env={"IVTB_OPS": "1000"}),
+    entry("narrow", "RandomSweeps", seed=96, env={"IVTB_OPS": "1000"}),
+    entry("wide", "RandomSweeps", seed=97, env={"IVTB_OPS": "300"}),
 ]
 
 SMOKE = [entry("small", test) for test in DIRECTED[:4]]

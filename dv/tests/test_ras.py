@@ -1090,10 +1090,14 @@ class ScrubQueueFull(InjectionTest):
 @pyuvm.test()
 class RandomSweeps(RasTest):
     """Random main-path traffic on every port while sweeps run one after
-    another: clean and clean-invalidate over random ranges of the whole
-    pool, invalidate over ranges of lines that are never written. Each sweep
-    is checked against the sweep model at DONE, and every read against the
-    coherent model."""
+    another. The pool holds a run of consecutive lines, a run that is never
+    written, and more lines of one set than it has ways, so evictions and
+    back-invalidations race the sweeps. Clean and clean-invalidate cover a
+    random part of the consecutive lines, the crowded set's lines, or the
+    scope of a table whose head buckets are consecutive lines and whose
+    overflow region holds the crowded set; invalidate covers a random part of
+    the lines that are never written. Each sweep is checked against the
+    sweep model at DONE, and every read against the coherent model."""
 
     max_cycles = 600_000
     ops_per_port = 150
@@ -1107,15 +1111,25 @@ class RandomSweeps(RasTest):
         self.ops_per_port = int(os.environ.get("IVTB_OPS", self.ops_per_port))
 
     async def ras_body(self):
-        bench = self.bench
+        bench, p = self.bench, self.params
         rng = random.Random(self.seed * 104729 + 3)
         base = 0x3_8000
         written = list(range(base, base + 24))
         read_only = list(range(base + 24, base + 32))
-        pool = written + read_only
+        crowd = [p.line_at(0, 3, 0x40 + tag) for tag in range(p.ways + 4)]
+        pool = written + read_only + crowd
+        table = 7
+        desc = Descriptor(enable=True, log2_buckets=4, base=base, ovf_base=crowd[0],
+                          ovf_lines=crowd[-1] + 1 - crowd[0])
+        await self.maint.write_descriptor(table, desc)
+        scopes = {"table": SweepScope.by_table(table, desc),
+                  "crowd": SweepScope.by_range(crowd[0], crowd[-1] + 1)}
+
         for bfm in bench.bfms:
+            # a low issue rate spreads the traffic over many sweeps
             bfm.traffic = RandomTraffic(random.Random(rng.getrandbits(32)), pool,
-                                        self.ops_per_port, read_only=set(read_only))
+                                        self.ops_per_port, issue_rate=0.08,
+                                        read_only=set(read_only))
         sweeps = {OP_CLEAN: 0, OP_INVALIDATE: 0, OP_CLEAN_INVALIDATE: 0}
         order = [OP_CLEAN, OP_CLEAN_INVALIDATE, OP_INVALIDATE]
         rng.shuffle(order)
@@ -1123,22 +1137,30 @@ class RandomSweeps(RasTest):
         while count < len(order) or not all(b.traffic.done() for b in bench.bfms):
             op = order[count] if count < len(order) else rng.choice(order)
             count += 1
-            lines = read_only if op == OP_INVALIDATE else pool
-            first = rng.randrange(len(lines))
-            end = rng.randrange(first + 1, len(lines) + 1)
-            await self.sweep(op, SweepScope.by_range(lines[first], lines[end - 1] + 1),
-                             limit=40_000)
+            kind = "range" if op == OP_INVALIDATE else rng.choice(("range", "range", "table",
+                                                                   "crowd"))
+            if kind == "range":
+                lines = read_only if op == OP_INVALIDATE else written + read_only
+                first = rng.randrange(len(lines))
+                end = rng.randrange(first + 1, len(lines) + 1)
+                scope = SweepScope.by_range(lines[first], lines[end - 1] + 1)
+            else:
+                scope = scopes[kind]
+            await self.sweep(op, scope, limit=40_000)
             sweeps[op] += 1
             await bench.cycles(rng.randrange(0, 100))
         for bfm in bench.bfms:
             bfm.traffic = None
         await bench.drain()
+
         await self.sweep(OP_CLEAN_INVALIDATE, SweepScope.by_range(base, base + 32))
-        for line in written:
+        await self.sweep(OP_CLEAN_INVALIDATE, scopes["crowd"])
+        for line in written + crowd:
             self.expect(bench.memory.peek(line) == bench.model.value(line),
                         f"memory does not hold line {line:#x} after the last clean-invalidate")
         self.bench.info(f"sweeps {sweeps}, stores {bench.model.stores}, snoops "
-                        f"{sum(b.snoop_count for b in bench.bfms)}")
+                        f"{sum(b.snoop_count for b in bench.bfms)}, back-invalidations "
+                        f"{bench.back_invalidations}")
         self.expect(min(sweeps.values()) > 0, f"not every operation ran: {sweeps}")
         await self.expect_no_events("random sweeps")
         await self.clear_irq()
