@@ -552,7 +552,8 @@ class SweepStartBusy(RasTest):
     """A clean is held BUSY by a write response that memory holds back. An
     invalidate START written meanwhile is ignored: the dirty lines in scope
     keep their data and stay cached, and DONE is set once. irq follows
-    IRQ_STATUS.MAINT_DONE with its enable set."""
+    IRQ_STATUS.MAINT_DONE with its enable set. A start with no operation
+    completes and touches no line."""
 
     async def ras_body(self):
         bench, p = self.bench, self.params
@@ -599,6 +600,17 @@ class SweepStartBusy(RasTest):
         self.expect(all(self.writes_of(line, start) == 0 for line in lines[1:]),
                     "lines written again after the clean were written to memory")
         await self.expect_no_events("START while BUSY")
+
+        # a start with no operation completes and touches no line
+        start = bench.cycle
+        await self.sweep(regs.OP_NONE, scope)
+        for line in lines[1:]:
+            self.expect(self.writes_of(line, start) == 0,
+                        f"dirty line {line:#x} written by a start with no operation")
+            self.expect(await self.cached(line), f"line {line:#x} dropped by a start with no "
+                                                 f"operation")
+        await self.expect_no_events("start with no operation")
+        await self.clear_irq()
 
     async def store_again(self, line, port, index):
         await self.send(port, "RU", line)
