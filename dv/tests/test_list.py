@@ -102,7 +102,7 @@ KNOWN_ISSUES = {
                          "order inserts reach the decision stage, not in acceptance order",
 }
 SWEEP_MISSING = "sweeps are not built: START leaves MAINT_STATUS at zero"
-PIN_MISSING = "PIN is answered ERROR: the pin table is not attached to the banks"
+PIN_MISSING = "sweeps and pins are not built: PIN is answered ERROR, START does nothing"
 INJECT_MISSING = "error injection is not built: RAS_INJECT.ARM never clears"
 KNOWN_ISSUES.update({test: SWEEP_MISSING for test in (
     "SweepCleanRange", "SweepInvalidateRange", "SweepCleanInvalidateRange", "SweepCleanTable",
@@ -110,8 +110,9 @@ KNOWN_ISSUES.update({test: SWEEP_MISSING for test in (
     "SweepFillVictim", "CleanDirtyEvict", "SweepStartBusy", "SweepResetMid", "RandomSweeps")})
 KNOWN_ISSUES.update({test: PIN_MISSING for test in ("SweepPinned",)})
 KNOWN_ISSUES.update({test: INJECT_MISSING for test in (
-    "TagErrors", "StateErrorSingle", "StateErrorDouble", "InjectionTargets", "ScrubSingleBit",
-    "ScrubQueueFull")})
+    "TagErrors", "StateErrorSingle", "StateErrorDouble", "InjectionTargets", "ScrubQueueFull")})
+KNOWN_ISSUES["ScrubSingleBit"] = ("error injection and sweeps are not built: RAS_INJECT.ARM never "
+                                  "clears and START does nothing")
 
 MAIN = (
     [entry("small", test) for test in DIRECTED]
