@@ -87,7 +87,7 @@ RAS_DIRECTED = [
 
 # cocotb modules that hold the tests above
 TEST_MODULES = ["tests.test_top", "tests.test_regs", "tests.test_prefetch", "tests.test_hash",
-                "tests.test_hash_directed", "tests.test_ras"]
+                "tests.test_hash_directed", "tests.test_host", "tests.test_ras"]
 
 
 # builds are named as in the build table
@@ -227,3 +227,56 @@ UNIT_COCOTB = (
 
 # known issues of the unit benches: "bench.test" -> reason
 UNIT_KNOWN_ISSUES = {}
+
+
+# =============================================================================
+# Host DMA port beside engine traffic
+# =============================================================================
+HOST_DIRECTED = [
+    "HostReadModified",
+    "HostWriteShared",
+    "HostVisibleAtResponse",
+    "HostPartialModified",
+    "HostWriteAllocate",
+    "HostWriteBackHazard",
+    "HostFullTable",
+    "HostSameIdOrder",
+    "HostPoison",
+    "HostFixedBurst",
+    "HostPartitionClass",
+    "HostPinnedWrite",
+    "HostPinnedBucket",
+]
+
+MAIN += (
+    [entry(build, test) for test in HOST_DIRECTED for build in ("small", "mid")]
+    + [
+        entry("small", "HostRandom", seed=91, env={"IVTB_OPS": "1000", "IVTB_HOST_OPS": "120"}),
+        entry("mid", "HostRandom", seed=92, env={"IVTB_OPS": "1000", "IVTB_HOST_OPS": "120"}),
+        entry("default", "HostRandom", seed=93, env={"IVTB_OPS": "1000", "IVTB_HOST_OPS": "100"}),
+        entry("small", "HostHotLines", seed=101, env={"IVTB_OPS": "1000", "IVTB_HOST_OPS": "150"}),
+        entry("mid", "HostBackpressure", seed=102, env={"IVTB_OPS": "1000", "IVTB_HOST_OPS": "80"}),
+        entry("small", "HostResetMidDma", seed=94),
+        entry("mid", "HostResetMidDma", seed=95),
+    ]
+)
+
+LONG += [
+    entry("small", "HostRandom", seed=seed, env={"IVTB_OPS": "10000", "IVTB_HOST_OPS": "1500"})
+    for seed in (96, 97)
+] + [
+    entry("mid", "HostRandom", seed=98, env={"IVTB_OPS": "10000", "IVTB_HOST_OPS": "1000"}),
+    entry("default", "HostRandom", seed=99, env={"IVTB_OPS": "10000", "IVTB_HOST_OPS": "800"}),
+    entry("wide", "HostRandom", seed=111, env={"IVTB_OPS": "10000", "IVTB_HOST_OPS": "300"}),
+    entry("narrow", "HostRandom", seed=112, env={"IVTB_OPS": "10000", "IVTB_HOST_OPS": "400"}),
+    entry("waywait", "HostRandom", seed=113, env={"IVTB_OPS": "10000", "IVTB_HOST_OPS": "400"}),
+    entry("mid", "HostHotLines", seed=204, env={"IVTB_OPS": "10000", "IVTB_HOST_OPS": "400"}),
+    entry("narrow", "HostBackpressure", seed=205, env={"IVTB_OPS": "10000", "IVTB_HOST_OPS": "200"}),
+    entry("wide", "HostResetMidDma", seed=207),
+] + [
+    entry("small", "HostHotLines", seed=seed, env={"IVTB_OPS": "10000", "IVTB_HOST_OPS": "400"})
+    for seed in (201, 202, 203)
+]
+
+for test in ("HostPinnedWrite", "HostPinnedBucket"):
+    KNOWN_ISSUES[test] = "PIN is answered ERROR until the pin table is attached to the banks"
