@@ -278,5 +278,42 @@ LONG += [
     for seed in (201, 202, 203)
 ]
 
-for test in ("HostPinnedWrite", "HostPinnedBucket"):
-    KNOWN_ISSUES[test] = "PIN is answered ERROR until the pin table is attached to the banks"
+# pins, unpins, pin flags and quotas
+PIN_DIRECTED = [
+    "PinHitMiss",
+    "PinSetLimit",
+    "PinQuota",
+    "UnpinErrors",
+    "CrossEngineUnpin",
+    "PinnedReadShared",
+    "PinFlagProbe",
+    "UnpinAtVictimChoice",
+    "WayWaitPinned",
+    "PinningProbeVictim",
+    "PinFlagIgnored",
+    "PinReset",
+]
+TEST_MODULES.append("tests.test_pin")
+MAIN += (
+    [entry(build, test) for test in PIN_DIRECTED for build in ("small", "mid")]
+    + [
+        entry("mid", "PinTableFull"),
+        entry("small", "PinRandomMain", seed=91, env={"IVTB_OPS": "300"}),
+        entry("mid", "PinRandomMain", seed=92, env={"IVTB_OPS": "200"}),
+        entry("small", "PinRandomHash", seed=93, env={"IVTB_OPS": "120"}),
+        entry("mid", "PinRandomHash", seed=94, env={"IVTB_OPS": "80"}),
+        entry("performance", "PinnedLatency"),
+        entry("small", "PinRandomSerial", seed=95, env={"IVTB_OPS": "300"}),
+        entry("mid", "PinRandomSerial", seed=96, env={"IVTB_OPS": "200"}),
+        entry("small", "PinRandomHashSerial", seed=97, env={"IVTB_OPS": "120"}),
+        entry("mid", "PinRandomHashSerial", seed=98, env={"IVTB_OPS": "80"}),
+    ]
+)
+# 65535 PINs and UNPINs of one line take about 15 minutes
+LONG.append(entry("small", "PinCountSaturated"))
+
+KNOWN_ISSUES.update({
+    test: "a PIN or flagged read that waits for a fill is decided after the wait, not in "
+          "acceptance order"
+    for test in ["PinRandomMain", "PinRandomHash"]
+})

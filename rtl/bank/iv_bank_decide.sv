@@ -19,6 +19,7 @@ module iv_bank_decide
     input logic rst_n,
 
     iv_cfg_if.user cfg,
+    iv_pin_if.bank pin,
 
     // stage B2 requester, for its class mask
     input logic [SRC_W-1:0] b2_src,
@@ -94,6 +95,7 @@ module iv_bank_decide
     // bucket pass and atomic launch, with the way they read
     output logic             pass_launch,
     output walk_t            launch_walk,
+    output iv_pin_status_e   launch_pin_status,
 
     // a new overflow bucket installed without a fetch, and the flit that parks
     // to link it
@@ -160,6 +162,32 @@ module iv_bank_decide
   end
 
   // ===========================================================================
+  // Pin table requests
+  // ===========================================================================
+  // A request reaches the table on the pass that commits its response. The
+  // plain hit_pinned of the hit way is for operations that must keep a
+  // pinned line in place.
+  logic                   pin_op;
+  logic                   unpin;
+  logic                   no_fetch;
+  logic                   flag_granted;
+  // left for sweeps and host writes, which must not drop a pinned line
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                   hit_pinned;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                   pin_answers;
+  logic                   pin_write;
+  logic                   pin_answers_any;
+  logic                   pin_new_pinned;
+  logic [PIN_INDEX_W-1:0] pin_new_index;
+  iv_result_e             pin_result;
+  iv_pin_status_e         pin_status;
+  iv_line_state_t         pin_next;
+  logic [   NUM_WAYS-1:0] way_pinned;
+  logic                   pin_probe;
+  logic                   pin_pass;
+
+  // ===========================================================================
   // Request classification
   // ===========================================================================
   // hash, atomic and host fields of the request are not used by this stage
@@ -197,8 +225,8 @@ module iv_bank_decide
   assign line_op = !is_probe && !is_atomic && !is_update;
   assign from_host = (req.src == SRC_IO);
   assign is_io_write = from_host && (req.opcode == OP_IO_WRITE);
-  assign supported = (from_engine && (is_read || is_release || is_probe || is_atomic || is_update)) ||
-      (from_host && (req.opcode == OP_IO_READ || req.opcode == OP_IO_WRITE));
+  assign supported = (from_engine && (is_read || is_release || is_probe || is_atomic || is_update ||
+      pin_op)) || (from_host && (req.opcode == OP_IO_READ || req.opcode == OP_IO_WRITE));
 
   // ===========================================================================
   // Locks and parked requests
@@ -267,10 +295,30 @@ module iv_bank_decide
   assign dir_in.hit    = b3_hit;
   assign dir_in.state  = dir_state;
 
+  iv_dir_in_t  dir_in_pinned;
+  /* verilator lint_off UNUSEDSIGNAL */
+  iv_dir_out_t dir_out_plain;
+  iv_dir_out_t dir_out_pinned;
+  /* verilator lint_on UNUSEDSIGNAL */
+
   iv_dir_decide u_decide (
       .in (dir_in),
-      .out(dir_out)
+      .out(dir_out_plain)
   );
+
+  // A flagged read decides as on a pinned line when the table would grant its
+  // pin. The grant settles late, so both decisions are formed and it selects.
+  always_comb begin
+    dir_in_pinned              = dir_in;
+    dir_in_pinned.state.pinned = 1'b1;
+  end
+
+  iv_dir_decide u_decide_pinned (
+      .in (dir_in_pinned),
+      .out(dir_out_pinned)
+  );
+
+  assign dir_out = flag_granted ? dir_out_pinned : dir_out_plain;
 
   // ===========================================================================
   // Victim choice
@@ -383,7 +431,11 @@ module iv_bank_decide
   // way, with its own HASH entry, which keeps the chain lock meanwhile.
   assign hit_entry = own_walk || reuse || free_valid;
   assign clean_hit = lead_clear && b3_hit && !hit_double && dir_out.respond;
-  assign passes = clean_hit && is_probe;
+  // A Probe with the pin flag walks under a HASH entry like an update, so
+  // each bucket it reads stays locked until it is rejected or pinned.
+  assign pin_probe = is_probe && req.pin && from_engine;
+  assign pin_pass  = own_walk && b3_flit.walk.pin_pass;
+  assign passes = clean_hit && is_probe && !pin_probe;
   assign atomic_go = clean_hit && is_atomic && hit_entry;
   // An update takes a HASH entry at its first bucket and keeps it to the end.
   // One entry always stays outside HASH use, so fills that walks wait for
@@ -434,8 +486,10 @@ module iv_bank_decide
       held_count[req.table_id] <= held_count[req.table_id] - 1'b1;
     end
   end
-  assign update_alloc = clean_hit && is_update && !own_walk && hit_entry && hash_room && !held;
-  assign update_go = update_alloc || (clean_hit && is_update && own_walk && !alloc_step);
+  assign update_alloc = clean_hit && (is_update || pin_probe) && !own_walk && hit_entry &&
+      hash_room && !held;
+  assign update_go = update_alloc || (clean_hit && (is_update || pin_probe) && own_walk &&
+      !alloc_step);
   assign bucket_alloc = (action == ACT_ALLOC);
   // A host write that covers the line is allocated without a fetch. A partial
   // one is merged under its own entry, which it waits for if none is free.
@@ -446,11 +500,11 @@ module iv_bank_decide
   assign alloc_miss = bucket_alloc && !b3_hit;
   assign responds   = is_lead && !is_prefetch && (!supported ||
       (lead_clear && (b3_hit ? (!hit_double && dir_out.respond && line_op && !io_merge_wait) :
-      is_release)));
+      no_fetch)));
   // An atomic leaves its line dirty with no copy in any L1.
   assign hit_write  = lead_clear && b3_hit && (hit_double ? hit_entry :
       (dir_out.respond ? ((is_atomic || is_update) ? (atomic_go || update_go) :
-      ((dir_out.state_write || applied) && !io_merge_wait)) :
+      ((dir_out.state_write || applied || pin_write) && !io_merge_wait)) :
       (hit_entry && applied)));
 
   always_comb begin
@@ -481,7 +535,7 @@ module iv_bank_decide
           // an uncorrectable state is recalled before any request is served
           action  = hit_entry ? ACT_COHERENT : ACT_PARK;
           park_to = '{kind: LIST_RES, index: '0};
-        end else if (dir_out.respond && is_probe) begin
+        end else if (dir_out.respond && is_probe && !pin_probe) begin
           action = ACT_PASS;
         end else if (dir_out.respond && is_atomic) begin
           action  = hit_entry ? ACT_ATOMIC : ACT_PARK;
@@ -490,7 +544,7 @@ module iv_bank_decide
           // the new bucket was cached already, so it is overwritten in place
           action  = (hit_entry && image_room) ? ACT_ALLOC : ACT_PARK;
           park_to = '{kind: LIST_RES, index: '0};
-        end else if (dir_out.respond && is_update) begin
+        end else if (dir_out.respond && (is_update || pin_probe)) begin
           // An update with no room for another walk waits on the resource list,
           // which a walk's end also wakes. The hold list keeps only held inserts
           // and upserts, so a counted one never waits behind a younger held one.
@@ -509,8 +563,9 @@ module iv_bank_decide
           action  = ACT_PARK;
           park_to = '{kind: LIST_RES, index: '0};
         end
-      end else if (is_release) begin
-        // a stale write-back or evict of a line the cache no longer holds
+      end else if (no_fetch) begin
+        // a stale write-back or evict of a line the cache no longer holds, or
+        // an UNPIN of a missing line
         action = ACT_RESPOND;
       end else if (wb_holds || !hit_entry) begin
         action  = ACT_PARK;
@@ -528,6 +583,52 @@ module iv_bank_decide
         // a new overflow bucket or a whole host line is allocated without a fetch
         action = (alloc_step || io_alloc) ? ACT_ALLOC : ACT_FILL;
       end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Pin table
+  // ---------------------------------------------------------------------------
+  for (genvar w = 0; w < NUM_WAYS; w++) begin : g_way_pinned
+    assign way_pinned[w] = b3_tag_valid[w] && way_state[w].pinned;
+  end
+
+  iv_bank_pin #(
+      .NUM_PORTS(NUM_PORTS),
+      .NUM_WAYS (NUM_WAYS)
+  ) u_pin_req (
+      .lead         (is_lead),
+      .opcode       (req.opcode),
+      .src          (req.src),
+      .line         (b3_flit.line),
+      .flag         (req.pin),
+      .pin_pass     (pin_pass),
+      .hit          (b3_hit),
+      .hit_pinned_in(hit_state.pinned),
+      .hit_index    (hit_state.pin_index),
+      .way_pinned   (way_pinned),
+      .commit       (responds || (update_go && pin_pass)),
+      .pin_op       (pin_op),
+      .unpin        (unpin),
+      .flag_granted (flag_granted),
+      .hit_pinned   (hit_pinned),
+      .taken        (pin_answers_any),
+      .state_write  (pin_write),
+      .new_pinned   (pin_new_pinned),
+      .new_pin_index(pin_new_index),
+      .result       (pin_result),
+      .status       (pin_status),
+      .pin          (pin)
+  );
+
+  assign no_fetch    = is_release || unpin;
+  assign pin_answers = pin_answers_any && pin_op;
+
+  always_comb begin
+    pin_next = dir_out.next_state;
+    if (pin_write) begin
+      pin_next.pinned    = pin_new_pinned;
+      pin_next.pin_index = pin_new_index;
     end
   end
 
@@ -658,9 +759,9 @@ module iv_bank_decide
       .entry_alloc   (entry_alloc),
       .hit_write     (hit_write),
       .recall        (recall),
-      .rmw_go        (atomic_go || update_go),
-      .dir_write     (dir_out.respond && dir_out.state_write),
-      .dir_next      (dir_out.next_state),
+      .rmw_go        (atomic_go || (update_go && !is_probe)),
+      .dir_write     (dir_out.respond && (dir_out.state_write || pin_write)),
+      .dir_next      (pin_next),
       .applied_state (applied_state),
       .dir_state     (dir_state),
       .plru_touch    (plru_touch),
@@ -689,6 +790,7 @@ module iv_bank_decide
   assign rsp_return   = is_req ? (b3_flit.rsp_credits - beats_used) : 2'd0;
   assign commit_valid = (responds || atomic_go) && from_engine;
   assign pass_launch = passes || update_go;
+  assign launch_pin_status = pin_status;
 
   always_comb begin
     launch_walk = b3_flit.walk;
@@ -739,9 +841,9 @@ module iv_bank_decide
     rsp_op.beat.bank       = BANK_W'(BANK_INDEX);
     rsp_op.beat.id         = req.id;
     rsp_op.beat.opcode     = req.opcode;
-    rsp_op.beat.result     = result;
-    rsp_op.beat.state      = (result == RES_OK) ? dir_out.grant : MESI_I;
-    rsp_op.beat.pin_status = PIN_STATUS_NONE;
+    rsp_op.beat.result     = pin_answers ? pin_result : result;
+    rsp_op.beat.state      = (rsp_op.beat.result == RES_OK) ? dir_out.grant : MESI_I;
+    rsp_op.beat.pin_status = pin_status;
   end
 
   always_comb begin

@@ -35,7 +35,7 @@ module tb_iv_bank
   int                     count_pf_taken;
   int                     count_pf_reads;
   int                     count_promotes;
-  int unsupported_pct;
+  int pin_pct;
   int hot_sets;
 
   typedef logic [2*BEAT_W-1:0] line_data_t;
@@ -79,7 +79,8 @@ module tb_iv_bank
 
   iv_desc_t [NUM_TABLES-1:0] desc;
   assign cfg.desc        = desc;
-  assign cfg.quota       = '0;
+  logic [MAX_PORTS-1:0][PIN_COUNT_W-1:0] quota;
+  assign cfg.quota       = quota;
   assign cfg.pf_enable   = 1'b0;
   assign cfg.pf_distance = '0;
   logic [NUM_TABLES-1:0] ovf_reset;
@@ -163,6 +164,16 @@ module tb_iv_bank
 
   iv_req_beat_t req_queue       [        $];
 
+  // pin model, section Pins below
+  int           pin_count       [NUM_LINES];
+  int           engine_pins     [NUM_PORTS];
+  int           unpin_open      [NUM_LINES];
+  int           fetched         [NUM_LINES];
+  int           entries_lost;
+  bit           id_flag         [NUM_PORTS] [  NUM_IDS];
+  int           id_pin_line     [NUM_PORTS] [  NUM_IDS];
+  int           ref_hit_line;
+
   // snoops to each port, processed after a random delay
   typedef struct {
     logic [LINE_ADDR_W-1:0] line;
@@ -200,7 +211,7 @@ module tb_iv_bank
   endfunction
 
   // Build one request message and queue it for the crossbar.
-  task automatic send(int port, int lidx, iv_opcode_e op);
+  task automatic send(int port, int lidx, iv_opcode_e op, bit flag = 1'b0);
     iv_req_beat_t beat;
     int           id;
     id = free_id(port);
@@ -208,15 +219,18 @@ module tb_iv_bank
     id_line[port][id]  = lidx;
     id_op[port][id]    = op;
     id_start[port][id] = now;
+    id_flag[port][id]  = flag;
     outstanding[port]++;
     count_sent[port]++;
     if (lidx >= 0) l1_busy[port][lidx] = 1'b1;
+    if (op == OP_UNPIN) unpin_open[lidx]++;
 
     beat        = '0;
     beat.src    = SRC_W'(port);
     beat.id     = ID_W'(id);
     beat.opcode = op;
     beat.line   = (lidx >= 0) ? line_addr[lidx] : line_addr[0];
+    beat.pin    = flag;
     beat.last   = 1'b1;
     if (op == OP_WRITE_BACK) begin
       beat.last = 1'b0;
@@ -236,17 +250,17 @@ module tb_iv_bank
     if (outstanding[port] >= MAX_OUT) return;
     if (($urandom % 100) >= 30) return;
 
-    if (($urandom % 1000) < unsupported_pct * 10) begin
-      send(port, -1, OP_PIN);
-      return;
-    end
-
     lidx = $urandom % NUM_LINES;
     if (l1_busy[port][lidx] || wb_pending[port][lidx]) return;
     roll = $urandom % 100;
 
+    if (($urandom % 1000) < pin_pct * 10) begin
+      send(port, lidx, (roll < 55) ? OP_PIN : OP_UNPIN);
+      return;
+    end
+
     unique case (l1_state[port][lidx])
-      MESI_I:  send(port, lidx, (roll < 60) ? OP_READ_SHARED : OP_READ_UNIQUE);
+      MESI_I:  send(port, lidx, (roll < 60) ? OP_READ_SHARED : OP_READ_UNIQUE, ($urandom % 8) == 0);
       MESI_S: begin
         if (roll < 35) send(port, lidx, OP_UPGRADE);
         else if (roll < 65) begin
@@ -362,9 +376,10 @@ module tb_iv_bank
     if (now - id_start[port][id] > max_latency) max_latency = now - id_start[port][id];
     last_latency = id_first[port][id] - id_accept[port][id];
 
-    if (op == OP_PIN) begin
-      check(beats == 1 && last.result == RES_ERROR, "unsupported request not answered ERROR");
-      count_error_rsp++;
+    if (op == OP_PIN || op == OP_UNPIN) begin
+      check_pin_answer(port, lidx, op, beats, last);
+      if (last.result != RES_OK) count_error_rsp++;
+      l1_busy[port][lidx] = 1'b0;
     end else if (op == OP_PROBE || op == OP_ATOMIC || op == OP_INSERT || op == OP_UPSERT_ADD ||
                  op == OP_DELETE) begin
       check(beats == 1 && last.last, $sformatf("port %0d id %0d: %0d beats", port, id, beats));
@@ -375,6 +390,7 @@ module tb_iv_bank
             "port %0d id %0d op %0d line %0d: data %h, expected %h", port, id, op, lidx,
             last.data[95:0], id_payload[port][id]));
       check(last.state == MESI_I && last.poison == '0, "hash or atomic answer with a state");
+      check_probe_pin(port, id, op, last);
       if (op == OP_INSERT || op == OP_UPSERT_ADD || op == OP_DELETE) begin
         if (id_added[port][id] >= 0) begin
           ref_data[id_added[port][id]]   = id_added_image[port][id];
@@ -422,6 +438,7 @@ module tb_iv_bank
             check(data == ref_data[lidx], $sformatf("port %0d line %0d read stale data", port, lidx
                   ));
           end
+          check_read_pin(port, id, lidx, op, last);
           l1_state[port][lidx] = last.state;
           l1_data[port][lidx]  = data;
         end
@@ -444,6 +461,7 @@ module tb_iv_bank
         end
         OP_WRITE_BACK: begin
           check(beats == 1, "write-back ack has data");
+          check(last.pin_status == PIN_STATUS_NONE, "write-back ack with a pin status");
           wb_pending[port][lidx] = 1'b0;
         end
         OP_EVICT: check(beats == 1, "evict ack has data");
@@ -611,6 +629,9 @@ module tb_iv_bank
         lidx = line_index(mem.rd_req.line);
         check(lidx >= 0, "read of an unknown line");
         if (lidx >= 0) begin
+          fetched[lidx]++;
+          check(pin_count[lidx] == 0 || unpin_open[lidx] != 0, $sformatf(
+                "pinned line %0d fetched from memory", lidx));
           check(!wb_open[lidx], $sformatf("line %0d read while its write-back is open", lidx));
           count_reads++;
           due          = now + 10 + ($urandom % 40);
@@ -706,6 +727,9 @@ module tb_iv_bank
         // a line known to be poisoned, read again, or an eviction of a
         // poisoned L2 copy whose L1 owner has since written it
         count_uncorr++;
+      end else if (err.event_data.code == ERR_UNPIN_UNPINNED ||
+                   err.event_data.code == ERR_QUOTA_UNDERFLOW) begin
+        pin_event_check(err.event_data);
       end else if (state_err_expected && err.event_data.code == ERR_STATE_UNCORR) begin
         count_state_uncorr++;
       end else if (state_corr_expected && err.event_data.code == ERR_STATE_CORRECTED) begin
@@ -1022,6 +1046,7 @@ module tb_iv_bank
             end
             default: result = RES_HIT;
           endcase
+          ref_hit_line = lidx;
           return;
         end
         if (!bucket[96+i] && free_lidx < 0) begin
@@ -1167,6 +1192,7 @@ module tb_iv_bank
     id_op[port][id]      = beat.opcode;
     id_start[port][id]   = now;
     id_result[port][id]  = result;
+    id_pin_line[port][id] = -1;
     id_payload[port][id] = payload;
     outstanding[port]++;
     count_sent[port]++;
@@ -1538,6 +1564,7 @@ module tb_iv_bank
   endtask
 
   `include "tb_iv_bank_host.svh"
+  `include "tb_iv_bank_pin.svh"
 
   // ===========================================================================
   // Test sequence
@@ -1561,7 +1588,7 @@ module tb_iv_bank
     int busy_at_reset;
     if (!$value$plusargs("CYCLES=%d", cycles_stim)) cycles_stim = 20000;
     if (!$value$plusargs("FILL_ERR=%d", fill_error_pct)) fill_error_pct = 0;
-    if (!$value$plusargs("UNSUP=%d", unsupported_pct)) unsupported_pct = 2;
+    if (!$value$plusargs("PIN=%d", pin_pct)) pin_pct = 4;
     if (!$value$plusargs("RSP_READY=%d", rsp_ready_pct)) rsp_ready_pct = 80;
     if (!$value$plusargs("HOT_SETS=%d", hot_sets)) hot_sets = 4;
     if (!$value$plusargs("PF=%d", prefetch_pct)) prefetch_pct = 0;
@@ -1615,6 +1642,10 @@ module tb_iv_bank
       for (int i = 0; i < NUM_IDS; i++) id_used[p][i] = 1'b0;
     end
     host_init();
+    pin_reset_model();
+    quota = '0;
+    for (int p = 0; p < NUM_PORTS; p++) quota[p] = PIN_COUNT_W'(3);
+    for (int i = 0; i < NUM_LINES; i++) fetched[i] = 0;
 
     rst_n = 1'b0;
     repeat (5) @(posedge clk);
@@ -1638,6 +1669,7 @@ module tb_iv_bank
     update_tests();
     atomic_tests();
     host_tests();
+    pin_tests();
     directed = 1'b0;
 
     // random traffic with a reset halfway, then drain
@@ -1653,6 +1685,7 @@ module tb_iv_bank
     rst_n <= 1'b0;
     repeat (3) @(posedge clk);
     reset_models();
+    pin_reset_model();
     @(posedge clk);
     rst_n <= 1'b1;
     first_cycle_access(1, 1);
@@ -1685,6 +1718,8 @@ module tb_iv_bank
                count_pf_offered, count_pf_taken, count_pf_reads, count_promotes);
       check(count_pf_reads != 0, "no prefetch reached memory");
     end
+    $display("tb_iv_bank: pins granted %0d, refused %0d, unpins %0d, unpin errors %0d", cov_pin_ok,
+             cov_pin_refused, cov_unpin_ok, cov_unpin_error);
     if (error_count == 0) $display("tb_iv_bank: passed");
     else $fatal(1, "tb_iv_bank: FAIL with %0d errors", error_count);
     $finish;

@@ -274,8 +274,8 @@
   // ===========================================================================
   // Pinned line
   // ===========================================================================
-  // The pin table is not attached, so the pinned bit and pin index are set in
-  // the state array directly, with their check bits.
+  // The pinned bit and pin index are set in the state array directly, with
+  // their check bits, so these cases do not depend on the pin table.
   localparam int HOST_PINNED = 15;
 
   logic [    STATE_W-1:0] pin_state_in;
