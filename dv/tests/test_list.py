@@ -102,13 +102,12 @@ KNOWN_ISSUES = {
                          "order inserts reach the decision stage, not in acceptance order",
 }
 SWEEP_MISSING = "sweeps are not built: START leaves MAINT_STATUS at zero"
-PIN_MISSING = "sweeps and pins are not built: PIN is answered ERROR, START does nothing"
 INJECT_MISSING = "error injection is not built: RAS_INJECT.ARM never clears"
 KNOWN_ISSUES.update({test: SWEEP_MISSING for test in (
     "SweepCleanRange", "SweepInvalidateRange", "SweepCleanInvalidateRange", "SweepCleanTable",
     "SweepInvalidateTable", "SweepCleanInvalidateTable", "SweepEvictionHeld",
-    "SweepFillVictim", "CleanDirtyEvict", "SweepStartBusy", "SweepResetMid", "RandomSweeps")})
-KNOWN_ISSUES.update({test: PIN_MISSING for test in ("SweepPinned",)})
+    "SweepFillVictim", "CleanDirtyEvict", "SweepStartBusy", "SweepResetMid", "RandomSweeps",
+    "SweepPinned")})
 KNOWN_ISSUES.update({test: INJECT_MISSING for test in (
     "TagErrors", "StateErrorSingle", "StateErrorDouble", "InjectionTargets", "ScrubQueueFull")})
 KNOWN_ISSUES["ScrubSingleBit"] = ("error injection and sweeps are not built: RAS_INJECT.ARM never "
