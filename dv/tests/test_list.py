@@ -63,9 +63,31 @@ HASH_DIRECTED = [
     "HashTableDisabled",
 ]
 
+# sweeps, scrubbing and error injection, on the small and mid builds
+RAS_DIRECTED = [
+    "SweepCleanRange",
+    "SweepInvalidateRange",
+    "SweepCleanInvalidateRange",
+    "SweepCleanTable",
+    "SweepInvalidateTable",
+    "SweepCleanInvalidateTable",
+    "SweepPinned",
+    "SweepEvictionHeld",
+    "SweepFillVictim",
+    "CleanDirtyEvict",
+    "SweepStartBusy",
+    "SweepResetMid",
+    "TagErrors",
+    "StateErrorSingle",
+    "StateErrorDouble",
+    "InjectionTargets",
+    "ScrubSingleBit",
+    "ScrubQueueFull",
+]
+
 # cocotb modules that hold the tests above
 TEST_MODULES = ["tests.test_top", "tests.test_regs", "tests.test_prefetch", "tests.test_hash",
-                "tests.test_hash_directed", "tests.test_host"]
+                "tests.test_hash_directed", "tests.test_host", "tests.test_ras"]
 
 
 # builds are named as in the build table
@@ -80,6 +102,17 @@ KNOWN_ISSUES = {
                          "specification, section 8.6, leaves to the order operations in flight "
                          "together reach their allocation",
 }
+SWEEP_MISSING = "sweeps are not built: START leaves MAINT_STATUS at zero"
+INJECT_MISSING = "error injection is not built: RAS_INJECT.ARM never clears"
+KNOWN_ISSUES.update({test: SWEEP_MISSING for test in (
+    "SweepCleanRange", "SweepInvalidateRange", "SweepCleanInvalidateRange", "SweepCleanTable",
+    "SweepInvalidateTable", "SweepCleanInvalidateTable", "SweepEvictionHeld",
+    "SweepFillVictim", "CleanDirtyEvict", "SweepStartBusy", "SweepResetMid", "RandomSweeps",
+    "SweepPinned")})
+KNOWN_ISSUES.update({test: INJECT_MISSING for test in (
+    "TagErrors", "StateErrorSingle", "StateErrorDouble", "InjectionTargets", "ScrubQueueFull")})
+KNOWN_ISSUES["ScrubSingleBit"] = ("error injection and sweeps are not built: RAS_INJECT.ARM never "
+                                  "clears and START does nothing")
 
 MAIN = (
     [entry("small", test) for test in DIRECTED]
@@ -132,6 +165,11 @@ MAIN = (
         entry("small", "HashWalkParkedMiss"),
         entry("mid", "HashWalkParkedMiss"),
     ]
+    + [entry(build, test) for test in RAS_DIRECTED for build in ("small", "mid")]
+    + [
+        entry("small", "RandomSweeps", seed=91, env={"IVTB_OPS": "300"}),
+        entry("mid", "RandomSweeps", seed=92, env={"IVTB_OPS": "200"}),
+    ]
 )
 
 LONG = [
@@ -153,6 +191,12 @@ LONG = [
     entry("narrow", "RandomHash", seed=84, env={"IVTB_OPS": "600"}),
     entry("default", "RandomHash", seed=85, env={"IVTB_OPS": "200"}),
     entry("wide", "ResetMidHash", seed=86),
+] + [
+    entry("small", "RandomSweeps", seed=seed, env={"IVTB_OPS": "1500"}) for seed in (93, 94)
+] + [
+    entry("mid", "RandomSweeps", seed=95, env={"IVTB_OPS": "1000"}),
+    entry("narrow", "RandomSweeps", seed=96, env={"IVTB_OPS": "1000"}),
+    entry("wide", "RandomSweeps", seed=97, env={"IVTB_OPS": "300"}),
 ]
 
 SMOKE = [entry("small", test) for test in DIRECTED[:4]]
