@@ -102,17 +102,6 @@ KNOWN_ISSUES = {
                          "specification, section 8.6, leaves to the order operations in flight "
                          "together reach their allocation",
 }
-SWEEP_MISSING = "sweeps are not built: START leaves MAINT_STATUS at zero"
-INJECT_MISSING = "error injection is not built: RAS_INJECT.ARM never clears"
-KNOWN_ISSUES.update({test: SWEEP_MISSING for test in (
-    "SweepCleanRange", "SweepInvalidateRange", "SweepCleanInvalidateRange", "SweepCleanTable",
-    "SweepInvalidateTable", "SweepCleanInvalidateTable", "SweepEvictionHeld",
-    "SweepFillVictim", "CleanDirtyEvict", "SweepStartBusy", "SweepResetMid", "RandomSweeps",
-    "SweepPinned")})
-KNOWN_ISSUES.update({test: INJECT_MISSING for test in (
-    "TagErrors", "StateErrorSingle", "StateErrorDouble", "InjectionTargets", "ScrubQueueFull")})
-KNOWN_ISSUES["ScrubSingleBit"] = ("error injection and sweeps are not built: RAS_INJECT.ARM never "
-                                  "clears and START does nothing")
 
 MAIN = (
     [entry("small", test) for test in DIRECTED]
