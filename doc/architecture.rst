@@ -19,11 +19,10 @@ sweeps its tag and state arrays invalid after reset, and the registered AND of t
 ``init_done`` (``block_ready``) gates credit return at the engine ports and acceptance at the
 host port.
 
-The first release builds the main path: engine ports, crossbars, banks with their
-transaction tables and directory, the memory masters with the prefetcher, and in every bank the
-hash engine and the atomics, the host port with its line operations in every bank, and the
-register unit. The pin table is built as a unit and is not yet instantiated in the banks.
-Scrubbing and sweeps are described here as designed and are not yet built.
+The first release builds every unit: engine ports, crossbars, banks with their transaction
+tables and directory, the memory masters with the prefetcher, and in every bank the hash engine
+and the atomics, the pin table, the host port's line operations, scrubbing, error injection and
+sweeps, and the register unit.
 
 2 Units
 =======
@@ -75,11 +74,11 @@ The units are listed below. Per-bank units are instantiated inside ``iv_bank``.
      - pin table, reference counts, two-unpinned-way rule, quotas
    * - ``iv_ras``
      - one per bank
-     - no
+     - yes
      - error events, scrub queue, sweeps
    * - ``iv_io``
      - one
-     - yes, not served by the banks
+     - yes
      - host AXI4 slave, burst splitting, per-ID write ordering
    * - ``iv_csr``
      - one

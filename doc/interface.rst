@@ -59,9 +59,8 @@ release builds it.
      - as specified
    * - Clean, invalidate and clean-invalidate sweeps
      - built
-     - as specified, with two exceptions: a line whose state is uncorrectable is left to the
-       recall of its next request and is not cleaned; no line is reported pinned, because
-       pinning is not attached to the banks
+     - as specified, with one exception: a line whose state is uncorrectable is left to the
+       recall of its next request and is not cleaned
    * - Prefetcher
      - built
      - as specified, disabled at reset

@@ -241,7 +241,7 @@
       .check(poke_check)
   );
 
-  task automatic set_pinned(int lidx, bit pin);
+  task automatic poke_pinned(int lidx, bit pin);
     int                      set;
     int                      way;
     logic [STATE_CODE_W-1:0] code;
@@ -267,9 +267,9 @@
     for (int op = 1; op <= 3; op++) begin
       sweep_setup(0);
       repeat (20) @(posedge clk);
-      set_pinned(0, 1'b1);
-      set_pinned(2, 1'b1);
-      set_pinned(3, 1'b1);
+      poke_pinned(0, 1'b1);
+      poke_pinned(2, 1'b1);
+      poke_pinned(3, 1'b1);
       reports_before = count_pinned_reports;
       events_before  = count_pinned_events;
       run_sweep(op, 0, 5, -1, -1);
@@ -305,9 +305,9 @@
           check(backing[l] == ref_data[l], $sformatf("sweep %0d left line %0d unwritten", op, l));
         end
       end
-      set_pinned(0, 1'b0);
-      set_pinned(2, 1'b0);
-      set_pinned(3, 1'b0);
+      poke_pinned(0, 1'b0);
+      poke_pinned(2, 1'b0);
+      poke_pinned(3, 1'b0);
       read_back();
     end
     pinned_events_expected = 1'b0;
