@@ -4,10 +4,10 @@ Ivrea-L2 is an inclusive, directory-based coherent L2 cache for up to sixteen qu
 caches, written in SystemVerilog. The default build holds 2 MiB in eight banks of 256 sets by
 16 ways, with 16 transaction entries per bank and two 256-bit AXI4 memory masters. The full
 design also walks hash-table buckets inside the cache, pins lines with reference counts,
-performs 64-bit atomics and serves host DMA. This release builds the coherent main path, the
-hash engine with atomics, the prefetcher and the registers. The pin table and the host port are
-built as units but not yet served by the banks, and scrubbing and sweeps are not built; these
-are listed under Known issues.
+performs 64-bit atomics and serves host DMA. This release builds every unit: the coherent
+main path, the hash engine with atomics, the pin table, the host DMA port, scrubbing, error
+injection and sweeps, the prefetcher and the registers. What it does not yet meet is listed
+under Known issues.
 
 ```
    engine ports 0..15                          host AXI4 slave     APB
@@ -24,7 +24,8 @@ are listed under Known issues.
        |                   |        |
  +-----v-------------------+--------+--------------+
  |  iv_bank x8: pipeline, tag/state/data arrays,   |
- |  iv_mshr (locks, write-back buffer), iv_dir     |
+ |  iv_mshr (locks, write-back buffer), iv_dir,    |
+ |  hash engine, iv_pin, iv_ras (scrub, sweeps)    |
  +-----+-------------------^-----------------------+
        |                   |
  +-----v-------------------+-----+
@@ -64,12 +65,21 @@ are listed under Known issues.
   distance from `PF_CTRL`. Prefetches enter the bank at the lowest priority, are dropped when
   the line is present or locked or fewer than four entries are free, and a demand request that
   joins one raises it to demand priority.
-- The pin table unit (`rtl/pin`: 256 entries of 16-bit counts, per-engine quotas, every refusal
-  case) with its checker, unit bench and count proofs (`make formal-pin`). It is not yet
-  attached to the banks.
-- The host port unit (`rtl/io`: AXI4 slave, INCR and WRAP bursts of any size with strobes,
-  line splitting, per-ID write order, responses in acceptance order, FIXED answered SLVERR) with
-  its own cocotb bench. The banks do not yet serve host line operations.
+- A pin table in every bank (256 entries of 16-bit counts): PIN, UNPIN, and the pin flag on
+  ReadShared, ReadUnique and Probe, with per-engine quotas charged to the sending engine, every
+  refusal case, two unpinned ways kept in every set, pinned ways skipped by victim choice, and
+  a ReadShared that pins granted S. A flagged Probe locks each bucket it reads until it is
+  rejected or pinned.
+- An I/O-coherent host DMA slave (AXI4, 256 bits): INCR and WRAP bursts of any size with
+  strobes split into line operations, per-ID write order, responses in acceptance order, FIXED
+  answered SLVERR. Host reads snoop a dirty owner and allocate in the host's class, host writes
+  invalidate every L1 copy, full-line writes allocate without a fetch, partial writes merge in
+  the bank under the line lock, and a whole-word write clears poison. Pinned lines stay pinned.
+- RAS: a four-line scrub queue per bank that rewrites corrected lines in place, error injection
+  into the data, tag or state array of one bank through `RAS_INJECT`, tag and state error
+  handling (an uncorrectable state recalls the line from every port first), and clean,
+  invalidate and clean-invalidate sweeps by address range or by table that complete only after
+  the write-backs and fills in flight for lines in scope, keep pinned lines and report them.
 
 The specification is `doc/interface.rst`, the microarchitecture `doc/architecture.rst`, the
 review record `doc/design_review.rst` and the test plan `doc/test_plan.rst`. Software sees the
@@ -119,7 +129,7 @@ The results below were measured by the make target named in each row, on the per
 | Streaming misses, 60-cycle memory, victims in L1s | `make test`   | 98.1% of 64 B per cycle  | at least 90%             |
 | Streaming, prefetcher on and off                | `make test`     | 99.9% and 99.5%          | at least 90%             |
 | Misses outstanding at once (default build)      | `make test`     | 128                      | 128                      |
-| Worst read or probe of a pinned line, saturated | `make test`     | not measured (pin table not attached) | at most 160 cycles |
+| Worst read or probe of a pinned line, saturated | `make test`     | 69 cycles at 2.85 probes per cycle | at most 160 cycles |
 | Line and branch coverage (small and mid builds) | `make coverage` | 87.5% lines, 92.0% branches, measured before the register tests | 90% each |
 | Deliberate faults caught                        | `make mutants`  | 43 of 45 caught, 2 waived with reasons | at most 2 waived |
 | Unit timing at 2.5 ns, slow corner              | `make synth-unit` | every unit run meets it by the layout estimate; ideal-clock misses under Known issues | 2.5 ns |
@@ -128,38 +138,37 @@ The results below were measured by the make target named in each row, on the per
 
 ## Known issues
 
-- Pin table: the unit is built and proven on its own but not attached to the banks. PIN and
-  UNPIN are answered ERROR, the pin flag is ignored (pin status NONE), and the 160-cycle bound
-  for pinned lines is not measured.
-- Host port: the port is built and passes its own bench, but the banks answer every host line
-  operation ERROR, so every host write response and read beat is SLVERR with the cache and
-  memory unchanged. There are no top-level host tests yet.
-- RAS scrubbing, clean and invalidate sweeps, and error injection: not built. Their registers
-  are plain storage.
-- Section 8.7 of the specification is not built: a hash walk that meets a request parked for
-  lack of an entry waits behind it instead of serving its fill or snoop. As protection, at
-  most `NUM_MSHRS` - 1 entries hold walks at once (misses can still use all of them).
-- Overflow lines that are not a bank's last ones go out in the order inserts reach the bank's
-  decision stage, which can differ from acceptance order. `HashTableFullRace` fails on this and
-  is listed as a known issue of the test list. The TABLE_FULL results themselves are right.
-- The long random run `wide-RandomHash-s300` (long list, not in CI) hangs: bank 2 stops
-  answering with every replay slot on the list of held inserts and upserts. The cause is not
-  found.
-- A request to a non-head bucket of a chain that an update will write can take effect before
-  that update when it reaches the bank before the walk visits the bucket. This is a gap between
-  the ordering rule of the specification's section 7.2 and the design, not yet settled.
-- Update walks take one bucket pass every four cycles per bank, because each update pass
-  reserves its two rewrite slots even when it only reads. Probes take one pass every two cycles.
-- The bank bench reloads its reference line from memory on every fill and its random phase
-  sends no hash operations, and the hold count and the replay lists have no bounded-wait
-  assertion yet.
+- Hash operations: two inserts or upserts in flight together in one bank can take each
+  other's new overflow lines, because lines are taken in the order the operations reach their
+  allocation (specification, section 8.6). Which operations get a line and which get
+  TABLE_FULL follows acceptance order. For two operations of one port the final table then
+  matches no serial order that keeps that port's issue order, which the requirements ask for.
+  `HashTableFullRace` fails and is listed as a known issue of the test list.
+- A plain line request to a bucket other than a chain's head and an update of that chain are
+  ordered freely while both are in flight (specification, section 7.2).
+- Pins: a PIN or pin-flagged read that must first wait for a fill or a snoop is counted
+  against the quota and the set limit when it is decided after that wait, so against requests
+  to other lines its outcome can follow that order instead of acceptance order (section 7.2).
+  `PinRandomMain` and `PinRandomHash` fail on it and are listed as known issues; their serial
+  variants pass. A tag error on a pinned way or an uncorrectable state entry loses the pin,
+  and the table entry and the engine's count stay allocated until reset (sections 10.1 and
+  13.2).
+- A tag error on a line that L1s hold loses that line's coherence: it is logged as
+  uncorrectable with the interrupt, but the damaged address is unknown, so the copies cannot
+  be recalled (section 13.2).
+- Sweeps: a line whose state is uncorrectable is skipped and left to the recall of its next
+  request, so a clean does not write it. A line whose lock passes from one waiter to the next
+  without a pause keeps the sweep retrying until that traffic stops.
+- Host tests never mix hash operations or atomics with host traffic. Host same-ID order is
+  checked per line by the model and across two lines only in `HostSameIdOrder`.
 - Timing with ideal clocks at the slow corner still fails on the transaction table's set check
   into the replay lists (-592.2 ps in the full-size run), the tag array address of the layout
   build (-299.1 ps, `make synth-unit`), the state array pins (-81.3 ps), the prefetcher's
   stream match (-98 ps, unit run) and the overflow allocation's restart path (-103 ps, unit
   run). The layout estimate meets 2.5 ns in each.
-- The full-size synthesis figures were measured on the design before the last changes to the
-  bank's hash logic (the hold list and the decide split). The first attempt of this release was
+- The full-size synthesis figures were measured on the design before the pin table, the host
+  line operations, scrubbing, sweeps and the last changes to the bank's hash logic were added,
+  and `make synth` has not been run since. The first attempt of this release was
   stopped by the machine running out of memory; the second finished.
 - Coverage is below the 90% line target (87.5% on the small and mid builds, measured before
   the register tests were added), and some cover-point bins are missed. It is not re-measured.
@@ -178,5 +187,3 @@ The results below were measured by the make target named in each row, on the per
   `PrefetchScanDescending` reports the same figures as `PrefetchScan` and may not exercise a
   descending stream; `PrefetchPromotion` has not been shown to fail on a design without
   promotion.
-- A tag error on a pinned way, or an uncorrectable state entry, loses the pin index; this must
-  be settled before the pin table is attached (specification sections 10.1 and 13.2).
