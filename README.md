@@ -126,8 +126,8 @@ The results below were measured by the make target named in each row, on the per
 | Unloaded read hit, first data beat              | `make test`     | 13 cycles                | at most 14 cycles        |
 | Unloaded resident probe hit                     | `make test`     | 17 cycles                | at most 18 cycles        |
 | Probe throughput, all ports, resident table     | `make test`     | 3.25 probes per cycle    | at least 3.0 per cycle   |
-| Streaming misses, 60-cycle memory, victims in L1s | `make test`   | 98.1% of 64 B per cycle  | at least 90%             |
-| Streaming, prefetcher on and off                | `make test`     | 99.9% and 99.5%          | at least 90%             |
+| Streaming misses, 60-cycle memory, victims in L1s | `make test`   | 97.6% of 64 B per cycle  | at least 90%             |
+| Streaming, prefetcher on and off                | `make test`     | 99.8% and 99.6%          | at least 90%             |
 | Misses outstanding at once (default build)      | `make test`     | 128                      | 128                      |
 | Worst read or probe of a pinned line, saturated | `make test`     | 69 cycles at 2.85 probes per cycle | at most 160 cycles |
 | Line and branch coverage (small and mid builds) | `make coverage` | 87.5% lines, 92.0% branches, measured before the register tests | 90% each |
