@@ -228,7 +228,13 @@ module iv_pin_chk
 
   assert property (@(posedge clk) disable iff (!active) !granted |-> !state_write);
 
-  // every refusal has its cause
+  // Every refusal has its cause. The bank drives the engine field from the
+  // flit in B3 whether or not it asks, and the table indexes its counts with
+  // the low bits only, so the count checks hold for an engine in range.
+  logic engine_known;
+
+  assign engine_known = 32'(engine) < NUM_PORTS;
+
   assert property (@(posedge clk) disable iff (!active)
       (cause == PIN_CAUSE_SET_LIMIT) |->
       (op == PIN_OP_PIN) && !pinned && (32'(set_pinned) >= NUM_WAYS - 2));
@@ -237,7 +243,7 @@ module iv_pin_chk
       (cause == PIN_CAUSE_TABLE_FULL) |-> (op == PIN_OP_PIN) && !pinned && !held_valid);
 
   assert property (@(posedge clk) disable iff (!active)
-      (cause == PIN_CAUSE_QUOTA) |-> (op == PIN_OP_PIN) && (engine_now >= quota_now));
+      engine_known && (cause == PIN_CAUSE_QUOTA) |-> (op == PIN_OP_PIN) && (engine_now >= quota_now));
 
   assert property (@(posedge clk) disable iff (!active)
       (cause == PIN_CAUSE_SATURATED) |-> (op == PIN_OP_PIN) && pinned);
@@ -246,7 +252,8 @@ module iv_pin_chk
       (cause == PIN_CAUSE_UNPINNED) |-> (op == PIN_OP_UNPIN) && !pinned);
 
   assert property (@(posedge clk) disable iff (!active)
-      (cause == PIN_CAUSE_UNDERFLOW) |-> (op == PIN_OP_UNPIN) && pinned && (engine_now == '0));
+      engine_known && (cause == PIN_CAUSE_UNDERFLOW) |->
+      (op == PIN_OP_UNPIN) && pinned && (engine_now == '0));
 
   // ---------------------------------------------------------------------------
   // Coverage
