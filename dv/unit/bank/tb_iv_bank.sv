@@ -128,6 +128,7 @@ module tb_iv_bank
   line_data_t                   backing       [NUM_LINES];  // memory contents
   logic                         backing_poison[NUM_LINES];
   bit                           fill_poison   [NUM_LINES];  // every fill of the line fails
+  bit                           ref_lost      [NUM_LINES];  // value lost to a tag error
 
   function automatic int line_index(logic [LINE_ADDR_W-1:0] line);
     for (int i = 0; i < NUM_LINES; i++) if (line_addr[i] == line) return i;
@@ -674,7 +675,10 @@ module tb_iv_bank
           fill_queue.push_back(f);
           // The cache holds no copy while it fetches, so memory must already
           // hold the coherent value. A lost or corrupt write-back shows here.
-          if (!poison_known(lidx)) begin
+          if (ref_lost[lidx]) begin
+            ref_data[lidx] = backing[lidx];
+            ref_lost[lidx] = 1'b0;
+          end else if (!poison_known(lidx)) begin
             check(backing[lidx] == ref_data[lidx],
                   $sformatf("line %0d fetched from memory differs from its coherent value",
                             lidx));
@@ -770,6 +774,9 @@ module tb_iv_bank
         pin_event_check(err.event_data);
       end else if (pinned_events_expected && err.event_data.code == ERR_PINNED_IN_SWEEP) begin
         count_pinned_events++;
+      end else if (err.event_data.code == ERR_PINNED_IN_SWEEP &&
+                   traffic_pinned_event(err.event_data)) begin
+        // checked against the pin model
       end else if (state_err_expected && err.event_data.code == ERR_STATE_UNCORR) begin
         count_state_uncorr++;
       end else if (state_corr_expected && err.event_data.code == ERR_STATE_CORRECTED) begin
@@ -898,6 +905,7 @@ module tb_iv_bank
     for (int i = 0; i < NUM_LINES; i++) begin
       ref_data[i]       = backing[i];
       ref_poison[i]     = backing_poison[i];
+      ref_lost[i]       = 1'b0;
       wb_open[i]        = 1'b0;
       atomic_pending[i] = 0;
       for (int p = 0; p < NUM_PORTS; p++) begin
@@ -1748,6 +1756,8 @@ module tb_iv_bank
     count_pinned_reports = 0;
     count_pinned_events = 0;
     count_traffic_sweeps = 0;
+    count_traffic_pinned = 0;
+    traffic_sweep_on = 1'b0;
     pinned_events_expected = 1'b0;
     desc = '0;
     ovf_reset = '0;
@@ -1763,6 +1773,7 @@ module tb_iv_bank
       backing[i]        = random_line();
       backing_poison[i] = 1'b0;
       fill_poison[i]    = 1'b0;
+      ref_lost[i]       = 1'b0;
       atomic_pending[i] = 0;
       ref_data[i]       = backing[i];
       ref_poison[i]     = 1'b0;
@@ -1859,7 +1870,8 @@ module tb_iv_bank
     host_report();
     $display("tb_iv_bank: random hash and atomic requests %0d", count_random_hash);
     if (random_hash) check(count_random_hash != 0, "no random hash request sent");
-    $display("tb_iv_bank: %0d clean sweeps under traffic", count_traffic_sweeps);
+    $display("tb_iv_bank: %0d clean sweeps under traffic, %0d pinned lines met",
+             count_traffic_sweeps, count_traffic_pinned);
     check(count_traffic_sweeps != 0, "no clean sweep ran under traffic");
     ras_report();
     if (prefetch_pct > 0) begin

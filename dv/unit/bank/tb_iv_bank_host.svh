@@ -123,6 +123,9 @@
     line_data_t data;
     if (io_outstanding >= HOST_MAX_OUT || ($urandom % 100) >= host_pct) return;
     lidx = $urandom % NUM_LINES;
+    // the random hash lines take hash operations and atomics only, because
+    // their answers are computed when they are sent
+    if (hash_line(lidx)) return;
     roll = $urandom % 100;
     data = random_line();
     if (roll < 45) io_send(lidx, OP_IO_READ, '0, '0);

@@ -98,6 +98,7 @@
     rst_n <= 1'b0;
     repeat (3) @(posedge clk);
     reset_models();
+    pin_reset_model();
     for (int i = 0; i < NUM_LINES; i++) word_poison[i] = '0;
     @(posedge clk);
     rst_n <= 1'b1;
@@ -141,6 +142,14 @@
   // bank. Software learns of it from the uncorrectable event and drops them.
   function automatic void forget_copies(int lidx);
     for (int p = 0; p < NUM_PORTS; p++) l1_state[p][lidx] = MESI_I;
+  endfunction
+
+  // A tag error on a held or dirty line loses the line's coherent value, and
+  // memory holds whatever was last written back. The line's reference is
+  // taken from memory at its next fetch, and every other line keeps its check.
+  function automatic void lose_line(int lidx);
+    forget_copies(lidx);
+    ref_lost[lidx] = 1'b1;
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -350,7 +359,8 @@
                                                expected));
     check(count_code[ERR_TAG_PARITY] + count_code[ERR_TAG_UNCORR] == count_code[expected],
           $sformatf("tag error on case %0d logged with the other code", held));
-    forget_copies(a);
+    if (held == HELD_NONE) forget_copies(a);
+    else lose_line(a);
 
     // the way was invalidated, so A is fetched again and the error is gone
     reads_before = reads_of[a];

@@ -197,11 +197,38 @@
   // value that a port can see, so the models stay exact, and every sweep must
   // finish while traffic goes on.
   int count_traffic_sweeps;
+  int count_traffic_pinned;
+  bit traffic_sweep_on;
+
+  // A line with a PIN or a flagged read open may already be pinned in the
+  // bank, because the pin model is applied at the answer.
+  function automatic bit pin_open(int lidx);
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      for (int i = 0; i < NUM_IDS; i++) begin
+        if (id_used[p][i] && id_line[p][i] == lidx && (id_op[p][i] == OP_PIN || id_flag[p][i]))
+          return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  // Random pins meet the cleans under traffic. Each pinned line met is
+  // logged, and it must be in scope and pinned in the model or about to be.
+  function automatic bit traffic_pinned_event(iv_err_event_t event_data);
+    int lidx;
+    if (!traffic_sweep_on) return 1'b0;
+    lidx = line_index(event_data.addr[ADDR_W-1:LINE_OFF_W]);
+    check(lidx >= 0 && in_sweep(lidx) && (pin_count[lidx] > 0 || pin_open(lidx)), $sformatf(
+          "clean under traffic reported line %h as pinned", event_data.addr));
+    count_traffic_pinned++;
+    return 1'b1;
+  endfunction
 
   task automatic traffic_sweeps(int stop_at);
     int lo;
     int hi;
     int waited;
+    traffic_sweep_on = 1'b1;
     while (now + 600 < stop_at) begin
       lo = $urandom % NUM_LINES;
       hi = lo + 1 + $urandom % (NUM_LINES - lo);
@@ -224,6 +251,7 @@
       count_traffic_sweeps++;
       repeat ($urandom % 200) @(posedge clk);
     end
+    traffic_sweep_on = 1'b0;
   endtask
 
   // ---------------------------------------------------------------------------
