@@ -679,7 +679,7 @@ module tb_iv_bank
             ref_data[lidx] = backing[lidx];
             ref_lost[lidx] = 1'b0;
           end else if (!poison_known(lidx)) begin
-            check(backing[lidx] == ref_data[lidx],
+            check(host_value_ok(lidx, backing[lidx]),
                   $sformatf("line %0d fetched from memory differs from its coherent value",
                             lidx));
           end
@@ -719,7 +719,7 @@ module tb_iv_bank
             w.data = {mem.wb_beat.data, wb_collect[mem.wb_beat.wb][BEAT_W-1:0]};
             w.poison = mem.wb_beat.poison || wb_collect_poison[mem.wb_beat.wb];
             if (!w.poison && !poison_known(lidx) && !l1_holds_modified(lidx)) begin
-              check(w.data == ref_data[lidx],
+              check(host_value_ok(lidx, w.data),
                     $sformatf("line %0d written back with other than its coherent value", lidx));
             end
             write_queue.push_back(w);

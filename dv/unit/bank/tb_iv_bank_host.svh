@@ -182,6 +182,26 @@
     io_outstanding--;
   endtask
 
+  // A host write takes effect in the bank before its acknowledge reaches the
+  // bench, so memory can see its data first. A value is coherent when it is
+  // the reference with some of the line's open host writes merged in ID order.
+  function automatic bit host_value_ok(int lidx, line_data_t data);
+    int         open_ids[$];
+    line_data_t value;
+    if (data == ref_data[lidx]) return 1'b1;
+    for (int i = 0; i < NUM_IDS; i++) begin
+      if (io_used[i] && io_line[i] == lidx && io_op[i] == OP_IO_WRITE) open_ids.push_back(i);
+    end
+    for (int subset = 1; subset < (1 << open_ids.size()); subset++) begin
+      value = ref_data[lidx];
+      foreach (open_ids[k]) begin
+        if (subset[k]) value = merge_line(value, io_wdata[open_ids[k]], io_wstrobe[open_ids[k]]);
+      end
+      if (data == value) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
   function automatic bit host_idle();
     return io_outstanding == 0;
   endfunction
