@@ -22,7 +22,9 @@ bind iv_bank iv_bank_pin_chk #(
     .rsp_pin_status (u_decide.rsp_op.beat.pin_status),
     .pin_result     (pin_if.result),
     .hit_way        (b3_hit_way),
-    .victim_pick    (u_decide.cmd.arm_later),
+    // A clean that moves a dirty line to the write-back buffer arms its entry
+    // as a fill does, but on the line's own way, so it chooses no victim.
+    .victim_pick    (u_decide.cmd.arm_later && !u_decide.sweep_active),
     .victim_way     (u_decide.victim_way),
     .tag_valid      (b3_tag_valid),
     .tag_error      (b3_tag_error),
