@@ -123,6 +123,9 @@
     line_data_t data;
     if (io_outstanding >= HOST_MAX_OUT || ($urandom % 100) >= host_pct) return;
     lidx = $urandom % NUM_LINES;
+    // the random hash lines take hash operations and atomics only, because
+    // their answers are computed when they are sent
+    if (hash_line(lidx)) return;
     roll = $urandom % 100;
     data = random_line();
     if (roll < 45) io_send(lidx, OP_IO_READ, '0, '0);
@@ -178,6 +181,26 @@
     io_used[id] = 1'b0;
     io_outstanding--;
   endtask
+
+  // A host write takes effect in the bank before its acknowledge reaches the
+  // bench, so memory can see its data first. A value is coherent when it is
+  // the reference with some of the line's open host writes merged in ID order.
+  function automatic bit host_value_ok(int lidx, line_data_t data);
+    int         open_ids[$];
+    line_data_t value;
+    if (data == ref_data[lidx]) return 1'b1;
+    for (int i = 0; i < NUM_IDS; i++) begin
+      if (io_used[i] && io_line[i] == lidx && io_op[i] == OP_IO_WRITE) open_ids.push_back(i);
+    end
+    for (int subset = 1; subset < (1 << open_ids.size()); subset++) begin
+      value = ref_data[lidx];
+      foreach (open_ids[k]) begin
+        if (subset[k]) value = merge_line(value, io_wdata[open_ids[k]], io_wstrobe[open_ids[k]]);
+      end
+      if (data == value) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
 
   function automatic bit host_idle();
     return io_outstanding == 0;
