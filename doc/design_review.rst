@@ -53,7 +53,7 @@ with the reason.
        with its way only for the pass that rewrites it, and one entry fills and allocates every
        bucket of its walk.
      - ``HashWayDeadlock``, with all but two ways of the set locked by fills whose reads are
-       delayed, because pins are not attached to the banks yet
+       delayed, and ``WayWaitPinned``, with all but two ways pinned
    * - DR-5
      - Engine 3 pins a line and engine 7 unpins it. Either engine 7's count underflows or engine
        3 keeps a count it can never release.
@@ -62,7 +62,7 @@ with the reason.
        count is zero returns ERROR and changes nothing.
      - ``CrossEngineUnpin`` (an engine with a count in the bank unpins another engine's line,
        an engine with none gets ``QUOTA_UNDERFLOW``, repeated without drift), ``UnpinErrors``,
-       ``PinQuota`` (known issues while pinning is not attached to the banks), the pin table's
+       ``PinQuota``, the pin table's
        unit bench and the count proofs of ``make formal-pin``
    * - DR-6
      - A clean copies a dirty line into one write-back entry, the line is written again and
@@ -114,8 +114,7 @@ with the reason.
      - high
      - A ReadShared to a pinned line is granted S, never E.
      - ``PinnedReadShared`` (with and without the pin flag, also after a Downgrade of the
-       owner), ``PinnedLatency``, and the pin checker on every ReadShared of the pin tests, all
-       known issues while pinning is not attached to the banks
+       owner), ``PinnedLatency``, and the pin checker on every ReadShared of the pin tests
    * - DR-12
      - With eight credits per port the worst wait of a pinned-line read is about 277 cycles,
        beyond the 160-cycle target.
@@ -123,7 +122,7 @@ with the reason.
      - ``REQ_CREDITS`` is 4, which gives 149 cycles.
      - ``PinnedLatency`` (performance build, every port probing a resident table while reads
        and probes go to pinned heads, worst first response beat against 160 cycles), and the
-       crossbar proof ``age``. The test is a known issue while pinning is not attached.
+       crossbar proof ``age``. The worst measured is 69 cycles.
    * - DR-13
      - Two entries per bank reserved for hash walks left only 112 misses outstanding, short of
        the required 128.
@@ -186,8 +185,7 @@ resolution.
      - Fixed. Way-waiters wait on a per-set list that never delays lock release and replay in
        arrival order when a way of the set is unlocked.
      - ``WayWaitPinned`` (all but two ways pinned, two held fills, an Atomic waiting for a
-       way, a known issue while pinning is not attached), ``WayWaitRelease`` (fails, known
-       issue), model run ``pipeline_way_wait_on_lock``
+       way), ``WayWaitRelease``, model run ``pipeline_way_wait_on_lock``
    * - 5
      - When an overflow region ran out, racing inserts on different chains of a bank got the last
        buckets in walk order, so TABLE_FULL broke linearizability in acceptance order.

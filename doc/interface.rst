@@ -2625,7 +2625,7 @@ counts start in the cycle the request beat is accepted at the port.
      - ``ProbeThroughput``
    * - Any read or probe of a pinned line during that saturation test
      - at most 160 cycles
-     - not yet, pinning is not attached to the banks
+     - ``PinnedLatency``
    * - Streaming misses against a memory with 60-cycle latency
      - at least 90% of 64 bytes per cycle over both masters
      - ``StreamingMisses``, ``PrefetchStreamingOn``, ``PrefetchStreamingOff``
@@ -2839,11 +2839,11 @@ The directed top-level test of each case is listed below with what it covers.
        form with an L2 victim has no directed test.
    * - ``pipeline_way_wait_on_lock``
      - ``WayWaitRelease``
-     - in part. Pins are not built, so every way of the set is locked by a fill whose read data
-       memory holds back, and the waiting misses are reads and ReadUniques rather than an
-       update. One fill is released, and every waiting miss must pass through that way in
-       arrival order while the other fills are held. The test fails in this release and is
-       listed as a known issue.
+     - in part. Every way of the set is locked by a fill whose read data memory holds back,
+       and the waiting misses are reads and ReadUniques rather than an update. One fill is
+       released, and every waiting miss must pass through that way in arrival order while the
+       other fills are held. ``WayWaitPinned`` repeats the case with all but two ways pinned
+       and two fills holding the rest.
    * - ``pipeline_refetch_during_write_back``
      - ``WriteBackRefetch``
      - the whole case, with a WriteBack from the owner in place of the update. The dirty line

@@ -417,14 +417,14 @@ Every counterexample of the protocol and pipeline models becomes a directed top-
 with the stimulus of the trace and the outcome that the specification states. The three
 counterexamples and their tests are listed in section 17.4 of the interface specification:
 ``ReviewCase1`` (review case 1, in part), ``WayWaitRelease`` (review case 4, with ways locked
-by fills because pins are not built) and ``WriteBackRefetch`` (refetch during a write-back).
+by fills, and ``WayWaitPinned`` with pinned ways) and ``WriteBackRefetch`` (refetch during a
+write-back).
 
 8 Planned Tests
 ===============
 
-The hash engine, atomics and the prefetcher are built in this release, and sections 8.1, 8.3
-and 8.7 list their tests, which run in the main list. The other functions are not built, and
-their tests are planned against the specification, on the small build unless stated. Each test checks its responses against
+Every function is built in this release, and the sections below list the tests of each, which
+run in the main list on the small and mid builds unless stated. Each test checks its responses against
 the reference model (sequential hash-table semantics with ``zlib.crc32`` for every bucket index,
 and pin counts) and the linearizability check of section 7.2 of the specification.
 
@@ -771,13 +771,13 @@ The findings of the design reviews and the tests that cover them are listed belo
    * - DR-3
      - ``PrefetchPromotion``
    * - DR-4
-     - ``HashWayDeadlock``, with ways locked by fills (pins are not attached)
+     - ``HashWayDeadlock``, with ways locked by fills, ``WayWaitPinned``
    * - DR-5
      - ``CrossEngineUnpin``, ``UnpinErrors``
    * - DR-6
-     - ``WriteBackRefetch`` on the main path, ``SweepCompletion`` (planned)
+     - ``WriteBackRefetch`` on the main path, ``CleanDirtyEvict``
    * - DR-7
-     - ``TagStateErrors`` (planned)
+     - ``TagErrors``, ``StateErrorSingle``, ``StateErrorDouble``, ``InjectionTargets``
    * - DR-8
      - ``HashRewriteLimit``
    * - DR-9
@@ -791,7 +791,7 @@ The findings of the design reviews and the tests that cover them are listed belo
    * - Second review case 1
      - ``ReviewCase1``
    * - Second review case 2
-     - ``HashParkedDeadlock`` (the rule itself is not built)
+     - ``HashParkedDeadlock``, ``HashWalkParkedMiss``
    * - Second review case 3
      - ``PinningProbeVictim``
    * - Second review case 4
