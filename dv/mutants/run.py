@@ -5,14 +5,20 @@
 """These faults are deliberate test bugs. Each row of mutants.tsv is applied to
 a private copy of the tracked tree, never to the tree itself, and the row's
 test runs there. A failing test kills the fault; a build error or a wall-clock
-time-out is no kill. A survivor fails the run unless waivers.tsv names it with
-a reason, and at most two rows may be waived."""
+time-out is no kill. A row whose test is an equivalence proof (eqy:PROOF.eqy)
+runs eqy with an untouched copy as gold and the faulty copy as gate, and the
+fault counts as proved equivalent only when eqy exits with status 0 and reports
+every partition proved; a counterexample, an unknown result, a time-out, an
+error or a missing tool fails the row. A survivor fails the run unless
+waivers.tsv names it with a reason, and at most two rows may be waived."""
 
 import argparse
 import concurrent.futures
+import os
 import pathlib
 import re
 import shutil
+import signal
 import subprocess
 import sys
 
@@ -98,7 +104,49 @@ def run_test(work, row, timeout):
     return "killed", text
 
 
+def run_proof(run_dir, row, timeout):
+    proof = row["test"].partition(":")[2]
+    if not (run_dir / "gold" / proof).is_file():
+        return "proof-missing", f"no proof file {proof}\n"
+    eqy = shutil.which("eqy")
+    if eqy is None:
+        return "tool-missing", "eqy is not on PATH\n"
+    workdir = run_dir / "eqy"
+    cmd = [eqy, "-f", "-j", "1", "-d", str(workdir), str(run_dir / "gold" / proof)]
+    # eqy starts make, yosys and solvers: a time-out ends the whole group
+    proc = subprocess.Popen(cmd, cwd=run_dir, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
+                            text=True, start_new_session=True)
+    try:
+        text, _ = proc.communicate(timeout=timeout)
+    except subprocess.TimeoutExpired:
+        os.killpg(proc.pid, signal.SIGKILL)
+        text, _ = proc.communicate()
+        return "timeout", text
+    passed = (workdir / "PASS").is_file() and "Successfully proved designs equivalent" in text
+    if proc.returncode == 0 and passed:
+        return "proved", text
+    for status, verdict in (("FAIL", "not-proved"), ("UNKNOWN", "unknown"), ("TIMEOUT", "timeout")):
+        if (workdir / status).is_file():
+            return verdict, text
+    return "proof-error", text
+
+
 def one(row, build_dir, timeout):
+    if row["test"].startswith("eqy:"):
+        run_dir = build_dir / row["id"]
+        if run_dir.exists():
+            shutil.rmtree(run_dir)
+        make_copy(run_dir / "gold")
+        work = run_dir / "gate"
+        make_copy(work)
+        if not apply(work, row):
+            return row, "line-gone"
+        verdict, text = run_proof(run_dir, row, timeout)
+        (build_dir / f"{row['id']}.log").write_text(text)
+        if verdict == "proved":
+            shutil.rmtree(run_dir, ignore_errors=True)
+        return row, verdict
+
     work = build_dir / row["id"]
     make_copy(work)
     if not apply(work, row):
@@ -138,6 +186,8 @@ def main():
             ident = row["id"]
             if verdict == "killed":
                 print(f"PASS mutant-{ident} killed by {row['test']}")
+            elif verdict == "proved":
+                print(f"PASS mutant-{ident} proved equivalent by {row['test'].partition(':')[2]}")
             elif verdict == "survived" and ident in waived:
                 print(f"PASS mutant-{ident} survived, waived: {waived[ident]}")
             else:
