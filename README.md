@@ -131,7 +131,7 @@ The results below were measured by the make target named in each row, on the per
 | Misses outstanding at once (default build)      | `make test`     | 128                      | 128                      |
 | Worst read or probe of a pinned line, saturated | `make test`     | 69 cycles at 2.85 probes per cycle | at most 160 cycles |
 | Line and branch coverage (small and mid builds) | `make coverage` | 87.5% lines, 92.0% branches, measured before the register tests | 90% each |
-| Deliberate faults caught                        | `make mutants`  | 43 of 45 caught, 2 waived with reasons | at most 2 waived |
+| Deliberate faults caught                        | `make mutants`  | 58 of 62 caught, 2 proved equivalent with eqy, 2 waived with reasons | at most 2 waived |
 | Unit timing at 2.5 ns, slow corner              | `make synth-unit` | every unit run meets it by the layout estimate; ideal-clock misses under Known issues | 2.5 ns |
 | Full-size synthesis, default build              | `make synth`    | 1,827,524 cells (416,163 registers), 552 macros, 1,226,960 um2; worst slack +3 ps by the layout estimate, -592.2 ps with ideal clocks | 2.5 ns clock |
 | Layout build, routed and timed                  | `make pnr`      | not completed            | 2.5 ns, both corners     |
