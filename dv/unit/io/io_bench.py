@@ -11,6 +11,8 @@ from cocotbext.axi import AxiBus
 from cocotbext.axi.axi_channels import (AxiARSource, AxiAWSource, AxiBSink, AxiRSink,
                                         AxiWSource)
 
+from model.host import beat_addresses, beat_bytes
+
 # =============================================================================
 # Constants from the specification
 # =============================================================================
@@ -58,25 +60,6 @@ def decode_req(value):
 # =============================================================================
 # AXI burst rules
 # =============================================================================
-def beat_addresses(addr, beats, size, burst):
-    """Start address of every beat, as the AXI4 rules give it."""
-    nbytes = 1 << size
-    aligned = addr & ~(nbytes - 1)
-    if burst == FIXED:
-        return [addr] * beats
-    if burst == INCR:
-        return [addr] + [aligned + k * nbytes for k in range(1, beats)]
-    container = beats * nbytes
-    base = aligned & ~(container - 1)
-    return [base + ((aligned - base + k * nbytes) % container) for k in range(beats)]
-
-
-def beat_bytes(addr, size):
-    """Byte addresses a beat transfers: from its address to the end of its size."""
-    nbytes = 1 << size
-    return list(range(addr, (addr & ~(nbytes - 1)) + nbytes))
-
-
 def lane_mask(addr, size):
     mask = 0
     for byte in beat_bytes(addr, size):
