@@ -342,11 +342,10 @@ operation on its line waits on the resource list, which every departure from the
 wakes, so no counted operation ever queues behind a held one that waits for it to finish.
 
 The hold decides which operations receive the last lines of a bank's region. The lines
-themselves are taken in the order in which walks reach their allocation step, so an older
-insert whose head must first be fetched can receive a higher line than a younger one on a
-resident chain. Taking lines strictly in acceptance order would hold a walk, with its entry, at
-its allocation step behind every older unfinished insert, and an older one may be waiting for
-an entry.
+themselves are taken in counting order (section 7.4), so an older insert whose head must first
+be fetched receives the lower line even when a younger one on a resident chain reaches its
+allocation first. The hold also keeps fewer than ``NUM_MSHRS`` inserts and upserts of a bank
+counted, which is what lets a walk wait for its turn while it keeps its entry.
 
 A Probe takes no entry. It waits behind any chain lock, pass lock, line lock or parked request
 on its bucket, is recalled from an L1 owner with Downgrade through a COHERENT entry, and takes a
@@ -545,6 +544,49 @@ issue plus 8, because the data array has no write mask. Words of the beat that w
 written with the poison pattern again. A poisoned target word answers POISON with old value zero
 and is not written, and a failed CAS writes nothing. The 64-bit add is split into two 32-bit
 halves with a carry select.
+
+7.4 Allocation Order
+--------------------
+
+Every insert and upsert receives an order ticket from a per-bank counter (``iv_bank_order``)
+in the decide stage that counts it, and the ticket travels in the walk state. The unit keeps a
+done bit per ticket and the oldest unresolved ticket. A ticket resolves once, when its pass
+takes a line or TABLE_FULL, or otherwise when the operation is answered. The oldest pointer
+steps over resolved tickets one per cycle, and a ticket that resolves while it is the oldest
+is stepped over at once.
+
+The allocation request leaves ``iv_hash`` one cycle before the pass is decided, and the turn
+check sits beside it. It compares the pass's ticket with the oldest register, so the key
+compare in H1 is not lengthened. A pass whose ticket is not the oldest asks for no line. It is
+decided as a wait: its pass lock ends, nothing is kept locked and the walk state is restored to
+the one it had before the tail pass. The flit recirculates once to its tail line and, at
+decide, parks at the front of its own entry's lock list, holding only the chain lock. The unit
+records the entry and its ticket, and the entry's list becomes ready when that ticket is the
+oldest, so the walk replays once per wait and never spins. The replayed walk reads its tail
+again and now takes the line. A walk that is already the oldest when its recirculated flit
+reaches decide goes on without parking.
+
+The lock list of a waiting entry replays nothing else, because requests that wait on the chain
+lock replay only at the end of the walk.
+
+The order is kept per bank rather than per table. Lines of different tables never meet, so a
+per-table order would only shorten some waits, at the cost of a ticket window per table.
+
+Deadlock freedom rests on the count of tickets. An arrival is held while ``NUM_MSHRS`` - 1
+tickets of the bank are live (from the oldest unresolved ticket to the next one) or while
+``NUM_MSHRS`` - 1 inserts and upserts are unfinished. A waiting walk holds its entry and its
+chain lock, and nothing else: no pass lock, no kept line, no way (a HASH entry never locks a
+way), no recirculation place and one replay slot, which was reserved when its pass issued. At
+most ``NUM_MSHRS`` - 2 walks wait, because the oldest live ticket never waits, so at least two
+entries stay outside the waiters. Every other holder of an entry (fills, recalls, atomics,
+host operations, sweeps and walks past their allocation) finishes without waiting for a
+waiter, so the oldest operation, which may still need an entry, its head's fill or a victim
+way, always gets them. Its chain lock never blocks an older operation, because the ticket
+order of one table is its acceptance order, and chain locks of one head are taken in that
+order. The hand-back of section 5.3 (``yield``) happens only on walking passes, before the
+allocation step, so a yielding walk is never a waiter. When the oldest resolves, the next
+ticket becomes the oldest within a cycle, and a walk held by the live-ticket bound is replayed
+from the hold list by the end of that walk.
 
 8 Pinning and Replacement
 =========================

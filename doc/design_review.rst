@@ -191,10 +191,11 @@ resolution.
        buckets in walk order, so TABLE_FULL broke linearizability in acceptance order.
      - medium
      - The exception is removed. Near exhaustion each new insert or upsert is held until older
-       ones finish, so TABLE_FULL follows acceptance order. Operations in flight together take
-       the free lines in the order they reach their allocation, as the specification states.
-     - ``HashTableFullOrder``, ``TableFullOrder`` and ``HashTableFullRace``; the last fails
-       (known issue), because it expects the lines themselves in acceptance order
+       ones finish, so TABLE_FULL follows acceptance order. A walk that needs a new line waits,
+       parked on its own entry, until every older insert and upsert of the bank has taken its
+       line or been answered, so the lines are taken in acceptance order too.
+     - ``HashTableFullOrder``, ``TableFullOrder``, ``HashTableFullRace`` and the bank bench's
+       allocation-turn case
    * - 6
      - A clean or invalidate sweep finishes while a line in range is still in a write-back entry
        or an in-flight fill, so memory does not yet hold the line when software sees DONE.

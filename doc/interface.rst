@@ -32,10 +32,7 @@ release builds it.
      - as specified
    * - Hash operations (Probe, Insert, UpsertAdd, Delete)
      - built
-     - as specified, with one exception: two inserts or upserts in flight together in one bank
-       can take each other's new overflow lines (section 8.6). For two operations of one port
-       the final table then matches no serial order that keeps that port's issue order, which
-       the block's requirements ask for.
+     - as specified
    * - Pinning (PIN, UNPIN, pin flag) and per-engine quotas
      - built
      - as specified, with one exception: a PIN or flagged read that must first wait for a
@@ -1246,12 +1243,11 @@ The outcome wherever requests can meet on one address or resource is listed belo
        effect after the update, and while both are in flight their order is free
        (section 8.7)
    * - Overflow region of one table in one bank
-     - the operations that receive buckets, and those that get TABLE_FULL, follow
-       acceptance order with no exception, and operations in flight together can receive
-       the free lines in another order (section 8.6)
+     - the operations that receive buckets, those that get TABLE_FULL, and the lines they
+       receive follow acceptance order with no exception (section 8.6)
    * - Different lines or different banks
      - the order in which they take effect is free, but acceptance order is always a valid
-       serial order, except for the two cases above
+       serial order, except for a bucket other than the head as above
    * - Responses of one port
      - free, responses may return in any order
    * - Snoops and responses of one port
@@ -1283,10 +1279,9 @@ The outcome wherever requests can meet on one address or resource is listed belo
      - free, a prefetch changes no data and no coherence state seen at a port, except that
        its fill can evict a victim like any miss (section 11.4)
 
-Hash operations are therefore linearizable. Every response equals that of applying the
-operations serially in acceptance order, which respects each port's issue order and each
-operation's request-to-response interval. The final table equals it too, except that new
-overflow buckets taken by operations in flight together can sit at each other's lines.
+Hash operations are therefore linearizable. Every response and the final table equal those
+of applying the operations serially in acceptance order, which respects each port's issue
+order and each operation's request-to-response interval.
 
 7.3 Snoop After Response
 ------------------------
@@ -1521,16 +1516,19 @@ starting lines. Other descriptor writes leave them. Every pointer can be read an
 APB (section 14.8), so software can save them and restore them after a reset. Deleted slots are
 reused by later inserts into the same chain, but overflow buckets are never freed.
 
-Which operations receive a line follows acceptance order with no exception. While a table's
-free overflow lines in a bank do not exceed its unfinished Insert and UpsertAdd operations in
-that bank, each new such operation is held before it takes a transaction entry until every
-older one has finished. The operations that receive the last lines, and those that get
-TABLE_FULL, are therefore exactly those of the serial execution in acceptance order.
+Which operations receive a line, and which line each receives, follow acceptance order with
+no exception. While a table's free overflow lines in a bank do not exceed its unfinished
+Insert and UpsertAdd operations in that bank, each new such operation is held before it takes
+a transaction entry until every older one has finished. The operations that receive the last
+lines, and those that get TABLE_FULL, are therefore exactly those of the serial execution in
+acceptance order.
 
-The lines themselves are taken in the order in which the operations reach their allocation,
-which can differ from acceptance order among operations in flight together, for example when
-an older insert must first fetch its head. An engine that needs two of its own inserts to take
-lines in issue order sends the second after the first one's response.
+An Insert or UpsertAdd that needs a new line waits until every older Insert and UpsertAdd of
+its bank, of any table, has taken its line, got TABLE_FULL or been answered. An older insert
+whose head must first be fetched therefore takes the lower line even when a younger one on a
+resident chain finds its full tail first, and the final table is that of the serial execution
+in acceptance order. At most ``NUM_MSHRS`` - 1 Insert and UpsertAdd operations of a bank are
+counted at once, and a further one is held as above until an older one is answered.
 
 8.7 Waiting Requests and Pinning Probes
 ---------------------------------------

@@ -97,11 +97,7 @@ def entry(build, test, seed=1, env=None, random_init=None, known_issue=None):
 
 
 # known issues: test name -> reason; a failing test listed here does not fail the run
-KNOWN_ISSUES = {
-    "HashTableFullRace": "expects the overflow lines themselves in acceptance order, which the "
-                         "specification, section 8.6, leaves to the order operations in flight "
-                         "together reach their allocation",
-}
+KNOWN_ISSUES = {}
 
 MAIN = (
     [entry("small", test) for test in DIRECTED]

@@ -330,6 +330,11 @@ module iv_bank
   iv_pin_status_e                 launch_pin_status;
   logic                           entry_alloc;
   logic                           alloc_hold;
+  logic                           order_hold;
+  logic                           arrival_hold;
+  logic           [   MSHR_W-1:0] start_ticket;
+  logic                           turn_park;
+  logic           [NUM_MSHRS-1:0] turn_ready;
   logic                           image_room;
   logic                           image_valid;
   logic           [   MSHR_W-1:0] image_entry;
@@ -407,10 +412,12 @@ module iv_bank
       .entry_poison   (entry_poison),
       .pf_room        (pf_room),
       .entry_alloc    (entry_alloc),
-      .alloc_hold     (alloc_hold),
+      .alloc_hold     (arrival_hold),
       .finish_valid   (finish_valid),
       .finish_table   (finish_table),
       .image_room     (image_room),
+      .start_ticket   (start_ticket),
+      .turn_park      (turn_park),
       .io_full        (io_full),
       .cmd            (cmd),
       .drain_done     (drain_done),
@@ -659,6 +666,10 @@ module iv_bank
   logic                  alloc_done;
   logic                  alloc_ok;
   logic [LINE_ADDR_W-1:0] alloc_line;
+  logic [    MSHR_W-1:0] early_ticket;
+  logic                  early_turn;
+  logic                  resolve_valid;
+  logic [    MSHR_W-1:0] resolve_ticket;
 
   iv_bank_hash #(
       .BANK_INDEX(BANK_INDEX),
@@ -705,6 +716,10 @@ module iv_bank
       .alloc_line  (alloc_line),
       .finish_valid(finish_valid),
       .finish_table(finish_table),
+      .early_ticket(early_ticket),
+      .early_turn  (early_turn),
+      .resolve_valid(resolve_valid),
+      .resolve_ticket(resolve_ticket),
       .err_valid   (hash_err_valid),
       .err_event   (hash_err_event)
   );
@@ -879,6 +894,7 @@ module iv_bank
       .maint_finish   (sweep_finish),
       .maint_finish_entry(sweep_entry),
       .wb_keep        (sweep_keep),
+      .turn_ready     (turn_ready),
       .maint_ready    (maint_ready),
       .fill_busy      (fill_busy),
       .fill_line      (fill_line),
@@ -979,6 +995,34 @@ module iv_bank
       .check_table (check_table),
       .hold        (alloc_hold)
   );
+
+  // ===========================================================================
+  // Allocation order
+  // ===========================================================================
+  logic b3_lead;
+
+  assign b3_lead = b3_valid && (b3_flit.op == BOP_REQ) && !b3_flit.follower;
+
+  iv_bank_order #(
+      .NUM_MSHRS(NUM_MSHRS)
+  ) u_order (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .start_valid   (start_valid),
+      .start_ticket  (start_ticket),
+      .finish_valid  (finish_valid),
+      .hold          (order_hold),
+      .b3_lead       (b3_lead),
+      .b3_walk       (b3_flit.walk),
+      .turn_park     (turn_park),
+      .early_ticket  (early_ticket),
+      .early_turn    (early_turn),
+      .resolve_valid (resolve_valid),
+      .resolve_ticket(resolve_ticket),
+      .turn_ready    (turn_ready)
+  );
+
+  assign arrival_hold = alloc_hold || order_hold;
 
   // ===========================================================================
   // Error events

@@ -60,6 +60,12 @@ module iv_bank_hash
     output logic                   finish_valid,
     output logic [    TABLE_W-1:0] finish_table,
 
+    // allocation turns in counting order
+    output logic [     MSHR_W-1:0] early_ticket,
+    input  logic                   early_turn,
+    output logic                   resolve_valid,
+    output logic [     MSHR_W-1:0] resolve_ticket,
+
     // pass lock release and the end of a walk
     output logic              pass_clear,
     output logic [MSHR_W-1:0] pass_clear_entry,
@@ -190,6 +196,8 @@ module iv_bank_hash
   logic                  dec_update;
   logic                  dec_pin;
   logic                  dec_retry;
+  logic                  dec_wait;
+  logic                  turn_q;
   logic     [CTX_W-1:0]  dec_tag;
 
   assign dec_tag     = hash_if.dec.tag[CTX_W-1:0];
@@ -197,7 +205,10 @@ module iv_bank_hash
   assign dec_update  = ctx_walk[dec_tag].hashing;
   assign dec_revisit = hash_if.dec_valid && (hash_if.dec.kind == HASH_REVISIT);
   assign dec_new     = hash_if.dec_valid && (hash_if.dec.kind == HASH_NEW_BUCKET);
-  assign dec_full    = dec_new && !alloc_ok;
+  // A pass that needs a line before its turn takes none. It parks on its own
+  // entry and reads its tail again once every older ticket is resolved.
+  assign dec_wait    = dec_new && !turn_q;
+  assign dec_full    = dec_new && !alloc_ok && !dec_wait;
   // A flagged probe that hits goes back to the same bucket, still locked, for
   // the pass that pins it and answers.
   assign dec_pin     = hash_if.dec_valid && dec_update && (dec_req.opcode == OP_PROBE) &&
@@ -210,7 +221,7 @@ module iv_bank_hash
       (pass_class(CLS_UPDATE, ctx_walk[dec_tag].hashing, ctx_walk[dec_tag].step,
       ctx_walk[dec_tag].rewrite) != CLS_UPDATE);
   assign dec_next    = (hash_if.dec_valid && (hash_if.dec.kind == HASH_NEXT)) || dec_revisit ||
-      (dec_new && alloc_ok) || dec_pin || dec_retry;
+      (dec_new && alloc_ok) || dec_pin || dec_retry || dec_wait;
   assign dec_done    = hash_if.dec_valid && !dec_next;
   assign dec_write   = dec_done && dec_update && (hash_if.dec.kind == HASH_DONE) &&
       (hash_if.dec.write_beats != '0);
@@ -224,9 +235,11 @@ module iv_bank_hash
     dec_walk.free_slot  = hash_if.dec.free_slot;
     dec_walk.step       = dec_revisit ? STEP_REVISIT : STEP_WALK;
     dec_walk.rewrite    = 1'b0;
+    dec_walk.turn_wait  = 1'b0;
     if (dec_new) begin
-      dec_walk.step  = STEP_ALLOC;
-      dec_walk.other = hash_if.dec.line;
+      dec_walk.step     = STEP_ALLOC;
+      dec_walk.other    = hash_if.dec.line;
+      dec_walk.resolved = 1'b1;
     end
     if (dec_pin) begin
       dec_walk.depth    = ctx_walk[dec_tag].depth;
@@ -235,6 +248,12 @@ module iv_bank_hash
     if (dec_retry) begin
       dec_walk         = ctx_walk[dec_tag];
       dec_walk.rewrite = 1'b1;
+    end
+    if (dec_wait) begin
+      dec_walk           = ctx_walk[dec_tag];
+      dec_walk.step      = STEP_WALK;
+      dec_walk.rewrite   = 1'b0;
+      dec_walk.turn_wait = 1'b1;
     end
   end
 
@@ -247,10 +266,22 @@ module iv_bank_hash
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign early_tag    = hash_if.early_tag;
-  assign alloc_valid  = hash_if.early_new;
+  assign early_ticket = ctx_walk[early_tag[CTX_W-1:0]].ticket;
+  assign alloc_valid  = hash_if.early_new && early_turn;
   assign alloc_table  = ctx_req[early_tag[CTX_W-1:0]].table_id;
   assign finish_valid = dec_done && ctx_walk[dec_tag].counted;
   assign finish_table = dec_req.table_id;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) turn_q <= 1'b0;
+    else turn_q <= early_turn;
+  end
+
+  // A ticket resolves once: when its pass takes a line or TABLE_FULL, or
+  // else when the operation is answered.
+  assign resolve_valid  = ctx_walk[dec_tag].counted && !ctx_walk[dec_tag].resolved &&
+      ((dec_new && !dec_wait) || dec_done);
+  assign resolve_ticket = ctx_walk[dec_tag].ticket;
 
   // the answer arrives with the decision
   /* verilator lint_off UNUSEDSIGNAL */
@@ -341,7 +372,7 @@ module iv_bank_hash
   // The bucket that holds the first free slot, and a tail that a new bucket
   // will be linked to, stay locked by line until the walk writes them, so no
   // later request to them takes effect before the update.
-  assign keep_set  = dec_next && dec_update && (dec_new ||
+  assign keep_set  = dec_next && dec_update && ((dec_new && !dec_wait) ||
       (hash_if.dec.free_valid && !ctx_walk[dec_tag].free_valid));
   assign keep_line = dec_new ? hash_if.dec.line : hash_if.dec.free_line;
   assign pass_clear_entry     = ctx_walk[dec_tag].entry;
@@ -369,7 +400,8 @@ module iv_bank_hash
     next_flit.new_slot  = 1'b1;
     next_flit.last_flit = 1'b1;
     next_flit.req       = dec_req;
-    next_flit.req.line  = dec_pin ? dec_req.line : (dec_new ? alloc_line : hash_if.dec.line);
+    next_flit.req.line  = (dec_pin || dec_wait) ? dec_req.line :
+        (dec_new ? alloc_line : hash_if.dec.line);
     next_flit.line      = next_flit.req.line;
     next_flit.set       = SET_W'(next_flit.req.line[BANK_BITS+:SET_BITS]);
     next_flit.walk      = dec_walk;

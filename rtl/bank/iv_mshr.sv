@@ -74,6 +74,8 @@ module iv_mshr
     input  logic           [   MSHR_W-1:0] maint_finish_entry,
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic                           wb_keep,
+    // a walk parked for its allocation turn may replay
+    input  logic           [NUM_MSHRS-1:0] turn_ready,
 
     // sweep progress
     output logic           [NUM_MSHRS-1:0] maint_ready,
@@ -279,7 +281,8 @@ module iv_mshr
   logic [NUM_MSHRS-1:0] walk_front;
 
   for (genvar e = 0; e < NUM_MSHRS; e++) begin : g_ready
-    assign lock_ready[e] = locked[e] && !busy[e] && (!chain_valid[e] || walk_front[e]);
+    assign lock_ready[e] = (locked[e] && !busy[e] && (!chain_valid[e] || walk_front[e])) ||
+        turn_ready[e];
     assign way_ready[e]  = !locked[e];
   end
 

@@ -29,7 +29,7 @@ bind iv_bank iv_bank_chk #(
     .rc_push_ready      (u_hash.rc_push_ready),
     .hash_live          (hash_live),
     .alloc_valid        (alloc_valid),
-    .dec_new            (u_hash.dec_new),
+    .dec_new            (u_hash.dec_new && !u_hash.dec_wait),
     .line_rsp_push      (line_rsp_push),
     .atomic_rsp_push    (atomic_rsp_push),
     .hash_rsp_push      (hash_rsp_push),

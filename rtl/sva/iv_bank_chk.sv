@@ -118,6 +118,7 @@ module iv_bank_chk
   a_passes_bounded :
   assert property (@(posedge clk) disable iff (!active) 32'(hash_live) <= RC_DEPTH);
 
+  // a pass that waits for its allocation turn asks for no line
   a_alloc_before_new_bucket :
   assert property (@(posedge clk) disable iff (!active) dec_new |-> $past(alloc_valid));
 

@@ -20,6 +20,7 @@ bind iv_bank iv_bank_hold_chk #(
     .counted_now (u_decide.counted_now),
     .unfinished  (u_alloc.unfinished),
     .few_free    (u_alloc.few_free),
+    .order_hold  (u_order.hold),
     .eligible    (u_mshr.u_lists.eligible),
     .grant       (u_mshr.u_lists.grant),
     .launch      (u_mshr.u_lists.launch),

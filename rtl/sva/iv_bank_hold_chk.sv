@@ -34,6 +34,7 @@ module iv_bank_hold_chk
     input logic [NUM_TABLES-1:0][  COUNT_W-1:0] counted_now,
     input logic [NUM_TABLES-1:0][  COUNT_W-1:0] unfinished,
     input logic [NUM_TABLES-1:0]                few_free,
+    input logic                                 order_hold,
 
     // replay lists
     input logic [NUM_LISTS-1:0] eligible,
@@ -142,7 +143,8 @@ module iv_bank_hold_chk
   end
 
   assign head_table = slot_table[hold_head];
-  assign head_free  = !few_free[head_table] && counted_now[head_table] < COUNT_W'(MAX_MSHRS - 1);
+  assign head_free  = !few_free[head_table] && counted_now[head_table] < COUNT_W'(MAX_MSHRS - 1) &&
+      !order_hold;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

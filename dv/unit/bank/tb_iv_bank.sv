@@ -1515,6 +1515,7 @@ module tb_iv_bank
     // the end of the region. The region's lines in this bank are lines under
     // test only when four sets are in use.
     if (hot_sets == ALLOC_COUNT) alloc_tests();
+    if (hot_sets == ALLOC_COUNT) alloc_order_tests();
     repeat (30) @(posedge clk);
     check(count_corrupt == probe_corrupt_expected, "corrupt chain pointers not logged once each");
     $display("tb_iv_bank: hash updates done, %0d next buckets, %0d revisits, %0d bucket writes,",
@@ -1622,6 +1623,7 @@ module tb_iv_bank
 
   `include "tb_iv_bank_host.svh"
   `include "tb_iv_bank_pin.svh"
+  `include "tb_iv_bank_order.svh"
 
   // ===========================================================================
   // Random hash traffic
@@ -1746,6 +1748,7 @@ module tb_iv_bank
     cov_atomic_write = 0;
     cov_new_bucket = 0;
     cov_table_full = 0;
+    cov_turn_waits = 0;
     count_uncorr = 0;
     hash_errors_expected = 1'b0;
     probe_corrupt_expected = 0;
