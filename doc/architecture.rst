@@ -392,7 +392,9 @@ Deadlock freedom rests on four rules. Snoop answers, AXI read data, AXI write re
 delivery notices are always consumed without waiting on new requests. Every transaction completes
 with only these, data-array slots, victim ways freed by other transactions, its own write-back
 buffer entry and its recirculation slot. New requests are admitted only with their parking space
-reserved. The engines follow the rules of the interface specification.
+reserved. The engines follow the rules of the interface specification. A walk that waits for its
+allocation turn also needs every older insert and upsert of its bank to take its line or be
+answered, and section 7.4 shows that the oldest one always can.
 
 5.6 Changes from the Second Review
 ----------------------------------
