@@ -332,9 +332,9 @@ module iv_bank
   logic                           alloc_hold;
   logic                           order_hold;
   logic                           arrival_hold;
-  logic           [   MSHR_W-1:0] start_ticket;
-  logic                           turn_park;
-  logic           [NUM_MSHRS-1:0] turn_ready;
+  logic           [   MSHR_W-1:0] alloc_start_ticket;
+  logic                           alloc_turn_park;
+  logic           [NUM_MSHRS-1:0] alloc_turn_ready;
   logic                           image_room;
   logic                           image_valid;
   logic           [   MSHR_W-1:0] image_entry;
@@ -416,8 +416,8 @@ module iv_bank
       .finish_valid   (finish_valid),
       .finish_table   (finish_table),
       .image_room     (image_room),
-      .start_ticket   (start_ticket),
-      .turn_park      (turn_park),
+      .alloc_start_ticket(alloc_start_ticket),
+      .alloc_turn_park(alloc_turn_park),
       .io_full        (io_full),
       .cmd            (cmd),
       .drain_done     (drain_done),
@@ -894,7 +894,7 @@ module iv_bank
       .maint_finish   (sweep_finish),
       .maint_finish_entry(sweep_entry),
       .wb_keep        (sweep_keep),
-      .turn_ready     (turn_ready),
+      .alloc_turn_ready(alloc_turn_ready),
       .maint_ready    (maint_ready),
       .fill_busy      (fill_busy),
       .fill_line      (fill_line),
@@ -1006,20 +1006,20 @@ module iv_bank
   iv_bank_order #(
       .NUM_MSHRS(NUM_MSHRS)
   ) u_order (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .start_valid   (start_valid),
-      .start_ticket  (start_ticket),
-      .finish_valid  (finish_valid),
-      .hold          (order_hold),
-      .b3_lead       (b3_lead),
-      .b3_walk       (b3_flit.walk),
-      .turn_park     (turn_park),
-      .early_ticket  (early_ticket),
-      .early_turn    (early_turn),
-      .resolve_valid (resolve_valid),
-      .resolve_ticket(resolve_ticket),
-      .turn_ready    (turn_ready)
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .start_valid       (start_valid),
+      .alloc_start_ticket(alloc_start_ticket),
+      .finish_valid      (finish_valid),
+      .hold              (order_hold),
+      .b3_lead           (b3_lead),
+      .b3_walk           (b3_flit.walk),
+      .alloc_turn_park   (alloc_turn_park),
+      .early_ticket      (early_ticket),
+      .early_turn        (early_turn),
+      .resolve_valid     (resolve_valid),
+      .resolve_ticket    (resolve_ticket),
+      .alloc_turn_ready  (alloc_turn_ready)
   );
 
   assign arrival_hold = alloc_hold || order_hold;

@@ -67,8 +67,8 @@ module iv_bank_decide
     input logic           [  TABLE_W-1:0] finish_table,
     input logic                           image_room,
     // overflow allocation turns
-    input logic           [   MSHR_W-1:0] start_ticket,
-    input logic                           turn_park,
+    input logic           [   MSHR_W-1:0] alloc_start_ticket,
+    input logic                           alloc_turn_park,
     // a host write whose strobes cover the whole line
     input logic                           io_full,
 
@@ -495,7 +495,7 @@ module iv_bank_decide
   logic                    handover;
 
   assign handover   = own_walk && b3_flit.token && (b3_flit.entry != b3_flit.walk.entry);
-  assign lead_clear = is_lead && supported && !park_match && !locked && !held && !turn_park;
+  assign lead_clear = is_lead && supported && !park_match && !locked && !held && !alloc_turn_park;
   assign recall = lead_clear && b3_hit && hit_double;
   // A walk serves every bucket, and every fill, recall or new bucket on the
   // way, with its own HASH entry, which keeps the chain lock meanwhile.
@@ -604,7 +604,7 @@ module iv_bank_decide
       end else if (held) begin
         action  = ACT_PARK;
         park_to = '{kind: LIST_HOLD, index: '0};
-      end else if (turn_park) begin
+      end else if (alloc_turn_park) begin
         // a walk waiting for its allocation turn parks in front of its own
         // entry's waiters, holding only its chain lock
         action  = ACT_PARK;
@@ -769,7 +769,7 @@ module iv_bank_decide
     cmd.push = is_req && waits && !stays;
     cmd.push_new = is_req && waits && !b3_flit.replay;
     cmd.push_front = own_walk && (action == ACT_COHERENT || action == ACT_FILL ||
-        action == ACT_ALLOC || turn_park);
+        action == ACT_ALLOC || alloc_turn_park);
     cmd.release_list = is_req && b3_flit.replay && b3_flit.last_flit;
 
     cmd.alloc = (action == ACT_COHERENT) || (action == ACT_FILL) || (action == ACT_ATOMIC) ||
@@ -911,7 +911,7 @@ module iv_bank_decide
       launch_walk.entry      = alloc_entry;
       launch_walk.head       = b3_flit.line;
       launch_walk.counted    = b3_flit.walk.counted || arrival;
-      launch_walk.ticket     = arrival ? start_ticket : b3_flit.walk.ticket;
+      launch_walk.alloc_ticket = arrival ? alloc_start_ticket : b3_flit.walk.alloc_ticket;
     end
   end
 
@@ -921,7 +921,7 @@ module iv_bank_decide
     park_req  = req;
     park_walk = b3_flit.walk;
     if (arrival && !held) park_walk.counted = 1'b1;
-    if (arrival && !held) park_walk.ticket = start_ticket;
+    if (arrival && !held) park_walk.alloc_ticket = alloc_start_ticket;
     if (held) park_walk.waited = 1'b1;
     park_line = b3_flit.line;
     if (bucket_alloc && own_walk) begin

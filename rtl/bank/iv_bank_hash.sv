@@ -235,11 +235,11 @@ module iv_bank_hash
     dec_walk.free_slot  = hash_if.dec.free_slot;
     dec_walk.step       = dec_revisit ? STEP_REVISIT : STEP_WALK;
     dec_walk.rewrite    = 1'b0;
-    dec_walk.turn_wait  = 1'b0;
+    dec_walk.alloc_wait  = 1'b0;
     if (dec_new) begin
       dec_walk.step     = STEP_ALLOC;
       dec_walk.other    = hash_if.dec.line;
-      dec_walk.resolved = 1'b1;
+      dec_walk.alloc_resolved = 1'b1;
     end
     if (dec_pin) begin
       dec_walk.depth    = ctx_walk[dec_tag].depth;
@@ -253,7 +253,7 @@ module iv_bank_hash
       dec_walk           = ctx_walk[dec_tag];
       dec_walk.step      = STEP_WALK;
       dec_walk.rewrite   = 1'b0;
-      dec_walk.turn_wait = 1'b1;
+      dec_walk.alloc_wait = 1'b1;
     end
   end
 
@@ -266,7 +266,7 @@ module iv_bank_hash
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign early_tag    = hash_if.early_tag;
-  assign early_ticket = ctx_walk[early_tag[CTX_W-1:0]].ticket;
+  assign early_ticket = ctx_walk[early_tag[CTX_W-1:0]].alloc_ticket;
   assign alloc_valid  = hash_if.early_new && early_turn;
   assign alloc_table  = ctx_req[early_tag[CTX_W-1:0]].table_id;
   assign finish_valid = dec_done && ctx_walk[dec_tag].counted;
@@ -279,9 +279,9 @@ module iv_bank_hash
 
   // A ticket resolves once: when its pass takes a line or TABLE_FULL, or
   // else when the operation is answered.
-  assign resolve_valid  = ctx_walk[dec_tag].counted && !ctx_walk[dec_tag].resolved &&
+  assign resolve_valid  = ctx_walk[dec_tag].counted && !ctx_walk[dec_tag].alloc_resolved &&
       ((dec_new && !dec_wait) || dec_done);
-  assign resolve_ticket = ctx_walk[dec_tag].ticket;
+  assign resolve_ticket = ctx_walk[dec_tag].alloc_ticket;
 
   // the answer arrives with the decision
   /* verilator lint_off UNUSEDSIGNAL */

@@ -13,7 +13,7 @@ module iv_bank_order
 
     // inserts and upserts counted at decide, and their end
     input  logic              start_valid,
-    output logic [MSHR_W-1:0] start_ticket,
+    output logic [MSHR_W-1:0] alloc_start_ticket,
     input  logic              finish_valid,
     output logic              hold,
 
@@ -23,7 +23,7 @@ module iv_bank_order
     /* verilator lint_off UNUSEDSIGNAL */
     input  walk_t b3_walk,
     /* verilator lint_on UNUSEDSIGNAL */
-    output logic  turn_park,
+    output logic  alloc_turn_park,
 
     // allocation request, a cycle before its pass is decided
     input  logic [MSHR_W-1:0] early_ticket,
@@ -34,7 +34,7 @@ module iv_bank_order
     input logic [MSHR_W-1:0] resolve_ticket,
 
     // walks parked on their own entry until their turn
-    output logic [NUM_MSHRS-1:0] turn_ready
+    output logic [NUM_MSHRS-1:0] alloc_turn_ready
 );
 
   localparam int WINDOW = 1 << MSHR_W;
@@ -50,15 +50,15 @@ module iv_bank_order
   logic [ MSHR_W-1:0] next_ticket;
   logic [ MSHR_W-1:0] oldest;
   logic [ MSHR_W-1:0] span;
-  logic [WINDOW-1:0]  done;
+  logic [ WINDOW-1:0] done;
   logic [COUNT_W-1:0] counted;
   logic               resolve_oldest;
   logic               advance;
 
-  assign start_ticket   = next_ticket;
-  assign span           = next_ticket - oldest;
-  assign resolve_oldest = resolve_valid && (resolve_ticket == oldest);
-  assign advance        = (span != '0) && (done[oldest] || resolve_oldest);
+  assign alloc_start_ticket = next_ticket;
+  assign span               = next_ticket - oldest;
+  assign resolve_oldest     = resolve_valid && (resolve_ticket == oldest);
+  assign advance            = (span != '0) && (done[oldest] || resolve_oldest);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -87,35 +87,35 @@ module iv_bank_order
   // Turns
   // ===========================================================================
   assign early_turn = (early_ticket == oldest);
-  assign turn_park  = b3_lead && b3_walk.hashing && b3_walk.turn_wait &&
-      (b3_walk.ticket != oldest);
+  assign alloc_turn_park  = b3_lead && b3_walk.hashing && b3_walk.alloc_wait &&
+      (b3_walk.alloc_ticket != oldest);
 
   // ===========================================================================
   // Parked walks
   // ===========================================================================
-  logic [NUM_MSHRS-1:0] waiting;
-  logic [ MSHR_W-1:0]   wait_ticket[NUM_MSHRS];
+  logic [ NUM_MSHRS-1:0] waiting;
+  logic [    MSHR_W-1:0] wait_ticket[NUM_MSHRS];
   logic [ENTRY_BITS-1:0] walk_entry;
-  logic                 walk_goes;
+  logic                  walk_goes;
 
   assign walk_entry = b3_walk.entry[ENTRY_BITS-1:0];
-  assign walk_goes  = b3_lead && b3_walk.hashing && !turn_park;
+  assign walk_goes  = b3_lead && b3_walk.hashing && !alloc_turn_park;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       waiting <= '0;
     end else begin
-      if (turn_park) waiting[walk_entry] <= 1'b1;
+      if (alloc_turn_park) waiting[walk_entry] <= 1'b1;
       else if (walk_goes) waiting[walk_entry] <= 1'b0;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (turn_park) wait_ticket[walk_entry] <= b3_walk.ticket;
+    if (alloc_turn_park) wait_ticket[walk_entry] <= b3_walk.alloc_ticket;
   end
 
   for (genvar e = 0; e < NUM_MSHRS; e++) begin : g_ready
-    assign turn_ready[e] = waiting[e] && (wait_ticket[e] == oldest);
+    assign alloc_turn_ready[e] = waiting[e] && (wait_ticket[e] == oldest);
   end
 
 endmodule

@@ -127,9 +127,9 @@ package iv_bank_pkg;
     logic [LINE_ADDR_W-1:0] free_line;
     logic [1:0]             free_slot;
     logic                   rewrite;     // back at a bucket it must write, with write slots
-    logic [MSHR_W-1:0]      ticket;      // counting order among the bank's inserts and upserts
-    logic                   resolved;    // has taken its overflow line or TABLE_FULL
-    logic                   turn_wait;   // needs a line and waits for every older ticket
+    logic [MSHR_W-1:0]      alloc_ticket;    // counting order of the bank's inserts and upserts
+    logic                   alloc_resolved;  // has taken its overflow line or TABLE_FULL
+    logic                   alloc_wait;      // needs a line and waits for every older ticket
   } walk_t;
 
   localparam int WALK_W = $bits(walk_t);

@@ -75,7 +75,7 @@ module iv_mshr
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic                           wb_keep,
     // a walk parked for its allocation turn may replay
-    input  logic           [NUM_MSHRS-1:0] turn_ready,
+    input  logic           [NUM_MSHRS-1:0] alloc_turn_ready,
 
     // sweep progress
     output logic           [NUM_MSHRS-1:0] maint_ready,
@@ -282,7 +282,7 @@ module iv_mshr
 
   for (genvar e = 0; e < NUM_MSHRS; e++) begin : g_ready
     assign lock_ready[e] = (locked[e] && !busy[e] && (!chain_valid[e] || walk_front[e])) ||
-        turn_ready[e];
+        alloc_turn_ready[e];
     assign way_ready[e]  = !locked[e];
   end
 

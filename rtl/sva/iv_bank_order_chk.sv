@@ -13,7 +13,7 @@ module iv_bank_order_chk
 
     // counting and answers
     input logic              start_valid,
-    input logic [MSHR_W-1:0] start_ticket,
+    input logic [MSHR_W-1:0] alloc_start_ticket,
     input logic              finish_valid,
     input logic              resolve_valid,
     input logic [MSHR_W-1:0] resolve_ticket,
@@ -23,7 +23,7 @@ module iv_bank_order_chk
     input logic [MSHR_W-1:0] alloc_ticket,
 
     // walks parked for their turn
-    input logic  turn_park,
+    input logic  alloc_turn_park,
     // only the flags of the walk are checked
     /* verilator lint_off UNUSEDSIGNAL */
     input walk_t b3_walk,
@@ -51,7 +51,7 @@ module iv_bank_order_chk
   // Tickets are stamped here in counting order and kept live until resolved,
   // apart from the unit's oldest pointer and done bits.
   logic [ MSHR_W-1:0] next_ref;
-  logic [WINDOW-1:0]  live;
+  logic [ WINDOW-1:0] live;
   logic [COUNT_W-1:0] counted;
   logic [COUNT_W-1:0] live_count;
 
@@ -62,8 +62,8 @@ module iv_bank_order_chk
       counted  <= '0;
     end else begin
       if (start_valid) begin
-        next_ref           <= next_ref + 1'b1;
-        live[start_ticket] <= 1'b1;
+        next_ref                 <= next_ref + 1'b1;
+        live[alloc_start_ticket] <= 1'b1;
       end
       if (resolve_valid) live[resolve_ticket] <= 1'b0;
       if (start_valid && !finish_valid) counted <= counted + 1'b1;
@@ -81,12 +81,12 @@ module iv_bank_order_chk
   // ===========================================================================
   a_ticket_in_order :
   assert property (@(posedge clk) disable iff (!active)
-      start_valid |-> start_ticket == next_ref && !live[start_ticket]);
+      start_valid |-> alloc_start_ticket == next_ref && !live[alloc_start_ticket]);
 
   a_resolved_once :
   assert property (@(posedge clk) disable iff (!active)
       resolve_valid |-> live[resolve_ticket] &&
-      !(start_valid && start_ticket == resolve_ticket));
+      !(start_valid && alloc_start_ticket == resolve_ticket));
 
   // every ticket is resolved by the time its operation is answered
   a_resolved_by_answer :
@@ -125,6 +125,6 @@ module iv_bank_order_chk
 
   a_park_unresolved :
   assert property (@(posedge clk) disable iff (!active)
-      turn_park |-> b3_walk.counted && !b3_walk.resolved && live[b3_walk.ticket]);
+      alloc_turn_park |-> b3_walk.counted && !b3_walk.alloc_resolved && live[b3_walk.alloc_ticket]);
 
 endmodule
