@@ -154,6 +154,16 @@ formal-pin:
 	@grep -E "DONE" $(BUILD_DIR)/formal/pin.log
 	@echo "PASS formal-pin"
 
+# Overflow allocation order proofs, outside CI; a task that times out fails
+.PHONY: formal-alloc
+formal-alloc:
+	@mkdir -p $(BUILD_DIR)/formal
+	sby -f formal/order/alloc_order.sby --prefix $(BUILD_DIR)/formal/order \
+	  turns reach > $(BUILD_DIR)/formal/order.log 2>&1 \
+	  || { grep -E "DONE|summary" $(BUILD_DIR)/formal/order.log | tail -20; echo "FAIL formal-alloc"; exit 1; }
+	@grep -E "DONE" $(BUILD_DIR)/formal/order.log
+	@echo "PASS formal-alloc"
+
 # -----------------------------------------------------------------------------
 # Protocol and pipeline models (outside CI)
 # -----------------------------------------------------------------------------
