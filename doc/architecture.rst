@@ -590,6 +590,13 @@ allocation step, so a yielding walk is never a waiter. When the oldest resolves,
 ticket becomes the oldest within a cycle, and a walk held by the live-ticket bound is replayed
 from the hold list by the end of that walk.
 
+A bound checker follows the tickets in simulation: tickets are handed out in order and resolved
+once, no ticket is live when no operation is counted, the window and the counted operations
+stay within their bounds, and a line is asked for only when no older ticket is live. The last
+property and the window bound are also proved by induction on the unit alone with
+``NUM_MSHRS`` = 4 (``make formal-alloc``), with the environment free to count, resolve, answer
+and park in any order the bank allows.
+
 8 Pinning and Replacement
 =========================
 
