@@ -130,19 +130,26 @@ class Linearizer:
     table as read back). A table in coupled_tables is checked one partition
     per bank, because its overflow region can run out; any other table must
     have room in every bank's part of the region for every chain to reach its
-    limit, and is checked one partition per chain."""
+    limit, and is checked one partition per chain.
+
+    In strict mode every table is checked one partition per bank with the
+    real bump pointer, acceptance order is the only order accepted, and every
+    overflow line of the bank, allocated or not, must read back as the model
+    leaves it. final(line) must then give every line of each region."""
 
     def __init__(self, descriptors, num_banks, initial, coupled_tables=(), bump=None,
-                 max_states=2_000_000):
+                 max_states=2_000_000, strict=False):
         self.descriptors = descriptors
         self.num_banks = num_banks
         self.initial = initial
         self.coupled = set(coupled_tables)
         self.bump = bump or {}
         self.max_states = max_states
+        self.strict = strict
         self.explored = 0
+        self.order_mismatches = []
         for table, desc in enumerate(descriptors):
-            if desc.enable and table not in self.coupled and not self._room(desc):
+            if desc.enable and table not in self.coupled and (strict or not self._room(desc)):
                 self.coupled.add(table)
 
     def _room(self, desc):
@@ -348,8 +355,18 @@ class Linearizer:
             for line, value, poison in lines:
                 if final(line) != (value, poison):
                     return False
+            if self.strict:
+                for line in self.region_lines(part):
+                    if final(line) != read(line):
+                        return False
             return True
         return True
+
+    def region_lines(self, part):
+        """Overflow lines of the partition's table that sit in its bank."""
+        desc = self.descriptors[part.table]
+        start = desc.bump_start(part.bank, self.num_banks)
+        return range(start, desc.ovf_base + desc.ovf_lines, self.num_banks)
 
     # -------------------------------------------------------------------------
     # Search
@@ -364,12 +381,21 @@ class Linearizer:
         failures = []
         self.order_mismatches = []
         for part in self.partitions(history).values():
-            if acceptance_first:
+            if acceptance_first or self.strict:
                 mismatch = check_acceptance_order(self, part, final)
                 if mismatch is None:
                     continue
             failure = self.check_partition(part, final)
-            if failure is not None:
+            if self.strict:
+                if failure is None:
+                    other = "another order fits, but strict mode takes acceptance order only"
+                elif "undecided" in failure.message:
+                    other = "the search for another order was undecided"
+                else:
+                    other = "no other order fits either"
+                failures.append(Failure(part, f"acceptance order: {mismatch}; {other}",
+                                        part.ops))
+            elif failure is not None:
                 failures.append(failure)
             elif acceptance_first:
                 self.order_mismatches.append(Failure(part, mismatch, part.ops))

@@ -463,3 +463,140 @@ def test_linearizer_rejects_a_flipped_response(seed):
     checker = Linearizer(model.descriptors, BANKS, initial.read, max_states=200_000)
     failures = checker.check(history, model.lines.read)
     assert len(failures) == 1 and "undecided" not in failures[0].message
+
+
+# =============================================================================
+# Strict mode: overflow lines in acceptance order
+# =============================================================================
+def full_heads(model, desc, count):
+    """Heads of one bank filled to their last slot, and a new key for each."""
+    heads = [desc.head_of_index(index) for index in range(desc.buckets)
+             if desc.head_of_index(index) % BANKS == 0][:count]
+    fresh = []
+    for head in heads:
+        keys = keys_of_head(desc, head, desc.slots + 1)
+        for key in keys[:-1]:
+            model.hash_op(OP_INSERT, 0, key, key & 0xFF)
+        fresh.append(keys[-1])
+    return heads, fresh
+
+
+def snapshot(model):
+    lines = DictLines()
+    for line, value in model.lines.values.items():
+        lines.write(line, value, 0)
+    return lines
+
+
+def swapped_final(model, desc, heads):
+    """Final lines with the new overflow buckets of two chains exchanged."""
+    final = snapshot(model)
+    first, second = (Bucket.parse(final.read(head)[0], False) for head in heads)
+    line_a, line_b = first.next_addr >> 6, second.next_addr >> 6
+    value_a, value_b = final.read(line_a)[0], final.read(line_b)[0]
+    final.write(line_a, value_b, 0)
+    final.write(line_b, value_a, 0)
+    first.next_addr, second.next_addr = line_b << 6, line_a << 6
+    final.write(heads[0], first.value(), 0)
+    final.write(heads[1], second.value(), 0)
+    return final
+
+
+def racing_inserts():
+    model, desc = table_model(chain_limit=2, log2_buckets=3, ovf_lines=16)
+    heads, fresh = full_heads(model, desc, 2)
+    initial = snapshot(model)
+    history = History()
+    history.add_hash(0, 10, 40, 0, OP_INSERT, fresh[0], 0xA,
+                     model.hash_op(OP_INSERT, 0, fresh[0], 0xA))
+    history.add_hash(1, 12, 30, 0, OP_UPSERT_ADD, fresh[1], 0xB,
+                     model.hash_op(OP_UPSERT_ADD, 0, fresh[1], 0xB))
+    assert [op.observed.result for op in history.ops] == [RES_INSERTED, RES_INSERTED]
+    return model, desc, heads, initial, history
+
+
+def test_strict_accepts_lines_in_acceptance_order():
+    model, desc, heads, initial, history = racing_inserts()
+    checker = Linearizer(model.descriptors, BANKS, initial.read, strict=True)
+    assert 0 in checker.coupled
+    assert checker.check(history, model.lines.read) == []
+
+
+def test_strict_rejects_swapped_overflow_lines():
+    model, desc, heads, initial, history = racing_inserts()
+    final = swapped_final(model, desc, heads)
+    # per chain the placement is ignored, and per bank another order explains it
+    assert Linearizer(model.descriptors, BANKS, initial.read).check(history, final.read) == []
+    coupled = Linearizer(model.descriptors, BANKS, initial.read, coupled_tables=(0,))
+    assert coupled.check(history, final.read) == []
+    assert len(coupled.order_mismatches) == 1
+    strict = Linearizer(model.descriptors, BANKS, initial.read, strict=True)
+    failures = strict.check(history, final.read)
+    assert len(failures) == 1
+    assert "another order fits" in failures[0].message
+
+
+def test_strict_rejects_a_write_to_a_free_overflow_line():
+    model, desc, heads, initial, history = racing_inserts()
+    final = snapshot(model)
+    spare = model.bump_pointer(0, 0)
+    assert desc.in_overflow(spare)
+    final.write(spare, 0x1234, 0)
+    assert Linearizer(model.descriptors, BANKS, initial.read).check(history, final.read) == []
+    strict = Linearizer(model.descriptors, BANKS, initial.read, strict=True)
+    assert len(strict.check(history, final.read)) == 1
+
+
+def test_strict_rejects_a_younger_operation_first_when_responses_differ():
+    # one line left: the younger insert took it, the older got TABLE_FULL
+    model, desc = table_model(chain_limit=2, log2_buckets=3, ovf_lines=2)
+    heads, fresh = full_heads(model, desc, 2)
+    initial = snapshot(model)
+    history = History()
+    history.add_hash(0, 10, 40, 0, OP_INSERT, fresh[0], 1, Response(RES_TABLE_FULL))
+    history.add_hash(1, 12, 30, 0, OP_INSERT, fresh[1], 2, Response(RES_INSERTED, 2, 1))
+    model.hash_op(OP_INSERT, 0, fresh[1], 2)
+    strict = Linearizer(model.descriptors, BANKS, initial.read, strict=True)
+    failures = strict.check(history, model.lines.read)
+    assert len(failures) == 1 and "acceptance order gives" in failures[0].message
+
+
+def ordered_run(seed, ports=4, per_port=40):
+    """Operations applied in acceptance order with overlapping intervals, on
+    chains that grow into the overflow region, as a correct design answers."""
+    import random
+    rng = random.Random(seed)
+    model, desc = table_model(chain_limit=3, log2_buckets=2, ovf_lines=6)
+    initial = snapshot(model)
+    keys = [rng.getrandbits(64) for _ in range(40)]
+    plan = []
+    for port in range(ports):
+        cycle = 0
+        for _ in range(per_port):
+            cycle += rng.randrange(1, 4)
+            plan.append((cycle, port, cycle + rng.randrange(2, 30)))
+    plan.sort()
+    history = History()
+    for accept, port, done in plan:
+        opcode = rng.choice([OP_INSERT, OP_INSERT, OP_UPSERT_ADD, OP_PROBE, OP_DELETE])
+        key, value = rng.choice(keys), rng.randrange(1, 9)
+        history.add_hash(port, accept, done, 0, opcode, key, value,
+                         model.hash_op(opcode, 0, key, value))
+    return model, desc, initial, history
+
+
+@pytest.mark.parametrize("seed", range(4))
+def test_strict_random_runs(seed):
+    model, desc, initial, history = ordered_run(seed)
+    strict = Linearizer(model.descriptors, BANKS, initial.read, strict=True)
+    assert strict.check(history, model.lines.read) == []
+    # two chains of one bank that took overflow lines, swapped
+    grown = [desc.head_of_index(i) for i in range(desc.buckets)
+             if Bucket.parse(model.lines.read(desc.head_of_index(i))[0], False).next_addr]
+    by_bank = {}
+    for head in grown:
+        by_bank.setdefault(head % BANKS, []).append(head)
+    pairs = [heads[:2] for heads in by_bank.values() if len(heads) >= 2]
+    assert pairs, "the run grew no two chains of one bank"
+    final = swapped_final(model, desc, pairs[0])
+    assert len(strict.check(history, final.read)) == 1
