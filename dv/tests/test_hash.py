@@ -3,6 +3,7 @@
 # -----------------------------------------------------------------------------
 
 import random
+import time
 
 import pyuvm
 
@@ -204,17 +205,16 @@ class RandomHash(HashTest):
         p, bench, rng = self.params, self.bench, self.rng
         await self.first_credits()
 
-        # tables: room for every chain, 16-byte keys, and a region that runs out
-        specs = {0: (False, 3, 3), 5: (True, 2, 2), 15: (False, 2, p.bank_bits + 1)}
         card = HashTableModel(CardLines(bench.memory), p.banks)
         keys = {}
-        for index, (table, (key16, limit, log2)) in enumerate(specs.items()):
+        for index, (table, (key16, limit, log2, ovf_lines)) in \
+                enumerate(self.table_specs().items()):
             buckets = 1 << log2
             room = buckets * (limit - 1) + p.banks
-            desc = self.layout(index, key16, limit, log2, p.banks if table == 15 else room)
+            desc = self.layout(index, key16, limit, log2, room if ovf_lines is None else ovf_lines)
             await self.program(table, desc)
             card.set_descriptor(table, desc)
-            keys[table] = self.key_pool(desc, buckets * (desc.slots + (1 if table == 15 else 2)))
+            keys[table] = self.key_pool(desc, self.key_count(desc, ovf_lines))
             self.write_heads(card, table, keys[table])
         heads = [h for t in self.tables for h in self.head_lines(t)]
 
@@ -247,7 +247,8 @@ class RandomHash(HashTest):
             bfm.tracked = tracker
             generator = HashTraffic(random.Random(rng.getrandbits(32)), pool + heads,
                                     self.ops_per_port, dict(self.tables), keys, atomic_addrs,
-                                    done, read_only=frozenset(heads))
+                                    done, read_only=frozenset(heads),
+                                    **self.traffic_settings())
             bfm.traffic = generator
             traffic.append(generator)
         await bench.wait_until(lambda: all(t.done() for t in traffic), None)
@@ -274,7 +275,7 @@ class RandomHash(HashTest):
         allocated = {}
         for table, desc in self.tables.items():
             region = range(desc.ovf_base, desc.ovf_base + desc.ovf_lines)
-            if table == 15:
+            if self.read_region(table):
                 for line in region:
                     final[line] = await self.read_line(line)
             for head in self.head_lines(table):
@@ -296,11 +297,13 @@ class RandomHash(HashTest):
                 bench.fail(f"the check asked for line {line:#x}, which was not read back")
             return final[line]
 
-        checker = Linearizer([self.tables.get(t, Descriptor()) for t in range(16)], p.banks,
-                             initial, max_states=300_000)
+        checker = self.make_checker([self.tables.get(t, Descriptor()) for t in range(16)],
+                                    initial)
+        started = time.monotonic()
         failures = checker.check(history, final_read)
         self.logger.info(f"linearizability: {len(checker.partitions(history))} partitions, "
-                         f"{checker.explored} states searched, tables checked per bank "
+                         f"{checker.explored} states searched in "
+                         f"{time.monotonic() - started:.1f} s, tables checked per bank "
                          f"{sorted(checker.coupled)}")
         for failure in failures:
             self.logger.error(f"not linearizable, {failure}")
@@ -314,6 +317,25 @@ class RandomHash(HashTest):
                     f"{len(checker.order_mismatches)} partitions where acceptance order does "
                     f"not fit; first: "
                     f"{checker.order_mismatches[0] if checker.order_mismatches else ''}")
+
+    def table_specs(self):
+        """table: (16-byte keys, chain limit, LOG2_BUCKETS, overflow lines),
+        where None gives room for every chain. Room for every chain, 16-byte
+        keys, and a region that runs out."""
+        return {0: (False, 3, 3, None), 5: (True, 2, 2, None),
+                15: (False, 2, self.params.bank_bits + 1, self.params.banks)}
+
+    def key_count(self, desc, ovf_lines):
+        return desc.buckets * (desc.slots + (1 if ovf_lines is not None else 2))
+
+    def traffic_settings(self):
+        return {}
+
+    def read_region(self, table):
+        return self.table_specs()[table][3] is not None
+
+    def make_checker(self, descriptors, initial):
+        return Linearizer(descriptors, self.params.banks, initial, max_states=300_000)
 
     async def check_allocation(self, allocated):
         """Each bank's overflow buckets are the first lines of its part of the

@@ -307,3 +307,27 @@ KNOWN_ISSUES.update({
           "acceptance order"
     for test in ["PinRandomMain", "PinRandomHash"]
 })
+
+# overflow lines taken in acceptance order, and the strict random check
+HASH_ORDER = [
+    "HashOrderFetchedTail",
+    "HashOrderUpsert",
+    "HashOrderPorts",
+    "HashOrderRecall",
+    "HashOrderTwoTables",
+]
+TEST_MODULES.append("tests.test_hash_order")
+MAIN += (
+    [entry(build, test) for test in HASH_ORDER for build in ("small", "mid")]
+    + [
+        entry("default", "HashOrderPorts"),
+        entry("small", "RandomHashStrict", seed=121, env={"IVTB_OPS": "300"}),
+        entry("mid", "RandomHashStrict", seed=122, env={"IVTB_OPS": "200"}),
+    ]
+)
+
+KNOWN_ISSUES.update({
+    test: "a bank gives overflow lines to operations in flight together in the order they "
+          "reach their allocation, not in acceptance order"
+    for test in HASH_ORDER + ["RandomHashStrict"]
+})

@@ -1,0 +1,399 @@
+# -----------------------------------------------------------------------------
+# test_hash_order.py : overflow lines taken in acceptance order
+# -----------------------------------------------------------------------------
+
+import pyuvm
+
+from model import registers as regs
+from model.coherent import E, I
+from model.linearize import Linearizer
+from tests import hash_expect as hx
+from tests.test_hash import RandomHash
+from tests.test_hash_directed import HashTest
+
+CHAIN_VERSION = 5
+SPARE_LINES = 12
+
+
+class ReadBack:
+    """Coherent reads of chosen lines, kept for the test to judge instead of
+    the L1 model's own check, so a wrong link is reported as such."""
+
+    def __init__(self, fail):
+        self.lines = set()
+        self.values = {}
+        self.fail = fail
+
+    def read(self, bfm, request, value, poison):
+        self.values[request.line] = (value, poison)
+
+    def store(self, bfm, line, word, value, cycle, grant_accept):
+        self.fail(f"port {bfm.port} stored into line {line:#x} while it was read back")
+
+
+class OrderTest(HashTest):
+    """Full chains built in card memory, with the bank's bump pointer set
+    past them over APB. The bank's next overflow lines must go to the
+    operations that need one in acceptance order."""
+
+    def configure(self, bench):
+        super().configure(bench)
+        self.reader = ReadBack(bench.fail)
+        self.growing = []
+
+    # -------------------------------------------------------------------------
+    # Chains
+    # -------------------------------------------------------------------------
+    async def order_table(self, table, lines_per_bank, limit=3, log2=5, base=0x10000,
+                          ovf_base=0x40000):
+        """lines_per_bank: overflow lines the test takes in one bank, built
+        chains and new buckets together."""
+        lines = (lines_per_bank + SPARE_LINES) * self.params.banks
+        return await self.table(table, limit=limit, log2=log2, base=base, ovf_base=ovf_base,
+                                ovf_lines=lines)
+
+    def heads_in(self, table, bank, count, skip=0):
+        desc = self.model.descriptors[table]
+        heads = [desc.head_of_index(index) for index in range(desc.buckets)
+                 if self.params.bank_of(desc.head_of_index(index)) == bank]
+        if len(heads) < skip + count:
+            raise ValueError(f"table {table} has {len(heads)} heads in bank {bank}, "
+                             f"{skip + count} needed")
+        return heads[skip:skip + count]
+
+    def full_chain(self, table, head, buckets):
+        """Writes a chain of full buckets into card memory and returns its
+        lines, the keys stored bucket by bucket and one new key."""
+        desc = self.model.descriptors[table]
+        keys = self.keys(table, head, desc.slots * buckets + 1, desc.key16)
+        entries = [[(key, 0x4000 + (key & 0xFFF)) for key in keys[b * desc.slots:
+                                                                  (b + 1) * desc.slots]]
+                   for b in range(buckets)]
+        bank = self.params.bank_of(head)
+        lines = [head] + [self.model.allocate(table, bank) for _ in range(buckets - 1)]
+        if None in lines:
+            raise ValueError(f"table {table} bank {bank} has no overflow line left")
+        for depth, line in enumerate(lines):
+            next_addr = lines[depth + 1] << 6 if depth + 1 < len(lines) else 0
+            self.put(line, hx.make_bucket(desc.key16,
+                                          [(s, k, v) for s, (k, v) in enumerate(entries[depth])],
+                                          next_addr=next_addr, version=CHAIN_VERSION + depth))
+        self.own.bump[(bank, table)] = self.model.bump_pointer(bank, table)
+        return lines, [[k for k, _ in bucket] for bucket in entries], keys[-1]
+
+    async def set_bumps(self, table):
+        """Writes every bank's pointer of the table as the model holds it."""
+        for bank in range(self.params.banks):
+            addr = self.model.bump_pointer(bank, table) << 6
+            await self.apb.write(regs.bump_lo(bank, table), addr & 0xFFFF_FFFF)
+            await self.apb.write(regs.bump_hi(bank, table), addr >> 32)
+        await self.bench.cycles(20)
+        for bank in range(self.params.banks):
+            await self.expect_bump(bank, table, "pointer written past the built chains")
+
+    async def make_resident(self, table, stored, depth):
+        """Probes a key of bucket depth, so the buckets up to it are cached
+        with no L1 copy."""
+        await self.run(0, hx.PROBE, table, stored[depth][0])
+
+    # -------------------------------------------------------------------------
+    # Judging
+    # -------------------------------------------------------------------------
+    def judge(self, request):
+        if request.opcode in (hx.INSERT, hx.UPSERT_ADD):
+            table, key = request.table, request.key
+            desc = self.model.descriptors[table]
+            bank = self.params.bank_of(desc.head(key & desc.key_mask()))
+            pointer = self.model.bump_pointer(bank, table)
+            effect = self.model.hash_effect(request.opcode, table, key, request.value)
+            if effect.bump is not None:
+                request.allocated = pointer
+                request.tail = next(line for line in effect.writes if line != pointer)
+                self.growing.append(request)
+        super().judge(request)
+
+    async def peek(self, line):
+        """Value and poison of a line as a port that holds no copy reads it."""
+        bench = self.bench
+        port = next((b.port for b in bench.bfms if b.state(line) == I
+                     and line not in b.line_busy), None)
+        self.expect(port is not None, f"no port free to read line {line:#x} back")
+        self.reader.lines = {line}
+        for bfm in bench.bfms:
+            bfm.tracked = self.reader
+        try:
+            await self.send(port, "RS", line)
+        finally:
+            for bfm in bench.bfms:
+                bfm.tracked = None
+        self.expect(line in self.reader.values, f"read of line {line:#x} gave no data")
+        await self.send(port, "EV", line)
+        return self.reader.values.pop(line)
+
+    async def expect_links(self, what):
+        """Every operation that took a line in the model must have linked
+        exactly that line from its tail and written its key there."""
+        await self.settle()
+        wrong = []
+        for request in self.growing:
+            desc = self.model.descriptors[request.table]
+            layout = hx.Layout(desc.key16)
+            tail, _ = await self.peek(request.tail)
+            linked = hx.Bucket(tail, layout).next >> 6
+            fresh, poison = await self.peek(request.allocated)
+            slot = hx.Bucket(fresh, layout).find(request.key & desc.key_mask())
+            if linked != request.allocated or slot != 0 or poison:
+                wrong.append(f"port {request.port} {hx.OP_NAMES[request.opcode]} key "
+                             f"{request.key:#x} accepted {request.sent_cycle}: tail "
+                             f"{request.tail:#x} links {linked:#x} and line "
+                             f"{request.allocated:#x} holds the key in slot {slot}, expected "
+                             f"link {request.allocated:#x} and slot 0")
+        self.growing = []
+        self.expect(not wrong, f"{what}: overflow lines not in acceptance order: "
+                               + "; ".join(wrong))
+        for table in sorted({r.table for r in self.settled}):
+            for bank in range(self.params.banks):
+                await self.expect_bump(bank, table, what)
+
+    async def expect_results(self, requests, results, what):
+        """Judges against the model first, then checks that the scenario
+        came about as built."""
+        await self.settle()
+        seen = [hx.RESULT_NAMES[r.result] for r in requests]
+        wanted = [hx.RESULT_NAMES[r] for r in results]
+        self.expect(seen == wanted, f"{what}: results {seen}, expected {wanted}")
+
+
+# =============================================================================
+# Older insert fetches its tail, younger one finds its chain resident
+# =============================================================================
+@pyuvm.test()
+class HashOrderFetchedTail(OrderTest):
+    """Port 0 sends an insert into a full chain whose head is cached but
+    whose tail must be fetched, then an insert into a resident full chain of
+    the same table and bank, one, two and four cycles later, and once with
+    the fetched head as well. The first must take the bank's next line, the
+    second the line after."""
+
+    async def body(self):
+        p, bench = self.params, self.bench
+        table, bank = 1, 1 % p.banks
+        rounds = [(1, True), (2, True), (4, True), (1, False)]
+        await self.order_table(table, 4 * len(rounds))
+        heads = self.heads_in(table, bank, 2 * len(rounds))
+        chains = [self.full_chain(table, head, 2) for head in heads]
+        await self.set_bumps(table)
+
+        for index, (gap, head_cached) in enumerate(rounds):
+            (lines_a, stored_a, new_a), (_, stored_b, new_b) = chains[2 * index:2 * index + 2]
+            if head_cached:
+                await self.make_resident(table, stored_a, 0)
+            await self.make_resident(table, stored_b, 1)
+            reads = self.reads_of(lines_a[-1])
+            start = bench.cycle + 3
+            first = self.hash(0, hx.INSERT, table, new_a, 0xA0 + index, at_cycle=start)
+            second = self.hash(0, hx.INSERT, table, new_b, 0xB0 + index, at_cycle=start + gap)
+            await self.done([first, second])
+            self.expect(self.reads_of(lines_a[-1]) == reads + 1,
+                        f"round {index}: chain A's tail was not fetched once")
+            await self.expect_results([first, second], [hx.INSERTED, hx.INSERTED], f"round {index}")
+            await self.expect_links(f"round {index}, gap {gap}")
+
+
+# =============================================================================
+# Upserts, and an operation between that needs no line
+# =============================================================================
+@pyuvm.test()
+class HashOrderUpsert(OrderTest):
+    """As the fetched-tail case with UpsertAdd of new keys, then with three
+    operations from one port: the older one needs a fetched tail, the middle
+    one needs no line (an upsert of a present key, an insert into a free
+    slot, or an upsert on the younger one's own chain), and the younger one
+    grows a resident chain."""
+
+    async def body(self):
+        p, bench = self.params, self.bench
+        table, bank = 2, 0
+        await self.order_table(table, 16, limit=4, log2=6)
+        heads = self.heads_in(table, bank, 9)
+        chains = [self.full_chain(table, head, 2) for head in heads[:8]]
+        free_head = heads[8]
+        free_keys = self.keys(table, free_head, 2)
+        self.put(free_head, hx.make_bucket(False, [(0, free_keys[0], 0x77)], version=9))
+        await self.set_bumps(table)
+
+        # upserts only
+        (_, stored_a, new_a), (_, stored_b, new_b) = chains[0:2]
+        await self.make_resident(table, stored_a, 0)
+        await self.make_resident(table, stored_b, 1)
+        start = bench.cycle + 3
+        pair = [self.hash(0, hx.UPSERT_ADD, table, new_a, 0x11, at_cycle=start),
+                self.hash(0, hx.UPSERT_ADD, table, new_b, 0x22, at_cycle=start + 1)]
+        await self.done(pair)
+        await self.expect_results(pair, [hx.INSERTED, hx.INSERTED], "two upserts")
+        await self.expect_links("two upserts")
+
+        # three operations, the middle one takes no line
+        middles = [
+            ("upsert of a present key on another chain", 2, hx.UPSERT_ADD,
+             chains[0][1][0][1], hx.HIT),
+            ("insert into a free slot", 4, hx.INSERT, free_keys[1], hx.INSERTED),
+            ("upsert of a present key on the younger one's chain", 6, hx.UPSERT_ADD,
+             chains[7][1][1][0], hx.HIT),
+        ]
+        for what, first, opcode, middle_key, middle_result in middles:
+            chain_a, chain_b = chains[first], chains[first + 1]
+            await self.make_resident(table, chain_a[1], 0)
+            await self.make_resident(table, chain_b[1], 1)
+            start = bench.cycle + 3
+            ops = [self.hash(0, hx.INSERT, table, chain_a[2], 0x31, at_cycle=start),
+                   self.hash(0, opcode, table, middle_key, 0x5, at_cycle=start + 1),
+                   self.hash(0, hx.UPSERT_ADD, table, chain_b[2], 0x33, at_cycle=start + 2)]
+            await self.done(ops)
+            await self.expect_results(ops, [hx.INSERTED, middle_result, hx.INSERTED], what)
+            await self.expect_links(what)
+
+
+# =============================================================================
+# Several ports in one cycle
+# =============================================================================
+@pyuvm.test()
+class HashOrderPorts(OrderTest):
+    """Every port sends an insert or upsert of a new key into its own full
+    chain of one bank in the same cycle, and again in the next cycle. Heads
+    are resident, tails not, or nothing resident, by port. Acceptance order
+    is by port index within a cycle, so the lines must be taken in port
+    order, the first wave before the second."""
+
+    async def body(self):
+        p, bench = self.params, self.bench
+        table, bank = 3, p.banks - 1
+        waves = 2
+        count = waves * p.ports
+        log2 = max(5, (2 * count * p.banks - 1).bit_length())
+        await self.order_table(table, 2 * count, limit=3, log2=log2)
+        heads = self.heads_in(table, bank, count)
+        chains = [self.full_chain(table, head, 2) for head in heads]
+        await self.set_bumps(table)
+        for index, (_, stored, _) in enumerate(chains):
+            if index % 3 == 0:
+                await self.make_resident(table, stored, 1)
+            elif index % 3 == 1:
+                await self.make_resident(table, stored, 0)
+
+        start = bench.cycle + 3
+        ops = []
+        for wave in range(waves):
+            for port in range(p.ports):
+                index = wave * p.ports + port
+                opcode = hx.UPSERT_ADD if index % 2 else hx.INSERT
+                ops.append(self.hash(port, opcode, table, chains[index][2], 0x100 + index,
+                                     at_cycle=start + wave))
+        await self.done(ops)
+        await self.expect_results(ops, [hx.INSERTED] * count, "every port")
+        await self.expect_links("every port in one cycle")
+
+
+# =============================================================================
+# Older insert must recall a Modified tail
+# =============================================================================
+@pyuvm.test()
+class HashOrderRecall(OrderTest):
+    """An engine holds chain A's tail Modified, with a payload changed in its
+    copy, and in a second round chain A's head. Port 0 inserts into A, whose
+    walk must recall the line first, then into the resident chain B. A must
+    take the bank's next line and B the one after."""
+
+    async def body(self):
+        p, bench = self.params, self.bench
+        table, bank = 4, 0
+        owner = p.ports - 1
+        await self.order_table(table, 8)
+        heads = self.heads_in(table, bank, 4)
+        chains = [self.full_chain(table, head, 2) for head in heads]
+        await self.set_bumps(table)
+
+        for index, held_depth in enumerate((1, 0)):
+            (lines_a, stored_a, new_a), (_, stored_b, new_b) = chains[2 * index:2 * index + 2]
+            await self.make_resident(table, stored_a, 1)
+            await self.make_resident(table, stored_b, 1)
+            held = lines_a[held_depth]
+            await self.send(owner, "RU", held, expect=E)
+            await self.store(owner, held, self.bucket_words(table, False, 1), 0xD00D + index)
+            start = bench.cycle + 3
+            pair = [self.hash(0, hx.INSERT, table, new_a, 0xA1, at_cycle=start),
+                    self.hash(0, hx.INSERT, table, new_b, 0xB1, at_cycle=start + 1)]
+            await self.done(pair)
+            self.expect_state(owner, held, I)
+            await self.expect_results(pair, [hx.INSERTED, hx.INSERTED], f"depth {held_depth} held")
+            await self.expect_links(f"bucket at depth {held_depth} held Modified")
+
+
+# =============================================================================
+# Two tables in one bank
+# =============================================================================
+@pyuvm.test()
+class HashOrderTwoTables(OrderTest):
+    """Two tables with full chains in one bank. Ports 0 and 1 interleave
+    inserts and upserts on both, fetched chains first, resident ones after.
+    Each table's region is separate, so each table's lines must follow that
+    table's own acceptance order."""
+
+    async def body(self):
+        p, bench = self.params, self.bench
+        tables, bank = (5, 6), 1 % p.banks
+        for number, table in enumerate(tables):
+            await self.order_table(table, 6, base=0x10000 + 0x400 * number,
+                                   ovf_base=0x40000 + 0x400 * number)
+        chains = {}
+        for table in tables:
+            chains[table] = [self.full_chain(table, head, 2)
+                             for head in self.heads_in(table, bank, 3)]
+            await self.set_bumps(table)
+        for table in tables:
+            for index, (_, stored, _) in enumerate(chains[table]):
+                if index:
+                    await self.make_resident(table, stored, index - 1)
+
+        start = bench.cycle + 3
+        order = [(0, tables[0], 0), (1, tables[1], 0), (0, tables[1], 1), (1, tables[0], 1),
+                 (0, tables[0], 2), (1, tables[1], 2)]
+        ops = []
+        for step, (port, table, index) in enumerate(order):
+            opcode = hx.UPSERT_ADD if step % 3 == 2 else hx.INSERT
+            ops.append(self.hash(port % p.ports, opcode, table, chains[table][index][2],
+                                 0x600 + step, at_cycle=start + step // 2))
+        await self.done(ops)
+        await self.expect_results(ops, [hx.INSERTED] * len(ops), "two tables")
+        await self.expect_links("two tables interleaved")
+
+
+# =============================================================================
+# Strict random check
+# =============================================================================
+@pyuvm.test()
+class RandomHashStrict(RandomHash):
+    """Random hash traffic whose tables are all checked per bank with the
+    real bump pointer and in acceptance order only. Chains grow into the
+    overflow region through inserts and upserts, beside probes, deletes,
+    atomics and coherent traffic on head lines and lines of their sets."""
+
+    ops_per_port = 100
+
+    def table_specs(self):
+        p = self.params
+        return {0: (False, 3, 3, None), 5: (True, 4, 2, None),
+                15: (False, 3, p.bank_bits + 1, p.banks)}
+
+    def key_count(self, desc, ovf_lines):
+        return desc.buckets * (desc.slots * desc.chain_limit + 1)
+
+    def read_region(self, table):
+        return True
+
+    def traffic_settings(self):
+        return {"hash_rate": 0.7}
+
+    def make_checker(self, descriptors, initial):
+        return Linearizer(descriptors, self.params.banks, initial, max_states=100_000,
+                          strict=True)
