@@ -61,14 +61,17 @@ class OrderTest(HashTest):
                              f"{skip + count} needed")
         return heads[skip:skip + count]
 
-    def full_chain(self, table, head, buckets):
-        """Writes a chain of full buckets into card memory and returns its
-        lines, the keys stored bucket by bucket and one new key."""
+    def full_chain(self, table, head, buckets, tail_free=0):
+        """Writes a chain of full buckets into card memory, with tail_free
+        slots left in its tail, and returns its lines, the keys stored bucket
+        by bucket and one new key."""
         desc = self.model.descriptors[table]
         keys = self.keys(table, head, desc.slots * buckets + 1, desc.key16)
         entries = [[(key, 0x4000 + (key & 0xFFF)) for key in keys[b * desc.slots:
                                                                   (b + 1) * desc.slots]]
                    for b in range(buckets)]
+        if tail_free:
+            entries[-1] = entries[-1][:desc.slots - tail_free]
         bank = self.params.bank_of(head)
         lines = [head] + [self.model.allocate(table, bank) for _ in range(buckets - 1)]
         if None in lines:
@@ -366,6 +369,194 @@ class HashOrderTwoTables(OrderTest):
         await self.done(ops)
         await self.expect_results(ops, [hx.INSERTED] * len(ops), "two tables")
         await self.expect_links("two tables interleaved")
+
+
+# =============================================================================
+# Older operation that takes no line in the end
+# =============================================================================
+@pyuvm.test()
+class HashOrderNoGap(OrderTest):
+    """Port 0 sends an operation on chain A, whose tail must be fetched and
+    which in the end takes no line (EXISTS, a free slot in the tail,
+    CHAIN_LIMIT, an upsert hit, a delete miss, POISON), then an insert into
+    the resident full chain B and an upsert of a new key into the resident
+    full chain C. B must take the bank's next line and C the one after, with
+    no line skipped for A."""
+
+    async def body(self):
+        p, bench = self.params, self.bench
+        table, bank = 7, 1 % p.banks
+        cases = ["exists", "free slot", "chain limit", "upsert hit", "delete miss", "poison"]
+        await self.order_table(table, 6 * len(cases), log2=7)
+        heads = iter(self.heads_in(table, bank, 3 * len(cases)))
+        rounds = []
+        for case in cases:
+            buckets = 3 if case == "chain limit" else 2
+            chain_a = self.full_chain(table, next(heads), buckets,
+                                      tail_free=1 if case == "free slot" else 0)
+            rounds.append((case, chain_a, self.full_chain(table, next(heads), 2),
+                           self.full_chain(table, next(heads), 2)))
+        await self.set_bumps(table)
+        self.allow_errors()
+
+        for case, chain_a, chain_b, chain_c in rounds:
+            lines_a, stored_a, new_a = chain_a
+            await self.make_resident(table, stored_a, 0)
+            await self.make_resident(table, chain_b[1], 1)
+            await self.make_resident(table, chain_c[1], 1)
+            opcode, key, result = {
+                "exists": (hx.INSERT, stored_a[-1][-1], hx.EXISTS),
+                "free slot": (hx.INSERT, new_a, hx.INSERTED),
+                "chain limit": (hx.INSERT, new_a, hx.CHAIN_LIMIT),
+                "upsert hit": (hx.UPSERT_ADD, stored_a[-1][0], hx.HIT),
+                "delete miss": (hx.DELETE, new_a, hx.MISS),
+                "poison": (hx.INSERT, new_a, hx.POISON),
+            }[case]
+            if case == "poison":
+                self.expect_fill_error(lines_a[-1], (1,))
+            start = bench.cycle + 3
+            ops = [self.hash(0, opcode, table, key, 0x41, at_cycle=start),
+                   self.hash(0, hx.INSERT, table, chain_b[2], 0x42, at_cycle=start + 1),
+                   self.hash(0, hx.UPSERT_ADD, table, chain_c[2], 0x43, at_cycle=start + 2)]
+            await self.done(ops)
+            await self.expect_results(ops, [result, hx.INSERTED, hx.INSERTED], case)
+            await self.expect_links(f"older {case}")
+        await self.check_log("fetched tails")
+
+
+# =============================================================================
+# Older operation parked behind a fill or for lack of an entry
+# =============================================================================
+@pyuvm.test()
+class HashOrderParked(OrderTest):
+    """Chain A's head is being filled for a ReadShared whose memory read is
+    held, so port 0's insert into A waits behind the fill's lock while its
+    insert into the resident chain B could go ahead. In a second round every
+    transaction entry of the bank holds a fill whose read is held, so both
+    inserts park for lack of an entry. A must take the bank's next line."""
+
+    max_cycles = 120_000
+
+    async def body(self):
+        p, bench = self.params, self.bench
+        table, bank = 8, 0
+        await self.order_table(table, 8, log2=6, base=0x30000, ovf_base=0x50000)
+        heads = self.heads_in(table, bank, 4)
+        chains = [self.full_chain(table, head, 2) for head in heads]
+        await self.set_bumps(table)
+
+        # behind a held fill of A's head
+        (lines_a, _, new_a), (_, stored_b, new_b) = chains[0:2]
+        await self.make_resident(table, stored_b, 1)
+        for master in bench.masters:
+            master.held_reads.add(lines_a[0])
+        reader = await self.send(1 % p.ports, "RS", lines_a[0], wait=False)
+        await bench.wait_until(lambda: self.reads_of(lines_a[0]) == 1, 3000,
+                               "fill of chain A's head sent")
+        start = bench.cycle + 2
+        pair = [self.hash(0, hx.INSERT, table, new_a, 0xA2, at_cycle=start),
+                self.hash(0, hx.INSERT, table, new_b, 0xB2, at_cycle=start + 1)]
+        await bench.cycles(150)
+        for master in bench.masters:
+            master.held_reads.discard(lines_a[0])
+        await reader.done.wait()
+        await self.done(pair)
+        await self.expect_results(pair, [hx.INSERTED, hx.INSERTED], "behind a held fill")
+        await self.expect_links("older insert behind a held fill")
+
+        # every entry of the bank busy
+        (_, stored_a, new_a), (_, stored_b, new_b) = chains[2:4]
+        await self.make_resident(table, stored_a, 1)
+        await self.make_resident(table, stored_b, 1)
+        held = [p.line_at(bank, 1 + k % (p.sets - 1), 300 + k) for k in range(p.mshrs)]
+        for master in bench.masters:
+            master.held_reads.update(held)
+        fills = [await self.send(k % p.ports, "RS", line, wait=False)
+                 for k, line in enumerate(held)]
+        await bench.wait_until(lambda: all(self.reads_of(line) == 1 for line in held), 3000,
+                               "every held fill sent to memory")
+        start = bench.cycle + 2
+        pair = [self.hash(0, hx.INSERT, table, new_a, 0xA3, at_cycle=start),
+                self.hash(1 % p.ports, hx.UPSERT_ADD, table, new_b, 0xB3, at_cycle=start)]
+        await bench.cycles(150)
+        self.expect(not any(r.done for r in pair),
+                    "an insert finished while every transaction entry was held")
+        for line in reversed(held):
+            for master in bench.masters:
+                master.held_reads.discard(line)
+            await bench.cycles(3)
+        for fill in fills:
+            await fill.done.wait()
+        await self.done(pair)
+        await self.expect_results(pair, [hx.INSERTED, hx.INSERTED], "no free entry")
+        await self.expect_links("both inserts parked for lack of an entry")
+
+
+# =============================================================================
+# Last free lines of a bank
+# =============================================================================
+@pyuvm.test()
+class HashOrderLastLines(OrderTest):
+    """Three free lines left in a bank and two new keys per port for full
+    chains of that bank, resident or not, sent by every port in two cycles.
+    The first three in acceptance order take the three lines in increasing
+    address order and the rest get TABLE_FULL."""
+
+    async def body(self):
+        p, bench = self.params, self.bench
+        table, bank, left = 9, 1 % p.banks, 3
+        count = 2 * p.ports
+        log2 = max(5, (2 * count * p.banks - 1).bit_length())
+        await self.table(table, limit=3, log2=log2, base=0x20000, ovf_base=0x60000,
+                         ovf_lines=(count + left) * p.banks)
+        chains = [self.full_chain(table, head, 2)
+                  for head in self.heads_in(table, bank, count)]
+        await self.set_bumps(table)
+        for index, (_, stored, _) in enumerate(chains):
+            if index % 2:
+                await self.make_resident(table, stored, 1)
+
+        start = bench.cycle + 3
+        ops = [self.hash(k % p.ports, hx.UPSERT_ADD if k % 3 == 2 else hx.INSERT, table,
+                         chain[2], 0x700 + k, at_cycle=start + k // p.ports)
+               for k, chain in enumerate(chains)]
+        await self.done(ops)
+        await self.expect_results(ops, [hx.INSERTED] * left + [hx.TABLE_FULL] * (count - left),
+                                  "last lines")
+        await self.expect_links("last lines")
+
+
+# =============================================================================
+# Two banks of one table
+# =============================================================================
+@pyuvm.test()
+class HashOrderTwoBanks(OrderTest):
+    """Inserts into full chains of two banks of one table, interleaved from
+    two ports, fetched chains first. Each bank's lines follow that bank's
+    own acceptance order and its pointer alone moves."""
+
+    async def body(self):
+        p, bench = self.params, self.bench
+        table = 10
+        banks = (0, 1 % p.banks) if p.banks > 1 else (0,)
+        await self.order_table(table, 6, base=0x24000, ovf_base=0x68000)
+        chains = {bank: [self.full_chain(table, head, 2)
+                         for head in self.heads_in(table, bank, 3)] for bank in banks}
+        await self.set_bumps(table)
+        for bank in banks:
+            for index, (_, stored, _) in enumerate(chains[bank]):
+                if index:
+                    await self.make_resident(table, stored, 1)
+
+        start = bench.cycle + 3
+        ops = []
+        for step in range(3):
+            for number, bank in enumerate(banks):
+                ops.append(self.hash(number % p.ports, hx.INSERT, table, chains[bank][step][2],
+                                     0x800 + step, at_cycle=start + step))
+        await self.done(ops)
+        await self.expect_results(ops, [hx.INSERTED] * len(ops), "two banks")
+        await self.expect_links("two banks interleaved")
 
 
 # =============================================================================

@@ -315,6 +315,10 @@ HASH_ORDER = [
     "HashOrderPorts",
     "HashOrderRecall",
     "HashOrderTwoTables",
+    "HashOrderNoGap",
+    "HashOrderParked",
+    "HashOrderLastLines",
+    "HashOrderTwoBanks",
 ]
 TEST_MODULES.append("tests.test_hash_order")
 MAIN += (
@@ -329,5 +333,7 @@ MAIN += (
 KNOWN_ISSUES.update({
     test: "a bank gives overflow lines to operations in flight together in the order they "
           "reach their allocation, not in acceptance order"
-    for test in HASH_ORDER + ["RandomHashStrict"]
+    for test in ["HashOrderFetchedTail", "HashOrderUpsert", "HashOrderPorts", "HashOrderRecall",
+                 "HashOrderTwoTables", "HashOrderParked", "HashOrderLastLines",
+                 "HashOrderTwoBanks", "RandomHashStrict"]
 })
