@@ -504,9 +504,24 @@ def check_acceptance_order(linearizer, part, final=None):
         ok, state, expected = linearizer.step(part, state, op)
         if not ok:
             if op.kind == READ:
-                return f"{op.describe()}: model value {expected[0]:#x}"
+                return (f"{op.describe()}: acceptance order gives "
+                        f"{word_difference(expected, op.observed)}")
             return f"{op.describe()}: acceptance order gives {expected}"
     if final is not None and not linearizer.final_matches(part, state, final):
         return "acceptance order does not give the final contents"
     return None
 
+
+
+def word_difference(model, seen):
+    """The 64-bit words in which a line read differs from the model."""
+    (value, poison), (seen_value, seen_poison) = model, seen
+    if poison != seen_poison:
+        return f"poison {poison:#04x}, read poison {seen_poison:#04x}"
+    words = []
+    for word in range(8):
+        expected = value >> (64 * word) & WORD_MASK
+        read = seen_value >> (64 * word) & WORD_MASK
+        if expected != read:
+            words.append(f"word {word} {expected:#x}, read {read:#x}")
+    return "; ".join(words) if words else "the same value"

@@ -573,7 +573,7 @@ class RandomHashStrict(RandomHash):
 
     def table_specs(self):
         p = self.params
-        return {0: (False, 3, 3, None), 5: (True, 4, 2, None),
+        return {0: (False, 4, p.bank_bits + 2, None), 5: (True, 4, p.bank_bits + 1, None),
                 15: (False, 3, p.bank_bits + 1, p.banks)}
 
     def key_count(self, desc, ovf_lines):
@@ -583,7 +583,7 @@ class RandomHashStrict(RandomHash):
         return True
 
     def traffic_settings(self):
-        return {"hash_rate": 0.7}
+        return {"hash_rate": 0.8}
 
     def make_checker(self, descriptors, initial):
         return Linearizer(descriptors, self.params.banks, initial, max_states=100_000,

@@ -326,7 +326,7 @@ MAIN += (
     + [
         entry("default", "HashOrderPorts"),
         entry("small", "RandomHashStrict", seed=121, env={"IVTB_OPS": "300"}),
-        entry("mid", "RandomHashStrict", seed=122, env={"IVTB_OPS": "200"}),
+        entry("mid", "RandomHashStrict", seed=122, env={"IVTB_OPS": "300"}),
     ]
 )
 
