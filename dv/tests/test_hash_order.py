@@ -425,6 +425,83 @@ class HashOrderNoGap(OrderTest):
 
 
 # =============================================================================
+# Last free line kept for a younger operation
+# =============================================================================
+@pyuvm.test()
+class HashOrderLastLineKept(OrderTest):
+    """One free line left in the bank. Port 0 sends an operation on chain A,
+    whose tail must be fetched and which in the end needs no line (EXISTS,
+    CHAIN_LIMIT, POISON), then inserts into the resident full chains B and
+    C. B must take the last line and C must get TABLE_FULL."""
+
+    async def body(self):
+        p, bench = self.params, self.bench
+        bank = 0
+        self.allow_errors()
+        for number, case in enumerate(["exists", "chain limit", "poison"]):
+            table = 11 + number
+            desc = await self.table(table, limit=3, log2=5, base=0x28000 + 0x400 * number,
+                                    ovf_base=0x70000 + 0x400 * number, ovf_lines=8 * p.banks)
+            heads = self.heads_in(table, bank, 3)
+            lines_a, stored_a, new_a = self.full_chain(table, heads[0],
+                                                       3 if case == "chain limit" else 2)
+            chain_b = self.full_chain(table, heads[1], 2)
+            chain_c = self.full_chain(table, heads[2], 2)
+            last = desc.ovf_base + desc.ovf_lines - p.banks + bank
+            self.model.set_bump_pointer(bank, table, last)
+            self.own.bump[(bank, table)] = last
+            await self.set_bumps(table)
+
+            await self.make_resident(table, stored_a, 0)
+            await self.make_resident(table, chain_b[1], 1)
+            await self.make_resident(table, chain_c[1], 1)
+            opcode, key, result = {
+                "exists": (hx.INSERT, stored_a[-1][-1], hx.EXISTS),
+                "chain limit": (hx.UPSERT_ADD, new_a, hx.CHAIN_LIMIT),
+                "poison": (hx.INSERT, new_a, hx.POISON),
+            }[case]
+            if case == "poison":
+                self.expect_fill_error(lines_a[-1], (0,))
+            start = bench.cycle + 3
+            ops = [self.hash(0, opcode, table, key, 0x51, at_cycle=start),
+                   self.hash(0, hx.INSERT, table, chain_b[2], 0x52, at_cycle=start + 1),
+                   self.hash(0, hx.INSERT, table, chain_c[2], 0x53, at_cycle=start + 2)]
+            await self.done(ops)
+            await self.expect_results(ops, [result, hx.INSERTED, hx.TABLE_FULL], case)
+            await self.expect_links(f"last line, older {case}")
+        await self.check_log("fetched tails")
+
+
+# =============================================================================
+# Younger operation on the older one's chain
+# =============================================================================
+@pyuvm.test()
+class HashOrderSameChain(OrderTest):
+    """Port 0 inserts a new key into chain A, whose tail must be fetched,
+    then a second new key into A, which fits the bucket the first one adds,
+    then a new key into the resident full chain B. A must take the bank's
+    next line and B the one after."""
+
+    async def body(self):
+        p, bench = self.params, self.bench
+        table, bank = 12, 1 % p.banks
+        await self.order_table(table, 6, limit=4, base=0x2C000, ovf_base=0x78000)
+        chains = [self.full_chain(table, head, 2) for head in self.heads_in(table, bank, 2)]
+        await self.set_bumps(table)
+        (lines_a, stored_a, new_a), (_, stored_b, new_b) = chains
+        second_a = self.keys(table, lines_a[0], 1)[0]
+        await self.make_resident(table, stored_a, 0)
+        await self.make_resident(table, stored_b, 1)
+        start = bench.cycle + 3
+        ops = [self.hash(0, hx.INSERT, table, new_a, 0x61, at_cycle=start),
+               self.hash(0, hx.UPSERT_ADD, table, second_a, 0x62, at_cycle=start + 1),
+               self.hash(0, hx.INSERT, table, new_b, 0x63, at_cycle=start + 2)]
+        await self.done(ops)
+        await self.expect_results(ops, [hx.INSERTED] * 3, "same chain")
+        await self.expect_links("younger operation on the same chain")
+
+
+# =============================================================================
 # Older operation parked behind a fill or for lack of an entry
 # =============================================================================
 @pyuvm.test()

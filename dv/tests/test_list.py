@@ -319,6 +319,8 @@ HASH_ORDER = [
     "HashOrderParked",
     "HashOrderLastLines",
     "HashOrderTwoBanks",
+    "HashOrderLastLineKept",
+    "HashOrderSameChain",
 ]
 TEST_MODULES.append("tests.test_hash_order")
 MAIN += (
@@ -335,5 +337,5 @@ KNOWN_ISSUES.update({
           "reach their allocation, not in acceptance order"
     for test in ["HashOrderFetchedTail", "HashOrderUpsert", "HashOrderPorts", "HashOrderRecall",
                  "HashOrderTwoTables", "HashOrderParked", "HashOrderLastLines",
-                 "HashOrderTwoBanks", "RandomHashStrict"]
+                 "HashOrderTwoBanks", "HashOrderSameChain", "RandomHashStrict"]
 })
