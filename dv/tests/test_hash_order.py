@@ -52,14 +52,14 @@ class OrderTest(HashTest):
         return await self.table(table, limit=limit, log2=log2, base=base, ovf_base=ovf_base,
                                 ovf_lines=lines)
 
-    def heads_in(self, table, bank, count, skip=0):
+    def heads_in(self, table, bank, count):
         desc = self.model.descriptors[table]
         heads = [desc.head_of_index(index) for index in range(desc.buckets)
                  if self.params.bank_of(desc.head_of_index(index)) == bank]
-        if len(heads) < skip + count:
+        if len(heads) < count:
             raise ValueError(f"table {table} has {len(heads)} heads in bank {bank}, "
-                             f"{skip + count} needed")
-        return heads[skip:skip + count]
+                             f"{count} needed")
+        return heads[:count]
 
     def full_chain(self, table, head, buckets, tail_free=0):
         """Writes a chain of full buckets into card memory, with tail_free
@@ -157,6 +157,28 @@ class OrderTest(HashTest):
         for table in sorted({r.table for r in self.settled}):
             for bank in range(self.params.banks):
                 await self.expect_bump(bank, table, what)
+
+    async def read_back(self, lines):
+        """First the two free lines after each pointer the test moved: no
+        operation may have written them."""
+        touched = set()
+        for request in self.settled:
+            if request.opcode in (hx.INSERT, hx.UPSERT_ADD):
+                desc = self.model.descriptors[request.table]
+                head = desc.head(request.key & desc.key_mask())
+                touched.add((request.table, self.params.bank_of(head)))
+        stray = []
+        for table, bank in sorted(touched):
+            desc = self.model.descriptors[table]
+            pointer = self.model.bump_pointer(bank, table)
+            for line in range(pointer, pointer + 2 * self.params.banks, self.params.banks):
+                if not desc.in_overflow(line):
+                    break
+                value, poison = await self.peek(line)
+                if (value, poison) != (self.bench.model.value(line), 0):
+                    stray.append(f"table {table} line {line:#x}")
+        self.expect(not stray, f"free overflow lines written: {stray}")
+        await super().read_back(lines)
 
     async def expect_results(self, requests, results, what):
         """Judges against the model first, then checks that the scenario
