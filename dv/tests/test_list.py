@@ -339,3 +339,9 @@ KNOWN_ISSUES.update({
                  "HashOrderTwoTables", "HashOrderParked", "HashOrderLastLines",
                  "HashOrderTwoBanks", "HashOrderSameChain", "RandomHashStrict"]
 })
+
+LONG += [
+    entry("small", "RandomHashStrict", seed=seed, env={"IVTB_OPS": "1000"}) for seed in (131, 132)
+] + [
+    entry("mid", "RandomHashStrict", seed=133, env={"IVTB_OPS": "600"}),
+]
