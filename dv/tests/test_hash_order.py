@@ -45,12 +45,12 @@ class OrderTest(HashTest):
     # Chains
     # -------------------------------------------------------------------------
     async def order_table(self, table, lines_per_bank, limit=3, log2=5, base=0x10000,
-                          ovf_base=0x40000):
+                          ovf_base=0x40000, key16=False):
         """lines_per_bank: overflow lines the test takes in one bank, built
         chains and new buckets together."""
         lines = (lines_per_bank + SPARE_LINES) * self.params.banks
-        return await self.table(table, limit=limit, log2=log2, base=base, ovf_base=ovf_base,
-                                ovf_lines=lines)
+        return await self.table(table, key16=key16, limit=limit, log2=log2, base=base,
+                                ovf_base=ovf_base, ovf_lines=lines)
 
     def heads_in(self, table, bank, count):
         desc = self.model.descriptors[table]
@@ -359,7 +359,8 @@ class HashOrderRecall(OrderTest):
 # =============================================================================
 @pyuvm.test()
 class HashOrderTwoTables(OrderTest):
-    """Two tables with full chains in one bank. Ports 0 and 1 interleave
+    """Two tables with full chains in one bank, one with 8-byte and one with
+    16-byte keys. Ports 0 and 1 interleave
     inserts and upserts on both, fetched chains first, resident ones after.
     Each table's region is separate, so each table's lines must follow that
     table's own acceptance order."""
@@ -369,7 +370,7 @@ class HashOrderTwoTables(OrderTest):
         tables, bank = (5, 6), 1 % p.banks
         for number, table in enumerate(tables):
             await self.order_table(table, 6, base=0x10000 + 0x400 * number,
-                                   ovf_base=0x40000 + 0x400 * number)
+                                   ovf_base=0x40000 + 0x400 * number, key16=number == 1)
         chains = {}
         for table in tables:
             chains[table] = [self.full_chain(table, head, 2)
