@@ -660,6 +660,68 @@ class HashOrderTwoBanks(OrderTest):
 
 
 # =============================================================================
+# Many younger operations behind a slow older one
+# =============================================================================
+@pyuvm.test()
+class HashOrderCrowd(OrderTest):
+    """An engine holds chain A's tail and answers snoops 400 cycles late.
+    Port 0 inserts into A, then every port sends inserts and upserts into
+    resident full chains of the same bank, twice as many as the bank has
+    transaction entries, beside ReadShared misses in that bank. Everything
+    must finish and the lines follow acceptance order. The second round
+    does the same with one free line, which A must take."""
+
+    max_cycles = 200_000
+
+    async def body(self):
+        p, bench = self.params, self.bench
+        bank, owner = 0, p.ports - 1
+        crowd = 2 * p.mshrs
+        log2 = max(5, (4 * (crowd + 1) * p.banks - 1).bit_length())
+        for number, last_line in enumerate((False, True)):
+            table = 13 + number
+            desc = await self.order_table(table, 2 * (crowd + 1), log2=log2,
+                                          base=0x100000 + 0x1000 * number,
+                                          ovf_base=0x140000 + 0x1000 * number)
+            chains = [self.full_chain(table, head, 2)
+                      for head in self.heads_in(table, bank, crowd + 1)]
+            if last_line:
+                last = desc.ovf_base + desc.ovf_lines - p.banks + bank
+                self.model.set_bump_pointer(bank, table, last)
+                self.own.bump[(bank, table)] = last
+            await self.set_bumps(table)
+            (lines_a, stored_a, new_a), others = chains[0], chains[1:]
+            await self.make_resident(table, stored_a, 1)
+            for _, stored, _ in others:
+                await self.make_resident(table, stored, 1)
+            await self.send(owner, "RS", lines_a[-1])
+            bench.bfms[owner].config.snoop_delay = (400, 400)
+
+            start = bench.cycle + 3
+            ops = [self.hash(0, hx.INSERT, table, new_a, 0x90, at_cycle=start)]
+            for k, (_, _, key) in enumerate(others):
+                port = (k + 1) % p.ports
+                if port == owner:
+                    port = 0
+                opcode = hx.UPSERT_ADD if k % 2 else hx.INSERT
+                ops.append(self.hash(port, opcode, table, key, 0x91 + k,
+                                     at_cycle=start + 1 + k // p.ports))
+            misses = [await self.send(k % owner if owner else 0, "RS",
+                                      p.line_at(bank, 1 + k % (p.sets - 1), 400 + k + 50 * number),
+                                      wait=False)
+                      for k in range(p.mshrs)]
+            await self.done(ops, 20_000)
+            for miss in misses:
+                await miss.done.wait()
+            bench.bfms[owner].config.snoop_delay = (0, 0)
+            self.expect_state(owner, lines_a[-1], I)
+            results = [hx.INSERTED] * (1 if last_line else len(ops))
+            results += [hx.TABLE_FULL] * (len(ops) - len(results))
+            await self.expect_results(ops, results, f"crowd, round {number}")
+            await self.expect_links(f"crowd behind a slow recall, round {number}")
+
+
+# =============================================================================
 # Strict random check
 # =============================================================================
 @pyuvm.test()

@@ -321,6 +321,7 @@ HASH_ORDER = [
     "HashOrderTwoBanks",
     "HashOrderLastLineKept",
     "HashOrderSameChain",
+    "HashOrderCrowd",
 ]
 TEST_MODULES.append("tests.test_hash_order")
 MAIN += (
@@ -337,7 +338,7 @@ KNOWN_ISSUES.update({
           "reach their allocation, not in acceptance order"
     for test in ["HashOrderFetchedTail", "HashOrderUpsert", "HashOrderPorts", "HashOrderRecall",
                  "HashOrderTwoTables", "HashOrderParked", "HashOrderLastLines",
-                 "HashOrderTwoBanks", "HashOrderSameChain", "RandomHashStrict"]
+                 "HashOrderTwoBanks", "HashOrderSameChain", "HashOrderCrowd", "RandomHashStrict"]
 })
 
 LONG += [
