@@ -401,15 +401,16 @@ class HashOrderTwoTables(OrderTest):
 class HashOrderNoGap(OrderTest):
     """Port 0 sends an operation on chain A, whose tail must be fetched and
     which in the end takes no line (EXISTS, a free slot in the tail,
-    CHAIN_LIMIT, an upsert hit, a delete miss, POISON), then an insert into
-    the resident full chain B and an upsert of a new key into the resident
-    full chain C. B must take the bank's next line and C the one after, with
-    no line skipped for A."""
+    CHAIN_LIMIT, an upsert hit, a delete miss, POISON, a corrupt NEXT), then
+    an insert into the resident full chain B and an upsert of a new key into
+    the resident full chain C. B must take the bank's next line and C the
+    one after, with no line skipped for A."""
 
     async def body(self):
         p, bench = self.params, self.bench
         table, bank = 7, 1 % p.banks
-        cases = ["exists", "free slot", "chain limit", "upsert hit", "delete miss", "poison"]
+        cases = ["exists", "free slot", "chain limit", "upsert hit", "delete miss", "poison",
+                 "corrupt next"]
         await self.order_table(table, 6 * len(cases), log2=7)
         heads = iter(self.heads_in(table, bank, 3 * len(cases)))
         rounds = []
@@ -424,7 +425,14 @@ class HashOrderNoGap(OrderTest):
 
         for case, chain_a, chain_b, chain_c in rounds:
             lines_a, stored_a, new_a = chain_a
-            await self.make_resident(table, stored_a, 0)
+            if case == "corrupt next":
+                # the head links a line of the other bank, and nothing of A is cached
+                head = hx.Bucket(self.bench.model.value(lines_a[0]), hx.Layout(False))
+                self.put(lines_a[0], hx.put_field(head.value, 0, 5,
+                                                  (lines_a[1] ^ 1) << 6 if p.banks > 1
+                                                  else (lines_a[1] << 6) | 0x20))
+            else:
+                await self.make_resident(table, stored_a, 0)
             await self.make_resident(table, chain_b[1], 1)
             await self.make_resident(table, chain_c[1], 1)
             opcode, key, result = {
@@ -434,6 +442,7 @@ class HashOrderNoGap(OrderTest):
                 "upsert hit": (hx.UPSERT_ADD, stored_a[-1][0], hx.HIT),
                 "delete miss": (hx.DELETE, new_a, hx.MISS),
                 "poison": (hx.INSERT, new_a, hx.POISON),
+                "corrupt next": (hx.UPSERT_ADD, new_a, hx.POISON),
             }[case]
             if case == "poison":
                 self.expect_fill_error(lines_a[-1], (1,))
