@@ -4,10 +4,14 @@
 
 import pyuvm
 
+from env.l1_bfm import HashOp
 from model import registers as regs
 from model.coherent import E, I
+from model.hash_table import (OP_INSERT, OP_PROBE, OP_UPSERT_ADD, CardLines, DictLines,
+                              HashTableModel)
 from model.linearize import Linearizer
 from tests import hash_expect as hx
+from tests import test_hash
 from tests.test_hash import RandomHash
 from tests.test_hash_directed import HashTest
 
@@ -728,6 +732,120 @@ class HashOrderCrowd(OrderTest):
             results += [hx.TABLE_FULL] * (len(ops) - len(results))
             await self.expect_results(ops, results, f"crowd, round {number}")
             await self.expect_links(f"crowd behind a slow recall, round {number}")
+
+
+# =============================================================================
+# Reset while operations wait for their allocation turn
+# =============================================================================
+@pyuvm.test()
+class HashOrderReset(test_hash.HashTest):
+    """An engine holds chain A's tail and answers snoops 400 cycles late.
+    Port 0 inserts into A and the other ports then send inserts into
+    resident full chains of the same bank, more than the bank has
+    transaction entries, so they wait for A. Reset lands while they wait.
+    After reset the table is programmed again and its pointers restored
+    from the chains memory holds, and one new key per chain from every port
+    must take the lines in acceptance order."""
+
+    max_cycles = 200_000
+
+    async def body(self):
+        p, bench = self.params, self.bench
+        await self.first_credits()
+        table, bank, owner = 3, 0, p.ports - 1
+        count = 2 * p.mshrs + 1
+        log2 = max(5, (4 * count * p.banks - 1).bit_length())
+        desc = self.layout(0, False, 3, log2, (3 * count + 4) * p.banks)
+        await self.program(table, desc)
+        card = HashTableModel(CardLines(bench.memory), p.banks)
+        card.set_descriptor(table, desc)
+        card.clear_heads(table)
+        heads = [desc.head_of_index(i) for i in range(desc.buckets)
+                 if desc.head_of_index(i) % p.banks == bank][:count]
+        chains = []
+        for head in heads:
+            keys = self.key_pool(desc, 2 * desc.slots + 2, heads={head})
+            entries = [[(key, 0x300 + index) for index, key in enumerate(keys[b * desc.slots:
+                                                                           (b + 1) * desc.slots])]
+                       for b in range(2)]
+            chains.append((card.build_chain(table, head, entries, version=3), keys))
+        for number in range(p.banks):
+            await self.write_bump(number, table, card.bump_pointer(number, table))
+        await bench.cycles(20)
+
+        # A's tail held by a slow engine, every other chain resident
+        for lines, keys in chains[1:]:
+            op = await self.hash_op(0, OP_PROBE, table=table, key=keys[desc.slots])
+            self.expect_response(op, card.hash_effect(OP_PROBE, table, keys[desc.slots]).response,
+                                 "resident chain: ")
+        tail_a = chains[0][0][-1]
+        await self.send(owner, "RS", tail_a)
+        bench.bfms[owner].config.snoop_delay = (400, 400)
+        waiting = [await self.hash_op(0, OP_INSERT, table=table, key=chains[0][1][-2], value=1,
+                                      wait=False)]
+        for k, (_, keys) in enumerate(chains[1:]):
+            waiting.append(await self.hash_op(k % owner, OP_UPSERT_ADD, table=table,
+                                              key=keys[-2], value=2, wait=False))
+        await bench.cycles(150)
+        answered = sum(1 for op in waiting if op.request is not None
+                       and op.request.done_cycle is not None)
+        self.logger.info(f"reset with {len(waiting) - answered} of {len(waiting)} inserts "
+                         f"unanswered")
+        bench.assert_reset()
+        await bench.cycles(10)
+        bench.bfms[owner].config.snoop_delay = (0, 0)
+        bench.release_reset()
+        await self.first_credits()
+
+        # table back, pointers past what memory holds
+        model = HashTableModel(DictLines(default=lambda line: bench.memory.peek(line)),
+                               p.banks)
+        await self.program(table, desc)
+        model.set_descriptor(table, desc)
+        for number in range(p.banks):
+            used = [line for head in heads if head % p.banks == number
+                    for line in model.chain_lines(table, head)[1:]]
+            pointer = max(used) + p.banks if used else desc.bump_start(number, p.banks)
+            await self.write_bump(number, table, pointer)
+            model.set_bump_pointer(number, table, pointer)
+        await bench.cycles(20)
+
+        # one new key per chain, then the lines against the model in acceptance order
+        ops = []
+        for k, (_, keys) in enumerate(chains):
+            op = HashOp(OP_INSERT if k % 2 else OP_UPSERT_ADD, table=table, key=keys[-1],
+                        value=0x500 + k)
+            bench.bfms[k % p.ports].enqueue(op)
+            ops.append((k % p.ports, op))
+        for _, op in ops:
+            await self.wait_op(op, 20_000)
+        written = set()
+        for _, op in sorted(ops, key=lambda item: (item[1].request.accept_cycle, item[0])):
+            effect = model.hash_effect(op.opcode, table, op.key, op.value)
+            model.commit(effect, table, op.key)
+            written.update(effect.writes)
+            self.expect_response(op, effect.response, "after reset: ")
+        reader = ReadBack(bench.fail)
+        wrong = []
+        for line in sorted(written):
+            reader.lines = {line}
+            port = next(b.port for b in bench.bfms if b.state(line) == I)
+            for bfm in bench.bfms:
+                bfm.tracked = reader
+            try:
+                await self.send(port, "RS", line)
+            finally:
+                for bfm in bench.bfms:
+                    bfm.tracked = None
+            await self.send(port, "EV", line)
+            if reader.values.get(line) != model.lines.read(line):
+                wrong.append(f"{line:#x}")
+        self.expect(not wrong, f"lines written after reset differ from acceptance order: {wrong}")
+        for number in range(p.banks):
+            pointer = await self.read_bump(number, table)
+            self.expect(pointer == model.bump_pointer(number, table),
+                        f"bank {number} pointer {pointer:#x} after reset, expected "
+                        f"{model.bump_pointer(number, table):#x}")
 
 
 # =============================================================================

@@ -322,6 +322,7 @@ HASH_ORDER = [
     "HashOrderLastLineKept",
     "HashOrderSameChain",
     "HashOrderCrowd",
+    "HashOrderReset",
 ]
 TEST_MODULES.append("tests.test_hash_order")
 MAIN += (
