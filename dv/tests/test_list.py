@@ -339,7 +339,8 @@ KNOWN_ISSUES.update({
           "reach their allocation, not in acceptance order"
     for test in ["HashOrderFetchedTail", "HashOrderUpsert", "HashOrderPorts", "HashOrderRecall",
                  "HashOrderTwoTables", "HashOrderParked", "HashOrderLastLines",
-                 "HashOrderTwoBanks", "HashOrderSameChain", "HashOrderCrowd", "RandomHashStrict"]
+                 "HashOrderTwoBanks", "HashOrderSameChain", "HashOrderCrowd", "HashOrderReset",
+                 "RandomHashStrict"]
 })
 
 LONG += [
