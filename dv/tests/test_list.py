@@ -303,3 +303,44 @@ KNOWN_ISSUES.update({
           "acceptance order"
     for test in ["PinRandomMain", "PinRandomHash"]
 })
+
+# overflow lines taken in acceptance order, and the strict random check
+HASH_ORDER = [
+    "HashOrderFetchedTail",
+    "HashOrderUpsert",
+    "HashOrderPorts",
+    "HashOrderRecall",
+    "HashOrderTwoTables",
+    "HashOrderNoGap",
+    "HashOrderParked",
+    "HashOrderLastLines",
+    "HashOrderTwoBanks",
+    "HashOrderLastLineKept",
+    "HashOrderSameChain",
+    "HashOrderCrowd",
+    "HashOrderReset",
+]
+TEST_MODULES.append("tests.test_hash_order")
+MAIN += (
+    [entry(build, test) for test in HASH_ORDER for build in ("small", "mid")]
+    + [
+        entry("default", "HashOrderPorts"),
+        entry("small", "RandomHashStrict", seed=121, env={"IVTB_OPS": "300"}),
+        entry("mid", "RandomHashStrict", seed=122, env={"IVTB_OPS": "300"}),
+    ]
+)
+
+KNOWN_ISSUES.update({
+    test: "a bank gives overflow lines to operations in flight together in the order they "
+          "reach their allocation, not in acceptance order"
+    for test in ["HashOrderFetchedTail", "HashOrderUpsert", "HashOrderPorts", "HashOrderRecall",
+                 "HashOrderTwoTables", "HashOrderParked", "HashOrderLastLines",
+                 "HashOrderTwoBanks", "HashOrderSameChain", "HashOrderCrowd", "HashOrderReset",
+                 "RandomHashStrict"]
+})
+
+LONG += [
+    entry("small", "RandomHashStrict", seed=seed, env={"IVTB_OPS": "1000"}) for seed in (131, 132)
+] + [
+    entry("mid", "RandomHashStrict", seed=133, env={"IVTB_OPS": "600"}),
+]
