@@ -330,15 +330,6 @@ MAIN += (
     ]
 )
 
-KNOWN_ISSUES.update({
-    test: "a bank gives overflow lines to operations in flight together in the order they "
-          "reach their allocation, not in acceptance order"
-    for test in ["HashOrderFetchedTail", "HashOrderUpsert", "HashOrderPorts", "HashOrderRecall",
-                 "HashOrderTwoTables", "HashOrderParked", "HashOrderLastLines",
-                 "HashOrderTwoBanks", "HashOrderSameChain", "HashOrderCrowd", "HashOrderReset",
-                 "RandomHashStrict"]
-})
-
 LONG += [
     entry("small", "RandomHashStrict", seed=seed, env={"IVTB_OPS": "1000"}) for seed in (131, 132)
 ] + [
