@@ -301,9 +301,3 @@ MAIN += (
 )
 # 65535 PINs and UNPINs of one line take about 15 minutes
 LONG.append(entry("small", "PinCountSaturated"))
-
-KNOWN_ISSUES.update({
-    test: "a PIN or flagged read that waits for a fill is decided after the wait, not in "
-          "acceptance order"
-    for test in ["PinRandomMain", "PinRandomHash"]
-})

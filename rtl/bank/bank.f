@@ -20,3 +20,4 @@ rtl/bank/iv_bank_io.sv
 rtl/pin/iv_pin_free.sv
 rtl/pin/iv_pin.sv
 rtl/bank/iv_bank_pin.sv
+rtl/bank/iv_bank_pin_turn.sv

@@ -68,6 +68,8 @@ module iv_bank_decide
     input logic                           image_room,
     // a host write whose strobes cover the whole line
     input logic                           io_full,
+    // a flagged probe's walk ended without a pin pass
+    input logic                           turn_walk_end,
 
     // transaction table commands
     output b3_cmd_t              cmd,
@@ -142,7 +144,10 @@ module iv_bank_decide
 
     // error event
     output logic          err_valid,
-    output iv_err_event_t err_event
+    output iv_err_event_t err_event,
+
+    // the pin turn moved on
+    output logic turn_advance
 );
 
   localparam int SET_BITS = $clog2(NUM_SETS);
@@ -204,6 +209,13 @@ module iv_bank_decide
   logic [   NUM_WAYS-1:0] way_pinned;
   logic                   pin_probe;
   logic                   pin_pass;
+  // read by the turn checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                   turn_request;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                   turn_wait;
+  logic                   turn_ticketed;
+  logic [   TICKET_W-1:0] turn_ticket;
 
   // ===========================================================================
   // Request classification
@@ -492,7 +504,7 @@ module iv_bank_decide
   logic                    handover;
 
   assign handover   = own_walk && b3_flit.token && (b3_flit.entry != b3_flit.walk.entry);
-  assign lead_clear = is_lead && supported && !park_match && !locked && !held;
+  assign lead_clear = is_lead && supported && !park_match && !locked && !held && !turn_wait;
   assign recall = lead_clear && b3_hit && hit_double;
   // A walk serves every bucket, and every fill, recall or new bucket on the
   // way, with its own HASH entry, which keeps the chain lock meanwhile.
@@ -601,13 +613,18 @@ module iv_bank_decide
       end else if (held) begin
         action  = ACT_PARK;
         park_to = '{kind: LIST_HOLD, index: '0};
+      end else if (turn_wait) begin
+        action  = ACT_PARK;
+        park_to = '{kind: LIST_TURN, index: '0};
       end else if (park_match) begin
         // Only held inserts and upserts wait on the hold list. A request that
         // follows one of them waits on the resource list instead, which every
         // departure from the hold list wakes, so no counted operation ever
         // queues behind a held one that waits for it to finish.
         action  = ACT_PARK;
-        park_to = (park_list.kind == LIST_HOLD) ? '{kind: LIST_RES, index: '0} : park_list;
+        // Requests behind a pin request that waits for its turn also wait there.
+        park_to = (park_list.kind == LIST_HOLD || park_list.kind == LIST_TURN) ?
+            '{kind: LIST_RES, index: '0} : park_list;
       end else if (locked) begin
         // A Probe that meets a walk's entry on one of the walk's buckets waits
         // on the resource list, because the entry's own list replays only at
@@ -704,6 +721,29 @@ module iv_bank_decide
       .pin          (pin)
   );
 
+  // ---------------------------------------------------------------------------
+  // Pin turn
+  // ---------------------------------------------------------------------------
+  // A pin request that does not hold the turn parks before any lock, entry
+  // or walk, so the holder never waits for it.
+  iv_bank_pin_turn u_turn (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .lead       (is_lead),
+      .from_engine(from_engine),
+      .opcode     (req.opcode),
+      .flag       (req.pin),
+      .ticketed_in(b3_flit.walk.ticketed),
+      .ticket_in  (b3_flit.walk.ticket),
+      .pin_commit (pin_answers_any),
+      .walk_end   (turn_walk_end),
+      .pin_request(turn_request),
+      .turn_wait  (turn_wait),
+      .ticketed   (turn_ticketed),
+      .ticket     (turn_ticket),
+      .advance    (turn_advance)
+  );
+
   assign no_fetch    = is_release || unpin;
   assign pin_answers = pin_answers_any && pin_op;
 
@@ -738,7 +778,7 @@ module iv_bank_decide
   // there. It then moves to the tail, behind that request.
   logic requeue;
 
-  assign requeue = (action == ACT_PARK) && park_match && b3_flit.replay && !held &&
+  assign requeue = (action == ACT_PARK) && park_match && b3_flit.replay && !held && !turn_wait &&
       (park_list == b3_flit.list);
   // a follower repeats exactly what its first flit did
   // The resource list is served from its head, so a head that must wait
@@ -904,6 +944,8 @@ module iv_bank_decide
       launch_walk.head       = b3_flit.line;
       launch_walk.counted    = b3_flit.walk.counted || arrival;
     end
+    launch_walk.ticketed = turn_ticketed;
+    launch_walk.ticket   = turn_ticket;
   end
 
   // The flit that installs a new bucket parks on that bucket's entry as the
@@ -913,6 +955,8 @@ module iv_bank_decide
     park_walk = b3_flit.walk;
     if (arrival && !held) park_walk.counted = 1'b1;
     if (held) park_walk.waited = 1'b1;
+    park_walk.ticketed = turn_ticketed;
+    park_walk.ticket   = turn_ticket;
     park_line = b3_flit.line;
     if (bucket_alloc && own_walk) begin
       park_req.line  = b3_flit.walk.other;

@@ -69,6 +69,8 @@ module iv_bank_hash
     output logic [MSHR_W-1:0] walk_done_entry,
     output logic              walk_done_late,
     output logic [MSHR_W-1:0] walk_done_late_entry,
+    // a flagged probe's walk ends without a pin pass
+    output logic              turn_walk_end,
 
     // corrupt chain pointer
     output logic          err_valid,
@@ -349,6 +351,9 @@ module iv_bank_hash
   assign walk_done_entry      = ctx_walk[dec_tag].entry;
   assign walk_done_late       = write1_q;
   assign walk_done_late_entry = write_entry_q;
+  // A flagged probe that hits hands the turn on when its pin pass commits.
+  assign turn_walk_end        = dec_done && ctx_walk[dec_tag].ticketed &&
+      !ctx_walk[dec_tag].pin_pass;
 
   assign commit_valid = dec_done;
   assign commit_port  = dec_req.src[PORT_W-1:0];

@@ -37,6 +37,7 @@ module iv_mshr_lists
     // list state for the transaction table
     input  logic                 res_event,
     input  logic                 hold_event,
+    input  logic                 turn_event,
     input  logic [NUM_MSHRS-1:0] lock_ready,
     input  logic [NUM_MSHRS-1:0] way_ready,
     input  logic [NUM_MSHRS-1:0] way_wake,
@@ -58,9 +59,10 @@ module iv_mshr_lists
     input  logic       rp_take
 );
 
-  localparam int NUM_LISTS = 2 * NUM_MSHRS + 2;
+  localparam int NUM_LISTS = 2 * NUM_MSHRS + 3;
   localparam int RES_LIST = 2 * NUM_MSHRS;
   localparam int HOLD_LIST = 2 * NUM_MSHRS + 1;
+  localparam int TURN_LIST = 2 * NUM_MSHRS + 2;
   localparam int SLOT_BITS = $clog2(RB_SLOTS);
   localparam int SLOT_DEPTH = 1 << SLOT_BITS;
 
@@ -77,6 +79,7 @@ module iv_mshr_lists
       LIST_LOCK: for (int owner = 0; owner < NUM_MSHRS; owner++) select[owner] = (id.index == MSHR_W'(owner));
       LIST_WAY:  for (int owner = 0; owner < NUM_MSHRS; owner++) select[NUM_MSHRS+owner] = (id.index == MSHR_W'(owner));
       LIST_HOLD: select[HOLD_LIST] = 1'b1;
+      LIST_TURN: select[TURN_LIST] = 1'b1;
       default:   select[RES_LIST] = 1'b1;
     endcase
     return select;
@@ -91,6 +94,7 @@ module iv_mshr_lists
     end
     if (select[RES_LIST]) id = '{kind: LIST_RES, index: '0};
     if (select[HOLD_LIST]) id = '{kind: LIST_HOLD, index: '0};
+    if (select[TURN_LIST]) id = '{kind: LIST_TURN, index: '0};
     return id;
   endfunction
 
@@ -112,6 +116,7 @@ module iv_mshr_lists
   list_set_t                   inflight;
   logic                        res_armed;
   logic                        hold_armed;
+  logic                        turn_armed;
   logic      [  NUM_MSHRS-1:0] way_armed;
 
   // ===========================================================================
@@ -124,6 +129,7 @@ module iv_mshr_lists
   logic      [ SLOT_DEPTH-1:0] ahead;
   logic      [ SLOT_DEPTH-1:0] res_hash;
   logic      [ SLOT_DEPTH-1:0] slot_hash;
+  logic      [ SLOT_DEPTH-1:0] slot_blocked;
   logic      [ SLOT_DEPTH-1:0] youngest;
   slot_t                       own_slot;
 
@@ -133,10 +139,10 @@ module iv_mshr_lists
     assign same_line[i] = slot_valid[i] && (slot_line[i] == query_line);
     assign ahead[i]     = same_line[i] && (!b3_replay || older[i][own_slot]) &&
         !(b3_skip && slot_list[i] == b3_skip_list) && !b3_skip_all &&
-        !(b3_skip_res && slot_list[i].kind == LIST_RES);
+        !(b3_skip_res && (slot_list[i].kind == LIST_RES || slot_list[i].kind == LIST_TURN));
     assign youngest[i]  = ahead[i] && ((ahead & older[i]) == '0);
     assign res_hash[i]  = same_line[i] && (!b3_replay || older[i][own_slot]) && !b3_skip_all &&
-        slot_hash[i] && slot_list[i].kind == LIST_RES;
+        slot_hash[i] && !slot_blocked[i] && slot_list[i].kind == LIST_RES;
   end
 
   assign res_hash_match = |res_hash;
@@ -154,6 +160,7 @@ module iv_mshr_lists
   // ===========================================================================
   logic                       res_pop;
   logic                       hold_leave;
+  logic                       turn_leave;
   logic                       do_pop;
   logic                       do_push;
   list_set_t                  pop_select;
@@ -205,6 +212,7 @@ module iv_mshr_lists
   assign way_push  = push_select[2*NUM_MSHRS-1:NUM_MSHRS];
   assign res_pop   = do_pop && pop_select[RES_LIST];
   assign hold_leave = do_pop && pop_select[HOLD_LIST];
+  assign turn_leave = do_pop && pop_select[TURN_LIST];
 
   // ---------------------------------------------------------------------------
   // Replay launch
@@ -233,6 +241,7 @@ module iv_mshr_lists
     end
     eligible[RES_LIST] = filled[RES_LIST] && !inflight[RES_LIST] && res_armed;
     eligible[HOLD_LIST] = filled[HOLD_LIST] && !inflight[HOLD_LIST] && hold_armed;
+    eligible[TURN_LIST] = filled[TURN_LIST] && !inflight[TURN_LIST] && turn_armed;
   end
 
   iv_rr_arb #(
@@ -277,6 +286,7 @@ module iv_mshr_lists
       inflight   <= '0;
       res_armed  <= 1'b0;
       hold_armed <= 1'b0;
+      turn_armed <= 1'b0;
       way_armed  <= '0;
       rb_free    <= (RB_W + 1)'(RB_SLOTS);
       for (int l = 0; l < NUM_LISTS; l++) head[l] <= '0;
@@ -334,7 +344,8 @@ module iv_mshr_lists
       // A head that parks again goes to the tail and lets the next one try.
       // Requests that follow a held update wait there too, so a departure
       // from the hold list also wakes it.
-      if (res_event || (res_pop && !(own_tail && push_select[RES_LIST])) || hold_leave) begin
+      if (res_event || (res_pop && !(own_tail && push_select[RES_LIST])) || hold_leave ||
+          turn_leave) begin
         res_armed <= 1'b1;
       end else if (launch && grant[RES_LIST]) begin
         res_armed <= 1'b0;
@@ -342,6 +353,9 @@ module iv_mshr_lists
       // the hold list replays its head once per finished walk or departure
       if (hold_event || hold_leave) hold_armed <= 1'b1;
       else if (launch && grant[HOLD_LIST]) hold_armed <= 1'b0;
+      // the turn list replays its head, the next ticket, once per advance
+      if (turn_event) turn_armed <= 1'b1;
+      else if (launch && grant[TURN_LIST]) turn_armed <= 1'b0;
 
       // a way list also replays once per lock released in its set
       way_armed <= (way_armed & ~(launch ? grant[2*NUM_MSHRS-1:NUM_MSHRS] : '0)) | way_wake;
@@ -368,13 +382,26 @@ module iv_mshr_lists
   assign store_hash = (b3_req.opcode == OP_PROBE) || (b3_req.opcode == OP_INSERT) ||
       (b3_req.opcode == OP_UPSERT_ADD) || (b3_req.opcode == OP_DELETE);
 
+  // A flit parked behind a pin request that waits for its turn, directly or
+  // through other parked flits, takes no hand-back from a walk. It cannot go
+  // ahead before that turn comes, and the walk would yield to it again and
+  // again.
+  logic store_blocked;
+
+  assign store_blocked = park_match && (park_list.kind == LIST_TURN ||
+      ((youngest & slot_blocked) != '0));
+
   for (genvar i = 0; i < SLOT_DEPTH; i++) begin : g_hash
     if (i < RB_SLOTS) begin : g_used
       always_ff @(posedge clk) begin
-        if (rb_store && push_slot == slot_t'(i)) slot_hash[i] <= store_hash;
+        if (rb_store && push_slot == slot_t'(i)) begin
+          slot_hash[i]    <= store_hash;
+          slot_blocked[i] <= store_blocked;
+        end
       end
     end else begin : g_unused
-      assign slot_hash[i] = 1'b0;
+      assign slot_hash[i]    = 1'b0;
+      assign slot_blocked[i] = 1'b0;
     end
   end
 

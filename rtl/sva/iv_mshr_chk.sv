@@ -46,8 +46,8 @@ module iv_mshr_chk
     // wait lists
     input logic     [      SLOT_DEPTH-1:0] slot_valid,
     input list_id_t                        slot_list [   SLOT_DEPTH],
-    input logic     [$clog2(RB_SLOTS)-1:0] head      [2*NUM_MSHRS+2],
-    input logic     [     2*NUM_MSHRS+1:0] filled,
+    input logic     [$clog2(RB_SLOTS)-1:0] head      [2*NUM_MSHRS+3],
+    input logic     [     2*NUM_MSHRS+2:0] filled,
     input logic     [              RB_W:0] rb_free,
 
     // write-back buffer
@@ -80,6 +80,7 @@ module iv_mshr_chk
       LIST_LOCK: return int'(id.index);
       LIST_WAY:  return NUM_MSHRS + int'(id.index);
       LIST_HOLD: return 2 * NUM_MSHRS + 1;
+      LIST_TURN: return 2 * NUM_MSHRS + 2;
       default:   return 2 * NUM_MSHRS;
     endcase
   endfunction

@@ -1622,6 +1622,7 @@ module tb_iv_bank
 
   `include "tb_iv_bank_host.svh"
   `include "tb_iv_bank_pin.svh"
+  `include "tb_iv_bank_pin_turn.svh"
 
   // ===========================================================================
   // Random hash traffic
@@ -1819,6 +1820,7 @@ module tb_iv_bank
     atomic_tests();
     host_tests();
     pin_tests();
+    pin_turn_tests();
     sweep_tests();
     ras_tests();
     directed = 1'b0;
