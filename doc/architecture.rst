@@ -275,6 +275,11 @@ earlier plan, in which way-waiters sat on a lock's list and kept that lock from 
 A fill whose victim is dirty while the write-back buffer is full parks until a write-back
 completes. It must not join the way-wait list, because only a way unlock wakes that list.
 
+A pin request whose turn has not come waits on the bank's turn list (section 8.4). The list is
+in ticket order and replays its head once per turn advance. Only pin requests join it, so a
+request to the same line follows a waiter on the resource list instead, and every departure
+from the turn list wakes the resource list.
+
 5.3 Hash Locks
 --------------
 
@@ -350,8 +355,8 @@ an entry.
 
 A Probe takes no entry. It waits behind any chain lock, pass lock, line lock or parked request
 on its bucket, is recalled from an L1 owner with Downgrade through a COHERENT entry, and takes a
-FILL entry for a bucket that misses. A Probe with the pin flag walks under a HASH entry instead,
-like an update, and holds the pass lock of each bucket until the compare rejects it. On HIT the
+FILL entry for a bucket that misses. A Probe with the pin flag first waits for its bank's pin
+turn (section 8.4) and then walks under a HASH entry instead, like an update, and holds the pass lock of each bucket until the compare rejects it. On HIT the
 lock is kept and the walk recirculates once more to the same bucket, for the pass that pins it
 (section 8.4).
 
@@ -556,7 +561,8 @@ Each bank has one pin table (``iv_pin``) of 256 entries with 16-bit reference co
 bitmap, and a count per engine of the references that engine holds in the bank. A pinned line's
 state entry holds the pinned bit and the index of its table entry, so the table keeps no line
 addresses and is never searched. The decide stage is the only user, once per cycle, so PIN, UNPIN
-and pin-flag operations change the counts in the order in which they pass B3.
+and pin-flag operations change the counts in the order in which their deciding passes reach B3.
+Turns (section 8.4) make that order the acceptance order.
 
 The table's storage is listed below.
 
@@ -792,10 +798,67 @@ clears a pinned bit except these three, that every set keeps two unpinned ways, 
 is used only by a pass that responds, and that the engine counts change only two cycles after
 a granted operation.
 
-A PIN or flagged read that waits for a fill or a snoop is decided on its replay. Requests to
-one line keep their order, but a later request of the same engine to another line can be
-decided first. The quota and set-limit outcomes of such a pair then follow the order of the
-decisions, which the interface specification lists as an exception of this release.
+A PIN or flagged read that waits for a fill or a snoop is decided on its replay, and a flagged
+Probe is decided at the end of its walk. Pin turns keep these decisions in acceptance order
+across the whole bank, as the interface specification requires in section 7.2. Each bank holds
+two counters in ``iv_bank_pin_turn``, a sub-module of the decide stage. A pin request (PIN,
+UNPIN, or a ReadShared, ReadUnique or Probe from an engine with the pin flag) takes a ticket
+from the ticket counter at its first decide. The ticket travels in the flit's walk state, which
+the replay buffer and the hash engine's pass context keep. The serve counter names the ticket
+whose turn it is. It advances at B3 when the holder's pin decision reaches the table, and it
+advances from the hash engine when a flagged Probe's walk ends without a pin pass (a miss,
+POISON, CHAIN_LIMIT or any other answer). A flagged Probe that hits advances it on its pin
+pass. Both counters change only at the end of B3, so pin hits in consecutive cycles are
+decided back to back.
+
+A pin request whose ticket is not being served parks on the turn list, one list per bank, at
+its decide stage. The turn check comes after the hold check and before the parked-request
+match, the lock check and every allocation, so a waiter holds only its replay slot. Tickets are
+taken and waiters parked in the same cycle, so the turn list is in ticket order, and each
+advance replays its head, which is then the holder. A head that is not yet served keeps its
+place. The holder never waits for a waiter, because no waiter holds an entry, a lock or a pass
+lock, so the turn always moves. The cost is that a PIN that misses, and a flagged Probe while it
+walks, holds back every later pin request of its bank until it is decided.
+
+The rules around the turn list are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Case
+     - Rule
+   * - Request behind a waiter
+     - A request to the line of a waiter follows it on the resource list, as behind a held
+       insert. Every departure from the turn list wakes the resource list.
+   * - Walk at a waiter's line
+     - A walk's flit does not wait for a waiter parked on its bucket, as for requests on the
+       resource list (section 5.3). The walk may be the holder's own Probe, or an update that
+       the holder waits for.
+   * - Hand-back
+     - A flit parked behind a waiter, directly or through other parked flits, takes no
+       hand-back from a walk (section 5.3). It cannot move before the turn does, and the walk
+       would yield to it without end.
+   * - Sweeps, host and prefetch
+     - They are never pin requests and take no ticket.
+   * - Reset
+     - Both counters reset to zero with the lists.
+
+Tickets are ``RB_W`` + 1 bits wide, because every waiter holds a replay slot and only the
+holder can be in flight besides. The turn compare is an equality of the flit's ticket, or of the
+ticket counter for a new request, with the serve counter, all of them flops. It joins the hold
+check at the start of the decision and does not touch the set count or the table's answer.
+
+The checker ``iv_bank_turn_chk`` asserts that outstanding tickets stay within that window, that
+every pin decision and every walk end that advances the turn is made by the holder, that the
+serve counter never passes the ticket counter, that a waiter parks on the turn list and takes
+no entry, lock, pass or response, that only waiters join the turn list, and that the turn moves
+within 8,192 cycles while tickets are outstanding.
+
+A plain Probe parked behind a waiter on a bucket other than its chain's head takes no
+hand-back, so an update of its chain accepted later can pass that bucket first. This needs a
+pin request to an overflow bucket line in flight beside both, and it is the one case in which
+the turn rules bend the order of one chain.
 
 8.5 Replacement
 ---------------

@@ -38,10 +38,9 @@ release builds it.
        the block's requirements ask for.
    * - Pinning (PIN, UNPIN, pin flag) and per-engine quotas
      - built
-     - as specified, with one exception: a PIN or flagged read that must first wait for a
-       fill or a snoop is counted against the quota and the set limit when it is decided
-       after that wait, so against requests to other lines its outcome can follow that order
-       instead of acceptance order (section 7.2)
+     - as specified, with one exception: a Probe that waits on a bucket other than its
+       chain's head, behind a pin request to that bucket's line that waits for its turn, can
+       be passed there by an update of its chain accepted after it (section 10.1)
    * - 64-bit atomics
      - built
      - as specified
@@ -1240,7 +1239,8 @@ The outcome wherever requests can meet on one address or resource is listed belo
      - every request to the line, from any engine or the host port, takes effect in
        acceptance order, except for bucket lines as stated below
    * - One hash chain
-     - every hash operation on the chain takes effect in acceptance order
+     - every hash operation on the chain takes effect in acceptance order, except for a Probe
+       held on a bucket behind a pin request (section 10.1)
    * - A bucket other than the head, and a hash update of its chain
      - a request to the bucket's line that is accepted after the update's response takes
        effect after the update, and while both are in flight their order is free
@@ -1265,8 +1265,9 @@ The outcome wherever requests can meet on one address or resource is listed belo
    * - Victim ways of one set
      - a request that finds no way it may evict waits and is replayed in arrival order when a
        way of the set is released
-   * - Pin count of one line, quota count of one engine
-     - PIN, UNPIN and pin-flag requests change the counts in acceptance order
+   * - Pin counts, quota counts and the pin table of one bank
+     - PIN, UNPIN and pin-flag requests are decided one at a time in acceptance order, so
+       each sees the counts that every older one left (section 10.1)
    * - Host writes with one AXI ID
      - become visible in the order their write addresses were accepted (section 12)
    * - Host writes with different IDs, host reads
@@ -1578,6 +1579,15 @@ pin flag adds one reference to the line it completes on (for a Probe, the bucket
 key on HIT) and reports the outcome in ``eng_rsp_pin_status`` beside its own result. A Probe
 that does not hit pins nothing and reports NONE. A ReadShared with the pin flag that pins the
 line is granted S.
+
+Each bank decides its pin requests (PIN, UNPIN, and a ReadShared, ReadUnique or Probe with
+the pin flag) one at a time in acceptance order. A pin request is not started until every
+older pin request of its bank has been decided, which for a Probe with the pin flag means that
+its walk has ended. A PIN that misses therefore holds back the later pin requests of its bank
+until its fill is done, and a flagged Probe holds them back while it walks. A request that is
+not a pin request waits only behind a held-back pin request to its own line. In this release a
+Probe that waits so on a bucket other than its chain's head does not stop a walk of its chain,
+so an update of the chain accepted after the Probe can pass that bucket first.
 
 A pin is refused in each of the cases below. A refused PIN returns PIN_REFUSED with status
 REFUSED. A refused pin flag leaves the request's own result unchanged and reports REFUSED.
