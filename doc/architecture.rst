@@ -356,9 +356,9 @@ an entry.
 A Probe takes no entry. It waits behind any chain lock, pass lock, line lock or parked request
 on its bucket, is recalled from an L1 owner with Downgrade through a COHERENT entry, and takes a
 FILL entry for a bucket that misses. A Probe with the pin flag first waits for its bank's pin
-turn (section 8.4) and then walks under a HASH entry instead, like an update, and holds the pass lock of each bucket until the compare rejects it. On HIT the
-lock is kept and the walk recirculates once more to the same bucket, for the pass that pins it
-(section 8.4).
+turn (section 8.4). It then walks under a HASH entry instead, like an update, and holds the
+pass lock of each bucket until the compare rejects it. On HIT the lock is kept and the walk
+recirculates once more to the same bucket, for the pass that pins it (section 8.4).
 
 An atomic takes an ATOMIC entry at decide, after every L1 copy has been recalled, and holds the
 line and its way until its beat is rewritten. Two atomics to one line a cycle apart therefore
