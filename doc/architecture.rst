@@ -849,7 +849,7 @@ holder can be in flight besides. The turn compare is an equality of the flit's t
 ticket counter for a new request, with the serve counter, all of them flops. It joins the hold
 check at the start of the decision and does not touch the set count or the table's answer.
 
-The checker ``iv_bank_turn_chk`` asserts that outstanding tickets stay within that window, that
+The checker ``iv_bank_pin_turn_chk`` asserts that outstanding tickets stay within that window, that
 every pin decision and every walk end that advances the turn is made by the holder, that the
 serve counter never passes the ticket counter, that a waiter parks on the turn list and takes
 no entry, lock, pass or response, that only waiters join the turn list, and that the turn moves

@@ -338,8 +338,8 @@ module iv_bank
   logic           [LINE_ADDR_W-1:0] park_line;
   logic                           finish_valid;
   logic           [  TABLE_W-1:0] finish_table;
-  logic                           turn_walk_end;
-  logic                           turn_advance;
+  logic                           pin_turn_walk_end;
+  logic                           pin_turn_advance;
   logic                           start_valid;
   logic           [  TABLE_W-1:0] start_table;
   logic           [  TABLE_W-1:0] check_table;
@@ -414,8 +414,8 @@ module iv_bank
       .finish_table   (finish_table),
       .image_room     (image_room),
       .io_full        (io_full),
-      .turn_walk_end  (turn_walk_end),
-      .turn_advance   (turn_advance),
+      .pin_turn_walk_end  (pin_turn_walk_end),
+      .pin_turn_advance   (pin_turn_advance),
       .cmd            (cmd),
       .drain_done     (drain_done),
       .snpwr_done     (snpwr_done),
@@ -702,7 +702,7 @@ module iv_bank
       .walk_done_entry(walk_done_entry),
       .walk_done_late(walk_done_late),
       .walk_done_late_entry(walk_done_late_entry),
-      .turn_walk_end(turn_walk_end),
+      .pin_turn_walk_end(pin_turn_walk_end),
       .alloc_valid (alloc_valid),
       .alloc_table (alloc_table),
       .alloc_done  (alloc_done),
@@ -881,7 +881,7 @@ module iv_bank
       .walk_done_entry(walk_done_entry),
       .walk_done_late (walk_done_late),
       .walk_done_late_entry(walk_done_late_entry),
-      .turn_advance   (turn_advance),
+      .pin_turn_advance   (pin_turn_advance),
       .maint_finish   (sweep_finish),
       .maint_finish_entry(sweep_entry),
       .wb_keep        (sweep_keep),

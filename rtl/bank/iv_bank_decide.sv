@@ -69,7 +69,7 @@ module iv_bank_decide
     // a host write whose strobes cover the whole line
     input logic                           io_full,
     // a flagged probe's walk ended without a pin pass
-    input logic                           turn_walk_end,
+    input logic                           pin_turn_walk_end,
 
     // transaction table commands
     output b3_cmd_t              cmd,
@@ -147,7 +147,7 @@ module iv_bank_decide
     output iv_err_event_t err_event,
 
     // the pin turn moved on
-    output logic turn_advance
+    output logic pin_turn_advance
 );
 
   localparam int SET_BITS = $clog2(NUM_SETS);
@@ -211,11 +211,11 @@ module iv_bank_decide
   logic                   pin_pass;
   // read by the turn checker
   /* verilator lint_off UNUSEDSIGNAL */
-  logic                   turn_request;
+  logic                    pin_turn_request;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                   turn_wait;
-  logic                   turn_ticketed;
-  logic [   TICKET_W-1:0] turn_ticket;
+  logic                    pin_turn_wait;
+  logic                    pin_turn_ticketed;
+  logic [PIN_TICKET_W-1:0] pin_turn_ticket;
 
   // ===========================================================================
   // Request classification
@@ -504,7 +504,8 @@ module iv_bank_decide
   logic                    handover;
 
   assign handover   = own_walk && b3_flit.token && (b3_flit.entry != b3_flit.walk.entry);
-  assign lead_clear = is_lead && supported && !park_match && !locked && !held && !turn_wait;
+  assign lead_clear = is_lead && supported && !park_match && !locked && !held &&
+      !pin_turn_wait;
   assign recall = lead_clear && b3_hit && hit_double;
   // A walk serves every bucket, and every fill, recall or new bucket on the
   // way, with its own HASH entry, which keeps the chain lock meanwhile.
@@ -613,9 +614,9 @@ module iv_bank_decide
       end else if (held) begin
         action  = ACT_PARK;
         park_to = '{kind: LIST_HOLD, index: '0};
-      end else if (turn_wait) begin
+      end else if (pin_turn_wait) begin
         action  = ACT_PARK;
-        park_to = '{kind: LIST_TURN, index: '0};
+        park_to = '{kind: LIST_PIN_TURN, index: '0};
       end else if (park_match) begin
         // Only held inserts and upserts wait on the hold list. A request that
         // follows one of them waits on the resource list instead, which every
@@ -623,7 +624,7 @@ module iv_bank_decide
         // queues behind a held one that waits for it to finish.
         action  = ACT_PARK;
         // Requests behind a pin request that waits for its turn also wait there.
-        park_to = (park_list.kind == LIST_HOLD || park_list.kind == LIST_TURN) ?
+        park_to = (park_list.kind == LIST_HOLD || park_list.kind == LIST_PIN_TURN) ?
             '{kind: LIST_RES, index: '0} : park_list;
       end else if (locked) begin
         // A Probe that meets a walk's entry on one of the walk's buckets waits
@@ -726,22 +727,22 @@ module iv_bank_decide
   // ---------------------------------------------------------------------------
   // A pin request that does not hold the turn parks before any lock, entry
   // or walk, so the holder never waits for it.
-  iv_bank_pin_turn u_turn (
+  iv_bank_pin_turn u_pin_turn (
       .clk        (clk),
       .rst_n      (rst_n),
       .lead       (is_lead),
       .from_engine(from_engine),
       .opcode     (req.opcode),
       .flag       (req.pin),
-      .ticketed_in(b3_flit.walk.ticketed),
-      .ticket_in  (b3_flit.walk.ticket),
+      .ticketed_in(b3_flit.walk.pin_ticketed),
+      .ticket_in  (b3_flit.walk.pin_ticket),
       .pin_commit (pin_answers_any),
-      .walk_end   (turn_walk_end),
-      .pin_request(turn_request),
-      .turn_wait  (turn_wait),
-      .ticketed   (turn_ticketed),
-      .ticket     (turn_ticket),
-      .advance    (turn_advance)
+      .walk_end   (pin_turn_walk_end),
+      .pin_request(pin_turn_request),
+      .turn_wait  (pin_turn_wait),
+      .ticketed   (pin_turn_ticketed),
+      .ticket     (pin_turn_ticket),
+      .advance    (pin_turn_advance)
   );
 
   assign no_fetch    = is_release || unpin;
@@ -778,8 +779,8 @@ module iv_bank_decide
   // there. It then moves to the tail, behind that request.
   logic requeue;
 
-  assign requeue = (action == ACT_PARK) && park_match && b3_flit.replay && !held && !turn_wait &&
-      (park_list == b3_flit.list);
+  assign requeue = (action == ACT_PARK) && park_match && b3_flit.replay && !held &&
+      !pin_turn_wait && (park_list == b3_flit.list);
   // a follower repeats exactly what its first flit did
   // The resource list is served from its head, so a head that must wait
   // again goes to the tail, behind requests that the freed resource may suit.
@@ -944,8 +945,8 @@ module iv_bank_decide
       launch_walk.head       = b3_flit.line;
       launch_walk.counted    = b3_flit.walk.counted || arrival;
     end
-    launch_walk.ticketed = turn_ticketed;
-    launch_walk.ticket   = turn_ticket;
+    launch_walk.pin_ticketed = pin_turn_ticketed;
+    launch_walk.pin_ticket   = pin_turn_ticket;
   end
 
   // The flit that installs a new bucket parks on that bucket's entry as the
@@ -955,8 +956,8 @@ module iv_bank_decide
     park_walk = b3_flit.walk;
     if (arrival && !held) park_walk.counted = 1'b1;
     if (held) park_walk.waited = 1'b1;
-    park_walk.ticketed = turn_ticketed;
-    park_walk.ticket   = turn_ticket;
+    park_walk.pin_ticketed = pin_turn_ticketed;
+    park_walk.pin_ticket   = pin_turn_ticket;
     park_line = b3_flit.line;
     if (bucket_alloc && own_walk) begin
       park_req.line  = b3_flit.walk.other;

@@ -70,7 +70,7 @@ module iv_bank_hash
     output logic              walk_done_late,
     output logic [MSHR_W-1:0] walk_done_late_entry,
     // a flagged probe's walk ends without a pin pass
-    output logic              turn_walk_end,
+    output logic              pin_turn_walk_end,
 
     // corrupt chain pointer
     output logic          err_valid,
@@ -352,7 +352,7 @@ module iv_bank_hash
   assign walk_done_late       = write1_q;
   assign walk_done_late_entry = write_entry_q;
   // A flagged probe that hits hands the turn on when its pin pass commits.
-  assign turn_walk_end        = dec_done && ctx_walk[dec_tag].ticketed &&
+  assign pin_turn_walk_end        = dec_done && ctx_walk[dec_tag].pin_ticketed &&
       !ctx_walk[dec_tag].pin_pass;
 
   assign commit_valid = dec_done;

@@ -10,23 +10,23 @@ module iv_bank_pin_turn
     input logic rst_n,
 
     // stage B3 request
-    input logic                lead,
-    input logic                from_engine,
-    input iv_opcode_e          opcode,
-    input logic                flag,
-    input logic                ticketed_in,
-    input logic [TICKET_W-1:0] ticket_in,
+    input logic                    lead,
+    input logic                    from_engine,
+    input iv_opcode_e              opcode,
+    input logic                    flag,
+    input logic                    ticketed_in,
+    input logic [PIN_TICKET_W-1:0] ticket_in,
 
     // the holder's pin decision commits at B3, or its probe walk ends
     // without one
     input logic pin_commit,
     input logic walk_end,
 
-    output logic                pin_request,
-    output logic                turn_wait,
-    output logic                ticketed,
-    output logic [TICKET_W-1:0] ticket,
-    output logic                advance
+    output logic                    pin_request,
+    output logic                    turn_wait,
+    output logic                    ticketed,
+    output logic [PIN_TICKET_W-1:0] ticket,
+    output logic                    advance
 );
 
   // ===========================================================================
@@ -42,9 +42,9 @@ module iv_bank_pin_turn
   // ===========================================================================
   // Ticket and serve counters
   // ===========================================================================
-  logic [TICKET_W-1:0] next_ticket;
-  logic [TICKET_W-1:0] serve_ticket;
-  logic                take;
+  logic [PIN_TICKET_W-1:0] next_ticket;
+  logic [PIN_TICKET_W-1:0] serve_ticket;
+  logic                    take;
 
   assign take     = pin_request && !ticketed_in;
   assign ticketed = ticketed_in || take;

@@ -59,7 +59,7 @@ package iv_bank_pkg;
     LIST_WAY  = 3'd1,  // waiters for a free way in the entry's set
     LIST_RES  = 3'd2,  // waiters for a free entry or write-back slot
     LIST_HOLD = 3'd3,  // updates waiting for older ones to finish, in arrival order
-    LIST_TURN = 3'd4   // pin requests waiting for their turn, in ticket order
+    LIST_PIN_TURN = 3'd4  // pin requests waiting for their turn, in ticket order
   } list_kind_e;
 
   typedef struct packed {
@@ -109,7 +109,7 @@ package iv_bank_pkg;
   // installing a new overflow bucket and linking the tail to it
   // Pin turn tickets. At most one ticket per replay slot is waiting, and the
   // holder may be in flight besides.
-  localparam int TICKET_W = RB_W + 1;
+  localparam int PIN_TICKET_W = RB_W + 1;
 
   typedef enum logic [1:0] {
     STEP_WALK    = 2'd0,
@@ -132,8 +132,8 @@ package iv_bank_pkg;
     logic [LINE_ADDR_W-1:0] free_line;
     logic [1:0]             free_slot;
     logic                   rewrite;     // back at a bucket it must write, with write slots
-    logic                   ticketed;    // a pin request that holds a turn ticket
-    logic [TICKET_W-1:0]    ticket;
+    logic                   pin_ticketed;  // a pin request that holds a turn ticket
+    logic [PIN_TICKET_W-1:0] pin_ticket;
   } walk_t;
 
   localparam int WALK_W = $bits(walk_t);

@@ -70,7 +70,7 @@ module iv_mshr
     input  logic           [   MSHR_W-1:0] walk_done_entry,
     input  logic                           walk_done_late,
     input  logic           [   MSHR_W-1:0] walk_done_late_entry,
-    input  logic                           turn_advance,
+    input  logic                           pin_turn_advance,
     input  logic                           maint_finish,
     input  logic           [   MSHR_W-1:0] maint_finish_entry,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -308,7 +308,7 @@ module iv_mshr
       .res_hash_match(res_hash_match),
       .res_event (res_event),
       .hold_event(walk_done || walk_done_late),
-      .turn_event(turn_advance),
+      .pin_turn_event(pin_turn_advance),
       .lock_ready(lock_ready),
       .way_ready (way_ready),
       .way_wake  (way_wake),

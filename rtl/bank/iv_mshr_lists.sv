@@ -37,7 +37,7 @@ module iv_mshr_lists
     // list state for the transaction table
     input  logic                 res_event,
     input  logic                 hold_event,
-    input  logic                 turn_event,
+    input  logic                 pin_turn_event,
     input  logic [NUM_MSHRS-1:0] lock_ready,
     input  logic [NUM_MSHRS-1:0] way_ready,
     input  logic [NUM_MSHRS-1:0] way_wake,
@@ -62,7 +62,7 @@ module iv_mshr_lists
   localparam int NUM_LISTS = 2 * NUM_MSHRS + 3;
   localparam int RES_LIST = 2 * NUM_MSHRS;
   localparam int HOLD_LIST = 2 * NUM_MSHRS + 1;
-  localparam int TURN_LIST = 2 * NUM_MSHRS + 2;
+  localparam int PIN_TURN_LIST = 2 * NUM_MSHRS + 2;
   localparam int SLOT_BITS = $clog2(RB_SLOTS);
   localparam int SLOT_DEPTH = 1 << SLOT_BITS;
 
@@ -79,7 +79,7 @@ module iv_mshr_lists
       LIST_LOCK: for (int owner = 0; owner < NUM_MSHRS; owner++) select[owner] = (id.index == MSHR_W'(owner));
       LIST_WAY:  for (int owner = 0; owner < NUM_MSHRS; owner++) select[NUM_MSHRS+owner] = (id.index == MSHR_W'(owner));
       LIST_HOLD: select[HOLD_LIST] = 1'b1;
-      LIST_TURN: select[TURN_LIST] = 1'b1;
+      LIST_PIN_TURN: select[PIN_TURN_LIST] = 1'b1;
       default:   select[RES_LIST] = 1'b1;
     endcase
     return select;
@@ -94,7 +94,7 @@ module iv_mshr_lists
     end
     if (select[RES_LIST]) id = '{kind: LIST_RES, index: '0};
     if (select[HOLD_LIST]) id = '{kind: LIST_HOLD, index: '0};
-    if (select[TURN_LIST]) id = '{kind: LIST_TURN, index: '0};
+    if (select[PIN_TURN_LIST]) id = '{kind: LIST_PIN_TURN, index: '0};
     return id;
   endfunction
 
@@ -116,7 +116,7 @@ module iv_mshr_lists
   list_set_t                   inflight;
   logic                        res_armed;
   logic                        hold_armed;
-  logic                        turn_armed;
+  logic                        pin_turn_armed;
   logic      [  NUM_MSHRS-1:0] way_armed;
 
   // ===========================================================================
@@ -139,7 +139,8 @@ module iv_mshr_lists
     assign same_line[i] = slot_valid[i] && (slot_line[i] == query_line);
     assign ahead[i]     = same_line[i] && (!b3_replay || older[i][own_slot]) &&
         !(b3_skip && slot_list[i] == b3_skip_list) && !b3_skip_all &&
-        !(b3_skip_res && (slot_list[i].kind == LIST_RES || slot_list[i].kind == LIST_TURN));
+        !(b3_skip_res && (slot_list[i].kind == LIST_RES ||
+        slot_list[i].kind == LIST_PIN_TURN));
     assign youngest[i]  = ahead[i] && ((ahead & older[i]) == '0);
     assign res_hash[i]  = same_line[i] && (!b3_replay || older[i][own_slot]) && !b3_skip_all &&
         slot_hash[i] && !slot_blocked[i] && slot_list[i].kind == LIST_RES;
@@ -160,7 +161,7 @@ module iv_mshr_lists
   // ===========================================================================
   logic                       res_pop;
   logic                       hold_leave;
-  logic                       turn_leave;
+  logic                       pin_turn_leave;
   logic                       do_pop;
   logic                       do_push;
   list_set_t                  pop_select;
@@ -212,7 +213,7 @@ module iv_mshr_lists
   assign way_push  = push_select[2*NUM_MSHRS-1:NUM_MSHRS];
   assign res_pop   = do_pop && pop_select[RES_LIST];
   assign hold_leave = do_pop && pop_select[HOLD_LIST];
-  assign turn_leave = do_pop && pop_select[TURN_LIST];
+  assign pin_turn_leave = do_pop && pop_select[PIN_TURN_LIST];
 
   // ---------------------------------------------------------------------------
   // Replay launch
@@ -241,7 +242,8 @@ module iv_mshr_lists
     end
     eligible[RES_LIST] = filled[RES_LIST] && !inflight[RES_LIST] && res_armed;
     eligible[HOLD_LIST] = filled[HOLD_LIST] && !inflight[HOLD_LIST] && hold_armed;
-    eligible[TURN_LIST] = filled[TURN_LIST] && !inflight[TURN_LIST] && turn_armed;
+    eligible[PIN_TURN_LIST] = filled[PIN_TURN_LIST] && !inflight[PIN_TURN_LIST] &&
+        pin_turn_armed;
   end
 
   iv_rr_arb #(
@@ -286,7 +288,7 @@ module iv_mshr_lists
       inflight   <= '0;
       res_armed  <= 1'b0;
       hold_armed <= 1'b0;
-      turn_armed <= 1'b0;
+      pin_turn_armed <= 1'b0;
       way_armed  <= '0;
       rb_free    <= (RB_W + 1)'(RB_SLOTS);
       for (int l = 0; l < NUM_LISTS; l++) head[l] <= '0;
@@ -345,7 +347,7 @@ module iv_mshr_lists
       // Requests that follow a held update wait there too, so a departure
       // from the hold list also wakes it.
       if (res_event || (res_pop && !(own_tail && push_select[RES_LIST])) || hold_leave ||
-          turn_leave) begin
+          pin_turn_leave) begin
         res_armed <= 1'b1;
       end else if (launch && grant[RES_LIST]) begin
         res_armed <= 1'b0;
@@ -354,8 +356,8 @@ module iv_mshr_lists
       if (hold_event || hold_leave) hold_armed <= 1'b1;
       else if (launch && grant[HOLD_LIST]) hold_armed <= 1'b0;
       // the turn list replays its head, the next ticket, once per advance
-      if (turn_event) turn_armed <= 1'b1;
-      else if (launch && grant[TURN_LIST]) turn_armed <= 1'b0;
+      if (pin_turn_event) pin_turn_armed <= 1'b1;
+      else if (launch && grant[PIN_TURN_LIST]) pin_turn_armed <= 1'b0;
 
       // a way list also replays once per lock released in its set
       way_armed <= (way_armed & ~(launch ? grant[2*NUM_MSHRS-1:NUM_MSHRS] : '0)) | way_wake;
@@ -388,7 +390,7 @@ module iv_mshr_lists
   // again.
   logic store_blocked;
 
-  assign store_blocked = park_match && (park_list.kind == LIST_TURN ||
+  assign store_blocked = park_match && (park_list.kind == LIST_PIN_TURN ||
       ((youngest & slot_blocked) != '0));
 
   for (genvar i = 0; i < SLOT_DEPTH; i++) begin : g_hash

@@ -80,7 +80,7 @@ module iv_mshr_chk
       LIST_LOCK: return int'(id.index);
       LIST_WAY:  return NUM_MSHRS + int'(id.index);
       LIST_HOLD: return 2 * NUM_MSHRS + 1;
-      LIST_TURN: return 2 * NUM_MSHRS + 2;
+      LIST_PIN_TURN: return 2 * NUM_MSHRS + 2;
       default:   return 2 * NUM_MSHRS;
     endcase
   endfunction

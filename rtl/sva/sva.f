@@ -42,5 +42,5 @@ rtl/sva/iv_ras_sweep_chk.sv
 rtl/sva/iv_ras_sweep_bind.sv
 rtl/sva/iv_csr_maint_chk.sv
 rtl/sva/iv_csr_maint_bind.sv
-rtl/sva/iv_bank_turn_chk.sv
-rtl/sva/iv_bank_turn_bind.sv
+rtl/sva/iv_bank_pin_turn_chk.sv
+rtl/sva/iv_bank_pin_turn_bind.sv

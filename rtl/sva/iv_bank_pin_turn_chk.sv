@@ -1,8 +1,8 @@
 // -----------------------------------------------------------------------------
-// iv_bank_turn_chk.sv : pin request turns of one bank
+// iv_bank_pin_turn_chk.sv : pin request turns of one bank
 // -----------------------------------------------------------------------------
 
-module iv_bank_turn_chk
+module iv_bank_pin_turn_chk
   import iv_pkg::*;
   import iv_bank_pkg::*;
 #(
@@ -13,27 +13,27 @@ module iv_bank_turn_chk
     input logic rst_n,
 
     // counters
-    input logic [TICKET_W-1:0] next_ticket,
-    input logic [TICKET_W-1:0] serve_ticket,
-    input logic                take,
-    input logic                advance,
+    input logic [PIN_TICKET_W-1:0] next_ticket,
+    input logic [PIN_TICKET_W-1:0] serve_ticket,
+    input logic                    take,
+    input logic                    advance,
 
     // stage B3
-    input logic                turn_request,
-    input logic                turn_wait,
-    input logic                pin_commit,
-    input logic                responds,
-    input logic                pass_launch,
-    input logic                token,
-    input logic                own_walk,
+    input logic                    pin_turn_request,
+    input logic                    pin_turn_wait,
+    input logic                    pin_commit,
+    input logic                    responds,
+    input logic                    pass_launch,
+    input logic                    token,
+    input logic                    own_walk,
     // the checks read the list and entry fields of the command
     /* verilator lint_off UNUSEDSIGNAL */
-    input b3_cmd_t             cmd,
+    input b3_cmd_t                 cmd,
     /* verilator lint_on UNUSEDSIGNAL */
 
     // end of a flagged probe walk, with its ticket
-    input logic                walk_end,
-    input logic [TICKET_W-1:0] walk_end_ticket
+    input logic                    walk_end,
+    input logic [PIN_TICKET_W-1:0] walk_end_ticket
 );
 
   localparam int WINDOW = RB_SLOTS + 1;
@@ -51,14 +51,14 @@ module iv_bank_turn_chk
   // ===========================================================================
   // Tickets
   // ===========================================================================
-  logic [TICKET_W-1:0] outstanding;
+  logic [PIN_TICKET_W-1:0] outstanding;
 
   assign outstanding = next_ticket - serve_ticket;
 
   // every waiter holds a replay slot, and the holder may be in flight
   a_ticket_window :
   assert property (@(posedge clk) disable iff (!active)
-      outstanding <= TICKET_W'(WINDOW));
+      outstanding <= PIN_TICKET_W'(WINDOW));
 
   // the serve counter never passes the ticket counter
   a_advance_outstanding :
@@ -79,21 +79,21 @@ module iv_bank_turn_chk
   // ===========================================================================
   a_commit_by_holder :
   assert property (@(posedge clk) disable iff (!active)
-      pin_commit |-> turn_request && !turn_wait);
+      pin_commit |-> pin_turn_request && !pin_turn_wait);
 
   // a waiter parks on the turn list and takes nothing else
   a_waiter_parks :
   assert property (@(posedge clk) disable iff (!active)
-      turn_wait |-> cmd.valid && (cmd.push || cmd.stay) && cmd.to_list.kind == LIST_TURN);
+      pin_turn_wait |-> cmd.valid && (cmd.push || cmd.stay) && cmd.to_list.kind == LIST_PIN_TURN);
 
   a_waiter_holds_nothing :
   assert property (@(posedge clk) disable iff (!active)
-      turn_wait |-> !cmd.alloc && !cmd.pass_lock && !pass_launch && !responds && !token &&
+      pin_turn_wait |-> !cmd.alloc && !cmd.pass_lock && !pass_launch && !responds && !token &&
       !own_walk);
 
   a_turn_list_waiters :
   assert property (@(posedge clk) disable iff (!active)
-      (cmd.valid && cmd.push && cmd.to_list.kind == LIST_TURN) |-> turn_wait);
+      (cmd.valid && cmd.push && cmd.to_list.kind == LIST_PIN_TURN) |-> pin_turn_wait);
 
   // ===========================================================================
   // The turn moves
