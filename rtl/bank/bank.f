@@ -21,3 +21,4 @@ rtl/pin/iv_pin_free.sv
 rtl/pin/iv_pin.sv
 rtl/bank/iv_bank_pin.sv
 rtl/bank/iv_bank_order.sv
+rtl/bank/iv_bank_pin_turn.sv

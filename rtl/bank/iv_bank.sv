@@ -343,6 +343,8 @@ module iv_bank
   logic           [LINE_ADDR_W-1:0] park_line;
   logic                           finish_valid;
   logic           [  TABLE_W-1:0] finish_table;
+  logic                           pin_turn_walk_end;
+  logic                           pin_turn_advance;
   logic                           start_valid;
   logic           [  TABLE_W-1:0] start_table;
   logic           [  TABLE_W-1:0] check_table;
@@ -419,6 +421,8 @@ module iv_bank
       .alloc_start_ticket(alloc_start_ticket),
       .alloc_turn_park(alloc_turn_park),
       .io_full        (io_full),
+      .pin_turn_walk_end  (pin_turn_walk_end),
+      .pin_turn_advance   (pin_turn_advance),
       .cmd            (cmd),
       .drain_done     (drain_done),
       .snpwr_done     (snpwr_done),
@@ -709,6 +713,7 @@ module iv_bank
       .walk_done_entry(walk_done_entry),
       .walk_done_late(walk_done_late),
       .walk_done_late_entry(walk_done_late_entry),
+      .pin_turn_walk_end(pin_turn_walk_end),
       .alloc_valid (alloc_valid),
       .alloc_table (alloc_table),
       .alloc_done  (alloc_done),
@@ -891,6 +896,7 @@ module iv_bank
       .walk_done_entry(walk_done_entry),
       .walk_done_late (walk_done_late),
       .walk_done_late_entry(walk_done_late_entry),
+      .pin_turn_advance   (pin_turn_advance),
       .maint_finish   (sweep_finish),
       .maint_finish_entry(sweep_entry),
       .wb_keep        (sweep_keep),

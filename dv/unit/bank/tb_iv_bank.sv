@@ -1624,6 +1624,7 @@ module tb_iv_bank
   `include "tb_iv_bank_host.svh"
   `include "tb_iv_bank_pin.svh"
   `include "tb_iv_bank_order.svh"
+  `include "tb_iv_bank_pin_turn.svh"
 
   // ===========================================================================
   // Random hash traffic
@@ -1822,6 +1823,7 @@ module tb_iv_bank
     atomic_tests();
     host_tests();
     pin_tests();
+    pin_turn_tests();
     sweep_tests();
     ras_tests();
     directed = 1'b0;
