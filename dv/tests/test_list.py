@@ -307,3 +307,21 @@ KNOWN_ISSUES.update({
           "acceptance order"
     for test in ["PinRandomMain", "PinRandomHash"]
 })
+
+# pin decisions of a bank in acceptance order
+PIN_ORDER = [
+    "PinOrderQuotaFetch",
+    "PinOrderFlagFetch",
+    "PinOrderFlagRecall",
+    "PinOrderUnpinFetch",
+    "PinOrderSetLimit",
+    "PinOrderOneCycle",
+    "PinOrderProbeFetch",
+]
+TEST_MODULES.append("tests.test_pin_order")
+MAIN += [entry(build, test) for test in PIN_ORDER for build in ("small", "mid")]
+KNOWN_ISSUES.update({
+    test: "a PIN or flagged request that waits for a fill or a snoop is decided after a "
+          "younger pin request of its bank"
+    for test in PIN_ORDER
+})
