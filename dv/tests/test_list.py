@@ -325,3 +325,13 @@ KNOWN_ISSUES.update({
           "younger pin request of its bank"
     for test in PIN_ORDER
 })
+
+# host DMA mixed with hash operations and atomics
+HOST_MIX = [
+    "HostMixReadInserts",
+    "HostMixBucketWrite",
+    "HostMixPartialUpsert",
+    "HostMixAtomicWord",
+]
+TEST_MODULES.append("tests.test_host_mix")
+MAIN += [entry(build, test) for test in HOST_MIX for build in ("small", "mid")]

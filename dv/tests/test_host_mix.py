@@ -1,0 +1,565 @@
+# -----------------------------------------------------------------------------
+# test_host_mix.py : host DMA beside hash operations and atomics
+# -----------------------------------------------------------------------------
+
+import random
+
+import cocotb
+import pyuvm
+
+from env.l1_bfm import HashOp
+from env.host_agent import HostMonitor
+from env.traffic import HashTraffic
+from model.coherent import LINE_MASK, initial_value, set_word
+from model.hash_table import (ATOMIC_ADD, ATOMIC_CAS, ATOMIC_SWAP, ATOMIC_UMAX, ATOMIC_XOR,
+                              OP_ATOMIC, OP_INSERT, OP_PROBE, OP_UPSERT_ADD, Bucket,
+                              CardLines, Descriptor, DictLines, HashTableModel)
+from model.host import (LANES, LINE_BYTES, OKAY, HostCoherentModel, beat_bytes, byte_bits,
+                        whole_words)
+from model.linearize import History, Linearizer, Operation
+from tests.test_hash import WORD_BYTES, HashTest, Tracker
+from tests.test_top import env_int
+
+HOST_WRITE = "host_write"
+ENGINES = -1
+HOST_WRITE_PORT = 500
+HOST_READ_PORT = 1000
+FULL_LINE = (1 << LINE_BYTES) - 1
+WORD_MASK = (1 << 64) - 1
+KEY8_PAYLOAD = 8
+KEY16_PAYLOAD = 16
+
+
+# =============================================================================
+# Lines checked by the linearizability search instead of the host model
+# =============================================================================
+class MixModel(HostCoherentModel):
+    """The host coherent model, except for owned lines, whose values hash
+    operations and atomics change. Host writes to them are left to the
+    test's own check, and an engine read of one goes to owned_read."""
+
+    def __init__(self, num_ports, memory, owned):
+        super().__init__(num_ports, memory)
+        self.owned = owned
+        self.owned_read = None
+
+    def host_write_arrived(self, op, cycle):
+        if op.line not in self.owned:
+            super().host_write_arrived(op, cycle)
+
+    def host_write_done(self, op, cycle):
+        if op.line not in self.owned:
+            super().host_write_done(op, cycle)
+        else:
+            self.retired += 1
+
+    def check_read(self, port, line, value, poison_words, cycle=None, since=None,
+                   exclusive=False):
+        if line not in self.owned:
+            super().check_read(port, line, value, poison_words, cycle, since, exclusive)
+        elif self.owned_read is None:
+            self.fail(f"port {port} read line {line:#x}, which no check of the test covers")
+        else:
+            self.owned_read(port, line, value, poison_words, cycle)
+
+
+class HostLineRead:
+    __slots__ = ("burst", "line", "start", "end", "value")
+
+    def __init__(self, burst, line, start, end, value):
+        self.burst = burst
+        self.line = line
+        self.start = start
+        self.end = end
+        self.value = value
+
+
+class MixMonitor(HostMonitor):
+    """Host port monitor that hands whole-line reads of owned lines to the
+    test, with the cycle of their address and of their first data beat."""
+
+    def __init__(self, bench, owned):
+        self.owned = owned
+        self.line_reads = []
+        self.line_writes = []
+        super().__init__(bench)
+        self.watchers.append(self._writes_done)
+
+    def _check_read_group(self, burst, line, beats):
+        if line not in self.owned:
+            super()._check_read_group(burst, line, beats)
+            return
+        value = mask = 0
+        for k in beats:
+            data, resp, _ = burst.transfers[k]
+            if resp != OKAY:
+                self.fail(f"{burst} line {line:#x}: beat {k} answered {self._resp(resp)}")
+            for addr in beat_bytes(burst.beats[k], burst.size):
+                offset = addr % LINE_BYTES
+                value |= ((data >> (8 * (addr % LANES))) & 0xFF) << (8 * offset)
+                mask |= 1 << offset
+        if mask != FULL_LINE:
+            self.fail(f"{burst} reads part of line {line:#x}, which the test cannot check")
+        first = burst.transfers[beats[0]][2]
+        self.line_reads.append(HostLineRead(burst, line, burst.cycle, first, value))
+        self._check_no_copy(line, burst, first, exclusive_only=True)
+
+    def _writes_done(self, kind, burst, cycle):
+        if kind != "write" or burst.fixed:
+            return
+        for op in burst.ops.values():
+            if op.line in self.owned:
+                self.line_writes.append((op, burst.cycle, cycle))
+
+
+# =============================================================================
+# Linearizability with host line operations
+# =============================================================================
+class HostLineWrite(Operation):
+    __slots__ = ()
+
+    def describe(self):
+        line, mask, data = self.args
+        return (f"host {self.label} [{self.accept}, {self.done}] write of line {line:#x} "
+                f"bytes {mask:#018x} data {data:#x}")
+
+
+class HostLinearizer(Linearizer):
+    """The linearizability check with host line writes as one more kind of
+    operation. A host line read is a read of the line, placed anywhere
+    between its address handshake and its first data beat."""
+
+    def step(self, part, state, op):
+        if op.kind != HOST_WRITE:
+            return super().step(part, state, op)
+        line, mask, data = op.args
+        lines, bump = state
+        table, read = self._reader(lines, part)
+        value, poison = read(line)
+        bits = byte_bits(mask)
+        table[line] = ((value & ~bits & LINE_MASK) | (data & bits), poison & ~whole_words(mask))
+        return True, (tuple(sorted((l, v, p) for l, (v, p) in table.items())), bump), None
+
+
+def add_host_ops(history, monitor):
+    """Host line writes, one pseudo-port per AXI ID so that same-ID writes keep
+    their order, and host line reads, each on a pseudo-port of its own."""
+    for op, start, end in monitor.line_writes:
+        entry = HostLineWrite(HOST_WRITE_PORT + op.axi_id, HOST_WRITE, start, end,
+                              (op.line, op.mask, op.data), None, label=f"id {op.axi_id}")
+        history._add(entry)
+    for index, read in enumerate(monitor.line_reads):
+        history.add_read(HOST_READ_PORT + index, read.start, read.end, read.line, read.value, 0,
+                         label=f"(host id {read.burst.axi_id})")
+
+
+# =============================================================================
+# Base test
+# =============================================================================
+class HostMixTest(HashTest):
+    """Hash operations and atomics from the engines beside host DMA. Engine
+    operations on one line or one chain must take effect in acceptance
+    order, so in the directed tests they share one pseudo-port of the check,
+    and each host line operation may take effect anywhere in its interval."""
+
+    host_port = True
+    max_cycles = 200_000
+    min_overlaps = 4
+
+    def configure(self, bench):
+        self.owned = set()
+        model = MixModel(self.params.ports, bench.memory, self.owned)
+        bench.model = model
+        for bfm in bench.bfms:
+            bfm.model = model
+        bench.host_monitor = MixMonitor(bench, self.owned)
+        self.monitor = bench.host_monitor
+        self.engine_ops = []
+
+    @property
+    def host(self):
+        return self.bench.host
+
+    # -------------------------------------------------------------------------
+    # Tables in card memory
+    # -------------------------------------------------------------------------
+    async def table_with_keys(self, table, index, key16, log2, per_head):
+        """A table of single-bucket chains whose heads each hold up to
+        per_head stored keys; returns the descriptor and the stored keys by
+        head."""
+        desc = self.layout(index, key16, 1, log2, 0)
+        await self.program(table, desc)
+        card = HashTableModel(CardLines(self.bench.memory), self.params.banks)
+        card.set_descriptor(table, desc)
+        stored = {}
+        keys = self.key_pool(desc, desc.buckets * 8)
+        for head in self.head_lines(table):
+            card.write_bucket(head, Bucket(key16, version=self.rng.getrandbits(32),
+                                           reserved=self.rng.getrandbits(24)))
+        for key in keys:
+            head = desc.head(key)
+            if len(stored.get(head, [])) >= per_head:
+                continue
+            bucket = card.read_bucket(table, head)
+            slot = bucket.free_slot()
+            bucket.slots[slot] = (key, self.rng.getrandbits(64))
+            bucket.occupancy |= 1 << slot
+            card.write_bucket(head, bucket)
+            stored.setdefault(head, []).append(key)
+        self.owned.update(self.head_lines(table))
+        absent = [k for k in keys if k not in {s for v in stored.values() for s in v}]
+        return desc, stored, absent
+
+    def serial_model(self):
+        """Sequential model over card memory as it is now."""
+        snapshot = dict(self.bench.memory.lines)
+        lines = DictLines(default=lambda line: snapshot.get(line, initial_value(line)))
+        model = HashTableModel(lines, self.params.banks)
+        for table, desc in self.tables.items():
+            model.set_descriptor(table, desc)
+        return model, snapshot
+
+    # -------------------------------------------------------------------------
+    # Traffic
+    # -------------------------------------------------------------------------
+    def engine(self, port, op):
+        self.engine_ops.append(op)
+        self.bench.bfms[port].enqueue(op)
+        return op
+
+    def spread(self, plan, rate=0.06):
+        """Feeds each port's list of ops into its queue, one at a time with
+        random gaps; returns a task that ends when every op is answered."""
+        bench, rng = self.bench, random.Random(self.rng.getrandbits(32))
+        pending = {port: list(ops) for port, ops in plan.items()}
+
+        def feed(cycle):
+            for port, ops in pending.items():
+                bfm = bench.bfms[port]
+                if ops and not bfm.queue and rng.random() < rate:
+                    self.engine(port, ops.pop(0))
+
+        async def run():
+            bench.cycle_hooks.append(feed)
+            await bench.wait_until(lambda: not any(pending.values()), 50_000, "ops queued")
+            bench.cycle_hooks.remove(feed)
+            for ops in plan.values():
+                for op in ops:
+                    await self.wait_op(op, 20_000)
+
+        return cocotb.start_soon(run())
+
+    async def host_write(self, addr, data, axi_id, size=5, delay=0):
+        await self.bench.cycles(delay)
+        resp = await self.host.write(addr, bytes(data), axi_id, size=size)
+        self.expect(resp == OKAY, f"host write at {addr:#x} answered {resp}")
+
+    async def host_read(self, line, axi_id, delay=0):
+        await self.bench.cycles(delay)
+        answer = await self.host.read(line * LINE_BYTES, LINE_BYTES, axi_id)
+        self.expect(answer is not None and answer[0] == OKAY,
+                    f"host read of line {line:#x} answered {answer and answer[0]}")
+        return int.from_bytes(answer[1], "little")
+
+    async def final_lines(self, lines):
+        """Whole-line host reads once every port is idle."""
+        await self.bench.wait_until(lambda: all(b.idle() for b in self.bench.bfms), 20_000,
+                                    "engines idle")
+        final = {}
+        for line in sorted(lines):
+            final[line] = (await self.host_read(line, 3), 0)
+        return final
+
+    # -------------------------------------------------------------------------
+    # Judging
+    # -------------------------------------------------------------------------
+    def engine_history(self, history):
+        """Engine hash operations and atomics in acceptance order, on one
+        pseudo-port."""
+        ops = sorted(self.engine_ops, key=lambda o: (o.request.accept_cycle,
+                                                     self.port_of(o)))
+        for op in ops:
+            request = op.request
+            if op.kind == "ATOMIC":
+                history.add_atomic(ENGINES, request.accept_cycle, request.done_cycle, op.addr,
+                                   op.atomic_op, op.value, op.compare, request.response,
+                                   label=f"port {self.port_of(op)}")
+            else:
+                history.add_hash(ENGINES, request.accept_cycle, request.done_cycle, op.table,
+                                 op.opcode, op.key, op.value, request.response,
+                                 label=f"port {self.port_of(op)}")
+
+    def port_of(self, op):
+        return next(b.port for b in self.bench.bfms if op.request in b.completed)
+
+    def judge(self, initial, final, what):
+        history = History()
+        self.engine_history(history)
+        add_host_ops(history, self.monitor)
+        checker = HostLinearizer([self.tables.get(t, Descriptor()) for t in range(16)],
+                                 self.params.banks, initial, max_states=300_000)
+
+        def final_read(line):
+            if line not in final:
+                self.bench.fail(f"the check asked for line {line:#x}, which was not read back")
+            return final[line]
+
+        failures = checker.check(history, final_read, acceptance_first=False)
+        host_ops = len(self.monitor.line_writes) + len(self.monitor.line_reads)
+        overlaps = self.overlaps()
+        self.logger.info(f"{what}: {len(self.engine_ops)} engine operations, {host_ops} host "
+                         f"line operations, {overlaps} of them in flight with an engine "
+                         f"operation on their line, {checker.explored} states searched")
+        span = (min(o.request.accept_cycle for o in self.engine_ops),
+                max(o.request.done_cycle for o in self.engine_ops))
+        print(f"IVTB_METRIC engine_ops={len(self.engine_ops)} host_line_ops={host_ops} "
+              f"overlapping={overlaps} engine_cycles={span[1] - span[0]}")
+        for failure in failures:
+            self.logger.error(f"not linearizable, {failure}")
+        self.expect(not failures, f"{what}: {len(failures)} partitions fit no order; first: "
+                                  f"{failures[0] if failures else ''}")
+        self.expect(overlaps >= self.min_overlaps, f"{what}: only {overlaps} host line "
+                                                   f"operations met an engine operation")
+
+    def overlaps(self):
+        """Host line operations in flight together with an engine operation
+        on their line (the head, for a hash operation)."""
+        spans = {}
+        for op in self.engine_ops:
+            line = op.line if op.kind == "ATOMIC" else self.tables[op.table].head(op.key)
+            spans.setdefault(line, []).append((op.request.accept_cycle,
+                                                      op.request.done_cycle))
+        host = [(w[0].line, w[1], w[2]) for w in self.monitor.line_writes]
+        host += [(r.line, r.start, r.end) for r in self.monitor.line_reads]
+        return sum(1 for line, start, end in host
+                   if any(a <= end and d >= start for a, d in spans.get(line, ())))
+
+
+# =============================================================================
+# Host reads of buckets beside inserts
+# =============================================================================
+@pyuvm.test()
+class HostMixReadInserts(HostMixTest):
+    """Engines insert, upsert and probe keys of four heads while the host
+    reads those heads whole, from two IDs. Every host read must show each
+    operation whose response came before the read's address was accepted,
+    none accepted after its first data beat, and the chain as acceptance
+    order leaves it at some point in between."""
+
+    async def body(self):
+        p, rng = self.params, self.rng
+        await self.first_credits()
+        desc, stored, absent = await self.table_with_keys(0, 0, False, 2, 1)
+        heads = self.head_lines(0)
+        _, snapshot = self.serial_model()
+        plan = {}
+        for port in range(p.ports):
+            ops = []
+            for _ in range(env_int("IVTB_MIX_OPS", 12)):
+                opcode = rng.choice([OP_INSERT, OP_INSERT, OP_UPSERT_ADD, OP_PROBE])
+                key = rng.choice(absent[:10] + [k for v in stored.values() for k in v])
+                ops.append(HashOp(opcode, table=0, key=key, value=rng.getrandbits(64)))
+            plan[port] = ops
+        engines = self.spread(plan)
+        readers = [cocotb.start_soon(self.read_loop(heads, axi_id, engines))
+                   for axi_id in (1, 2, 1, 2)]
+        await engines
+        for task in readers:
+            await task
+        final = await self.final_lines(heads)
+        self.judge(lambda line: (snapshot.get(line, initial_value(line)), 0), final,
+                   "reads beside inserts")
+
+    async def read_loop(self, heads, axi_id, engines, least=10):
+        count = 0
+        while count < least or not engines.done():
+            await self.host_read(self.rng.choice(heads), axi_id, delay=self.rng.randrange(4))
+            count += 1
+
+
+# =============================================================================
+# Host full-line write of a bucket
+# =============================================================================
+@pyuvm.test()
+class HostMixBucketWrite(HostMixTest):
+    """The host writes a whole bucket image over a head that is dirty in the
+    cache and shared by an engine, over one held Modified by an engine, and
+    over one not cached. Probes, inserts and upserts accepted after the
+    write response see the host's image, its version and free slot, and a
+    host read afterwards shows their updates on top of it."""
+
+    async def body(self):
+        p, rng = self.params, self.rng
+        await self.first_credits()
+        desc, stored, absent = await self.table_with_keys(0, 0, False, 3, 2)
+        model, _ = self.serial_model()
+        self.model_lines = model
+        self.bench.model.owned_read = self.engine_read
+        heads = [h for h in self.head_lines(0) if h in stored]
+        self.expect(len(heads) >= 3, "fewer than three heads hold keys")
+
+        for case, head in enumerate(heads[:3]):
+            old = stored[head][0]
+            if case == 0:
+                await self.hash_check(1, OP_UPSERT_ADD, old, 5)
+                await self.send(2 % p.ports, "RS", head)
+            elif case == 1:
+                owner = 3 % p.ports
+                await self.send(owner, "RU", head)
+                await self.store(owner, head, 7, rng.getrandbits(64))
+
+            fresh = [k for k in absent if desc.head(k) == head][:2]
+            self.expect(len(fresh) == 2, f"fewer than two absent keys map to head {head:#x}")
+            image = Bucket(False, version=rng.getrandbits(32), occupancy=0b101,
+                           reserved=rng.getrandbits(24),
+                           slots=[(fresh[0], rng.getrandbits(64)), (rng.getrandbits(64), 0),
+                                  (old, rng.getrandbits(64))])
+            await self.host_write(head * LINE_BYTES, image.value().to_bytes(64, "little"), 2)
+            self.model_lines.lines.write(head, image.value(), 0)
+            for port in range(p.ports):
+                self.expect_state(port, head, 0)
+
+            await self.hash_check(0, OP_PROBE, old)
+            await self.hash_check(1 % p.ports, OP_PROBE, fresh[0])
+            await self.hash_check(2 % p.ports, OP_UPSERT_ADD, old, 9)
+            await self.hash_check(3 % p.ports, OP_INSERT, fresh[1], 0x77)
+            await self.hash_check(0, OP_PROBE, fresh[1])
+            seen = await self.host_read(head, 4)
+            expected = self.model_lines.lines.read(head)[0]
+            self.expect(seen == expected, f"host read of head {head:#x} after the updates: "
+                                          f"{seen:#x}, expected {expected:#x}")
+        self.monitor.line_reads.clear()
+
+    async def hash_check(self, port, opcode, key, value=0):
+        op = HashOp(opcode, table=0, key=key, value=value)
+        self.bench.bfms[port].enqueue(op)
+        await self.wait_op(op, 20_000)
+        self.expect_response(op, self.model_lines.hash_op(opcode, 0, key, value))
+
+    def engine_read(self, port, line, value, poison, cycle):
+        expected = self.model_lines.lines.read(line)[0]
+        self.expect(value == expected and not poison,
+                    f"port {port} read head {line:#x} at cycle {cycle}: {value:#x}, expected "
+                    f"{expected:#x}")
+
+    async def store(self, port, line, word, value):
+        await super().store(port, line, word, value)
+        current = self.model_lines.lines.read(line)[0]
+        self.model_lines.lines.write(line, set_word(current, word, value), 0)
+
+
+# =============================================================================
+# Host partial write of a bucket beside upserts of its other slots
+# =============================================================================
+@pyuvm.test()
+class HostMixPartialUpsert(HostMixTest):
+    """One head holds three keys. Engines upsert the keys of slots 0 and 1
+    and probe the key of slot 2 while the host rewrites slot 2's payload
+    with partial writes from two IDs and reads the line. Each host line
+    operation may take effect anywhere in its interval and engine operations
+    take effect in acceptance order; the responses, reads and final line
+    must fit one such order, so a merge that writes back stale bytes of the
+    other slots is caught."""
+
+    async def body(self):
+        p, rng = self.params, self.rng
+        await self.first_credits()
+        desc, stored, _ = await self.table_with_keys(0, 0, False, 1, 3)
+        head = next(h for h, keys in stored.items() if len(keys) == 3)
+        keys = stored[head]
+        _, snapshot = self.serial_model()
+        payload = head * LINE_BYTES + 16 + 16 * 2 + KEY8_PAYLOAD
+        plan = {}
+        for port in range(p.ports):
+            plan[port] = [self.slot_op(keys) for _ in range(env_int("IVTB_MIX_OPS", 10))]
+        engines = self.spread(plan)
+        writers = [cocotb.start_soon(self.write_loop(payload, axi_id, engines))
+                   for axi_id in (5, 6, 5, 6)]
+        readers = cocotb.start_soon(self.read_loop(head, 7, engines))
+        await engines
+        for task in writers + [readers]:
+            await task
+        final = await self.final_lines([head])
+        self.judge(lambda line: (snapshot.get(line, initial_value(line)), 0), final,
+                   "partial writes beside upserts")
+
+    def slot_op(self, keys):
+        """Slot 2's payload belongs to the host, so its key is only probed."""
+        rng = self.rng
+        pick = rng.random()
+        if pick < 0.3:
+            return HashOp(OP_PROBE, table=0, key=keys[2])
+        if pick < 0.4:
+            return HashOp(OP_PROBE, table=0, key=rng.choice(keys[:2]))
+        return HashOp(OP_UPSERT_ADD, table=0, key=rng.choice(keys[:2]),
+                      value=rng.getrandbits(16))
+
+    async def write_loop(self, addr, axi_id, engines, least=3):
+        rng, count = self.rng, 0
+        while count < least or not engines.done():
+            count += 1
+            if rng.random() < 0.5:
+                await self.host_write(addr, rng.getrandbits(64).to_bytes(8, "little"), axi_id,
+                                      size=3, delay=rng.randrange(10))
+            else:
+                await self.host_write(addr + 2, rng.getrandbits(32).to_bytes(4, "little"),
+                                      axi_id, size=1, delay=rng.randrange(10))
+
+    async def read_loop(self, line, axi_id, engines, least=3):
+        count = 0
+        while count < least or not engines.done():
+            await self.host_read(line, axi_id, delay=self.rng.randrange(10))
+            count += 1
+
+
+# =============================================================================
+# Atomics and host writes to one word
+# =============================================================================
+@pyuvm.test()
+class HostMixAtomicWord(HostMixTest):
+    """Engines run atomics on word 3 of a line while the host writes that
+    word from one ID, writes half of word 4 from another and reads the line.
+    The atomics' old values, the reads and the final line must fit one
+    order; the host's word-4 bytes must survive every atomic."""
+
+    ATOMIC_CHOICES = (ATOMIC_ADD, ATOMIC_ADD, ATOMIC_XOR, ATOMIC_SWAP, ATOMIC_CAS, ATOMIC_UMAX)
+
+    async def body(self):
+        p, rng = self.params, self.rng
+        await self.first_credits()
+        line = p.line_at(1 % p.banks, 9, 3)
+        self.owned.add(line)
+        snapshot = dict(self.bench.memory.lines)
+        word = (line << 6) + 3 * WORD_BYTES
+        plan = {}
+        for port in range(p.ports):
+            plan[port] = []
+            for _ in range(env_int("IVTB_MIX_OPS", 10)):
+                op = rng.choice(self.ATOMIC_CHOICES)
+                plan[port].append(HashOp(OP_ATOMIC, addr=word, atomic_op=op,
+                                         value=rng.getrandbits(64),
+                                         compare=rng.getrandbits(64)))
+        engines = self.spread(plan)
+        tasks = [cocotb.start_soon(self.write_loop(word, 8, 1, engines)),
+                 cocotb.start_soon(self.write_loop(word, 8, 1, engines)),
+                 cocotb.start_soon(self.write_loop(word + WORD_BYTES, 4, 2, engines)),
+                 cocotb.start_soon(self.read_loop(line, 3, engines))]
+        await engines
+        for task in tasks:
+            await task
+        final = await self.final_lines([line])
+        self.judge(lambda x: (snapshot.get(x, initial_value(x)), 0), final,
+                   "atomics beside host writes")
+
+    async def write_loop(self, addr, length, axi_id, engines, least=3):
+        rng, count = self.rng, 0
+        while count < least or not engines.done():
+            await self.host_write(addr, rng.getrandbits(8 * length).to_bytes(length, "little"),
+                                  axi_id, size=3 if length == 8 else 2, delay=rng.randrange(10))
+            count += 1
+
+    async def read_loop(self, line, axi_id, engines, least=3):
+        count = 0
+        while count < least or not engines.done():
+            await self.host_read(line, axi_id, delay=self.rng.randrange(10))
+            count += 1
