@@ -563,3 +563,192 @@ class HostMixAtomicWord(HostMixTest):
         while count < least or not engines.done():
             await self.host_read(line, axi_id, delay=self.rng.randrange(10))
             count += 1
+
+
+# =============================================================================
+# Random mix
+# =============================================================================
+class HostMixTraffic:
+    """Host bursts on lines whose values the linearizability check follows:
+    whole-line reads of heads, pool lines and atomic lines, writes of any
+    bytes of pool and atomic lines, and 8-byte writes of slot payloads in
+    heads (never NEXT, so every chain keeps its shape)."""
+
+    def __init__(self, test, rng, heads, lines, ops, ids=(0, 1, 2)):
+        self.test = test
+        self.rng = rng
+        self.heads = heads
+        self.lines = lines
+        self.remaining = ops
+        self.ids = ids
+        self.done = {"read": 0, "write": 0, "payload": 0}
+
+    def payload_offsets(self, head):
+        desc = self.test.table_of_head[head]
+        if desc.key16:
+            return [16 + 24 * i + KEY16_PAYLOAD for i in range(desc.slots)]
+        return [16 + 16 * i + KEY8_PAYLOAD for i in range(desc.slots)]
+
+    async def worker(self, axi_id):
+        rng, test = self.rng, self.test
+        while self.remaining > 0:
+            self.remaining -= 1
+            await test.bench.cycles(rng.randrange(6))
+            pick = rng.random()
+            if pick < 0.4:
+                await test.host_read(rng.choice(self.heads + self.lines), axi_id)
+                self.done["read"] += 1
+            elif pick < 0.6:
+                head = rng.choice(self.heads)
+                offset = rng.choice(self.payload_offsets(head))
+                await test.host_write(head * LINE_BYTES + offset,
+                                      rng.getrandbits(64).to_bytes(8, "little"), axi_id, size=3)
+                self.done["payload"] += 1
+            else:
+                line = rng.choice(self.lines)
+                offset = rng.choice([0, 0, rng.randrange(LINE_BYTES)])
+                length = LINE_BYTES - offset if rng.random() < 0.5 else \
+                    rng.randint(1, LINE_BYTES - offset)
+                await test.host_write(line * LINE_BYTES + offset,
+                                      bytes(rng.getrandbits(8) for _ in range(length)), axi_id)
+                self.done["write"] += 1
+
+    async def run(self):
+        tasks = [cocotb.start_soon(self.worker(axi_id)) for axi_id in self.ids]
+        for task in tasks:
+            await task
+
+
+@pyuvm.test()
+class HostMixRandom(HostMixTest):
+    """Random hash operations, atomics and coherent requests and stores from
+    every port, with host bursts from three IDs on the same heads, on lines
+    the engines share coherently and on lines only atomics use. Every
+    response, engine read, host read and the final contents must fit one
+    order that respects port order, same-ID order of host writes and every
+    operation's interval; where no host operation takes part, acceptance
+    order must be such an order."""
+
+    ops_per_port = 80
+    host_ops = 60
+    max_cycles = 600_000
+
+    def configure(self, bench):
+        super().configure(bench)
+        bench.configure_bfms(rsp_stall=0.2, snp_stall=0.2, snoop_delay=(0, 16), wb_gap=0.2)
+        bench.configure_memory(ar_stall=0.2, aw_stall=0.2, w_stall=0.2, r_gap=0.2,
+                               b_gap=0.2, latency_jitter=16, interleave=True)
+        bench.host.set_backpressure(valid_gap=0.2, ready_stall=0.2)
+        self.ops_per_port = env_int("IVTB_OPS", self.ops_per_port)
+        self.host_ops = env_int("IVTB_HOST_OPS", self.host_ops)
+
+    async def body(self):
+        p, bench, rng = self.params, self.bench, self.rng
+        await self.first_credits()
+
+        # two tables with room for every chain
+        card = HashTableModel(CardLines(bench.memory), p.banks)
+        keys = {}
+        self.table_of_head = {}
+        for index, (table, key16, limit, log2) in enumerate(((0, False, 3, 3),
+                                                             (5, True, 2, 2))):
+            buckets = 1 << log2
+            desc = self.layout(index, key16, limit, log2, buckets * (limit - 1) + p.banks)
+            await self.program(table, desc)
+            card.set_descriptor(table, desc)
+            keys[table] = self.key_pool(desc, buckets * (desc.slots + 2))
+            self.write_heads(card, table, keys[table])
+            for head in self.head_lines(table):
+                self.table_of_head[head] = desc
+        heads = sorted(self.table_of_head)
+
+        # lines beside the heads, and lines that only atomics and the host use
+        pool = set()
+        while len(pool) < 16:
+            head = rng.choice(heads)
+            pool.add(p.line_at(p.bank_of(head), p.set_of(head), rng.randrange(1, 2 * p.ways)))
+        pool = sorted(pool)
+        lonely = sorted({p.line_at(b % p.banks, 11, 60 + b) for b in range(4)})
+        atomic_addrs = [(line << 6) + WORD_BYTES * w for line in pool[:6] + lonely
+                        for w in range(8)]
+        self.owned.update(heads, pool, lonely)
+
+        history = History()
+        tracker = Tracker(history, set(pool) | set(heads))
+        snapshot = dict(bench.memory.lines)
+
+        def done(port, op):
+            request = op.request
+            if op.kind == "ATOMIC":
+                history.add_atomic(port, request.accept_cycle, request.done_cycle, op.addr,
+                                   op.atomic_op, op.value, op.compare, request.response)
+            else:
+                history.add_hash(port, request.accept_cycle, request.done_cycle, op.table,
+                                 op.opcode, op.key, op.value, request.response)
+
+        traffic = []
+        for bfm in bench.bfms:
+            bfm.tracked = tracker
+            generator = HashTraffic(random.Random(rng.getrandbits(32)), pool + heads,
+                                    self.ops_per_port, dict(self.tables), keys, atomic_addrs,
+                                    done, read_only=frozenset(heads))
+            bfm.traffic = generator
+            traffic.append(generator)
+        host = HostMixTraffic(self, random.Random(rng.getrandbits(32)), heads,
+                              pool + lonely, self.host_ops)
+        host_task = cocotb.start_soon(host.run())
+        await bench.wait_until(lambda: all(t.done() for t in traffic), None)
+        await host_task
+        for bfm in bench.bfms:
+            bfm.traffic = None
+        await bench.drain(self.drain_limit)
+
+        # final contents, read back coherently
+        tracker.collecting = True
+        final = {}
+        for line in pool + heads + lonely:
+            final[line] = await self.read_line(line)
+        for table, desc in self.tables.items():
+            region = range(desc.ovf_base, desc.ovf_base + desc.ovf_lines)
+            for head in self.head_lines(table):
+                line = head
+                for _ in range(desc.chain_limit - 1):
+                    nxt = Bucket.parse(final[line][0], desc.key16).next_addr
+                    if nxt == 0 or nxt & 0x3F or (nxt >> 6) not in region:
+                        break
+                    line = nxt >> 6
+                    if line not in final:
+                        final[line] = await self.read_line(line)
+
+        add_host_ops(history, self.monitor)
+        host_ports = {op.port for op in history.ops if op.port >= HOST_WRITE_PORT}
+        checker = HostLinearizer([self.tables.get(t, Descriptor()) for t in range(16)],
+                                 p.banks, lambda line: (snapshot.get(line, initial_value(line)),
+                                                        0), max_states=300_000)
+
+        def final_read(line):
+            if line not in final:
+                bench.fail(f"the check asked for line {line:#x}, which was not read back")
+            return final[line]
+
+        failures = checker.check(history, final_read)
+        engine_only = [m for m in checker.order_mismatches
+                       if not any(op.port in host_ports for op in m.ops)]
+        print(f"IVTB_METRIC history={len(history)} host_reads={host.done['read']} "
+              f"host_writes={host.done['write']} payload_writes={host.done['payload']} "
+              f"partitions={len(checker.partitions(history))} states={checker.explored} "
+              f"host_order_mismatches={len(checker.order_mismatches) - len(engine_only)}")
+        for failure in failures:
+            self.logger.error(f"not linearizable, {failure}")
+        for mismatch in engine_only:
+            self.logger.error(f"acceptance order is not a valid serial order, {mismatch}")
+        errors = sum(1 for op in history.ops if op.kind in ("hash", "atomic")
+                     and op.observed.result == 8)
+        self.expect(errors == 0, f"{errors} hash operations or atomics answered ERROR")
+        self.expect(not failures, f"{len(failures)} partitions not linearizable; first: "
+                                  f"{failures[0] if failures else ''}")
+        self.expect(not engine_only,
+                    f"{len(engine_only)} partitions without host operations where acceptance "
+                    f"order does not fit; first: {engine_only[0] if engine_only else ''}")
+        self.expect(host.done["read"] and host.done["write"] and host.done["payload"],
+                    f"host traffic left a kind out: {host.done}")

@@ -334,4 +334,7 @@ HOST_MIX = [
     "HostMixAtomicWord",
 ]
 TEST_MODULES.append("tests.test_host_mix")
-MAIN += [entry(build, test) for test in HOST_MIX for build in ("small", "mid")]
+MAIN += [entry(build, test) for test in HOST_MIX for build in ("small", "mid")] + [
+    entry("small", "HostMixRandom", seed=121, env={"IVTB_OPS": "80", "IVTB_HOST_OPS": "60"}),
+    entry("mid", "HostMixRandom", seed=122, env={"IVTB_OPS": "60", "IVTB_HOST_OPS": "60"}),
+]
