@@ -317,13 +317,15 @@ PIN_ORDER = [
     "PinOrderSetLimit",
     "PinOrderOneCycle",
     "PinOrderProbeFetch",
+    "PinOrderUnpinLocked",
 ]
 TEST_MODULES.append("tests.test_pin_order")
 MAIN += [entry(build, test) for test in PIN_ORDER for build in ("small", "mid")]
+MAIN.append(entry("mid", "PinOrderTableFull"))
 KNOWN_ISSUES.update({
     test: "a PIN or flagged request that waits for a fill or a snoop is decided after a "
           "younger pin request of its bank"
-    for test in PIN_ORDER
+    for test in PIN_ORDER + ["PinOrderTableFull"]
 })
 
 # host DMA mixed with hash operations and atomics

@@ -7,7 +7,7 @@ import pyuvm
 from env.l1_bfm import HashOp, L1Op, PinOp
 from model.coherent import S
 from model.hash_table import OP_PROBE
-from model.pin_table import PIN_PINNED, PIN_REFUSED, QUOTA, SET_LIMIT
+from model.pin_table import PIN_PINNED, PIN_REFUSED, QUOTA, SET_LIMIT, TABLE_ENTRIES, TABLE_FULL
 from tests.test_pin import PinHashTest
 from tests.test_top import hold_reads, set_lines
 
@@ -223,6 +223,35 @@ class PinOrderUnpinFetch(PinOrderTest):
         self.expect(not self.checker.model.pinned(z), "model: line still pinned")
 
 
+@pyuvm.test()
+class PinOrderUnpinLocked(PinOrderTest):
+    """The engine is at its quota in the bank. Its UNPIN of a pinned line
+    that another engine holds in M, accepted behind a ReadShared of that
+    line which must wait for the owner's late snoop answer, then its PIN of
+    a resident line: the UNPIN answers OK and frees the reference the PIN
+    takes, so the PIN is PINNED."""
+
+    async def pin_body(self):
+        p = self.params
+        port, owner, reader, bank = 1, 3 % p.ports, 2 % p.ports, 1 % p.banks
+        await self.quota(port, 2)
+        pinned = await self.fill_quota(port, bank, 2)
+        y = p.line_at(bank, 11, 10)
+        await self.resident(y)
+        await self.modified_elsewhere(owner, pinned[0], HOLD_CYCLES)
+        ops = await self.at_offsets([(0, reader, L1Op("RS", pinned[0])),
+                                     (1, port, PinOp("UNPIN", pinned[0])),
+                                     (2, port, PinOp("PIN", y))], wait=False)
+        await self.in_flight(ops, hold=0)
+        self.bench.bfms[owner].config.snoop_delay = (0, 0)
+        self.expect(ops[1].request.pin_expect.error is None,
+                    f"{ops[1]}: model gives {ops[1].request.pin_expect}, the test meant OK")
+        self.expect_status(ops[2], PIN_PINNED)
+        self.expect_overlap(ops[0], ops[2])
+        await self.send(reader, "EV", pinned[0])
+        await self.send(owner, "EV", pinned[0])
+
+
 # =============================================================================
 # Set limit
 # =============================================================================
@@ -364,3 +393,39 @@ class PinOrderProbeFetch(PinOrderTest):
         self.expect_state(owner, target, S)
         await self.send(owner, "EV", target)
 
+
+
+# =============================================================================
+# Pin table full
+# =============================================================================
+@pyuvm.test()
+class PinOrderTableFull(PinOrderTest):
+    """The bank's pin table has one free entry. PIN X, which must be
+    fetched, then PIN Y, which is resident, from two ports a cycle apart: X
+    takes the last entry and Y is refused. Needs a build with more than 256
+    pinnable ways per bank."""
+
+    max_cycles = 400_000
+
+    async def pin_body(self):
+        p = self.params
+        per_set = p.ways - 3
+        self.expect(p.sets * per_set >= TABLE_ENTRIES + 2,
+                    f"build has only {p.sets * per_set} pinnable ways per bank")
+        await self.quotas(TABLE_ENTRIES)
+        lines = [p.line_at(0, s, t) for t in range(1, per_set + 1) for s in range(p.sets)]
+        ops = [await self.checker.send(i % p.ports, "PIN", line, wait=False)
+               for i, line in enumerate(lines[:TABLE_ENTRIES - 1])]
+        for op in ops:
+            await self.checker.wait(op, 50_000)
+            self.expect_cause(op, None)
+        x, y = lines[TABLE_ENTRIES], lines[TABLE_ENTRIES + 1]
+        await self.resident(y)
+        hold_reads(self.bench, [x], True)
+        pair = await self.at_offsets([(0, 0, PinOp("PIN", x)), (1, 1, PinOp("PIN", y))],
+                                     wait=False)
+        await self.in_flight(pair, held=[x])
+        self.expect_status(pair[0], PIN_PINNED)
+        self.expect_status(pair[1], PIN_REFUSED, TABLE_FULL)
+        self.expect_overlap(pair[0], pair[1])
+        self.expect_fetched(x)
