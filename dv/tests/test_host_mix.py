@@ -12,7 +12,7 @@ from env.host_agent import HostMonitor
 from env.traffic import HashTraffic
 from model.coherent import LINE_MASK, initial_value, set_word
 from model.hash_table import (ATOMIC_ADD, ATOMIC_CAS, ATOMIC_SWAP, ATOMIC_UMAX, ATOMIC_XOR,
-                              OP_ATOMIC, OP_INSERT, OP_PROBE, OP_UPSERT_ADD, Bucket,
+                              OP_ATOMIC, OP_DELETE, OP_INSERT, OP_PROBE, OP_UPSERT_ADD, Bucket,
                               CardLines, Descriptor, DictLines, HashTableModel)
 from model.host import (LANES, LINE_BYTES, OKAY, HostCoherentModel, beat_bytes, byte_bits,
                         whole_words)
@@ -464,16 +464,16 @@ class HostMixPartialUpsert(HostMixTest):
     async def body(self):
         p, rng = self.params, self.rng
         await self.first_credits()
-        desc, stored, _ = await self.table_with_keys(0, 0, False, 1, 3)
+        desc, stored, absent = await self.table_with_keys(0, 0, False, 1, 3)
         head = next(h for h, keys in stored.items() if len(keys) == 3)
         keys = stored[head]
+        self.absent = [k for k in absent if desc.head(k) == head][:2]
         _, snapshot = self.serial_model()
-        payload = head * LINE_BYTES + 16 + 16 * 2 + KEY8_PAYLOAD
         plan = {}
         for port in range(p.ports):
             plan[port] = [self.slot_op(keys) for _ in range(env_int("IVTB_MIX_OPS", 10))]
         engines = self.spread(plan)
-        writers = [cocotb.start_soon(self.write_loop(payload, axi_id, engines))
+        writers = [cocotb.start_soon(self.writer(head, keys, axi_id, engines))
                    for axi_id in (5, 6, 5, 6)]
         readers = cocotb.start_soon(self.read_loop(head, 7, engines))
         await engines
@@ -481,7 +481,13 @@ class HostMixPartialUpsert(HostMixTest):
             await task
         final = await self.final_lines([head])
         self.judge(lambda line: (snapshot.get(line, initial_value(line)), 0), final,
-                   "partial writes beside upserts")
+                   self.what)
+
+    what = "partial writes beside upserts"
+
+    async def writer(self, head, keys, axi_id, engines):
+        payload = head * LINE_BYTES + 16 + 16 * 2 + KEY8_PAYLOAD
+        await self.write_loop(payload, axi_id, engines)
 
     def slot_op(self, keys):
         """Slot 2's payload belongs to the host, so its key is only probed."""
@@ -509,6 +515,34 @@ class HostMixPartialUpsert(HostMixTest):
         count = 0
         while count < least or not engines.done():
             await self.host_read(line, axi_id, delay=self.rng.randrange(10))
+            count += 1
+
+
+@pyuvm.test()
+class HostMixFullUpsert(HostMixPartialUpsert):
+    """The same head, with the host writing whole bucket images of its keys
+    (random payloads, version and occupancy) from two IDs while engines
+    probe, upsert, insert and delete those keys and two absent keys of the
+    head. The outcome of every engine operation depends on which image it
+    meets, and all of them must fit one order."""
+
+    what = "bucket images beside updates"
+
+    def slot_op(self, keys):
+        rng = self.rng
+        key = rng.choice(keys + self.absent)
+        opcode = rng.choice([OP_PROBE, OP_UPSERT_ADD, OP_UPSERT_ADD, OP_INSERT, OP_DELETE])
+        return HashOp(opcode, table=0, key=key, value=rng.getrandbits(16))
+
+    async def writer(self, head, keys, axi_id, engines, least=3):
+        rng, count = self.rng, 0
+        while count < least or not engines.done():
+            order = rng.sample(keys, 3)
+            image = Bucket(False, version=rng.getrandbits(32), occupancy=rng.getrandbits(3),
+                           reserved=rng.getrandbits(24),
+                           slots=[(key, rng.getrandbits(64)) for key in order])
+            await self.host_write(head * LINE_BYTES, image.value().to_bytes(64, "little"),
+                                  axi_id, delay=rng.randrange(10))
             count += 1
 
 

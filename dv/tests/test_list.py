@@ -333,6 +333,7 @@ HOST_MIX = [
     "HostMixReadInserts",
     "HostMixBucketWrite",
     "HostMixPartialUpsert",
+    "HostMixFullUpsert",
     "HostMixAtomicWord",
 ]
 TEST_MODULES.append("tests.test_host_mix")
