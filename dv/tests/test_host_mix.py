@@ -551,8 +551,9 @@ class HostMixFullUpsert(HostMixPartialUpsert):
 # =============================================================================
 @pyuvm.test()
 class HostMixAtomicWord(HostMixTest):
-    """Engines run atomics on word 3 of a line while the host writes that
-    word from one ID, writes half of word 4 from another and reads the line.
+    """Engines run atomics on word 3 of a line while the host writes all or
+    two bytes of that word from one ID, half of word 4 from another, and
+    reads the line.
     The atomics' old values, the reads and the final line must fit one
     order; the host's word-4 bytes must survive every atomic."""
 
@@ -575,7 +576,7 @@ class HostMixAtomicWord(HostMixTest):
                                          compare=rng.getrandbits(64)))
         engines = self.spread(plan)
         tasks = [cocotb.start_soon(self.write_loop(word, 8, 1, engines)),
-                 cocotb.start_soon(self.write_loop(word, 8, 1, engines)),
+                 cocotb.start_soon(self.write_loop(word + 2, 2, 1, engines)),
                  cocotb.start_soon(self.write_loop(word + WORD_BYTES, 4, 2, engines)),
                  cocotb.start_soon(self.read_loop(line, 3, engines))]
         await engines
@@ -589,7 +590,8 @@ class HostMixAtomicWord(HostMixTest):
         rng, count = self.rng, 0
         while count < least or not engines.done():
             await self.host_write(addr, rng.getrandbits(8 * length).to_bytes(length, "little"),
-                                  axi_id, size=3 if length == 8 else 2, delay=rng.randrange(10))
+                                  axi_id, size=length.bit_length() - 1,
+                                  delay=rng.randrange(10))
             count += 1
 
     async def read_loop(self, line, axi_id, engines, least=3):
