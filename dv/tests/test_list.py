@@ -318,6 +318,7 @@ PIN_ORDER = [
     "PinOrderOneCycle",
     "PinOrderProbeFetch",
     "PinOrderUnpinLocked",
+    "PinOrderProbeMiss",
 ]
 TEST_MODULES.append("tests.test_pin_order")
 MAIN += [entry(build, test) for test in PIN_ORDER for build in ("small", "mid")]
@@ -325,8 +326,12 @@ MAIN.append(entry("mid", "PinOrderTableFull"))
 KNOWN_ISSUES.update({
     test: "a PIN or flagged request that waits for a fill or a snoop is decided after a "
           "younger pin request of its bank"
-    for test in PIN_ORDER + ["PinOrderTableFull"]
+    for test in ["PinOrderQuotaFetch", "PinOrderFlagFetch", "PinOrderFlagRecall",
+                 "PinOrderUnpinFetch", "PinOrderSetLimit", "PinOrderOneCycle",
+                 "PinOrderProbeFetch", "PinOrderTableFull"]
 })
+KNOWN_ISSUES["PinOrderUnpinLocked"] = ("an UNPIN that waits behind a line lock is decided "
+                                       "after a younger PIN of its bank")
 
 # host DMA mixed with hash operations and atomics
 HOST_MIX = [

@@ -429,3 +429,35 @@ class PinOrderTableFull(PinOrderTest):
         self.expect_status(pair[1], PIN_REFUSED, TABLE_FULL)
         self.expect_overlap(pair[0], pair[1])
         self.expect_fetched(x)
+
+
+@pyuvm.test()
+class PinOrderProbeMiss(PinOrderTest):
+    """A Probe with the pin flag of an absent key whose chain is not cached
+    pins nothing, so a younger PIN from the same port one below its quota is
+    PINNED, and the next one is refused."""
+
+    async def pin_body(self):
+        p = self.params
+        desc = await self.chains()
+        port = 2 % p.ports
+        head = next(h for h, keys in self.absent.items() if keys)
+        chain = self.card.chain_lines(self.table, head)
+        bank = p.bank_of(head)
+        await self.quota(port, 2)
+        await self.fill_quota(port, bank, 1)
+        y, z = p.line_at(bank, 14, 11), p.line_at(bank, 15, 11)
+        await self.resident(y)
+        await self.resident(z)
+        hold_reads(self.bench, chain, True)
+        older = HashOp(OP_PROBE, table=self.table, key=self.absent[head][0], pin=1)
+        self.bench.bfms[port].enqueue(older)
+        younger = await self.checker.send(port, "PIN", y, wait=False)
+        await self.in_flight([older, younger], held=chain)
+        self.expect_response(older, self.card.hash_effect(OP_PROBE, self.table,
+                                                          older.key).response)
+        self.expect(older.request.pin_expect is None, f"{older}: the model pins a line")
+        self.expect_status(younger, PIN_PINNED)
+        self.expect_overlap(older, younger)
+        await self.pin(port, z, cause=QUOTA)
+        self.expect(desc.head(older.key) == head, "absent key maps to another head")
