@@ -319,6 +319,7 @@ PIN_ORDER = [
     "PinOrderProbeFetch",
     "PinOrderUnpinLocked",
     "PinOrderProbeMiss",
+    "PinOrderVictimWait",
 ]
 TEST_MODULES.append("tests.test_pin_order")
 MAIN += [entry(build, test) for test in PIN_ORDER for build in ("small", "mid")]
@@ -328,7 +329,7 @@ KNOWN_ISSUES.update({
           "younger pin request of its bank"
     for test in ["PinOrderQuotaFetch", "PinOrderFlagFetch", "PinOrderFlagRecall",
                  "PinOrderUnpinFetch", "PinOrderSetLimit", "PinOrderOneCycle",
-                 "PinOrderProbeFetch", "PinOrderTableFull"]
+                 "PinOrderProbeFetch", "PinOrderVictimWait", "PinOrderTableFull"]
 })
 KNOWN_ISSUES["PinOrderUnpinLocked"] = ("an UNPIN that waits behind a line lock is decided "
                                        "after a younger PIN of its bank")

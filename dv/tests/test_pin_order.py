@@ -461,3 +461,33 @@ class PinOrderProbeMiss(PinOrderTest):
         self.expect_overlap(older, younger)
         await self.pin(port, z, cause=QUOTA)
         self.expect(desc.head(older.key) == head, "absent key maps to another head")
+
+
+@pyuvm.test()
+class PinOrderVictimWait(SetLimitOrder):
+    """A set holds NUM_WAYS - 3 pinned lines and three resident unpinned
+    lines, so it is full. PIN X of the set, which must be fetched and evict
+    one of the three, then a PIN of each of the three from other ports, one
+    a cycle. X is PINNED and the three are refused by the set limit, and
+    every request completes although the younger PINs wait for X's turn and
+    one of their lines is X's victim."""
+
+    async def pin_body(self):
+        p = self.params
+        bank, set_index = 0, 7
+        await self.nearly_full_set(bank, set_index)
+        resident = [p.line_at(bank, set_index, p.ways + t) for t in range(3)]
+        x = p.line_at(bank, set_index, p.ways + 3)
+        for line in resident:
+            await self.resident(line)
+        hold_reads(self.bench, [x], True)
+        plan = [(0, 0, PinOp("PIN", x))]
+        plan += [(1 + index, (1 + index) % p.ports, PinOp("PIN", line))
+                 for index, line in enumerate(resident)]
+        ops = await self.at_offsets(plan, wait=False)
+        await self.in_flight(ops, held=[x])
+        self.expect_status(ops[0], PIN_PINNED)
+        for op in ops[1:]:
+            self.expect_status(op, PIN_REFUSED, SET_LIMIT)
+        self.expect_overlap(ops[0], ops[-1])
+        self.expect_fetched(x)
