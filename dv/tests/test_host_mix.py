@@ -24,8 +24,8 @@ HOST_WRITE = "host_write"
 ENGINES = -1
 HOST_WRITE_PORT = 500
 HOST_READ_PORT = 1000
+STORE_PORT = 100_000
 FULL_LINE = (1 << LINE_BYTES) - 1
-WORD_MASK = (1 << 64) - 1
 KEY8_PAYLOAD = 8
 KEY16_PAYLOAD = 16
 
@@ -138,7 +138,8 @@ class HostLinearizer(Linearizer):
         value, poison = read(line)
         bits = byte_bits(mask)
         table[line] = ((value & ~bits & LINE_MASK) | (data & bits), poison & ~whole_words(mask))
-        return True, (tuple(sorted((l, v, p) for l, (v, p) in table.items())), bump), None
+        state = tuple(sorted((each, v, p) for each, (v, p) in table.items()))
+        return True, (state, bump), None
 
 
 def add_host_ops(history, monitor):
@@ -756,8 +757,15 @@ class HostMixRandom(HostMixTest):
                     if line not in final:
                         final[line] = await self.read_line(line)
 
+        # An L1 store can land before a request that its own port issued earlier
+        # and is still waiting on the line (an Atomic that must first recall
+        # that very copy), so stores keep their order among themselves and the
+        # real-time order, not the order of the port's requests.
+        for op in history.ops:
+            if op.kind == "store":
+                op.port += STORE_PORT
         add_host_ops(history, self.monitor)
-        host_ports = {op.port for op in history.ops if op.port >= HOST_WRITE_PORT}
+        host_ports = {op.port for op in history.ops if HOST_WRITE_PORT <= op.port < STORE_PORT}
         checker = HostLinearizer([self.tables.get(t, Descriptor()) for t in range(16)],
                                  p.banks, lambda line: (snapshot.get(line, initial_value(line)),
                                                         0), max_states=300_000)

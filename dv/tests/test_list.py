@@ -347,3 +347,11 @@ MAIN += [entry(build, test) for test in HOST_MIX for build in ("small", "mid")] 
     entry("small", "HostMixRandom", seed=121, env={"IVTB_OPS": "80", "IVTB_HOST_OPS": "60"}),
     entry("mid", "HostMixRandom", seed=122, env={"IVTB_OPS": "60", "IVTB_HOST_OPS": "60"}),
 ]
+LONG += [
+    entry("small", "HostMixRandom", seed=seed, env={"IVTB_OPS": "400", "IVTB_HOST_OPS": "300"})
+    for seed in (141, 142, 143)
+] + [
+    entry("mid", "HostMixRandom", seed=145, env={"IVTB_OPS": "300", "IVTB_HOST_OPS": "300"}),
+    entry("wide", "HostMixRandom", seed=146, env={"IVTB_OPS": "120", "IVTB_HOST_OPS": "200"}),
+    entry("waywait", "HostMixRandom", seed=147, env={"IVTB_OPS": "300", "IVTB_HOST_OPS": "300"}),
+]
