@@ -330,3 +330,42 @@ LONG += [
 ] + [
     entry("mid", "RandomHashStrict", seed=133, env={"IVTB_OPS": "600"}),
 ]
+
+# pin decisions of a bank in acceptance order
+PIN_ORDER = [
+    "PinOrderQuotaFetch",
+    "PinOrderFlagFetch",
+    "PinOrderFlagRecall",
+    "PinOrderUnpinFetch",
+    "PinOrderSetLimit",
+    "PinOrderOneCycle",
+    "PinOrderProbeFetch",
+    "PinOrderUnpinLocked",
+    "PinOrderProbeMiss",
+    "PinOrderVictimWait",
+]
+TEST_MODULES.append("tests.test_pin_order")
+MAIN += [entry(build, test) for test in PIN_ORDER for build in ("small", "mid")]
+MAIN.append(entry("mid", "PinOrderTableFull"))
+
+# host DMA mixed with hash operations and atomics
+HOST_MIX = [
+    "HostMixReadInserts",
+    "HostMixBucketWrite",
+    "HostMixPartialUpsert",
+    "HostMixFullUpsert",
+    "HostMixAtomicWord",
+]
+TEST_MODULES.append("tests.test_host_mix")
+MAIN += [entry(build, test) for test in HOST_MIX for build in ("small", "mid")] + [
+    entry("small", "HostMixRandom", seed=121, env={"IVTB_OPS": "80", "IVTB_HOST_OPS": "60"}),
+    entry("mid", "HostMixRandom", seed=122, env={"IVTB_OPS": "60", "IVTB_HOST_OPS": "60"}),
+]
+LONG += [
+    entry("small", "HostMixRandom", seed=seed, env={"IVTB_OPS": "400", "IVTB_HOST_OPS": "300"})
+    for seed in (141, 142, 143)
+] + [
+    entry("mid", "HostMixRandom", seed=145, env={"IVTB_OPS": "300", "IVTB_HOST_OPS": "300"}),
+    entry("wide", "HostMixRandom", seed=146, env={"IVTB_OPS": "120", "IVTB_HOST_OPS": "200"}),
+    entry("waywait", "HostMixRandom", seed=147, env={"IVTB_OPS": "300", "IVTB_HOST_OPS": "300"}),
+]
