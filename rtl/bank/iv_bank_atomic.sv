@@ -217,20 +217,14 @@ module iv_bank_atomic
   // were poisoned keep the poison pattern.
   logic [DCODE_W-1:0] code;
 
-  for (genvar i = 0; i < WORDS_PER_BEAT; i++) begin : g_enc
-    logic [ECC8_W-1:0] check;
-
-    iv_secded_enc #(
-        .DATA_W(WORD_W)
-    ) u_enc (
-        .data (a2_beat[i*WORD_W+:WORD_W]),
-        .check(check)
-    );
-
-    assign code[i*CODE_W+:CODE_W] = {
-      a2_poison[i] ? (check ^ u_enc.POISON_FLIP) : check, a2_beat[i*WORD_W+:WORD_W]
-    };
-  end
+  iv_secded_beat_enc #(
+      .WORDS (WORDS_PER_BEAT),
+      .WORD_W(WORD_W)
+  ) u_beat_enc (
+      .data  (a2_beat),
+      .poison(a2_poison),
+      .code  (code)
+  );
 
   logic a3_valid;
 

@@ -305,20 +305,14 @@ module iv_bank_data
   assign write_poison = fill_next &&
       (fb_rdata[BEAT_W] || (b3_fill_read ? b3_fill_poison : b4_data_op.poison));
 
-  for (genvar i = 0; i < WORDS_PER_BEAT; i++) begin : g_enc
-    logic [ECC8_W-1:0] check;
-
-    iv_secded_enc #(
-        .DATA_W(64)
-    ) u_enc (
-        .data (write_beat[i*64+:64]),
-        .check(check)
-    );
-
-    assign next_code[i*CODE_W+:CODE_W] = {
-      write_poison ? (check ^ u_enc.POISON_FLIP) : check, write_beat[i*64+:64]
-    };
-  end
+  iv_secded_beat_enc #(
+      .WORDS (WORDS_PER_BEAT),
+      .WORD_W(64)
+  ) u_beat_enc (
+      .data  (write_beat),
+      .poison({WORDS_PER_BEAT{write_poison}}),
+      .code  (next_code)
+  );
 
   always_ff @(posedge clk) begin
     write_code <= next_code;

@@ -286,18 +286,14 @@ module iv_bank_hash
   // because a poisoned bucket is never rewritten.
   logic [2*DCODE_W-1:0] bucket_code;
 
-  for (genvar i = 0; i < 2 * WORDS_PER_BEAT; i++) begin : g_enc
-    logic [ECC8_W-1:0] check;
-
-    iv_secded_enc #(
-        .DATA_W(64)
-    ) u_enc (
-        .data (hash_if.dec.data[i*64+:64]),
-        .check(check)
-    );
-
-    assign bucket_code[i*CODE_W+:CODE_W] = {check, hash_if.dec.data[i*64+:64]};
-  end
+  iv_secded_beat_enc #(
+      .WORDS (2 * WORDS_PER_BEAT),
+      .WORD_W(64)
+  ) u_beat_enc (
+      .data  (hash_if.dec.data),
+      .poison('0),
+      .code  (bucket_code)
+  );
 
   logic                 write0_q;
   logic                 write1_q;

@@ -170,20 +170,14 @@ module iv_bank_io
   // ===========================================================================
   logic [DCODE_W-1:0] code;
 
-  for (genvar w = 0; w < WORDS_PER_BEAT; w++) begin : g_enc
-    logic [ECC8_W-1:0] check;
-
-    iv_secded_enc #(
-        .DATA_W(WORD_W)
-    ) u_enc (
-        .data (m_data[w*WORD_W+:WORD_W]),
-        .check(check)
-    );
-
-    assign code[w*CODE_W+:CODE_W] = {
-      m_poison[w] ? (check ^ u_enc.POISON_FLIP) : check, m_data[w*WORD_W+:WORD_W]
-    };
-  end
+  iv_secded_beat_enc #(
+      .WORDS (WORDS_PER_BEAT),
+      .WORD_W(WORD_W)
+  ) u_beat_enc (
+      .data  (m_data),
+      .poison(m_poison),
+      .code  (code)
+  );
 
   always_ff @(posedge clk) begin
     if (!rst_n) late_we <= 1'b0;

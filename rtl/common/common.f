@@ -10,3 +10,4 @@ rtl/common/iv_add_split.sv
 rtl/common/iv_crc32_bytes.sv
 rtl/common/iv_plru_pick.sv
 rtl/common/iv_plru_update.sv
+rtl/common/iv_secded_beat_enc.sv

@@ -206,20 +206,14 @@ module iv_ras_scrub
   assign write_data   = stage[7] ? beat_data[1] : beat_data[0];
   assign write_double = stage[7] ? beat_double[1] : beat_double[0];
 
-  for (genvar i = 0; i < WORDS_PER_BEAT; i++) begin : g_enc
-    logic [ECC8_W-1:0] check;
-
-    iv_secded_enc #(
-        .DATA_W(WORD_W)
-    ) u_enc (
-        .data (write_data[i*WORD_W+:WORD_W]),
-        .check(check)
-    );
-
-    assign code[i*CODE_W+:CODE_W] = {
-      write_double[i] ? (check ^ u_enc.POISON_FLIP) : check, write_data[i*WORD_W+:WORD_W]
-    };
-  end
+  iv_secded_beat_enc #(
+      .WORDS (WORDS_PER_BEAT),
+      .WORD_W(WORD_W)
+  ) u_beat_enc (
+      .data  (write_data),
+      .poison(write_double),
+      .code  (code)
+  );
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
