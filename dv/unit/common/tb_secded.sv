@@ -29,6 +29,22 @@ module tb_secded_lane #(
       .check(enc_check)
   );
 
+  localparam int BEAT_WORDS = 4;
+  localparam int BEATS = 64;
+
+  logic [BEAT_WORDS*DATA_W-1:0] beat_data;
+  logic [    BEAT_WORDS-1:0] beat_poison;
+  logic [BEAT_WORDS*CODE_W-1:0] beat_code;
+
+  iv_secded_beat_enc #(
+      .WORDS (BEAT_WORDS),
+      .WORD_W(DATA_W)
+  ) u_beat_enc (
+      .data  (beat_data),
+      .poison(beat_poison),
+      .code  (beat_code)
+  );
+
   iv_secded_dec #(
       .DATA_W(DATA_W)
   ) u_dec (
@@ -133,8 +149,31 @@ module tb_secded_lane #(
         errors++;
       end
     end
-    $display("tb_secded W%0d: %0d single and %0d double flips, %0d errors", DATA_W, singles,
-             doubles, errors);
+
+    // beat encoder against the reference, poison inverting the two low check bits
+    for (int n = 0; n < BEATS; n++) begin
+      for (int b = 0; b < BEAT_WORDS * DATA_W; b += 32) beat_data[b+:32] = $urandom;
+      beat_poison = BEAT_WORDS'(n);
+      #1;
+      for (int w = 0; w < BEAT_WORDS; w++) begin
+        data  = beat_data[w*DATA_W+:DATA_W];
+        check = reference_check(data) ^ (beat_poison[w] ? CHECK_W'(2'b11) : '0);
+        if (beat_code[w*CODE_W+:CODE_W] !== {check, data}) begin
+          $error("W%0d: beat %0d word %0d code %h, reference %h", DATA_W, n, w,
+                 beat_code[w*CODE_W+:CODE_W], {check, data});
+          errors++;
+        end
+        decode(beat_code[w*CODE_W+:CODE_W]);
+        if (single_error || (double_error != beat_poison[w])) begin
+          $error("W%0d: beat %0d word %0d poison %0b decoded single %0b double %0b", DATA_W, n,
+                 w, beat_poison[w], single_error, double_error);
+          errors++;
+        end
+      end
+    end
+
+    $display("tb_secded W%0d: %0d single and %0d double flips, %0d beats, %0d errors", DATA_W,
+             singles, doubles, BEATS, errors);
     done = 1'b1;
   end
 
