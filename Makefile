@@ -154,6 +154,33 @@ formal-pin:
 	@grep -E "DONE" $(BUILD_DIR)/formal/pin.log
 	@echo "PASS formal-pin"
 
+# Refactor proofs, outside CI: each changed module against its text at
+# REFACTOR_BASE, the last revision before the shared SECDED beat encoder. Only
+# a full proof passes; a failed, unknown or timed-out partition fails.
+REFACTOR_BASE   ?= 1535dbe108d10c9aa790e735ba74a37c1104b25a
+REFACTOR_DIR    := $(BUILD_DIR)/refactor
+REFACTOR_PROOFS := $(basename $(notdir $(wildcard formal/refactor/*.eqy)))
+
+.PHONY: formal-refactor
+formal-refactor:
+	@test -n "$(REFACTOR_PROOFS)" || { echo "FAIL formal-refactor: no proofs"; exit 1; }
+	@rm -rf $(REFACTOR_DIR) && mkdir -p $(REFACTOR_DIR)/gold $(REFACTOR_DIR)/gate
+	git archive $(REFACTOR_BASE) rtl | tar -x -C $(REFACTOR_DIR)/gold
+	git ls-files -co --exclude-standard rtl | tar -c -T - | tar -x -C $(REFACTOR_DIR)/gate
+	@status=0; \
+	for proof in $(REFACTOR_PROOFS); do \
+	  code=0; \
+	  ( cd $(REFACTOR_DIR) && eqy -f -j 2 -d $$proof $(CURDIR)/formal/refactor/$$proof.eqy ) \
+	    > $(REFACTOR_DIR)/$$proof.log 2>&1 || code=$$?; \
+	  if [ $$code -eq 0 ] && [ -f $(REFACTOR_DIR)/$$proof/PASS ] \
+	     && grep -q "Successfully proved designs equivalent" $(REFACTOR_DIR)/$$proof.log; then \
+	    echo "PASS refactor-$$proof"; \
+	  else \
+	    tail -5 $(REFACTOR_DIR)/$$proof.log; echo "FAIL refactor-$$proof (exit $$code)"; status=1; \
+	  fi; \
+	done; \
+	exit $$status
+
 # -----------------------------------------------------------------------------
 # Protocol and pipeline models (outside CI)
 # -----------------------------------------------------------------------------

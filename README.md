@@ -97,6 +97,7 @@ checks. The targets run from the repository root.
 | `make elab`     | elaboration of the whole design, refusing latches, loops and bad nets      |
 | `make test`     | SystemVerilog and cocotb unit benches, the reference model's self-tests and the cocotb top-level tests, assertions on |
 | `make formal`   | the crossbar's SymbiYosys proofs                                           |
+| `make formal-refactor` | eqy proofs that the modules a refactor changed equal their earlier revision (not in CI) |
 | `make mutants`  | the deliberate faults of `dv/mutants/mutants.tsv` (deliberate test bugs), each on a copy, caught by its test or proved equivalent with eqy |
 | `make coverage` | line and branch coverage of the top-level tests under Verilator (not in CI)|
 | `make model`    | the protocol and pipeline models in rumur (not in CI)                      |
