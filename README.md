@@ -57,8 +57,9 @@ under Known issues.
   on both bucket beats, POISON on uncorrectable words and corrupt chain pointers, updates under a
   chain lock on the head and a pass lock on each rewritten bucket, L1 copies recalled first,
   version and upsert wrap, and new overflow buckets taken from per-bank bump pointers, written
-  whole and then linked. Inserts and upserts are held near the end of a region so that
-  TABLE_FULL follows acceptance order.
+  whole and then linked. Inserts and upserts are held near the end of a region, and a walk
+  that needs a new bucket waits until every older insert and upsert of its bank has taken its
+  line or been answered, so TABLE_FULL and the buckets taken both follow acceptance order.
 - 64-bit atomics (ADD, AND, OR, XOR, SWAP, CAS, SMIN, SMAX, UMIN, UMAX) under a transaction
   entry, with every L1 copy invalidated first and POISON on an uncorrectable word.
 - An eight-stream scan prefetcher in the memory unit, ascending and descending, with its
@@ -69,7 +70,7 @@ under Known issues.
   ReadShared, ReadUnique and Probe, with per-engine quotas charged to the sending engine, every
   refusal case, two unpinned ways kept in every set, pinned ways skipped by victim choice, and
   a ReadShared that pins granted S. A flagged Probe locks each bucket it reads until it is
-  rejected or pinned.
+  rejected or pinned. Each bank decides its pin requests one at a time in acceptance order.
 - An I/O-coherent host DMA slave (AXI4, 256 bits): INCR and WRAP bursts of any size with
   strobes split into line operations, per-ID write order, responses in acceptance order, FIXED
   answered SLVERR. Host reads snoop a dirty owner and allocate in the host's class, host writes
@@ -132,19 +133,15 @@ The results below were measured by the make target named in each row, on the per
 | Misses outstanding at once (default build)      | `make test`     | 128                      | 128                      |
 | Worst read or probe of a pinned line, saturated | `make test`     | 69 cycles at 2.85 probes per cycle | at most 160 cycles |
 | Line and branch coverage (small and mid builds) | `make coverage` | 87.5% lines, 92.0% branches, measured before the register tests | 90% each |
-| Deliberate faults caught                        | `make mutants`  | 58 of 62 caught, 2 proved equivalent with eqy, 2 waived with reasons | at most 2 waived |
-| Unit timing at 2.5 ns, slow corner              | `make synth-unit` | every unit run meets it by the layout estimate; ideal-clock misses under Known issues | 2.5 ns |
-| Full-size synthesis, default build              | `make synth`    | 1,827,524 cells (416,163 registers), 552 macros, 1,226,960 um2; worst slack +3 ps by the layout estimate, -592.2 ps with ideal clocks | 2.5 ns clock |
+| Deliberate faults caught                        | `make mutants`  | MUTANTS_FIGURE | at most 2 waived |
+| Overflow allocation order, unit proof           | `make formal-alloc` | proved by induction at 4 entries | complete proof |
+| Unit timing at 2.5 ns, slow corner              | `make synth-units` | every unit run meets it by the layout estimate; four miss it with ideal clocks (Known issues) | 2.5 ns |
+| Bank, default build, pin decision path          | `make synth-unit` | +8 ps by the layout estimate (the bank's latest path), -565.3 ps with ideal clocks | 2.5 ns clock |
+| Full-size synthesis, default build              | `make synth`    | not completed on this design: stopped out of memory after 1,318 s at a 15,979 MB peak, no netlist | 2.5 ns clock |
 | Layout build, routed and timed                  | `make pnr`      | not completed            | 2.5 ns, both corners     |
 
 ## Known issues
 
-- Hash operations: two inserts or upserts in flight together in one bank can take each
-  other's new overflow lines, because lines are taken in the order the operations reach their
-  allocation (specification, section 8.6). Which operations get a line and which get
-  TABLE_FULL follows acceptance order. For two operations of one port the final table then
-  matches no serial order that keeps that port's issue order, which the requirements ask for.
-  `HashTableFullRace` fails and is listed as a known issue of the test list.
 - A plain line request to a bucket other than a chain's head and an update of that chain are
   ordered freely while both are in flight (specification, section 7.2).
 - Pins: a PIN or pin-flagged read that must first wait for a fill or a snoop is counted
@@ -160,17 +157,27 @@ The results below were measured by the make target named in each row, on the per
 - Sweeps: a line whose state is uncorrectable is skipped and left to the recall of its next
   request, so a clean does not write it. A line whose lock passes from one waiter to the next
   without a pause keeps the sweep retrying until that traffic stops.
-- Host tests never mix hash operations or atomics with host traffic. Host same-ID order is
-  checked per line by the model and across two lines only in `HostSameIdOrder`.
-- Timing with ideal clocks at the slow corner still fails on the transaction table's set check
-  into the replay lists (-592.2 ps in the full-size run), the tag array address of the layout
-  build (-299.1 ps, `make synth-unit`), the state array pins (-81.3 ps), the prefetcher's
-  stream match (-98 ps, unit run) and the overflow allocation's restart path (-103 ps, unit
-  run). The layout estimate meets 2.5 ns in each.
-- The full-size synthesis figures were measured on the design before the pin table, the host
-  line operations, scrubbing, sweeps and the last changes to the bank's hash logic were added,
-  and `make synth` has not been run since. The first attempt of this release was
-  stopped by the machine running out of memory; the second finished.
+- Host traffic is mixed with hash operations and atomics in the `HostMix` tests, but host
+  reads of bucket lines are checked only when they cover the whole line, host writes never
+  touch a bucket's `NEXT` bytes or an overflow line, and reset, poison and FIXED bursts are
+  not mixed in. Host same-ID order is checked per line by the model and across two lines only
+  in `HostSameIdOrder`.
+- Inserts and upserts: at most `NUM_MSHRS` - 1 are counted in a bank at once (three on the
+  small build), and a walk that waits for its allocation turn keeps its chain lock. Insert
+  throughput is not measured.
+- Timing with ideal clocks at the slow corner fails in four unit runs (`make synth-units`),
+  while the layout estimate meets 2.5 ns in each: the bank's pin decision path, from the hit
+  way through the pin table's flag select to the state array write data (-565.3 ps in the
+  default build's bank, -84.4 ps in the layout build's), the tag array address (-317.5 ps and
+  -878.0 ps), the replay lists (-184.7 ps and -217.7 ps), the hit decision (-26.6 ps and
+  -26.8 ps), the prefetcher's stream update in the memory unit (-97.9 ps) and a replay list
+  link in the small build's bank (-203.8 ps). The allocation-order and pin-turn compares added
+  since were not synthesized.
+- Full-size synthesis (`make synth`) of this design did not complete: the machine ran out of
+  memory after 1,318 s at a peak of 15,979 MB while other work shared it. An earlier run, on
+  the design before the pin table, host line operations, scrubbing and sweeps were attached,
+  finished with 1,827,524 cells (416,163 registers), 552 macros and 1,226,960 um2, worst slack
+  +3 ps by the layout estimate and -592.2 ps with ideal clocks.
 - Coverage is below the 90% line target (87.5% on the small and mid builds, measured before
   the register tests were added), and some cover-point bins are missed. It is not re-measured.
 - The last `make pnr` run on the layout build, before the hash engine was attached, stopped
