@@ -303,6 +303,7 @@ module iv_mshr
       // recall, so walks and parked misses never wait on each other.
       .b3_skip_res(b3_flit.walk.hashing),
       .b3_skip_list('{kind: LIST_LOCK, index: b3_flit.walk.entry}),
+      .b3_plain_probe(b3_flit.req.opcode == OP_PROBE && !b3_flit.req.pin),
       .park_match(park_match),
       .park_list (park_list),
       .res_hash_match(res_hash_match),

@@ -30,6 +30,9 @@ module iv_mshr_lists
     input  logic                           b3_skip_all,
     input  logic                           b3_skip_res,
     input  list_id_t                       b3_skip_list,
+    // a Probe without the pin flag, which reads past pin requests waiting
+    // for their turn
+    input  logic                           b3_plain_probe,
     output logic                           park_match,
     output list_id_t                       park_list,
     output logic                           res_hash_match,
@@ -130,17 +133,27 @@ module iv_mshr_lists
   logic      [ SLOT_DEPTH-1:0] res_hash;
   logic      [ SLOT_DEPTH-1:0] slot_hash;
   logic      [ SLOT_DEPTH-1:0] slot_blocked;
+  logic      [ SLOT_DEPTH-1:0] slot_steady;
+  logic      [ SLOT_DEPTH-1:0] probe_pass;
   logic      [ SLOT_DEPTH-1:0] youngest;
   slot_t                       own_slot;
 
   assign own_slot = cmd.slot[SLOT_BITS-1:0];
+
+  // A plain Probe reads past a pin request waiting for its turn, and past a
+  // request behind one that changes no data. Its answer is the same on either
+  // side of them, and it could not take a walk's hand-back behind them.
+  for (genvar i = 0; i < SLOT_DEPTH; i++) begin : g_pass
+    assign probe_pass[i] = b3_plain_probe && (slot_list[i].kind == LIST_PIN_TURN ||
+        (slot_blocked[i] && slot_steady[i]));
+  end
 
   for (genvar i = 0; i < SLOT_DEPTH; i++) begin : g_match
     assign same_line[i] = slot_valid[i] && (slot_line[i] == query_line);
     assign ahead[i]     = same_line[i] && (!b3_replay || older[i][own_slot]) &&
         !(b3_skip && slot_list[i] == b3_skip_list) && !b3_skip_all &&
         !(b3_skip_res && (slot_list[i].kind == LIST_RES ||
-        slot_list[i].kind == LIST_PIN_TURN));
+        slot_list[i].kind == LIST_PIN_TURN)) && !probe_pass[i];
     assign youngest[i]  = ahead[i] && ((ahead & older[i]) == '0);
     assign res_hash[i]  = same_line[i] && (!b3_replay || older[i][own_slot]) && !b3_skip_all &&
         slot_hash[i] && !slot_blocked[i] && slot_list[i].kind == LIST_RES;
@@ -393,17 +406,27 @@ module iv_mshr_lists
   assign store_blocked = park_match && (park_list.kind == LIST_PIN_TURN ||
       ((youngest & slot_blocked) != '0));
 
+  // requests that leave the line's data as it is
+  logic store_steady;
+
+  assign store_steady = (b3_req.opcode == OP_READ_SHARED) || (b3_req.opcode == OP_READ_UNIQUE) ||
+      (b3_req.opcode == OP_UPGRADE) || (b3_req.opcode == OP_EVICT) ||
+      (b3_req.opcode == OP_PROBE) || (b3_req.opcode == OP_PIN) || (b3_req.opcode == OP_UNPIN) ||
+      (b3_req.opcode == OP_IO_READ);
+
   for (genvar i = 0; i < SLOT_DEPTH; i++) begin : g_hash
     if (i < RB_SLOTS) begin : g_used
       always_ff @(posedge clk) begin
         if (rb_store && push_slot == slot_t'(i)) begin
           slot_hash[i]    <= store_hash;
           slot_blocked[i] <= store_blocked;
+          slot_steady[i]  <= store_steady;
         end
       end
     end else begin : g_unused
       assign slot_hash[i]    = 1'b0;
       assign slot_blocked[i] = 1'b0;
+      assign slot_steady[i]  = 1'b0;
     end
   end
 

@@ -609,6 +609,7 @@ module tb_iv_bank
   } write_t;
 
   bit         wb_hold;
+  bit         rd_hold;
   fill_t      fill_queue       [         $];
   write_t     write_queue      [         $];
   line_data_t wb_collect       [WB_ENTRIES];
@@ -642,7 +643,7 @@ module tb_iv_bank
       wb_ready_q <= 1'b0;
       wb_second_due = 1'b0;
     end else begin
-      rd_ready_q <= ($urandom % 100) < 70;
+      rd_ready_q <= (($urandom % 100) < 70) && !rd_hold;
       wb_ready_q <= ($urandom % 100) < 70;
 
       if (mem.rd_valid && mem.rd_ready) begin
@@ -1623,6 +1624,7 @@ module tb_iv_bank
   `include "tb_iv_bank_host.svh"
   `include "tb_iv_bank_pin.svh"
   `include "tb_iv_bank_pin_turn.svh"
+  `include "tb_iv_bank_pin_probe.svh"
 
   // ===========================================================================
   // Random hash traffic
@@ -1754,6 +1756,7 @@ module tb_iv_bank
     sweep_op_q = '0;
     for (int r = 0; r < 4; r++) sweep_range_q[r] = '0;
     wb_hold = 1'b0;
+    rd_hold = 1'b0;
     count_pinned_reports = 0;
     count_pinned_events = 0;
     count_traffic_sweeps = 0;
@@ -1821,6 +1824,7 @@ module tb_iv_bank
     host_tests();
     pin_tests();
     pin_turn_tests();
+    pin_probe_tests();
     sweep_tests();
     ras_tests();
     directed = 1'b0;

@@ -1,0 +1,112 @@
+// -----------------------------------------------------------------------------
+// tb_iv_bank_pin_probe.svh : Probe past a pin request waiting for its turn
+// -----------------------------------------------------------------------------
+
+  // ===========================================================================
+  // Probe behind a pin waiter
+  // ===========================================================================
+  // Port 2 sends a PIN that misses while memory reads are held, so it keeps
+  // the bank's pin turn. Port 1 then pins the chain's second bucket and waits
+  // for its turn. Port 0 probes a key of that bucket and deletes it one
+  // cycle later. By the interface specification, section 7.2, the Probe
+  // takes effect first and hits, whatever the PIN waits for.
+  localparam int PROBE_TURN_WAIT = 150;
+
+  int probe_turn_miss;
+  bit probe_turn_read_seen;
+
+  always @(posedge clk) begin
+    if (rst_n && mem.rd_valid && probe_turn_miss >= 0 &&
+        mem.rd_req.line == line_addr[probe_turn_miss]) begin
+      probe_turn_read_seen = 1'b1;
+    end
+  end
+
+  // a key that the reference finds in the given bucket of the chain
+  task automatic probe_turn_key(int head, int bucket, output logic [127:0] key, output bit found);
+    line_data_t  b;
+    iv_result_e  result;
+    logic [95:0] payload;
+    bit          corrupt;
+    found = 1'b0;
+    key   = '0;
+    b     = line_view(bucket);
+    for (int i = 0; i < 3 && !found; i++) begin
+      if (b[96+i]) begin
+        ref_hit_line = -1;
+        ref_probe(head, 128'(b[(16+16*i)*8+:64]), 1'b0, 4, result, payload, corrupt);
+        if (result == RES_HIT && ref_hit_line == bucket) begin
+          key   = 128'(b[(16+16*i)*8+:64]);
+          found = 1'b1;
+        end
+      end
+    end
+  endtask
+
+  // A PIN from port 2 that is still waiting for its read after 40 cycles.
+  task automatic probe_turn_hold(int head, int bucket, output bit held);
+    held = 1'b0;
+    for (int l = 0; l < NUM_LINES && !held; l++) begin
+      bit idle;
+      idle = (l != head) && (l != bucket) && !hash_line(l) && pin_count[l] == 0 &&
+          atomic_pending[l] == 0;
+      for (int p = 0; p < NUM_PORTS; p++) idle = idle && (l1_state[p][l] == MESI_I);
+      if (!idle) continue;
+      probe_turn_miss      = l;
+      probe_turn_read_seen = 1'b0;
+      send(2, l, OP_PIN);
+      for (int t = 0; t < 40; t++) @(posedge clk);
+      held = probe_turn_read_seen && l1_busy[2][l];
+      if (!held) begin
+        pin_wait(2, l);
+        if (pin_count[l] > 0) begin
+          send(2, l, OP_UNPIN);
+          pin_wait(2, l);
+        end
+      end
+    end
+  endtask
+
+  task automatic pin_probe_tests();
+    logic [127:0] key;
+    bit           found;
+    bit           held;
+    int           bucket;
+
+    probe_turn_miss = -1;
+    for (int p = 0; p < NUM_PORTS; p++) quota[p] = PIN_COUNT_W'(1000);
+    unpin_all();
+    bucket = line_index(bucket_next(line_view(HEAD))[39:6]);
+    check(bucket >= 0, "pin probe case: the chain has no second bucket under test");
+    if (bucket < 0) return;
+    probe_turn_key(HEAD, bucket, key, found);
+    check(found, $sformatf("pin probe case: no key of the chain found in line %0d", bucket));
+    if (!found) return;
+
+    // both buckets resident and kept there by port 3
+    send(3, HEAD, OP_PIN);
+    pin_wait(3, HEAD);
+    send(3, bucket, OP_PIN);
+    pin_wait(3, bucket);
+    check(pin_count[HEAD] == 1 && pin_count[bucket] == 1, "pin probe case: chain not pinned");
+
+    rd_hold = 1'b1;
+    probe_turn_hold(HEAD, bucket, held);
+    check(held, "pin probe case: no PIN kept the turn with a fill");
+    if (held) begin
+      @(negedge clk);
+      send(1, bucket, OP_PIN);
+      probe(0, HEAD, key, 1'b0, 4);
+      hash_update(0, OP_DELETE, HEAD, key, 1'b0, 4, '0);
+      for (int t = 0; t < PROBE_TURN_WAIT; t++) @(posedge clk);
+      check(l1_busy[1][bucket], "pin probe case: the PIN of the second bucket did not wait its turn");
+      check(l1_busy[2][probe_turn_miss], "pin probe case: the PIN that misses was answered early");
+    end
+    rd_hold = 1'b0;
+    wait_all();
+    probe_turn_miss = -1;
+    unpin_all();
+    repeat (20) @(posedge clk);
+    for (int p = 0; p < NUM_PORTS; p++) quota[p] = PIN_COUNT_W'(3);
+    $display("tb_iv_bank: pin probe case done, key %0h in line %0d", key[63:0], bucket);
+  endtask
