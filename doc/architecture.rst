@@ -831,6 +831,10 @@ The rules around the turn list are listed below.
    * - Request behind a waiter
      - A request to the line of a waiter follows it on the resource list, as behind a held
        insert. Every departure from the turn list wakes the resource list.
+   * - Plain Probe at a waiter's line
+     - A Probe without the pin flag leaves out of its parked-request match every waiter, and
+       every flit parked behind one whose request changes no data. It matches any other
+       parked flit of the line as before.
    * - Walk at a waiter's line
      - A walk's flit does not wait for a waiter parked on its bucket, as for requests on the
        resource list (section 5.3). The walk may be the holder's own Probe, or an update that
@@ -855,10 +859,26 @@ serve counter never passes the ticket counter, that a waiter parks on the turn l
 no entry, lock, pass or response, that only waiters join the turn list, and that the turn moves
 within 8,192 cycles while tickets are outstanding.
 
-A plain Probe parked behind a waiter on a bucket other than its chain's head takes no
-hand-back, so an update of its chain accepted later can pass that bucket first. This needs a
-pin request to an overflow bucket line in flight beside both, and it is the one case in which
-the turn rules bend the order of one chain.
+A waiter is a PIN, an UNPIN, a flagged read or a flagged Probe, and none of them changes the
+line's data when it is decided. A plain Probe therefore reads past waiters on its bucket, and
+past the flits parked behind them whose requests change no data (ReadShared, ReadUnique,
+Upgrade, Evict, Probe, pin requests and host reads). Its answer is the one of acceptance
+order, and it never parks behind a waiter, so a walk's hand-back to it cannot repeat without
+end. A bucket held Modified by an L1 is still recalled first, by the Probe's own COHERENT entry
+or by the walk's entry before the hand-back. Two flags per replay slot carry this, both written
+with the slot. The blocked flag records that the flit parked behind a waiter, directly or
+through other blocked flits, and the steady flag that its request changes no data. The
+parked-request match leaves out, for a plain Probe, every slot on the turn list and every slot
+that is both blocked and steady. Both terms come from flops and add one gate level to the B2
+match.
+
+A plain Probe still parks behind a blocked flit that can change the data (a WriteBack, an
+atomic, a host write, a hash update, a scrub or a sweep step), and it is then blocked too. It
+takes no hand-back, so an update of its chain accepted later can pass that bucket first, when
+the bucket is not the chain's head. Serving it ahead of the walk would need the blocked flit
+to move first, which waits for the turn, and the turn holder may wait for the walk's chain
+lock. This needs a pin request and a data-changing request to an overflow bucket line in flight
+beside both, and it is the one case in which the turn rules bend the order of one chain.
 
 8.5 Replacement
 ---------------

@@ -39,8 +39,9 @@ release builds it.
    * - Pinning (PIN, UNPIN, pin flag) and per-engine quotas
      - built
      - as specified, with one exception: a Probe that waits on a bucket other than its
-       chain's head, behind a pin request to that bucket's line that waits for its turn, can
-       be passed there by an update of its chain accepted after it (section 10.1)
+       chain's head, behind a request that can change the bucket's data and was parked behind
+       a pin request waiting for its turn, can be passed there by an update of its chain
+       accepted after it (section 10.1)
    * - 64-bit atomics
      - built
      - as specified
@@ -1240,7 +1241,8 @@ The outcome wherever requests can meet on one address or resource is listed belo
        acceptance order, except for bucket lines as stated below
    * - One hash chain
      - every hash operation on the chain takes effect in acceptance order, except for a Probe
-       held on a bucket behind a pin request (section 10.1)
+       held on a bucket behind a data-changing request that waits behind a pin request
+       (section 10.1)
    * - A bucket other than the head, and a hash update of its chain
      - a request to the bucket's line that is accepted after the update's response takes
        effect after the update, and while both are in flight their order is free
@@ -1585,9 +1587,17 @@ the pin flag) one at a time in acceptance order. A pin request is not started un
 older pin request of its bank has been decided, which for a Probe with the pin flag means that
 its walk has ended. A PIN that misses therefore holds back the later pin requests of its bank
 until its fill is done, and a flagged Probe holds them back while it walks. A request that is
-not a pin request waits only behind a held-back pin request to its own line. In this release a
-Probe that waits so on a bucket other than its chain's head does not stop a walk of its chain,
-so an update of the chain accepted after the Probe can pass that bucket first.
+not a pin request waits only behind a held-back pin request to its own line.
+
+A Probe without the pin flag is the exception. It reads a bucket without waiting for a
+held-back pin request to the bucket's line, or for a request behind one that changes no data
+(ReadShared, ReadUnique, Upgrade, Evict, Probe, a pin request or a host read). None of these
+changes the bucket when it takes effect, so the Probe's answer equals that of acceptance
+order. A bucket held Modified by an engine is still recalled before the Probe reads it. The
+Probe does wait behind any other request to the line (a WriteBack, an atomic, a host write, a
+hash update, a scrub or a sweep step). In this release, when such a request was parked behind
+a held-back pin request and the bucket is not the head of the Probe's chain, an update of the
+chain accepted after the Probe can pass that bucket before the Probe reads it.
 
 A pin is refused in each of the cases below. A refused PIN returns PIN_REFUSED with status
 REFUSED. A refused pin flag leaves the request's own result unchanged and reports REFUSED.
