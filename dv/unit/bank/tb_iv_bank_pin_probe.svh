@@ -7,9 +7,17 @@
   // ===========================================================================
   // Port 2 sends a PIN that misses while memory reads are held, so it keeps
   // the bank's pin turn. Port 1 then pins the chain's second bucket and waits
-  // for its turn. Port 0 probes a key of that bucket and deletes it one
-  // cycle later. By the interface specification, section 7.2, the Probe
-  // takes effect first and hits, whatever the PIN waits for.
+  // for its turn. Port 0 probes a key of that bucket and adds to it one cycle
+  // later. By the interface specification, sections 7.2 and 10.1, the Probe
+  // takes effect before the update, whatever the PIN waits for. A ReadShared
+  // of the bucket between them changes nothing, and an atomic on the bucket's
+  // version word between them must be seen by the Probe.
+  typedef enum int {
+    PROBE_TURN_DIRECT,  // PIN, Probe, UpsertAdd
+    PROBE_TURN_READ,    // PIN, ReadShared, Probe, UpsertAdd
+    PROBE_TURN_ATOMIC   // PIN, Atomic, Probe
+  } probe_turn_case_e;
+
   localparam int PROBE_TURN_WAIT = 150;
 
   int probe_turn_miss;
@@ -67,10 +75,38 @@
     end
   endtask
 
+  task automatic pin_probe_case(probe_turn_case_e kind, int bucket, logic [127:0] key);
+    bit held;
+
+    rd_hold = 1'b1;
+    probe_turn_hold(HEAD, bucket, held);
+    check(held, $sformatf("pin probe case %0d: no PIN kept the turn with a fill", kind));
+    if (held) begin
+      @(negedge clk);
+      send(1, bucket, OP_PIN);
+      if (kind == PROBE_TURN_READ) send(3, bucket, OP_READ_SHARED);
+      if (kind == PROBE_TURN_ATOMIC) atomic(3, bucket, 1, AOP_ADD, 64'd1, '0);
+      probe(0, HEAD, key, 1'b0, 4);
+      if (kind != PROBE_TURN_ATOMIC) hash_update(0, OP_UPSERT_ADD, HEAD, key, 1'b0, 4, 64'd1);
+      for (int t = 0; t < PROBE_TURN_WAIT; t++) @(posedge clk);
+      check(l1_busy[1][bucket], $sformatf(
+            "pin probe case %0d: the PIN of the second bucket did not wait its turn", kind));
+      check(l1_busy[2][probe_turn_miss], $sformatf(
+            "pin probe case %0d: the PIN that misses was answered early", kind));
+    end
+    rd_hold = 1'b0;
+    wait_all();
+    if (kind == PROBE_TURN_READ && l1_state[3][bucket] != MESI_I) begin
+      l1_state[3][bucket] = MESI_I;
+      send(3, bucket, OP_EVICT);
+      pin_wait(3, bucket);
+    end
+    probe_turn_miss = -1;
+  endtask
+
   task automatic pin_probe_tests();
     logic [127:0] key;
     bit           found;
-    bit           held;
     int           bucket;
 
     probe_turn_miss = -1;
@@ -90,23 +126,11 @@
     pin_wait(3, bucket);
     check(pin_count[HEAD] == 1 && pin_count[bucket] == 1, "pin probe case: chain not pinned");
 
-    rd_hold = 1'b1;
-    probe_turn_hold(HEAD, bucket, held);
-    check(held, "pin probe case: no PIN kept the turn with a fill");
-    if (held) begin
-      @(negedge clk);
-      send(1, bucket, OP_PIN);
-      probe(0, HEAD, key, 1'b0, 4);
-      hash_update(0, OP_DELETE, HEAD, key, 1'b0, 4, '0);
-      for (int t = 0; t < PROBE_TURN_WAIT; t++) @(posedge clk);
-      check(l1_busy[1][bucket], "pin probe case: the PIN of the second bucket did not wait its turn");
-      check(l1_busy[2][probe_turn_miss], "pin probe case: the PIN that misses was answered early");
-    end
-    rd_hold = 1'b0;
-    wait_all();
-    probe_turn_miss = -1;
+    pin_probe_case(PROBE_TURN_DIRECT, bucket, key);
+    pin_probe_case(PROBE_TURN_READ, bucket, key);
+    pin_probe_case(PROBE_TURN_ATOMIC, bucket, key);
     unpin_all();
     repeat (20) @(posedge clk);
     for (int p = 0; p < NUM_PORTS; p++) quota[p] = PIN_COUNT_W'(3);
-    $display("tb_iv_bank: pin probe case done, key %0h in line %0d", key[63:0], bucket);
+    $display("tb_iv_bank: pin probe cases done, key %0h in line %0d", key[63:0], bucket);
   endtask
