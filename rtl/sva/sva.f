@@ -44,3 +44,5 @@ rtl/sva/iv_csr_maint_chk.sv
 rtl/sva/iv_csr_maint_bind.sv
 rtl/sva/iv_bank_pin_turn_chk.sv
 rtl/sva/iv_bank_pin_turn_bind.sv
+rtl/sva/iv_mshr_probe_pass_chk.sv
+rtl/sva/iv_mshr_probe_pass_bind.sv

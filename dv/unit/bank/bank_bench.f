@@ -43,3 +43,5 @@ rtl/sva/iv_ras_sweep_chk.sv
 rtl/sva/iv_ras_sweep_bind.sv
 rtl/sva/iv_bank_pin_turn_chk.sv
 rtl/sva/iv_bank_pin_turn_bind.sv
+rtl/sva/iv_mshr_probe_pass_chk.sv
+rtl/sva/iv_mshr_probe_pass_bind.sv
