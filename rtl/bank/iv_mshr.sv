@@ -304,6 +304,8 @@ module iv_mshr
       .b3_skip_res(b3_flit.walk.hashing),
       .b3_skip_list('{kind: LIST_LOCK, index: b3_flit.walk.entry}),
       .b3_plain_probe(b3_flit.req.opcode == OP_PROBE && !b3_flit.req.pin),
+      .b3_writer (b3_flit.req.opcode == OP_WRITE_BACK || b3_flit.req.opcode == OP_ATOMIC ||
+                  b3_flit.req.opcode == OP_IO_WRITE),
       .park_match(park_match),
       .park_list (park_list),
       .res_hash_match(res_hash_match),

@@ -33,6 +33,9 @@ module iv_mshr_lists
     // a Probe without the pin flag, which reads past pin requests waiting
     // for their turn
     input  logic                           b3_plain_probe,
+    // a WriteBack, atomic or host write, which passes PIN and UNPIN requests
+    // waiting for their turn
+    input  logic                           b3_writer,
     output logic                           park_match,
     output list_id_t                       park_list,
     output logic                           res_hash_match,
@@ -135,6 +138,8 @@ module iv_mshr_lists
   logic      [ SLOT_DEPTH-1:0] slot_blocked;
   logic      [ SLOT_DEPTH-1:0] slot_steady;
   logic      [ SLOT_DEPTH-1:0] probe_pass;
+  logic      [ SLOT_DEPTH-1:0] slot_pin_op;
+  logic      [ SLOT_DEPTH-1:0] writer_pass;
   logic      [ SLOT_DEPTH-1:0] youngest;
   slot_t                       own_slot;
 
@@ -148,12 +153,18 @@ module iv_mshr_lists
         (slot_blocked[i] && slot_steady[i]));
   end
 
+  // A write passes a waiting PIN or UNPIN, whose outcome does not depend on
+  // the data, so the Probes behind it are not held behind the pin turn.
+  for (genvar i = 0; i < SLOT_DEPTH; i++) begin : g_write_pass
+    assign writer_pass[i] = b3_writer && slot_list[i].kind == LIST_PIN_TURN && slot_pin_op[i];
+  end
+
   for (genvar i = 0; i < SLOT_DEPTH; i++) begin : g_match
     assign same_line[i] = slot_valid[i] && (slot_line[i] == query_line);
     assign ahead[i]     = same_line[i] && (!b3_replay || older[i][own_slot]) &&
         !(b3_skip && slot_list[i] == b3_skip_list) && !b3_skip_all &&
         !(b3_skip_res && (slot_list[i].kind == LIST_RES ||
-        slot_list[i].kind == LIST_PIN_TURN)) && !probe_pass[i];
+        slot_list[i].kind == LIST_PIN_TURN)) && !probe_pass[i] && !writer_pass[i];
     assign youngest[i]  = ahead[i] && ((ahead & older[i]) == '0);
     assign res_hash[i]  = same_line[i] && (!b3_replay || older[i][own_slot]) && !b3_skip_all &&
         slot_hash[i] && !slot_blocked[i] && slot_list[i].kind == LIST_RES;
@@ -421,12 +432,14 @@ module iv_mshr_lists
           slot_hash[i]    <= store_hash;
           slot_blocked[i] <= store_blocked;
           slot_steady[i]  <= store_steady;
+          slot_pin_op[i]  <= (b3_req.opcode == OP_PIN) || (b3_req.opcode == OP_UNPIN);
         end
       end
     end else begin : g_unused
       assign slot_hash[i]    = 1'b0;
       assign slot_blocked[i] = 1'b0;
       assign slot_steady[i]  = 1'b0;
+      assign slot_pin_op[i]  = 1'b0;
     end
   end
 

@@ -15,7 +15,7 @@
   typedef enum int {
     PROBE_TURN_DIRECT,  // PIN, Probe, UpsertAdd
     PROBE_TURN_READ,    // PIN, ReadShared, Probe, UpsertAdd
-    PROBE_TURN_ATOMIC   // PIN, Atomic, Probe
+    PROBE_TURN_ATOMIC   // PIN, Atomic, Probe, UpsertAdd
   } probe_turn_case_e;
 
   localparam int PROBE_TURN_WAIT = 150;
@@ -87,7 +87,7 @@
       if (kind == PROBE_TURN_READ) send(3, bucket, OP_READ_SHARED);
       if (kind == PROBE_TURN_ATOMIC) atomic(3, bucket, 1, AOP_ADD, 64'd1, '0);
       probe(0, HEAD, key, 1'b0, 4);
-      if (kind != PROBE_TURN_ATOMIC) hash_update(0, OP_UPSERT_ADD, HEAD, key, 1'b0, 4, 64'd1);
+      hash_update(0, OP_UPSERT_ADD, HEAD, key, 1'b0, 4, 64'd1);
       for (int t = 0; t < PROBE_TURN_WAIT; t++) @(posedge clk);
       check(l1_busy[1][bucket], $sformatf(
             "pin probe case %0d: the PIN of the second bucket did not wait its turn", kind));
