@@ -835,6 +835,9 @@ The rules around the turn list are listed below.
      - A Probe without the pin flag leaves out of its parked-request match every waiter, and
        every flit parked behind one whose request changes no data. It matches any other
        parked flit of the line as before.
+   * - Write at a waiter's line
+     - A WriteBack, atomic or host write leaves out of its parked-request match every waiter
+       that is a PIN or an UNPIN. It matches flagged reads and every other parked flit.
    * - Walk at a waiter's line
      - A walk's flit does not wait for a waiter parked on its bucket, as for requests on the
        resource list (section 5.3). The walk may be the holder's own Probe, or an update that
@@ -872,13 +875,19 @@ parked-request match leaves out, for a plain Probe, every slot on the turn list 
 that is both blocked and steady. Both terms come from flops and add one gate level to the B2
 match.
 
-A plain Probe still parks behind a blocked flit that can change the data (a WriteBack, an
-atomic, a host write, a hash update, a scrub or a sweep step), and it is then blocked too. It
-takes no hand-back, so an update of its chain accepted later can pass that bucket first, when
-the bucket is not the chain's head. Serving it ahead of the walk would need the blocked flit
-to move first, which waits for the turn, and the turn holder may wait for the walk's chain
-lock. This needs a pin request and a data-changing request to an overflow bucket line in flight
-beside both, and it is the one case in which the turn rules bend the order of one chain.
+Writes that reach a waiter's line are the usual reason for a Probe to wait there. A WriteBack,
+an atomic or a host write therefore also leaves waiting PINs and UNPINs out of its match,
+through a third slot flag that marks them. Their outcome does not depend on the line's data,
+and a write's outcome does not depend on pins. A flagged ReadShared or ReadUnique returns the
+line, so writes keep waiting behind it, and a write never passes a flit parked behind a waiter.
+
+A plain Probe still parks behind a blocked flit that can change the data, and it is then
+blocked too. This happens behind a write that waits for a flagged read, behind a write that
+waits for another blocked flit, and behind a blocked hash update, scrub or sweep step. The
+Probe takes no hand-back, so an update of its chain accepted later can pass that bucket first,
+when the bucket is not the chain's head. Serving it ahead of the walk would need the blocked
+flit to move first, which waits for the turn, and the turn holder may wait for the walk's chain
+lock. This is the one case in which the turn rules bend the order of one chain.
 
 8.5 Replacement
 ---------------

@@ -39,9 +39,9 @@ release builds it.
    * - Pinning (PIN, UNPIN, pin flag) and per-engine quotas
      - built
      - as specified, with one exception: a Probe that waits on a bucket other than its
-       chain's head, behind a request that can change the bucket's data and was parked behind
-       a pin request waiting for its turn, can be passed there by an update of its chain
-       accepted after it (section 10.1)
+       chain's head, behind a request that can change the bucket's data and that waits for a
+       held-back pin request, can be passed there by an update of its chain accepted after it
+       (section 10.1)
    * - 64-bit atomics
      - built
      - as specified
@@ -1595,9 +1595,17 @@ held-back pin request to the bucket's line, or for a request behind one that cha
 changes the bucket when it takes effect, so the Probe's answer equals that of acceptance
 order. A bucket held Modified by an engine is still recalled before the Probe reads it. The
 Probe does wait behind any other request to the line (a WriteBack, an atomic, a host write, a
-hash update, a scrub or a sweep step). In this release, when such a request was parked behind
-a held-back pin request and the bucket is not the head of the Probe's chain, an update of the
-chain accepted after the Probe can pass that bucket before the Probe reads it.
+hash update, a scrub or a sweep step).
+
+A WriteBack, an atomic or a host write does not wait for a held-back PIN or UNPIN to its line
+either, because neither outcome depends on the other. It still waits for a held-back
+ReadShared or ReadUnique with the pin flag, whose data it must not change, and for every
+request parked behind a held-back pin request.
+
+In this release, a Probe can wait on a bucket other than the head of its chain behind a
+request that changes data and that waits for a held-back pin request, directly or behind other
+requests. An update of the chain accepted after the Probe can then pass that bucket before the
+Probe reads it.
 
 A pin is refused in each of the cases below. A refused PIN returns PIN_REFUSED with status
 REFUSED. A refused pin flag leaves the request's own result unchanged and reports REFUSED.
