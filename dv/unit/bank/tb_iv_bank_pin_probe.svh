@@ -15,7 +15,8 @@
   typedef enum int {
     PROBE_TURN_DIRECT,  // PIN, Probe, UpsertAdd
     PROBE_TURN_READ,    // PIN, ReadShared, Probe, UpsertAdd
-    PROBE_TURN_ATOMIC   // PIN, Atomic, Probe, UpsertAdd
+    PROBE_TURN_ATOMIC,  // PIN, Atomic, Probe, UpsertAdd
+    PROBE_TURN_FLAG     // flagged ReadShared, Atomic, Probe
   } probe_turn_case_e;
 
   localparam int PROBE_TURN_WAIT = 150;
@@ -83,11 +84,16 @@
     check(held, $sformatf("pin probe case %0d: no PIN kept the turn with a fill", kind));
     if (held) begin
       @(negedge clk);
-      send(1, bucket, OP_PIN);
+      if (kind == PROBE_TURN_FLAG) send(1, bucket, OP_READ_SHARED, 1'b1);
+      else send(1, bucket, OP_PIN);
       if (kind == PROBE_TURN_READ) send(3, bucket, OP_READ_SHARED);
-      if (kind == PROBE_TURN_ATOMIC) atomic(3, bucket, 1, AOP_ADD, 64'd1, '0);
+      if (kind == PROBE_TURN_ATOMIC || kind == PROBE_TURN_FLAG) begin
+        atomic(3, bucket, 1, AOP_ADD, 64'd1, '0);
+      end
       probe(0, HEAD, key, 1'b0, 4);
-      hash_update(0, OP_UPSERT_ADD, HEAD, key, 1'b0, 4, 64'd1);
+      // An update here would pass the Probe, as the specification allows in
+      // section 10.1 for a write held behind a flagged read.
+      if (kind != PROBE_TURN_FLAG) hash_update(0, OP_UPSERT_ADD, HEAD, key, 1'b0, 4, 64'd1);
       for (int t = 0; t < PROBE_TURN_WAIT; t++) @(posedge clk);
       check(l1_busy[1][bucket], $sformatf(
             "pin probe case %0d: the PIN of the second bucket did not wait its turn", kind));
@@ -96,12 +102,70 @@
     end
     rd_hold = 1'b0;
     wait_all();
-    if (kind == PROBE_TURN_READ && l1_state[3][bucket] != MESI_I) begin
-      l1_state[3][bucket] = MESI_I;
-      send(3, bucket, OP_EVICT);
-      pin_wait(3, bucket);
+    for (int p = 1; p < NUM_PORTS; p += 2) begin
+      if (l1_state[p][bucket] != MESI_I) begin
+        l1_state[p][bucket] = MESI_I;
+        send(p, bucket, OP_EVICT);
+        pin_wait(p, bucket);
+      end
     end
     probe_turn_miss = -1;
+  endtask
+
+  // Hand-back with no waiter: every entry but one holds a fill whose read is
+  // held, and port 3 owns the second bucket. The update takes the last entry
+  // at the head, so the Probe parks at the second bucket for an entry to
+  // recall it, and the walk must recall the bucket and let the Probe read it
+  // first (interface specification, section 8.7). Only builds with four
+  // entries can fill the table with lines under test.
+  task automatic pin_probe_hand_back(int bucket, logic [127:0] key);
+    int held[$];
+
+    if (NUM_MSHRS != 4) begin
+      $display("tb_iv_bank: hand-back case needs four entries, this build has %0d", NUM_MSHRS);
+      return;
+    end
+    send(3, bucket, OP_READ_UNIQUE);
+    pin_wait(3, bucket);
+    check(l1_state[3][bucket] == MESI_E || l1_state[3][bucket] == MESI_M,
+          "hand-back case: the second bucket is not owned by port 3");
+
+    rd_hold = 1'b1;
+    for (int l = 0; l < NUM_LINES && held.size() < NUM_MSHRS - 1; l++) begin
+      bit idle;
+      idle = (l != HEAD) && (l != bucket) && !hash_line(l) && pin_count[l] == 0 &&
+          atomic_pending[l] == 0;
+      for (int p = 0; p < NUM_PORTS; p++) idle = idle && (l1_state[p][l] == MESI_I);
+      if (!idle) continue;
+      probe_turn_miss      = l;
+      probe_turn_read_seen = 1'b0;
+      send(2, l, OP_READ_SHARED);
+      for (int t = 0; t < 60 && l1_busy[2][l]; t++) @(posedge clk);
+      if (l1_busy[2][l]) held.push_back(l);
+    end
+    probe_turn_miss = -1;
+    check(held.size() == NUM_MSHRS - 1 && $countones(dut.u_mshr.valid) == NUM_MSHRS - 1,
+          $sformatf("hand-back case: %0d fills held in %0d entries, expected %0d", held.size(),
+                    $countones(dut.u_mshr.valid), NUM_MSHRS - 1));
+    if (held.size() == NUM_MSHRS - 1) begin
+      @(negedge clk);
+      probe(0, HEAD, key, 1'b0, 4);
+      hash_update(0, OP_UPSERT_ADD, HEAD, key, 1'b0, 4, 64'd1);
+      for (int t = 0; t < PROBE_TURN_WAIT; t++) @(posedge clk);
+      check(l1_busy[2][held[0]], "hand-back case: a held fill was answered early");
+    end
+    rd_hold = 1'b0;
+    wait_all();
+
+    for (int p = 2; p < NUM_PORTS; p++) begin
+      for (int l = 0; l < NUM_LINES; l++) begin
+        if (l1_state[p][l] != MESI_I && (l == bucket || p == 2)) begin
+          l1_state[p][l] = MESI_I;
+          send(p, l, OP_EVICT);
+          pin_wait(p, l);
+        end
+      end
+    end
   endtask
 
   task automatic pin_probe_tests();
@@ -129,6 +193,8 @@
     pin_probe_case(PROBE_TURN_DIRECT, bucket, key);
     pin_probe_case(PROBE_TURN_READ, bucket, key);
     pin_probe_case(PROBE_TURN_ATOMIC, bucket, key);
+    pin_probe_case(PROBE_TURN_FLAG, bucket, key);
+    pin_probe_hand_back(bucket, key);
     unpin_all();
     repeat (20) @(posedge clk);
     for (int p = 0; p < NUM_PORTS; p++) quota[p] = PIN_COUNT_W'(3);
