@@ -882,6 +882,13 @@ The rules around the turn list are listed below.
    * - Request behind a waiter
      - A request to the line of a waiter follows it on the resource list, as behind a held
        insert. Every departure from the turn list wakes the resource list.
+   * - Plain Probe at a waiter's line
+     - A Probe without the pin flag leaves out of its parked-request match every waiter, and
+       every flit parked behind one whose request changes no data. It matches any other
+       parked flit of the line as before.
+   * - Write at a waiter's line
+     - A WriteBack, atomic or host write leaves out of its parked-request match every waiter
+       that is a PIN or an UNPIN. It matches flagged reads and every other parked flit.
    * - Walk at a waiter's line
      - A walk's flit does not wait for a waiter parked on its bucket, as for requests on the
        resource list (section 5.3). The walk may be the holder's own Probe, or an update that
@@ -906,10 +913,32 @@ serve counter never passes the ticket counter, that a waiter parks on the turn l
 no entry, lock, pass or response, that only waiters join the turn list, and that the turn moves
 within 8,192 cycles while tickets are outstanding.
 
-A plain Probe parked behind a waiter on a bucket other than its chain's head takes no
-hand-back, so an update of its chain accepted later can pass that bucket first. This needs a
-pin request to an overflow bucket line in flight beside both, and it is the one case in which
-the turn rules bend the order of one chain.
+A waiter is a PIN, an UNPIN, a flagged read or a flagged Probe, and none of them changes the
+line's data when it is decided. A plain Probe therefore reads past waiters on its bucket, and
+past the flits parked behind them whose requests change no data (ReadShared, ReadUnique,
+Upgrade, Evict, Probe, pin requests and host reads). Its answer is the one of acceptance
+order, and it never parks behind a waiter, so a walk's hand-back to it cannot repeat without
+end. A bucket held Modified by an L1 is still recalled first, by the Probe's own COHERENT entry
+or by the walk's entry before the hand-back. Two flags per replay slot carry this, both written
+with the slot. The blocked flag records that the flit parked behind a waiter, directly or
+through other blocked flits, and the steady flag that its request changes no data. The
+parked-request match leaves out, for a plain Probe, every slot on the turn list and every slot
+that is both blocked and steady. Both terms come from flops and add one gate level to the B2
+match.
+
+Writes that reach a waiter's line are the usual reason for a Probe to wait there. A WriteBack,
+an atomic or a host write therefore also leaves waiting PINs and UNPINs out of its match,
+through a third slot flag that marks them. Their outcome does not depend on the line's data,
+and a write's outcome does not depend on pins. A flagged ReadShared or ReadUnique returns the
+line, so writes keep waiting behind it, and a write never passes a flit parked behind a waiter.
+
+A plain Probe still parks behind a blocked flit that can change the data, and it is then
+blocked too. This happens behind a write that waits for a flagged read, behind a write that
+waits for another blocked flit, and behind a blocked hash update, scrub or sweep step. The
+Probe takes no hand-back, so an update of its chain accepted later can pass that bucket first,
+when the bucket is not the chain's head. Serving it ahead of the walk would need the blocked
+flit to move first, which waits for the turn, and the turn holder may wait for the walk's chain
+lock. This is the one case in which the turn rules bend the order of one chain.
 
 8.5 Replacement
 ---------------
