@@ -302,12 +302,6 @@ MAIN += (
 # 65535 PINs and UNPINs of one line take about 15 minutes
 LONG.append(entry("small", "PinCountSaturated"))
 
-KNOWN_ISSUES.update({
-    test: "a PIN or flagged read that waits for a fill is decided after the wait, not in "
-          "acceptance order"
-    for test in ["PinRandomMain", "PinRandomHash"]
-})
-
 # pin decisions of a bank in acceptance order
 PIN_ORDER = [
     "PinOrderQuotaFetch",
@@ -324,15 +318,6 @@ PIN_ORDER = [
 TEST_MODULES.append("tests.test_pin_order")
 MAIN += [entry(build, test) for test in PIN_ORDER for build in ("small", "mid")]
 MAIN.append(entry("mid", "PinOrderTableFull"))
-KNOWN_ISSUES.update({
-    test: "a PIN or flagged request that waits for a fill or a snoop is decided after a "
-          "younger pin request of its bank"
-    for test in ["PinOrderQuotaFetch", "PinOrderFlagFetch", "PinOrderFlagRecall",
-                 "PinOrderUnpinFetch", "PinOrderSetLimit", "PinOrderOneCycle",
-                 "PinOrderProbeFetch", "PinOrderVictimWait", "PinOrderTableFull"]
-})
-KNOWN_ISSUES["PinOrderUnpinLocked"] = ("an UNPIN that waits behind a line lock is decided "
-                                       "after a younger PIN of its bank")
 
 # host DMA mixed with hash operations and atomics
 HOST_MIX = [
