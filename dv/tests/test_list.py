@@ -340,3 +340,30 @@ LONG += [
     entry("wide", "HostMixRandom", seed=146, env={"IVTB_OPS": "120", "IVTB_HOST_OPS": "200"}),
     entry("waywait", "HostMixRandom", seed=147, env={"IVTB_OPS": "300", "IVTB_HOST_OPS": "300"}),
 ]
+
+# pin requests meeting hash walks on one chain
+PIN_WALK = [
+    "PinWaiterProbeUpdate",
+    "PinWaiterProbeDelete",
+    "PinWaiterProbeInsert",
+    "PinWaiterModified",
+    "PinWaiterFlagRead",
+    "PinWaiterWriteBack",
+]
+TEST_MODULES.append("tests.test_pin_walk")
+MAIN += [entry(build, test) for test in PIN_WALK for build in ("small", "mid")] + [
+    entry("small", "PinWalkRandom", seed=161, env={"IVTB_OPS": "80"}),
+    entry("mid", "PinWalkRandom", seed=162, env={"IVTB_OPS": "60"}),
+]
+LONG += [
+    entry("small", "PinWalkRandom", seed=seed, env={"IVTB_OPS": "400"})
+    for seed in (163, 164, 165)
+] + [
+    entry("mid", "PinWalkRandom", seed=seed, env={"IVTB_OPS": "300"}) for seed in (166, 167)
+]
+KNOWN_ISSUES.update({
+    test: "a Probe held on a second bucket behind a pin request that waits for its turn is "
+          "passed by a later update of its chain, which the specification allows in this "
+          "release (section 10.1) and the requirements do not"
+    for test in PIN_WALK + ["PinWalkRandom"]
+})

@@ -1,0 +1,425 @@
+# -----------------------------------------------------------------------------
+# test_pin_walk.py : pin requests meeting hash walks on one chain
+# -----------------------------------------------------------------------------
+
+import random
+
+import pyuvm
+
+from env.l1_bfm import HashOp, L1Op, PinOp
+from model.coherent import I, M, initial_value
+from model.hash_table import (OP_DELETE, OP_INSERT, OP_PROBE, OP_UPSERT_ADD, RES_MISS,
+                              Bucket, CardLines, DictLines, HashTableModel)
+from model.linearize import History, Linearizer
+from model.pin_table import PIN_PINNED
+from tests.test_pin import PinHashTest
+from tests.test_pin_order import HOLD_CYCLES, ROOMY_QUOTA, PinOrderTest
+from tests.test_top import env_int, hold_reads
+
+WORD_MASK = (1 << 64) - 1
+DELTA = 0x1_0000_0003
+
+
+class SerialTable:
+    """The hash tables as a serial model over a copy of card memory taken
+    before the first access. Hash operations are applied in the order the
+    test gives, which is acceptance order."""
+
+    def __init__(self, memory, card, num_banks):
+        self.snapshot = dict(memory.lines)
+        self.lines = DictLines(self.initial_value)
+        self.model = HashTableModel(self.lines, num_banks)
+        for table, desc in enumerate(card.descriptors):
+            if desc.enable:
+                self.model.set_descriptor(table, desc)
+        self.model.bump = dict(card.bump)
+
+    def initial_value(self, line):
+        return self.snapshot.get(line, initial_value(line))
+
+    def initial(self, line):
+        return self.initial_value(line), 0
+
+    def apply(self, op):
+        return self.model.hash_op(op.opcode, op.table, op.key, op.value)
+
+    def write_line(self, line, value):
+        self.lines.write(line, value, 0)
+
+    def value(self, line):
+        return self.lines.read(line)[0]
+
+    def key_line(self, table, key):
+        """Line of the bucket that holds key, or None."""
+        desc = self.model.descriptors[table]
+        key &= desc.key_mask()
+        for line in self.model.chain_lines(table, desc.head(key)):
+            bucket = self.model.read_bucket(table, line)
+            if bucket is not None and bucket.find(key) is not None:
+                return line
+        return None
+
+
+class BucketReads:
+    """Takes the coherent reads of bucket lines away from the line model,
+    which does not follow hash updates, and keeps them for the test."""
+
+    def __init__(self, bfms, lines):
+        self.lines = set(lines)
+        self.reads = []
+        for bfm in bfms:
+            bfm.tracked = self
+
+    def read(self, bfm, request, value, poison):
+        self.reads.append((bfm.port, request, value, poison))
+
+    def store(self, bfm, line, word, value, cycle, grant_accept):
+        pass
+
+    def value_of(self, request):
+        return next(value for _, seen, value, _ in self.reads if seen is request)
+
+
+# =============================================================================
+# Directed: a Probe held on a bucket behind a pin request, then an update
+# =============================================================================
+class PinWaiterTest(PinOrderTest):
+    """Port A pins a line that must be fetched, so the pin requests of the
+    bank wait for their turn, and then sends a pin request to the second
+    bucket of a two-bucket chain. Port B sends a Probe of a key of that
+    chain, which must wait at the second bucket, and right after it an
+    update of the same key. In acceptance order the Probe comes first, so it
+    must see the bucket as it was before the update."""
+
+    pinner = 1
+    prober = 2
+    third = 3
+    update = OP_UPSERT_ADD
+    waiter = "PIN"
+    modified = False
+    write_back = False
+
+    async def pin_body(self):
+        p = self.params
+        desc = await self.chains()
+        await self.quotas(ROOMY_QUOTA)
+        self.serial = SerialTable(self.bench.memory, self.card, p.banks)
+        key, probe_key, head, line = self.pick_chain(desc)
+        self.probe_key = probe_key
+        bank = p.bank_of(head)
+        reads = BucketReads(self.bench.bfms, [head, line])
+        pinner, prober, third = (port % p.ports for port in (self.pinner, self.prober,
+                                                             self.third))
+
+        # head resident, second bucket resident or held M elsewhere
+        await self.resident(head)
+        if self.modified or self.write_back:
+            await self.owner_stores(third, line, key)
+        else:
+            await self.resident(line)
+        if self.modified:
+            self.bench.bfms[third].config.snoop_delay = (HOLD_CYCLES, HOLD_CYCLES)
+
+        fetched = p.line_at(bank, (p.set_of(head) + 3) % p.sets, 2 * p.ways + 1)
+        if p.set_of(fetched) == p.set_of(line):
+            fetched = p.line_at(bank, (p.set_of(head) + 5) % p.sets, 2 * p.ways + 1)
+        hold_reads(self.bench, [fetched], True)
+
+        pin_fetched = PinOp("PIN", fetched)
+        waiter = PinOp("PIN", line) if self.waiter == "PIN" else L1Op("RS", line, pin=1)
+        probe = HashOp(OP_PROBE, table=self.table, key=probe_key)
+        value = DELTA if self.update == OP_UPSERT_ADD else self.rng.getrandbits(64)
+        update = HashOp(self.update, table=self.table, key=probe_key, value=value)
+        plan = [(0, pinner, pin_fetched), (1, pinner, waiter)]
+        if self.write_back:
+            plan.append((2, third, L1Op("WB", line)))
+        plan += [(3, prober, probe), (4, prober, update)]
+        ops = await self.at_offsets(plan, wait=False)
+        await self.in_flight(ops, held=[fetched])
+        self.bench.bfms[third].config.snoop_delay = (0, 0)
+
+        # the case as set up
+        self.expect_status(pin_fetched, PIN_PINNED)
+        self.expect_status(waiter, PIN_PINNED)
+        self.expect_overlap(pin_fetched, waiter)
+        self.expect_overlap(waiter, probe)
+        self.expect_overlap(probe, update)
+        self.expect_fetched(fetched)
+
+        # responses and the final chain against the serial model
+        images = [self.serial.value(line)]
+        for op in sorted([probe, update], key=lambda o: (o.request.accept_cycle,
+                                                        self.port_of(o))):
+            expected = self.serial.apply(op)
+            self.expect_response(op, expected)
+            images.append(self.serial.value(line))
+
+        # the flagged read and the update may take effect in either order
+        if self.waiter == "RS":
+            seen = reads.value_of(waiter.request)
+            self.expect(seen in images,
+                        f"{waiter} read {Bucket.parse(seen, False)}, the serial model has "
+                        f"{Bucket.parse(images[0], False)} before the update and "
+                        f"{Bucket.parse(images[-1], False)} after it")
+        if self.write_back:
+            self.expect_state(third, line, I)
+        for target in (head, line):
+            seen, poison = await self.read_line(target)
+            expected = self.serial.value(target)
+            self.expect(seen == expected and not poison,
+                        f"line {target:#x} reads {Bucket.parse(seen, False)}, the serial "
+                        f"model has {Bucket.parse(expected, False)}")
+
+        for port in (pinner, third):
+            if self.state(port, line) != I:
+                await self.send(port, "EV", line)
+        await self.unpin(pinner, line)
+        await self.unpin(pinner, fetched)
+
+    def pick_chain(self, desc):
+        """A key stored in a second bucket that has a free slot, and the key
+        the Probe and the update use: that key, or an absent key of the same
+        chain for an Insert."""
+        for key in self.chained_keys():
+            head, line = desc.head(key), self.key_line[key]
+            bucket = self.card.read_bucket(self.table, line)
+            if bucket.free_slot() is None or not self.absent.get(head):
+                continue
+            probe_key = self.absent[head][0] if self.update == OP_INSERT else key
+            return key, probe_key, head, line
+        self.expect(False, "table has no second bucket with a free slot")
+        return None
+
+    async def owner_stores(self, owner, line, key):
+        """The owner takes the bucket in M and writes a new payload for key,
+        so the Probe and the update must see the owner's data."""
+        await self.send(owner, "RU", line)
+        bucket = Bucket.parse(self.bench.bfms[owner].data(line), False)
+        slot = bucket.find(key)
+        self.expect(slot is not None, f"key {key:#x} not found in line {line:#x}")
+        payload = self.rng.getrandbits(64)
+        await self.store(owner, line, 3 + 2 * slot, payload)
+        self.expect_state(owner, line, M)
+        self.serial.write_line(line, self.bench.bfms[owner].data(line))
+
+
+@pyuvm.test()
+class PinWaiterProbeUpdate(PinWaiterTest):
+    """The update is an UpsertAdd of the Probe's key."""
+
+
+@pyuvm.test()
+class PinWaiterProbeDelete(PinWaiterTest):
+    """The update is a Delete of the Probe's key."""
+
+    update = OP_DELETE
+
+
+@pyuvm.test()
+class PinWaiterProbeInsert(PinWaiterTest):
+    """The Probe is of a key the chain does not hold and the update an
+    Insert of it into the second bucket's free slot, so the Probe must
+    answer MISS."""
+
+    update = OP_INSERT
+
+    async def pin_body(self):
+        await super().pin_body()
+        stored = self.serial.model.hash_effect(OP_PROBE, self.table, self.probe_key).response
+        self.expect(stored.result != RES_MISS, "the serial model did not store the key")
+
+
+@pyuvm.test()
+class PinWaiterModified(PinWaiterTest):
+    """The second bucket is held Modified by a third engine, with a new
+    payload for the key, and that engine answers snoops late."""
+
+    modified = True
+
+
+@pyuvm.test()
+class PinWaiterFlagRead(PinWaiterTest):
+    """The pin request to the second bucket is a ReadShared with the pin
+    flag, so the update must also take back the pinner's S copy."""
+
+    waiter = "RS"
+
+
+@pyuvm.test()
+class PinWaiterWriteBack(PinWaiterTest):
+    """A third engine holds the second bucket in M with a new payload for the
+    key and writes it back between the pin request and the Probe. The write
+    back and the update may take effect in either order, and in both the
+    Probe sees the written-back payload and the update adds to it."""
+
+    write_back = True
+
+
+# =============================================================================
+# Random: pins, flagged Probes and updates of a few chains
+# =============================================================================
+class AcceptanceOrder:
+    """Applies every hash operation to the serial model when it is
+    accepted, so a Probe with the pin flag is given the line of the bucket
+    that holds its key in acceptance order."""
+
+    def __init__(self, serial):
+        self.serial = serial
+
+    def request_accepted(self, bfm, request, cycle):
+        op = request.op
+        if op.kind == "HASH":
+            request.serial_line = self.serial.key_line(op.table, op.key)
+            self.serial.apply(op)
+
+    def request_done(self, bfm, request, cycle):
+        pass
+
+    def snoop_received(self, bfm, kind, line, cycle):
+        pass
+
+
+class ChainTraffic:
+    """Hash operations, pins and unpins of a few chains from one port."""
+
+    WEIGHTS = [("probe", 30), ("flag", 15), (OP_INSERT, 10), (OP_UPSERT_ADD, 12),
+               (OP_DELETE, 10), ("PIN", 13), ("UNPIN", 10)]
+
+    def __init__(self, rng, table, keys, lines, model, ops, on_done, rate=0.25):
+        self.rng = rng
+        self.table = table
+        self.keys = keys
+        self.lines = lines
+        self.model = model
+        self.remaining = ops
+        self.on_done = on_done
+        self.rate = rate
+
+    def done(self):
+        return self.remaining <= 0
+
+    def pick(self):
+        total = sum(w for _, w in self.WEIGHTS)
+        choice = self.rng.randrange(total)
+        for kind, weight in self.WEIGHTS:
+            if choice < weight:
+                return kind
+            choice -= weight
+        return self.WEIGHTS[-1][0]
+
+    def make(self, bfm):
+        rng, kind = self.rng, self.pick()
+        done = (lambda op, port=bfm.port: self.on_done(port, op))
+        key = rng.choice(self.keys)
+        if kind in ("probe", "flag"):
+            return HashOp(OP_PROBE, table=self.table, key=key, pin=int(kind == "flag"),
+                          on_done=done)
+        if kind == "PIN":
+            return PinOp("PIN", rng.choice(self.lines))
+        if kind == "UNPIN":
+            held = [line for line in self.model.pinned_lines()
+                    if line in self.lines
+                    and self.model.engine_count(self.model.bank_of(line), bfm.port)]
+            return PinOp("UNPIN", rng.choice(held if held and rng.random() < 0.85
+                                             else self.lines))
+        value = DELTA if rng.random() < 0.5 else rng.getrandbits(64)
+        return HashOp(kind, table=self.table, key=key, value=value, on_done=done)
+
+    def step(self, bfm, cycle):
+        if self.remaining > 0 and not bfm.queue and self.rng.random() < self.rate:
+            self.remaining -= 1
+            bfm.enqueue(self.make(bfm))
+
+
+@pyuvm.test()
+class PinWalkRandom(PinHashTest):
+    """Random traffic on a few two-bucket chains: Probes with and without
+    the pin flag, inserts, upserts and deletes of the chains' keys, and PINs
+    and UNPINs of their bucket lines, from every port. The chains are at
+    their limit of two buckets, so no overflow line is taken. The pin
+    checker judges every pin outcome against the model in acceptance order,
+    and every hash response and the final chains must be linearizable with
+    acceptance order as a valid serial order."""
+
+    table = 6
+    heads = 4
+    max_cycles = 600_000
+
+    async def pin_body(self):
+        p, bench = self.params, self.bench
+        rng = random.Random(self.seed * 7717 + 5)
+        ops_per_port = env_int("IVTB_OPS", 60)
+        desc = self.layout(6, False, 2, 2, 16 * p.banks)
+        await self.program(self.table, desc)
+        card = HashTableModel(CardLines(bench.memory), p.banks)
+        card.set_descriptor(self.table, desc)
+        self.card = card
+        by_head = {}
+        for key in self.key_pool(desc, 24 * desc.buckets):
+            by_head.setdefault(desc.head(key), []).append(key)
+        keys, chain_lines = [], []
+        for index in range(desc.buckets):
+            head = desc.head_of_index(index)
+            own = by_head.get(head, [])
+            self.expect(len(own) >= 8, f"head {head:#x} has only {len(own)} keys in the pool")
+            stored = [(k, rng.getrandbits(64)) for k in own[:5]]
+            chain_lines += card.build_chain(self.table, head, [stored[:3], stored[3:5]],
+                                            version=rng.getrandbits(32))
+            keys += own[:8]
+        serial = SerialTable(bench.memory, card, p.banks)
+        BucketReads(bench.bfms, chain_lines)
+        self.checker.probe_line = lambda op: op.request.serial_line
+        # ahead of the pin checker, which asks for the line when it sees the Probe
+        bench.observers.insert(0, AcceptanceOrder(serial))
+        quotas = [ROOMY_QUOTA, ROOMY_QUOTA, 2, 4]
+        for port in range(p.ports):
+            await self.quota(port, quotas[port % len(quotas)])
+
+        history = History()
+
+        def done(port, op):
+            request = op.request
+            history.add_hash(port, request.accept_cycle, request.done_cycle, op.table,
+                             op.opcode, op.key, op.value, request.response)
+
+        traffic = []
+        for bfm in bench.bfms:
+            generator = ChainTraffic(random.Random(rng.getrandbits(32)), self.table, keys,
+                                     chain_lines, self.checker.model, ops_per_port, done)
+            bfm.traffic = generator
+            traffic.append(generator)
+        await bench.wait_until(lambda: all(t.done() for t in traffic), None)
+        for bfm in bench.bfms:
+            bfm.traffic = None
+        await bench.drain(self.drain_limit)
+
+        final = {}
+        for line in chain_lines:
+            final[line] = await self.read_line(line)
+
+        def final_read(line):
+            if line not in final:
+                bench.fail(f"the check asked for line {line:#x}, which was not read back")
+            return final[line]
+
+        checker = Linearizer([card.descriptors[t] for t in range(16)], p.banks, serial.initial,
+                             max_states=300_000)
+        failures = checker.check(history, final_read)
+        hash_ops = len(history.ops)
+        pins = self.checker.model.pins
+        self.logger.info(f"{hash_ops} hash operations, {pins} pins, "
+                         f"{self.checker.model.unpins} unpins, refusals "
+                         f"{self.checker.model.refusals}; linearizability: "
+                         f"{len(checker.partitions(history))} partitions, "
+                         f"{checker.explored} states searched")
+        for failure in failures:
+            self.logger.error(f"not linearizable, {failure}")
+        for mismatch in checker.order_mismatches:
+            self.logger.error(f"acceptance order is not a valid serial order, {mismatch}")
+        self.expect(hash_ops > 0 and pins > 0, "traffic carried no hash operation or no pin")
+        self.expect(not failures, f"{len(failures)} chains not linearizable; first: "
+                                  f"{failures[0] if failures else ''}")
+        self.expect(not checker.order_mismatches,
+                    f"{len(checker.order_mismatches)} chains where acceptance order does not "
+                    f"fit; first: "
+                    f"{checker.order_mismatches[0] if checker.order_mismatches else ''}")
