@@ -349,21 +349,30 @@ PIN_WALK = [
     "PinWaiterModified",
     "PinWaiterFlagRead",
     "PinWaiterWriteBack",
+    "PinWaiterParkedUpdate",
 ]
+PIN_WALK_RANDOM = ["PinWalkRandom", "PinWalkLinear"]
 TEST_MODULES.append("tests.test_pin_walk")
 MAIN += [entry(build, test) for test in PIN_WALK for build in ("small", "mid")] + [
     entry("small", "PinWalkRandom", seed=161, env={"IVTB_OPS": "80"}),
     entry("mid", "PinWalkRandom", seed=162, env={"IVTB_OPS": "60"}),
+    entry("small", "PinWalkLinear", seed=171, env={"IVTB_OPS": "80"}),
+    entry("mid", "PinWalkLinear", seed=172, env={"IVTB_OPS": "60"}),
 ]
 LONG += [
     entry("small", "PinWalkRandom", seed=seed, env={"IVTB_OPS": "400"})
     for seed in (163, 164, 165)
 ] + [
     entry("mid", "PinWalkRandom", seed=seed, env={"IVTB_OPS": "300"}) for seed in (166, 167)
+] + [
+    entry("small", "PinWalkLinear", seed=seed, env={"IVTB_OPS": "400"})
+    for seed in (173, 174, 175)
+] + [
+    entry("mid", "PinWalkLinear", seed=seed, env={"IVTB_OPS": "300"}) for seed in (176, 177)
 ]
 KNOWN_ISSUES.update({
     test: "a Probe held on a second bucket behind a pin request that waits for its turn is "
           "passed by a later update of its chain, which the specification allows in this "
           "release (section 10.1) and the requirements do not"
-    for test in PIN_WALK + ["PinWalkRandom"]
+    for test in PIN_WALK + PIN_WALK_RANDOM
 })

@@ -98,6 +98,7 @@ class PinWaiterTest(PinOrderTest):
     waiter = "PIN"
     modified = False
     write_back = False
+    parked_update = False
 
     async def pin_body(self):
         p = self.params
@@ -133,6 +134,9 @@ class PinWaiterTest(PinOrderTest):
         plan = [(0, pinner, pin_fetched), (1, pinner, waiter)]
         if self.write_back:
             plan.append((2, third, L1Op("WB", line)))
+        if self.parked_update:
+            earlier = HashOp(OP_UPSERT_ADD, table=self.table, key=probe_key, value=DELTA << 8)
+            plan.append((2, third, earlier))
         plan += [(3, prober, probe), (4, prober, update)]
         ops = await self.at_offsets(plan, wait=False)
         await self.in_flight(ops, held=[fetched])
@@ -147,8 +151,9 @@ class PinWaiterTest(PinOrderTest):
         self.expect_fetched(fetched)
 
         # responses and the final chain against the serial model
+        updates = [earlier] if self.parked_update else []
         images = [self.serial.value(line)]
-        for op in sorted([probe, update], key=lambda o: (o.request.accept_cycle,
+        for op in sorted(updates + [probe, update], key=lambda o: (o.request.accept_cycle,
                                                         self.port_of(o))):
             expected = self.serial.apply(op)
             self.expect_response(op, expected)
@@ -238,6 +243,15 @@ class PinWaiterModified(PinWaiterTest):
 
 
 @pyuvm.test()
+class PinWaiterParkedUpdate(PinWaiterTest):
+    """A third engine upserts the same key between the pin request and the
+    Probe, so its walk waits at the second bucket ahead of the Probe. The
+    Probe must see the third engine's sum and not the later update."""
+
+    parked_update = True
+
+
+@pyuvm.test()
 class PinWaiterFlagRead(PinWaiterTest):
     """The pin request to the second bucket is a ReadShared with the pin
     flag, so the update must also take back the pinner's S copy."""
@@ -280,16 +294,19 @@ class AcceptanceOrder:
 
 
 class ChainTraffic:
-    """Hash operations, pins and unpins of a few chains from one port."""
+    """Hash operations, pins and unpins of a few chains from one port. Half
+    of the PINs go to lines beside the chains that are seldom cached, so
+    their fills hold back the pin requests of the chain's bank."""
 
     WEIGHTS = [("probe", 30), ("flag", 15), (OP_INSERT, 10), (OP_UPSERT_ADD, 12),
                (OP_DELETE, 10), ("PIN", 13), ("UNPIN", 10)]
 
-    def __init__(self, rng, table, keys, lines, model, ops, on_done, rate=0.25):
+    def __init__(self, rng, table, keys, lines, far, model, ops, on_done, rate=0.25):
         self.rng = rng
         self.table = table
         self.keys = keys
         self.lines = lines
+        self.far = far
         self.model = model
         self.remaining = ops
         self.on_done = on_done
@@ -315,11 +332,10 @@ class ChainTraffic:
             return HashOp(OP_PROBE, table=self.table, key=key, pin=int(kind == "flag"),
                           on_done=done)
         if kind == "PIN":
-            return PinOp("PIN", rng.choice(self.lines))
+            return PinOp("PIN", rng.choice(self.far if rng.random() < 0.5 else self.lines))
         if kind == "UNPIN":
             held = [line for line in self.model.pinned_lines()
-                    if line in self.lines
-                    and self.model.engine_count(self.model.bank_of(line), bfm.port)]
+                    if self.model.engine_count(self.model.bank_of(line), bfm.port)]
             return PinOp("UNPIN", rng.choice(held if held and rng.random() < 0.85
                                              else self.lines))
         value = DELTA if rng.random() < 0.5 else rng.getrandbits(64)
@@ -335,14 +351,14 @@ class ChainTraffic:
 class PinWalkRandom(PinHashTest):
     """Random traffic on a few two-bucket chains: Probes with and without
     the pin flag, inserts, upserts and deletes of the chains' keys, and PINs
-    and UNPINs of their bucket lines, from every port. The chains are at
-    their limit of two buckets, so no overflow line is taken. The pin
-    checker judges every pin outcome against the model in acceptance order,
-    and every hash response and the final chains must be linearizable with
-    acceptance order as a valid serial order."""
+    and UNPINs of their bucket lines and of lines beside them, from every
+    port. The chains are at their limit of two buckets, so no overflow line
+    is taken. The pin checker judges every pin outcome against the model in
+    acceptance order, and every hash response and the final chains must be
+    linearizable with acceptance order as a valid serial order."""
 
     table = 6
-    heads = 4
+    acceptance_order = True
     max_cycles = 600_000
 
     async def pin_body(self):
@@ -366,6 +382,9 @@ class PinWalkRandom(PinHashTest):
             chain_lines += card.build_chain(self.table, head, [stored[:3], stored[3:5]],
                                             version=rng.getrandbits(32))
             keys += own[:8]
+        far = [p.line_at(p.bank_of(head), (p.set_of(head) + 1 + index) % p.sets,
+                         3 * p.ways + index)
+               for head in chain_lines[0::2] for index in range(6)]
         serial = SerialTable(bench.memory, card, p.banks)
         BucketReads(bench.bfms, chain_lines)
         self.checker.probe_line = lambda op: op.request.serial_line
@@ -385,7 +404,8 @@ class PinWalkRandom(PinHashTest):
         traffic = []
         for bfm in bench.bfms:
             generator = ChainTraffic(random.Random(rng.getrandbits(32)), self.table, keys,
-                                     chain_lines, self.checker.model, ops_per_port, done)
+                                     chain_lines, far, self.checker.model, ops_per_port,
+                                     done)
             bfm.traffic = generator
             traffic.append(generator)
         await bench.wait_until(lambda: all(t.done() for t in traffic), None)
@@ -414,12 +434,22 @@ class PinWalkRandom(PinHashTest):
                          f"{checker.explored} states searched")
         for failure in failures:
             self.logger.error(f"not linearizable, {failure}")
+        report = self.logger.error if self.acceptance_order else self.logger.warning
         for mismatch in checker.order_mismatches:
-            self.logger.error(f"acceptance order is not a valid serial order, {mismatch}")
+            report(f"acceptance order is not a valid serial order, {mismatch}")
         self.expect(hash_ops > 0 and pins > 0, "traffic carried no hash operation or no pin")
         self.expect(not failures, f"{len(failures)} chains not linearizable; first: "
                                   f"{failures[0] if failures else ''}")
-        self.expect(not checker.order_mismatches,
+        self.expect(not self.acceptance_order or not checker.order_mismatches,
                     f"{len(checker.order_mismatches)} chains where acceptance order does not "
                     f"fit; first: "
                     f"{checker.order_mismatches[0] if checker.order_mismatches else ''}")
+
+
+@pyuvm.test()
+class PinWalkLinear(PinWalkRandom):
+    """PinWalkRandom judged as the requirements ask: linearizable in an order
+    that keeps each port's issue order and every request interval, whether
+    or not acceptance order is such an order."""
+
+    acceptance_order = False
