@@ -350,6 +350,7 @@ PIN_WALK = [
     "PinWaiterFlagRead",
     "PinWaiterWriteBack",
     "PinWaiterParkedUpdate",
+    "PinWaiterAtomic",
 ]
 PIN_WALK_RANDOM = ["PinWalkRandom", "PinWalkLinear"]
 TEST_MODULES.append("tests.test_pin_walk")

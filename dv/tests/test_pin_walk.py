@@ -8,8 +8,8 @@ import pyuvm
 
 from env.l1_bfm import HashOp, L1Op, PinOp
 from model.coherent import I, M, initial_value
-from model.hash_table import (OP_DELETE, OP_INSERT, OP_PROBE, OP_UPSERT_ADD, RES_MISS,
-                              Bucket, CardLines, DictLines, HashTableModel)
+from model.hash_table import (ATOMIC_ADD, OP_ATOMIC, OP_DELETE, OP_INSERT, OP_PROBE,
+                              OP_UPSERT_ADD, Bucket, CardLines, DictLines, HashTableModel)
 from model.linearize import History, Linearizer
 from model.pin_table import PIN_PINNED
 from tests.test_pin import PinHashTest
@@ -34,6 +34,17 @@ class SerialTable:
                 self.model.set_descriptor(table, desc)
         self.model.bump = dict(card.bump)
 
+    def copy(self):
+        twin = SerialTable.__new__(SerialTable)
+        twin.snapshot = self.snapshot
+        twin.lines = DictLines(self.initial_value)
+        twin.lines.values = dict(self.lines.values)
+        twin.lines.poison = dict(self.lines.poison)
+        twin.model = HashTableModel(twin.lines, self.model.num_banks)
+        twin.model.descriptors = [desc.copy() for desc in self.model.descriptors]
+        twin.model.bump = dict(self.model.bump)
+        return twin
+
     def initial_value(self, line):
         return self.snapshot.get(line, initial_value(line))
 
@@ -41,6 +52,8 @@ class SerialTable:
         return self.initial_value(line), 0
 
     def apply(self, op):
+        if op.kind == "ATOMIC":
+            return self.model.atomic(op.addr, op.atomic_op, op.value, op.compare)
         return self.model.hash_op(op.opcode, op.table, op.key, op.value)
 
     def write_line(self, line, value):
@@ -99,6 +112,7 @@ class PinWaiterTest(PinOrderTest):
     modified = False
     write_back = False
     parked_update = False
+    atomic = False
 
     async def pin_body(self):
         p = self.params
@@ -106,7 +120,6 @@ class PinWaiterTest(PinOrderTest):
         await self.quotas(ROOMY_QUOTA)
         self.serial = SerialTable(self.bench.memory, self.card, p.banks)
         key, probe_key, head, line = self.pick_chain(desc)
-        self.probe_key = probe_key
         bank = p.bank_of(head)
         reads = BucketReads(self.bench.bfms, [head, line])
         pinner, prober, third = (port % p.ports for port in (self.pinner, self.prober,
@@ -137,6 +150,11 @@ class PinWaiterTest(PinOrderTest):
         if self.parked_update:
             earlier = HashOp(OP_UPSERT_ADD, table=self.table, key=probe_key, value=DELTA << 8)
             plan.append((2, third, earlier))
+        if self.atomic:
+            slot = self.card.read_bucket(self.table, line).find(key)
+            earlier = HashOp(OP_ATOMIC, addr=(line << 6) + 8 * (3 + 2 * slot),
+                             atomic_op=ATOMIC_ADD, value=DELTA << 16)
+            plan.append((2, third, earlier))
         plan += [(3, prober, probe), (4, prober, update)]
         ops = await self.at_offsets(plan, wait=False)
         await self.in_flight(ops, held=[fetched])
@@ -149,15 +167,31 @@ class PinWaiterTest(PinOrderTest):
         self.expect_overlap(waiter, probe)
         self.expect_overlap(probe, update)
         self.expect_fetched(fetched)
+        if self.update == OP_INSERT:
+            twin = self.serial.copy()
+            twin.apply(update)
+            self.expect(twin.key_line(self.table, probe_key) == line,
+                        f"the serial model does not hold key {probe_key:#x} in line "
+                        f"{line:#x} after {update}")
 
         # responses and the final chain against the serial model
-        updates = [earlier] if self.parked_update else []
-        images = [self.serial.value(line)]
-        for op in sorted(updates + [probe, update], key=lambda o: (o.request.accept_cycle,
-                                                        self.port_of(o))):
-            expected = self.serial.apply(op)
-            self.expect_response(op, expected)
-            images.append(self.serial.value(line))
+        if self.write_back:
+            self.expect_state(third, line, I)
+        final = {}
+        for target in (head, line):
+            final[target] = await self.read_line(target)
+        before = [earlier] if self.parked_update or self.atomic else []
+        hash_ops = sorted([op for op in before + [probe, update] if op.kind == "HASH"],
+                          key=lambda o: (o.request.accept_cycle, self.port_of(o)))
+        orders = [hash_ops]
+        if self.atomic:
+            # acceptance order first, then the atomic anywhere among the hash operations
+            orders = [hash_ops[:index] + [earlier] + hash_ops[index:]
+                      for index in range(len(hash_ops) + 1)]
+        outcomes = [self.order_fits(order, final, line) for order in orders]
+        fitting = [images for miss, images in outcomes if miss is None]
+        self.expect(fitting, "; ".join(miss for miss, _ in outcomes))
+        images = fitting[0]
 
         # the flagged read and the update may take effect in either order
         if self.waiter == "RS":
@@ -166,20 +200,32 @@ class PinWaiterTest(PinOrderTest):
                         f"{waiter} read {Bucket.parse(seen, False)}, the serial model has "
                         f"{Bucket.parse(images[0], False)} before the update and "
                         f"{Bucket.parse(images[-1], False)} after it")
-        if self.write_back:
-            self.expect_state(third, line, I)
-        for target in (head, line):
-            seen, poison = await self.read_line(target)
-            expected = self.serial.value(target)
-            self.expect(seen == expected and not poison,
-                        f"line {target:#x} reads {Bucket.parse(seen, False)}, the serial "
-                        f"model has {Bucket.parse(expected, False)}")
 
         for port in (pinner, third):
             if self.state(port, line) != I:
                 await self.send(port, "EV", line)
         await self.unpin(pinner, line)
         await self.unpin(pinner, fetched)
+
+    def order_fits(self, order, final, line):
+        """The first difference between the responses and final lines seen
+        and those of applying order to a copy of the serial model, or None,
+        with the images of the bucket on the way."""
+        serial = self.serial.copy()
+        images = [serial.value(line)]
+        for op in order:
+            expected = serial.apply(op)
+            images.append(serial.value(line))
+            if op.request.response != expected:
+                return (f"{op} accepted at cycle {op.request.accept_cycle}: answered "
+                        f"{op.request.response}, expected {expected} in the order "
+                        f"{order}"), images
+        for target, (seen, poison) in final.items():
+            expected = serial.value(target)
+            if seen != expected or poison:
+                return (f"line {target:#x} reads {Bucket.parse(seen, False)}, the serial "
+                        f"model has {Bucket.parse(expected, False)} after {order}"), images
+        return None, images
 
     def pick_chain(self, desc):
         """A key stored in a second bucket that has a free slot, and the key
@@ -228,11 +274,6 @@ class PinWaiterProbeInsert(PinWaiterTest):
 
     update = OP_INSERT
 
-    async def pin_body(self):
-        await super().pin_body()
-        stored = self.serial.model.hash_effect(OP_PROBE, self.table, self.probe_key).response
-        self.expect(stored.result != RES_MISS, "the serial model did not store the key")
-
 
 @pyuvm.test()
 class PinWaiterModified(PinWaiterTest):
@@ -249,6 +290,15 @@ class PinWaiterParkedUpdate(PinWaiterTest):
     Probe must see the third engine's sum and not the later update."""
 
     parked_update = True
+
+
+@pyuvm.test()
+class PinWaiterAtomic(PinWaiterTest):
+    """A third engine adds to the key's payload word with an atomic between
+    the pin request and the Probe. The Probe must see the atomic's sum and
+    not the later update."""
+
+    atomic = True
 
 
 @pyuvm.test()
