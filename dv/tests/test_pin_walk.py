@@ -16,7 +16,6 @@ from tests.test_pin import PinHashTest
 from tests.test_pin_order import HOLD_CYCLES, ROOMY_QUOTA, PinOrderTest
 from tests.test_top import env_int, hold_reads
 
-WORD_MASK = (1 << 64) - 1
 DELTA = 0x1_0000_0003
 
 
@@ -100,8 +99,8 @@ class PinWaiterTest(PinOrderTest):
     """Port A pins a line that must be fetched, so the pin requests of the
     bank wait for their turn, and then sends a pin request to the second
     bucket of a two-bucket chain. Port B sends a Probe of a key of that
-    chain, which must wait at the second bucket, and right after it an
-    update of the same key. In acceptance order the Probe comes first, so it
+    chain, which reaches the second bucket while the pin request waits, and
+    right after it an update of the same key. In acceptance order the Probe comes first, so it
     must see the bucket as it was before the update."""
 
     pinner = 1
@@ -151,6 +150,7 @@ class PinWaiterTest(PinOrderTest):
             earlier = HashOp(OP_UPSERT_ADD, table=self.table, key=probe_key, value=DELTA << 8)
             plan.append((2, third, earlier))
         if self.atomic:
+            # payload word of the key's slot, after the 16-byte header
             slot = self.card.read_bucket(self.table, line).find(key)
             earlier = HashOp(OP_ATOMIC, addr=(line << 6) + 8 * (3 + 2 * slot),
                              atomic_op=ATOMIC_ADD, value=DELTA << 16)
@@ -472,8 +472,7 @@ class PinWalkRandom(PinHashTest):
                 bench.fail(f"the check asked for line {line:#x}, which was not read back")
             return final[line]
 
-        checker = Linearizer([card.descriptors[t] for t in range(16)], p.banks, serial.initial,
-                             max_states=300_000)
+        checker = Linearizer([card.descriptors[t] for t in range(16)], p.banks, serial.initial)
         failures = checker.check(history, final_read)
         hash_ops = len(history.ops)
         pins = self.checker.model.pins
