@@ -458,6 +458,25 @@ stated, and check every response and the final bucket contents against the model
      - inserts into full chains with the bank's overflow region used up or nearly used up,
        TABLE_FULL and the last lines in acceptance order
      - 8.6, second review case 5, requirement corner case
+   * - ``HashOrderFetchedTail``, ``HashOrderUpsert``, ``HashOrderPorts``, ``HashOrderRecall``,
+       ``HashOrderTwoTables``, ``HashOrderTwoBanks``, ``HashOrderSameChain``
+     - with lines to spare, an older insert or upsert that must fetch or recall its tail and a
+       younger one on a resident chain, from one port or from several ports in one cycle, in
+       one or two tables and banks: every new bucket sits at the line that acceptance order
+       gives, and the next free lines are read back unwritten
+     - 8.6, 7.2
+   * - ``HashOrderNoGap``, ``HashOrderParked``, ``HashOrderLastLines``,
+       ``HashOrderLastLineKept``, ``HashOrderCrowd``, ``HashOrderReset``
+     - an older operation that ends without a line (EXISTS, free slot, CHAIN_LIMIT, POISON,
+       corrupt ``NEXT``), one parked behind a fill or for an entry, the last free lines, twice
+       a bank's entries of younger inserts behind a slow recall, and a reset while inserts wait
+       for their turn
+     - 8.6, 8.7, 15
+   * - ``RandomHashStrict``
+     - random hash traffic growing chains into the overflow regions, judged by the
+       linearizability checker in its strict mode: every table per bank with the real bump
+       pointers, acceptance order only, every overflow line read back
+     - 7.2, 8.6
    * - ``HashPoisonBucket``, ``HashCorruptNext``
      - a poisoned head or chained bucket returns POISON for every operation, never MISS, and logs
        DATA_UNCORR; each kind of corrupt ``NEXT`` returns POISON and logs CORRUPT_CHAIN
@@ -585,6 +604,22 @@ one of each line answers OK, one more answers ERROR, and the error counters equa
      - as above with one PIN, UNPIN or pin flag in flight per bank, so pins are held across
        random traffic without depending on the order of waiting pin requests
      - 10.1
+   * - ``PinOrderQuotaFetch``, ``PinOrderFlagFetch``, ``PinOrderFlagRecall``,
+       ``PinOrderProbeFetch``, ``PinOrderProbeMiss``
+     - an older PIN, flagged read or flagged Probe that must wait for a fill or a late snoop
+       answer, and a younger PIN of a resident line from the same engine one below its quota:
+       outcomes in acceptance order, with the reverse order as a control
+     - 7.2, 10.1
+   * - ``PinOrderUnpinFetch``, ``PinOrderUnpinLocked``
+     - a fetched PIN and a younger UNPIN of the same engine at its quota, and an UNPIN held
+       behind a line lock ahead of a younger PIN
+     - 7.2, 10.1
+   * - ``PinOrderSetLimit``, ``PinOrderOneCycle``, ``PinOrderVictimWait``,
+       ``PinOrderTableFull`` (mid)
+     - the set limit decided in acceptance order (one port, or two ports in one cycle), a
+       fetched PIN whose victim younger PINs of the set wait on, and the last pin table entry
+       taken by a fetched PIN
+     - 7.2, 10.1
    * - ``PartitionClasses``
      - class masks restrict victims, widening is counted as ``PART_WIDENED`` when no way
        qualifies
@@ -646,6 +681,17 @@ package named in the requirements.
      - FIXED bursts answered SLVERR, reads of poisoned words answered SLVERR, a write over a
        whole poisoned word clears it
      - 12, 13.1
+   * - ``HostMixReadInserts``, ``HostMixBucketWrite``, ``HostMixPartialUpsert``,
+       ``HostMixFullUpsert``, ``HostMixAtomicWord``
+     - host reads of heads beside inserts, whole bucket images written over dirty, Modified or
+       uncached heads, partial and whole writes beside upserts, inserts and deletes of the
+       bucket's keys, and host writes beside atomics on one word; responses and final lines
+       must fit one order that the rules of sections 7.2 and 12 allow
+     - 7.2, 9, 12
+   * - ``HostMixRandom``
+     - host bursts from three IDs beside random hash operations, atomics and coherent traffic
+       from every port, judged by the linearizability search with host line operations
+     - 7.2, 12
 
 8.5 RAS and Maintenance
 -----------------------
@@ -797,7 +843,8 @@ The findings of the design reviews and the tests that cover them are listed belo
    * - Second review case 4
      - ``WayWaitRelease``, ``WayWaitPinned``
    * - Second review case 5
-     - ``TableFullOrder``, ``HashTableFullOrder``, ``HashTableFullRace`` (fails, known issue)
+     - ``TableFullOrder``, ``HashTableFullOrder``, ``HashTableFullRace``, the ``HashOrder``
+       tests and ``RandomHashStrict``
    * - Second review case 6
      - ``SweepCompletion`` (planned)
 
