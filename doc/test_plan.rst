@@ -620,6 +620,20 @@ one of each line answers OK, one more answers ERROR, and the error counters equa
        fetched PIN whose victim younger PINs of the set wait on, and the last pin table entry
        taken by a fetched PIN
      - 7.2, 10.1
+   * - ``PinWaiterProbeUpdate``, ``PinWaiterProbeDelete``, ``PinWaiterProbeInsert``,
+       ``PinWaiterModified``, ``PinWaiterFlagRead``, ``PinWaiterWriteBack``,
+       ``PinWaiterParkedUpdate``, ``PinWaiterAtomic``
+     - a PIN of a chain's second bucket held back behind a fetched PIN, then a plain Probe of a
+       key in that bucket and the same port's update of the key, with the bucket held Modified,
+       a flagged ReadShared as the waiter, or a write-back, another port's update or an atomic
+       queued between: the Probe answers as in acceptance order
+     - 7.2, 10.1, requirements (issue order)
+   * - ``PinWalkRandom``, ``PinWalkLinear``
+     - flagged and plain Probes, inserts, upserts, deletes, PINs and UNPINs of bucket lines on a
+       few full chains, judged by the pin checker and by the linearizability check with
+       acceptance order (``PinWalkRandom``) or with port order and request intervals only
+       (``PinWalkLinear``)
+     - 7.2, 10.1
    * - ``PartitionClasses``
      - class masks restrict victims, widening is counted as ``PART_WIDENED`` when no way
        qualifies
@@ -897,10 +911,14 @@ simulator. On main they fail at the first PIN, which is answered ERROR.
    * - ``PinRandomSerial``, ``PinRandomHashSerial`` on small and mid
      - pass
      -
+   * - ``PinWaiter`` tests on small and mid, ``PinWalkRandom`` and ``PinWalkLinear`` main and
+       long seeds
+     - pass, except ``PinWalkRandom`` long seed 166 on mid
+     - seed 166 finds no acceptance order for one chain's responses and is not reduced
    * - ``PinRandomMain``, ``PinRandomHash`` on small and mid
-     - fail
-     - a PIN or flagged read that waits for a fill is decided after the wait, so its outcome,
-       and the engine count an UNPIN of another line sees, do not follow acceptance order
+     - pass
+     - since each bank decides its pin requests in acceptance order; before that they failed
+       because a PIN or flagged read that waited for a fill was decided after the wait
 
 Line and branch coverage were measured under Verilator on the small and on the mid build,
 each merged over its jobs of the main list and reported separately, because the RTL changed

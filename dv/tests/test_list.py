@@ -400,9 +400,6 @@ LONG += [
 ] + [
     entry("mid", "PinWalkLinear", seed=seed, env={"IVTB_OPS": "300"}) for seed in (176, 177)
 ]
-KNOWN_ISSUES.update({
-    test: "a Probe held on a second bucket behind a pin request that waits for its turn is "
-          "passed by a later update of its chain, which the specification allows in this "
-          "release (section 10.1) and the requirements do not"
-    for test in PIN_WALK + PIN_WALK_RANDOM
-})
+KNOWN_ISSUES["PinWalkRandom"] = (
+    "long-list seed 166 on mid: no acceptance order fits one chain's responses; not reduced, "
+    "and may be the Probe behind a held-back pin request of the specification, section 10.1")

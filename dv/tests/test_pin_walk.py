@@ -190,7 +190,7 @@ class PinWaiterTest(PinOrderTest):
                       for index in range(len(hash_ops) + 1)]
         outcomes = [self.order_fits(order, final, line) for order in orders]
         fitting = [images for miss, images in outcomes if miss is None]
-        self.expect(fitting, "; ".join(miss for miss, _ in outcomes))
+        self.expect(fitting, "; ".join(miss for miss, _ in outcomes if miss is not None))
         images = fitting[0]
 
         # the flagged read and the update may take effect in either order

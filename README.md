@@ -133,7 +133,7 @@ The results below were measured by the make target named in each row, on the per
 | Misses outstanding at once (default build)      | `make test`     | 128                      | 128                      |
 | Worst read or probe of a pinned line, saturated | `make test`     | 69 cycles at 2.85 probes per cycle | at most 160 cycles |
 | Line and branch coverage (small and mid builds) | `make coverage` | 87.5% lines, 92.0% branches, measured before the register tests | 90% each |
-| Deliberate faults caught                        | `make mutants`  | MUTANTS_FIGURE | at most 2 waived |
+| Deliberate faults caught                        | `make mutants`  | 83 of 87 caught, 2 proved equivalent with eqy, 2 waived with reasons | at most 2 waived |
 | Overflow allocation order, unit proof           | `make formal-alloc` | proved by induction at 4 entries | complete proof |
 | Unit timing at 2.5 ns, slow corner              | `make synth-units` | every unit run meets it by the layout estimate; four miss it with ideal clocks (Known issues) | 2.5 ns |
 | Bank, default build, pin decision path          | `make synth-unit` | +8 ps by the layout estimate (the bank's latest path), -565.3 ps with ideal clocks | 2.5 ns clock |
@@ -144,13 +144,20 @@ The results below were measured by the make target named in each row, on the per
 
 - A plain line request to a bucket other than a chain's head and an update of that chain are
   ordered freely while both are in flight (specification, section 7.2).
-- Pins: a PIN or pin-flagged read that must first wait for a fill or a snoop is counted
-  against the quota and the set limit when it is decided after that wait, so against requests
-  to other lines its outcome can follow that order instead of acceptance order (section 7.2).
-  `PinRandomMain` and `PinRandomHash` fail on it and are listed as known issues; their serial
-  variants pass. A tag error on a pinned way or an uncorrectable state entry loses the pin,
-  and the table entry and the engine's count stay allocated until reset (sections 10.1 and
-  13.2).
+- Pins and hash order: a Probe without the pin flag can wait on a bucket other than its
+  chain's head behind a request that changes the bucket's data and that itself waits for a
+  pin request held back for its bank's turn (a write behind a ReadShared or ReadUnique with
+  the pin flag, a write behind another request queued behind a PIN, or a hash update, scrub or
+  sweep step queued behind the pin request). An update of its chain accepted after it can then
+  pass that bucket, which breaks the port issue order the requirements ask for (specification,
+  section 10.1). No test builds this case yet. `PinWalkRandom` with the long list's seed 166
+  on mid finds no acceptance order that fits one chain's responses; the run is not reduced, and
+  the test is listed as a known issue.
+- Pins: a PIN that misses, and a flagged Probe while it walks, holds back every later pin
+  request of its bank until it is decided, and the next waiter replays about five cycles after
+  each decision. A tag error on a pinned way or an uncorrectable state entry loses the pin, and
+  the table entry and the engine's count stay allocated until reset (sections 10.1 and 13.2).
+  The bank bench's hand-back case runs only on builds with four transaction entries.
 - A tag error on a line that L1s hold loses that line's coherence: it is logged as
   uncorrectable with the interrupt, but the damaged address is unknown, so the copies cannot
   be recalled (section 13.2).
