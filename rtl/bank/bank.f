@@ -6,10 +6,17 @@ rtl/bank/iv_bank_issue.sv
 rtl/bank/iv_bank_lookup.sv
 rtl/bank/iv_bank_victim.sv
 rtl/bank/iv_bank_write.sv
+rtl/bank/iv_bank_decide_outcome.sv
+rtl/bank/iv_bank_decide_cmd.sv
+rtl/bank/iv_bank_decide_rsp.sv
+rtl/bank/iv_bank_decide_err.sv
 rtl/bank/iv_bank_decide.sv
 rtl/bank/iv_bank_data.sv
 rtl/bank/iv_mshr_lists.sv
 rtl/bank/iv_mshr_wb.sv
+rtl/bank/iv_mshr_lookup.sv
+rtl/bank/iv_mshr_offer.sv
+rtl/bank/iv_mshr_pick.sv
 rtl/bank/iv_mshr.sv
 rtl/hash/iv_hash_alloc.sv
 rtl/bank/iv_bank_err.sv

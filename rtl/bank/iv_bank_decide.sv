@@ -156,7 +156,6 @@ module iv_bank_decide
   localparam int SET_BITS = $clog2(NUM_SETS);
   localparam int WAY_BITS = $clog2(NUM_WAYS);
   localparam int ST_ROW_W = NUM_WAYS * STATE_CODE_W;
-  localparam logic [MAX_PORTS-1:0] ALL_PORTS = MAX_PORTS'((1 << NUM_PORTS) - 1);
 
   // ===========================================================================
   // State row bypass
@@ -210,7 +209,6 @@ module iv_bank_decide
   iv_pin_status_e         pin_status;
   iv_line_state_t         pin_next;
   logic [   NUM_WAYS-1:0] way_pinned;
-  logic                   pin_probe;
   logic                   pin_pass;
   // read by the turn checker
   /* verilator lint_off UNUSEDSIGNAL */
@@ -461,89 +459,101 @@ module iv_bank_decide
   logic     prev_push;
   list_id_t prev_list;
   logic     prev_stay;
-
-  typedef enum logic [3:0] {
-    ACT_NONE,      // not a lookup of a request
-    ACT_RESPOND,   // response committed now
-    ACT_PARK,      // wait on a list
-    ACT_COHERENT,  // open or convert an entry for a snoop job, then wait
-    ACT_FILL,      // open or convert an entry for a fill, then wait
-    ACT_PASS,      // bucket pass into the hash engine
-    ACT_ATOMIC,    // take or convert an entry and run the atomic
-    ACT_UPDATE,    // bucket pass of an update under its HASH entry
-    ACT_ALLOC,     // install a new overflow bucket, then link it
-    ACT_MERGE      // take or convert an entry and merge a partial host write
-  } action_e;
-
   action_e                 action;
   list_id_t                park_to;
   iv_result_e              result;
   logic                    respond_data;
   logic                    respond_write;
   logic       [MSHR_W-1:0] alloc_entry;
-
-  // Whether the flit responds, and whether a hit rewrites its way, are formed
-  // apart from the victim choice so that the response, the state write and
-  // the list push do not wait for it.
-  logic                    lead_clear;
   logic                    responds;
-  logic                    hit_entry;
   logic                    hit_write;
   logic                    recall;
   logic                    passes;
   logic                    atomic_go;
-  logic                    clean_hit;
   logic                    update_go;
   logic                    update_alloc;
-  logic                    counted;
   logic                    arrival;
   logic                    held;
   logic                    bucket_alloc;
   logic                    alloc_miss;
-  logic                    io_alloc;
-  logic                    io_merge;
+  // sampled by the host bench coverage
+  /* verilator lint_off UNUSEDSIGNAL */
   logic                    io_merge_wait;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic                    yield;
 
-  logic                    handover;
-
-  assign handover   = own_walk && b3_flit.token && (b3_flit.entry != b3_flit.walk.entry);
-  assign lead_clear = is_lead && supported && !park_match && !locked && !held &&
-      !alloc_turn_park && !pin_turn_wait;
-  assign recall = lead_clear && b3_hit && hit_double;
-  // A walk serves every bucket, and every fill, recall or new bucket on the
-  // way, with its own HASH entry, which keeps the chain lock meanwhile.
-  // A walk that replays at the head of another entry's lock list may pass
-  // that lock for a bucket pass, but its own entry takes the line only after
-  // the other one has let it go, so meanwhile it waits on the resource list.
-  assign hit_entry = own_walk ? !handover : (reuse || free_valid);
-  assign clean_hit = lead_clear && b3_hit && !hit_double && dir_out.respond;
-  // A Probe with the pin flag walks under a HASH entry like an update, so
-  // each bucket it reads stays locked until it is rejected or pinned.
-  assign pin_probe = is_probe && req.pin && from_engine;
-  assign pin_pass  = own_walk && b3_flit.walk.pin_pass;
-  assign passes = clean_hit && is_probe && !pin_probe;
-  assign atomic_go = clean_hit && is_atomic && hit_entry;
-  // An update takes a HASH entry at its first bucket and keeps it to the end.
-  // An insert or upsert is counted as unfinished at its first decide, whatever
-  // it then waits for, unless it is held there because the free overflow
-  // lines do not exceed the older unfinished ones. Allocation and TABLE_FULL
-  // then follow acceptance order.
-  assign counted = (req.opcode == OP_INSERT) || (req.opcode == OP_UPSERT_ADD);
-  // Once one is held, later ones of the table are held behind it, so none is
-  // counted ahead of an older one.
-  logic [NUM_TABLES-1:0][MSHR_W+RB_W:0] held_count;
-  logic                                  table_waits;
-
-  // The allocation unit counts at most MAX_MSHRS - 1 unfinished operations
-  // of a table, so one more arrival is held until one of them finishes.
+  // Held and counted inserts and upserts of each table. The allocation unit
+  // counts at most MAX_MSHRS - 1 unfinished operations of a table, so one
+  // more arrival is held until one of them finishes.
   localparam int COUNT_W = $clog2(MAX_MSHRS + 1);
-  logic [NUM_TABLES-1:0][COUNT_W-1:0] counted_now;
-  logic                               count_full;
+  logic [NUM_TABLES-1:0][MSHR_W+RB_W:0] held_count;
+  logic [NUM_TABLES-1:0][   COUNT_W-1:0] counted_now;
 
-  assign table_waits = held_count[req.table_id] != '0;
-  assign count_full = counted_now[req.table_id] >= COUNT_W'(MAX_MSHRS - 1);
-  assign arrival = is_lead && supported && counted && !b3_flit.walk.counted;
-  assign held = arrival && (alloc_hold || count_full || (table_waits && !b3_flit.walk.waited));
+  iv_bank_decide_outcome u_outcome (
+      .action         (action),
+      .alloc_entry    (alloc_entry),
+      .alloc_hold     (alloc_hold),
+      .alloc_miss     (alloc_miss),
+      .alloc_step     (alloc_step),
+      .alloc_turn_park(alloc_turn_park),
+      .applied        (applied),
+      .arrival        (arrival),
+      .atomic_go      (atomic_go),
+      .b3_flit        (b3_flit),
+      .b3_hit         (b3_hit),
+      .bucket_alloc   (bucket_alloc),
+      .counted_now    (counted_now),
+      .dir_out        (dir_out),
+      .free_entry     (free_entry),
+      .free_valid     (free_valid),
+      .from_engine    (from_engine),
+      .held           (held),
+      .held_count     (held_count),
+      .hit_double     (hit_double),
+      .hit_write      (hit_write),
+      .image_room     (image_room),
+      .io_full        (io_full),
+      .io_launch      (io_launch),
+      .io_merge_wait  (io_merge_wait),
+      .is_atomic      (is_atomic),
+      .is_io_write    (is_io_write),
+      .is_lead        (is_lead),
+      .is_prefetch    (is_prefetch),
+      .is_probe       (is_probe),
+      .is_update      (is_update),
+      .line_op        (line_op),
+      .lock_entry     (lock_entry),
+      .locked         (locked),
+      .no_fetch       (no_fetch),
+      .own_walk       (own_walk),
+      .park_list      (park_list),
+      .park_match     (park_match),
+      .park_to        (park_to),
+      .passes         (passes),
+      .pin_pass       (pin_pass),
+      .pin_turn_wait  (pin_turn_wait),
+      .pin_write      (pin_write),
+      .prefetch_fill  (prefetch_fill),
+      .recall         (recall),
+      .req            (req),
+      .res_hash_match (res_hash_match),
+      .respond_data   (respond_data),
+      .respond_write  (respond_write),
+      .responds       (responds),
+      .result         (result),
+      .reuse          (reuse),
+      .supported      (supported),
+      .update_alloc   (update_alloc),
+      .update_go      (update_go),
+      .victim_any     (victim_any),
+      .victim_wb      (victim_wb),
+      .walk_lock      (walk_lock),
+      .way_owner      (way_owner),
+      .way_owner_valid(way_owner_valid),
+      .wb_free_valid  (wb_free_valid),
+      .wb_holds       (wb_holds),
+      .yield          (yield)
+  );
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -568,130 +578,6 @@ module iv_bank_decide
       held_count[req.table_id] <= held_count[req.table_id] + 1'b1;
     end else if (arrival && !held && b3_flit.walk.waited) begin
       held_count[req.table_id] <= held_count[req.table_id] - 1'b1;
-    end
-  end
-  assign update_alloc = clean_hit && (is_update || pin_probe) && !own_walk && hit_entry && !held;
-  // A walk that finds an older hash operation parked on its bucket for lack
-  // of an entry, once its own entry has filled or recalled the bucket, hands
-  // the line back: the entry serves the head again and the walk parks on the
-  // resource list behind it, so the parked operation reads the bucket first.
-  logic yield;
-
-  // The pass that pins a flagged probe's bucket never hands it back, because
-  // the bucket must not change between its read and the pin.
-  assign yield = clean_hit && (is_update || pin_probe) && own_walk && res_hash_match &&
-      (b3_flit.walk.step == STEP_WALK) && !pin_pass;
-  assign update_go = update_alloc || (clean_hit && (is_update || pin_probe) && own_walk &&
-      !alloc_step && !yield);
-  assign bucket_alloc = (action == ACT_ALLOC);
-  // A host write that covers the line is allocated without a fetch. A partial
-  // one is merged under its own entry, which it waits for if none is free.
-  assign io_alloc      = is_io_write && io_full;
-  assign io_merge      = clean_hit && is_io_write && !io_full;
-  assign io_merge_wait = io_merge && !hit_entry;
-  assign io_launch     = (action == ACT_MERGE);
-  assign alloc_miss = bucket_alloc && !b3_hit;
-  assign responds   = is_lead && !is_prefetch && (!supported ||
-      (lead_clear && (b3_hit ? (!hit_double && dir_out.respond && line_op && !io_merge_wait) :
-      no_fetch)));
-  // An atomic leaves its line dirty with no copy in any L1.
-  assign hit_write  = lead_clear && b3_hit && (hit_double ? hit_entry :
-      (dir_out.respond ? ((is_atomic || is_update) ? (atomic_go || update_go || (yield && applied)) :
-      ((dir_out.state_write || applied || pin_write) && !io_merge_wait)) :
-      (hit_entry && applied)));
-
-  always_comb begin
-    action        = ACT_NONE;
-    park_to       = '0;
-    result        = RES_OK;
-    respond_data  = 1'b0;
-    respond_write = 1'b0;
-    alloc_entry   = own_walk ? b3_flit.walk.entry : (reuse ? b3_flit.entry : free_entry);
-
-    if (is_prefetch) begin
-      if (prefetch_fill) action = ACT_FILL;
-    end else if (is_lead) begin
-      if (!supported) begin
-        action = ACT_RESPOND;
-        result = RES_ERROR;
-      end else if (held) begin
-        action  = ACT_PARK;
-        park_to = '{kind: LIST_HOLD, index: '0};
-      end else if (alloc_turn_park) begin
-        // a walk waiting for its allocation turn parks in front of its own
-        // entry's waiters, holding only its chain lock
-        action  = ACT_PARK;
-        park_to = '{kind: LIST_LOCK, index: b3_flit.walk.entry};
-      end else if (pin_turn_wait) begin
-        action  = ACT_PARK;
-        park_to = '{kind: LIST_PIN_TURN, index: '0};
-      end else if (park_match) begin
-        // Only held inserts and upserts wait on the hold list. A request that
-        // follows one of them waits on the resource list instead, which every
-        // departure from the hold list wakes, so no counted operation ever
-        // queues behind a held one that waits for it to finish.
-        action  = ACT_PARK;
-        // Requests behind a pin request that waits for its turn also wait there.
-        park_to = (park_list.kind == LIST_HOLD || park_list.kind == LIST_PIN_TURN) ?
-            '{kind: LIST_RES, index: '0} : park_list;
-      end else if (locked) begin
-        // A Probe that meets a walk's entry on one of the walk's buckets waits
-        // on the resource list, because the entry's own list replays only at
-        // the end of the walk, and the walk hands the bucket back to it first.
-        action  = ACT_PARK;
-        park_to = (is_probe && walk_lock) ? '{kind: LIST_RES, index: '0} :
-            '{kind: LIST_LOCK, index: lock_entry};
-      end else if (b3_hit) begin
-        if (hit_double) begin
-          // an uncorrectable state is recalled before any request is served
-          action  = hit_entry ? ACT_COHERENT : ACT_PARK;
-          park_to = '{kind: LIST_RES, index: '0};
-        end else if (dir_out.respond && is_probe && !pin_probe) begin
-          action = ACT_PASS;
-        end else if (dir_out.respond && is_atomic) begin
-          action  = hit_entry ? ACT_ATOMIC : ACT_PARK;
-          park_to = '{kind: LIST_RES, index: '0};
-        end else if (dir_out.respond && alloc_step) begin
-          // the new bucket was cached already, so it is overwritten in place
-          action  = (hit_entry && image_room) ? ACT_ALLOC : ACT_PARK;
-          park_to = '{kind: LIST_RES, index: '0};
-        end else if (dir_out.respond && (is_update || pin_probe)) begin
-          // an update with no free entry waits on the resource list
-          action  = update_go ? ACT_UPDATE : ACT_PARK;
-          park_to = '{kind: LIST_RES, index: '0};
-        end else if (dir_out.respond && io_merge) begin
-          action  = hit_entry ? ACT_MERGE : ACT_PARK;
-          park_to = '{kind: LIST_RES, index: '0};
-        end else if (dir_out.respond) begin
-          action        = ACT_RESPOND;
-          respond_data  = dir_out.with_data;
-          respond_write = dir_out.take_data;
-        end else if (hit_entry) begin
-          action = ACT_COHERENT;
-        end else begin
-          action  = ACT_PARK;
-          park_to = '{kind: LIST_RES, index: '0};
-        end
-      end else if (no_fetch) begin
-        // a stale write-back or evict of a line the cache no longer holds, or
-        // an UNPIN of a missing line
-        action = ACT_RESPOND;
-      end else if (wb_holds || !hit_entry) begin
-        action  = ACT_PARK;
-        park_to = '{kind: LIST_RES, index: '0};
-      end else if (!victim_any) begin
-        action = ACT_PARK;
-        park_to = way_owner_valid ?
-        '{kind: LIST_WAY, index: way_owner}
-        :
-        '{kind: LIST_RES, index: '0};
-      end else if ((victim_wb && !wb_free_valid) || ((alloc_step || io_alloc) && !image_room)) begin
-        action  = ACT_PARK;
-        park_to = '{kind: LIST_RES, index: '0};
-      end else begin
-        // a new overflow bucket or a whole host line is allocated without a fetch
-        action = (alloc_step || io_alloc) ? ACT_ALLOC : ACT_FILL;
-      end
     end
   end
 
@@ -764,91 +650,59 @@ module iv_bank_decide
     end
   end
 
-  // ---------------------------------------------------------------------------
-  // Transaction table command
-  // ---------------------------------------------------------------------------
-  logic     waits;
+  // ===========================================================================
+  // List actions and table command
+  // ===========================================================================
   list_id_t wait_list;
-  logic     stays;
 
-  always_comb begin
-    waits     = is_lead && !responds && !passes && !atomic_go && !update_go && !is_prefetch;
-    wait_list = park_to;
-    if (is_req && b3_flit.follower) begin
-      waits     = prev_push || prev_stay;
-      wait_list = prev_list;
-    end else if (action == ACT_COHERENT || action == ACT_FILL || action == ACT_ALLOC) begin
-      wait_list = '{kind: LIST_LOCK, index: alloc_entry};
-    end
-  end
-
-  // A replayed flit that waits again on its own list keeps its place, unless
-  // it waits for an older request to its line that was queued behind it
-  // there. It then moves to the tail, behind that request.
-  logic requeue;
-
-  assign requeue = (action == ACT_PARK) && park_match && b3_flit.replay && !held &&
-      !pin_turn_wait && (park_list == b3_flit.list);
-  // a follower repeats exactly what its first flit did
-  // The resource list is served from its head, so a head that must wait
-  // again goes to the tail, behind requests that the freed resource may suit.
-  assign stays   = b3_flit.follower ? prev_stay :
-      (waits && b3_flit.replay && (wait_list == b3_flit.list) && !requeue &&
-      (wait_list.kind != LIST_RES));
-
-  always_comb begin
-    cmd = '0;
-    // a scrub step that does not go ahead leaves every command field clear
-    cmd.valid = is_req || is_scrub;
-    cmd.from_list = b3_flit.list;
-    cmd.to_list = wait_list;
-    cmd.slot = b3_flit.slot;
-    cmd.new_slot = !b3_flit.replay;
-    cmd.slot_valid_replay = b3_flit.replay;
-    cmd.stay = is_req && stays;
-    cmd.pop = is_req && b3_flit.replay && !stays;
-    cmd.push = is_req && waits && !stays;
-    cmd.push_new = is_req && waits && !b3_flit.replay;
-    cmd.push_front = own_walk && (action == ACT_COHERENT || action == ACT_FILL ||
-        action == ACT_ALLOC || alloc_turn_park);
-    cmd.release_list = is_req && b3_flit.replay && b3_flit.last_flit;
-
-    cmd.alloc = (action == ACT_COHERENT) || (action == ACT_FILL) || (action == ACT_ATOMIC) ||
-        update_go || bucket_alloc || (action == ACT_MERGE) || yield || scrub_go;
-    cmd.own = own_walk;
-    cmd.entry = alloc_entry;
-    if (action == ACT_FILL) cmd.kind = KIND_FILL;
-    else if (action == ACT_ATOMIC) cmd.kind = KIND_ATOMIC;
-    else if (update_go || yield) cmd.kind = KIND_HASH;
-    else if (bucket_alloc) cmd.kind = KIND_ALLOC;
-    else if (action == ACT_MERGE) cmd.kind = KIND_IO;
-    else if (scrub_go) cmd.kind = KIND_MAINT;
-    else cmd.kind = KIND_COHERENT;
-    cmd.line = b3_flit.line;
-    cmd.set = b3_flit.set;
-    cmd.way = (action == ACT_FILL || alloc_miss) ? victim_way : b3_hit_way;
-    cmd.victim_valid = (action == ACT_FILL || alloc_miss) && victim_valid;
-    cmd.victim_line = victim_line;
-    cmd.job = (action == ACT_COHERENT) || ((action == ACT_FILL || alloc_miss) && victim_snoop);
-    cmd.job_kind = (action == ACT_FILL || alloc_miss || recall) ? SNP_INVALIDATE :
-        dir_out.snoop_kind;
-    cmd.job_targets  = (action == ACT_FILL || alloc_miss) ? victim_targets :
-        (recall ? ALL_PORTS : dir_out.targets);
-    cmd.wb_alloc = (action == ACT_FILL || alloc_miss) && victim_wb;
-    cmd.arm_later = (action == ACT_FILL) || alloc_miss;
-    cmd.wb = wb_free;
-    cmd.wb_dirty = victim_dirty;
-    cmd.consume_done = applied && (action == ACT_RESPOND || action == ACT_COHERENT ||
-        action == ACT_PASS || action == ACT_ATOMIC || action == ACT_UPDATE ||
-        action == ACT_ALLOC || action == ACT_MERGE || yield);
-    cmd.pass_lock = update_go;
-    cmd.pass_entry = update_alloc ? alloc_entry : b3_flit.walk.entry;
-    cmd.pass_way = b3_hit_way;
-    cmd.prefetch = is_prefetch;
-    if (sweep_active) cmd = sweep_cmd;
-  end
-
-  assign b3_new = b3_valid && b3_flit.new_slot;
+  iv_bank_decide_cmd #(
+      .NUM_PORTS(NUM_PORTS)
+  ) u_cmd (
+      .action         (action),
+      .alloc_entry    (alloc_entry),
+      .alloc_miss     (alloc_miss),
+      .alloc_turn_park(alloc_turn_park),
+      .applied        (applied),
+      .atomic_go      (atomic_go),
+      .b3_flit        (b3_flit),
+      .b3_hit_way     (b3_hit_way),
+      .b3_new         (b3_new),
+      .b3_valid       (b3_valid),
+      .bucket_alloc   (bucket_alloc),
+      .cmd            (cmd),
+      .dir_out        (dir_out),
+      .held           (held),
+      .is_lead        (is_lead),
+      .is_prefetch    (is_prefetch),
+      .is_req         (is_req),
+      .is_scrub       (is_scrub),
+      .own_walk       (own_walk),
+      .park_list      (park_list),
+      .park_match     (park_match),
+      .park_to        (park_to),
+      .passes         (passes),
+      .pin_turn_wait  (pin_turn_wait),
+      .prev_list      (prev_list),
+      .prev_push      (prev_push),
+      .prev_stay      (prev_stay),
+      .recall         (recall),
+      .responds       (responds),
+      .scrub_go       (scrub_go),
+      .sweep_active   (sweep_active),
+      .sweep_cmd      (sweep_cmd),
+      .update_alloc   (update_alloc),
+      .update_go      (update_go),
+      .victim_dirty   (victim_dirty),
+      .victim_line    (victim_line),
+      .victim_snoop   (victim_snoop),
+      .victim_targets (victim_targets),
+      .victim_valid   (victim_valid),
+      .victim_way     (victim_way),
+      .victim_wb      (victim_wb),
+      .wait_list      (wait_list),
+      .wb_free        (wb_free),
+      .yield          (yield)
+  );
 
   // ---------------------------------------------------------------------------
   // Other operations
@@ -895,37 +749,37 @@ module iv_bank_decide
       .TAG_W    (TAG_W),
       .PLRU_W   (PLRU_W)
   ) u_write (
-      .set           (set),
-      .line          (b3_flit.line),
-      .flit_way      (b3_flit.way),
-      .hit_way       (b3_hit_way),
-      .is_drain      (is_drain),
-      .fix_now       (fix_now),
-      .entry_alloc   (entry_alloc),
-      .hit_write     (hit_write),
-      .recall        (recall),
-      .rmw_go        (atomic_go || (update_go && !is_probe)),
-      .dir_write     (dir_out.respond && (dir_out.state_write || pin_write)),
-      .dir_next      (pin_next),
-      .applied_state (applied_state),
-      .dir_state     (dir_state),
-      .plru_touch    (plru_touch),
-      .rewrite_row   (state_fix),
-      .plru_bits     (plru_bits),
-      .sweep_write   (sweep_write),
-      .sweep_state   (sweep_state),
-      .sweep_drop    (sweep_drop),
-      .code_row      (code_row),
-      .tag_row       (b3_tag_row),
-      .way_write     (way_write),
-      .write_way     (write_way),
-      .state_we      (state_we),
-      .state_set     (state_set),
-      .state_wrow    (state_wrow),
-      .plru_wrow     (plru_wrow),
-      .tag_we        (tag_we),
-      .tag_set       (tag_set),
-      .tag_wrow      (tag_wrow)
+      .set          (set),
+      .line         (b3_flit.line),
+      .flit_way     (b3_flit.way),
+      .hit_way      (b3_hit_way),
+      .is_drain     (is_drain),
+      .fix_now      (fix_now),
+      .entry_alloc  (entry_alloc),
+      .hit_write    (hit_write),
+      .recall       (recall),
+      .rmw_go       (atomic_go || (update_go && !is_probe)),
+      .dir_write    (dir_out.respond && (dir_out.state_write || pin_write)),
+      .dir_next     (pin_next),
+      .applied_state(applied_state),
+      .dir_state    (dir_state),
+      .plru_touch   (plru_touch),
+      .rewrite_row  (state_fix),
+      .plru_bits    (plru_bits),
+      .sweep_write  (sweep_write),
+      .sweep_state  (sweep_state),
+      .sweep_drop   (sweep_drop),
+      .code_row     (code_row),
+      .tag_row      (b3_tag_row),
+      .way_write    (way_write),
+      .write_way    (write_way),
+      .state_we     (state_we),
+      .state_set    (state_set),
+      .state_wrow   (state_wrow),
+      .plru_wrow    (plru_wrow),
+      .tag_we       (tag_we),
+      .tag_set      (tag_set),
+      .tag_wrow     (tag_wrow)
   );
 
   assign state_way_we = state_we && way_write;
@@ -934,177 +788,95 @@ module iv_bank_decide
   // ===========================================================================
   // Responses and directory commit
   // ===========================================================================
-  logic [1:0] beats_used;
-
-  // a bucket pass or an atomic keeps one credit for its later answer
-  assign beats_used   = (passes || atomic_go || update_go) ? 2'd1 :
-      (!responds ? 2'd0 : (respond_data ? 2'd2 : 2'd1));
-  assign rsp_return   = is_req ? (b3_flit.rsp_credits - beats_used) : 2'd0;
-  assign commit_valid = (responds || atomic_go) && from_engine;
-  assign pass_launch = passes || update_go;
-  assign launch_pin_status = pin_status;
-
-  always_comb begin
-    launch_walk = b3_flit.walk;
-    if (update_alloc) begin
-      launch_walk            = '0;
-      launch_walk.hashing    = 1'b1;
-      launch_walk.entry      = alloc_entry;
-      launch_walk.head       = b3_flit.line;
-      launch_walk.counted    = b3_flit.walk.counted || arrival;
-      launch_walk.alloc_ticket = arrival ? alloc_start_ticket : b3_flit.walk.alloc_ticket;
-    end
-    launch_walk.pin_ticketed = pin_turn_ticketed;
-    launch_walk.pin_ticket   = pin_turn_ticket;
-  end
-
-  // The flit that installs a new bucket parks on that bucket's entry as the
-  // pass that links the tail to it, and replays once the bucket is written.
-  always_comb begin
-    park_req  = req;
-    park_walk = b3_flit.walk;
-    if (arrival && !held) park_walk.counted = 1'b1;
-    if (arrival && !held) park_walk.alloc_ticket = alloc_start_ticket;
-    if (held) park_walk.waited = 1'b1;
-    park_walk.pin_ticketed = pin_turn_ticketed;
-    park_walk.pin_ticket   = pin_turn_ticket;
-    park_line = b3_flit.line;
-    if (bucket_alloc && own_walk) begin
-      park_req.line  = b3_flit.walk.other;
-      park_walk.step = STEP_LINK;
-      park_walk.other = b3_flit.line;
-      park_line      = b3_flit.walk.other;
-    end
-  end
-
-  assign image_valid = bucket_alloc;
-  assign image_entry = alloc_entry;
-  assign start_valid = arrival && !held;
-  assign start_table = req.table_id;
-  assign check_table = req.table_id;
-  assign atomic_launch = atomic_go;
-  assign launch_way = b3_hit_way;
-  assign commit_port  = req.src[PORT_W-1:0];
-
   rsp_op_t  rsp_op;
   data_op_t data_op;
 
-  always_comb begin
-    rsp_op                 = '0;
-    rsp_op.valid           = responds;
-    rsp_op.two_beats       = respond_data;
-    rsp_op.with_data       = respond_data;
-    rsp_op.line            = b3_flit.line;
-    rsp_op.beat.dst        = req.src;
-    rsp_op.beat.bank       = BANK_W'(BANK_INDEX);
-    rsp_op.beat.id         = req.id;
-    rsp_op.beat.opcode     = req.opcode;
-    rsp_op.beat.result     = pin_answers ? pin_result : result;
-    rsp_op.beat.state      = (rsp_op.beat.result == RES_OK) ? dir_out.grant : MESI_I;
-    rsp_op.beat.pin_status = pin_status;
-  end
-
-  always_comb begin
-    data_op          = '0;
-    data_op.set      = b3_flit.set;
-    data_op.entry    = b3_flit.entry;
-    data_op.wb       = wb_free;
-    data_op.wb_entry = alloc_entry;
-    data_op.line     = (action == ACT_FILL || alloc_miss) ? victim_line : b3_flit.line;
-    if (responds && respond_data) begin
-      data_op.valid = 1'b1;
-      data_op.way   = b3_hit_way;
-      data_op.dest  = DEST_RSP;
-    end else if (passes || atomic_go || update_go) begin
-      data_op.valid  = 1'b1;
-      data_op.way    = b3_hit_way;
-      data_op.dest   = DEST_RMW;
-      data_op.single = atomic_go;
-      data_op.beat   = req.offset[LINE_OFF_W-1];
-      data_op.word   = req.offset[LINE_OFF_W-2:3];
-    end else if (action == ACT_MERGE) begin
-      data_op.valid = 1'b1;
-      data_op.way   = b3_hit_way;
-      data_op.dest  = DEST_RMW;
-    end else if (responds && respond_write) begin
-      data_op.valid = 1'b1;
-      data_op.write = 1'b1;
-      data_op.way   = b3_hit_way;
-    end else if ((action == ACT_FILL || alloc_miss) && victim_wb) begin
-      data_op.valid = 1'b1;
-      data_op.way   = victim_way;
-      data_op.dest  = DEST_WB;
-    end else if (is_drain || is_snpwr) begin
-      data_op.valid     = 1'b1;
-      data_op.write     = 1'b1;
-      data_op.from_fill = 1'b1;
-      data_op.poison    = is_drain && entry_poison;
-      data_op.way       = b3_flit.way;
-    end else if (scrub_go) begin
-      data_op.valid = 1'b1;
-      data_op.way   = b3_hit_way;
-    end
-    if (sweep_data_op.valid) data_op = sweep_data_op;
-  end
+  iv_bank_decide_rsp #(
+      .BANK_INDEX(BANK_INDEX)
+  ) u_rsp (
+      .action            (action),
+      .alloc_entry       (alloc_entry),
+      .alloc_miss        (alloc_miss),
+      .alloc_start_ticket(alloc_start_ticket),
+      .arrival           (arrival),
+      .atomic_go         (atomic_go),
+      .atomic_launch     (atomic_launch),
+      .b3_flit           (b3_flit),
+      .b3_hit_way        (b3_hit_way),
+      .bucket_alloc      (bucket_alloc),
+      .check_table       (check_table),
+      .commit_port       (commit_port),
+      .commit_valid      (commit_valid),
+      .data_op           (data_op),
+      .dir_out           (dir_out),
+      .entry_poison      (entry_poison),
+      .from_engine       (from_engine),
+      .held              (held),
+      .image_entry       (image_entry),
+      .image_valid       (image_valid),
+      .is_drain          (is_drain),
+      .is_req            (is_req),
+      .is_snpwr          (is_snpwr),
+      .launch_pin_status (launch_pin_status),
+      .launch_walk       (launch_walk),
+      .launch_way        (launch_way),
+      .own_walk          (own_walk),
+      .park_line         (park_line),
+      .park_req          (park_req),
+      .park_walk         (park_walk),
+      .pass_launch       (pass_launch),
+      .passes            (passes),
+      .pin_answers       (pin_answers),
+      .pin_result        (pin_result),
+      .pin_status        (pin_status),
+      .pin_turn_ticket   (pin_turn_ticket),
+      .pin_turn_ticketed (pin_turn_ticketed),
+      .req               (req),
+      .respond_data      (respond_data),
+      .respond_write     (respond_write),
+      .responds          (responds),
+      .result            (result),
+      .rsp_op            (rsp_op),
+      .rsp_return        (rsp_return),
+      .scrub_go          (scrub_go),
+      .start_table       (start_table),
+      .start_valid       (start_valid),
+      .sweep_data_op     (sweep_data_op),
+      .update_alloc      (update_alloc),
+      .update_go         (update_go),
+      .victim_line       (victim_line),
+      .victim_way        (victim_way),
+      .victim_wb         (victim_wb),
+      .wb_free           (wb_free)
+  );
 
   // ===========================================================================
   // Error events
   // ===========================================================================
-  logic           [NUM_WAYS-1:0] any_tag_error;
-  logic           [   WAY_W-1:0] error_way;
-  /* verilator lint_off UNUSEDSIGNAL */
-  iv_line_state_t                error_state;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic                          error_held;
-
-  assign any_tag_error = is_lead ? b3_tag_error : '0;
-
-  always_comb begin
-    error_way = '0;
-    for (int w = NUM_WAYS - 1; w >= 0; w--) begin
-      if (any_tag_error[w]) error_way = WAY_W'(w);
-    end
-  end
-
-  assign error_state = way_state[error_way[WAY_BITS-1:0]];
-  // a state that cannot be decoded may hide any of these
-  assign error_held  = (error_state.sharers != '0) || error_state.exclusive ||
-      error_state.dirty || error_state.pinned || double_error[error_way[WAY_BITS-1:0]];
-
-  // A corrected state entry is logged and its row rewritten by the lookup
-  // that finds it, unless that lookup logs a tag or uncorrectable error.
-  assign state_fix = (is_lead || is_drain || is_tagfix) && (single_error != '0) &&
-      (any_tag_error == '0) && !(is_lead && double_error != '0);
-
-  assign tagfix_req = (any_tag_error != '0);
-  assign tagfix_line = b3_flit.line;
-  assign tagfix_way = error_way;
-
-  always_comb begin
-    err_valid      = 1'b0;
-    err_event      = '0;
-    err_event.unit = ERR_UNIT_BANK + 5'(BANK_INDEX);
-    err_event.addr = {b3_flit.line, LINE_OFF_W'(0)};
-    err_event.code = ERR_TAG_PARITY;
-    if (any_tag_error != '0) begin
-      err_valid      = 1'b1;
-      err_event.code = error_held ? ERR_TAG_UNCORR : ERR_TAG_PARITY;
-      err_event.info = 16'(error_way);
-    end else if (is_lead && double_error != '0) begin
-      err_valid      = 1'b1;
-      err_event.code = ERR_STATE_UNCORR;
-    end else if (state_fix) begin
-      err_valid      = 1'b1;
-      err_event.code = ERR_STATE_CORRECTED;
-    end else if ((action == ACT_FILL || alloc_miss) && widened) begin
-      err_valid      = 1'b1;
-      err_event.code = ERR_PART_WIDENED;
-      err_event.info = 16'(req.src);
-    end else if (sweep_pinned) begin
-      err_valid      = 1'b1;
-      err_event.code = ERR_PINNED_IN_SWEEP;
-    end
-  end
+  iv_bank_decide_err #(
+      .BANK_INDEX(BANK_INDEX),
+      .NUM_WAYS  (NUM_WAYS)
+  ) u_err (
+      .action      (action),
+      .alloc_miss  (alloc_miss),
+      .b3_flit     (b3_flit),
+      .b3_tag_error(b3_tag_error),
+      .double_error(double_error),
+      .err_event   (err_event),
+      .err_valid   (err_valid),
+      .is_drain    (is_drain),
+      .is_lead     (is_lead),
+      .is_tagfix   (is_tagfix),
+      .req         (req),
+      .single_error(single_error),
+      .state_fix   (state_fix),
+      .sweep_pinned(sweep_pinned),
+      .tagfix_line (tagfix_line),
+      .tagfix_req  (tagfix_req),
+      .tagfix_way  (tagfix_way),
+      .way_state   (way_state),
+      .widened     (widened)
+  );
 
   // ===========================================================================
   // Stage B4 registers

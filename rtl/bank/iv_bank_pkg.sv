@@ -248,4 +248,18 @@ package iv_bank_pkg;
     iv_rsp_beat_t           beat;       // header, data filled in later
   } rsp_op_t;
 
+  // B3 outcome of a request
+  typedef enum logic [3:0] {
+    ACT_NONE,      // not a lookup of a request
+    ACT_RESPOND,   // response committed now
+    ACT_PARK,      // wait on a list
+    ACT_COHERENT,  // open or convert an entry for a snoop job, then wait
+    ACT_FILL,      // open or convert an entry for a fill, then wait
+    ACT_PASS,      // bucket pass into the hash engine
+    ACT_ATOMIC,    // take or convert an entry and run the atomic
+    ACT_UPDATE,    // bucket pass of an update under its HASH entry
+    ACT_ALLOC,     // install a new overflow bucket, then link it
+    ACT_MERGE      // take or convert an entry and merge a partial host write
+  } action_e;
+
 endpackage

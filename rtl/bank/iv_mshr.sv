@@ -120,7 +120,6 @@ module iv_mshr
     iv_bank_mem_if.bank mem
 );
 
-  localparam int WAY_BITS = $clog2(NUM_WAYS);
   localparam int ENTRY_BITS = $clog2(NUM_MSHRS);
 
   // ===========================================================================
@@ -147,7 +146,6 @@ module iv_mshr
   logic           [LINE_ADDR_W-1:0] pass_line     [NUM_MSHRS];
   logic           [      SET_W-1:0] pass_set      [NUM_MSHRS];
   logic           [      WAY_W-1:0] pass_way      [NUM_MSHRS];
-  logic           [  NUM_MSHRS-1:0] holds_way;
   logic           [  NUM_MSHRS-1:0] pass_end;
 
   // snoop job
@@ -196,84 +194,55 @@ module iv_mshr
   // Lookups for the decide stage
   // ===========================================================================
   logic           [      SET_W-1:0] query_set;
-  logic           [ ENTRY_BITS-1:0] query_entry;
 
-  assign query_set   = b3_flit.set;
-  assign query_entry = b3_flit.entry[ENTRY_BITS-1:0];
-
-  for (genvar e = 0; e < NUM_MSHRS; e++) begin : g_holds
-    assign holds_way[e] = locked[e] && kind[e] != KIND_HASH;
-  end
-
-  // a line that a walk's own entry serves as a bucket other than its head
-  always_comb begin
-    walk_lock = 1'b0;
-    for (int e = 0; e < NUM_MSHRS; e++) begin
-      if (locked[e] && chain_valid[e] && kind[e] != KIND_HASH && line[e] == b3_flit.line &&
-          line[e] != chain_line[e]) begin
-        walk_lock = 1'b1;
-      end
-    end
-  end
-
-  always_comb begin
-    way_locked      = '0;
-    way_owner_valid = 1'b0;
-    way_owner       = '0;
-    free_valid      = 1'b0;
-    free_entry      = '0;
-    for (int e = NUM_MSHRS - 1; e >= 0; e--) begin
-      lock_match[e] = (locked[e] && ((line[e] == b3_flit.line) ||
-          (victim_valid[e] && victim_line[e] == b3_flit.line))) ||
-          (pass_valid[e] && pass_line[e] == b3_flit.line);
-      chain_match[e] = (chain_valid[e] && chain_line[e] == b3_flit.line) ||
-          (keep_valid[e] && keep_line[e] == b3_flit.line);
-      if ((holds_way[e] && set[e] == query_set) || (pass_valid[e] && pass_set[e] == query_set))
-      begin
-        way_owner_valid = 1'b1;
-        way_owner       = MSHR_W'(e);
-      end
-      if (!valid[e] && way_empty[e] && !way_busy[e]) begin
-        free_valid = 1'b1;
-        free_entry = MSHR_W'(e);
-      end
-    end
-    way_locked = wb_way_held[NUM_WAYS-1:0];
-    for (int e = 0; e < NUM_MSHRS; e++) begin
-      if (holds_way[e] && set[e] == query_set) way_locked[way[e][WAY_BITS-1:0]] = 1'b1;
-      if (pass_valid[e] && pass_set[e] == query_set) way_locked[pass_way[e][WAY_BITS-1:0]] = 1'b1;
-    end
-  end
-
-  // A prefetch needs at least four free entries. The count is
-  // registered, less an allocation in the same cycle, and misses only
-  // releases, so it never overstates the room.
-  localparam int COUNT_W = $clog2(NUM_MSHRS + 1);
-  localparam int PF_SPARE = 4;
-
-  logic [COUNT_W-1:0] free_count;
-
-  always_comb begin
-    free_count = '0;
-    for (int e = 0; e < NUM_MSHRS; e++) begin
-      free_count = free_count + COUNT_W'(!valid[e] && way_empty[e] && !way_busy[e]);
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) pf_room <= 1'b0;
-    else pf_room <= 32'(free_count) >= PF_SPARE + 32'(cmd.valid && cmd.alloc);
-  end
-
-  assign token_done        = outcome_valid[query_entry];
-  assign token_job.entry   = MSHR_W'(query_entry);
-  assign token_job.line    = line[query_entry];
-  assign token_job.kind    = job_kind[query_entry];
-  assign token_job.targets = job_targets[query_entry];
-  assign token_outcome     = outcome[query_entry];
-  assign entry_poison      = fill_error[query_entry];
-  assign entry_alloc       = (kind[query_entry] == KIND_ALLOC);
-
+  iv_mshr_lookup #(
+      .NUM_WAYS (NUM_WAYS),
+      .NUM_MSHRS(NUM_MSHRS)
+  ) u_lookup (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .b3_flit        (b3_flit),
+      .chain_line     (chain_line),
+      .chain_match    (chain_match),
+      .chain_valid    (chain_valid),
+      .cmd            (cmd),
+      .entry_alloc    (entry_alloc),
+      .entry_poison   (entry_poison),
+      .fill_error     (fill_error),
+      .free_entry     (free_entry),
+      .free_valid     (free_valid),
+      .job_kind       (job_kind),
+      .job_targets    (job_targets),
+      .keep_line      (keep_line),
+      .keep_valid     (keep_valid),
+      .kind           (kind),
+      .line           (line),
+      .lock_match     (lock_match),
+      .locked         (locked),
+      .outcome        (outcome),
+      .outcome_valid  (outcome_valid),
+      .pass_line      (pass_line),
+      .pass_set       (pass_set),
+      .pass_valid     (pass_valid),
+      .pass_way       (pass_way),
+      .pf_room        (pf_room),
+      .query_set      (query_set),
+      .set            (set),
+      .token_done     (token_done),
+      .token_job      (token_job),
+      .token_outcome  (token_outcome),
+      .valid          (valid),
+      .victim_line    (victim_line),
+      .victim_valid   (victim_valid),
+      .walk_lock      (walk_lock),
+      .way            (way),
+      .way_busy       (way_busy),
+      .way_empty      (way_empty),
+      .way_locked     (way_locked),
+      .way_owner      (way_owner),
+      .way_owner_valid(way_owner_valid),
+      .wb_way_held    (wb_way_held)
+  );
   // ===========================================================================
   // Wait lists and replay buffer
   // ===========================================================================
@@ -291,15 +260,15 @@ module iv_mshr
       .NUM_MSHRS(NUM_MSHRS),
       .RB_SLOTS (RB_SLOTS)
   ) u_lists (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .cmd       (cmd),
-      .b3_req    (park_req),
-      .b3_walk   (park_walk),
-      .b3_replay (b3_flit.replay),
+      .clk(clk),
+      .rst_n(rst_n),
+      .cmd(cmd),
+      .b3_req(park_req),
+      .b3_walk(park_walk),
+      .b3_replay(b3_flit.replay),
       .query_line(b3_flit.line),
-      .b3_line   (park_line),
-      .b3_skip   (b3_flit.walk.hashing),
+      .b3_line(park_line),
+      .b3_skip(b3_flit.walk.hashing),
       .b3_skip_all(b3_flit.walk.hashing && b3_flit.line == b3_flit.walk.head),
       // A walk does not wait for requests parked on its bucket for lack of an
       // entry or a write-back slot. Its own entry serves the bucket's fill or
@@ -310,26 +279,26 @@ module iv_mshr
       .b3_writer (b3_flit.req.opcode == OP_WRITE_BACK || b3_flit.req.opcode == OP_ATOMIC ||
                   b3_flit.req.opcode == OP_IO_WRITE),
       .park_match(park_match),
-      .park_list (park_list),
+      .park_list(park_list),
       .res_hash_match(res_hash_match),
-      .res_event (res_event),
+      .res_event(res_event),
       .hold_event(walk_done || walk_done_late),
       .pin_turn_event(pin_turn_advance),
       .lock_ready(lock_ready),
-      .way_ready (way_ready),
-      .way_wake  (way_wake),
+      .way_ready(way_ready),
+      .way_wake(way_wake),
       .lock_empty(lock_empty),
-      .way_empty (way_empty),
-      .lock_busy (lock_busy),
-      .way_busy  (way_busy),
-      .lock_push (lock_push),
-      .way_push  (way_push),
-      .rb_free   (rb_free),
-      .parked    (parked),
+      .way_empty(way_empty),
+      .lock_busy(lock_busy),
+      .way_busy(way_busy),
+      .lock_push(lock_push),
+      .way_push(way_push),
+      .rb_free(rb_free),
+      .parked(parked),
       .parked_line(parked_line),
-      .rp_valid  (rp_valid),
-      .rp_flit   (rp_flit),
-      .rp_take   (rp_take)
+      .rp_valid(rp_valid),
+      .rp_flit(rp_flit),
+      .rp_take(rp_take)
   );
 
   // ===========================================================================
@@ -369,174 +338,73 @@ module iv_mshr
   end
 
   // ===========================================================================
-  // Drain and snoop data write offers
+  // Drain, snoop data write and sweep offers
   // ===========================================================================
-  logic [NUM_MSHRS-1:0] drain_ready;
-  logic [NUM_MSHRS-1:0] snpwr_ready;
-
-  for (genvar e = 0; e < NUM_MSHRS; e++) begin : g_offer
-    assign drain_ready[e] = valid[e] && busy[e] && (kind[e] == KIND_FILL || kind[e] == KIND_ALLOC) &&
-        fill_beats[e] == 2'd2 &&
-        job_armed[e] && !job_pending[e] && !job_active[e] && !drain_issued[e];
-    assign snpwr_ready[e] = valid[e] && busy[e] &&
-        (kind[e] == KIND_COHERENT || kind[e] == KIND_MAINT) &&
-        snpwr_needed[e] && !snpwr_issued[e];
-  end
-
-  always_comb begin
-    drain_valid = 1'b0;
-    drain_op    = BOP_DRAIN;
-    drain_entry = '0;
-    for (int e = NUM_MSHRS - 1; e >= 0; e--) begin
-      if (drain_ready[e] || snpwr_ready[e]) begin
-        drain_valid = 1'b1;
-        drain_op    = drain_ready[e] ? BOP_DRAIN : BOP_SNPWR;
-        drain_entry = MSHR_W'(e);
-      end
-    end
-    drain_way  = way[drain_entry[ENTRY_BITS-1:0]];
-    drain_line = line[drain_entry[ENTRY_BITS-1:0]];
-  end
+  iv_mshr_offer #(
+      .NUM_MSHRS(NUM_MSHRS)
+  ) u_offer (
+      .busy         (busy),
+      .drain_entry  (drain_entry),
+      .drain_issued (drain_issued),
+      .drain_line   (drain_line),
+      .drain_op     (drain_op),
+      .drain_valid  (drain_valid),
+      .drain_way    (drain_way),
+      .fill_beats   (fill_beats),
+      .fill_busy    (fill_busy),
+      .fill_line    (fill_line),
+      .job_active   (job_active),
+      .job_armed    (job_armed),
+      .job_pending  (job_pending),
+      .kind         (kind),
+      .line         (line),
+      .maint_ready  (maint_ready),
+      .outcome_valid(outcome_valid),
+      .snpwr_issued (snpwr_issued),
+      .snpwr_needed (snpwr_needed),
+      .valid        (valid),
+      .way          (way)
+  );
 
   // ===========================================================================
-  // Snoop jobs
+  // Snoop jobs, memory reads and promotion
   // ===========================================================================
-  // An offer that was not taken is held until it is, as the handshake needs.
-  logic                  job_pick_valid;
   logic [ENTRY_BITS-1:0] job_pick;
-  logic                  job_hold;
-  logic [ENTRY_BITS-1:0] job_hold_entry;
-
-  always_comb begin
-    job_pick_valid = 1'b0;
-    job_pick       = '0;
-    for (int e = NUM_MSHRS - 1; e >= 0; e--) begin
-      if (job_pending[e]) begin
-        job_pick_valid = 1'b1;
-        job_pick       = ENTRY_BITS'(e);
-      end
-    end
-    if (job_hold) begin
-      job_pick_valid = 1'b1;
-      job_pick       = job_hold_entry;
-    end
-  end
-
-  assign job_valid   = job_pick_valid;
-  assign job.entry   = MSHR_W'(job_pick);
-  assign job.line    = (kind[job_pick] == KIND_FILL || kind[job_pick] == KIND_ALLOC) ?
-      victim_line[job_pick] : line[job_pick];
-  assign job.kind    = job_kind[job_pick];
-  assign job.targets = job_targets[job_pick];
-
   logic [ENTRY_BITS-1:0] done_index;
   logic [ENTRY_BITS-1:0] snoop_index;
-
-  assign done_index  = done.entry[ENTRY_BITS-1:0];
-  assign snoop_index = snoop_data.entry[ENTRY_BITS-1:0];
-  assign snoop_to_wb = (kind[snoop_index] == KIND_FILL) || (kind[snoop_index] == KIND_ALLOC);
-
-  // ===========================================================================
-  // Memory reads
-  // ===========================================================================
-  logic                  rd_pick_valid;
   logic [ENTRY_BITS-1:0] rd_pick;
-  logic                  rd_hold;
-  logic [ENTRY_BITS-1:0] rd_hold_entry;
-  logic                  rd_hold_prefetch;
-  logic [ NUM_MSHRS-1:0] rd_demand;
-  logic [ NUM_MSHRS-1:0] rd_choice;
-
-  // demand reads before prefetch reads
-  assign rd_demand = rd_pending & ~prefetch;
-  assign rd_choice = (rd_demand != '0) ? rd_demand : rd_pending;
-
-  always_comb begin
-    rd_pick_valid = 1'b0;
-    rd_pick       = '0;
-    for (int e = NUM_MSHRS - 1; e >= 0; e--) begin
-      if (rd_choice[e]) begin
-        rd_pick_valid = 1'b1;
-        rd_pick       = ENTRY_BITS'(e);
-      end
-    end
-    if (rd_hold) begin
-      rd_pick_valid = 1'b1;
-      rd_pick       = rd_hold_entry;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      rd_hold          <= 1'b0;
-      rd_hold_entry    <= '0;
-      rd_hold_prefetch <= 1'b0;
-      job_hold         <= 1'b0;
-      job_hold_entry   <= '0;
-    end else begin
-      rd_hold          <= mem.rd_valid && !mem.rd_ready;
-      rd_hold_entry    <= rd_pick;
-      rd_hold_prefetch <= mem.rd_req.prefetch;
-      job_hold         <= job_valid && !job_ready;
-      job_hold_entry   <= job_pick;
-    end
-  end
-
-  assign mem.rd_valid        = rd_pick_valid;
-  assign mem.rd_req.line     = line[rd_pick];
-  assign mem.rd_req.entry    = MSHR_W'(rd_pick);
-  assign mem.rd_req.prefetch = rd_hold ? rd_hold_prefetch : prefetch[rd_pick];
-
-  // ===========================================================================
-  // Promotion
-  // ===========================================================================
-  // A request that parks on the lock of a prefetch fill raises the fill to
-  // demand priority. A read still in the table then leaves as a demand read.
-  // A read the memory unit has, or is being offered, as a prefetch is named
-  // by promote once it has been taken, so the message never passes the read.
   logic                  promote;
   logic [ENTRY_BITS-1:0] promote_index;
-  logic                  promote_owed;
-  logic [ NUM_MSHRS-1:0] promote_due;
-  logic                  promote_send;
-  logic [ENTRY_BITS-1:0] promote_pick;
-  logic                  promote_q;
-  logic [ENTRY_BITS-1:0] promote_index_q;
 
-  assign promote_index = cmd.to_list.index[ENTRY_BITS-1:0];
-  assign promote = cmd.valid && cmd.push && cmd.to_list.kind == LIST_LOCK &&
-      valid[promote_index] && prefetch[promote_index];
-  assign promote_owed = !rd_pending[promote_index] ||
-      (rd_pick_valid && rd_pick == promote_index && mem.rd_req.prefetch);
-
-  always_comb begin
-    promote_send = 1'b0;
-    promote_pick = '0;
-    for (int e = NUM_MSHRS - 1; e >= 0; e--) begin
-      if (promote_due[e] && !rd_pending[e]) begin
-        promote_send = 1'b1;
-        promote_pick = ENTRY_BITS'(e);
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      promote_due     <= '0;
-      promote_q       <= 1'b0;
-      promote_index_q <= '0;
-    end else begin
-      if (promote_send) promote_due[promote_pick] <= 1'b0;
-      if (cmd.valid && cmd.alloc) promote_due[cmd.entry[ENTRY_BITS-1:0]] <= 1'b0;
-      if (promote && promote_owed) promote_due[promote_index] <= 1'b1;
-      promote_q       <= promote_send;
-      promote_index_q <= promote_pick;
-    end
-  end
-
-  assign mem.promote_valid = promote_q;
-  assign mem.promote_entry = MSHR_W'(promote_index_q);
-
+  iv_mshr_pick #(
+      .NUM_MSHRS(NUM_MSHRS)
+  ) u_pick (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .mem          (mem),
+      .cmd          (cmd),
+      .done         (done),
+      .done_index   (done_index),
+      .job          (job),
+      .job_kind     (job_kind),
+      .job_pending  (job_pending),
+      .job_pick     (job_pick),
+      .job_ready    (job_ready),
+      .job_targets  (job_targets),
+      .job_valid    (job_valid),
+      .kind         (kind),
+      .line         (line),
+      .prefetch     (prefetch),
+      .promote      (promote),
+      .promote_index(promote_index),
+      .rd_pending   (rd_pending),
+      .rd_pick      (rd_pick),
+      .snoop_data   (snoop_data),
+      .snoop_index  (snoop_index),
+      .snoop_to_wb  (snoop_to_wb),
+      .valid        (valid),
+      .victim_line  (victim_line)
+  );
   // ===========================================================================
   // Write-back buffer
   // ===========================================================================
@@ -587,16 +455,6 @@ module iv_mshr
       .wb_done       (mem.wb_done),
       .freed         (wb_freed)
   );
-
-  // ===========================================================================
-  // Sweep progress
-  // ===========================================================================
-  for (genvar e = 0; e < NUM_MSHRS; e++) begin : g_sweep
-    assign maint_ready[e] = valid[e] && busy[e] && kind[e] == KIND_MAINT && outcome_valid[e] &&
-        (!snpwr_needed[e] || snpwr_issued[e]);
-    assign fill_busy[e] = valid[e] && busy[e] && (kind[e] == KIND_FILL || kind[e] == KIND_ALLOC);
-    assign fill_line[e] = line[e];
-  end
 
   // ===========================================================================
   // Entry updates

@@ -1,0 +1,148 @@
+// -----------------------------------------------------------------------------
+// iv_mshr_lookup.sv : table lookups for the decide stage
+// -----------------------------------------------------------------------------
+
+module iv_mshr_lookup
+  import iv_pkg::*;
+  import iv_bank_pkg::*;
+#(
+    parameter int NUM_WAYS  = 16,
+    parameter int NUM_MSHRS = 16
+) (
+    input  logic                             clk,
+    input  logic                             rst_n,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  bank_flit_t                       b3_flit,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic           [LINE_ADDR_W-1:0] chain_line     [NUM_MSHRS],
+    output logic           [  NUM_MSHRS-1:0] chain_match,
+    input  logic           [  NUM_MSHRS-1:0] chain_valid,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  b3_cmd_t                          cmd,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic                             entry_alloc,
+    output logic                             entry_poison,
+    input  logic           [  NUM_MSHRS-1:0] fill_error,
+    output logic           [     MSHR_W-1:0] free_entry,
+    output logic                             free_valid,
+    input  iv_snoop_e                        job_kind       [NUM_MSHRS],
+    input  logic           [  MAX_PORTS-1:0] job_targets    [NUM_MSHRS],
+    input  logic           [LINE_ADDR_W-1:0] keep_line      [NUM_MSHRS],
+    input  logic           [  NUM_MSHRS-1:0] keep_valid,
+    input  entry_kind_e                      kind           [NUM_MSHRS],
+    input  logic           [LINE_ADDR_W-1:0] line           [NUM_MSHRS],
+    output logic           [  NUM_MSHRS-1:0] lock_match,
+    input  logic           [  NUM_MSHRS-1:0] locked,
+    input  iv_snoop_done_t                   outcome        [NUM_MSHRS],
+    input  logic           [  NUM_MSHRS-1:0] outcome_valid,
+    input  logic           [LINE_ADDR_W-1:0] pass_line      [NUM_MSHRS],
+    input  logic           [      SET_W-1:0] pass_set       [NUM_MSHRS],
+    input  logic           [  NUM_MSHRS-1:0] pass_valid,
+    input  logic           [      WAY_W-1:0] pass_way       [NUM_MSHRS],
+    output logic                             pf_room,
+    output logic           [      SET_W-1:0] query_set,
+    input  logic           [      SET_W-1:0] set            [NUM_MSHRS],
+    output logic                             token_done,
+    output iv_snoop_job_t                    token_job,
+    output iv_snoop_done_t                   token_outcome,
+    input  logic           [  NUM_MSHRS-1:0] valid,
+    input  logic           [LINE_ADDR_W-1:0] victim_line    [NUM_MSHRS],
+    input  logic           [  NUM_MSHRS-1:0] victim_valid,
+    output logic                             walk_lock,
+    input  logic           [      WAY_W-1:0] way            [NUM_MSHRS],
+    input  logic           [  NUM_MSHRS-1:0] way_busy,
+    input  logic           [  NUM_MSHRS-1:0] way_empty,
+    output logic           [   NUM_WAYS-1:0] way_locked,
+    output logic           [     MSHR_W-1:0] way_owner,
+    output logic                             way_owner_valid,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic           [   MAX_WAYS-1:0] wb_way_held
+    /* verilator lint_on UNUSEDSIGNAL */
+);
+
+  localparam int WAY_BITS = $clog2(NUM_WAYS);
+  localparam int ENTRY_BITS = $clog2(NUM_MSHRS);
+
+  // ===========================================================================
+  // Lookups for the decide stage
+  // ===========================================================================
+  logic [ NUM_MSHRS-1:0] holds_way;
+  logic [ENTRY_BITS-1:0] query_entry;
+
+  assign query_set   = b3_flit.set;
+  assign query_entry = b3_flit.entry[ENTRY_BITS-1:0];
+
+  for (genvar e = 0; e < NUM_MSHRS; e++) begin : g_holds
+    assign holds_way[e] = locked[e] && kind[e] != KIND_HASH;
+  end
+
+  // a line that a walk's own entry serves as a bucket other than its head
+  always_comb begin
+    walk_lock = 1'b0;
+    for (int e = 0; e < NUM_MSHRS; e++) begin
+      if (locked[e] && chain_valid[e] && kind[e] != KIND_HASH && line[e] == b3_flit.line &&
+          line[e] != chain_line[e]) begin
+        walk_lock = 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    way_locked      = '0;
+    way_owner_valid = 1'b0;
+    way_owner       = '0;
+    free_valid      = 1'b0;
+    free_entry      = '0;
+    for (int e = NUM_MSHRS - 1; e >= 0; e--) begin
+      lock_match[e] = (locked[e] && ((line[e] == b3_flit.line) ||
+          (victim_valid[e] && victim_line[e] == b3_flit.line))) ||
+          (pass_valid[e] && pass_line[e] == b3_flit.line);
+      chain_match[e] = (chain_valid[e] && chain_line[e] == b3_flit.line) ||
+          (keep_valid[e] && keep_line[e] == b3_flit.line);
+      if ((holds_way[e] && set[e] == query_set) || (pass_valid[e] && pass_set[e] == query_set))
+      begin
+        way_owner_valid = 1'b1;
+        way_owner       = MSHR_W'(e);
+      end
+      if (!valid[e] && way_empty[e] && !way_busy[e]) begin
+        free_valid = 1'b1;
+        free_entry = MSHR_W'(e);
+      end
+    end
+    way_locked = wb_way_held[NUM_WAYS-1:0];
+    for (int e = 0; e < NUM_MSHRS; e++) begin
+      if (holds_way[e] && set[e] == query_set) way_locked[way[e][WAY_BITS-1:0]] = 1'b1;
+      if (pass_valid[e] && pass_set[e] == query_set) way_locked[pass_way[e][WAY_BITS-1:0]] = 1'b1;
+    end
+  end
+
+  // A prefetch needs at least four free entries. The count is
+  // registered, less an allocation in the same cycle, and misses only
+  // releases, so it never overstates the room.
+  localparam int COUNT_W = $clog2(NUM_MSHRS + 1);
+  localparam int PF_SPARE = 4;
+
+  logic [COUNT_W-1:0] free_count;
+
+  always_comb begin
+    free_count = '0;
+    for (int e = 0; e < NUM_MSHRS; e++) begin
+      free_count = free_count + COUNT_W'(!valid[e] && way_empty[e] && !way_busy[e]);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) pf_room <= 1'b0;
+    else pf_room <= 32'(free_count) >= PF_SPARE + 32'(cmd.valid && cmd.alloc);
+  end
+
+  assign token_done        = outcome_valid[query_entry];
+  assign token_job.entry   = MSHR_W'(query_entry);
+  assign token_job.line    = line[query_entry];
+  assign token_job.kind    = job_kind[query_entry];
+  assign token_job.targets = job_targets[query_entry];
+  assign token_outcome     = outcome[query_entry];
+  assign entry_poison      = fill_error[query_entry];
+  assign entry_alloc       = (kind[query_entry] == KIND_ALLOC);
+
+endmodule

@@ -1,0 +1,76 @@
+// -----------------------------------------------------------------------------
+// iv_mshr_offer.sv : drain, snoop data write and sweep offers
+// -----------------------------------------------------------------------------
+
+module iv_mshr_offer
+  import iv_pkg::*;
+  import iv_bank_pkg::*;
+#(
+    parameter int NUM_MSHRS = 16
+) (
+    input  logic        [  NUM_MSHRS-1:0] busy,
+    output logic        [     MSHR_W-1:0] drain_entry,
+    input  logic        [  NUM_MSHRS-1:0] drain_issued,
+    output logic        [LINE_ADDR_W-1:0] drain_line,
+    output bank_op_e                      drain_op,
+    output logic                          drain_valid,
+    output logic        [      WAY_W-1:0] drain_way,
+    input  logic        [            1:0] fill_beats   [NUM_MSHRS],
+    output logic        [  NUM_MSHRS-1:0] fill_busy,
+    output logic        [LINE_ADDR_W-1:0] fill_line    [NUM_MSHRS],
+    input  logic        [  NUM_MSHRS-1:0] job_active,
+    input  logic        [  NUM_MSHRS-1:0] job_armed,
+    input  logic        [  NUM_MSHRS-1:0] job_pending,
+    input  entry_kind_e                   kind         [NUM_MSHRS],
+    input  logic        [LINE_ADDR_W-1:0] line         [NUM_MSHRS],
+    output logic        [  NUM_MSHRS-1:0] maint_ready,
+    input  logic        [  NUM_MSHRS-1:0] outcome_valid,
+    input  logic        [  NUM_MSHRS-1:0] snpwr_issued,
+    input  logic        [  NUM_MSHRS-1:0] snpwr_needed,
+    input  logic        [  NUM_MSHRS-1:0] valid,
+    input  logic        [      WAY_W-1:0] way          [NUM_MSHRS]
+);
+
+  localparam int ENTRY_BITS = $clog2(NUM_MSHRS);
+
+  // ===========================================================================
+  // Drain and snoop data write offers
+  // ===========================================================================
+  logic [NUM_MSHRS-1:0] drain_ready;
+  logic [NUM_MSHRS-1:0] snpwr_ready;
+
+  for (genvar e = 0; e < NUM_MSHRS; e++) begin : g_offer
+    assign drain_ready[e] = valid[e] && busy[e] && (kind[e] == KIND_FILL || kind[e] == KIND_ALLOC) &&
+        fill_beats[e] == 2'd2 &&
+        job_armed[e] && !job_pending[e] && !job_active[e] && !drain_issued[e];
+    assign snpwr_ready[e] = valid[e] && busy[e] &&
+        (kind[e] == KIND_COHERENT || kind[e] == KIND_MAINT) &&
+        snpwr_needed[e] && !snpwr_issued[e];
+  end
+
+  always_comb begin
+    drain_valid = 1'b0;
+    drain_op    = BOP_DRAIN;
+    drain_entry = '0;
+    for (int e = NUM_MSHRS - 1; e >= 0; e--) begin
+      if (drain_ready[e] || snpwr_ready[e]) begin
+        drain_valid = 1'b1;
+        drain_op    = drain_ready[e] ? BOP_DRAIN : BOP_SNPWR;
+        drain_entry = MSHR_W'(e);
+      end
+    end
+    drain_way  = way[drain_entry[ENTRY_BITS-1:0]];
+    drain_line = line[drain_entry[ENTRY_BITS-1:0]];
+  end
+  // ===========================================================================
+  // Sweep progress
+  // ===========================================================================
+  for (genvar e = 0; e < NUM_MSHRS; e++) begin : g_sweep
+    assign maint_ready[e] = valid[e] && busy[e] && kind[e] == KIND_MAINT && outcome_valid[e] &&
+        (!snpwr_needed[e] || snpwr_issued[e]);
+    assign fill_busy[e] = valid[e] && busy[e] && (kind[e] == KIND_FILL || kind[e] == KIND_ALLOC);
+    assign fill_line[e] = line[e];
+  end
+
+
+endmodule
