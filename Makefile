@@ -163,33 +163,42 @@ formal-alloc:
 	  || { grep -E "DONE|summary" $(BUILD_DIR)/formal/order.log | tail -20; echo "FAIL formal-alloc"; exit 1; }
 	@grep -E "DONE" $(BUILD_DIR)/formal/order.log
 	@echo "PASS formal-alloc"
-# Refactor proofs, outside CI: each module that took the shared SECDED beat
-# encoder at REFACTOR_HEAD against its text at REFACTOR_BASE, the revision
-# before. Only a full proof passes; a failed, unknown or timed-out partition
-# fails.
-REFACTOR_BASE   ?= 1535dbe108d10c9aa790e735ba74a37c1104b25a
-REFACTOR_HEAD   ?= 3ae6d0fc8880aefc185d4fd5b3f079a0ff100fad
-REFACTOR_DIR    := $(BUILD_DIR)/refactor
-REFACTOR_PROOFS := $(basename $(notdir $(wildcard formal/refactor/*.eqy)))
+# Refactor proofs, outside CI. Each row of formal/refactor/refactors.tsv names
+# a refactor, the revision before it, the revision that made it and its eqy
+# proofs; each proof compares the head revision against the base one. Only a
+# full proof passes; a failed, unknown or timed-out partition fails, and so
+# does a row or proof that is missing. REFACTOR=NAME runs one row.
+REFACTOR_TABLE := formal/refactor/refactors.tsv
+REFACTOR_DIR   := $(BUILD_DIR)/refactor
+REFACTOR       ?=
 
 .PHONY: formal-refactor
 formal-refactor:
-	@test -n "$(REFACTOR_PROOFS)" || { echo "FAIL formal-refactor: no proofs"; exit 1; }
-	@rm -rf $(REFACTOR_DIR) && mkdir -p $(REFACTOR_DIR)/gold $(REFACTOR_DIR)/gate
-	git archive $(REFACTOR_BASE) rtl | tar -x -C $(REFACTOR_DIR)/gold
-	git archive $(REFACTOR_HEAD) rtl | tar -x -C $(REFACTOR_DIR)/gate
-	@status=0; \
-	for proof in $(REFACTOR_PROOFS); do \
-	  code=0; \
-	  ( cd $(REFACTOR_DIR) && eqy -f -j 2 -d $$proof $(CURDIR)/formal/refactor/$$proof.eqy ) \
-	    > $(REFACTOR_DIR)/$$proof.log 2>&1 || code=$$?; \
-	  if [ $$code -eq 0 ] && [ -f $(REFACTOR_DIR)/$$proof/PASS ] \
-	     && grep -q "Successfully proved designs equivalent" $(REFACTOR_DIR)/$$proof.log; then \
-	    echo "PASS refactor-$$proof"; \
-	  else \
-	    tail -5 $(REFACTOR_DIR)/$$proof.log; echo "FAIL refactor-$$proof (exit $$code)"; status=1; \
-	  fi; \
-	done; \
+	@test -f $(REFACTOR_TABLE) || { echo "FAIL formal-refactor: no $(REFACTOR_TABLE)"; exit 1; }
+	@rows=$$(grep -v '^#' $(REFACTOR_TABLE) | awk 'NF && ("$(REFACTOR)" == "" || $$1 == "$(REFACTOR)")'); \
+	test -n "$$rows" || { echo "FAIL formal-refactor: no refactor $(REFACTOR)"; exit 1; }; \
+	status=0; \
+	while read -r name base head proofs; do \
+	  test -n "$$proofs" || { echo "FAIL refactor-$$name: no proofs"; status=1; continue; }; \
+	  dir=$(REFACTOR_DIR)/$$name; \
+	  rm -rf $$dir && mkdir -p $$dir/gold $$dir/gate; \
+	  git archive $$base rtl | tar -x -C $$dir/gold || { echo "FAIL refactor-$$name: base $$base"; status=1; continue; }; \
+	  git archive $$head rtl | tar -x -C $$dir/gate || { echo "FAIL refactor-$$name: head $$head"; status=1; continue; }; \
+	  for proof in $$(echo $$proofs | tr ',' ' '); do \
+	    code=0; \
+	    if [ ! -f formal/refactor/$$proof.eqy ]; then \
+	      echo "FAIL refactor-$$name-$$proof: no formal/refactor/$$proof.eqy"; status=1; continue; \
+	    fi; \
+	    ( cd $$dir && eqy -f -j 2 -d $$proof $(CURDIR)/formal/refactor/$$proof.eqy ) \
+	      > $$dir/$$proof.log 2>&1 || code=$$?; \
+	    if [ $$code -eq 0 ] && [ -f $$dir/$$proof/PASS ] \
+	       && grep -q "Successfully proved designs equivalent" $$dir/$$proof.log; then \
+	      echo "PASS refactor-$$name-$$proof"; \
+	    else \
+	      tail -5 $$dir/$$proof.log; echo "FAIL refactor-$$name-$$proof (exit $$code)"; status=1; \
+	    fi; \
+	  done; \
+	done <<< "$$rows"; \
 	exit $$status
 
 # -----------------------------------------------------------------------------
