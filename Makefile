@@ -164,10 +164,11 @@ formal-alloc:
 	@grep -E "DONE" $(BUILD_DIR)/formal/order.log
 	@echo "PASS formal-alloc"
 # Refactor proofs, outside CI. Each row of formal/refactor/refactors.tsv names
-# a refactor, the revision before it, the revision that made it and its eqy
-# proofs; each proof compares the head revision against the base one. Only a
-# full proof passes; a failed, unknown or timed-out partition fails, and so
-# does a row or proof that is missing. REFACTOR=NAME runs one row.
+# a refactor, the revision before it, the revision that made it and its
+# proofs. A proof is an eqy file or a Yosys equivalence script, and compares
+# the head revision against the base one. Only a full proof passes: a failed,
+# unknown or timed-out partition fails, and so does a row, revision or proof
+# that is missing. REFACTOR=NAME runs one row.
 REFACTOR_TABLE := formal/refactor/refactors.tsv
 REFACTOR_DIR   := $(BUILD_DIR)/refactor
 REFACTOR       ?=
@@ -186,13 +187,19 @@ formal-refactor:
 	  git archive $$head rtl | tar -x -C $$dir/gate || { echo "FAIL refactor-$$name: head $$head"; status=1; continue; }; \
 	  for proof in $$(echo $$proofs | tr ',' ' '); do \
 	    code=0; \
-	    if [ ! -f formal/refactor/$$proof.eqy ]; then \
-	      echo "FAIL refactor-$$name-$$proof: no formal/refactor/$$proof.eqy"; status=1; continue; \
+	    if [ -f formal/refactor/$$proof.eqy ]; then \
+	      ( cd $$dir && eqy -f -j 2 -d $$proof $(CURDIR)/formal/refactor/$$proof.eqy ) \
+	        > $$dir/$$proof.log 2>&1 || code=$$?; \
+	      [ $$code -eq 0 ] && [ -f $$dir/$$proof/PASS ] \
+	        && grep -q "Successfully proved designs equivalent" $$dir/$$proof.log || code=$${code/#0/1}; \
+	    elif [ -f formal/refactor/$$proof.ys ]; then \
+	      ( cd $$dir && yosys -ql $$proof.log $(CURDIR)/formal/refactor/$$proof.ys ) \
+	        > $$dir/$$proof.out 2>&1 || code=$$?; \
+	      [ $$code -eq 0 ] && grep -q "Equivalence successfully proven" $$dir/$$proof.log || code=$${code/#0/1}; \
+	    else \
+	      echo "FAIL refactor-$$name-$$proof: no formal/refactor/$$proof.eqy or .ys"; status=1; continue; \
 	    fi; \
-	    ( cd $$dir && eqy -f -j 2 -d $$proof $(CURDIR)/formal/refactor/$$proof.eqy ) \
-	      > $$dir/$$proof.log 2>&1 || code=$$?; \
-	    if [ $$code -eq 0 ] && [ -f $$dir/$$proof/PASS ] \
-	       && grep -q "Successfully proved designs equivalent" $$dir/$$proof.log; then \
+	    if [ $$code -eq 0 ]; then \
 	      echo "PASS refactor-$$name-$$proof"; \
 	    else \
 	      tail -5 $$dir/$$proof.log; echo "FAIL refactor-$$name-$$proof (exit $$code)"; status=1; \
