@@ -403,3 +403,17 @@ LONG += [
 KNOWN_ISSUES["PinWalkRandom"] = (
     "long-list seed 166 on mid: no acceptance order fits one chain's responses; not reduced, "
     "and may be the Probe behind a held-back pin request of the specification, section 10.1")
+
+# a Probe behind a write that waits for a held-back pin request, then an update
+PIN_BLOCKED = [
+    "PinBlockedAtomic",
+    "PinBlockedFlagUnique",
+    "PinBlockedWriteBack",
+    "PinBlockedQueued",
+]
+MAIN += [entry(build, test) for test in PIN_BLOCKED for build in ("small", "mid")]
+for test in PIN_BLOCKED:
+    KNOWN_ISSUES[test] = (
+        "a Probe parked on a bucket other than the head behind a write that waits for a "
+        "held-back pin request is passed by a later update of its chain from the same port "
+        "(specification, section 10.1)")

@@ -2,6 +2,7 @@
 # test_pin_walk.py : pin requests meeting hash walks on one chain
 # -----------------------------------------------------------------------------
 
+import itertools
 import random
 
 import pyuvm
@@ -17,6 +18,7 @@ from tests.test_pin_order import HOLD_CYCLES, ROOMY_QUOTA, PinOrderTest
 from tests.test_top import env_int, hold_reads
 
 DELTA = 0x1_0000_0003
+READS = ("RS", "RU")
 
 
 class SerialTable:
@@ -483,6 +485,8 @@ class PinWalkRandom(PinHashTest):
                          f"{checker.explored} states searched")
         for failure in failures:
             self.logger.error(f"not linearizable, {failure}")
+        for failure in failures[:2]:
+            self.dump_bank(failure, desc)
         report = self.logger.error if self.acceptance_order else self.logger.warning
         for mismatch in checker.order_mismatches:
             report(f"acceptance order is not a valid serial order, {mismatch}")
@@ -495,6 +499,38 @@ class PinWalkRandom(PinHashTest):
                     f"{checker.order_mismatches[0] if checker.order_mismatches else ''}")
 
 
+    def dump_bank(self, failure, desc):
+        """Every request of the failing chain's bank, from every port, accepted
+        while one of the chain's operations was in flight or up to 300 cycles
+        before, so the case can be replayed."""
+        p = self.params
+        head = failure.partition.head
+        bank = p.bank_of(head)
+        start = min(op.accept for op in failure.ops) - 300
+        end = max(op.done for op in failure.ops)
+        self.logger.info(f"chain at head {head:#x}: {len(failure.ops)} operations; requests "
+                         f"of bank {bank} accepted in cycles {start} to {end}:")
+        rows = []
+        for bfm in self.bench.bfms:
+            for request in bfm.completed:
+                op = request.op
+                if op.kind == "HASH":
+                    line = desc.head(op.key & desc.key_mask()) if op.table == self.table \
+                        else None
+                else:
+                    line = request.line
+                if line is None or p.bank_of(line) != bank or \
+                        not start <= request.accept_cycle <= end:
+                    continue
+                what = (f"{op.kind} opcode {op.opcode} key {op.key:#x} value {op.value:#x} "
+                        f"pin {op.pin}" if op.kind == "HASH" else f"{op.kind} line {line:#x}")
+                rows.append((request.accept_cycle, bfm.port, what, request.done_cycle,
+                             request.response, request.pin_status))
+        for accept, port, what, done, response, status in sorted(rows):
+            self.logger.info(f"  accept {accept} done {done} port {port} {what} -> "
+                             f"{response} pin status {status}")
+
+
 @pyuvm.test()
 class PinWalkLinear(PinWalkRandom):
     """PinWalkRandom judged as the requirements ask: linearizable in an order
@@ -502,3 +538,189 @@ class PinWalkLinear(PinWalkRandom):
     or not acceptance order is such an order."""
 
     acceptance_order = False
+
+
+# =============================================================================
+# Directed: a Probe held behind a write that waits for a pin request
+# =============================================================================
+def interval_orders(ops, port_of):
+    """Every order of ops that keeps each port's issue order and puts an op
+    answered before another was accepted ahead of it."""
+    ops = sorted(ops, key=lambda o: (o.request.accept_cycle, port_of(o)))
+    for order in itertools.permutations(ops):
+        fits = True
+        for later_index, later in enumerate(order):
+            for earlier in order[later_index + 1:]:
+                same_port = port_of(earlier) == port_of(later)
+                if (same_port and ops.index(earlier) < ops.index(later)) or \
+                        earlier.request.done_cycle < later.request.accept_cycle:
+                    fits = False
+                    break
+            if not fits:
+                break
+        if fits:
+            yield list(order)
+
+
+class PinBlockedProbeTest(PinWaiterTest):
+    """Port A pins a line that must be fetched, so the pin requests of the
+    bank wait for their turn, and then sends a pin request to the second
+    bucket of a two-bucket chain. A write to that bucket waits behind the
+    pin request, directly or behind a request queued on it, and a Probe from
+    port B of a key in the bucket waits behind the write. Port B then
+    upserts the same key. Port B issued the Probe first, so in every order
+    the requirements allow the Probe sees the write and not the upsert."""
+
+    pinner = 1
+    prober = 2
+    third = 3
+    fourth = 0
+    waiter = "RS"
+    blocker = "ATOMIC"
+    queued = False
+
+    async def pin_body(self):
+        p = self.params
+        desc = await self.chains()
+        await self.quotas(ROOMY_QUOTA)
+        self.serial = SerialTable(self.bench.memory, self.card, p.banks)
+        key, probe_key, head, line = self.pick_chain(desc)
+        bank = p.bank_of(head)
+        reads = BucketReads(self.bench.bfms, [head, line])
+        pinner, prober, third, fourth = (port % p.ports for port in
+                                         (self.pinner, self.prober, self.third, self.fourth))
+
+        # head resident, bucket resident or held M by the writer
+        await self.resident(head)
+        if self.blocker == "WB":
+            await self.owner_stores(third, line, key)
+        else:
+            await self.resident(line)
+
+        fetched = p.line_at(bank, (p.set_of(head) + 3) % p.sets, 2 * p.ways + 1)
+        if p.set_of(fetched) == p.set_of(line):
+            fetched = p.line_at(bank, (p.set_of(head) + 5) % p.sets, 2 * p.ways + 1)
+        hold_reads(self.bench, [fetched], True)
+
+        # requests, one cycle apart
+        pin_fetched = PinOp("PIN", fetched)
+        waiter = PinOp("PIN", line) if self.waiter == "PIN" else \
+            L1Op(self.waiter, line, pin=1)
+        plan = [(0, pinner, pin_fetched), (1, pinner, waiter)]
+        queued = None
+        if self.queued:
+            queued = L1Op("RS", line)
+            plan.append((2, fourth, queued))
+        if self.blocker == "WB":
+            blocker = L1Op("WB", line)
+        else:
+            slot = self.card.read_bucket(self.table, line).find(key)
+            blocker = HashOp(OP_ATOMIC, addr=(line << 6) + 8 * (3 + 2 * slot),
+                             atomic_op=ATOMIC_ADD, value=DELTA << 16)
+        probe = HashOp(OP_PROBE, table=self.table, key=probe_key)
+        update = HashOp(OP_UPSERT_ADD, table=self.table, key=probe_key, value=DELTA)
+        plan += [(3, third, blocker), (5, prober, probe), (6, prober, update)]
+        ops = await self.at_offsets(plan, wait=False)
+        await self.in_flight(ops, held=[fetched])
+
+        # the case as set up
+        for op in ops:
+            request = op.request
+            self.logger.info(f"{op} from port {self.port_of(op)}: accepted at cycle "
+                             f"{request.accept_cycle}, answered at cycle {request.done_cycle}")
+        self.expect_status(pin_fetched, PIN_PINNED)
+        self.expect_status(waiter, PIN_PINNED)
+        self.expect_overlap(pin_fetched, waiter)
+        self.expect_overlap(waiter, queued or blocker)
+        if queued:
+            self.expect_overlap(queued, blocker)
+        self.expect_overlap(blocker, probe)
+        self.expect_overlap(probe, update)
+        self.expect_fetched(fetched)
+        if probe.request.done_cycle > update.request.done_cycle:
+            self.logger.info(f"the Probe was answered at cycle {probe.request.done_cycle}, "
+                             f"after the upsert accepted at cycle "
+                             f"{update.request.accept_cycle} was answered at cycle "
+                             f"{update.request.done_cycle}")
+
+        # every allowed order against the serial model
+        if self.blocker == "WB":
+            self.expect_state(third, line, I)
+        final = {}
+        for target in (head, line):
+            final[target] = await self.read_line(target)
+        judged = [blocker, probe, update] if self.blocker != "WB" else [probe, update]
+        watched = [op for op in (waiter, queued) if op is not None and op.kind in READS]
+        self.judge_orders(judged + watched, final, line, reads)
+
+        for port in (pinner, third, fourth):
+            if self.state(port, line) != I:
+                await self.send(port, "EV", line)
+        await self.unpin(pinner, line)
+        await self.unpin(pinner, fetched)
+
+    def judge_orders(self, ops, final, line, reads):
+        misses = []
+        orders = list(interval_orders(ops, self.port_of))
+        for order in orders:
+            miss = self.order_fits_reads(order, final, line, reads)
+            if miss is None:
+                self.logger.info(f"fits the order {order}")
+                return
+            misses.append(miss)
+        distinct = list(dict.fromkeys(miss.split(" in the order ")[0] for miss in misses))
+        for miss in misses:
+            self.logger.error(miss)
+        self.expect(False, f"none of the {len(orders)} orders that keep port order and the "
+                           f"request intervals fits; " + "; ".join(distinct))
+
+    def order_fits_reads(self, order, final, line, reads):
+        serial = self.serial.copy()
+        for op in order:
+            if op.kind in READS:
+                seen, expected = reads.value_of(op.request), serial.value(line)
+                if seen != expected:
+                    return (f"{op} read {Bucket.parse(seen, False)}, expected "
+                            f"{Bucket.parse(expected, False)} in the order {order}")
+                continue
+            expected = serial.apply(op)
+            if op.request.response != expected:
+                return (f"{op} answered {op.request.response}, expected {expected} in the "
+                        f"order {order}")
+        for target, (seen, poison) in final.items():
+            expected = serial.value(target)
+            if seen != expected or poison:
+                return (f"line {target:#x} reads {Bucket.parse(seen, False)}, expected "
+                        f"{Bucket.parse(expected, False)} after {order}")
+        return None
+
+
+@pyuvm.test()
+class PinBlockedAtomic(PinBlockedProbeTest):
+    """The write is an atomic add to the key's payload word, behind a
+    ReadShared with the pin flag."""
+
+
+@pyuvm.test()
+class PinBlockedFlagUnique(PinBlockedProbeTest):
+    """The write is an atomic add to the key's payload word, behind a
+    ReadUnique with the pin flag."""
+
+    waiter = "RU"
+
+
+@pyuvm.test()
+class PinBlockedWriteBack(PinBlockedProbeTest):
+    """A third engine holds the bucket in M with a new payload for the key
+    and writes it back behind a ReadShared with the pin flag."""
+
+    blocker = "WB"
+
+
+@pyuvm.test()
+class PinBlockedQueued(PinBlockedProbeTest):
+    """The pin request is a PIN, a fourth engine's ReadShared of the bucket
+    waits behind it, and the atomic add waits behind the ReadShared."""
+
+    waiter = "PIN"
+    queued = True
