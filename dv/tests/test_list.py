@@ -401,8 +401,8 @@ LONG += [
     entry("mid", "PinWalkLinear", seed=seed, env={"IVTB_OPS": "300"}) for seed in (176, 177)
 ]
 KNOWN_ISSUES["PinWalkRandom"] = (
-    "long-list seed 166 on mid: no acceptance order fits one chain's responses; not reduced, "
-    "and may be the Probe behind a held-back pin request of the specification, section 10.1")
+    "long-list seed 166 on mid: a Probe answers with the version its own port's later Insert "
+    "wrote, so no order fits one chain's responses; reduced to PinWalkReplayS166")
 
 # a Probe behind a write that waits for a held-back pin request, then an update
 PIN_BLOCKED = [
@@ -417,3 +417,9 @@ for test in PIN_BLOCKED:
         "a Probe parked on a bucket other than the head behind a write that waits for a "
         "held-back pin request is passed by a later update of its chain from the same port "
         "(specification, section 10.1)")
+
+# PinWalkRandom's long seed 166 on mid, replayed from its bank's requests
+MAIN.append(entry("mid", "PinWalkReplayS166", seed=166))
+KNOWN_ISSUES["PinWalkReplayS166"] = (
+    "a plain Probe of a chain's second bucket, on which a flagged Probe and a PIN wait for the "
+    "bank's pin turn, answers after its own port's later Insert into that bucket and sees it")

@@ -3,7 +3,9 @@
 # -----------------------------------------------------------------------------
 
 import itertools
+import os
 import random
+from pathlib import Path
 
 import pyuvm
 
@@ -18,6 +20,7 @@ from tests.test_pin_order import HOLD_CYCLES, ROOMY_QUOTA, PinOrderTest
 from tests.test_top import env_int, hold_reads
 
 DELTA = 0x1_0000_0003
+CASES = Path(__file__).resolve().parent / "cases"
 READS = ("RS", "RU")
 
 
@@ -414,9 +417,71 @@ class PinWalkRandom(PinHashTest):
     max_cycles = 600_000
 
     async def pin_body(self):
+        bench = self.bench
+        rng, keys, chain_lines, far, serial = await self.chains_at_limit()
+        ops_per_port = env_int("IVTB_OPS", 60)
+        history = History()
+
+        def done(port, op):
+            request = op.request
+            history.add_hash(port, request.accept_cycle, request.done_cycle, op.table,
+                             op.opcode, op.key, op.value, request.response)
+
+        traffic = []
+        for bfm in bench.bfms:
+            generator = ChainTraffic(random.Random(rng.getrandbits(32)), self.table, keys,
+                                     chain_lines, far, self.checker.model, ops_per_port,
+                                     done)
+            bfm.traffic = generator
+            traffic.append(generator)
+        await bench.wait_until(lambda: all(t.done() for t in traffic), None)
+        for bfm in bench.bfms:
+            bfm.traffic = None
+        await self.judge_chains(history, chain_lines, serial)
+
+    async def judge_chains(self, history, chain_lines, serial):
+        p, bench = self.params, self.bench
+        await bench.drain(self.drain_limit)
+        final = {}
+        for line in chain_lines:
+            final[line] = await self.read_line(line)
+
+        def final_read(line):
+            if line not in final:
+                bench.fail(f"the check asked for line {line:#x}, which was not read back")
+            return final[line]
+
+        desc = self.card.descriptors[self.table]
+        checker = Linearizer([self.card.descriptors[t] for t in range(16)], p.banks,
+                             serial.initial)
+        failures = checker.check(history, final_read)
+        hash_ops = len(history.ops)
+        pins = self.checker.model.pins
+        self.logger.info(f"{hash_ops} hash operations, {pins} pins, "
+                         f"{self.checker.model.unpins} unpins, refusals "
+                         f"{self.checker.model.refusals}; linearizability: "
+                         f"{len(checker.partitions(history))} partitions, "
+                         f"{checker.explored} states searched")
+        for failure in failures:
+            self.logger.error(f"not linearizable, {failure}")
+        for failure in failures[:2]:
+            self.dump_bank(failure, desc)
+        report = self.logger.error if self.acceptance_order else self.logger.warning
+        for mismatch in checker.order_mismatches:
+            report(f"acceptance order is not a valid serial order, {mismatch}")
+        self.expect(hash_ops > 0 and pins > 0, "traffic carried no hash operation or no pin")
+        self.expect(not failures, f"{len(failures)} chains not linearizable; first: "
+                                  f"{failures[0] if failures else ''}")
+        self.expect(not self.acceptance_order or not checker.order_mismatches,
+                    f"{len(checker.order_mismatches)} chains where acceptance order does not "
+                    f"fit; first: "
+                    f"{checker.order_mismatches[0] if checker.order_mismatches else ''}")
+
+    async def chains_at_limit(self):
+        """Two-bucket chains of every head in card memory, the lines beside
+        them, the serial model and quotas; the same for a given seed."""
         p, bench = self.params, self.bench
         rng = random.Random(self.seed * 7717 + 5)
-        ops_per_port = env_int("IVTB_OPS", 60)
         desc = self.layout(6, False, 2, 2, 16 * p.banks)
         await self.program(self.table, desc)
         card = HashTableModel(CardLines(bench.memory), p.banks)
@@ -445,59 +510,7 @@ class PinWalkRandom(PinHashTest):
         quotas = [ROOMY_QUOTA, ROOMY_QUOTA, 2, 4]
         for port in range(p.ports):
             await self.quota(port, quotas[port % len(quotas)])
-
-        history = History()
-
-        def done(port, op):
-            request = op.request
-            history.add_hash(port, request.accept_cycle, request.done_cycle, op.table,
-                             op.opcode, op.key, op.value, request.response)
-
-        traffic = []
-        for bfm in bench.bfms:
-            generator = ChainTraffic(random.Random(rng.getrandbits(32)), self.table, keys,
-                                     chain_lines, far, self.checker.model, ops_per_port,
-                                     done)
-            bfm.traffic = generator
-            traffic.append(generator)
-        await bench.wait_until(lambda: all(t.done() for t in traffic), None)
-        for bfm in bench.bfms:
-            bfm.traffic = None
-        await bench.drain(self.drain_limit)
-
-        final = {}
-        for line in chain_lines:
-            final[line] = await self.read_line(line)
-
-        def final_read(line):
-            if line not in final:
-                bench.fail(f"the check asked for line {line:#x}, which was not read back")
-            return final[line]
-
-        checker = Linearizer([card.descriptors[t] for t in range(16)], p.banks, serial.initial)
-        failures = checker.check(history, final_read)
-        hash_ops = len(history.ops)
-        pins = self.checker.model.pins
-        self.logger.info(f"{hash_ops} hash operations, {pins} pins, "
-                         f"{self.checker.model.unpins} unpins, refusals "
-                         f"{self.checker.model.refusals}; linearizability: "
-                         f"{len(checker.partitions(history))} partitions, "
-                         f"{checker.explored} states searched")
-        for failure in failures:
-            self.logger.error(f"not linearizable, {failure}")
-        for failure in failures[:2]:
-            self.dump_bank(failure, desc)
-        report = self.logger.error if self.acceptance_order else self.logger.warning
-        for mismatch in checker.order_mismatches:
-            report(f"acceptance order is not a valid serial order, {mismatch}")
-        self.expect(hash_ops > 0 and pins > 0, "traffic carried no hash operation or no pin")
-        self.expect(not failures, f"{len(failures)} chains not linearizable; first: "
-                                  f"{failures[0] if failures else ''}")
-        self.expect(not self.acceptance_order or not checker.order_mismatches,
-                    f"{len(checker.order_mismatches)} chains where acceptance order does not "
-                    f"fit; first: "
-                    f"{checker.order_mismatches[0] if checker.order_mismatches else ''}")
-
+        return rng, keys, chain_lines, far, serial
 
     def dump_bank(self, failure, desc):
         """Every request of the failing chain's bank, from every port, accepted
@@ -724,3 +737,115 @@ class PinBlockedQueued(PinBlockedProbeTest):
 
     waiter = "PIN"
     queued = True
+
+
+# =============================================================================
+# Replay: one bank of PinWalkRandom, mid build, seed 166
+# =============================================================================
+REPLAY_OPCODES = {"PROBE": OP_PROBE, "INSERT": OP_INSERT, "UPSERT": OP_UPSERT_ADD,
+                  "DELETE": OP_DELETE}
+
+
+def read_case(name):
+    rows = []
+    for raw in (CASES / name).read_text().splitlines():
+        if not raw.strip() or raw.startswith("#"):
+            continue
+        accept, port, kind, target, value, pin = raw.split()
+        rows.append((int(accept), int(port), kind, int(target, 16), int(value, 16), int(pin)))
+    return rows
+
+
+class PinWalkReplay(PinWalkRandom):
+    """The chains of PinWalkRandom with the same seed, and the requests that
+    one bank saw in that run, from the same ports. Those accepted before the
+    window are sent one at a time, to bring the chain and the pin counts to
+    where they were, and those in the window are sent at their original
+    distance from each other, less the dropped ones (acceptance cycle, port).
+    Judged as PinWalkLinear judges. IVTB_REPLAY_START, IVTB_REPLAY_END and
+    IVTB_REPLAY_DROP override the window and add drops, to reduce a case."""
+
+    acceptance_order = False
+    case = None
+    window = (0, 0)
+    dropped = ()
+
+    async def pin_body(self):
+        rng, keys, chain_lines, far, serial = await self.chains_at_limit()
+        dropped = set(self.dropped)
+        dropped |= {tuple(int(x) for x in item.split(":"))
+                    for item in os.environ.get("IVTB_REPLAY_DROP", "").split(",") if item}
+        rows = [row for row in read_case(self.case) if (row[0], row[1]) not in dropped]
+        lines = set(chain_lines) | set(far)
+        unknown = [row for row in rows if (row[2] in REPLAY_OPCODES and row[3] not in keys)
+                   or (row[2] in ("PIN", "UNPIN") and row[3] not in lines)]
+        self.expect(not unknown, f"{len(unknown)} requests of the case use keys or lines "
+                                 f"that this seed's chains lack; first {unknown[:1]}")
+        history = History()
+
+        def done(port, op):
+            request = op.request
+            history.add_hash(port, request.accept_cycle, request.done_cycle, op.table,
+                             op.opcode, op.key, op.value, request.response)
+
+        def make(port, kind, target, value, pin):
+            if kind in ("PIN", "UNPIN"):
+                return PinOp(kind, target)
+            return HashOp(REPLAY_OPCODES[kind], table=self.table, key=target, value=value,
+                          pin=pin, on_done=lambda op, port=port: done(port, op))
+
+        # one at a time up to the window
+        start = env_int("IVTB_REPLAY_START", self.window[0])
+        end = env_int("IVTB_REPLAY_END", self.window[1])
+        for accept, port, kind, target, value, pin in rows:
+            if accept < start:
+                op = make(port, kind, target, value, pin)
+                self.bench.bfms[port].enqueue(op)
+                await self.wait_op(op, 20_000)
+
+        # the window at its original spacing
+        plan = [(accept - start, port, make(port, kind, target, value, pin))
+                for accept, port, kind, target, value, pin in rows if start <= accept <= end]
+        await self.at_spacing(plan)
+        for _, _, op in plan:
+            await self.wait_op(op, 20_000)
+        for (offset, port, op) in plan:
+            request = op.request
+            line = getattr(request, "serial_line", None)
+            where = f" in line {line:#x}" if line is not None else ""
+            self.logger.info(f"window {start + offset}: port {port} {op}{where} accepted at "
+                             f"cycle {request.accept_cycle}, answered at cycle "
+                             f"{request.done_cycle}, {request.response}")
+        await self.judge_chains(history, chain_lines, serial)
+
+
+    async def at_spacing(self, plan):
+        """Queues each (offset, port, op) in cycle start + offset."""
+        bench = self.bench
+        first = bench.cycle + 3
+        pending = list(plan)
+
+        def release(cycle):
+            for item in [i for i in pending if first + i[0] <= cycle + 1]:
+                bench.bfms[item[1]].enqueue(item[2])
+                pending.remove(item)
+
+        bench.cycle_hooks.append(release)
+        await bench.wait_until(lambda: not pending, max(o for o, _, _ in plan) + 100,
+                               "scheduled requests queued")
+        bench.cycle_hooks.remove(release)
+
+
+@pyuvm.test()
+class PinWalkReplayS166(PinWalkReplay):
+    """The Probe of port 1 accepted at cycle 6086 of the run, which answered
+    with the version that its own Insert, accepted six cycles later, wrote.
+    Key 0x93d5c606cbb66fd2 sits in the second bucket, a flagged Probe of it
+    from port 3 and a PIN of that bucket from port 6 wait for the bank's pin
+    turn, and port 1's Insert of 0x3ee0762b7db15c7e fills the bucket's free
+    slot. Each request left in the window was needed: dropping any one of
+    those tried made the failure go away."""
+
+    case = "pin_walk_mid_s166.txt"
+    window = (5880, 6092)
+    dropped = ((5882, 6), (5940, 7), (5963, 7), (6018, 3), (6024, 3))
