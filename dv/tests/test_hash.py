@@ -137,6 +137,38 @@ class HashTest(DirectedTest):
         return [desc.head_of_index(i) for i in range(desc.buckets)]
 
     # -------------------------------------------------------------------------
+    # Random traffic
+    # -------------------------------------------------------------------------
+    def start_hash_traffic(self, lines, keys, atomic_addrs, read_only):
+        """Starts hash, atomic and coherent traffic on every port and returns
+        the history it fills, the tracker of reads and stores on lines, and
+        the generators."""
+        history = History()
+        tracker = Tracker(history, set(lines))
+
+        def done(port, op):
+            request = op.request
+            if op.kind == "ATOMIC":
+                history.add_atomic(port, request.accept_cycle, request.done_cycle, op.addr,
+                                   op.atomic_op, op.value, op.compare, request.response)
+            else:
+                history.add_hash(port, request.accept_cycle, request.done_cycle, op.table,
+                                 op.opcode, op.key, op.value, request.response)
+
+        traffic = []
+        for bfm in self.bench.bfms:
+            bfm.tracked = tracker
+            generator = HashTraffic(random.Random(self.rng.getrandbits(32)), lines,
+                                    self.ops_per_port, dict(self.tables), keys, atomic_addrs,
+                                    done, read_only=read_only, **self.traffic_settings())
+            bfm.traffic = generator
+            traffic.append(generator)
+        return history, tracker, traffic
+
+    def traffic_settings(self):
+        return {}
+
+    # -------------------------------------------------------------------------
     # Single operations
     # -------------------------------------------------------------------------
     async def hash_op(self, port, opcode, table=0, key=0, value=0, addr=0, atomic_op=0,
@@ -228,29 +260,10 @@ class RandomHash(HashTest):
         atomic_addrs += [(head << 6) + WORD_BYTES * w for head in rng.sample(heads, 4)
                          for w in range(1, 8)]
 
-        history = History()
-        tracker = Tracker(history, set(pool) | set(heads))
         snapshot = dict(bench.memory.lines)
         initial = (lambda line: (snapshot.get(line, initial_value(line)), 0))
-
-        def done(port, op):
-            request = op.request
-            if op.kind == "ATOMIC":
-                history.add_atomic(port, request.accept_cycle, request.done_cycle, op.addr,
-                                   op.atomic_op, op.value, op.compare, request.response)
-            else:
-                history.add_hash(port, request.accept_cycle, request.done_cycle, op.table,
-                                 op.opcode, op.key, op.value, request.response)
-
-        traffic = []
-        for bfm in bench.bfms:
-            bfm.tracked = tracker
-            generator = HashTraffic(random.Random(rng.getrandbits(32)), pool + heads,
-                                    self.ops_per_port, dict(self.tables), keys, atomic_addrs,
-                                    done, read_only=frozenset(heads),
-                                    **self.traffic_settings())
-            bfm.traffic = generator
-            traffic.append(generator)
+        history, tracker, traffic = self.start_hash_traffic(pool + heads, keys, atomic_addrs,
+                                                            frozenset(heads))
         await bench.wait_until(lambda: all(t.done() for t in traffic), None)
         for bfm in bench.bfms:
             bfm.traffic = None
@@ -327,9 +340,6 @@ class RandomHash(HashTest):
 
     def key_count(self, desc, ovf_lines):
         return desc.buckets * (desc.slots + (1 if ovf_lines is not None else 2))
-
-    def traffic_settings(self):
-        return {}
 
     def read_region(self, table):
         return self.table_specs()[table][3] is not None

@@ -6,21 +6,23 @@ import random
 
 import cocotb
 import pyuvm
+from cocotbext.axi import AxiBurstType
 
 from env.l1_bfm import HashOp
 from env.host_agent import HostMonitor
-from env.traffic import HashTraffic
 from model.coherent import LINE_MASK, initial_value, set_word
 from model.hash_table import (ATOMIC_ADD, ATOMIC_CAS, ATOMIC_SWAP, ATOMIC_UMAX, ATOMIC_XOR,
-                              OP_ATOMIC, OP_DELETE, OP_INSERT, OP_PROBE, OP_UPSERT_ADD, Bucket,
+                              OP_ATOMIC, OP_DELETE, OP_INSERT, OP_PROBE, OP_UPSERT_ADD, RES_POISON,
+                              RESULT_NAMES, Bucket,
                               CardLines, Descriptor, DictLines, HashTableModel)
-from model.host import (LANES, LINE_BYTES, OKAY, HostCoherentModel, beat_bytes, byte_bits,
-                        whole_words)
+from model.host import (LANES, LINE_BYTES, OKAY, SLVERR, HostCoherentModel, beat_bytes,
+                        byte_bits, whole_words, words_of)
 from model.linearize import History, Linearizer, Operation
-from tests.test_hash import WORD_BYTES, HashTest, Tracker
+from tests.test_hash import WORD_BYTES, HashTest
 from tests.test_top import env_int
 
 HOST_WRITE = "host_write"
+HOST_READ = "host_read"
 ENGINES = -1
 HOST_WRITE_PORT = 500
 HOST_READ_PORT = 1000
@@ -64,19 +66,31 @@ class MixModel(HostCoherentModel):
 
 
 class HostLineRead:
-    __slots__ = ("burst", "line", "start", "end", "value")
+    """The bytes of one line that a host read burst returned, with the byte
+    mask and response of each of its beats."""
 
-    def __init__(self, burst, line, start, end, value):
+    __slots__ = ("burst", "line", "start", "end", "value", "beats")
+
+    def __init__(self, burst, line, start, end, value, beats):
         self.burst = burst
         self.line = line
         self.start = start
         self.end = end
         self.value = value
+        self.beats = beats
+
+    @property
+    def mask(self):
+        mask = 0
+        for beat_mask, _ in self.beats:
+            mask |= beat_mask
+        return mask
 
 
 class MixMonitor(HostMonitor):
-    """Host port monitor that hands whole-line reads of owned lines to the
-    test, with the cycle of their address and of their first data beat."""
+    """Host port monitor that hands the reads of owned lines, whole or
+    partial, to the test, with the cycle of their address and of their first
+    data beat."""
 
     def __init__(self, bench, owned):
         self.owned = owned
@@ -89,19 +103,19 @@ class MixMonitor(HostMonitor):
         if line not in self.owned:
             super()._check_read_group(burst, line, beats)
             return
-        value = mask = 0
+        value, seen = 0, []
         for k in beats:
             data, resp, _ = burst.transfers[k]
-            if resp != OKAY:
+            if resp not in (OKAY, SLVERR):
                 self.fail(f"{burst} line {line:#x}: beat {k} answered {self._resp(resp)}")
+            mask = 0
             for addr in beat_bytes(burst.beats[k], burst.size):
                 offset = addr % LINE_BYTES
                 value |= ((data >> (8 * (addr % LANES))) & 0xFF) << (8 * offset)
                 mask |= 1 << offset
-        if mask != FULL_LINE:
-            self.fail(f"{burst} reads part of line {line:#x}, which the test cannot check")
+            seen.append((mask, resp))
         first = burst.transfers[beats[0]][2]
-        self.line_reads.append(HostLineRead(burst, line, burst.cycle, first, value))
+        self.line_reads.append(HostLineRead(burst, line, burst.cycle, first, value, seen))
         self._check_no_copy(line, burst, first, exclusive_only=True)
 
     def _writes_done(self, kind, burst, cycle):
@@ -124,12 +138,29 @@ class HostLineWrite(Operation):
                 f"bytes {mask:#018x} data {data:#x}")
 
 
+class HostLineReadOp(Operation):
+    __slots__ = ()
+
+    def describe(self):
+        line, beats = self.args
+        shown = ", ".join(f"bytes {mask:#018x} {'SLVERR' if resp == SLVERR else 'OKAY'}"
+                          for mask, resp in beats)
+        return (f"host {self.label} [{self.accept}, {self.done}] read of line {line:#x}: "
+                f"{shown}, data {self.observed:#x}")
+
+
 class HostLinearizer(Linearizer):
-    """The linearizability check with host line writes as one more kind of
-    operation. A host line read is a read of the line, placed anywhere
-    between its address handshake and its first data beat."""
+    """The linearizability check with host line writes and host line reads
+    as two more kinds of operation. A host line read may take effect anywhere
+    between its address handshake and its first data beat. A beat answers
+    SLVERR exactly when one of its words is poisoned, and every other byte
+    it returns must equal the line's. In a chain partition the overflow
+    buckets sit on lines of its own, so a read of a head does not compare
+    NEXT bytes that point to a valid overflow bucket."""
 
     def step(self, part, state, op):
+        if op.kind == HOST_READ:
+            return self.read_step(part, state, op)
         if op.kind != HOST_WRITE:
             return super().step(part, state, op)
         line, mask, data = op.args
@@ -142,6 +173,31 @@ class HostLinearizer(Linearizer):
         return True, (state, bump), None
 
 
+    def read_step(self, part, state, op):
+        line, beats = op.args
+        lines, _ = state
+        _, read = self._reader(lines, part)
+        value, poison = read(line)
+        skipped = 0
+        if part.kind == "chain":
+            desc = self.descriptors[part.table]
+            pointer = value & NEXT_BYTES_VALUE
+            if pointer and self._valid_next(desc, part.head, pointer):
+                skipped = NEXT_BYTES
+        for mask, resp in beats:
+            bad = poison & words_of(offset for offset in range(LINE_BYTES) if mask >> offset & 1)
+            if resp != (SLVERR if bad else OKAY):
+                return False, state, (value, poison)
+            bits = byte_bits(mask & ~skipped)
+            if not bad and (value ^ op.observed) & bits:
+                return False, state, (value, poison)
+        return True, state, (value, poison)
+
+
+NEXT_BYTES = 0x1F
+NEXT_BYTES_VALUE = (1 << 40) - 1
+
+
 def add_host_ops(history, monitor):
     """Host line writes, one pseudo-port per AXI ID so that same-ID writes keep
     their order, and host line reads, each on a pseudo-port of its own."""
@@ -150,8 +206,10 @@ def add_host_ops(history, monitor):
                               (op.line, op.mask, op.data), None, label=f"id {op.axi_id}")
         history._add(entry)
     for index, read in enumerate(monitor.line_reads):
-        history.add_read(HOST_READ_PORT + index, read.start, read.end, read.line, read.value, 0,
-                         label=f"(host id {read.burst.axi_id})")
+        entry = HostLineReadOp(HOST_READ_PORT + index, HOST_READ, read.start, read.end,
+                               (read.line, read.beats), read.value,
+                               label=f"id {read.burst.axi_id}")
+        history._add(entry)
 
 
 # =============================================================================
@@ -166,6 +224,7 @@ class HostMixTest(HashTest):
     host_port = True
     max_cycles = 200_000
     min_overlaps = 4
+    coupled = ()
 
     def configure(self, bench):
         self.owned = set()
@@ -262,6 +321,34 @@ class HostMixTest(HashTest):
                     f"host read of line {line:#x} answered {answer and answer[0]}")
         return int.from_bytes(answer[1], "little")
 
+    async def partial_read(self, line, rng, axi_id, delay=0, header=False):
+        """A read of some bytes of a line, narrow or full width, judged by
+        the monitor and the linearizability check; with header set it covers
+        NEXT. Poisoned beats answer SLVERR, so no response is expected here."""
+        await self.bench.cycles(delay)
+        size = rng.choice([0, 2, 3, 5])
+        if header:
+            offset = rng.randrange(0, 5)
+        else:
+            offset = rng.randrange(LINE_BYTES)
+        length = rng.randint(1, LINE_BYTES - offset)
+        answer = await self.host.read(line * LINE_BYTES + offset, length, axi_id, size=size)
+        self.expect(answer is not None, f"host read of line {line:#x} was flushed")
+
+    async def fixed_burst(self, line, rng, axi_id, delay=0):
+        """A FIXED burst, read or write, which must change nothing."""
+        await self.bench.cycles(delay)
+        offset = 8 * rng.randrange(8)
+        if rng.random() < 0.5:
+            data = bytes(rng.getrandbits(8) for _ in range(8 * rng.randint(1, 4)))
+            resp = await self.host.write(line * LINE_BYTES + offset, data, axi_id,
+                                         burst=AxiBurstType.FIXED, size=3)
+        else:
+            answer = await self.host.read(line * LINE_BYTES + offset, 8 * rng.randint(1, 4),
+                                          axi_id, burst=AxiBurstType.FIXED, size=3)
+            resp = answer and answer[0]
+        self.expect(resp == SLVERR, f"FIXED burst to line {line:#x} answered {resp}")
+
     async def final_lines(self, lines):
         """Whole-line host reads once every port is idle."""
         await self.bench.wait_until(lambda: all(b.idle() for b in self.bench.bfms), 20_000,
@@ -298,7 +385,8 @@ class HostMixTest(HashTest):
         self.engine_history(history)
         add_host_ops(history, self.monitor)
         checker = HostLinearizer([self.tables.get(t, Descriptor()) for t in range(16)],
-                                 self.params.banks, initial, max_states=300_000)
+                                 self.params.banks, initial, coupled_tables=self.coupled,
+                                 max_states=300_000)
 
         def final_read(line):
             if line not in final:
@@ -308,9 +396,15 @@ class HostMixTest(HashTest):
         failures = checker.check(history, final_read, acceptance_first=False)
         host_ops = len(self.monitor.line_writes) + len(self.monitor.line_reads)
         overlaps = self.overlaps()
+        results = {}
+        for op in self.engine_ops:
+            result = op.request.response.result
+            name = RESULT_NAMES[result] if result < len(RESULT_NAMES) else str(result)
+            results[name] = results.get(name, 0) + 1
         self.logger.info(f"{what}: {len(self.engine_ops)} engine operations, {host_ops} host "
                          f"line operations, {overlaps} of them in flight with an engine "
-                         f"operation on their line, {checker.explored} states searched")
+                         f"operation on their line, {checker.explored} states searched; "
+                         f"results {results}")
         span = (min(o.request.accept_cycle for o in self.engine_ops),
                 max(o.request.done_cycle for o in self.engine_ops))
         print(f"IVTB_METRIC engine_ops={len(self.engine_ops)} host_line_ops={host_ops} "
@@ -375,6 +469,211 @@ class HostMixReadInserts(HostMixTest):
         count = 0
         while count < least or not engines.done():
             await self.host_read(self.rng.choice(heads), axi_id, delay=self.rng.randrange(4))
+            count += 1
+
+
+@pyuvm.test()
+class HostMixPartialReads(HostMixReadInserts):
+    """The same traffic, with the host reading parts of the heads: one byte
+    to the whole line, narrow and full-width beats, half of them from the
+    header, so NEXT, VERSION and OCCUPANCY are read while inserts change
+    them."""
+
+    async def read_loop(self, heads, axi_id, engines, least=10):
+        count = 0
+        while count < least or not engines.done():
+            await self.partial_read(self.rng.choice(heads), self.rng, axi_id,
+                                    delay=self.rng.randrange(4),
+                                    header=self.rng.random() < 0.5)
+            count += 1
+
+
+# =============================================================================
+# Host writes of NEXT and of overflow lines
+# =============================================================================
+@pyuvm.test()
+class HostMixChainWrites(HostMixTest):
+    """One head with a full bucket and room for one overflow bucket. Engines
+    insert, upsert, probe and delete its keys, so inserts link overflow
+    buckets, while the host rewrites the head's NEXT bytes (zero, a line of
+    the bank's part of the region, or a pointer with low bits set, which is
+    corrupt), writes whole bucket images and single payload words into those
+    region lines, and reads parts of the head and of the region. The table
+    is checked one bank at a time with the real bump pointer, and every
+    region line of the bank is read back at the end."""
+
+    coupled = (0,)
+    min_overlaps = 3
+
+    def configure(self, bench):
+        super().configure(bench)
+        # corrupt chains are logged and raise the interrupt
+        bench.irq_allowed = True
+
+    async def body(self):
+        p, rng = self.params, self.rng
+        await self.first_credits()
+        desc, stored, absent = await self.table_with_keys(0, 0, False, 1, 3)
+        desc.chain_limit = 2
+        desc.ovf_lines = 4 * p.banks
+        await self.program(0, desc)
+        head = next(h for h, keys in stored.items() if len(keys) == 3)
+        bank = p.bank_of(head)
+        region = list(range(desc.bump_start(bank, p.banks), desc.ovf_base + desc.ovf_lines,
+                            p.banks))
+        self.owned.update(region)
+        keys = stored[head] + [k for k in absent if desc.head(k) == head][:6]
+        self.expect(len(keys) == 9, f"head {head:#x} has {len(keys)} keys, the test needs 9")
+        snapshot = dict(self.bench.memory.lines)
+
+        plan = {}
+        for port in range(p.ports):
+            plan[port] = []
+            for _ in range(env_int("IVTB_MIX_OPS", 10)):
+                opcode = rng.choice([OP_INSERT, OP_INSERT, OP_UPSERT_ADD, OP_PROBE, OP_DELETE])
+                plan[port].append(HashOp(opcode, table=0, key=rng.choice(keys),
+                                         value=rng.getrandbits(16)))
+        engines = self.spread(plan)
+        tasks = [cocotb.start_soon(self.next_writer(head, region, 5, engines)),
+                 cocotb.start_soon(self.region_writer(region, keys, 6, engines)),
+                 cocotb.start_soon(self.reader([head] + region, 7, engines))]
+        await engines
+        for task in tasks:
+            await task
+        final = await self.final_lines([head] + region)
+        self.judge(lambda line: (snapshot.get(line, initial_value(line)), 0), final,
+                   "NEXT and overflow writes beside inserts")
+
+    async def next_writer(self, head, region, axi_id, engines, least=4):
+        """NEXT in turn a corrupt pointer (bit 3 set), which is left for
+        longer so that walks meet it, zero and two lines of the region."""
+        rng, count = self.rng, 0
+        while count < least or not engines.done():
+            pointer = rng.choice(region) * LINE_BYTES
+            if count % 4 == 0:
+                pointer |= 8
+            elif count % 4 == 1:
+                pointer = 0
+            await self.host_write(head * LINE_BYTES, pointer.to_bytes(5, "little"), axi_id,
+                                  size=0, delay=rng.randrange(20))
+            self.logger.info(f"NEXT of {head:#x} written {pointer:#x} at cycle {self.bench.cycle}")
+            if pointer & 8:
+                await self.bench.cycles(150)
+            count += 1
+
+    async def region_writer(self, region, keys, axi_id, engines, least=4):
+        rng, count = self.rng, 0
+        while count < least or not engines.done():
+            line = rng.choice(region)
+            if rng.random() < 0.5:
+                image = Bucket(False, version=rng.getrandbits(32),
+                               occupancy=rng.getrandbits(3), reserved=rng.getrandbits(24),
+                               slots=[(key, rng.getrandbits(64)) for key in
+                                      rng.sample(keys, 3)])
+                await self.host_write(line * LINE_BYTES, image.value().to_bytes(64, "little"),
+                                      axi_id, delay=rng.randrange(20))
+            else:
+                offset = 16 + 16 * rng.randrange(3) + KEY8_PAYLOAD
+                await self.host_write(line * LINE_BYTES + offset,
+                                      rng.getrandbits(64).to_bytes(8, "little"), axi_id,
+                                      size=3, delay=rng.randrange(20))
+            count += 1
+
+    async def reader(self, lines, axi_id, engines, least=4):
+        rng, count = self.rng, 0
+        while count < least or not engines.done():
+            line = rng.choice(lines)
+            await self.partial_read(line, rng, axi_id, delay=rng.randrange(10),
+                                    header=rng.random() < 0.5)
+            count += 1
+
+
+# =============================================================================
+# Host writes clearing a poisoned bucket
+# =============================================================================
+@pyuvm.test()
+class HostMixPoisonBucket(HostMixTest):
+    """A head whose memory read fails, so it is filled with every word
+    poisoned. Engines probe, insert and upsert its keys and get POISON until
+    the host has rewritten all eight words. The host writes whole words
+    (which clear them), parts of words (which leave them poisoned) and then
+    a whole bucket image, and reads parts of the line, whose beats answer
+    SLVERR exactly when they hold a poisoned word. A second round of engine
+    operations runs beside host writes of slot payloads."""
+
+    min_overlaps = 3
+
+    def configure(self, bench):
+        super().configure(bench)
+        # poison results are logged and raise the interrupt
+        bench.irq_allowed = True
+
+    async def body(self):
+        p, rng = self.params, self.rng
+        await self.first_credits()
+        desc, stored, absent = await self.table_with_keys(0, 0, False, 1, 2)
+        head = next(h for h, keys in stored.items() if len(keys) == 2)
+        keys = stored[head] + [k for k in absent if desc.head(k) == head][:2]
+        snapshot = dict(self.bench.memory.lines)
+        self.bench.memory.write(head, snapshot[head], True)
+
+        # while the host clears the words, then while it rewrites payloads
+        ops = env_int("IVTB_MIX_OPS", 10) // 2
+        plans = [{port: [HashOp(rng.choice([OP_PROBE, OP_PROBE, OP_INSERT, OP_UPSERT_ADD]),
+                                table=0, key=rng.choice(keys), value=rng.getrandbits(16))
+                         for _ in range(ops)] for port in range(p.ports)} for _ in range(2)]
+        first = self.spread(plans[0], rate=0.02)
+        reads = cocotb.start_soon(self.reader(head, 6, first))
+        await self.clear(head, keys, 5)
+        await first
+        await reads
+        second = self.spread(plans[1], rate=0.03)
+        tasks = [cocotb.start_soon(self.payload_writer(head, 5, second)),
+                 cocotb.start_soon(self.reader(head, 6, second))]
+        await second
+        for task in tasks:
+            await task
+        final = await self.final_lines([head])
+        self.judge(lambda line: (snapshot.get(line, initial_value(line)),
+                                 0xFF if line == head else 0), final, "writes over poison")
+        poisoned = sum(1 for op in self.engine_ops if op.request.response.result == RES_POISON)
+        self.expect(0 < poisoned < len(self.engine_ops),
+                    f"{poisoned} of {len(self.engine_ops)} engine operations answered POISON, "
+                    f"the test needs some before the bucket is cleared and some after")
+
+    async def clear(self, head, keys, axi_id):
+        """Six whole words and parts of a seventh, then the image."""
+        rng = self.rng
+        words = list(range(8))
+        rng.shuffle(words)
+        for word in words[:6]:
+            await self.host_write(head * LINE_BYTES + 8 * word,
+                                  rng.getrandbits(64).to_bytes(8, "little"), axi_id, size=3,
+                                  delay=rng.randrange(20))
+            if rng.random() < 0.5:
+                await self.host_write(head * LINE_BYTES + 8 * words[7] + 2,
+                                      rng.getrandbits(32).to_bytes(4, "little"), axi_id,
+                                      size=2, delay=rng.randrange(20))
+        image = Bucket(False, version=rng.getrandbits(32), occupancy=0b011,
+                       reserved=rng.getrandbits(24),
+                       slots=[(keys[0], rng.getrandbits(64)), (keys[2], rng.getrandbits(64)),
+                              (0, 0)])
+        await self.host_write(head * LINE_BYTES, image.value().to_bytes(64, "little"), axi_id,
+                              delay=rng.randrange(20))
+
+    async def payload_writer(self, head, axi_id, engines):
+        rng = self.rng
+        while not engines.done():
+            offset = 16 + 16 * rng.randrange(3) + KEY8_PAYLOAD
+            await self.host_write(head * LINE_BYTES + offset,
+                                  rng.getrandbits(64).to_bytes(8, "little"), axi_id, size=3,
+                                  delay=rng.randrange(30))
+
+    async def reader(self, head, axi_id, engines, least=6):
+        rng, count = self.rng, 0
+        while count < least or not engines.done():
+            await self.partial_read(head, rng, axi_id, delay=rng.randrange(20),
+                                    header=rng.random() < 0.3)
             count += 1
 
 
@@ -607,9 +906,10 @@ class HostMixAtomicWord(HostMixTest):
 # =============================================================================
 class HostMixTraffic:
     """Host bursts on lines whose values the linearizability check follows:
-    whole-line reads of heads, pool lines and atomic lines, writes of any
-    bytes of pool and atomic lines, and 8-byte writes of slot payloads in
-    heads (never NEXT, so every chain keeps its shape)."""
+    whole-line and partial reads of heads, pool lines and atomic lines
+    (header bytes with NEXT included), writes of any bytes of pool and atomic
+    lines, 8-byte writes of slot payloads in heads (never NEXT, so every
+    chain keeps its shape), and FIXED bursts, which change nothing."""
 
     def __init__(self, test, rng, heads, lines, ops, ids=(0, 1, 2)):
         self.test = test
@@ -618,7 +918,7 @@ class HostMixTraffic:
         self.lines = lines
         self.remaining = ops
         self.ids = ids
-        self.done = {"read": 0, "write": 0, "payload": 0}
+        self.done = {"read": 0, "partial": 0, "write": 0, "payload": 0, "fixed": 0}
 
     def payload_offsets(self, head):
         desc = self.test.table_of_head[head]
@@ -632,9 +932,17 @@ class HostMixTraffic:
             self.remaining -= 1
             await test.bench.cycles(rng.randrange(6))
             pick = rng.random()
-            if pick < 0.4:
+            if pick < 0.25:
                 await test.host_read(rng.choice(self.heads + self.lines), axi_id)
                 self.done["read"] += 1
+            elif pick < 0.4:
+                line = rng.choice(self.heads + self.lines)
+                await test.partial_read(line, rng, axi_id,
+                                        header=line in self.heads and rng.random() < 0.5)
+                self.done["partial"] += 1
+            elif pick < 0.45:
+                await test.fixed_burst(rng.choice(self.heads + self.lines), rng, axi_id)
+                self.done["fixed"] += 1
             elif pick < 0.6:
                 head = rng.choice(self.heads)
                 offset = rng.choice(self.payload_offsets(head))
@@ -672,6 +980,8 @@ class HostMixRandom(HostMixTest):
 
     def configure(self, bench):
         super().configure(bench)
+        # FIXED bursts are logged and raise the host interrupt
+        bench.irq_allowed = True
         bench.configure_bfms(rsp_stall=0.2, snp_stall=0.2, snoop_delay=(0, 16), wb_gap=0.2)
         bench.configure_memory(ar_stall=0.2, aw_stall=0.2, w_stall=0.2, r_gap=0.2,
                                b_gap=0.2, latency_jitter=16, interleave=True)
@@ -710,27 +1020,9 @@ class HostMixRandom(HostMixTest):
                         for w in range(8)]
         self.owned.update(heads, pool, lonely)
 
-        history = History()
-        tracker = Tracker(history, set(pool) | set(heads))
         snapshot = dict(bench.memory.lines)
-
-        def done(port, op):
-            request = op.request
-            if op.kind == "ATOMIC":
-                history.add_atomic(port, request.accept_cycle, request.done_cycle, op.addr,
-                                   op.atomic_op, op.value, op.compare, request.response)
-            else:
-                history.add_hash(port, request.accept_cycle, request.done_cycle, op.table,
-                                 op.opcode, op.key, op.value, request.response)
-
-        traffic = []
-        for bfm in bench.bfms:
-            bfm.tracked = tracker
-            generator = HashTraffic(random.Random(rng.getrandbits(32)), pool + heads,
-                                    self.ops_per_port, dict(self.tables), keys, atomic_addrs,
-                                    done, read_only=frozenset(heads))
-            bfm.traffic = generator
-            traffic.append(generator)
+        history, tracker, traffic = self.start_hash_traffic(pool + heads, keys, atomic_addrs,
+                                                            frozenset(heads))
         host = HostMixTraffic(self, random.Random(rng.getrandbits(32)), heads,
                               pool + lonely, self.host_ops)
         host_task = cocotb.start_soon(host.run())
@@ -779,6 +1071,7 @@ class HostMixRandom(HostMixTest):
         engine_only = [m for m in checker.order_mismatches
                        if not any(op.port in host_ports for op in m.ops)]
         print(f"IVTB_METRIC history={len(history)} host_reads={host.done['read']} "
+              f"partial_reads={host.done['partial']} fixed_bursts={host.done['fixed']} "
               f"host_writes={host.done['write']} payload_writes={host.done['payload']} "
               f"partitions={len(checker.partitions(history))} states={checker.explored} "
               f"host_order_mismatches={len(checker.order_mismatches) - len(engine_only)}")
@@ -794,5 +1087,4 @@ class HostMixRandom(HostMixTest):
         self.expect(not engine_only,
                     f"{len(engine_only)} partitions without host operations where acceptance "
                     f"order does not fit; first: {engine_only[0] if engine_only else ''}")
-        self.expect(host.done["read"] and host.done["write"] and host.done["payload"],
-                    f"host traffic left a kind out: {host.done}")
+        self.expect(all(host.done.values()), f"host traffic left a kind out: {host.done}")

@@ -418,6 +418,10 @@ for test in PIN_BLOCKED:
         "held-back pin request is passed by a later update of its chain from the same port "
         "(specification, section 10.1)")
 
+# host partial reads, NEXT and overflow writes, poison and FIXED bursts among hash operations
+HOST_MIX_CHAINS = ["HostMixPartialReads", "HostMixChainWrites", "HostMixPoisonBucket"]
+MAIN += [entry(build, test) for test in HOST_MIX_CHAINS for build in ("small", "mid")]
+
 # PinWalkRandom's long seed 166 on mid, replayed from its bank's requests
 MAIN.append(entry("mid", "PinWalkReplayS166", seed=166))
 KNOWN_ISSUES["PinWalkReplayS166"] = (
