@@ -418,6 +418,11 @@ for test in PIN_BLOCKED:
         "held-back pin request is passed by a later update of its chain from the same port "
         "(specification, section 10.1)")
 
+# pin, unpin and upsert throughput, reported without a target
+PIN_RATE = ["FlagProbeThroughput", "PinUnpinThroughput", "UpsertThroughput"]
+TEST_MODULES.append("tests.test_pin_rate")
+MAIN += [entry("performance", test) for test in PIN_RATE]
+
 # host partial reads, NEXT and overflow writes, poison and FIXED bursts among hash operations
 HOST_MIX_CHAINS = ["HostMixPartialReads", "HostMixChainWrites", "HostMixPoisonBucket"]
 MAIN += [entry(build, test) for test in HOST_MIX_CHAINS for build in ("small", "mid")]
