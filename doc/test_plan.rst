@@ -634,6 +634,21 @@ one of each line answers OK, one more answers ERROR, and the error counters equa
        acceptance order (``PinWalkRandom``) or with port order and request intervals only
        (``PinWalkLinear``)
      - 7.2, 10.1
+   * - ``PinBlockedAtomic``, ``PinBlockedFlagUnique``, ``PinBlockedWriteBack``,
+       ``PinBlockedQueued``
+     - a pin request to a chain's second bucket held back behind a fetched PIN, a write to the
+       bucket waiting behind it (an atomic behind a ReadShared or ReadUnique with the pin flag,
+       a write-back behind a flagged ReadShared, or an atomic behind a plain ReadShared queued
+       on a PIN), then a plain Probe of a key in the bucket and the same port's UpsertAdd of
+       the key: the responses, the reads and the final chain must fit one order that keeps
+       port issue order and the request intervals, so the Probe must not see the UpsertAdd
+     - 10.1, requirements (issue order)
+   * - ``PinWalkReplayS166`` (mid, seed 166)
+     - the chains of ``PinWalkRandom`` with seed 166 and the requests that bank 0 saw in
+       that run (a case file of the test inputs): those accepted before the window are sent
+       one at a time, those in the window at their original spacing; judged as
+       ``PinWalkLinear``
+     - 10.1, requirements (issue order)
    * - ``PartitionClasses``
      - class masks restrict victims, widening is counted as ``PART_WIDENED`` when no way
        qualifies
@@ -702,9 +717,25 @@ package named in the requirements.
        bucket's keys, and host writes beside atomics on one word; responses and final lines
        must fit one order that the rules of sections 7.2 and 12 allow
      - 7.2, 9, 12
+   * - ``HostMixPartialReads``
+     - host reads of one byte to a whole line of heads, narrow and full width, half of them in
+       the header, beside inserts and upserts of their keys
+     - 7.2, 12
+   * - ``HostMixChainWrites``
+     - host writes of a head's ``NEXT`` bytes (zero, a line of the bank's part of the region,
+       or a corrupt pointer), whole bucket images and payload words written into overflow
+       lines, and partial reads of both, beside inserts that link overflow buckets, upserts,
+       probes and deletes of the chain; checked one bank at a time with the real bump pointer
+     - 8.4, 8.6, 12
+   * - ``HostMixPoisonBucket``
+     - a head filled with every word poisoned, cleared word by word by host writes and then by
+       a whole image while engines probe, insert and upsert its keys; partial host reads answer
+       SLVERR on exactly the beats that hold a poisoned word
+     - 8.4, 12, 13.1
    * - ``HostMixRandom``
      - host bursts from three IDs beside random hash operations, atomics and coherent traffic
-       from every port, judged by the linearizability search with host line operations
+       from every port, with whole and partial reads (header bytes included) and FIXED bursts
+       in the mix, judged by the linearizability search with host line operations
      - 7.2, 12
 
 8.5 RAS and Maintenance
@@ -813,6 +844,27 @@ acceptance to its first response beat (DR-11, DR-12). ``PinnedLatency`` pins two
 sends one probe in eight to them and has four ports read them with ReadShared and drop them.
 It reports the worst first and last response beat of those requests and the probe rate.
 
+Three further rates are measured on the performance build with every port sending its whole
+list at once, each over the cycles from the first acceptance to the last response. They have no
+target and are reported with their figures. Every response is still checked against the model.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Test
+     - Traffic and rate
+   * - ``FlagProbeThroughput``
+     - Probes with the pin flag of random keys of a resident table of single-bucket chains,
+       three in four stored, each hit followed by an UNPIN of its head from the same port;
+       flagged Probes per cycle
+   * - ``PinUnpinThroughput``
+     - PIN then UNPIN of one line, over and over from every port, with one PIN in four of a
+       line not yet cached; PINs and UNPINs per cycle
+   * - ``UpsertThroughput``
+     - UpsertAdd of random deltas to random stored keys of the resident table, judged by the
+       linearizability check with acceptance order required to fit; UpsertAdds per cycle
+
 9 Design-Review Coverage
 ========================
 
@@ -914,11 +966,49 @@ simulator. On main they fail at the first PIN, which is answered ERROR.
    * - ``PinWaiter`` tests on small and mid, ``PinWalkRandom`` and ``PinWalkLinear`` main and
        long seeds
      - pass, except ``PinWalkRandom`` long seed 166 on mid
-     - seed 166 finds no acceptance order for one chain's responses and is not reduced
+     - seed 166 finds no order for one chain's responses and is reduced to
+       ``PinWalkReplayS166``
    * - ``PinRandomMain``, ``PinRandomHash`` on small and mid
      - pass
      - since each bank decides its pin requests in acceptance order; before that they failed
        because a PIN or flagged read that waited for a fill was decided after the wait
+
+The pin-order, throughput and host-mixing tests were run under the simulator on the design
+of this plan, with the results below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 18 48
+
+   * - Run
+     - Result
+     - Notes
+   * - ``PinBlocked`` tests on small and mid
+     - fail, known issue
+     - the case is built in every one: the Probe is answered after its port's UpsertAdd has
+       been answered (``PinBlockedAtomic`` on small: Probe accepted at cycle 282 and answered
+       at 601, UpsertAdd accepted at 283 and answered at 325), and it returns the UpsertAdd's
+       sum and version, which no order allowed by port order fits
+   * - ``PinWalkRandom`` long seed 166 on mid
+     - fail, known issue
+     - 209 s. Port 1's Probe of a key in the second bucket, accepted at cycle 6086, answers
+       with the version that its own Insert, accepted at 6092, wrote
+   * - ``PinWalkReplayS166`` on mid
+     - fail, known issue
+     - the same Probe fails the same way with twelve requests left in the window
+   * - ``PinWalkRandom``, ``PinWalkLinear`` main seeds on small and mid
+     - pass
+     - after their set-up and judging were shared with the replay
+   * - ``FlagProbeThroughput``, ``PinUnpinThroughput``, ``UpsertThroughput`` on performance
+     - pass
+     - 0.331 flagged Probes per cycle (with 0.583 requests per cycle counting the UNPINs),
+       0.445 PINs and UNPINs per cycle, 0.305 UpsertAdds per cycle
+   * - ``HostMix`` directed tests and ``HostMixRandom`` main seeds on small and mid
+     - pass
+     -
+   * - ``RandomHash`` seed 71 and ``RandomHashStrict`` seed 121 on small
+     - pass
+     - after the traffic set-up moved to the shared method
 
 Line and branch coverage were measured under Verilator on the small and on the mid build,
 each merged over its jobs of the main list and reported separately, because the RTL changed
