@@ -732,6 +732,12 @@ package named in the requirements.
        a whole image while engines probe, insert and upsert its keys; partial host reads answer
        SLVERR on exactly the beats that hold a poisoned word
      - 8.4, 12, 13.1
+   * - ``HostMixResetMid``
+     - reset while engines update four heads and the host writes and reads them; a host write
+       and a Probe queued in reset are sent from the first cycle after it (OKAY, and ERROR for
+       the table that reset disabled), and a second round of the traffic must fit one order
+       over the lines as memory kept them
+     - 12, 15
    * - ``HostMixRandom``
      - host bursts from three IDs beside random hash operations, atomics and coherent traffic
        from every port, with whole and partial reads (header bytes included) and FIXED bursts
@@ -1005,7 +1011,8 @@ of this plan, with the results below.
        0.445 PINs and UNPINs per cycle, 0.305 UpsertAdds per cycle
    * - ``HostMix`` directed tests and ``HostMixRandom`` main seeds on small and mid
      - pass
-     -
+     - in ``HostMixChainWrites`` a host write of the head waited about 1,000 cycles for its
+       response while the engines updated the chain
    * - ``RandomHash`` seed 71 and ``RandomHashStrict`` seed 121 on small
      - pass
      - after the traffic set-up moved to the shared method

@@ -12,8 +12,8 @@ from env.l1_bfm import HashOp
 from env.host_agent import HostMonitor
 from model.coherent import LINE_MASK, initial_value, set_word
 from model.hash_table import (ATOMIC_ADD, ATOMIC_CAS, ATOMIC_SWAP, ATOMIC_UMAX, ATOMIC_XOR,
-                              OP_ATOMIC, OP_DELETE, OP_INSERT, OP_PROBE, OP_UPSERT_ADD, RES_POISON,
-                              RESULT_NAMES, Bucket,
+                              OP_ATOMIC, OP_DELETE, OP_INSERT, OP_PROBE, OP_UPSERT_ADD, RES_ERROR,
+                              RES_POISON, RESULT_NAMES, Bucket,
                               CardLines, Descriptor, DictLines, HashTableModel)
 from model.host import (LANES, LINE_BYTES, OKAY, SLVERR, HostCoherentModel, beat_bytes,
                         byte_bits, whole_words, words_of)
@@ -673,6 +673,139 @@ class HostMixPoisonBucket(HostMixTest):
         rng, count = self.rng, 0
         while count < least or not engines.done():
             await self.partial_read(head, rng, axi_id, delay=rng.randrange(20),
+                                    header=rng.random() < 0.3)
+            count += 1
+
+
+# =============================================================================
+# Reset in the middle of host and hash traffic
+# =============================================================================
+@pyuvm.test()
+class HostMixResetMid(HostMixTest):
+    """Reset lands while engines update four heads and the host writes their
+    payload words and reads parts of them. Bursts and requests in flight are
+    lost. A host write of a head and an engine Probe queued during reset
+    are sent from the first cycle after it: the write is answered OKAY and
+    the Probe ERROR, because reset disabled the table. With the table
+    programmed again, a second round of the same traffic must fit one order
+    over the lines as memory kept them, with the first write among them."""
+
+    min_overlaps = 3
+
+    async def body(self):
+        p, rng, bench = self.params, self.rng, self.bench
+        await self.first_credits()
+        desc, stored, absent = await self.table_with_keys(0, 0, False, 2, 2)
+        heads = sorted(stored)
+        keys = [k for head in heads for k in stored[head]] + absent[:4]
+
+        # first round, cut by reset
+        self.running = True
+        feed = self.feeder(keys)
+        bench.cycle_hooks.append(feed)
+        host_tasks = [cocotb.start_soon(self.flushable_writes(heads, axi_id))
+                      for axi_id in (1, 2)]
+        host_tasks.append(cocotb.start_soon(self.flushable_reads(heads, 3)))
+        await bench.cycles(rng.randrange(200, 400))
+        await bench.wait_until(lambda: sum(r.opcode >= OP_PROBE for b in bench.bfms
+                                           for r in b.outstanding.values()) >= 2
+                               and self.monitor.writes, 5000,
+                               "two hash operations and a host write in flight")
+        in_flight = sum(len(b.outstanding) for b in bench.bfms)
+        host_open = len(self.monitor.writes) + len(self.monitor.reads)
+        self.running = False
+        bench.cycle_hooks.remove(feed)
+        bench.assert_reset()
+        await bench.cycles(10)
+        self.logger.info(f"reset with {in_flight} engine requests and {host_open} host bursts "
+                         f"outstanding")
+        for task in host_tasks:
+            await task
+        self.engine_ops.clear()
+        self.monitor.line_writes.clear()
+        self.monitor.line_reads.clear()
+
+        # queued in reset, sent from the first cycle after it
+        snapshot = dict(bench.memory.lines)
+        first_head = heads[0]
+        first_write = cocotb.start_soon(
+            self.host.write(first_head * LINE_BYTES + 16 + KEY8_PAYLOAD,
+                            rng.getrandbits(64).to_bytes(8, "little"), 4, size=3))
+        probe = HashOp(OP_PROBE, table=0, key=keys[0])
+        bench.bfms[1 % p.ports].enqueue(probe)
+        bench.release_reset()
+        await self.wait_op(probe, p.sets + 2000)
+        resp = await first_write
+        self.expect(resp == OKAY, f"host write queued in reset answered {resp}")
+        credit = bench.bfms[1 % p.ports].credit_cycles
+        after = [c for c in credit if c >= bench.release_cycle]
+        self.expect(after and probe.request.accept_cycle == after[0] + 1,
+                    f"{probe} accepted at cycle {probe.request.accept_cycle}, first credit "
+                    f"after reset at {after[0] if after else None}")
+        self.expect(probe.request.response.result == RES_ERROR,
+                    f"Probe of a table disabled by reset answered {probe.request.response}")
+
+        # second round over what memory kept
+        await self.program(0, desc)
+        plan = {port: [HashOp(rng.choice([OP_PROBE, OP_UPSERT_ADD, OP_INSERT, OP_DELETE]),
+                              table=0, key=rng.choice(keys), value=rng.getrandbits(16))
+                       for _ in range(env_int("IVTB_MIX_OPS", 10))] for port in range(p.ports)}
+        engines = self.spread(plan)
+        tasks = [cocotb.start_soon(self.payload_loop(heads, axi_id, engines))
+                 for axi_id in (1, 2)]
+        tasks.append(cocotb.start_soon(self.partial_loop(heads, 3, engines)))
+        await engines
+        for task in tasks:
+            await task
+        final = await self.final_lines(heads)
+        self.judge(lambda line: (snapshot.get(line, initial_value(line)), 0), final,
+                   "after reset")
+
+    def feeder(self, keys):
+        bench, rng = self.bench, random.Random(self.rng.getrandbits(32))
+
+        def feed(cycle):
+            for bfm in bench.bfms:
+                if not bfm.queue and rng.random() < 0.08:
+                    bfm.enqueue(HashOp(rng.choice([OP_PROBE, OP_UPSERT_ADD, OP_INSERT,
+                                                   OP_DELETE]),
+                                       table=0, key=rng.choice(keys),
+                                       value=rng.getrandbits(16)))
+        return feed
+
+    async def flushable_writes(self, heads, axi_id):
+        rng = self.rng
+        while self.running:
+            await self.bench.cycles(rng.randrange(10))
+            head = rng.choice(heads)
+            resp = await self.host.write(head * LINE_BYTES + 16 + 16 * rng.randrange(3)
+                                         + KEY8_PAYLOAD,
+                                         rng.getrandbits(64).to_bytes(8, "little"), axi_id,
+                                         size=3)
+            self.expect(resp in (None, OKAY), f"host write of {head:#x} answered {resp}")
+
+    async def flushable_reads(self, heads, axi_id):
+        rng = self.rng
+        while self.running:
+            await self.bench.cycles(rng.randrange(10))
+            answer = await self.host.read(rng.choice(heads) * LINE_BYTES + rng.randrange(32),
+                                          16, axi_id, size=3)
+            self.expect(answer is None or answer[0] == OKAY,
+                        f"host read answered {answer and answer[0]}")
+
+    async def payload_loop(self, heads, axi_id, engines, least=3):
+        rng, count = self.rng, 0
+        while count < least or not engines.done():
+            head = rng.choice(heads)
+            await self.host_write(head * LINE_BYTES + 16 + 16 * rng.randrange(3) + KEY8_PAYLOAD,
+                                  rng.getrandbits(64).to_bytes(8, "little"), axi_id, size=3,
+                                  delay=rng.randrange(10))
+            count += 1
+
+    async def partial_loop(self, heads, axi_id, engines, least=3):
+        rng, count = self.rng, 0
+        while count < least or not engines.done():
+            await self.partial_read(rng.choice(heads), rng, axi_id, delay=rng.randrange(10),
                                     header=rng.random() < 0.3)
             count += 1
 
