@@ -1013,7 +1013,11 @@ of this plan, with the results below.
      - pass
      - in ``HostMixChainWrites`` a host write of the head waited about 1,000 cycles for its
        response while the engines updated the chain
-   * - ``RandomHash`` seed 71 and ``RandomHashStrict`` seed 121 on small
+   * - ``HostMixRandom`` long seeds 141, 142 and 143 on small and 145 on mid
+     - pass
+     - 42 to 57 partial reads and 10 to 14 FIXED bursts in each
+   * - ``RandomHash`` seed 71, ``RandomHashStrict`` seed 121, ``PinRandomHash`` seed 93,
+       ``PinRandomHashSerial`` seed 97 and the ``PinWaiter`` tests on small
      - pass
      - after the traffic set-up moved to the shared method
 
