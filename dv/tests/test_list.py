@@ -401,5 +401,35 @@ LONG += [
     entry("mid", "PinWalkLinear", seed=seed, env={"IVTB_OPS": "300"}) for seed in (176, 177)
 ]
 KNOWN_ISSUES["PinWalkRandom"] = (
-    "long-list seed 166 on mid: no acceptance order fits one chain's responses; not reduced, "
-    "and may be the Probe behind a held-back pin request of the specification, section 10.1")
+    "long-list seed 166 on mid: a Probe answers with the version its own port's later Insert "
+    "wrote, so no order fits one chain's responses; reduced to PinWalkReplayS166")
+
+# a Probe behind a write that waits for a held-back pin request, then an update
+PIN_BLOCKED = [
+    "PinBlockedAtomic",
+    "PinBlockedFlagUnique",
+    "PinBlockedWriteBack",
+    "PinBlockedQueued",
+]
+MAIN += [entry(build, test) for test in PIN_BLOCKED for build in ("small", "mid")]
+for test in PIN_BLOCKED:
+    KNOWN_ISSUES[test] = (
+        "a Probe parked on a bucket other than the head behind a write that waits for a "
+        "held-back pin request is passed by a later update of its chain from the same port "
+        "(specification, section 10.1)")
+
+# pin, unpin and upsert throughput, reported without a target
+PIN_RATE = ["FlagProbeThroughput", "PinUnpinThroughput", "UpsertThroughput"]
+TEST_MODULES.append("tests.test_pin_rate")
+MAIN += [entry("performance", test) for test in PIN_RATE]
+
+# host partial reads, NEXT and overflow writes, poison and FIXED bursts among hash operations
+HOST_MIX_CHAINS = ["HostMixPartialReads", "HostMixChainWrites", "HostMixPoisonBucket"]
+MAIN += [entry(build, test) for test in HOST_MIX_CHAINS for build in ("small", "mid")]
+
+# PinWalkRandom's long seed 166 on mid, replayed from its bank's requests
+MAIN.append(entry("mid", "PinWalkReplayS166", seed=166))
+KNOWN_ISSUES["PinWalkReplayS166"] = (
+    "a plain Probe of a chain's second bucket, on which a flagged Probe and a PIN wait for the "
+    "bank's pin turn, answers after its own port's later Insert into that bucket and sees it")
+MAIN += [entry(build, "HostMixResetMid") for build in ("small", "mid")]
