@@ -32,6 +32,8 @@ module iv_mem_prefetch
   localparam int DELTA_W = 6;
   localparam int STEP_W = DELTA_W + 1;
   localparam int QCOUNT_W = $clog2(QUEUE_DEPTH + 1);
+  localparam int LOW_W = DELTA_W - 1;
+  localparam int HIGH_W = LINE_ADDR_W - LOW_W;
 
   // Match windows, in lines from a stream's last miss. A new stream is
   // confirmed by a miss at most TRAIN_REACH lines away. A confirmed stream
@@ -119,6 +121,8 @@ module iv_mem_prefetch
   // ===========================================================================
   logic                          train_valid;
   logic        [LINE_ADDR_W-1:0] train_line;
+  logic        [     HIGH_W-1:0] train_high_up;
+  logic        [     HIGH_W-1:0] train_high_down;
   logic        [    STREAMS-1:0] match;
   logic        [    STREAMS-1:0] moves;
   logic signed [    DELTA_W-1:0] delta             [STREAMS];
@@ -151,9 +155,26 @@ module iv_mem_prefetch
   logic        [    STREAMS-1:0] near_confirmed;
   logic        [    STREAMS-1:0] near_descending;
   logic        [    STREAMS-1:0] rewrites;
-  logic        [LINE_ADDR_W-1:0] diff_update;
+  logic        [    DELTA_W-1:0] diff_update;
+  logic                          near_update;
 
-  assign diff_update = train_line - update_line;
+  // A line is near when its distance fits DELTA_W signed bits, that is when
+  // the high bits of the difference are all zeros or all ones. The high bits
+  // are the difference of the high parts less the borrow of the low parts,
+  // so the test takes three equality compares against the high part and its
+  // neighbours, registered beside the train line, and no long subtraction.
+  function automatic logic near_line(input logic [LINE_ADDR_W-1:0] line,
+                                     input logic [LINE_ADDR_W-1:0] base,
+                                     input logic [HIGH_W-1:0] line_high_up,
+                                     input logic [HIGH_W-1:0] line_high_down);
+    logic borrow;
+    borrow = line[LOW_W-1:0] < base[LOW_W-1:0];
+    return (line[LINE_ADDR_W-1:LOW_W] == base[LINE_ADDR_W-1:LOW_W]) ||
+        ((borrow ? line_high_down : line_high_up) == base[LINE_ADDR_W-1:LOW_W]);
+  endfunction
+
+  assign diff_update = train_line[DELTA_W-1:0] - update_line[DELTA_W-1:0];
+  assign near_update = near_line(train_line, update_line, train_high_up, train_high_down);
 
   for (genvar s = 0; s < STREAMS; s++) begin : g_forward
     logic updated;
@@ -170,13 +191,14 @@ module iv_mem_prefetch
 
   // distance to every stream's last read, all streams in parallel
   for (genvar s = 0; s < STREAMS; s++) begin : g_match
-    logic [LINE_ADDR_W-1:0] diff;
-    logic                   near;
-    logic                   in_window;
+    logic [DELTA_W-1:0] diff;
+    logic               near;
+    logic               in_window;
 
-    assign diff = rewrites[s] ? diff_update : train_line - anchor[s];
-    assign near = (diff[LINE_ADDR_W-1:DELTA_W-1] == '0) || (diff[LINE_ADDR_W-1:DELTA_W-1] == '1);
-    assign delta[s] = $signed(diff[DELTA_W-1:0]);
+    assign diff = rewrites[s] ? diff_update : train_line[DELTA_W-1:0] - anchor[s][DELTA_W-1:0];
+    assign near = rewrites[s] ? near_update :
+        near_line(train_line, anchor[s], train_high_up, train_high_down);
+    assign delta[s] = $signed(diff);
 
     always_comb begin
       if (!near_confirmed[s]) begin
@@ -252,6 +274,8 @@ module iv_mem_prefetch
 
   always_ff @(posedge clk) begin
     train_line        <= sample_pick;
+    train_high_up     <= sample_pick[LINE_ADDR_W-1:LOW_W] + 1'b1;
+    train_high_down   <= sample_pick[LINE_ADDR_W-1:LOW_W] - 1'b1;
     update_onehot     <= any_match ? match_first : victim_onehot;
     update_alloc      <= !any_match;
     update_moves      <= match_moves;
