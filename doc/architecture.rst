@@ -974,8 +974,8 @@ per cycle. It is built as the pipeline below.
      - one register per bank keeps the bank's newest demand read, and a round-robin pick sends
        one of them on per cycle
    * - Match
-     - the line is subtracted from the last read of all eight streams in parallel, and each
-       difference is checked against the stream's window (3 lines either way while training,
+     - the difference from the line to the last read of all eight streams is formed in
+       parallel and checked against the stream's window (3 lines either way while training,
        8 behind to 24 ahead once confirmed). The first match, or else the first free or least
        recently used stream, is registered with the difference and the line plus and minus one
    * - Update
@@ -990,10 +990,14 @@ per cycle. It is built as the pipeline below.
 Each stream holds its last read, its next line to prefetch and the number of lines it is ahead.
 A read that moves a confirmed stream forward by ``d`` lines subtracts ``d`` from that number, or,
 when the stream was fewer than ``d`` lines ahead, restarts it at the line after the read, so a
-stream never prefetches a line twice. Only the difference in the match stage spans the full line
-address. The match window keeps that difference within 6 bits, so the update stage works on
-small numbers, and the two 34-bit steps of the update are formed a stage early. The
-first match and the victim are selected one-hot.
+stream never prefetches a line twice. The match window keeps the difference within 6 bits, so
+only its 6 low bits are subtracted. Whether the whole difference fits in 6 signed bits is told
+by equality compares on the line's upper 29 bits, with no subtraction over the full address.
+The upper part of the line, and that part plus and minus one, are registered beside the line
+in the sample stage. The difference fits when the stream's upper part equals the line's, or
+equals the line's part plus one (no borrow out of the 5 low bits) or minus one (a borrow). The
+update stage works on small numbers, and the two 34-bit steps of the update are formed a stage
+early. The first match and the victim are selected one-hot.
 
 The match stage sees each stream as the update in flight will leave it. The update moves a
 stream's last read to its own line whenever it opens, confirms or advances the stream, and that

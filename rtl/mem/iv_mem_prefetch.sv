@@ -319,6 +319,7 @@ module iv_mem_prefetch
   logic [    STREAMS-1:0] issue_grant;
   logic                   issue;
   logic [LINE_ADDR_W-1:0] issue_line;
+  (* keep = "true" *)
   logic [LINE_ADDR_W-1:0] next_step   [STREAMS];
   logic [LINE_ADDR_W-1:0] next_up     [STREAMS];
   logic [LINE_ADDR_W-1:0] next_down   [STREAMS];
@@ -326,7 +327,9 @@ module iv_mem_prefetch
   logic [LINE_ADDR_W-1:0] out_line;
 
   // Every stream forms its step ahead of the grant, so the grant only
-  // enables the write.
+  // enables the write. The step is kept as a net because synthesis would
+  // otherwise fold the grant into the carry of the increment, which then
+  // ripples through all the line bits after the arbiter.
   for (genvar s = 0; s < STREAMS; s++) begin : g_ready
     assign issue_ready[s] = valid[s] && confirmed[s] && (ahead[s] < distance_q) &&
         !(update_valid && update_onehot[s] && update_alloc);
