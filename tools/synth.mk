@@ -81,6 +81,9 @@ syn_gparams = $(patsubst -G%,%,$(1))
 # One synthesis run
 # -----------------------------------------------------------------------------
 # $(1) name  $(2) top  $(3) parameters  $(4) sources and lists  $(5) folder
+# $(6) modules kept and built once (optional)
+SYN_EXTRA ?=
+
 define syn_run
 	@mkdir -p $(5)
 	@rm -rf $(5)/run.json $(5)/summary.txt $(5)/stages
@@ -89,7 +92,7 @@ define syn_run
 	  top=$(2) "params=$(3)" "sources=$(4)" \
 	  defines=IV_ASAP7_MACROS "blackboxes=$(SYN_MACROS)" \
 	  "libs=$(SYN_LIBS)" "lefs=$(SYN_LEFS)" sdc=$(SYN_SDC) \
-	  netlist=$(5)/netlist.v stages=$(5)/stages \
+	  netlist=$(5)/netlist.v stages=$(5)/stages "keep=$(6)" $(SYN_EXTRA) \
 	  effort=$(SYN_EFFORT) threads=$(SYN_THREADS) \
 	  > $(5)/synth.log 2>&1 \
 	  || { tail -30 $(5)/synth.log; echo "FAIL synth $(1)"; exit 1; }
@@ -137,8 +140,19 @@ synth-paths:
 # -----------------------------------------------------------------------------
 # Full default build (2 MiB), outside CI
 # -----------------------------------------------------------------------------
+# The bank is kept as its own module and built once for each parameter set,
+# which bounds the memory of the run; the flat build ran out of memory.
+# BANK_INDEX sets constants inside the bank, so each bank is its own variant.
+SYN_KEEP_default   := iv_bank
+SYN_EXPECT_default := $(patsubst -GNUM_BANKS=%,iv_bank*=%,$(filter -GNUM_BANKS=%,$(PARAMS_default)))
+SYN_CHECK          := python3 tools/syn/netlist_check.py
+
+synth: SYN_EXTRA = cache=$(SYN_DIR)/default/cache
+
 synth:
-	$(call syn_run,$(TOP)-default,$(TOP),$(call syn_gparams,$(PARAMS_default)),$(RTL_LIST),$(SYN_DIR)/default)
+	$(call syn_run,$(TOP)-default,$(TOP),$(call syn_gparams,$(PARAMS_default)),$(RTL_LIST),$(SYN_DIR)/default,$(SYN_KEEP_default))
+	$(SYN_CHECK) $(SYN_DIR)/default/netlist.v $(TOP) "$(SYN_LIBS)" "$(SYN_EXPECT_default)" \
+	  | tee $(SYN_DIR)/default/netlist_check.txt
 
 # -----------------------------------------------------------------------------
 # Layout build: synthesis, then the OpenROAD flow with the router

@@ -80,8 +80,15 @@ def main():
     paths = parse_paths(section(lines, "paths"))
     if not paths:
         fail("no timed path in the report")
+    # A run with kept modules lists each module once, then the whole design.
+    usage = section(lines, "cells")
+    if "=== design hierarchy ===" in [line.strip() for line in usage]:
+        start = [line.strip() for line in usage].index("=== design hierarchy ===") + 1
+        end = next((index for index in range(start, len(usage))
+                    if usage[index].strip().startswith("===")), len(usage))
+        usage = usage[start:end]
     macros = sum(int(count) for count in re.findall(r"^\s+(\d+)\s+[\d.]+\s+fake(?:ram|regfile)\S+$",
-                                                   "\n".join(section(lines, "cells")), re.M))
+                                                   "\n".join(usage), re.M))
 
     # estimate paths that miss
     estimate_misses = []

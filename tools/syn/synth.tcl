@@ -3,11 +3,14 @@
 # -----------------------------------------------------------------------------
 
 # Words are name=value: top, params, sources (files and .f lists), defines,
-# blackboxes, libs, lefs, sdc, netlist, stages, effort, threads, paths.
+# blackboxes, keep, cache, libs, lefs, sdc, netlist, stages, effort, threads,
+# paths.
 array set option {
   params     {}
   defines    {}
   blackboxes {}
+  keep       {}
+  cache      {}
   lefs       {}
   stages     {}
   effort     medium
@@ -85,6 +88,17 @@ foreach define $option(defines) {
 # Macro simulation models sit in the lists; the macros come from Liberty.
 foreach box $option(blackboxes) {
   lappend read_args -blackbox $box
+}
+
+# Kept modules are built once per parameter set, with the ports of the text,
+# and are timed in place with their cells.
+if {$option(keep) ne ""} {
+  set_keep_hierarchy -ports {*}$option(keep)
+}
+
+# A run that was ended takes the modules it had built from the cache.
+if {$option(cache) ne ""} {
+  set_build_cache $option(cache)
 }
 read_rtl {*}$read_args {*}$sources
 set_design_rules -same_polarity
