@@ -99,7 +99,7 @@ define syn_run
 	$(SYN_SUMMARY) $(5)/synth.log $(5)/run.json $(1) "$(3)" | tee $(5)/summary.txt
 endef
 
-.PHONY: synth synth-unit synth-units synth-paths synth-layout synth-equiv pnr pnr-equiv equiv-unit
+.PHONY: synth synth-boundary synth-unit synth-units synth-paths synth-layout synth-equiv pnr pnr-equiv equiv-unit
 
 # make synth-unit UNIT=iv_port [PARAMS="NUM_BANKS=8"] [TAG=name]
 UNIT   ?=
@@ -153,6 +153,22 @@ synth:
 	$(call syn_run,$(TOP)-default,$(TOP),$(call syn_gparams,$(PARAMS_default)),$(RTL_LIST),$(SYN_DIR)/default,$(SYN_KEEP_default))
 	$(SYN_CHECK) $(SYN_DIR)/default/netlist.v $(TOP) "$(SYN_LIBS)" "$(SYN_EXPECT_default)" \
 	  | tee $(SYN_DIR)/default/netlist_check.txt
+
+# The written netlist timed again as a whole by OpenSTA, with ideal clocks and
+# no wire estimate, including the worst paths into and out of the banks.
+STA            ?= sta
+SYN_BOUNDARY   := syn/boundary.tcl
+
+synth-boundary:
+	@test -s $(SYN_DIR)/default/netlist.v || { echo "FAIL synth-boundary: no netlist"; exit 1; }
+	@NETLIST=$(SYN_DIR)/default/netlist.v TOP=$(TOP) LIBS="$(SYN_LIBS)" SDC=$(SYN_SDC) \
+	  KEPT='g_bank*' $(STA) -no_init -exit $(SYN_BOUNDARY) > $(SYN_DIR)/default/boundary.log 2>&1 \
+	  || { tail -20 $(SYN_DIR)/default/boundary.log; echo "FAIL synth-boundary"; exit 1; }
+	@grep -q "^@@ end" $(SYN_DIR)/default/boundary.log || { echo "FAIL synth-boundary: report incomplete"; exit 1; }
+	@test "$$(grep -c 'slack (' $(SYN_DIR)/default/boundary.log)" -eq 2 \
+	  || { echo "FAIL synth-boundary: a boundary path is missing"; exit 1; }
+	@grep -E "^(instances|input pins|output pins|worst slack|tns)|^Startpoint|^Endpoint|slack \(" \
+	  $(SYN_DIR)/default/boundary.log | tee $(SYN_DIR)/default/boundary.txt
 
 # -----------------------------------------------------------------------------
 # Layout build: synthesis, then the OpenROAD flow with the router

@@ -126,6 +126,8 @@ def main():
         if found != count:
             errors.append(line)
 
+    top_cells = sum(number for used, number in modules[top].items() if used in cells)
+    print(f"module {top:<40} placed {1:>3}  cells {top_cells}")
     for name in sorted(placed):
         own = sum(number for used, number in modules[name].items() if used in cells)
         print(f"module {name:<40} placed {placed[name]:>3}  cells {own}")
