@@ -81,6 +81,9 @@ syn_gparams = $(patsubst -G%,%,$(1))
 # One synthesis run
 # -----------------------------------------------------------------------------
 # $(1) name  $(2) top  $(3) parameters  $(4) sources and lists  $(5) folder
+# $(6) modules kept and built once (optional)
+SYN_EXTRA ?=
+
 define syn_run
 	@mkdir -p $(5)
 	@rm -rf $(5)/run.json $(5)/summary.txt $(5)/stages
@@ -89,14 +92,14 @@ define syn_run
 	  top=$(2) "params=$(3)" "sources=$(4)" \
 	  defines=IV_ASAP7_MACROS "blackboxes=$(SYN_MACROS)" \
 	  "libs=$(SYN_LIBS)" "lefs=$(SYN_LEFS)" sdc=$(SYN_SDC) \
-	  netlist=$(5)/netlist.v stages=$(5)/stages \
+	  netlist=$(5)/netlist.v stages=$(5)/stages "keep=$(6)" $(SYN_EXTRA) \
 	  effort=$(SYN_EFFORT) threads=$(SYN_THREADS) \
 	  > $(5)/synth.log 2>&1 \
 	  || { tail -30 $(5)/synth.log; echo "FAIL synth $(1)"; exit 1; }
 	$(SYN_SUMMARY) $(5)/synth.log $(5)/run.json $(1) "$(3)" | tee $(5)/summary.txt
 endef
 
-.PHONY: synth synth-unit synth-units synth-paths synth-layout synth-equiv pnr pnr-equiv equiv-unit
+.PHONY: synth synth-boundary synth-unit synth-units synth-paths synth-layout synth-equiv pnr pnr-equiv equiv-unit
 
 # make synth-unit UNIT=iv_port [PARAMS="NUM_BANKS=8"] [TAG=name]
 UNIT   ?=
@@ -137,8 +140,35 @@ synth-paths:
 # -----------------------------------------------------------------------------
 # Full default build (2 MiB), outside CI
 # -----------------------------------------------------------------------------
+# The bank is kept as its own module and built once for each parameter set,
+# which bounds the memory of the run; the flat build ran out of memory.
+# BANK_INDEX sets constants inside the bank, so each bank is its own variant.
+SYN_KEEP_default   := iv_bank
+SYN_EXPECT_default := $(patsubst -GNUM_BANKS=%,iv_bank*=%,$(filter -GNUM_BANKS=%,$(PARAMS_default)))
+SYN_CHECK          := python3 tools/syn/netlist_check.py
+
+synth: SYN_EXTRA = cache=$(SYN_DIR)/default/cache
+
 synth:
-	$(call syn_run,$(TOP)-default,$(TOP),$(call syn_gparams,$(PARAMS_default)),$(RTL_LIST),$(SYN_DIR)/default)
+	$(call syn_run,$(TOP)-default,$(TOP),$(call syn_gparams,$(PARAMS_default)),$(RTL_LIST),$(SYN_DIR)/default,$(SYN_KEEP_default))
+	$(SYN_CHECK) $(SYN_DIR)/default/netlist.v $(TOP) "$(SYN_LIBS)" "$(SYN_EXPECT_default)" \
+	  | tee $(SYN_DIR)/default/netlist_check.txt
+
+# The written netlist timed again as a whole by OpenSTA, with ideal clocks and
+# no wire estimate, including the worst paths into and out of the banks.
+STA            ?= sta
+SYN_BOUNDARY   := syn/boundary.tcl
+
+synth-boundary:
+	@test -s $(SYN_DIR)/default/netlist.v || { echo "FAIL synth-boundary: no netlist"; exit 1; }
+	@NETLIST=$(SYN_DIR)/default/netlist.v TOP=$(TOP) LIBS="$(SYN_LIBS)" SDC=$(SYN_SDC) \
+	  KEPT='g_bank*' $(STA) -no_init -exit $(SYN_BOUNDARY) > $(SYN_DIR)/default/boundary.log 2>&1 \
+	  || { tail -20 $(SYN_DIR)/default/boundary.log; echo "FAIL synth-boundary"; exit 1; }
+	@grep -q "^@@ end" $(SYN_DIR)/default/boundary.log || { echo "FAIL synth-boundary: report incomplete"; exit 1; }
+	@test "$$(grep -c 'slack (' $(SYN_DIR)/default/boundary.log)" -eq 2 \
+	  || { echo "FAIL synth-boundary: a boundary path is missing"; exit 1; }
+	@grep -E "^(instances|input pins|output pins|worst slack|tns)|^Startpoint|^Endpoint|slack \(" \
+	  $(SYN_DIR)/default/boundary.log | tee $(SYN_DIR)/default/boundary.txt
 
 # -----------------------------------------------------------------------------
 # Layout build: synthesis, then the OpenROAD flow with the router
