@@ -360,4 +360,206 @@ module iv_xbar_formal
     if (rst_n && started && CHECK == 2) assert (!watch_valid || 32'(watch_age) <= MSG_BOUND);
   end
 
+  // ===========================================================================
+  // Inductive invariants
+  // ===========================================================================
+  // These tie the order queue of each bank to the requesters' own queues, so
+  // that k-induction need not start from reset. They are proved along with
+  // the order, head-of-line and age groups. The integrity group is proved by
+  // PDR without them.
+  localparam int ORDER_DEPTH = NUM_SRCS * CREDITS;
+  localparam int QUEUE_DEPTH = (ORDER_DEPTH > 2) ? ORDER_DEPTH - 1 : 2;
+  localparam int QPTR_W = $clog2(QUEUE_DEPTH);
+  localparam int QCOUNT_W = $clog2(QUEUE_DEPTH + 1);
+  localparam int NUM_SLOTS = QUEUE_DEPTH + 1;
+  localparam int SLOT_W = $clog2(NUM_SLOTS + 1);
+  localparam int BEATS_W = 8;
+
+  // ---------------------------------------------------------------------------
+  // Order queue as slots, head first
+  // ---------------------------------------------------------------------------
+  logic [NUM_BANKS-1:0][NUM_SLOTS-1:0][NUM_SRCS-1:0]             slot_mask;
+  logic [NUM_BANKS-1:0][ NUM_SRCS-1:0][ CREDITS-1:0][SLOT_W-1:0] msg_slot;
+  logic [NUM_BANKS-1:0][ NUM_SRCS-1:0][ CREDITS-1:0][       1:0] msg_beats;
+  logic [NUM_BANKS-1:0][ NUM_SRCS-1:0][ CREDIT_W:0]              slot_bits;
+  logic [NUM_BANKS-1:0]                                          queue_ok;
+
+  for (genvar b = 0; b < NUM_BANKS; b++) begin : g_view
+    logic [NUM_SRCS-1:0]                   head;
+    logic [  QPTR_W-1:0]                   read_ptr;
+    logic [  QPTR_W-1:0]                   write_ptr;
+    logic [QCOUNT_W-1:0]                   count;
+    logic [QUEUE_DEPTH-1:0][NUM_SRCS-1:0]  storage;
+
+    assign head      = u_dut.u_xbar.g_req[b].u_req.head;
+    assign read_ptr  = u_dut.u_xbar.g_req[b].u_req.u_order.read_ptr;
+    assign write_ptr = u_dut.u_xbar.g_req[b].u_req.u_order.write_ptr;
+    assign count     = u_dut.u_xbar.g_req[b].u_req.u_order.count;
+
+    for (genvar i = 0; i < QUEUE_DEPTH; i++) begin : g_storage
+      assign storage[i] = u_dut.u_xbar.g_req[b].u_req.u_order.storage[i];
+    end
+
+    always_comb begin
+      slot_mask[b][0] = head;
+      for (int i = 1; i < NUM_SLOTS; i++) begin
+        slot_mask[b][i] = (32'(count) >= i) ?
+            storage[(32'(read_ptr) + i - 1) % QUEUE_DEPTH] : '0;
+      end
+
+      queue_ok[b] = (32'(count) <= QUEUE_DEPTH) && (32'(read_ptr) < QUEUE_DEPTH) &&
+                    (32'(write_ptr) == (32'(read_ptr) + 32'(count)) % QUEUE_DEPTH) &&
+                    (head != '0 || count == '0);
+      for (int i = 1; i < NUM_SLOTS; i++) begin
+        if (32'(count) >= i && slot_mask[b][i] == '0) queue_ok[b] = 1'b0;
+      end
+    end
+
+    // slot and remaining beats of each requester's j-th queued message
+    for (genvar r = 0; r < NUM_SRCS; r++) begin : g_src
+      always_comb begin
+        logic [CREDIT_W:0] seen;
+        seen = '0;
+        for (int j = 0; j < CREDITS; j++) msg_slot[b][r][j] = '1;
+        for (int i = 0; i < NUM_SLOTS; i++) begin
+          if (slot_mask[b][i][r]) begin
+            for (int j = 0; j < CREDITS; j++) begin
+              if (32'(seen) == j) msg_slot[b][r][j] = SLOT_W'(i);
+            end
+            seen = seen + 1'b1;
+          end
+        end
+        slot_bits[b][r] = seen;
+
+        for (int j = 0; j < CREDITS; j++) begin
+          msg_beats[b][r][j] = 2'd1 + 2'(queued_two[r][b][j]) -
+                               2'(j == 0 && second_beat[r][b]);
+        end
+      end
+    end
+  end
+
+  // beats still to leave the requesters ahead of a message at a slot
+  function automatic logic [BEATS_W-1:0] beats_ahead(input int b, input logic [SLOT_W-1:0] slot,
+                                                      input int src);
+    logic [BEATS_W-1:0] sum;
+    sum = '0;
+    for (int r = 0; r < NUM_SRCS; r++) begin
+      for (int j = 0; j < CREDITS; j++) begin
+        if (32'(queued[r][b]) > j &&
+            (msg_slot[b][r][j] < slot || (msg_slot[b][r][j] == slot && r < src)))
+          sum = sum + BEATS_W'(msg_beats[b][r][j]);
+      end
+    end
+    return sum;
+  endfunction
+
+  function automatic logic [IDX_W-1:0] out_src(input int b);
+    return (out_beat[b].src == SRC_IO) ? IDX_W'(NUM_PORTS) : IDX_W'(out_beat[b].src);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Requesters, queue and output register agree
+  // ---------------------------------------------------------------------------
+  always_comb begin
+    if (rst_n && started && CHECK != 3) begin
+      for (int r = 0; r < NUM_SRCS; r++) begin
+        logic [CREDIT_W+2:0] used;
+        used = '0;
+        for (int b = 0; b < NUM_BANKS; b++) begin
+          assert (32'(queued[r][b]) <= CREDITS);
+          assert (slot_bits[b][r] == (CREDIT_W + 1)'(queued[r][b]));
+          assert ((queued_two[r][b] >> queued[r][b]) == '0);
+          if (second_beat[r][b]) assert (queued[r][b] != '0 && queued_two[r][b][0]);
+          // a second beat to send keeps its requester first in the head
+          if (second_beat[r][b])
+            assert (slot_mask[b][0][r] && (slot_mask[b][0] & ((NUM_SRCS'(1) << r) - 1'b1)) == '0);
+          for (int j = 0; j < CREDITS; j++) begin
+            if (32'(queued[r][b]) > j)
+              used = used + (MESSAGE_CREDITS ? (CREDIT_W + 3)'(1) :
+                             (CREDIT_W + 3)'(msg_beats[b][r][j]));
+          end
+        end
+        assert (32'(used) == 32'(credit_used[r]));
+        assert (32'(credit_used[r]) <= CREDITS);
+      end
+
+      for (int b = 0; b < NUM_BANKS; b++) begin
+        assert (queue_ok[b]);
+        if (out_valid[b]) begin
+          assert (32'(out_src(b)) < NUM_SRCS);
+          assert (out_beat[b].src == SRC_IO || 32'(out_beat[b].src) < NUM_PORTS);
+          if (out_beat[b].beat) assert (out_beat[b].last);
+          if (!out_beat[b].last) begin
+            assert (!out_beat[b].beat && second_beat[out_src(b)][b]);
+            assert (out_beat[b].id == ID_W'(sent_seq[out_src(b)][b]));
+          end else begin
+            assert (out_beat[b].id[SEQ_W-1:0] == sent_seq[out_src(b)][b] - 1'b1);
+            assert (out_beat[b].id[ID_W-1:SEQ_W] == '0);
+          end
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Watched messages are still to be delivered
+  // ---------------------------------------------------------------------------
+  logic [SEQ_W-1:0] first_pos;
+  logic [SEQ_W-1:0] second_pos;
+  logic [SEQ_W-1:0] watch_pos;
+  logic             first_out;
+  logic             second_out;
+  logic             watch_out;
+
+  assign first_pos  = first_seq - sent_seq[first_src][first_bank];
+  assign second_pos = second_seq - sent_seq[second_src][first_bank];
+  assign watch_pos  = watch_seq - sent_seq[watch_src][watch_bank];
+  assign first_out  = out_valid[first_bank] && !out_beat[first_bank].beat &&
+                      out_src(first_bank) == first_src && out_beat[first_bank].id == ID_W'(first_seq);
+  assign second_out = out_valid[first_bank] && !out_beat[first_bank].beat &&
+                      out_src(first_bank) == second_src &&
+                      out_beat[first_bank].id == ID_W'(second_seq);
+  assign watch_out  = out_valid[watch_bank] && !out_beat[watch_bank].beat &&
+                      out_src(watch_bank) == watch_src && out_beat[watch_bank].id == ID_W'(watch_seq);
+
+  always_comb begin
+    if (rst_n && started && CHECK == 0) begin
+      if (second_valid) assert (first_valid);
+      if (first_valid) assert (32'(first_src) < NUM_SRCS);
+      if (second_valid) assert (32'(second_src) < NUM_SRCS);
+      if (first_valid && !first_done) begin
+        assert (first_out || 32'(first_pos) < 32'(queued[first_src][first_bank]));
+        if (first_pos == '0 && second_beat[first_src][first_bank]) assert (first_out);
+      end
+      if (second_valid && !first_done) begin
+        assert (!second_out && 32'(second_pos) < 32'(queued[second_src][first_bank]));
+        assert (!(second_pos == '0 && second_beat[second_src][first_bank]));
+        if (!first_out) begin
+          assert (msg_slot[first_bank][first_src][first_pos] <
+                  msg_slot[first_bank][second_src][second_pos] ||
+                  (msg_slot[first_bank][first_src][first_pos] ==
+                   msg_slot[first_bank][second_src][second_pos] && first_src < second_src));
+        end
+      end
+    end
+
+    if (rst_n && started && CHECK == 2 && watch_valid) begin
+      assert (32'(watch_src) < NUM_SRCS);
+      assert (watch_out || 32'(watch_pos) < 32'(queued[watch_src][watch_bank]));
+      if (watch_pos == '0 && second_beat[watch_src][watch_bank]) assert (watch_out);
+      // one ready cycle per beat ahead, and one to load the output register
+      if (!watch_out)
+        assert (32'(watch_age) + 1 +
+                32'(beats_ahead(watch_bank, msg_slot[watch_bank][watch_src][watch_pos],
+                                32'(watch_src))) <= MSG_BOUND);
+    end
+
+    if (rst_n && started && CHECK == 1) begin
+      for (int b = 0; b < NUM_BANKS; b++) begin
+        if (hol_wait[b] != '0) assert (out_valid[b]);
+      end
+    end
+  end
+
 endmodule

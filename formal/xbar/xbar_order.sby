@@ -1,31 +1,32 @@
 [tasks]
-order      proof
-integrity  proof
-hol        proof
-age        proof
-order_bmc  bmc
-hol_bmc    bmc
-age_bmc    bmc
+integrity  pdr
+hol        induct
+order      induct
+age        induct
+order_msg  induct msg
+age_msg    induct msg
 
 [options]
-proof: mode prove
-bmc: mode bmc
-order_bmc: depth 8
-hol_bmc: depth 12
-age_bmc: depth 13
+mode prove
+~msg: timeout 900
+msg: timeout 1800
+hol: depth 4
+order: depth 4
+age: depth 2
+order_msg: depth 4
+age_msg: depth 2
 
 [engines]
-proof: abc pdr
-bmc: abc bmc3
+pdr: abc pdr
+induct: smtbmc yices
 
 [script]
-order: read_slang iv_pkg.sv iv_port_xbar_if.sv iv_bank_xbar_if.sv iv_fifo.sv iv_rr_arb.sv iv_xbar_merge.sv iv_xbar_req.sv iv_xbar_snp.sv iv_xbar.sv iv_xbar_flat.sv iv_xbar_formal.sv --top iv_xbar_formal -G CHECK=0 -G CREDITS=1 -G MESSAGE_CREDITS=1
 integrity: read_slang iv_pkg.sv iv_port_xbar_if.sv iv_bank_xbar_if.sv iv_fifo.sv iv_rr_arb.sv iv_xbar_merge.sv iv_xbar_req.sv iv_xbar_snp.sv iv_xbar.sv iv_xbar_flat.sv iv_xbar_formal.sv --top iv_xbar_formal -G CHECK=3
-hol: read_slang iv_pkg.sv iv_port_xbar_if.sv iv_bank_xbar_if.sv iv_fifo.sv iv_rr_arb.sv iv_xbar_merge.sv iv_xbar_req.sv iv_xbar_snp.sv iv_xbar.sv iv_xbar_flat.sv iv_xbar_formal.sv --top iv_xbar_formal -G CHECK=1 -G CREDITS=1 -G MESSAGE_CREDITS=1
-age: read_slang iv_pkg.sv iv_port_xbar_if.sv iv_bank_xbar_if.sv iv_fifo.sv iv_rr_arb.sv iv_xbar_merge.sv iv_xbar_req.sv iv_xbar_snp.sv iv_xbar.sv iv_xbar_flat.sv iv_xbar_formal.sv --top iv_xbar_formal -G CHECK=2 -G MSG_BOUND=5 -G CREDITS=1 -G MESSAGE_CREDITS=1
-order_bmc: read_slang iv_pkg.sv iv_port_xbar_if.sv iv_bank_xbar_if.sv iv_fifo.sv iv_rr_arb.sv iv_xbar_merge.sv iv_xbar_req.sv iv_xbar_snp.sv iv_xbar.sv iv_xbar_flat.sv iv_xbar_formal.sv --top iv_xbar_formal -G CHECK=0
-hol_bmc: read_slang iv_pkg.sv iv_port_xbar_if.sv iv_bank_xbar_if.sv iv_fifo.sv iv_rr_arb.sv iv_xbar_merge.sv iv_xbar_req.sv iv_xbar_snp.sv iv_xbar.sv iv_xbar_flat.sv iv_xbar_formal.sv --top iv_xbar_formal -G CHECK=1
-age_bmc: read_slang iv_pkg.sv iv_port_xbar_if.sv iv_bank_xbar_if.sv iv_fifo.sv iv_rr_arb.sv iv_xbar_merge.sv iv_xbar_req.sv iv_xbar_snp.sv iv_xbar.sv iv_xbar_flat.sv iv_xbar_formal.sv --top iv_xbar_formal -G CHECK=2 -G MSG_BOUND=6
+hol: read_slang iv_pkg.sv iv_port_xbar_if.sv iv_bank_xbar_if.sv iv_fifo.sv iv_rr_arb.sv iv_xbar_merge.sv iv_xbar_req.sv iv_xbar_snp.sv iv_xbar.sv iv_xbar_flat.sv iv_xbar_formal.sv --top iv_xbar_formal -G CHECK=1
+order: read_slang iv_pkg.sv iv_port_xbar_if.sv iv_bank_xbar_if.sv iv_fifo.sv iv_rr_arb.sv iv_xbar_merge.sv iv_xbar_req.sv iv_xbar_snp.sv iv_xbar.sv iv_xbar_flat.sv iv_xbar_formal.sv --top iv_xbar_formal -G CHECK=0
+age: read_slang iv_pkg.sv iv_port_xbar_if.sv iv_bank_xbar_if.sv iv_fifo.sv iv_rr_arb.sv iv_xbar_merge.sv iv_xbar_req.sv iv_xbar_snp.sv iv_xbar.sv iv_xbar_flat.sv iv_xbar_formal.sv --top iv_xbar_formal -G CHECK=2 -G MSG_BOUND=6
+order_msg: read_slang iv_pkg.sv iv_port_xbar_if.sv iv_bank_xbar_if.sv iv_fifo.sv iv_rr_arb.sv iv_xbar_merge.sv iv_xbar_req.sv iv_xbar_snp.sv iv_xbar.sv iv_xbar_flat.sv iv_xbar_formal.sv --top iv_xbar_formal -G CHECK=0 -G MESSAGE_CREDITS=1
+age_msg: read_slang iv_pkg.sv iv_port_xbar_if.sv iv_bank_xbar_if.sv iv_fifo.sv iv_rr_arb.sv iv_xbar_merge.sv iv_xbar_req.sv iv_xbar_snp.sv iv_xbar.sv iv_xbar_flat.sv iv_xbar_formal.sv --top iv_xbar_formal -G CHECK=2 -G MESSAGE_CREDITS=1 -G MSG_BOUND=11
 prep -top iv_xbar_formal
 
 [files]
