@@ -190,6 +190,29 @@ module iv_mshr_chk
   a_one_lock_per_line :
   assert property (@(posedge clk) disable iff (!active) !lock_conflict);
 
+  // A lock is held from its taking to its release. It ends only once its
+  // work is done, its wait list is empty and no walk holds its chain, and
+  // its line changes only when the entry is taken again.
+  for (genvar e = 0; e < NUM_MSHRS; e++) begin : g_lock_held
+    logic taken;
+
+    assign taken = cmd.valid && cmd.alloc && cmd.entry[$clog2(NUM_MSHRS)-1:0] == e;
+
+    a_lock_taken :
+    assert property (@(posedge clk) disable iff (!active) taken |=> locked[e] && valid[e]);
+
+    a_lock_kept :
+    assert property (@(posedge clk) disable iff (!active)
+        locked[e] && !taken && (busy[e] || filled[e] || chain_valid[e]) |=> locked[e]);
+
+    a_lock_line_stable :
+    assert property (@(posedge clk) disable iff (!active)
+        locked[e] && !taken |=> !locked[e] || $stable(line[e]));
+
+    a_lock_entry_valid :
+    assert property (@(posedge clk) disable iff (!active) locked[e] |-> valid[e]);
+  end
+
   a_one_lock_per_way :
   assert property (@(posedge clk) disable iff (!active) !way_conflict);
 

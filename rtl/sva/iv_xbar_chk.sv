@@ -204,6 +204,18 @@ module iv_xbar_chk
     assert property (@(posedge clk) disable iff (!active)
         expect_count != '0 |-> (ready_cycles - expect_stamp[expect_head]) <= WAIT_BOUND);
 
+    // head of line: while the bank has work, a ready cycle without a beat is
+    // followed by a beat within the requester's lag
+    logic [31:0] idle_ready;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n || out_fire || (expect_count == '0 && !out_req_valid[b])) idle_ready <= '0;
+      else if (out_req_ready[b]) idle_ready <= idle_ready + 1;
+    end
+
+    a_req_hol_bound :
+    assert property (@(posedge clk) disable iff (!active) idle_ready <= 1 + REQ_LAG);
+
     a_req_out_stable :
     assert property (@(posedge clk) disable iff (!active)
         out_req_valid[b] && !out_req_ready[b] |=> out_req_valid[b] && $stable(
