@@ -132,27 +132,56 @@ mutants:
 	python3 dv/mutants/run.py --build-dir $(BUILD_DIR)/mutants --jobs 4
 
 # -----------------------------------------------------------------------------
-# Coverage (outside CI in this release) and the crossbar's formal proofs
+# Coverage (outside CI in this release) and the formal proofs
 # -----------------------------------------------------------------------------
 coverage:
 	@mkdir -p $(BUILD_DIR)/coverage
 	python3 dv/coverage_top.py --build-dir $(BUILD_DIR)/coverage --list main
 
-formal:
-	@mkdir -p $(BUILD_DIR)/formal
-	sby -f formal/xbar/xbar_order.sby --prefix $(BUILD_DIR)/formal/xbar \
-	  integrity hol order_bmc hol_bmc age_bmc > $(BUILD_DIR)/formal/xbar.log 2>&1 \
-	  || { tail -20 $(BUILD_DIR)/formal/xbar.log; echo "FAIL formal-xbar"; exit 1; }
-	@echo "PASS formal-xbar"
+# Each proof file runs the tasks named with it. A task passes only when it
+# ends with rc=0: a failed, undecided or timed-out task fails its target.
+FORMAL_DIR  := $(BUILD_DIR)/formal
+FORMAL_JOBS ?= 2
 
-# Pin table count proofs, outside CI; a task that times out fails
+define run_proof
+	@mkdir -p $(FORMAL_DIR)
+	@rm -rf $(addprefix $(FORMAL_DIR)/$(1)_,$(3))
+	sby -f -j $(FORMAL_JOBS) $(2) --prefix $(FORMAL_DIR)/$(1) $(3) > $(FORMAL_DIR)/$(1).log 2>&1 \
+	  || { grep -E "DONE|summary" $(FORMAL_DIR)/$(1).log | tail -20; echo "FAIL formal-$(1)"; exit 1; }
+	@for task in $(3); do \
+	  grep -E "\[$(FORMAL_DIR)/$(1)_$$task\] DONE \(.*, rc=0\)" $(FORMAL_DIR)/$(1).log \
+	    || { echo "FAIL formal-$(1) $$task: no result"; exit 1; }; \
+	  grep -E "\[$(FORMAL_DIR)/$(1)_$$task\] summary: Elapsed clock" $(FORMAL_DIR)/$(1).log; \
+	done
+	@echo "PASS formal-$(1)"
+endef
+
+.PHONY: formal formal-ci formal-xbar formal-xbar-full formal-mshr formal-mshr-reach formal-pin
+formal: formal-ci formal-xbar-full formal-mshr-reach formal-pin
+
+# the part of the proofs that CI runs
+formal-ci: formal-xbar formal-mshr
+
+# crossbar integrity and head-of-line bound at two beat credits, order and
+# age bound at one message credit
+formal-xbar:
+	$(call run_proof,xbar,formal/xbar/xbar_order.sby,integrity hol order_one age_one)
+
+# crossbar order and age bound at two beat credits and at two message credits
+formal-xbar-full:
+	$(call run_proof,xbar_full,formal/xbar/xbar_order.sby,order age order_msg age_msg)
+
+# line-lock exclusivity and hold, and the same checks failing once the
+# decide stage may break the lock rule
+formal-mshr:
+	$(call run_proof,mshr,formal/mshr/mshr_locks.sby,locks broken)
+
+formal-mshr-reach:
+	$(call run_proof,mshr_reach,formal/mshr/mshr_locks.sby,reach)
+
+# pin table counts
 formal-pin:
-	@mkdir -p $(BUILD_DIR)/formal
-	sby -f formal/pin/pin_counts.sby --prefix $(BUILD_DIR)/formal/pin \
-	  counts reach > $(BUILD_DIR)/formal/pin.log 2>&1 \
-	  || { grep -E "DONE|summary" $(BUILD_DIR)/formal/pin.log | tail -20; echo "FAIL formal-pin"; exit 1; }
-	@grep -E "DONE" $(BUILD_DIR)/formal/pin.log
-	@echo "PASS formal-pin"
+	$(call run_proof,pin,formal/pin/pin_counts.sby,counts reach)
 
 # Overflow allocation order proofs, outside CI; a task that times out fails
 .PHONY: formal-alloc
@@ -223,7 +252,7 @@ clean:
 ci:
 	@mkdir -p $(BUILD_DIR)
 	@rm -f $(BUILD_DIR)/ci.log
-	-$(MAKE) --no-print-directory -k -j4 lint elab test-unit test-model formal 2>&1 | tee $(BUILD_DIR)/ci.log
+	-$(MAKE) --no-print-directory -k -j4 lint elab test-unit test-model formal-ci 2>&1 | tee $(BUILD_DIR)/ci.log
 	-$(MAKE) --no-print-directory -k test-top 2>&1 | tee -a $(BUILD_DIR)/ci.log
 	-$(MAKE) --no-print-directory -k mutants 2>&1 | tee -a $(BUILD_DIR)/ci.log
 	@python3 dv/ci_summary.py $(BUILD_DIR)/ci.log

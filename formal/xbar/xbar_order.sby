@@ -1,6 +1,8 @@
 [tasks]
 integrity  pdr
 hol        induct
+order_one  induct
+age_one    induct
 order      induct
 age        induct
 order_msg  induct msg
@@ -13,6 +15,8 @@ msg: timeout 1800
 hol: depth 4
 order: depth 4
 age: depth 2
+order_one: depth 4
+age_one: depth 4
 order_msg: depth 4
 age_msg: depth 2
 
@@ -23,6 +27,8 @@ induct: smtbmc yices
 [script]
 integrity: read_slang iv_pkg.sv iv_port_xbar_if.sv iv_bank_xbar_if.sv iv_fifo.sv iv_rr_arb.sv iv_xbar_merge.sv iv_xbar_req.sv iv_xbar_snp.sv iv_xbar.sv iv_xbar_flat.sv iv_xbar_formal.sv --top iv_xbar_formal -G CHECK=3
 hol: read_slang iv_pkg.sv iv_port_xbar_if.sv iv_bank_xbar_if.sv iv_fifo.sv iv_rr_arb.sv iv_xbar_merge.sv iv_xbar_req.sv iv_xbar_snp.sv iv_xbar.sv iv_xbar_flat.sv iv_xbar_formal.sv --top iv_xbar_formal -G CHECK=1
+order_one: read_slang iv_pkg.sv iv_port_xbar_if.sv iv_bank_xbar_if.sv iv_fifo.sv iv_rr_arb.sv iv_xbar_merge.sv iv_xbar_req.sv iv_xbar_snp.sv iv_xbar.sv iv_xbar_flat.sv iv_xbar_formal.sv --top iv_xbar_formal -G CHECK=0 -G CREDITS=1 -G MESSAGE_CREDITS=1
+age_one: read_slang iv_pkg.sv iv_port_xbar_if.sv iv_bank_xbar_if.sv iv_fifo.sv iv_rr_arb.sv iv_xbar_merge.sv iv_xbar_req.sv iv_xbar_snp.sv iv_xbar.sv iv_xbar_flat.sv iv_xbar_formal.sv --top iv_xbar_formal -G CHECK=2 -G CREDITS=1 -G MESSAGE_CREDITS=1 -G MSG_BOUND=5
 order: read_slang iv_pkg.sv iv_port_xbar_if.sv iv_bank_xbar_if.sv iv_fifo.sv iv_rr_arb.sv iv_xbar_merge.sv iv_xbar_req.sv iv_xbar_snp.sv iv_xbar.sv iv_xbar_flat.sv iv_xbar_formal.sv --top iv_xbar_formal -G CHECK=0
 age: read_slang iv_pkg.sv iv_port_xbar_if.sv iv_bank_xbar_if.sv iv_fifo.sv iv_rr_arb.sv iv_xbar_merge.sv iv_xbar_req.sv iv_xbar_snp.sv iv_xbar.sv iv_xbar_flat.sv iv_xbar_formal.sv --top iv_xbar_formal -G CHECK=2 -G MSG_BOUND=6
 order_msg: read_slang iv_pkg.sv iv_port_xbar_if.sv iv_bank_xbar_if.sv iv_fifo.sv iv_rr_arb.sv iv_xbar_merge.sv iv_xbar_req.sv iv_xbar_snp.sv iv_xbar.sv iv_xbar_flat.sv iv_xbar_formal.sv --top iv_xbar_formal -G CHECK=0 -G MESSAGE_CREDITS=1
