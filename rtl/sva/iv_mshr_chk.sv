@@ -194,9 +194,11 @@ module iv_mshr_chk
   // work is done, its wait list is empty and no walk holds its chain, and
   // its line changes only when the entry is taken again.
   for (genvar e = 0; e < NUM_MSHRS; e++) begin : g_lock_held
-    logic taken;
+    logic                   taken;
+    logic [LINE_ADDR_W-1:0] entry_line;
 
-    assign taken = cmd.valid && cmd.alloc && cmd.entry[$clog2(NUM_MSHRS)-1:0] == e;
+    assign taken      = cmd.valid && cmd.alloc && cmd.entry[$clog2(NUM_MSHRS)-1:0] == e;
+    assign entry_line = line[e];
 
     a_lock_taken :
     assert property (@(posedge clk) disable iff (!active) taken |=> locked[e] && valid[e]);
@@ -207,7 +209,7 @@ module iv_mshr_chk
 
     a_lock_line_stable :
     assert property (@(posedge clk) disable iff (!active)
-        locked[e] && !taken |=> !locked[e] || $stable(line[e]));
+        locked[e] && !taken |=> !locked[e] || $stable(entry_line));
 
     a_lock_entry_valid :
     assert property (@(posedge clk) disable iff (!active) locked[e] |-> valid[e]);
