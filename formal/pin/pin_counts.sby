@@ -3,6 +3,7 @@ counts
 reach
 
 [options]
+timeout 900
 counts: mode prove
 counts: depth 8
 reach: mode cover
