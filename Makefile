@@ -167,9 +167,10 @@ formal-ci: formal-xbar formal-mshr
 formal-xbar:
 	$(call run_proof,xbar,formal/xbar/xbar_order.sby,integrity hol order_one age_one)
 
-# crossbar order and age bound at two beat credits and at two message credits
+# crossbar order and age bound at two beat credits and at two message credits,
+# and covers showing that the age bound is reached
 formal-xbar-full:
-	$(call run_proof,xbar_full,formal/xbar/xbar_order.sby,order age order_msg age_msg)
+	$(call run_proof,xbar_full,formal/xbar/xbar_order.sby,order age order_msg age_msg order_reach age_reach)
 
 # line-lock exclusivity and hold, and the same checks failing once the
 # decide stage may break the lock rule

@@ -360,6 +360,14 @@ module iv_xbar_formal
     if (rst_n && started && CHECK == 2) assert (!watch_valid || 32'(watch_age) <= MSG_BOUND);
   end
 
+  // the bound is reached, and a second watched message does arrive
+  always_comb begin
+    if (rst_n && started && CHECK == 2) cover (watch_hit && 32'(watch_age) == MSG_BOUND);
+    if (rst_n && started && CHECK == 0)
+      cover (second_valid && first_done && deliver_first[first_bank] &&
+             deliver_src[first_bank] == second_src && out_beat[first_bank].id == ID_W'(second_seq));
+  end
+
   // ===========================================================================
   // Inductive invariants
   // ===========================================================================

@@ -7,9 +7,13 @@ order      induct
 age        induct
 order_msg  induct msg
 age_msg    induct msg
+order_reach reach
+age_reach  reach
 
 [options]
-mode prove
+~reach: mode prove
+reach: mode cover
+reach: depth 16
 ~msg: timeout 900
 msg: timeout 1800
 hol: depth 4
@@ -23,6 +27,7 @@ age_msg: depth 2
 [engines]
 pdr: abc pdr
 induct: smtbmc yices
+reach: smtbmc yices
 
 [script]
 integrity: read_slang iv_pkg.sv iv_port_xbar_if.sv iv_bank_xbar_if.sv iv_fifo.sv iv_rr_arb.sv iv_xbar_merge.sv iv_xbar_req.sv iv_xbar_snp.sv iv_xbar.sv iv_xbar_flat.sv iv_xbar_formal.sv --top iv_xbar_formal -G CHECK=3
@@ -33,6 +38,8 @@ order: read_slang iv_pkg.sv iv_port_xbar_if.sv iv_bank_xbar_if.sv iv_fifo.sv iv_
 age: read_slang iv_pkg.sv iv_port_xbar_if.sv iv_bank_xbar_if.sv iv_fifo.sv iv_rr_arb.sv iv_xbar_merge.sv iv_xbar_req.sv iv_xbar_snp.sv iv_xbar.sv iv_xbar_flat.sv iv_xbar_formal.sv --top iv_xbar_formal -G CHECK=2 -G MSG_BOUND=6
 order_msg: read_slang iv_pkg.sv iv_port_xbar_if.sv iv_bank_xbar_if.sv iv_fifo.sv iv_rr_arb.sv iv_xbar_merge.sv iv_xbar_req.sv iv_xbar_snp.sv iv_xbar.sv iv_xbar_flat.sv iv_xbar_formal.sv --top iv_xbar_formal -G CHECK=0 -G MESSAGE_CREDITS=1
 age_msg: read_slang iv_pkg.sv iv_port_xbar_if.sv iv_bank_xbar_if.sv iv_fifo.sv iv_rr_arb.sv iv_xbar_merge.sv iv_xbar_req.sv iv_xbar_snp.sv iv_xbar.sv iv_xbar_flat.sv iv_xbar_formal.sv --top iv_xbar_formal -G CHECK=2 -G MESSAGE_CREDITS=1 -G MSG_BOUND=11
+order_reach: read_slang iv_pkg.sv iv_port_xbar_if.sv iv_bank_xbar_if.sv iv_fifo.sv iv_rr_arb.sv iv_xbar_merge.sv iv_xbar_req.sv iv_xbar_snp.sv iv_xbar.sv iv_xbar_flat.sv iv_xbar_formal.sv --top iv_xbar_formal -G CHECK=0
+age_reach: read_slang iv_pkg.sv iv_port_xbar_if.sv iv_bank_xbar_if.sv iv_fifo.sv iv_rr_arb.sv iv_xbar_merge.sv iv_xbar_req.sv iv_xbar_snp.sv iv_xbar.sv iv_xbar_flat.sv iv_xbar_formal.sv --top iv_xbar_formal -G CHECK=2 -G MSG_BOUND=6
 prep -top iv_xbar_formal
 
 [files]
