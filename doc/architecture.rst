@@ -1309,3 +1309,51 @@ to its bank: (3 + 60 + 4) x 2 + 15 = 149 cycles with four credits per port. Stre
 64 bytes per cycle needs about 0.11 fills per cycle per bank. With the read sent at allocation an
 entry lives about 75 cycles, so about 9 of 16 entries per bank are busy. The clock is 2.5 ns, and
 the bucket-address add, the 64-bit upsert add and the atomic ALU each take a stage of their own.
+
+13 Proofs
+=========
+
+The properties that simulation misses most easily are also proved on single units at small
+sizes, each with the unit's ports driven by free inputs under the rules of its neighbours. The
+bound checkers carry the same properties as concurrent assertions, so every simulation checks
+them at full size. The proofs and their results are listed in section 11 of the test plan.
+
+The crossbar proofs are complete because the proof harness states how each bank's order queue
+mirrors the requesters. The invariants below are proved along with the properties.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - State
+     - Invariant
+   * - Order queue
+     - for every requester, the head register and the order FIFO hold exactly as many entries
+       naming it as it has messages queued for the bank, and its j-th such entry is its j-th
+       message
+   * - Order FIFO
+     - no entry is empty, the pointers and count agree, and the head register is empty only
+       while the FIFO is empty
+   * - Two-beat messages
+     - a requester whose first beat has left is the lowest requester in the head register
+   * - Credits
+     - the credits in use equal the beats (or messages) still queued
+   * - Output register
+     - holds the first beat of the requester's current message or the last beat of its
+       previous one, by sequence number
+   * - Watched message
+     - its age, plus one, plus the beats queued ahead of it never exceeds the bound
+
+Each ready cycle of the bank either delivers a beat ahead of a waiting message or loads one
+into the empty output register, so the last invariant holds in every step. The bound is the
+number of beats that the credits allow ahead of a message, plus one cycle to load the output
+register.
+
+The transaction table proof drives ``iv_mshr`` whole. Its environment is the decide stage,
+which allocates an entry only when no other entry reports a line lock, victim lock or chain
+lock on the line (``lock_match``, ``chain_match``), and chooses victims only among unlocked
+ways. The second rule is stated over the table's state, because the way-to-line map is held in
+the tag array outside the unit. Bucket pass locks and kept bucket locks are left to the
+simulation checks, because their exclusivity rests on the order of a walk's passes, which is
+decided outside the table.
+

@@ -99,8 +99,8 @@ with the reason.
      - Requests are stamped with their acceptance order and the request crossbar delivers to
        each bank in exactly that order.
      - ``HashCrossBank`` (two ports, two banks, opposite orders, two inserting ports),
-       ``RandomHash`` under the linearizability checker, crossbar proofs ``order_bmc``
-       (bounded, depth 8) and ``integrity`` (``formal/xbar``), ``RandomMain``
+       ``RandomHash`` under the linearizability checker, crossbar proofs ``order_one``,
+       ``order``, ``order_msg`` and ``integrity`` (``formal/xbar``, complete), ``RandomMain``
    * - DR-10
      - Streamed lines are granted E, so victims are held in L1s. Sending the read only after the
        recall makes entries live 140 cycles and caps streaming near 80%.

@@ -930,3 +930,137 @@ of its lines). The other files below 90% in lines or branches are ``iv_bank_deci
 ``iv_mem_bresp`` and ``iv_mem_rd_table``. Five cover points have missed bins on the mid build.
 The misses of ``top.request.cross`` and ``top.poison.cross`` are misses of lines that L1s held
 at acceptance, reachable only when the line is evicted between acceptance and service.
+
+11 Proofs
+=========
+
+The proofs run in SymbiYosys on single units at small sizes. Each drives the unit's ports with
+free inputs under the rules of its neighbours, resets it in the first cycle and lets reset
+return in any later cycle. A proof is complete when k-induction or PDR shows the property in
+every reachable state. A task that fails, ends undecided or passes its time limit fails its
+make target. ``make formal-ci`` runs in CI and ``make formal`` runs every proof below. The bound
+checkers assert the same properties in every simulation (``iv_xbar_chk``, ``iv_mshr_chk`` and
+``iv_pin_chk``).
+
+The crossbar is proved with two engine ports and the host port into two banks. Each requester
+holds up to two beats (two beat credits), one message of one or two beats (one message
+credit) or up to two such messages (two message credits), and the crossbar is sized for that
+many messages per requester. The transaction table is proved with four entries, eight ways, twelve
+replay slots and four line addresses, so that requests meet on one line. The pin table is
+proved with two engine ports, four ways, four table entries and 2-bit counts. The results are
+listed below, with the solver process time of each task in one run of ``make formal`` on a
+shared machine. That run took 21 minutes 25 seconds of wall-clock time with two solver
+processes, and ``make formal-ci`` took 1 minute 19 seconds.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 12 22 16 16
+
+   * - Property
+     - Target
+     - Engine
+     - Result
+     - Process time
+   * - Crossbar: every message reaches its bank once, in its requester's order, beats
+       contiguous (``integrity``)
+     - ``formal-ci``
+     - PDR
+     - complete
+     - 18 s
+   * - Crossbar: at most one ready cycle without a beat while a bank has work (``hol``)
+     - ``formal-ci``
+     - k-induction, depth 4
+     - complete
+     - 33 s
+   * - Crossbar: delivery in acceptance order, one message credit (``order_one``)
+     - ``formal-ci``
+     - k-induction, depth 4
+     - complete
+     - 15 s
+   * - Crossbar: first beat within 5 ready cycles of the enqueue, one message credit
+       (``age_one``)
+     - ``formal-ci``
+     - k-induction, depth 4
+     - complete
+     - 17 s
+   * - Crossbar: delivery in acceptance order, two beat credits (``order``)
+     - ``formal``
+     - k-induction, depth 4
+     - complete
+     - 85 s
+   * - Crossbar: first beat within 6 ready cycles, two beat credits (``age``)
+     - ``formal``
+     - k-induction, depth 2
+     - complete
+     - 157 s
+   * - Crossbar: acceptance order, two message credits (``order_msg``)
+     - ``formal``
+     - k-induction, depth 4
+     - complete
+     - 239 s
+   * - Crossbar: first beat within 11 ready cycles, two message credits (``age_msg``)
+     - ``formal``
+     - k-induction, depth 2
+     - complete
+     - 348 s
+   * - Crossbar: a watched message waits the full bound, and a second watched message
+       arrives after the first (``age_reach``, ``order_reach``, two beat credits)
+     - ``formal``
+     - cover, depth 16
+     - both reached, the age at 6 in step 10
+     - 16 s
+   * - Transaction table: no two entries lock one line, as line or victim, and no two hold
+       a chain lock on one line; a lock is held from its allocation while its entry is busy,
+       its wait list is filled or a walk holds its chain, and keeps its line (``locks``)
+     - ``formal-ci``
+     - k-induction, depth 2
+     - complete
+     - 13 s
+   * - Transaction table: the same assertions with the lock rule dropped (``broken``)
+     - ``formal-ci``
+     - BMC, depth 5
+     - fails at step 3, as it must
+     - 19 s
+   * - Transaction table: two line locks, a line lock beside a victim lock, two chain locks,
+       both conversions, a conversion matching its own lock, and a release while two other
+       locks are held are reachable (``reach``)
+     - ``formal``
+     - cover, depth 8
+     - all 7 reached
+     - 43 s
+   * - Pin table: no count underflow or overflow, engine counts equal entry counts, a line's
+       count equals its pins minus unpins (``counts``)
+     - ``formal``
+     - k-induction, depth 8
+     - complete
+     - 194 s
+   * - Overflow allocation order (section 7.4 of the architecture)
+     - ``formal-alloc``
+     - k-induction
+     - complete
+     - not rerun
+
+The age bound counts the cycles in which the bank is ready, from the cycle after the enqueue
+to the delivery of the message's first beat. It equals the beats that the credits allow ahead
+of a message, plus one cycle to load the output register.
+
+The transaction table environment is the decide stage, under the rules below. Completions,
+snoop outcomes, memory traffic and wait-list commands are free in every cycle.
+
+* Every command names the line of the flit in the decide stage.
+* An allocation takes a free entry (``free_valid``, ``free_entry``), converts its token's own
+  entry when that entry is locked, no longer busy and serves the flit's line, or converts a
+  walk's own entry, which holds the walk's chain lock.
+* At an allocation no entry other than the one taken reports a lock or chain lock on the line
+  (``lock_match``, ``chain_match``).
+* A victim line differs from the allocated line and is held by no other entry, as a line or
+  as a victim, because the victim is chosen among unlocked ways and every line lock locks its
+  way.
+
+The conversion and victim rules read the table's state, because the bank meets them through
+its replay order and its tags, which lie outside the unit.
+
+Bucket pass locks and kept bucket locks are not covered by the proof. Their exclusivity rests
+on the order of a walk's passes, which is decided outside the table, and it is asserted in
+simulation by ``iv_mshr_chk``.
+
