@@ -950,7 +950,8 @@ replay slots and four line addresses, so that requests meet on one line. The pin
 proved with two engine ports, four ways, four table entries and 2-bit counts. The results are
 listed below, with the solver process time of each task in one run of ``make formal`` on a
 shared machine. That run took 21 minutes 25 seconds of wall-clock time with two solver
-processes, and ``make formal-ci`` took 1 minute 19 seconds.
+processes, and ``make formal-ci`` took 1 minute 19 seconds. The crossbar covers were added
+after that run and took 20 seconds on their own.
 
 .. list-table::
    :header-rows: 1
