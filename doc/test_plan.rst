@@ -951,7 +951,9 @@ proved with two engine ports, four ways, four table entries and 2-bit counts. Th
 listed below, with the solver process time of each task in one run of ``make formal`` on a
 shared machine. That run took 21 minutes 25 seconds of wall-clock time with two solver
 processes, and ``make formal-ci`` took 1 minute 19 seconds. The crossbar covers were added
-after that run and took 20 seconds on their own.
+after that run and took 20 seconds on their own. The transaction table tasks were run again
+once ``iv_mshr`` had been split into child modules, and the table gives that run's times
+(``make formal-ci`` then took 1 minute 1 second).
 
 .. list-table::
    :header-rows: 1
@@ -1016,19 +1018,19 @@ after that run and took 20 seconds on their own.
      - ``formal-ci``
      - k-induction, depth 2
      - complete
-     - 13 s
+     - 12 s
    * - Transaction table: the same assertions with the lock rule dropped (``broken``)
      - ``formal-ci``
      - BMC, depth 5
      - fails at step 3, as it must
-     - 19 s
+     - 17 s
    * - Transaction table: two line locks, a line lock beside a victim lock, two chain locks,
        both conversions, a conversion matching its own lock, and a release while two other
        locks are held are reachable (``reach``)
      - ``formal``
      - cover, depth 8
      - all 7 reached
-     - 43 s
+     - 41 s
    * - Pin table: no count underflow or overflow, engine counts equal entry counts, a line's
        count equals its pins minus unpins (``counts``)
      - ``formal``
