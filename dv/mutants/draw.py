@@ -4,7 +4,9 @@
 # -----------------------------------------------------------------------------
 """Draws lines with shuf from the units' RTL, half of them control lines, and
 picks each line's fault from a fixed list of operators. Rows are appended to
-mutants.tsv; rows already in the table are never redrawn or changed."""
+mutants.tsv; rows already in the table are never redrawn or changed. A line
+that a test must be shown to reach can be named with --at instead of drawn;
+its fault still comes from the same operator list."""
 
 import argparse
 import pathlib
@@ -87,6 +89,8 @@ def main():
     parser.add_argument("--files", default="",
                         help="comma list of sources that alone form the pool, for a share drawn "
                              "from one part of a unit")
+    parser.add_argument("--at", default="",
+                        help="comma list of file:line, named rows instead of a draw")
     parser.add_argument("--count", type=int, default=30)
     parser.add_argument("--seed", type=int, default=2027)
     args = parser.parse_args()
@@ -101,6 +105,19 @@ def main():
     # a row that did not build leaves the table, so number after the highest id
     next_id = max((int(row[0][1:]) for row in rows), default=0) + 1
 
+    if args.at:
+        named = []
+        for item in args.at.split(","):
+            path, _, number = item.rpartition(":")
+            unit = pathlib.Path(path).parent.name
+            if unit not in units or (path, number) in taken:
+                print(f"{item}: unit not given or line already in the table")
+                return 1
+            text = pathlib.Path(path).read_text().splitlines()[int(number) - 1]
+            kind = "control" if CONTROL_RE.search(text.split("//")[0]) else "data"
+            named.append((unit, path, int(number), kind, text))
+        return write_rows(rows, named, next_id, units, file_tests)
+
     pool = []
     for unit in sorted(units):
         files = sorted(pathlib.Path(f"rtl/{unit}").glob("*.sv"))
@@ -111,10 +128,14 @@ def main():
     data = [p for p in pool if p[3] == "data"]
     half = args.count // 2
     drawn = shuf(control, args.seed, half) + shuf(data, args.seed + 1, args.count - half)
+    return write_rows(rows, drawn, next_id, units, file_tests)
 
+
+def write_rows(rows, drawn, next_id, units, file_tests):
     for unit, path, number, kind, text in drawn:
         operator, new = mutate(text, number)
         if operator is None:
+            print(f"{path}:{number}: no operator applies, no row")
             continue
         rows.append([f"M{next_id:02d}", unit, kind, path, str(number), operator,
                      text.strip(), new.strip(), file_tests.get(path, units[unit])])
