@@ -33,7 +33,8 @@ ifeq ($(strip $(PARAMS_default)),)
 $(error build table $(BUILD_TABLE) has no default build)
 endif
 
-.PHONY: all lint test test-unit test-unit-cocotb test-model test-top elab model formal coverage mutants ci clean
+.PHONY: all lint test test-full test-unit test-unit-full test-unit-cocotb test-model test-top test-top-full \
+        elab model formal coverage mutants ci clean
 all: lint elab test
 
 # -----------------------------------------------------------------------------
@@ -99,7 +100,12 @@ elab-%:
 # -----------------------------------------------------------------------------
 # Tests: unit benches and the top-level cocotb suite
 # -----------------------------------------------------------------------------
+# test runs the CI lists (every test once, on its cheapest build), test-full
+# runs every list
+TEST_JOBS ?= $(shell nproc)
+
 test: test-unit test-model test-top
+test-full: test-unit-full test-model test-top-full
 
 # reference model self-tests, including the checkers' rejection of wrong runs
 test-model:
@@ -109,11 +115,12 @@ test-model:
 	@echo "PASS model-tests"
 
 # SystemVerilog unit benches, then the cocotb unit benches; both always run
-test-unit:
+test-unit test-unit-full: test-unit%:
 	@mkdir -p $(BUILD_DIR)/unit $(BUILD_DIR)/unit-cocotb
 	status=0; \
 	python3 tools/run_unit.py --build-dir $(BUILD_DIR)/unit || status=1; \
-	python3 dv/unit/run_cocotb.py --build-dir $(BUILD_DIR)/unit-cocotb --jobs 2 || status=1; \
+	python3 dv/unit/run_cocotb.py --build-dir $(BUILD_DIR)/unit-cocotb --jobs 2 \
+	  --list $(if $*,full,ci) || status=1; \
 	exit $$status
 
 test-unit-cocotb:
@@ -122,10 +129,14 @@ test-unit-cocotb:
 
 test-top:
 	@mkdir -p $(BUILD_DIR)/top
-	python3 dv/run_top.py --build-dir $(BUILD_DIR)/top
+	python3 dv/run_top.py --build-dir $(BUILD_DIR)/top --list ci --jobs $(TEST_JOBS)
+
+test-top-full:
+	@mkdir -p $(BUILD_DIR)/top-full
+	python3 dv/run_top.py --build-dir $(BUILD_DIR)/top-full --list full --jobs $(TEST_JOBS)
 
 # -----------------------------------------------------------------------------
-# Deliberate faults: each drawn fault against its own test
+# Deliberate faults: each drawn fault against its own test (not in CI)
 # -----------------------------------------------------------------------------
 mutants:
 	@mkdir -p $(BUILD_DIR)/mutants
@@ -202,12 +213,12 @@ clean:
 	rm -rf $(BUILD_DIR)
 
 # -----------------------------------------------------------------------------
-# CI: every check, then one summary line
+# CI: lint, elaboration, the CI test lists and the fast proofs, then one
+# summary line
 # -----------------------------------------------------------------------------
 ci:
 	@mkdir -p $(BUILD_DIR)
 	@rm -f $(BUILD_DIR)/ci.log
 	-$(MAKE) --no-print-directory -k -j4 lint elab test-unit test-model formal 2>&1 | tee $(BUILD_DIR)/ci.log
 	-$(MAKE) --no-print-directory -k test-top 2>&1 | tee -a $(BUILD_DIR)/ci.log
-	-$(MAKE) --no-print-directory -k mutants 2>&1 | tee -a $(BUILD_DIR)/ci.log
 	@python3 dv/ci_summary.py $(BUILD_DIR)/ci.log

@@ -21,7 +21,7 @@ FILE_LISTS = ["rtl/iv_l2.f", "rtl/sva/sva.f"]
 
 sys.path.insert(0, str(DV))
 from builds import BUILDS  # noqa: E402
-from tests.test_list import KNOWN_ISSUES, LISTS, TEST_MODULES  # noqa: E402
+from tests.test_list import KNOWN_ISSUES, TEST_MODULES, all_lists  # noqa: E402
 
 
 def load_backend(name):
@@ -100,14 +100,30 @@ def run_job(entry, prepared, backend, build_dir, timeout):
     env.update(entry["env"])
     start = time.time()
     with open(work / "log.txt", "w") as log:
-        try:
-            code = subprocess.run(argv, cwd=work, env=env, stdout=log, stderr=subprocess.STDOUT,
-                                  timeout=timeout).returncode
-            timed_out = False
-        except subprocess.TimeoutExpired:
-            code, timed_out = None, True
+        code, timed_out, cpu = run_timed(argv, work, env, log, timeout)
     elapsed = time.time() - start
-    return judge(entry, work, results, code, timed_out, elapsed)
+    outcome = judge(entry, work, results, code, timed_out, elapsed)
+    outcome["cpu"] = cpu
+    return outcome
+
+
+def run_timed(argv, work, env, log, timeout):
+    """Runs one job and returns its exit code, whether it timed out and the
+    processor seconds it and its children used. Wall time depends on the load
+    of the machine, processor time hardly at all."""
+    proc = subprocess.Popen(argv, cwd=work, env=env, stdout=log, stderr=subprocess.STDOUT)
+    deadline = time.time() + timeout
+    while True:
+        pid, status, usage = os.wait4(proc.pid, os.WNOHANG)
+        if pid:
+            proc.returncode = os.waitstatus_to_exitcode(status)
+            return proc.returncode, False, usage.ru_utime + usage.ru_stime
+        if time.time() > deadline:
+            proc.kill()
+            _, _, usage = os.wait4(proc.pid, 0)
+            proc.returncode = -9
+            return None, True, usage.ru_utime + usage.ru_stime
+        time.sleep(0.2)
 
 
 # assertion reports of both simulators: "ERROR: file:line: [ProcAssertFail] ..."
@@ -173,13 +189,26 @@ def judge(entry, work, results, code, timed_out, elapsed):
     return outcome
 
 
+def write_times(path, outcomes):
+    """One line per job: name, build, test, status, wall and processor seconds."""
+    with open(path, "w") as handle:
+        handle.write("job\tbuild\ttest\tstatus\twall_s\tcpu_s\n")
+        for outcome in outcomes:
+            entry = outcome["entry"]
+            build = entry.get("build", entry.get("bench"))
+            handle.write(f"{outcome['name']}\t{build}\t{entry['test']}\t"
+                         f"{outcome['status']}\t{outcome['elapsed']:.1f}\t"
+                         f"{outcome.get('cpu', 0.0):.1f}\n")
+
+
 # =============================================================================
 # Main
 # =============================================================================
 def main():
     parser = argparse.ArgumentParser(description="top-level cocotb tests")
     parser.add_argument("--build-dir", default="build/top")
-    parser.add_argument("--list", default="main", choices=sorted(LISTS))
+    lists = all_lists()
+    parser.add_argument("--list", default="main", choices=sorted(lists))
     parser.add_argument("--filter", default=None, help="regular expression on job names")
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     parser.add_argument("--timeout", type=int, default=1800)
@@ -190,7 +219,7 @@ def main():
 
     build_dir = Path(args.build_dir).resolve()
     build_dir.mkdir(parents=True, exist_ok=True)
-    entries = [e for e in LISTS[args.list]
+    entries = [e for e in lists[args.list]
                if args.filter is None or re.search(args.filter, job_name(e))]
     if not entries:
         print("no test selected")
@@ -222,8 +251,9 @@ def main():
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
         outcomes = list(pool.map(
             lambda e: run_job(e, prepared, backend, build_dir, args.timeout), runnable))
-    outcomes += [{"entry": e, "name": job_name(e), "status": "FAIL", "elapsed": 0.0,
+    outcomes += [{"entry": e, "name": job_name(e), "status": "FAIL", "elapsed": 0.0, "cpu": 0.0,
                   "metrics": [], "log": "", "message": "build failed"} for e in failed_builds]
+    write_times(build_dir / "times.tsv", outcomes)
 
     passed = failed = known = 0
     for outcome in outcomes:

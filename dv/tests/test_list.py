@@ -189,6 +189,43 @@ SMOKE = [entry("small", test) for test in DIRECTED[:4]]
 LISTS = {"main": MAIN, "long": LONG, "smoke": SMOKE}
 
 # -----------------------------------------------------------------------------
+# CI list: every test of MAIN once, on its cheapest build
+# -----------------------------------------------------------------------------
+# builds from the cheapest to the dearest, by measured job time
+BUILD_COST = ["small", "mid", "narrow", "waywait", "wide", "performance", "default"]
+
+# test -> build, for a test that CI runs on a build other than its cheapest
+CI_BUILD = {}
+
+# entries that CI runs beside the one of every test
+CI_EXTRA = []
+
+
+def ci_list():
+    """Every test of MAIN once, on the cheapest build that MAIN runs it on
+    (or its CI_BUILD) with the first seed listed there, then CI_EXTRA. The
+    dearest builds come first so that the longest jobs start first. It is
+    formed when a runner asks, so tests appended to MAIN below are in it."""
+    chosen = {}
+    for item in MAIN:
+        test, build = item["test"], item["build"]
+        wanted = CI_BUILD.get(test)
+        if wanted is not None and build != wanted:
+            continue
+        if test not in chosen or BUILD_COST.index(build) < BUILD_COST.index(chosen[test]["build"]):
+            chosen[test] = item
+    missing = sorted(CI_BUILD.keys() - chosen.keys())
+    if missing:
+        raise ValueError(f"CI_BUILD names a build that MAIN does not run for {missing[0]}")
+    picked = sorted(chosen.values(), key=lambda item: -BUILD_COST.index(item["build"]))
+    return picked + CI_EXTRA
+
+
+def all_lists():
+    """Every list by name, formed after the whole file has run."""
+    return dict(LISTS, ci=ci_list(), full=MAIN + LONG)
+
+# -----------------------------------------------------------------------------
 # cocotb unit benches: bench, file list, top, test module, parameters
 # -----------------------------------------------------------------------------
 UNIT_BENCHES = {
@@ -213,6 +250,17 @@ UNIT_COCOTB = (
 
 # known issues of the unit benches: "bench.test" -> reason
 UNIT_KNOWN_ISSUES = {}
+
+
+def unit_ci_list():
+    """Every cocotb unit test once, with the fewest banks listed for it."""
+    chosen = {}
+    for item in UNIT_COCOTB:
+        key = (item["bench"], item["test"])
+        banks = item["parameters"].get("NUM_BANKS", 0)
+        if key not in chosen or banks < chosen[key]["parameters"].get("NUM_BANKS", 0):
+            chosen[key] = item
+    return list(chosen.values())
 
 
 # =============================================================================

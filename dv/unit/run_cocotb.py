@@ -6,7 +6,6 @@
 import argparse
 import os
 import re
-import subprocess
 import sys
 import time
 from concurrent.futures import ThreadPoolExecutor
@@ -14,8 +13,8 @@ from pathlib import Path
 
 ROOT = Path(__file__).resolve().parent.parent.parent
 sys.path.insert(0, str(ROOT / "dv"))
-from run_top import judge, load_backend, write_file_list  # noqa: E402
-from tests.test_list import UNIT_BENCHES, UNIT_COCOTB, UNIT_KNOWN_ISSUES  # noqa: E402
+from run_top import judge, load_backend, run_timed, write_file_list, write_times  # noqa: E402
+from tests.test_list import UNIT_BENCHES, UNIT_COCOTB, UNIT_KNOWN_ISSUES, unit_ci_list  # noqa: E402
 
 
 def job_name(entry):
@@ -50,23 +49,20 @@ def run_job(entry, backend, build_dir, timeout):
     env.update(entry["env"])
     start = time.time()
     with open(work / "log.txt", "w") as log:
-        try:
-            code = subprocess.run(argv, cwd=work, env=env, stdout=log, stderr=subprocess.STDOUT,
-                                  timeout=timeout).returncode
-            timed_out = False
-        except subprocess.TimeoutExpired:
-            code, timed_out = None, True
+        code, timed_out, cpu = run_timed(argv, work, env, log, timeout)
     verdict_entry = {"build": entry["bench"], "test": entry["test"], "seed": entry["seed"],
                      "random_init": None, "known_issue": None}
     outcome = judge(verdict_entry, work, results, code, timed_out, time.time() - start)
     outcome["name"] = name
     outcome["entry"] = entry
+    outcome["cpu"] = cpu
     return outcome
 
 
 def main():
     parser = argparse.ArgumentParser(description="cocotb unit benches")
     parser.add_argument("--build-dir", default="build/unit-cocotb")
+    parser.add_argument("--list", default="full", choices=["ci", "full"])
     parser.add_argument("--filter", default=None, help="regular expression on job names")
     parser.add_argument("--jobs", type=int, default=2)
     parser.add_argument("--timeout", type=int, default=1200)
@@ -74,7 +70,8 @@ def main():
 
     build_dir = Path(args.build_dir).resolve()
     build_dir.mkdir(parents=True, exist_ok=True)
-    entries = [e for e in UNIT_COCOTB if args.filter is None or re.search(args.filter, job_name(e))]
+    jobs = unit_ci_list() if args.list == "ci" else UNIT_COCOTB
+    entries = [e for e in jobs if args.filter is None or re.search(args.filter, job_name(e))]
     if not entries:
         print("no test selected")
         print("0 passed, 1 failed")
@@ -82,6 +79,7 @@ def main():
     backend = load_backend("default")
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
         outcomes = list(pool.map(lambda e: run_job(e, backend, build_dir, args.timeout), entries))
+    write_times(build_dir / "times.tsv", outcomes)
 
     passed = failed = known = 0
     for outcome in outcomes:
