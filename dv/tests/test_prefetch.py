@@ -313,14 +313,18 @@ class PrefetchPromotion(PrefetchTest):
     """Port 0 scans lines S to S+15 with the prefetcher at DISTANCE 4, so the
     stream is confirmed and its last demand read is S+11. Master 0 serves S
     to S+7 and S+16 to S+23, master 1 serves S+8 to S+15. Master 0 stops
-    taking read addresses after S+7. Port 0 then reads S+16, whose demand
-    read becomes the stream's last read, and the prefetches of S+17 to S+20
-    stay inside the block behind it. Background ports then keep four misses
-    each outstanding on master 0, in banks other than bank 1, and master 0
-    opens again, taking one read address every 4 cycles. Demand reads go
-    first, so the prefetches wait as long as this traffic lasts. Port 0
-    then reads S+17 (bank 1), which joins its prefetch fill, and must see
-    its first data beat within 290 cycles.
+    taking read addresses after S+7. Port 1 does the same on a second run
+    U to U+16, so the prefetches of U+17 to U+20 wait first. Port 0 then
+    reads S+16, whose demand read becomes the stream's last read, and the
+    prefetches of S+17 to S+20 stay inside the block behind it. U+17 and
+    S+17 are both in bank 1 and on master 0, so the prefetch that S+17's
+    demand joins is not the only one waiting there for that master.
+    Background ports then keep four misses each outstanding on master 0, in
+    banks other than bank 1, and master 0 opens again, taking one read
+    address every 4 cycles. Demand reads go first, so the prefetches wait as
+    long as this traffic lasts. Port 0 then reads S+17, which joins its
+    prefetch fill, and must see its first data beat within 290 cycles, while
+    the prefetch of U+17 is still waiting.
 
     The bound follows from the memory and the queueing:
       10   acceptance to the join in the bank (port 3, crossbar 1, bank
@@ -347,19 +351,27 @@ class PrefetchPromotion(PrefetchTest):
         rng = random.Random(self.seed * 131 + 3)
         master0 = bench.masters[0]
         stream = [0x30000 + offset for offset in range(24)]  # S is a multiple of 16
+        other = [0x34000 + offset for offset in range(24)]  # U, in other sets
         last, target = stream[16], stream[17]
         self.expect(master0.master_of(last) == 0 and master0.master_of(stream[8]) == 1
                     and p.bank_of(target) == 1, "stream layout")
+        self.expect(master0.master_of(other[17]) == 0 and p.bank_of(other[17]) == 1,
+                    "second stream layout")
 
-        # train the stream with no other traffic, so no other stream displaces it
+        # train both streams with no other traffic, so no other stream displaces them
         await self.set_prefetch(True, self.distance)
         await self.scan(0, stream[:8], 4)
+        await self.scan(1, other[:8], 4)
         master0.ar_closed = True
-        scan_start = bench.cycle
-        await self.scan(0, stream[8:16], 4)
-        ahead = [line for _, m, line in self.reads.prefetches(scan_start) if m == 1]
-        self.expect(bool(ahead), "precondition: the prefetcher read no line of S+8 to S+15 "
-                                 "ahead of its demand, so no stream was confirmed")
+        for port, run in ((0, stream), (1, other)):
+            scan_start = bench.cycle
+            await self.scan(port, run[8:16], 4)
+            ahead = [line for _, m, line in self.reads.prefetches(scan_start) if m == 1]
+            self.expect(bool(ahead), f"precondition: the prefetcher read no line of {run[8]:#x} "
+                                     f"to {run[15]:#x} ahead of its demand, so no stream was "
+                                     f"confirmed")
+        other_first = await self.send(1, "RS", other[16], wait=False)
+        await bench.cycles(60)
         first = await self.send(0, "RS", last, wait=False)
         await bench.cycles(60)
 
@@ -386,6 +398,7 @@ class PrefetchPromotion(PrefetchTest):
         bench.configure_memory(ar_interval=self.read_interval)
         master0.ar_closed = False
         await first.done.wait()
+        await other_first.done.wait()
         await bench.cycles(300)
 
         # preconditions: S+16 a demand read, master 0 busy, S+17 not yet read
@@ -416,6 +429,7 @@ class PrefetchPromotion(PrefetchTest):
                     f"cycles to its first beat, bound {self.bound}")
         self.expect(len(self.reads.reads_of(target)) == 1,
                     f"line {target:#x} read {len(self.reads.reads_of(target))} times")
+        passed = not self.reads.reads_of(other[17])
         await item.done.wait()
 
         # stop the background; the held prefetches go out once demand reads stop
@@ -425,10 +439,15 @@ class PrefetchPromotion(PrefetchTest):
                                20_000, "background drained")
         await bench.cycles(300)
         held = [line for line in stream[18:17 + self.distance]
-                if any(ahead for _, _, other, ahead in self.reads.reads if other == line)]
-        print(f"IVTB_METRIC held_prefetches_issued={len(held)}")
+                if any(ahead for _, _, read, ahead in self.reads.reads if read == line)]
+        other_held = any(ahead for _, _, read, ahead in self.reads.reads if read == other[17])
+        print(f"IVTB_METRIC held_prefetches_issued={len(held)} "
+              f"second_stream_prefetch_passed={int(passed and other_held)}")
         self.expect(bool(held), "none of S+18 to S+20 was ever prefetched, so the demand for "
                                 "S+17 cannot be shown to have joined a prefetch")
+        self.expect(other_held and passed,
+                    f"precondition: the prefetch of U+17 ({other[17]:#x}) was not waiting in bank "
+                    f"1 for master 0 when the read of S+17 went out")
 
 
 # =============================================================================
