@@ -216,9 +216,14 @@ clean:
 # CI: lint, elaboration, the CI test lists and the fast proofs, then one
 # summary line
 # -----------------------------------------------------------------------------
+# The top-level list runs beside the other checks, because the lint of the two
+# largest builds takes most of their time on only two cores.
 ci:
 	@mkdir -p $(BUILD_DIR)
-	@rm -f $(BUILD_DIR)/ci.log
-	-$(MAKE) --no-print-directory -k -j4 lint elab test-unit test-model formal 2>&1 | tee $(BUILD_DIR)/ci.log
-	-$(MAKE) --no-print-directory -k test-top 2>&1 | tee -a $(BUILD_DIR)/ci.log
+	@rm -f $(BUILD_DIR)/ci.log $(BUILD_DIR)/ci-checks.log
+	$(MAKE) --no-print-directory -k -j4 lint elab test-unit test-model formal \
+	  > $(BUILD_DIR)/ci-checks.log 2>&1 & checks=$$!; \
+	$(MAKE) --no-print-directory -k test-top 2>&1 | tee $(BUILD_DIR)/ci.log || true; \
+	wait $$checks || true
+	@cat $(BUILD_DIR)/ci-checks.log | tee -a $(BUILD_DIR)/ci.log
 	@python3 dv/ci_summary.py $(BUILD_DIR)/ci.log
