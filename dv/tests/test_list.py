@@ -189,12 +189,12 @@ SMOKE = [entry("small", test) for test in DIRECTED[:4]]
 LISTS = {"main": MAIN, "long": LONG, "smoke": SMOKE}
 
 # -----------------------------------------------------------------------------
-# CI list: every test of MAIN once, on its cheapest build
+# CI list: every test of MAIN once, on its smallest build
 # -----------------------------------------------------------------------------
-# builds from the cheapest to the dearest, by measured job time
-BUILD_COST = ["small", "mid", "narrow", "waywait", "wide", "performance", "default"]
+# builds from the smallest to the largest (ports and banks, then sets)
+BUILD_COST = ["small", "narrow", "waywait", "mid", "wide", "performance", "default"]
 
-# test -> build, for a test that CI runs on a build other than its cheapest
+# test -> build, for a test that CI runs on a build other than its smallest
 CI_BUILD = {}
 
 # entries that CI runs beside the one of every test
@@ -202,7 +202,7 @@ CI_EXTRA = []
 
 
 def ci_list():
-    """Every test of MAIN once, on the cheapest build that MAIN runs it on
+    """Every test of MAIN once, on the smallest build that MAIN runs it on
     (or its CI_BUILD) with the first seed listed there, then CI_EXTRA. The
     dearest builds come first so that the longest jobs start first. It is
     formed when a runner asks, so tests appended to MAIN below are in it."""
