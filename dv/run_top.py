@@ -9,6 +9,7 @@ import os
 import re
 import subprocess
 import sys
+import threading
 import time
 import xml.etree.ElementTree as ElementTree
 from concurrent.futures import ThreadPoolExecutor
@@ -104,6 +105,7 @@ def run_job(entry, prepared, backend, build_dir, timeout):
     elapsed = time.time() - start
     outcome = judge(entry, work, results, code, timed_out, elapsed)
     outcome["cpu"] = cpu
+    add_time(build_dir / "times.tsv", outcome)
     return outcome
 
 
@@ -189,16 +191,21 @@ def judge(entry, work, results, code, timed_out, elapsed):
     return outcome
 
 
-def write_times(path, outcomes):
-    """One line per job: name, build, test, status, wall and processor seconds."""
-    with open(path, "w") as handle:
-        handle.write("job\tbuild\ttest\tstatus\twall_s\tcpu_s\n")
-        for outcome in outcomes:
-            entry = outcome["entry"]
-            build = entry.get("build", entry.get("bench"))
-            handle.write(f"{outcome['name']}\t{build}\t{entry['test']}\t"
-                         f"{outcome['status']}\t{outcome['elapsed']:.1f}\t"
-                         f"{outcome.get('cpu', 0.0):.1f}\n")
+TIMES_LOCK = threading.Lock()
+
+
+def start_times(path):
+    path.write_text("job\tbuild\ttest\tstatus\twall_s\tcpu_s\n")
+
+
+def add_time(path, outcome):
+    """Appends one job as it ends: name, build, test, status, wall and
+    processor seconds. A run that is stopped keeps the jobs that ended."""
+    entry = outcome["entry"]
+    build = entry.get("build", entry.get("bench"))
+    with TIMES_LOCK, open(path, "a") as handle:
+        handle.write(f"{outcome['name']}\t{build}\t{entry['test']}\t{outcome['status']}\t"
+                     f"{outcome['elapsed']:.1f}\t{outcome.get('cpu', 0.0):.1f}\n")
 
 
 # =============================================================================
@@ -248,12 +255,12 @@ def main():
     runnable = [e for e in entries if prepared[e["build"]] is not None]
     failed_builds = [e for e in entries if prepared[e["build"]] is None]
 
+    start_times(build_dir / "times.tsv")
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
         outcomes = list(pool.map(
             lambda e: run_job(e, prepared, backend, build_dir, args.timeout), runnable))
     outcomes += [{"entry": e, "name": job_name(e), "status": "FAIL", "elapsed": 0.0, "cpu": 0.0,
                   "metrics": [], "log": "", "message": "build failed"} for e in failed_builds]
-    write_times(build_dir / "times.tsv", outcomes)
 
     passed = failed = known = 0
     for outcome in outcomes:

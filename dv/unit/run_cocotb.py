@@ -13,7 +13,7 @@ from pathlib import Path
 
 ROOT = Path(__file__).resolve().parent.parent.parent
 sys.path.insert(0, str(ROOT / "dv"))
-from run_top import judge, load_backend, run_timed, write_file_list, write_times  # noqa: E402
+from run_top import add_time, judge, load_backend, run_timed, start_times, write_file_list  # noqa: E402
 from tests.test_list import UNIT_BENCHES, UNIT_COCOTB, UNIT_KNOWN_ISSUES, unit_ci_list  # noqa: E402
 
 
@@ -56,6 +56,7 @@ def run_job(entry, backend, build_dir, timeout):
     outcome["name"] = name
     outcome["entry"] = entry
     outcome["cpu"] = cpu
+    add_time(build_dir / "times.tsv", outcome)
     return outcome
 
 
@@ -77,9 +78,9 @@ def main():
         print("0 passed, 1 failed")
         return 1
     backend = load_backend("default")
+    start_times(build_dir / "times.tsv")
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
         outcomes = list(pool.map(lambda e: run_job(e, backend, build_dir, args.timeout), entries))
-    write_times(build_dir / "times.tsv", outcomes)
 
     passed = failed = known = 0
     for outcome in outcomes:
