@@ -309,9 +309,6 @@ the specification), the finding of the design review (DR) or the case of the sec
        deliver at least 90% of 64 bytes per cycle
      - 16, DR-10, DR-14
 
-The runner also keeps a long list of random runs on more seeds and longer traffic, and a smoke
-list of the first four directed tests.
-
 The unit benches are listed below. They are SystemVerilog, self-checking and run by
 ``make test`` beside the top-level suite.
 
@@ -338,6 +335,96 @@ The unit benches are listed below. They are SystemVerilog, self-checking and run
      - register unit over three builds
    * - ``tb_age_matrix``, ``tb_crc32``, ``tb_fifo``, ``tb_plru``, ``tb_ram``, ``tb_secded``
      - common library modules, CRC-32 against zlib vectors, SECDED exhaustively
+
+4.1 Test Lists
+--------------
+
+The top-level jobs are kept in ``dv/tests/test_list.py`` as lists of entries, each naming a
+build, a test, a seed and its traffic settings. The main list holds every directed test on each
+build it is written for and every random test on its seeds. The long list holds random runs on
+more seeds and longer traffic, and the count test of 65535 PINs. The smoke list holds the first
+four directed tests.
+
+CI runs the CI list, which the runner forms from the main list when it starts. It holds every
+test of the main list once, on the smallest build that the main list runs it on, with the first
+seed listed there. The builds are ranked by size: small, narrow, waywait, mid, wide,
+performance, default. A test added to the main list therefore joins CI on its smallest build, and every target measurement is in CI because each one is a test of its own. A test is
+moved to another build by one line in ``CI_BUILD``, and ``CI_EXTRA`` adds entries beside the one
+per test. The dearest builds start first, so the longest jobs do not end the run. The cocotb unit
+bench runs each of its tests once, with two banks, and every SystemVerilog unit bench runs.
+
+The table below lists what each target runs. A test that leaves CI stays in the full lists.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 40 38
+
+   * - Target
+     - Top-level jobs
+     - Unit benches
+   * - ``make test``
+     - CI list, 159 jobs
+     - every SystemVerilog bench, cocotb bench 8 jobs
+   * - ``make test-full``
+     - main and long lists, 361 jobs
+     - every SystemVerilog bench, cocotb bench 17 jobs
+   * - ``make mutants``
+     - the test named in each row of the fault table (section 11)
+     - the bench named in each row
+
+``make ci`` runs lint, elaboration, ``make test`` and the crossbar's proofs. The full lists and
+the deliberate faults run outside CI, once before each release, and their results are
+recorded in section 10 and in the README.
+
+The runners write the wall and processor time of every job to ``times.tsv`` in their build
+folder. The processor times below were measured on this revision, on a shared machine of 8 cores
+whose other work made wall times two to four times longer, so only processor time is given. The
+small-build share was measured on every fifth job of the CI list (29 jobs, mean 14.0 s) and
+scaled to its 141 jobs. Every other row was measured whole.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 14 18
+
+   * - Part of ``make ci``
+     - Jobs
+     - Processor time (s)
+   * - lint, four builds and the pin table
+     - 12
+     - 754
+   * - elaboration, two builds
+     - 2
+     - 6
+   * - crossbar proofs
+     - 1
+     - 63
+   * - reference model self-tests
+     - 1
+     - 3
+   * - SystemVerilog unit benches
+     - 25
+     - 150
+   * - cocotb unit bench, CI list
+     - 8
+     - 52
+   * - top level, performance and default builds
+     - 12
+     - 997
+   * - top level, mid and waywait builds
+     - 6
+     - 243
+   * - top level, small build (scaled)
+     - 141
+     - 1977
+   * - Total
+     -
+     - 4245
+
+The longest jobs are the three streaming tests (160 to 166 s each), and the longest check is the
+lint of the default build (about 340 s, its share of the lint run's wall time). ``make ci`` runs the top-level list beside the other
+checks, so on 8 free cores it should take about 9 minutes, plus the package install. On 2 cores
+the same work takes about 36 minutes. Neither figure was measured as a whole run, because the
+shared machine was never free.
 
 5 Cover Points
 ==============
@@ -793,7 +880,8 @@ The prefetch tests are listed below, on the performance build unless stated.
      - 15
    * - ``PrefetchPromotion``
      - a demand read merged into a prefetch held behind steady demand misses completes within
-       a bound derived from the memory latency and the queue
+       a bound derived from the memory latency and the queue, while a second stream's prefetch
+       that waited longer in the same bank for the same master is still held
      - DR-3
    * - ``PrefetchStreamingOn``, ``PrefetchStreamingOff``
      - the streaming target with the prefetcher on and off
@@ -930,3 +1018,117 @@ of its lines). The other files below 90% in lines or branches are ``iv_bank_deci
 ``iv_mem_bresp`` and ``iv_mem_rd_table``. Five cover points have missed bins on the mid build.
 The misses of ``top.request.cross`` and ``top.poison.cross`` are misses of lines that L1s held
 at acceptance, reachable only when the line is evicted between acceptance and service.
+
+The timing runs of section 4.1 were made on this revision. Every job that they ran passed: 47
+top-level jobs of the CI list (all 18 on the performance, default, mid and waywait builds and 29
+on the small build), the 25 SystemVerilog unit benches, all 17 cocotb unit jobs, lint, elaboration,
+the crossbar proofs and the model self-tests. ``PrefetchPromotion`` passed again after its
+second stream was added (promoted read 98 cycles to its first beat, bound 290). The other 112
+jobs of the CI list and the full lists were not run on this revision.
+
+11 Deliberate Faults
+====================
+
+Each row of ``dv/mutants/mutants.tsv`` is a one-line fault in the RTL, given as the old and the
+new text of the line and the test that must catch it. The lines are drawn with ``shuf`` by
+``dv/mutants/draw.py``, half in control logic, and the fault of each line is the first operator
+of a fixed list that applies, starting at a place set by the line number. Rows are only ever
+appended. A row leaves the table only when its fault does not build or its line is gone.
+``dv/mutants/run.py`` applies each fault to a copy of the tree and runs the row's test there. A
+failing test or a tripped cycle watchdog kills the fault, but a build error or a wall-clock
+time-out does not. A row whose fault has no effect is proved equivalent with eqy
+(``formal/mutants``), and at most two survivors are waived, each with its reason in
+``dv/mutants/waivers.tsv``.
+
+The rows per unit are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 12 12 60
+
+   * - Unit
+     - Control
+     - Data
+     - Lines drawn from
+   * - bank
+     - 29
+     - 23
+     - the bank, transaction entries, write-back buffer, pin turns
+   * - xbar
+     - 2
+     - 3
+     - snoop path, crossbar top, request order by age (``iv_xbar_req``)
+   * - dir
+     - 3
+     - 2
+     - directory update and snoop collection (``iv_dir``)
+   * - port
+     - 2
+     - 4
+     - request buffer, acceptance, credits and request IDs (``iv_port_accept``)
+   * - pin
+     - 2
+     - 3
+     - pin table and reference counts (``iv_pin``)
+   * - mem
+     - 5
+     - 5
+     - memory masters, write path, prefetcher, read table (``iv_mem_rd_table``)
+   * - hash
+     - 2
+     - 2
+     - hash decision, update and overflow allocation
+   * - ras
+     - 4
+     - 3
+     - scrubbing, injection, sweeps, SECDED encoder
+   * - io
+     - 2
+     - 2
+     - host read and write paths
+   * - csr
+     - 3
+     - 1
+     - registers and error log
+   * - Total
+     - 54
+     - 48
+     - 102 rows
+
+Rows M99 to M114 were drawn from single files so that they land on the logic named in the
+table above. M113 and M114 were named rather than drawn, because the draw from the read table
+missed the promotion. M113 is the line that clears a waiting read's prefetch mark when a demand
+joins it, and it is run against ``PrefetchPromotion``. M114 is the line that turns a descending
+stream's step into a forward distance, which no ascending stream uses, and it is run against
+``PrefetchScanDescending``. Their faults still come from the operator list.
+
+``PrefetchPromotion`` first passed with M113 applied, because the joined prefetch was the one
+offered to the master, and that offer is raised on its own. The test now queues a second
+stream's prefetch in the same bank for the same master ahead of the joined one, so the read is
+raised only through the mark that M113 breaks. ``PrefetchScanDescending`` reads every AXI read
+address and requires at least half of the demands after training to find their line already
+read, every prefetch to lie at most ``DISTANCE`` lines below an earlier demand, and a line below
+the end of each run to have been prefetched. On this revision 133 of 157 demands found their line
+read ahead, and M114, which leaves ascending streams unchanged, is caught.
+
+The results are listed below. The rows M99 to M114 were run on this revision with
+``python3 dv/mutants/run.py --ids ...``. The other rows were not run again, and their results are
+those of their last run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 14 56
+
+   * - Rows
+     - Result
+     - Notes
+   * - M01 to M98 (87 rows)
+     - 83 caught, 2 proved, 2 waived
+     - M55 and M63 proved equivalent, M19 and M27 waived
+   * - M99 to M114 (15 rows)
+     - 14 caught, 1 proved
+     - M108 left the table because its fault does not build (an inverted enumeration value),
+       and M112 (a loop pass past the last slot, which selects nothing) is proved equivalent
+   * - Total (102 rows)
+     - 97 caught, 3 proved, 2 waived
+     - at most 2 waived
