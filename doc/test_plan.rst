@@ -378,9 +378,7 @@ recorded in section 10 and in the README.
 
 The runners write the wall and processor time of every job to ``times.tsv`` in their build
 folder. The processor times below were measured on this revision, on a shared machine of 8 cores
-whose other work made wall times two to four times longer, so only processor time is given. The
-small-build share was measured on every fifth job of the CI list (29 jobs, mean 14.0 s) and
-scaled to its 141 jobs. Every other row was measured whole.
+whose other work made wall times two to four times longer, so only processor time is given.
 
 .. list-table::
    :header-rows: 1
@@ -413,17 +411,17 @@ scaled to its 141 jobs. Every other row was measured whole.
    * - top level, mid and waywait builds
      - 6
      - 243
-   * - top level, small build (scaled)
+   * - top level, small build (mean 13.6 s, longest 58 s)
      - 141
-     - 1977
+     - 1923
    * - Total
      -
-     - 4245
+     - 4192
 
 The longest jobs are the three streaming tests (160 to 166 s each), and the longest check is the
 lint of the default build (about 340 s, its share of the lint run's wall time). ``make ci`` runs the top-level list beside the other
 checks, so on 8 free cores it should take about 9 minutes, plus the package install. On 2 cores
-the same work takes about 36 minutes. Neither figure was measured as a whole run, because the
+the same work takes about 35 minutes. Neither figure was measured as a whole run, because the
 shared machine was never free.
 
 5 Cover Points
@@ -1019,12 +1017,11 @@ of its lines). The other files below 90% in lines or branches are ``iv_bank_deci
 The misses of ``top.request.cross`` and ``top.poison.cross`` are misses of lines that L1s held
 at acceptance, reachable only when the line is evicted between acceptance and service.
 
-The timing runs of section 4.1 were made on this revision. Every job that they ran passed: 47
-top-level jobs of the CI list (all 18 on the performance, default, mid and waywait builds and 29
-on the small build), the 25 SystemVerilog unit benches, all 17 cocotb unit jobs, lint, elaboration,
-the crossbar proofs and the model self-tests. ``PrefetchPromotion`` passed again after its
-second stream was added (promoted read 98 cycles to its first beat, bound 290). The other 112
-jobs of the CI list and the full lists were not run on this revision.
+The timing runs of section 4.1 were made on this revision, in three parts of the CI list and one
+run of each other check. Every job passed: all 159 top-level jobs of the CI list, the 25
+SystemVerilog unit benches, all 17 cocotb unit jobs, lint, elaboration, the crossbar proofs and
+the model self-tests. ``PrefetchPromotion`` passed after its second stream was added (promoted
+read 98 cycles to its first beat, bound 290). The full lists were not run on this revision.
 
 11 Deliberate Faults
 ====================
