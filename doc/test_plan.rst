@@ -348,9 +348,9 @@ four directed tests.
 CI runs the CI list, which the runner forms from the main list when it starts. It holds every
 test of the main list once, on the smallest build that the main list runs it on, with the first
 seed listed there. The builds are ranked by size: small, narrow, waywait, mid, wide,
-performance, default. A test added to the main list therefore joins CI on its smallest build, and every target measurement is in CI because each one is a test of its own. A test is
-moved to another build by one line in ``CI_BUILD``, and ``CI_EXTRA`` adds entries beside the one
-per test. The dearest builds start first, so the longest jobs do not end the run. The cocotb unit
+performance, default. A test added to the main list therefore joins CI on its smallest build,
+and every target measurement is in CI because each one is a test of its own. A test is moved to
+another build by one line in ``CI_BUILD``, and ``CI_EXTRA`` adds entries beside the one per test. The dearest builds start first, so the longest jobs do not end the run. The cocotb unit
 bench runs each of its tests once, with two banks, and every SystemVerilog unit bench runs.
 
 The table below lists what each target runs. A test that leaves CI stays in the full lists.
@@ -419,8 +419,9 @@ whose other work made wall times two to four times longer, so only processor tim
      - 4192
 
 The longest jobs are the three streaming tests (160 to 166 s each), and the longest check is the
-lint of the default build (about 340 s, its share of the lint run's wall time). ``make ci`` runs the top-level list beside the other
-checks, so on 8 free cores it should take about 9 minutes, plus the package install. On 2 cores
+lint of the default build (about 340 s, its share of the lint run's wall time). ``make ci`` runs
+the top-level list beside the other checks, so on 8 free cores it should take about 9 minutes,
+plus the package install. On 2 cores
 the same work takes about 35 minutes. Neither figure was measured as a whole run, because the
 shared machine was never free.
 
