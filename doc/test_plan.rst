@@ -1107,7 +1107,8 @@ raised only through the mark that M113 breaks. ``PrefetchScanDescending`` reads 
 address and requires at least half of the demands after training to find their line already
 read, every prefetch to lie at most ``DISTANCE`` lines below an earlier demand, and a line below
 the end of each run to have been prefetched. On this revision 133 of 157 demands found their line
-read ahead, and M114, which leaves ascending streams unchanged, is caught.
+read ahead, and with M114, which leaves ascending streams unchanged, only 38 of 157 did, so it
+is caught.
 
 The results are listed below. The rows M99 to M114 were run on this revision with
 ``python3 dv/mutants/run.py --ids ...``. The other rows were not run again, and their results are
