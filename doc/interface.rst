@@ -1513,6 +1513,13 @@ above ``OVF_BASE`` that is in the bank. An allocation takes the pointer's line w
 returns TABLE_FULL and the pointer is unchanged. A chain therefore never leaves its bank, and
 the buckets of a bank's part of the region are used in increasing address order.
 
+The sum ``OVF_BASE + OVF_LINES`` is formed without wrapping. A region whose end passes the top of
+the line address space therefore ends at line 2\ :sup:`34` - 1 and never continues at line 0,
+which would lie outside ``[OVF_BASE, OVF_BASE + OVF_LINES)`` and be a corrupt ``NEXT``
+(section 8.4). The pointer is a 34-bit line address, so taking the bank's last line below the
+top wraps it to line ``b``. It then counts as past the region, and every later allocation of
+that table in that bank returns TABLE_FULL until the pointer is reset or written.
+
 Only a write of a table's overflow base or size (``OVF_BASE_LO``, ``OVF_BASE_HI``,
 ``OVF_LINES_LO`` or ``OVF_LINES_HI``) resets that table's pointers in every bank to their
 starting lines. Other descriptor writes leave them. Every pointer can be read and written over

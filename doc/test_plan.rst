@@ -458,6 +458,10 @@ stated, and check every response and the final bucket contents against the model
      - inserts into full chains with the bank's overflow region used up or nearly used up,
        TABLE_FULL and the last lines in acceptance order
      - 8.6, second review case 5, requirement corner case
+   * - ``HashTableFullTop``
+     - an overflow region whose end passes the top of the line address space, filled in every
+       bank to TABLE_FULL, with no line taken at line 0 and the pointers read back
+     - 8.6
    * - ``HashOrderFetchedTail``, ``HashOrderUpsert``, ``HashOrderPorts``, ``HashOrderRecall``,
        ``HashOrderTwoTables``, ``HashOrderTwoBanks``, ``HashOrderSameChain``
      - with lines to spare, an older insert or upsert that must fetch or recall its tail and a

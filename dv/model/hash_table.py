@@ -119,8 +119,15 @@ class Descriptor:
     def in_overflow(self, line):
         return self.ovf_base <= line < self.ovf_base + self.ovf_lines
 
+    def region_end(self):
+        """First line past the overflow region. A region whose end passes the
+        top of the line address space ends there and never wraps to line 0."""
+        return min(self.ovf_base + self.ovf_lines, 1 << LINE_ADDR_BITS)
+
     def bump_start(self, bank, num_banks):
-        return (self.ovf_base + ((bank - self.ovf_base) % num_banks)) & LINE_ADDR_MASK
+        """Not wrapped: a bank with no line at or above the base starts past
+        the top of the line address space, so its part of the region is empty."""
+        return self.ovf_base + ((bank - self.ovf_base) % num_banks)
 
     def ctrl(self):
         return (int(self.enable) | int(self.key16) << 1 | (self.chain_limit - 1) << 4
@@ -347,10 +354,10 @@ def hash_effect(read, desc, opcode, key, value, bump_line, num_banks):
     if stop == "limit" or len(buckets) >= desc.chain_limit:
         return Effect(Response(RES_CHAIN_LIMIT), reads=reads)
 
-    if bump_line is None or bump_line >= desc.ovf_base + desc.ovf_lines:
+    if bump_line is None or bump_line >= desc.region_end():
         return Effect(Response(RES_TABLE_FULL), reads=reads)
 
-    new_line = bump_line & LINE_ADDR_MASK
+    new_line = bump_line
     fresh = Bucket(desc.key16, version=1, occupancy=1)
     fresh.slots[0] = (key, value)
     tail_line, tail = buckets[-1]
@@ -358,7 +365,7 @@ def hash_effect(read, desc, opcode, key, value, bump_line, num_banks):
     tail.version = (tail.version + 1) & VERSION_MASK
     writes = {new_line: (fresh.value(), 0), tail_line: (tail.value(), 0)}
     return Effect(Response(RES_INSERTED, value, 1), writes,
-                  bump=(bump_line + num_banks) & LINE_ADDR_MASK, reads=reads)
+                  bump=bump_line + num_banks, reads=reads)
 
 
 def atomic_new_value(op, old, operand, compare):
@@ -457,7 +464,10 @@ class HashTableModel:
                 self.bump[(bank, table)] = desc.bump_start(bank, self.num_banks)
 
     def bump_pointer(self, bank, table):
-        return self.bump[(bank, table)]
+        """As BUMP reads it. A pointer that has passed the top of the line
+        address space is held past it here, so it stays exhausted, but reads
+        back modulo 2**34."""
+        return self.bump[(bank, table)] & LINE_ADDR_MASK
 
     def set_bump_pointer(self, bank, table, line):
         base = line & ~(self.num_banks - 1) & LINE_ADDR_MASK
@@ -516,9 +526,9 @@ class HashTableModel:
         """Takes the bank's next overflow line as the hardware would, or None."""
         desc = self.descriptors[table]
         line = self.bump[(bank, table)]
-        if line >= desc.ovf_base + desc.ovf_lines:
+        if line >= desc.region_end():
             return None
-        self.bump[(bank, table)] = (line + self.num_banks) & LINE_ADDR_MASK
+        self.bump[(bank, table)] = line + self.num_banks
         return line
 
     def build_chain(self, table, head, entries_per_bucket, version=0):

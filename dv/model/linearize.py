@@ -366,7 +366,7 @@ class Linearizer:
         """Overflow lines of the partition's table that sit in its bank."""
         desc = self.descriptors[part.table]
         start = desc.bump_start(part.bank, self.num_banks)
-        return range(start, desc.ovf_base + desc.ovf_lines, self.num_banks)
+        return range(start, desc.region_end(), self.num_banks)
 
     # -------------------------------------------------------------------------
     # Search

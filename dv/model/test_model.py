@@ -197,6 +197,23 @@ def test_overflow_chain_limit_and_table_full():
     assert model.bump_pointer(bank, 0) == start + 2 * BANKS
 
 
+def test_overflow_region_past_the_top():
+    top = 1 << 34
+    model = HashTableModel(DictLines(), BANKS)
+    desc = Descriptor(enable=True, key16=False, chain_limit=4, log2_buckets=3, base=0x1000,
+                      ovf_base=top - 2 * BANKS, ovf_lines=6 * BANKS)
+    model.set_descriptor(0, desc)
+    for bank in range(BANKS):
+        taken = []
+        while (line := model.allocate(0, bank)) is not None:
+            taken.append(line)
+        assert taken == [top - 2 * BANKS + bank, top - BANKS + bank]
+        assert model.bump_pointer(bank, 0) == bank
+        assert model.allocate(0, bank) is None
+    # a written pointer is compared with the unwrapped end again
+    model.set_bump_pointer(1, 0, 1)
+    assert model.allocate(0, 1) == 1
+
 def test_corrupt_next_and_poison():
     model, desc = table_model(chain_limit=3)
     head = desc.head(7)

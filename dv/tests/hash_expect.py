@@ -160,7 +160,7 @@ class HashExpect:
 
     def start_line(self, table, bank):
         base = self.tables[table].ovf_base
-        return (base + ((bank - base) % self.banks)) % LINE_SPACE
+        return base + ((bank - base) % self.banks)
 
     def reset_bump(self, table):
         for bank in range(self.banks):
@@ -244,7 +244,7 @@ class HashExpect:
         tail, bucket = chain[-1]
         bank = self.bank_of(self.head(table, key))
         pointer = self.bump.setdefault((bank, table), self.start_line(table, bank))
-        if pointer >= t.ovf_base + t.ovf_lines:
+        if pointer >= t.ovf_base + t.ovf_lines or pointer >= LINE_SPACE:
             return Outcome(TABLE_FULL)
         self.bump[(bank, table)] = pointer + self.banks
         fresh = make_bucket(t.key16, [(0, key, value)], version=1)

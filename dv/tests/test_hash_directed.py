@@ -357,6 +357,41 @@ class HashTableFull(HashTest):
         await self.check_log("TABLE_FULL logs nothing")
 
 
+@pyuvm.test()
+class HashTableFullTop(HashTest):
+    """An overflow region that starts two lines per bank below the top of the
+    line address space and is sized six lines per bank, so its end passes the
+    top. Each bank takes its two lines at the top and then answers
+    TABLE_FULL: the region never wraps to line 0. Every bank fills a chain of
+    three buckets and then gets TABLE_FULL for Insert and UpsertAdd, and the
+    pointers read as the model holds them."""
+
+    async def body(self):
+        p, table = self.params, 3
+        ovf_base = hx.LINE_SPACE - 2 * p.banks
+        await self.table(table, limit=4, log2=4, ovf_base=ovf_base, ovf_lines=6 * p.banks)
+        for bank in range(p.banks):
+            await self.expect_bump(bank, table, "after the descriptor write")
+        kept = []
+        for bank in range(p.banks):
+            head = self.head_line(table, bank + p.banks)
+            keys = self.keys(table, head, 10)
+            for index, key in enumerate(keys[:9]):
+                await self.run(index % p.ports, hx.INSERT, table, key, 0x3000 + index)
+            await self.expect_bump(bank, table, "chain of three buckets at the top")
+            for opcode in (hx.INSERT, hx.UPSERT_ADD):
+                request = await self.run(0, opcode, table, keys[9], 55)
+                self.expect(request.result == hx.TABLE_FULL,
+                            f"bank {bank}: {request} past the top gave "
+                            f"{hx.RESULT_NAMES[request.result]}")
+            kept += keys[:9]
+        for key in kept:
+            await self.run(1 % p.ports, hx.PROBE, table, key)
+        for bank in range(p.banks):
+            await self.expect_bump(bank, table, "after TABLE_FULL at the top")
+        await self.check_log("TABLE_FULL logs nothing")
+
+
 # =============================================================================
 # Poisoned buckets
 # =============================================================================

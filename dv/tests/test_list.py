@@ -44,6 +44,7 @@ PREFETCH = [
 HASH_DIRECTED = [
     "HashProbeModified",
     "HashTableFull",
+    "HashTableFullTop",
     "HashPoisonBucket",
     "HashCorruptNext",
     "HashChainLimit",

@@ -41,6 +41,9 @@ module iv_hash_alloc
   localparam int BANK_GAP = NUM_BANKS - 1 - BANK_INDEX;
   localparam logic [SUM_W-1:0] ROUND_UP = SUM_W'(BANK_GAP);
 
+  // the top of the line address space in pointer units
+  localparam logic [FREE_W-1:0] TOP_UNITS = FREE_W'(1) << PTR_W;
+
   // unfinished counts, sized for the largest build
   localparam int COUNT_W = $clog2(MAX_MSHRS + 1);
 
@@ -67,10 +70,9 @@ module iv_hash_alloc
   logic [ NUM_TABLES-1:0]              restart;
   logic [LINE_ADDR_W-1:0]              restart_base;
   logic [LINE_ADDR_W-1:0]              restart_lines;
-  logic [  BANK_BITS-1:0]              first_offset;
-  logic [  BANK_BITS-1:0]              first_gap;
   logic [      SUM_W-1:0]              start_sum;
-  logic [      SUM_W-1:0]              start_free_sum;
+  logic [      SUM_W-1:0]              start_end_sum;
+  logic [     FREE_W-1:0]              start_end;
   logic [      PTR_W-1:0]              start_pointer;
   logic [     FREE_W-1:0]              start_free;
 
@@ -87,16 +89,15 @@ module iv_hash_alloc
     end
   end
 
-  // The first line of the bank lies first_offset lines above the base, and
-  // NUM_BANKS - 1 - first_offset is its bitwise complement. A region that
-  // runs past the top of the line address space wraps, as the pointer does,
-  // so its count stays the bank's share of OVF_LINES.
-  assign first_offset = BANK_ID - restart_base[BANK_BITS-1:0];
-  assign first_gap = ~first_offset;
+  // Base and end are rounded up to the bank's lines and counted in pointer
+  // units. A region whose end passes the top of the line address space ends
+  // at the top and does not wrap to line 0, so the end is clamped there.
   assign start_sum = SUM_W'(restart_base) + ROUND_UP;
-  assign start_free_sum = SUM_W'(restart_lines) + SUM_W'(first_gap);
+  assign start_end_sum = SUM_W'(restart_base) + SUM_W'(restart_lines) + ROUND_UP;
+  assign start_end = start_end_sum[SUM_W-1:BANK_BITS] > TOP_UNITS ? TOP_UNITS :
+      start_end_sum[SUM_W-1:BANK_BITS];
   assign start_pointer = start_sum[LINE_ADDR_W-1:BANK_BITS];
-  assign start_free = start_free_sum[SUM_W-1:BANK_BITS];
+  assign start_free = start_end - start_sum[SUM_W-1:BANK_BITS];
 
   // ===========================================================================
   // Register writes
@@ -155,7 +156,8 @@ module iv_hash_alloc
       sum_lines     <= cfg.desc[select_table].ovf_lines;
       recount_valid <= sum_valid && !restart[sum_table];
       recount_table <= sum_table;
-      recount_end   <= end_sum[SUM_W-1:BANK_BITS];
+      recount_end   <= end_sum[SUM_W-1:BANK_BITS] > TOP_UNITS ? TOP_UNITS :
+          end_sum[SUM_W-1:BANK_BITS];
     end
   end
 
@@ -203,6 +205,9 @@ module iv_hash_alloc
   // Pointers and free counts
   // ===========================================================================
   // A restart wins over a register write, and both win over an allocation.
+  // Taking the bank's last line below the top wraps the pointer to the
+  // bank's lowest line, which is what BUMP then reads. The count is zero by
+  // then, so nothing is taken there until the pointer is written or reset.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       pointer    <= '0;
@@ -277,7 +282,7 @@ module iv_hash_alloc
 
   // bank bits of written words and the sums' rounding bits are not stored
   logic unused_bits;
-  assign unused_bits = ^{bump.write_data, start_sum[SUM_W-1:LINE_ADDR_W], start_sum[BANK_BITS-1:0],
-                         start_free_sum[BANK_BITS-1:0], end_sum[BANK_BITS-1:0]};
+  assign unused_bits = ^{bump.write_data, start_sum[BANK_BITS-1:0], start_end_sum[BANK_BITS-1:0],
+                         end_sum[BANK_BITS-1:0]};
 
 endmodule

@@ -78,16 +78,24 @@ module tb_hash_alloc_run
   int     m_unfinished[NUM_TABLES];
   int     recount_wait[NUM_TABLES];
 
+  // A bank with no line at or above the base starts past the top.
   function automatic longint start_line(longint base);
-    return (base + ((BANK_INDEX - base) % NUM_BANKS + NUM_BANKS) % NUM_BANKS) % LINE_SPACE;
+    return base + ((BANK_INDEX - base) % NUM_BANKS + NUM_BANKS) % NUM_BANKS;
   endfunction
 
-  // lines of this bank in [pointer, base + lines)
-  function automatic longint free_of(int t);
+  // A region that passes the top of the line address space ends there. The
+  // model's pointer is not wrapped, so one that has passed the top stays past
+  // the region until it is restarted or written.
+  function automatic longint region_end_of(int t);
     longint region_end;
     region_end = m_base[t] + m_lines[t];
-    if (m_pointer[t] >= region_end) return 0;
-    return (region_end - m_pointer[t] + NUM_BANKS - 1) / NUM_BANKS;
+    return region_end > LINE_SPACE ? LINE_SPACE : region_end;
+  endfunction
+
+  // lines of this bank in [pointer, end of region)
+  function automatic longint free_of(int t);
+    if (m_pointer[t] >= region_end_of(t)) return 0;
+    return (region_end_of(t) - m_pointer[t] + NUM_BANKS - 1) / NUM_BANKS;
   endfunction
 
   function automatic bit hold_of(int t);
@@ -210,8 +218,10 @@ module tb_hash_alloc_run
 
   task automatic check_outputs(cycle_t c);
     longint expected_read;
-    expected_read = m_pointer[c.read_t];
-    if (c.restart && c.restart_t == c.read_t) expected_read = start_line(c.restart_base);
+    expected_read = m_pointer[c.read_t] % LINE_SPACE;
+    if (c.restart && c.restart_t == c.read_t) begin
+      expected_read = start_line(c.restart_base) % LINE_SPACE;
+    end
     checks++;
     if (longint'(bump.read_line) != expected_read) begin
       fail($sformatf(
@@ -246,9 +256,9 @@ module tb_hash_alloc_run
     expect_done = c.alloc;
     took        = 0;
     if (c.alloc) begin
-      took        = m_pointer[c.alloc_t] < m_base[c.alloc_t] + m_lines[c.alloc_t];
+      took        = m_pointer[c.alloc_t] < region_end_of(c.alloc_t);
       expect_ok   = took;
-      expect_line = m_pointer[c.alloc_t];
+      expect_line = m_pointer[c.alloc_t] % LINE_SPACE;
       if (took) allocations++;
       else table_full++;
     end
@@ -260,6 +270,7 @@ module tb_hash_alloc_run
       m_lines[c.restart_t]   = c.restart_lines;
       m_pointer[c.restart_t] = start_line(c.restart_base);
     end
+    if (wrote) m_pointer[c.write_t] = m_pointer[c.write_t] % LINE_SPACE;
     if (wrote && c.write_lo) begin
       m_pointer[c.write_t] = (m_pointer[c.write_t] & ~longint'('h3FF_FFFF)) |
           longint'(c.write_data[31:6]);
@@ -271,7 +282,7 @@ module tb_hash_alloc_run
     end
     if (wrote) recount_wait[c.write_t] = RECOUNT_CYCLES;
     if (took && !(c.restart && c.restart_t == c.alloc_t) && !(wrote && c.write_t == c.alloc_t)) begin
-      m_pointer[c.alloc_t] = (m_pointer[c.alloc_t] + NUM_BANKS) % LINE_SPACE;
+      m_pointer[c.alloc_t] = m_pointer[c.alloc_t] + NUM_BANKS;
     end
 
     // unfinished updates
@@ -403,6 +414,31 @@ module tb_hash_alloc_run
       repeat (int'(free_of(int'(lines) % NUM_TABLES)) + 3) allocate(int'(lines) % NUM_TABLES);
       idle(1);
     end
+  endtask
+
+  // Regions whose end passes the top of the line address space: every bank
+  // takes its lines up to the top and none at line 0, then a written pointer
+  // is counted against the clamped end.
+  task automatic test_past_the_top();
+    longint starts[$];
+    longint lines;
+    int     t;
+    starts = '{1, NUM_BANKS - 1, NUM_BANKS, NUM_BANKS + 1, 3 * NUM_BANKS + 1, 'h40};
+    foreach (starts[i]) begin
+      t = i % NUM_TABLES;
+      lines = starts[i] + 1 + longint'($urandom % (8 * NUM_BANKS));
+      restart_table(t, LINE_SPACE - starts[i], lines);
+      repeat (int'(free_of(t)) + 3) allocate(t);
+      idle(1);
+    end
+    restart_table(7, LINE_SPACE - 4 * NUM_BANKS, 'h3_0000_0000);
+    repeat (6) allocate(7);
+    write_pointer(7, LINE_SPACE - 2 * NUM_BANKS);
+    idle(RECOUNT_CYCLES);
+    repeat (4) allocate(7);
+    write_pointer(7, 'h100);
+    idle(RECOUNT_CYCLES);
+    repeat (3) allocate(7);
   endtask
 
   // only a restart moves the pointer back, other descriptor fields leave it
@@ -623,6 +659,7 @@ module tb_hash_alloc_run
     test_reset_values();
     test_start_lines();
     test_exhaustion();
+    test_past_the_top();
     test_restart_only();
     test_register_access();
     test_hold();
