@@ -350,8 +350,7 @@ module iv_l2
   // Memory ports
   // ---------------------------------------------------------------------------
   iv_mem #(
-      .NUM_BANKS(NUM_BANKS),
-      .NUM_SETS (NUM_SETS)
+      .NUM_BANKS(NUM_BANKS)
   ) u_mem (
       .clk  (clk),
       .rst_n(rst_mem_n),

@@ -20,7 +20,6 @@ package iv_pkg;
   localparam int MAX_BANKS      = 8;
   localparam int MAX_WAYS       = 16;
   localparam int MAX_MSHRS      = 16;
-  localparam int MAX_SETS       = 256;
 
   localparam int PORT_W         = 4;
   localparam int SRC_W          = 5;

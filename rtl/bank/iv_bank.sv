@@ -1037,6 +1037,9 @@ module iv_bank
   // the next access to the line.
   /* verilator lint_off UNUSEDSIGNAL */
   logic err_dropped;
+  /* verilator lint_on UNUSEDSIGNAL */
+  // the directory's busy mask is copied here but has no reader
+  /* verilator lint_off UNUSEDSIGNAL */
   logic [MAX_MSHRS-1:0] dir_busy;
   /* verilator lint_on UNUSEDSIGNAL */
 

@@ -350,7 +350,7 @@ module iv_bank_data
 
   // ===========================================================================
   // Read return and decode
-  // ===========================================================================
+  // a read return decodes a few fields of its op
   /* verilator lint_off UNUSEDSIGNAL */
   data_op_t                      return_op;
   /* verilator lint_on UNUSEDSIGNAL */

@@ -27,9 +27,7 @@ module iv_bank_decide
 
     // stage B3 from the lookup
     input logic                                     b3_valid,
-    /* verilator lint_off UNUSEDSIGNAL */
     input bank_flit_t                               b3_flit,
-    /* verilator lint_on UNUSEDSIGNAL */
     input logic       [     NUM_WAYS*(TAG_W+2)-1:0] b3_tag_row,
     input logic       [NUM_WAYS*(STATE_CODE_W)-1:0] b3_state_code,
     input logic       [                 PLRU_W-1:0] b3_plru,
@@ -196,7 +194,7 @@ module iv_bank_decide
   logic                   unpin;
   logic                   no_fetch;
   logic                   flag_granted;
-  // left for sweeps and host writes, which must not drop a pinned line
+  // the pinned flag of the hit way is formed but not read
   /* verilator lint_off UNUSEDSIGNAL */
   logic                   hit_pinned;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -211,9 +209,7 @@ module iv_bank_decide
   logic [   NUM_WAYS-1:0] way_pinned;
   logic                   pin_pass;
   // read by the turn checker
-  /* verilator lint_off UNUSEDSIGNAL */
   logic                    pin_turn_request;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic                    pin_turn_wait;
   logic                    pin_turn_ticketed;
   logic [PIN_TICKET_W-1:0] pin_turn_ticket;
@@ -221,10 +217,7 @@ module iv_bank_decide
   // ===========================================================================
   // Request classification
   // ===========================================================================
-  // hash, atomic and host fields of the request are not used by this stage
-  /* verilator lint_off UNUSEDSIGNAL */
   iv_req_beat_t req;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic         is_req;
   logic         is_scrub;
   logic         is_lead;
@@ -304,10 +297,7 @@ module iv_bank_decide
   iv_line_state_t dir_state;
   logic           applied;
   iv_dir_in_t     dir_in;
-  // the snoop flag is implied by neither responding
-  /* verilator lint_off UNUSEDSIGNAL */
   iv_dir_out_t    dir_out;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   logic           hit_double;
 
@@ -329,10 +319,8 @@ module iv_bank_decide
   assign dir_in.state  = dir_state;
 
   iv_dir_in_t  dir_in_pinned;
-  /* verilator lint_off UNUSEDSIGNAL */
   iv_dir_out_t dir_out_plain;
   iv_dir_out_t dir_out_pinned;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   iv_dir_decide u_decide (
       .in (dir_in),

@@ -15,6 +15,7 @@ module iv_bank_decide_cmd
     input  logic                          alloc_turn_park,
     input  logic                          applied,
     input  logic                          atomic_go,
+    // the command reads a few fields of the shared flit
     /* verilator lint_off UNUSEDSIGNAL */
     input  bank_flit_t                    b3_flit,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -23,6 +24,7 @@ module iv_bank_decide_cmd
     input  logic                          b3_valid,
     input  logic                          bucket_alloc,
     output b3_cmd_t                       cmd,
+    // the command reads a few fields of the directory decision
     /* verilator lint_off UNUSEDSIGNAL */
     input  iv_dir_out_t                   dir_out,
     /* verilator lint_on UNUSEDSIGNAL */

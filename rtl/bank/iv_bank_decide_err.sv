@@ -12,6 +12,7 @@ module iv_bank_decide_err
 ) (
     input  action_e                          action,
     input  logic                             alloc_miss,
+    // error events read a few fields of the shared flit
     /* verilator lint_off UNUSEDSIGNAL */
     input  bank_flit_t                       b3_flit,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -22,6 +23,7 @@ module iv_bank_decide_err
     input  logic                             is_drain,
     input  logic                             is_lead,
     input  logic                             is_tagfix,
+    // error events read only the top fields of the request
     /* verilator lint_off UNUSEDSIGNAL */
     input  iv_req_beat_t                     req,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -42,6 +44,7 @@ module iv_bank_decide_err
   // ===========================================================================
   logic           [NUM_WAYS-1:0] any_tag_error;
   logic           [   WAY_W-1:0] error_way;
+  // only the holders and flags of the state are read
   /* verilator lint_off UNUSEDSIGNAL */
   iv_line_state_t                error_state;
   /* verilator lint_on UNUSEDSIGNAL */

@@ -18,12 +18,14 @@ module iv_bank_decide_outcome
     input  logic                                         applied,
     output logic                                         arrival,
     output logic                                         atomic_go,
+    // the outcome reads a few fields of the shared flit
     /* verilator lint_off UNUSEDSIGNAL */
     input  bank_flit_t                                   b3_flit,
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic                                         b3_hit,
     output logic                                         bucket_alloc,
     input  logic         [NUM_TABLES-1:0][  COUNT_W-1:0] counted_now,
+    // the outcome reads a few fields of the directory decision
     /* verilator lint_off UNUSEDSIGNAL */
     input  iv_dir_out_t                                  dir_out,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -58,6 +60,7 @@ module iv_bank_decide_outcome
     input  logic                                         pin_write,
     input  logic                                         prefetch_fill,
     output logic                                         recall,
+    // the outcome reads the opcode and flags of the request
     /* verilator lint_off UNUSEDSIGNAL */
     input  iv_req_beat_t                                 req,
     /* verilator lint_on UNUSEDSIGNAL */

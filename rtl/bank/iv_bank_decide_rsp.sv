@@ -16,6 +16,7 @@ module iv_bank_decide_rsp
     input  logic                              arrival,
     input  logic                              atomic_go,
     output logic                              atomic_launch,
+    // the response reads a few fields of the shared flit
     /* verilator lint_off UNUSEDSIGNAL */
     input  bank_flit_t                        b3_flit,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -25,6 +26,7 @@ module iv_bank_decide_rsp
     output logic           [      PORT_W-1:0] commit_port,
     output logic                              commit_valid,
     output data_op_t                          data_op,
+    // the response reads a few fields of the directory decision
     /* verilator lint_off UNUSEDSIGNAL */
     input  iv_dir_out_t                       dir_out,
     /* verilator lint_on UNUSEDSIGNAL */

@@ -286,10 +286,8 @@ module iv_bank_hash
   assign resolve_ticket = ctx_walk[dec_tag].alloc_ticket;
 
   // the answer arrives with the decision
-  /* verilator lint_off UNUSEDSIGNAL */
   logic unused_alloc_done;
   assign unused_alloc_done = alloc_done;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // ---------------------------------------------------------------------------
   // Answer
@@ -389,9 +387,10 @@ module iv_bank_hash
   // Next bucket
   // ---------------------------------------------------------------------------
   bank_flit_t next_flit;
-  // occupancy is bounded by hash_live, and the checker asserts the ready
-  /* verilator lint_off UNUSEDSIGNAL */
+  // the checker asserts the ready
   logic       rc_push_ready;
+  // occupancy is bounded by hash_live
+  /* verilator lint_off UNUSEDSIGNAL */
   logic [$clog2(RC_DEPTH+1)-1:0] rc_count;
   /* verilator lint_on UNUSEDSIGNAL */
 

@@ -34,9 +34,7 @@ module iv_bank_queues
 
   logic                 in_push_ready;
   // the credit counter keeps pushes within the queue, the checker asserts it
-  /* verilator lint_off UNUSEDSIGNAL */
   logic                 rsp_push_ready;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic                 rsp_pop;
   // occupancy is tracked by the credit counter instead
   /* verilator lint_off UNUSEDSIGNAL */

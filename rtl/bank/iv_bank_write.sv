@@ -12,7 +12,7 @@ module iv_bank_write
     parameter int PLRU_W    = 15
 ) (
     input logic [       $clog2(NUM_SETS)-1:0] set,
-    // only the tag bits of the line are written
+    // only the tag bits of the line are written, and small builds use the low way bits
     /* verilator lint_off UNUSEDSIGNAL */
     input logic [            LINE_ADDR_W-1:0] line,
     input logic [                  WAY_W-1:0] flit_way,

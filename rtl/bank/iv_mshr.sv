@@ -15,10 +15,7 @@ module iv_mshr
 
     // decide stage
     input  b3_cmd_t                        cmd,
-    // only the line, set, entry and request of the flit are looked at
-    /* verilator lint_off UNUSEDSIGNAL */
     input  bank_flit_t                     b3_flit,
-    /* verilator lint_on UNUSEDSIGNAL */
     output logic           [NUM_MSHRS-1:0] lock_match,
     output logic           [NUM_MSHRS-1:0] chain_match,
     output logic           [ NUM_WAYS-1:0] way_locked,
@@ -60,6 +57,7 @@ module iv_mshr
     input  logic           [   MSHR_W-1:0] arm_entry,
     input  logic                           rmw_done,
     input  logic           [   MSHR_W-1:0] rmw_entry,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     // bucket pass locks and the end of a walk
     input  logic                           pass_clear,
@@ -72,6 +70,8 @@ module iv_mshr
     input  logic           [   MSHR_W-1:0] walk_done_late_entry,
     input  logic                           pin_turn_advance,
     input  logic                           maint_finish,
+    // entry numbers are carried at full width, small builds use fewer bits
+    /* verilator lint_off UNUSEDSIGNAL */
     input  logic           [   MSHR_W-1:0] maint_finish_entry,
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic                           wb_keep,
@@ -185,10 +185,7 @@ module iv_mshr
   logic           [  NUM_MSHRS-1:0] release_lock;
   logic           [  NUM_MSHRS-1:0] release_entry;
   logic                             wb_freed;
-  // small builds use fewer ways than the buffer reports
-  /* verilator lint_off UNUSEDSIGNAL */
   logic           [   MAX_WAYS-1:0] wb_way_held;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // ===========================================================================
   // Lookups for the decide stage

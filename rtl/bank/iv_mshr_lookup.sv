@@ -11,12 +11,14 @@ module iv_mshr_lookup
 ) (
     input  logic                             clk,
     input  logic                             rst_n,
+    // the lookup reads a few fields of the shared flit
     /* verilator lint_off UNUSEDSIGNAL */
     input  bank_flit_t                       b3_flit,
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic           [LINE_ADDR_W-1:0] chain_line     [NUM_MSHRS],
     output logic           [  NUM_MSHRS-1:0] chain_match,
     input  logic           [  NUM_MSHRS-1:0] chain_valid,
+    // the lookup reads a few fields of the command
     /* verilator lint_off UNUSEDSIGNAL */
     input  b3_cmd_t                          cmd,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -55,6 +57,7 @@ module iv_mshr_lookup
     output logic           [   NUM_WAYS-1:0] way_locked,
     output logic           [     MSHR_W-1:0] way_owner,
     output logic                             way_owner_valid,
+    // small builds use fewer ways than the buffer reports
     /* verilator lint_off UNUSEDSIGNAL */
     input  logic           [   MAX_WAYS-1:0] wb_way_held
     /* verilator lint_on UNUSEDSIGNAL */

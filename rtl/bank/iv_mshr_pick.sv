@@ -12,6 +12,7 @@ module iv_mshr_pick
     input  logic                                 clk,
     input  logic                                 rst_n,
            iv_bank_mem_if.bank                   mem,
+    // only the entry fields of the command and the snoop completion are read
     /* verilator lint_off UNUSEDSIGNAL */
     input  b3_cmd_t                              cmd,
     input  iv_snoop_done_t                       done,
@@ -31,6 +32,7 @@ module iv_mshr_pick
     output logic               [ ENTRY_BITS-1:0] promote_index,
     input  logic               [  NUM_MSHRS-1:0] rd_pending,
     output logic               [ ENTRY_BITS-1:0] rd_pick,
+    // only the entry of a snoop answer with data is read
     /* verilator lint_off UNUSEDSIGNAL */
     input  iv_snoop_data_t                       snoop_data,
     /* verilator lint_on UNUSEDSIGNAL */

@@ -13,10 +13,8 @@ module iv_secded_enc #(
   // Stored check XOR this pattern marks poisoned data. Two flipped check bits
   // leave overall parity even with a nonzero syndrome, so the word always
   // decodes as a double error. Writers of poisoned data read it through the
-  // instance, so it has no reader here.
-  // verilator lint_off UNUSEDPARAM
+  // instance.
   localparam logic [CHECK_W-1:0] POISON_FLIP = CHECK_W'(2'b11);
-  // verilator lint_on UNUSEDPARAM
 
   localparam int HAMMING_W = CHECK_W - 1;
 

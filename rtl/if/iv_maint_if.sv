@@ -9,9 +9,6 @@
 interface iv_maint_if;
   import iv_pkg::*;
 
-  // The signals are tied off at both ends until sweeps and injection are built.
-  /* verilator lint_off UNUSEDSIGNAL */
-
   // ---------------------------------------------------------------------------
   // Sweep, register unit to bank
   // ---------------------------------------------------------------------------
@@ -37,7 +34,6 @@ interface iv_maint_if;
   logic [            1:0] inject_target;   // 0 data array, 1 tag, 2 state
   logic                   inject_double;   // flip two bits instead of one
   logic                   inject_done;     // one cycle: the corrupted write took place
-  /* verilator lint_on UNUSEDSIGNAL */
 
   modport csr(
       output sweep_start,

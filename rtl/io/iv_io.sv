@@ -56,22 +56,14 @@ module iv_io
   logic                   bvalid;
 
   // Read only by the bound checker.
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [   W_BURSTS-1:0] w_burst_valid;
-  logic [   W_BURSTS-1:0] w_burst_complete;
-  logic [   W_BURSTS-1:0] w_burst_blocked;
   logic                   r_out_overflow;
   logic [    R_LINES-1:0] r_slot_busy;
   logic [    R_LINES-1:0] r_slot_filled;
-  logic [   R_BURSTS-1:0] r_burst_valid;
-  logic [      SLOTS-1:0] req_slot_valid;
   logic [    NUM_IDS-1:0] id_busy;
   logic [    NUM_IDS-1:0] id_write;
   logic                   take;
   logic [       ID_W-1:0] take_id;
-  logic                   take_write;
   logic                   wr_take;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   iv_io_wr #(
       .BURSTS(W_BURSTS)
@@ -106,10 +98,7 @@ module iv_io
       .ack_error     (ack_error),
       .fixed_seen    (aw_fixed),
       .fixed_addr    (aw_fixed_addr),
-      .fixed_id      (aw_fixed_id),
-      .burst_valid   (w_burst_valid),
-      .burst_complete(w_burst_complete),
-      .burst_blocked (w_burst_blocked)
+      .fixed_id      (aw_fixed_id)
   );
 
   assign axi.bvalid = bvalid && rst_n;
@@ -171,8 +160,7 @@ module iv_io
       .fixed_id    (ar_fixed_id),
       .out_overflow(r_out_overflow),
       .slot_busy   (r_slot_busy),
-      .slot_filled (r_slot_filled),
-      .burst_valid (r_burst_valid)
+      .slot_filled (r_slot_filled)
   );
 
   assign axi.rvalid = rvalid && rst_n;
@@ -217,11 +205,9 @@ module iv_io
       .ack_valid   (ack_valid),
       .ack_burst   (ack_burst),
       .ack_error   (ack_error),
-      .slot_valid  (req_slot_valid),
       .id_busy     (id_busy),
       .take        (take),
       .take_id     (take_id),
-      .take_write  (take_write),
       .id_write    (id_write)
   );
 

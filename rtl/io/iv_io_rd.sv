@@ -55,11 +55,12 @@ module iv_io_rd
     // checker taps
     output logic              out_overflow,
     output logic [ LINES-1:0] slot_busy,
-    output logic [ LINES-1:0] slot_filled,
-    output logic [BURSTS-1:0] burst_valid
+    output logic [ LINES-1:0] slot_filled
 );
 
   localparam int INDEX_W = $clog2(BURSTS);
+
+  logic [BURSTS-1:0] burst_valid;
   localparam int RAM_W = BEAT_W + WORDS_PER_BEAT;
   localparam int OUT_DEPTH = 4;
   localparam int OUT_W = S_AXI_ID_W + 2 + 1 + BEAT_W;

@@ -57,11 +57,9 @@ module iv_io_req
     output logic                      ack_error,
 
     // checker taps
-    output logic [      SLOTS-1:0] slot_valid,
     output logic [    NUM_IDS-1:0] id_busy,
     output logic                   take,
     output logic [       ID_W-1:0] take_id,
-    output logic                   take_write,
     output logic [NUM_IDS-1:0]     id_write
 );
 
@@ -75,6 +73,7 @@ module iv_io_req
   // One line operation enters per cycle. Reads and writes take turns when
   // both wait. The write side's ready depends on no write input, because it
   // gates WREADY.
+  logic [ SLOTS-1:0] slot_valid;
   logic              slot_free_any;
   logic [SLOT_W-1:0] slot_free;
   logic              id_free_any;
@@ -91,7 +90,6 @@ module iv_io_req
   assign rd_take  = rd_valid && rd_ready;
   assign take     = wr_take || rd_take;
   assign take_id  = id_free;
-  assign take_write = wr_take;
 
   always_ff @(posedge clk) begin
     if (!rst_n) turn_write <= 1'b0;

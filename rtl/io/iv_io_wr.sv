@@ -51,15 +51,14 @@ module iv_io_wr
     // FIXED burst accepted
     output logic                  fixed_seen,
     output logic [    ADDR_W-1:0] fixed_addr,
-    output logic [S_AXI_ID_W-1:0] fixed_id,
-
-    // checker taps
-    output logic [BURSTS-1:0] burst_valid,
-    output logic [BURSTS-1:0] burst_complete,
-    output logic [BURSTS-1:0] burst_blocked
+    output logic [S_AXI_ID_W-1:0] fixed_id
 );
 
   localparam int PEND_W = ID_W + 1;
+
+  logic [BURSTS-1:0] burst_valid;
+  logic [BURSTS-1:0] burst_complete;
+  logic [BURSTS-1:0] burst_blocked;
 
   // ===========================================================================
   // Burst table
@@ -67,9 +66,7 @@ module iv_io_wr
   // Entries are allocated in write-address order and retired in the same
   // order when their response leaves, so the table is a ring.
   // the walk parameters of a stored burst are read by the walk only
-  /* verilator lint_off UNUSEDSIGNAL */
   io_burst_t [ BURSTS-1:0]             info;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic      [ BURSTS-1:0]             data_done;
   logic      [ BURSTS-1:0]             error;
   logic      [ BURSTS-1:0][PEND_W-1:0] pending;

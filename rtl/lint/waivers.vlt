@@ -4,10 +4,10 @@
 // -----------------------------------------------------------------------------
 
 // package constants
-// The package holds the constants of the hash, pin, host-port and prefetch
-// units as well, and those units are not all instantiated in this release.
+// The pin table is also linted alone, without the units that read most of the
+// package constants.
 lint_off -rule UNUSEDPARAM -file "*rtl/iv_pkg.sv"
 
-// configuration fields of units not yet built
-// Quotas are read by the pin table.
+// port quotas
+// Builds with fewer than 16 ports read only the quotas of their own ports.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/if/iv_cfg_if.sv" -match "*'quota'*"

@@ -5,11 +5,7 @@
 module iv_mem
   import iv_pkg::*;
 #(
-    parameter int NUM_BANKS = 8,
-    // given by the top level, the prefetcher does not depend on it
-    // verilator lint_off UNUSEDPARAM
-    parameter int NUM_SETS  = 256
-    // verilator lint_on UNUSEDPARAM
+    parameter int NUM_BANKS = 8
 ) (
     input logic clk,
     input logic rst_n,
@@ -327,8 +323,8 @@ module iv_mem
   // ---------------------------------------------------------------------------
   iv_err_event_t [ERR_SOURCES-1:0] err_in;
   logic          [ERR_SOURCES-1:0] err_in_valid;
-  // Events lost to a full queue, read through the hierarchy until the
-  // register unit has a counter for them.
+  // Events lost to a full queue, read by the memory bench through the
+  // hierarchy.
   // verilator lint_off UNUSEDSIGNAL
   logic          [           15:0] err_drop_count;
   // verilator lint_on UNUSEDSIGNAL

@@ -97,7 +97,6 @@ module iv_port
   // Checker taps
   // ---------------------------------------------------------------------------
   // Read only by the bound checker.
-  /* verilator lint_off UNUSEDSIGNAL */
   logic                    local_overflow;
   logic [     COUNT_W-1:0] local_count;
   logic [     COUNT_W-1:0] engine_credits;
@@ -105,7 +104,6 @@ module iv_port
   logic [     NUM_IDS-1:0] id_in_use;
   logic                    alloc_possible;
   logic [       SLOTS-1:0] slot_busy;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // ---------------------------------------------------------------------------
   // Acceptance

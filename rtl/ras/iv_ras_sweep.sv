@@ -37,10 +37,7 @@ module iv_ras_sweep
 
     // decide stage
     input logic                                   scan_valid,
-    // the parity and valid bits of each entry are not needed
-    /* verilator lint_off UNUSEDSIGNAL */
     input logic          [NUM_WAYS*(TAG_W+2)-1:0] scan_tag_row,
-    /* verilator lint_on UNUSEDSIGNAL */
     input logic          [          NUM_WAYS-1:0] scan_tag_valid,
     input logic                                   result_valid,
     input sweep_result_e                          result,

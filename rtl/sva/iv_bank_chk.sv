@@ -184,9 +184,7 @@ module iv_bank_chk
   ));
 
   // request beats are checked by the crossbar's own checker
-  /* verilator lint_off UNUSEDSIGNAL */
   logic unused_req;
   assign unused_req = req_valid;
-  /* verilator lint_on UNUSEDSIGNAL */
 
 endmodule

@@ -38,6 +38,7 @@ module iv_bank_pf_chk
     // memory unit, entries at full width while small builds use fewer bits
     input logic                    rd_valid,
     input logic                    rd_ready,
+    // the line of a read is not checked, and small builds use the low entry bits
     /* verilator lint_off UNUSEDSIGNAL */
     input iv_mem_rd_t              rd_req,
     input logic                    promote_valid,

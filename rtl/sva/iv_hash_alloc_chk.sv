@@ -17,9 +17,7 @@ module iv_hash_alloc_chk
 
     // descriptors and restarts
     // Only the overflow fields are checked here.
-    /* verilator lint_off UNUSEDSIGNAL */
     input iv_desc_t [NUM_TABLES-1:0] desc,
-    /* verilator lint_on UNUSEDSIGNAL */
     input logic     [NUM_TABLES-1:0] restart,
 
     // allocation

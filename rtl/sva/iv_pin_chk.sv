@@ -31,7 +31,7 @@ module iv_pin_chk
     input logic                   new_pinned,
     input logic [PIN_INDEX_W-1:0] new_pin_index,
     input logic                   err_valid,
-    // the address and unit fields are compared by the testbench
+    // the checks use err_valid only, and the event is compared by the testbench
     /* verilator lint_off UNUSEDSIGNAL */
     input iv_err_event_t          err,
     /* verilator lint_on UNUSEDSIGNAL */

@@ -24,9 +24,7 @@ module iv_ras_sweep_chk
     // flits to the issue stage and their outcome at decide
     input logic       sweep_valid,
     // the op, set, token, entry and request fields are looked at
-    /* verilator lint_off UNUSEDSIGNAL */
     input bank_flit_t sweep_flit,
-    /* verilator lint_on UNUSEDSIGNAL */
     input logic       sweep_take,
     input logic       scan_back,
     input logic       result_back,

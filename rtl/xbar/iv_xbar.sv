@@ -58,12 +58,10 @@ module iv_xbar
   iv_snp_msg_t      [NUM_PORTS-1:0]                out_snp;
   logic             [NUM_PORTS-1:0]                out_snp_ready;
   // watched by the bound checker only
-  /* verilator lint_off UNUSEDSIGNAL */
   logic             [NUM_BANKS-1:0][NUM_PORTS-1:0] snp_take;
   logic             [NUM_BANKS-1:0]                snp_held_valid;
   iv_snp_req_t      [NUM_BANKS-1:0]                snp_held_req;
   logic             [NUM_BANKS-1:0]                snp_held_done;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   logic             [NUM_PORTS-1:0]                snpr_valid;
   iv_snp_rsp_beat_t [NUM_PORTS-1:0]                snpr_beat;
@@ -121,9 +119,7 @@ module iv_xbar
   // Request crossbar
   // ---------------------------------------------------------------------------
   // watched by the bound checker only
-  /* verilator lint_off UNUSEDSIGNAL */
   logic [NUM_BANKS-1:0] order_refused;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_req
     logic         [NUM_SRCS-1:0] enq;

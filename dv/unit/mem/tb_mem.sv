@@ -28,8 +28,7 @@ module tb_mem
   iv_err_if err ();
 
   iv_mem #(
-      .NUM_BANKS(NUM_BANKS),
-      .NUM_SETS (256)
+      .NUM_BANKS(NUM_BANKS)
   ) u_mem (
       .clk  (clk),
       .rst_n(rst_n),
