@@ -116,25 +116,45 @@
   // held, and port 3 owns the second bucket. The update takes the last entry
   // at the head, so the Probe parks at the second bucket for an entry to
   // recall it, and the walk must recall the bucket and let the Probe read it
-  // first (interface specification, section 8.7). Only builds with four
-  // entries can fill the table with lines under test.
+  // first (interface specification, section 8.7).
+  //
+  // Resident lines hit and take no entry, and the hot sets have too few ways
+  // for the fills of a large table, so the case borrows the lines above the
+  // chain. They are cleaned and invalidated, moved to tags above every line
+  // under test in the other sets, and moved back after a second sweep. Memory
+  // and the models are indexed by line number, so only the addresses change.
+  // The last borrowed line takes no fill and bounds the second sweep.
   task automatic pin_probe_hand_back(int bucket, logic [127:0] key);
-    int held[$];
+    logic [LINE_ADDR_W-1:0] home[NUM_LINES];
+    int                     held[$];
+    int                     first;
+    int                     last;
 
-    if (NUM_MSHRS != 4) begin
-      $display("tb_iv_bank: hand-back case needs four entries, this build has %0d", NUM_MSHRS);
-      return;
-    end
     send(3, bucket, OP_READ_UNIQUE);
     pin_wait(3, bucket);
     check(l1_state[3][bucket] == MESI_E || l1_state[3][bucket] == MESI_M,
           "hand-back case: the second bucket is not owned by port 3");
 
+    // borrowed lines
+    wait_all();
+    first = (HEAD > bucket ? HEAD : bucket) + 1;
+    for (int l = first; l < NUM_LINES; l++) if (pin_count[l] != 0) first = l + 1;
+    last = NUM_LINES - 2;
+    check(last - first >= NUM_MSHRS - 1, $sformatf(
+          "hand-back case: %0d lines to borrow for %0d fills", last - first, NUM_MSHRS - 1));
+    run_sweep(3, first, NUM_LINES - 1, -1, -1);
+    for (int l = first; l <= last; l++) begin
+      int set;
+      set          = hot_sets + l % (NUM_SETS - hot_sets);
+      home[l]      = line_addr[l];
+      line_addr[l] = LINE_ADDR_W'({NUM_LINES + 1 + l, SET_BITS'(set), BANK_BITS'(BANK_INDEX)});
+    end
+
+    // fills held in all entries but one
     rd_hold = 1'b1;
-    for (int l = 0; l < NUM_LINES && held.size() < NUM_MSHRS - 1; l++) begin
+    for (int l = first; l < last && held.size() < NUM_MSHRS - 1; l++) begin
       bit idle;
-      idle = (l != HEAD) && (l != bucket) && !hash_line(l) && pin_count[l] == 0 &&
-          atomic_pending[l] == 0;
+      idle = !hash_line(l) && pin_count[l] == 0 && atomic_pending[l] == 0;
       for (int p = 0; p < NUM_PORTS; p++) idle = idle && (l1_state[p][l] == MESI_I);
       if (!idle) continue;
       probe_turn_miss      = l;
@@ -147,6 +167,9 @@
     check(held.size() == NUM_MSHRS - 1 && $countones(dut.u_mshr.valid) == NUM_MSHRS - 1,
           $sformatf("hand-back case: %0d fills held in %0d entries, expected %0d", held.size(),
                     $countones(dut.u_mshr.valid), NUM_MSHRS - 1));
+    $display("tb_iv_bank: hand-back case, %0d of %0d entries hold fills", held.size(), NUM_MSHRS);
+
+    // update and Probe
     if (held.size() == NUM_MSHRS - 1) begin
       @(negedge clk);
       probe(0, HEAD, key, 1'b0, 4);
@@ -166,6 +189,11 @@
         end
       end
     end
+
+    // borrowed lines back home
+    wait_all();
+    run_sweep(3, first, last, -1, -1);
+    for (int l = first; l <= last; l++) line_addr[l] = home[l];
   endtask
 
   task automatic pin_probe_tests();
