@@ -4,7 +4,9 @@
 # -----------------------------------------------------------------------------
 """Each dv/unit/<unit>/tb_*.f is one bench. Its top is the last .sv file it
 names. A bench passes when poppy exits 0, the log holds a line with 'passed'
-and no line reports an error, a failed assertion or a fatal stop."""
+and no line reports an error, a failed assertion or a fatal stop. A failing bench
+named in the known issues of dv/tests/test_list.py is reported KNOWN and still
+runs every time."""
 
 import argparse
 import concurrent.futures
@@ -12,6 +14,10 @@ import pathlib
 import re
 import subprocess
 import sys
+
+ROOT = pathlib.Path(__file__).resolve().parent.parent
+sys.path.insert(0, str(ROOT / "dv"))
+from tests.test_list import UNIT_KNOWN_ISSUES  # noqa: E402
 
 FAIL_RE = re.compile(r"(\bfailed\b|\$error|Error|FATAL|Fatal|[Aa]ssertion)")
 PASS_RE = re.compile(r"\bpassed\b")
@@ -61,10 +67,17 @@ def main():
         print("FAIL unit-benches no bench found")
         return 1
     failures = 0
+    known = 0
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         for name, passed, reason in pool.map(lambda f: run(f, build_dir, args.timeout), lists):
-            print(f"{'PASS' if passed else 'FAIL'} {name}{'' if passed else ' ' + reason}")
-            failures += not passed
+            issue = UNIT_KNOWN_ISSUES.get(name)
+            status = "PASS" if passed else ("KNOWN" if issue else "FAIL")
+            print(f"{status} {name}{'' if passed else ' ' + reason}")
+            if status == "KNOWN":
+                print(f"      known issue: {issue}")
+                known += 1
+            failures += status == "FAIL"
+    print(f"unit benches: {len(lists)} run, {known} known issues, {failures} failed")
     return 1 if failures else 0
 
 
