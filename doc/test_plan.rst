@@ -325,6 +325,13 @@ The unit benches are listed below. They are SystemVerilog, self-checking and run
    * - ``tb_iv_bank`` (base, layout, poison, random, ways)
      - one bank with L1, host port and memory models, host reads and full and partial host
        writes directed and random beside engine traffic
+   * - ``tb_iv_bank`` (pin_gap)
+     - the base bench plus one directed case: a PIN that misses keeps the pin turn, a flagged
+       ReadShared of the chain's second bucket waits for its turn, an atomic on another slot
+       of that bucket waits behind it, and port 0 sends a Probe of a key in the bucket and
+       then an UpsertAdd of the same key. Every answer must be that of acceptance order, so
+       the Probe returns the payload and version before the add. It fails while the exception
+       of the interface specification, section 10.1, stands, and is a known issue
    * - ``tb_dir``
      - directory decisions and snoop engine against a reference coherence table
    * - ``tb_mem``

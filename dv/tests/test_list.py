@@ -249,8 +249,15 @@ UNIT_COCOTB = (
     + [unit_entry("io", "RandomTraffic", {"NUM_BANKS": 4}, seed=3, env={"IVTB_OPS": "1500"})]
 )
 
-# known issues of the unit benches: "bench.test" -> reason
-UNIT_KNOWN_ISSUES = {}
+# known issues of the unit benches: "bench.test" for cocotb, the job name for
+# SystemVerilog benches -> reason
+UNIT_KNOWN_ISSUES = {
+    "unit-bank-tb_iv_bank_pin_gap": (
+        "a Probe on a bucket other than the head waits behind an atomic that waits for a "
+        "flagged ReadShared held back for its turn, and a later UpsertAdd of its chain from "
+        "the same port passes both the Probe and the read; the exception of the "
+        "specification, section 10.1"),
+}
 
 
 def unit_ci_list():

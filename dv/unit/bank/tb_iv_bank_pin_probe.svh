@@ -16,7 +16,8 @@
     PROBE_TURN_DIRECT,  // PIN, Probe, UpsertAdd
     PROBE_TURN_READ,    // PIN, ReadShared, Probe, UpsertAdd
     PROBE_TURN_ATOMIC,  // PIN, Atomic, Probe, UpsertAdd
-    PROBE_TURN_FLAG     // flagged ReadShared, Atomic, Probe
+    PROBE_TURN_FLAG,    // flagged ReadShared, Atomic, Probe
+    PROBE_TURN_GAP      // flagged ReadShared, Atomic, Probe, UpsertAdd
   } probe_turn_case_e;
 
   localparam int PROBE_TURN_WAIT = 150;
@@ -77,22 +78,31 @@
   endtask
 
   task automatic pin_probe_case(probe_turn_case_e kind, int bucket, logic [127:0] key);
-    bit held;
+    bit         held;
+    int         word;
+    line_data_t image;
+
+    // The gap case adds to the payload of another slot, which neither the
+    // Probe nor the update reads, so only their own order shows.
+    word  = 1;
+    image = line_view(bucket);
+    if (kind == PROBE_TURN_GAP) word = (image[2*64+:64] == key[63:0]) ? 5 : 3;
 
     rd_hold = 1'b1;
     probe_turn_hold(HEAD, bucket, held);
     check(held, $sformatf("pin probe case %0d: no PIN kept the turn with a fill", kind));
     if (held) begin
       @(negedge clk);
-      if (kind == PROBE_TURN_FLAG) send(1, bucket, OP_READ_SHARED, 1'b1);
+      if (kind == PROBE_TURN_FLAG || kind == PROBE_TURN_GAP) send(1, bucket, OP_READ_SHARED, 1'b1);
       else send(1, bucket, OP_PIN);
       if (kind == PROBE_TURN_READ) send(3, bucket, OP_READ_SHARED);
-      if (kind == PROBE_TURN_ATOMIC || kind == PROBE_TURN_FLAG) begin
-        atomic(3, bucket, 1, AOP_ADD, 64'd1, '0);
+      if (kind == PROBE_TURN_ATOMIC || kind == PROBE_TURN_FLAG || kind == PROBE_TURN_GAP) begin
+        atomic(3, bucket, word, AOP_ADD, 64'd1, '0);
       end
       probe(0, HEAD, key, 1'b0, 4);
-      // An update here would pass the Probe, as the specification allows in
-      // section 10.1 for a write held behind a flagged read.
+      // In the gap case the Probe waits on the bucket behind the atomic, which
+      // waits for the flagged read, and the update follows the Probe from the
+      // same port. Every answer is checked against acceptance order.
       if (kind != PROBE_TURN_FLAG) hash_update(0, OP_UPSERT_ADD, HEAD, key, 1'b0, 4, 64'd1);
       for (int t = 0; t < PROBE_TURN_WAIT; t++) @(posedge clk);
       check(l1_busy[1][bucket], $sformatf(
@@ -222,6 +232,7 @@
     pin_probe_case(PROBE_TURN_READ, bucket, key);
     pin_probe_case(PROBE_TURN_ATOMIC, bucket, key);
     pin_probe_case(PROBE_TURN_FLAG, bucket, key);
+    if ($test$plusargs("PIN_GAP")) pin_probe_case(PROBE_TURN_GAP, bucket, key);
     pin_probe_hand_back(bucket, key);
     unpin_all();
     repeat (20) @(posedge clk);
