@@ -936,9 +936,49 @@ A plain Probe still parks behind a blocked flit that can change the data, and it
 blocked too. This happens behind a write that waits for a flagged read, behind a write that
 waits for another blocked flit, and behind a blocked hash update, scrub or sweep step. The
 Probe takes no hand-back, so an update of its chain accepted later can pass that bucket first,
-when the bucket is not the chain's head. Serving it ahead of the walk would need the blocked
-flit to move first, which waits for the turn, and the turn holder may wait for the walk's chain
-lock. This is the one case in which the turn rules bend the order of one chain.
+when the bucket is not the chain's head. This is the one case in which the turn rules bend the
+order of one chain. The bank testbench builds it in its ``pin_gap`` variant.
+
+The order of one line follows from three facts. Requests reach decide in acceptance order, so
+every request to a waiter's line that was accepted before the waiter has been decided before
+it, and the waiter's replay matches every older slot of the line and follows it. A request
+accepted after the waiter matches the waiter's slot and parks behind it, unless the two
+commute: a plain Probe and a pin request change no data, and a write does not change the
+outcome of a PIN or an UNPIN. A flagged read does not commute with a write, because it returns
+the line. The order of one chain follows from the chain lock at the head and the hand-back at
+the other buckets, except for the blocked Probe above.
+
+The exception is kept because of the cycle below. Let T be the turn holder, X a flagged read
+waiting for its turn, W a write parked behind X, P a Probe parked behind W on a bucket other
+than the head, and U an update of P's chain accepted after P.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Edge
+     - Why it exists
+   * - U waits for P
+     - the hand-back, which chain order needs
+   * - P waits for W, W for X
+     - line order, because neither pair commutes
+   * - X waits for T
+     - the pin turn
+   * - T waits for U
+     - U passed T on another bucket of the chain while T waited for its turn or for an entry,
+       and a request on a walk entry's lock list replays only when the walk ends
+
+Acceptance order is T, X, W, P, U, so the orders that the specification requires form no
+cycle, and only the last edge is not one of them. One candidate for removing it is to replay a
+request that a walk passed on a bucket other than the head once the walk has left that bucket,
+instead of at the walk's end. It has not been built.
+
+A simpler rule, under which no request ever parks behind a waiter, removes the passes and the
+flags, and no Probe is then blocked. It breaks the order of one line instead, because every
+request accepted after a waiter can take effect before it. With that rule the bank testbench
+saw a host write of a whole line, accepted after a flagged ReadUnique that waited for its
+turn, take effect first. The read returned the write's data before the write was
+acknowledged, which the reference reports as stale data.
 
 8.5 Replacement
 ---------------
