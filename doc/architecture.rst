@@ -926,6 +926,15 @@ parked-request match leaves out, for a plain Probe, every slot on the turn list 
 that is both blocked and steady. Both terms come from flops and add one gate level to the B2
 match.
 
+The blocked flag follows the turn list, not only the flit's own replays. When a waiter leaves
+the turn list, every slot of its line that has no older waiter of the line left on the list
+has its flag cleared in the same cycle. A walk that reaches such a flit before it replays then
+hands the bucket back to it, as it would to any flit parked for an entry. The departing
+waiter is the flit at B3, so its line is the one the B2 match already compares, and the clear
+needs only the match vector, the turn-list kinds and the age matrix. It is registered and
+adds nothing to the match path. The checker ``iv_mshr_probe_pass_chk`` asserts that every
+valid slot marked blocked has an older waiter of its line on the turn list.
+
 Writes that reach a waiter's line are the usual reason for a Probe to wait there. A WriteBack,
 an atomic or a host write therefore also leaves waiting PINs and UNPINs out of its match,
 through a third slot flag that marks them. Their outcome does not depend on the line's data,
@@ -965,13 +974,18 @@ than the head, and U an update of P's chain accepted after P.
    * - X waits for T
      - the pin turn
    * - T waits for U
-     - U passed T on another bucket of the chain while T waited for its turn or for an entry,
-       and a request on a walk entry's lock list replays only when the walk ends
+     - U passed T on another bucket of the chain while T waited for its turn or for an entry.
+       T then waits on U's entry list until the walk ends, for a bucket that U's entry fills
+       or recalls, or for the free slot that U keeps for its insert. T can also need an entry
+       while every entry holds a walk that waits in this way.
 
 Acceptance order is T, X, W, P, U, so the orders that the specification requires form no
-cycle, and only the last edge is not one of them. One candidate for removing it is to replay a
-request that a walk passed on a bucket other than the head once the walk has left that bucket,
-instead of at the walk's end. It has not been built.
+cycle, and only the last edge is not one of them. Closing the gap needs the hand-back to a
+blocked Probe and, to remove that edge, at least three changes, none of which has been
+built. A request that meets
+a walk's fill or recall on a bucket other than the head must wait on the resource list, as a
+Probe does. A walk that keeps a free slot must not pass the older flits parked on that bucket.
+One entry must stay free for the turn holder while walks wait for blocked flits.
 
 A simpler rule, under which no request ever parks behind a waiter, removes the passes and the
 flags, and no Probe is then blocked. It breaks the order of one line instead, because every
