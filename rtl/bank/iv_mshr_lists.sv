@@ -423,7 +423,7 @@ module iv_mshr_lists
   // in between pass them without a hand-back.
   logic                  turn_depart;
   logic [SLOT_DEPTH-1:0] line_waiters;
-  logic [SLOT_DEPTH-1:0] blocked_clear;
+  logic [  RB_SLOTS-1:0] blocked_clear;
 
   assign turn_depart = pin_turn_leave && !push_select[PIN_TURN_LIST];
 
@@ -432,7 +432,7 @@ module iv_mshr_lists
         (own_slot != slot_t'(i));
   end
 
-  for (genvar i = 0; i < SLOT_DEPTH; i++) begin : g_unblock
+  for (genvar i = 0; i < RB_SLOTS; i++) begin : g_unblock
     logic [SLOT_DEPTH-1:0] waits_ahead;
     for (genvar j = 0; j < SLOT_DEPTH; j++) begin : g_ahead
       assign waits_ahead[j] = line_waiters[j] && older[j][i];
