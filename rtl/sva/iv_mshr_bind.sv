@@ -34,6 +34,8 @@ bind iv_mshr iv_mshr_chk #(
     .head        (u_lists.head),
     .filled      (u_lists.filled),
     .rb_free     (rb_free),
+    .replay_valid(rp_valid),
+    .replay_held (u_lists.rp_held),
     .wb_valid    (u_wb.valid),
     .wb_line     (u_wb.line),
     .job_valid   (job_valid),

@@ -50,6 +50,10 @@ module iv_mshr_chk
     input logic     [     2*NUM_MSHRS+2:0] filled,
     input logic     [              RB_W:0] rb_free,
 
+    // replay offer
+    input logic                            replay_valid,
+    input logic                            replay_held,
+
     // write-back buffer
     input logic [ WB_ENTRIES-1:0] wb_valid,
     input logic [LINE_ADDR_W-1:0] wb_line [WB_ENTRIES],
@@ -269,6 +273,10 @@ module iv_mshr_chk
   a_no_push_without_slot :
   assert property (@(posedge clk) disable iff (!active)
       cmd.valid && cmd.push && cmd.new_slot |-> rb_free != '0);
+
+  // the holding register keeps only an offer that is still standing
+  a_replay_held_offered :
+  assert property (@(posedge clk) disable iff (!active) replay_held |-> replay_valid);
 
   // ---------------------------------------------------------------------------
   // Write-back buffer holds a line once
