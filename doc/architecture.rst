@@ -928,8 +928,8 @@ match.
 
 The blocked flag follows the turn list, not only the flit's own replays. When a waiter leaves
 the turn list, every slot of its line that has no older waiter of the line left on the list
-has its flag cleared in the same cycle. A walk that reaches such a flit before it replays then
-hands the bucket back to it, as it would to any flit parked for an entry. The departing
+has its flag cleared in the same cycle. A walk that reaches such a Probe before it replays
+then hands the bucket back to it, as to a Probe parked for an entry. The departing
 waiter is the flit at B3, so its line is the one the B2 match already compares, and the clear
 needs only the match vector, the turn-list kinds and the age matrix. It is registered and
 adds nothing to the match path. The checker ``iv_mshr_probe_pass_chk`` asserts that every
@@ -981,11 +981,11 @@ than the head, and U an update of P's chain accepted after P.
 
 Acceptance order is T, X, W, P, U, so the orders that the specification requires form no
 cycle, and only the last edge is not one of them. Closing the gap needs the hand-back to a
-blocked Probe and, to remove that edge, at least three changes, none of which has been
-built. A request that meets
-a walk's fill or recall on a bucket other than the head must wait on the resource list, as a
-Probe does. A walk that keeps a free slot must not pass the older flits parked on that bucket.
-One entry must stay free for the turn holder while walks wait for blocked flits.
+blocked Probe and, to remove that edge, at least three changes, none of which has been built.
+A request that meets a walk's fill or recall on a bucket other than the head must wait on the
+resource list, as a Probe does. A walk that keeps a free slot must not pass the older flits
+parked on that bucket. One entry must stay free for the turn holder while walks wait for
+blocked flits.
 
 A simpler rule, under which no request ever parks behind a waiter, removes the passes and the
 flags, and no Probe is then blocked. It breaks the order of one line instead, because every
