@@ -926,14 +926,14 @@ parked-request match leaves out, for a plain Probe, every slot on the turn list 
 that is both blocked and steady. Both terms come from flops and add one gate level to the B2
 match.
 
-The blocked flag follows the turn list, not only the flit's own replays. When a waiter leaves
-the turn list, every slot of its line that has no older waiter of the line left on the list
-has its flag cleared in the same cycle. A walk that reaches such a Probe before it replays
-then hands the bucket back to it, as to a Probe parked for an entry. The departing
-waiter is the flit at B3, so its line is the one the B2 match already compares, and the clear
-needs only the match vector, the turn-list kinds and the age matrix. It is registered and
-adds nothing to the match path. The checker ``iv_mshr_probe_pass_chk`` asserts that every
-valid slot marked blocked has an older waiter of its line on the turn list.
+The blocked flag is refreshed only when its flit replays. After the last waiter of the line
+has left the turn list, a walk that reaches the bucket before the flit replays still finds it
+blocked and passes it. Clearing the flags of the line in the cycle the waiter leaves was
+tried. Every bank bench variant passed with it, and the previous flags failed an assertion
+that a blocked slot has an older waiter of its line. The long top-level seed 165 of
+``PinWalkRandom`` on the small build then failed the acceptance order of one chain (a Probe
+saw one more version of its bucket), while it passes with the flags as they are. The cause
+was not found, so the clear is not in this release.
 
 Writes that reach a waiter's line are the usual reason for a Probe to wait there. A WriteBack,
 an atomic or a host write therefore also leaves waiting PINs and UNPINs out of its match,

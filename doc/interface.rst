@@ -1612,7 +1612,8 @@ request parked behind a held-back pin request.
 In this release, a Probe can wait on a bucket other than the head of its chain behind a
 request that changes data and that waits for a held-back pin request, directly or behind other
 requests. An update of the chain accepted after the Probe can then pass that bucket before the
-Probe reads it.
+Probe reads it. This also holds after that pin request has been decided, until the Probe has
+been replayed once.
 
 A pin is refused in each of the cases below. A refused PIN returns PIN_REFUSED with status
 REFUSED. A refused pin flag leaves the request's own result unchanged and reports REFUSED.

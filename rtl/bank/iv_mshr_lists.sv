@@ -417,29 +417,6 @@ module iv_mshr_lists
   assign store_blocked = park_match && (park_list.kind == LIST_PIN_TURN ||
       ((youngest & slot_blocked) != '0));
 
-  // When a pin request leaves the turn list, the flits of its line that no
-  // older waiter of the line still holds back lose their blocked flag at
-  // once. Waiting for their own replay would let a walk that reaches them
-  // in between pass them without a hand-back.
-  logic                  turn_depart;
-  logic [SLOT_DEPTH-1:0] line_waiters;
-  logic [  RB_SLOTS-1:0] blocked_clear;
-
-  assign turn_depart = pin_turn_leave && !push_select[PIN_TURN_LIST];
-
-  for (genvar i = 0; i < SLOT_DEPTH; i++) begin : g_waiters
-    assign line_waiters[i] = same_line[i] && slot_list[i].kind == LIST_PIN_TURN &&
-        (own_slot != slot_t'(i));
-  end
-
-  for (genvar i = 0; i < RB_SLOTS; i++) begin : g_unblock
-    logic [SLOT_DEPTH-1:0] waits_ahead;
-    for (genvar j = 0; j < SLOT_DEPTH; j++) begin : g_ahead
-      assign waits_ahead[j] = line_waiters[j] && older[j][i];
-    end
-    assign blocked_clear[i] = turn_depart && same_line[i] && (waits_ahead == '0);
-  end
-
   // requests that leave the line's data as it is
   logic store_steady;
 
@@ -456,8 +433,6 @@ module iv_mshr_lists
           slot_blocked[i] <= store_blocked;
           slot_steady[i]  <= store_steady;
           slot_pin_op[i]  <= (b3_req.opcode == OP_PIN) || (b3_req.opcode == OP_UNPIN);
-        end else if (blocked_clear[i]) begin
-          slot_blocked[i] <= 1'b0;
         end
       end
     end else begin : g_unused

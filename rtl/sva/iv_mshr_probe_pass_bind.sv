@@ -14,9 +14,5 @@ bind iv_mshr_lists iv_mshr_probe_pass_chk #(
     .store        (rb_store),
     .store_blocked(store_blocked),
     .slot_blocked (slot_blocked),
-    .slot_steady  (slot_steady),
-    .slot_valid   (slot_valid),
-    .slot_line    (slot_line),
-    .slot_list    (slot_list),
-    .older        (older)
+    .slot_steady  (slot_steady)
 );

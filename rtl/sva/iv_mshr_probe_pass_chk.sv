@@ -3,7 +3,6 @@
 // -----------------------------------------------------------------------------
 
 module iv_mshr_probe_pass_chk
-  import iv_pkg::*;
   import iv_bank_pkg::*;
 #(
     parameter int SLOT_DEPTH = 32
@@ -21,13 +20,7 @@ module iv_mshr_probe_pass_chk
     input logic                  store,
     input logic                  store_blocked,
     input logic [SLOT_DEPTH-1:0] slot_blocked,
-    input logic [SLOT_DEPTH-1:0] slot_steady,
-
-    // parked slots
-    input logic [SLOT_DEPTH-1:0]  slot_valid,
-    input logic [LINE_ADDR_W-1:0] slot_line   [SLOT_DEPTH],
-    input list_id_t               slot_list   [SLOT_DEPTH],
-    input logic [SLOT_DEPTH-1:0]  older       [SLOT_DEPTH]
+    input logic [SLOT_DEPTH-1:0] slot_steady
 );
 
   // properties are judged only after a first real reset
@@ -51,22 +44,5 @@ module iv_mshr_probe_pass_chk
   assert property (@(posedge clk) disable iff (!active)
       store && plain_probe && store_blocked |->
       (youngest & slot_blocked & ~slot_steady) != '0);
-
-  // ===========================================================================
-  // Blocked flags
-  // ===========================================================================
-  // A parked flit marked blocked always has an older pin request of its line
-  // waiting on the turn list.
-  for (genvar i = 0; i < SLOT_DEPTH; i++) begin : g_blocked
-    logic [SLOT_DEPTH-1:0] waiter_ahead;
-    for (genvar j = 0; j < SLOT_DEPTH; j++) begin : g_ahead
-      assign waiter_ahead[j] = slot_valid[j] && slot_list[j].kind == LIST_PIN_TURN &&
-          older[j][i] && slot_line[j] == slot_line[i];
-    end
-
-    a_blocked_has_waiter :
-    assert property (@(posedge clk) disable iff (!active)
-        slot_valid[i] && slot_blocked[i] |-> waiter_ahead != '0);
-  end
 
 endmodule
