@@ -1119,6 +1119,43 @@ of this plan, with the results below.
      - pass
      - after the traffic set-up moved to the shared method
 
+The pin-gap work was run under the simulator with the results below. The design of the last
+three rows differs from the one before this work only by the transaction table checker's
+assertion on the replay offer.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 18 48
+
+   * - Run
+     - Result
+     - Notes
+   * - Bank bench, every variant
+     - pass, ``pin_gap`` known issue
+     - in ``pin_gap`` the Probe returns the payload and version after its port's UpsertAdd,
+       and the flagged ReadShared returns the line after it
+   * - Bank bench with no request parked behind a held-back pin request
+     - ``pin_gap`` pass, scrub variant fail
+     - a host write of a whole line, accepted after a flagged ReadUnique held back for its
+       turn, took effect first, and the read returned the write's data before the write was
+       acknowledged
+   * - Blocked flags cleared when the last older waiter of the line leaves the turn list
+     - bank bench pass, ``PinWalkRandom`` long seed 165 on small fail
+     - a Probe saw one more version of its bucket than acceptance order gives. The 83
+       main-list pin, hash-order, host-mixing and random jobs run with the change passed.
+       The change was taken back
+   * - Main-list pin, hash-order, host-mixing and random jobs on small, ``PinnedLatency``,
+       ``ProbeHitLatency``, ``PinWalkReplayS166``
+     - 57 of 62 pass, 5 known issues
+     - the known issues are the four ``PinBlocked`` tests and ``PinWalkReplayS166``. Pinned
+       latency 69 cycles at 2.847 probes per cycle, probe hit latency 17 cycles
+   * - ``PinWalkRandom`` long seeds 163 and 165 on small
+     - pass
+     -
+   * - ``PinWalkRandom`` long seed 166 on mid
+     - fail, known issue
+     - no order fits one chain's responses, as before
+
 Line and branch coverage were measured under Verilator on the small and on the mid build,
 each merged over its jobs of the main list and reported separately, because the RTL changed
 between the two builds. Both reached about 87.5% of the RTL's lines (small 1642 of 1877, mid
