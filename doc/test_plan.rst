@@ -1149,9 +1149,19 @@ assertion on the replay offer.
      - 57 of 62 pass, 5 known issues
      - the known issues are the four ``PinBlocked`` tests and ``PinWalkReplayS166``. Pinned
        latency 69 cycles at 2.847 probes per cycle, probe hit latency 17 cycles
+   * - Main-list pin, hash-order and random jobs on mid
+     - 46 of 51 pass, 5 known issues
+     - the known issues are the four ``PinBlocked`` tests and ``PinWalkReplayS166``
    * - ``PinWalkRandom`` long seeds 163 and 165 on small
      - pass
      -
+   * - Deliberate faults M99 to M102
+     - M99 and M100 killed, M101 and M102 survive
+     - M99 is caught by the replay-offer assertion. M101 reads another list's busy flag for
+       an entry's way list, which only shifts when entries free up, and survives the base and
+       ways variants. M102 adds a loop pass one list past the last, which writes nothing. Its
+       equivalence proof with the transaction table's set-up left one partition unproved at
+       the 240 s limit
    * - ``PinWalkRandom`` long seed 166 on mid
      - fail, known issue
      - no order fits one chain's responses, as before
