@@ -1155,11 +1155,11 @@ assertion on the replay offer.
    * - ``PinWalkRandom`` long seeds 163 and 165 on small
      - pass
      -
-   * - Deliberate faults M99 to M102
-     - M99 and M100 killed, M101 and M102 survive
-     - M99 is caught by the replay-offer assertion. M101 reads another list's busy flag for
+   * - Deliberate faults M115 to M118
+     - M115 and M116 killed, M117 and M118 survive
+     - M115 is caught by the replay-offer assertion. M117 reads another list's busy flag for
        an entry's way list, which only shifts when entries free up, and survives the base and
-       ways variants. M102 adds a loop pass one list past the last, which writes nothing. Its
+       ways variants. M118 adds a loop pass one list past the last, which writes nothing. Its
        equivalence proof with the transaction table's set-up left one partition unproved at
        the 240 s limit
    * - ``PinWalkRandom`` long seed 166 on mid
