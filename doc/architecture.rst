@@ -926,6 +926,15 @@ parked-request match leaves out, for a plain Probe, every slot on the turn list 
 that is both blocked and steady. Both terms come from flops and add one gate level to the B2
 match.
 
+The blocked flag is refreshed only when its flit replays. After the last waiter of the line
+has left the turn list, a walk that reaches the bucket before the flit replays still finds it
+blocked and passes it. Clearing the flags of the line in the cycle the waiter leaves was
+tried. Every bank bench variant passed with it, and the previous flags failed an assertion
+that a blocked slot has an older waiter of its line. The long top-level seed 165 of
+``PinWalkRandom`` on the small build then failed the acceptance order of one chain (a Probe
+saw one more version of its bucket), while it passes with the flags as they are. The cause
+was not found, so the clear is not in this release.
+
 Writes that reach a waiter's line are the usual reason for a Probe to wait there. A WriteBack,
 an atomic or a host write therefore also leaves waiting PINs and UNPINs out of its match,
 through a third slot flag that marks them. Their outcome does not depend on the line's data,
@@ -936,9 +945,54 @@ A plain Probe still parks behind a blocked flit that can change the data, and it
 blocked too. This happens behind a write that waits for a flagged read, behind a write that
 waits for another blocked flit, and behind a blocked hash update, scrub or sweep step. The
 Probe takes no hand-back, so an update of its chain accepted later can pass that bucket first,
-when the bucket is not the chain's head. Serving it ahead of the walk would need the blocked
-flit to move first, which waits for the turn, and the turn holder may wait for the walk's chain
-lock. This is the one case in which the turn rules bend the order of one chain.
+when the bucket is not the chain's head. This is the one case in which the turn rules bend the
+order of one chain. The bank testbench builds it in its ``pin_gap`` variant.
+
+The order of one line follows from three facts. Requests reach decide in acceptance order, so
+every request to a waiter's line that was accepted before the waiter has been decided before
+it, and the waiter's replay matches every older slot of the line and follows it. A request
+accepted after the waiter matches the waiter's slot and parks behind it, unless the two
+commute: a plain Probe and a pin request change no data, and a write does not change the
+outcome of a PIN or an UNPIN. A flagged read does not commute with a write, because it returns
+the line. The order of one chain follows from the chain lock at the head and the hand-back at
+the other buckets, except for the blocked Probe above.
+
+The exception is kept because of the cycle below. Let T be the turn holder, X a flagged read
+waiting for its turn, W a write parked behind X, P a Probe parked behind W on a bucket other
+than the head, and U an update of P's chain accepted after P.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Edge
+     - Why it exists
+   * - U waits for P
+     - the hand-back, which chain order needs
+   * - P waits for W, W for X
+     - line order, because neither pair commutes
+   * - X waits for T
+     - the pin turn
+   * - T waits for U
+     - U passed T on another bucket of the chain while T waited for its turn or for an entry.
+       T then waits on U's entry list until the walk ends, for a bucket that U's entry fills
+       or recalls, or for the free slot that U keeps for its insert. T can also need an entry
+       while every entry holds a walk that waits in this way.
+
+Acceptance order is T, X, W, P, U, so the orders that the specification requires form no
+cycle, and only the last edge is not one of them. Closing the gap needs the hand-back to a
+blocked Probe and, to remove that edge, at least three changes, none of which has been built.
+A request that meets a walk's fill or recall on a bucket other than the head must wait on the
+resource list, as a Probe does. A walk that keeps a free slot must not pass the older flits
+parked on that bucket. One entry must stay free for the turn holder while walks wait for
+blocked flits.
+
+A simpler rule, under which no request ever parks behind a waiter, removes the passes and the
+flags, and no Probe is then blocked. It breaks the order of one line instead, because every
+request accepted after a waiter can take effect before it. With that rule the bank testbench
+saw a host write of a whole line, accepted after a flagged ReadUnique that waited for its
+turn, take effect first. The read returned the write's data before the write was
+acknowledged, which the reference reports as stale data.
 
 8.5 Replacement
 ---------------

@@ -325,6 +325,13 @@ The unit benches are listed below. They are SystemVerilog, self-checking and run
    * - ``tb_iv_bank`` (base, layout, poison, random, ways)
      - one bank with L1, host port and memory models, host reads and full and partial host
        writes directed and random beside engine traffic
+   * - ``tb_iv_bank`` (pin_gap)
+     - the base bench plus one directed case: a PIN that misses keeps the pin turn, a flagged
+       ReadShared of the chain's second bucket waits for its turn, an atomic on another slot
+       of that bucket waits behind it, and port 0 sends a Probe of a key in the bucket and
+       then an UpsertAdd of the same key. Every answer must be that of acceptance order, so
+       the Probe returns the payload and version before the add. It fails while the exception
+       of the interface specification, section 10.1, stands, and is a known issue
    * - ``tb_dir``
      - directory decisions and snoop engine against a reference coherence table
    * - ``tb_mem``
@@ -1111,6 +1118,53 @@ of this plan, with the results below.
        ``PinRandomHashSerial`` seed 97 and the ``PinWaiter`` tests on small
      - pass
      - after the traffic set-up moved to the shared method
+
+The pin-gap work was run under the simulator with the results below. The design of the last
+three rows differs from the one before this work only by the transaction table checker's
+assertion on the replay offer.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 18 48
+
+   * - Run
+     - Result
+     - Notes
+   * - Bank bench, every variant
+     - pass, ``pin_gap`` known issue
+     - in ``pin_gap`` the Probe returns the payload and version after its port's UpsertAdd,
+       and the flagged ReadShared returns the line after it
+   * - Bank bench with no request parked behind a held-back pin request
+     - ``pin_gap`` pass, scrub variant fail
+     - a host write of a whole line, accepted after a flagged ReadUnique held back for its
+       turn, took effect first, and the read returned the write's data before the write was
+       acknowledged
+   * - Blocked flags cleared when the last older waiter of the line leaves the turn list
+     - bank bench pass, ``PinWalkRandom`` long seed 165 on small fail
+     - a Probe saw one more version of its bucket than acceptance order gives. The 83
+       main-list pin, hash-order, host-mixing and random jobs run with the change passed.
+       The change was taken back
+   * - Main-list pin, hash-order, host-mixing and random jobs on small, ``PinnedLatency``,
+       ``ProbeHitLatency``, ``PinWalkReplayS166``
+     - 57 of 62 pass, 5 known issues
+     - the known issues are the four ``PinBlocked`` tests and ``PinWalkReplayS166``. Pinned
+       latency 69 cycles at 2.847 probes per cycle, probe hit latency 17 cycles
+   * - Main-list pin, hash-order and random jobs on mid
+     - 46 of 51 pass, 5 known issues
+     - the known issues are the four ``PinBlocked`` tests and ``PinWalkReplayS166``
+   * - ``PinWalkRandom`` long seeds 163 and 165 on small
+     - pass
+     -
+   * - Deliberate faults M115 to M118
+     - M115 and M116 killed, M117 and M118 survive
+     - M115 is caught by the replay-offer assertion. M117 reads another list's busy flag for
+       an entry's way list, which only shifts when entries free up, and survives the base and
+       ways variants. M118 adds a loop pass one list past the last, which writes nothing. Its
+       equivalence proof with the transaction table's set-up left one partition unproved at
+       the 240 s limit
+   * - ``PinWalkRandom`` long seed 166 on mid
+     - fail, known issue
+     - no order fits one chain's responses, as before
 
 Line and branch coverage were measured under Verilator on the small and on the mid build,
 each merged over its jobs of the main list and reported separately, because the RTL changed
