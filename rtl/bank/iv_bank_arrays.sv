@@ -14,7 +14,7 @@ module iv_bank_arrays
     input  logic rst_n,
     output logic init_done,
 
-    // lookup read at issue
+    // lookup read at issue, state row in B1 and tag row in B2
     input  logic                        rd_en,
     input  logic [$clog2(NUM_SETS)-1:0] rd_set,
     output logic [       TAG_ROW_W-1:0] tag_row,
@@ -62,13 +62,29 @@ module iv_bank_arrays
   // ---------------------------------------------------------------------------
   // Tag array
   // ---------------------------------------------------------------------------
-  logic                tag_en;
-  logic                tag_write;
-  logic [SET_BITS-1:0] tag_addr;
+  // The port is registered ahead of the macros, because the address select
+  // is late and fans out to every tag macro. Reads and writes both reach the
+  // macros a cycle later, so the row is read out in B2 and the write order
+  // seen by the lookup bypass is unchanged.
+  logic                 tag_en_q;
+  logic                 tag_write_q;
+  logic [ SET_BITS-1:0] tag_addr_q;
+  logic [TAG_ROW_W-1:0] tag_wdata_q;
 
-  assign tag_en    = sweeping || rd_en || tag_we;
-  assign tag_write = sweeping || tag_we;
-  assign tag_addr  = sweeping ? sweep_set : (tag_we ? tag_set : rd_set);
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      tag_en_q    <= 1'b0;
+      tag_write_q <= 1'b0;
+    end else begin
+      tag_en_q    <= sweeping || rd_en || tag_we;
+      tag_write_q <= sweeping || tag_we;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    tag_addr_q  <= sweeping ? sweep_set : (tag_we ? tag_set : rd_set);
+    tag_wdata_q <= sweeping ? '0 : (tag_wrow ^ tag_flip);
+  end
 
   iv_ram_1p #(
       .WIDTH(TAG_ROW_W),
@@ -76,10 +92,10 @@ module iv_bank_arrays
   ) u_tag_ram (
       .clk  (clk),
       .rst_n(rst_n),
-      .en   (tag_en),
-      .we   (tag_write),
-      .addr (tag_addr),
-      .wdata(sweeping ? '0 : (tag_wrow ^ tag_flip)),
+      .en   (tag_en_q),
+      .we   (tag_write_q),
+      .addr (tag_addr_q),
+      .wdata(tag_wdata_q),
       .rdata(tag_row)
   );
 

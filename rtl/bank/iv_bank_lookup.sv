@@ -18,9 +18,11 @@ module iv_bank_lookup
     // stage B1
     input logic                                     b1_valid,
     input bank_flit_t                               b1_flit,
-    input logic       [     NUM_WAYS*(TAG_W+2)-1:0] b1_tag_row,
     input logic       [NUM_WAYS*(STATE_CODE_W)-1:0] b1_state_row,
     input logic       [                 PLRU_W-1:0] b1_plru_row,
+
+    // stage B2, straight from the tag array
+    input logic [NUM_WAYS*(TAG_W+2)-1:0] b2_tag_row,
 
     // row writes at decide, for the bypass
     input logic                               b3_tag_we,
@@ -63,7 +65,6 @@ module iv_bank_lookup
   // ---------------------------------------------------------------------------
   logic                       b2_valid;
   bank_flit_t                 b2_flit;
-  logic       [TAG_ROW_W-1:0] b2_tag_raw;
   logic       [ ST_ROW_W-1:0] b2_state_raw;
   logic       [   PLRU_W-1:0] b2_plru_raw;
 
@@ -78,7 +79,6 @@ module iv_bank_lookup
   end
 
   always_ff @(posedge clk) begin
-    b2_tag_raw   <= b1_tag_row;
     b2_state_raw <= b1_state_row;
     b2_plru_raw  <= b1_plru_row;
   end
@@ -129,8 +129,9 @@ module iv_bank_lookup
   // ---------------------------------------------------------------------------
   // B2 bypass
   // ---------------------------------------------------------------------------
-  // The tag row was read two cycles ago, so the writes of the flits now in B3
-  // and B4 are newer. The state write of the flit in B3 is taken at B3, with
+  // The tag array registers its port, so both the read of this row and the
+  // tag writes of the flits now in B3 and B4 reach it a cycle late, and those
+  // writes are newer than the row. The state write of the flit in B3 is taken at B3, with
   // the set comparison made here so that it stays off the decide path.
   logic [ SET_BITS-1:0] b2_set;
   logic [TAG_ROW_W-1:0] early_row;
@@ -142,7 +143,7 @@ module iv_bank_lookup
   assign b2_set = b2_flit.set[SET_BITS-1:0];
 
   always_comb begin
-    early_row = b2_tag_raw;
+    early_row = b2_tag_row;
     if (b4_tag_we && b4_tag_set == b2_set) early_row = b4_tag_wrow;
 
     state_row = b2_state_raw;
