@@ -121,6 +121,10 @@ module iv_mshr_lists
   list_set_t                   filled;
   list_set_t                   inflight;
   logic                        res_armed;
+  logic                        res_wake_q;
+  logic                        rb_taken_q;
+  logic                        rb_given_q;
+  logic      [        RB_W:0] rb_count;
   logic                        hold_armed;
   logic                        pin_turn_armed;
   logic      [  NUM_MSHRS-1:0] way_armed;
@@ -264,7 +268,7 @@ module iv_mshr_lists
       eligible[NUM_MSHRS+e] = filled[NUM_MSHRS+e] && !inflight[NUM_MSHRS+e] &&
           (way_ready[e] || way_armed[e]);
     end
-    eligible[RES_LIST] = filled[RES_LIST] && !inflight[RES_LIST] && res_armed;
+    eligible[RES_LIST] = filled[RES_LIST] && !inflight[RES_LIST] && (res_armed || res_wake_q);
     eligible[HOLD_LIST] = filled[HOLD_LIST] && !inflight[HOLD_LIST] && hold_armed;
     eligible[PIN_TURN_LIST] = filled[PIN_TURN_LIST] && !inflight[PIN_TURN_LIST] &&
         pin_turn_armed;
@@ -311,10 +315,13 @@ module iv_mshr_lists
       filled     <= '0;
       inflight   <= '0;
       res_armed  <= 1'b0;
+      res_wake_q <= 1'b0;
       hold_armed <= 1'b0;
       pin_turn_armed <= 1'b0;
       way_armed  <= '0;
-      rb_free    <= (RB_W + 1)'(RB_SLOTS);
+      rb_count   <= (RB_W + 1)'(RB_SLOTS);
+      rb_taken_q <= 1'b0;
+      rb_given_q <= 1'b0;
       for (int l = 0; l < NUM_LISTS; l++) head[l] <= '0;
       for (int i = 0; i < SLOT_DEPTH; i++) begin
         slot_next[i] <= '0;
@@ -369,12 +376,17 @@ module iv_mshr_lists
       // the resource list replays once per freed resource or departure
       // A head that parks again goes to the tail and lets the next one try.
       // Requests that follow a held update wait there too, so a departure
-      // from the hold list also wakes it.
-      if (res_event || (res_pop && !(own_tail && push_select[RES_LIST])) || hold_leave ||
-          pin_turn_leave) begin
+      // from the hold list also wakes it. A departure is known late in decide,
+      // so its wake is registered first and counts as armed a cycle later,
+      // which is when the armed flag would have shown it.
+      res_wake_q <= (res_pop && !(own_tail && push_select[RES_LIST])) || hold_leave ||
+          pin_turn_leave;
+      if (res_event) begin
         res_armed <= 1'b1;
       end else if (launch && grant[RES_LIST]) begin
         res_armed <= 1'b0;
+      end else if (res_wake_q) begin
+        res_armed <= 1'b1;
       end
       // the hold list replays its head once per finished walk or departure
       if (hold_event || hold_leave) hold_armed <= 1'b1;
@@ -386,7 +398,10 @@ module iv_mshr_lists
       // a way list also replays once per lock released in its set
       way_armed <= (way_armed & ~(launch ? grant[2*NUM_MSHRS-1:NUM_MSHRS] : '0)) | way_wake;
 
-      rb_free   <= rb_free - (RB_W + 1)'(rb_write) + (RB_W + 1)'(do_pop && !do_push);
+      // slots taken and given back, counted a cycle later off the decide path
+      rb_taken_q <= rb_write;
+      rb_given_q <= do_pop && !do_push;
+      rb_count   <= rb_free;
     end
   end
 
@@ -516,6 +531,8 @@ module iv_mshr_lists
   // ===========================================================================
   // Outputs
   // ===========================================================================
+  assign rb_free = rb_count - (RB_W + 1)'(rb_taken_q) + (RB_W + 1)'(rb_given_q);
+
   for (genvar i = 0; i < RB_SLOTS; i++) begin : g_parked
     assign parked[i]      = slot_valid[i];
     assign parked_line[i] = slot_line[i];
