@@ -203,6 +203,9 @@ module iv_mshr_lists
   logic      [SLOT_DEPTH-1:0] new_onehot;
   logic      [SLOT_DEPTH-1:0] tail_hit;
   logic                       own_tail;
+  logic                       link_valid_q;
+  list_id_t                   link_list_q;
+  slot_t                      link_slot_q;
 
   always_comb begin
     free_slot = '0;
@@ -221,15 +224,18 @@ module iv_mshr_lists
   // state may have moved on.
   assign rb_restore  = cmd.valid && cmd.slot_valid_replay && (cmd.push || cmd.stay);
   assign rb_store    = rb_write || rb_restore;
-  assign own_tail    = slot_tail[own_slot];
+  assign own_tail    = slot_tail[own_slot] && !tail_hit[own_slot];
 
-  // The slot that is the tail of the target list takes the new link.
+  // The slot that is the tail of the target list takes the new link a cycle
+  // after the push, because the target list is known late in decide. Until
+  // then the list has two tails, and the one just pushed is not the target.
+  // The pop and the follower fetch read the pending link through the bypass.
   for (genvar i = 0; i < SLOT_DEPTH; i++) begin : g_push
     if (i < RB_SLOTS) begin : g_used
       assign push_onehot[i] = do_push && (push_slot == slot_t'(i));
       assign new_onehot[i] = rb_write && (free_slot == slot_t'(i));
-      assign tail_hit[i]    = do_push && !cmd.push_front && slot_valid[i] && slot_tail[i] &&
-          (slot_list[i] == cmd.to_list);
+      assign tail_hit[i]    = link_valid_q && slot_valid[i] && slot_tail[i] &&
+          (slot_list[i] == link_list_q) && (link_slot_q != slot_t'(i));
     end else begin : g_unused
       assign push_onehot[i] = 1'b0;
       assign new_onehot[i]  = 1'b0;
@@ -299,11 +305,18 @@ module iv_mshr_lists
     end
   end
 
+  // next slot of a list, with the pending link
+  slot_t link_next[SLOT_DEPTH];
+
+  for (genvar i = 0; i < SLOT_DEPTH; i++) begin : g_link_next
+    assign link_next[i] = tail_hit[i] ? link_slot_q : slot_next[i];
+  end
+
   // A second flit is fetched as its first issues, so it is offered in the
   // next cycle as the issue stage expects.
   assign launch_follower = rp_take && rp_flit.pair;
   assign launch = !launch_follower && (|eligible) && (!rp_valid || rp_take);
-  assign read_slot = launch_follower ? slot_next[rp_flit.slot[SLOT_BITS-1:0]] : grant_head;
+  assign read_slot = launch_follower ? link_next[rp_flit.slot[SLOT_BITS-1:0]] : grant_head;
 
   // ===========================================================================
   // Registers
@@ -312,6 +325,7 @@ module iv_mshr_lists
     if (!rst_n) begin
       slot_valid <= '0;
       slot_tail  <= '0;
+      link_valid_q <= 1'b0;
       filled     <= '0;
       inflight   <= '0;
       res_armed  <= 1'b0;
@@ -336,7 +350,7 @@ module iv_mshr_lists
           if (pop_select[l]) begin
             // a sole member that parks again on its own list stays in it
             if (own_tail && !push_select[l]) filled[l] <= 1'b0;
-            else if (!own_tail) head[l] <= slot_next[own_slot];
+            else if (!own_tail) head[l] <= link_next[own_slot];
           end
         end
         if (!do_push) slot_valid[own_slot] <= 1'b0;
@@ -350,9 +364,12 @@ module iv_mshr_lists
           filled[l] <= 1'b1;
         end
       end
+      link_valid_q <= do_push && !cmd.push_front;
+      link_list_q  <= cmd.to_list;
+      link_slot_q  <= push_slot;
       for (int i = 0; i < RB_SLOTS; i++) begin
         if (tail_hit[i]) begin
-          slot_next[i] <= push_slot;
+          slot_next[i] <= link_slot_q;
           slot_tail[i] <= 1'b0;
         end
         if (push_onehot[i]) begin
