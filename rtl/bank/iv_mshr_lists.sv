@@ -201,6 +201,7 @@ module iv_mshr_lists
   logic                       rb_store;
   logic      [SLOT_DEPTH-1:0] push_onehot;
   logic      [SLOT_DEPTH-1:0] new_onehot;
+  logic      [  RB_SLOTS-1:0] restore_onehot;
   logic      [SLOT_DEPTH-1:0] tail_hit;
   logic                       own_tail;
   logic                       link_valid_q;
@@ -230,10 +231,15 @@ module iv_mshr_lists
   // after the push, because the target list is known late in decide. Until
   // then the list has two tails, and the one just pushed is not the target.
   // The pop and the follower fetch read the pending link through the bypass.
+  // The slot fields are written whether or not the flit parks, because the
+  // park is known late. The free slot is empty until a new flit takes it, and
+  // a replayed flit's own slot is either kept for it or freed, so neither
+  // write can change a parked request.
   for (genvar i = 0; i < SLOT_DEPTH; i++) begin : g_push
     if (i < RB_SLOTS) begin : g_used
       assign push_onehot[i] = do_push && (push_slot == slot_t'(i));
-      assign new_onehot[i] = rb_write && (free_slot == slot_t'(i));
+      assign new_onehot[i] = !slot_valid[i] && (free_slot == slot_t'(i));
+      assign restore_onehot[i] = cmd.valid && cmd.slot_valid_replay && (own_slot == slot_t'(i));
       assign tail_hit[i]    = link_valid_q && slot_valid[i] && slot_tail[i] &&
           (slot_list[i] == link_list_q) && (link_slot_q != slot_t'(i));
     end else begin : g_unused
@@ -422,12 +428,13 @@ module iv_mshr_lists
     end
   end
 
-  // A flit parked again keeps its slot and line, so only new flits write it.
+  // A replayed flit that parks again keeps its slot, and rewrites its line
+  // with the one it now parks under.
   for (genvar i = 0; i < SLOT_DEPTH; i++) begin : g_line
     if (i < RB_SLOTS) begin : g_used
       always_ff @(posedge clk) begin
         if (new_onehot[i]) slot_line[i] <= b3_line;
-        if (rb_restore && own_slot == slot_t'(i)) slot_line[i] <= b3_line;
+        if (restore_onehot[i]) slot_line[i] <= b3_line;
       end
     end else begin : g_unused
       assign slot_line[i] = '0;
@@ -460,7 +467,7 @@ module iv_mshr_lists
   for (genvar i = 0; i < SLOT_DEPTH; i++) begin : g_hash
     if (i < RB_SLOTS) begin : g_used
       always_ff @(posedge clk) begin
-        if (rb_store && push_slot == slot_t'(i)) begin
+        if (new_onehot[i] || restore_onehot[i]) begin
           slot_hash[i]    <= store_hash;
           slot_blocked[i] <= store_blocked;
           slot_steady[i]  <= store_steady;
