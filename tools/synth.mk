@@ -50,6 +50,8 @@ SYN_LISTS_iv_xbar     := $(SYN_COMMON) rtl/xbar/xbar.f
 SYN_LISTS_iv_dir      := $(SYN_COMMON) rtl/dir/dir.f
 SYN_LISTS_iv_dir_decide := $(SYN_COMMON) rtl/dir/dir.f
 SYN_LISTS_iv_bank     := $(SYN_COMMON) rtl/dir/dir.f rtl/hash/hash.f rtl/bank/bank.f
+SYN_LISTS_iv_bank_order    := $(SYN_LISTS_iv_bank)
+SYN_LISTS_iv_bank_pin_turn := $(SYN_LISTS_iv_bank)
 SYN_LISTS_iv_mem      := $(SYN_COMMON) rtl/mem/mem.f
 SYN_LISTS_iv_csr      := $(SYN_COMMON) rtl/csr/csr.f
 SYN_LISTS_iv_io       := $(SYN_COMMON) rtl/io/io.f
@@ -71,6 +73,8 @@ SYN_RUNS := \
   iv_ram_1r1w-544x256:iv_ram_1r1w:WIDTH=544,DEPTH=256 \
   iv_xbar:iv_xbar:NUM_PORTS=16,NUM_BANKS=8 \
   iv_mem:iv_mem:NUM_BANKS=8 \
+  iv_bank_order-16:iv_bank_order:NUM_MSHRS=16 \
+  iv_bank_pin_turn:iv_bank_pin_turn: \
   iv_bank-small:iv_bank:NUM_PORTS=4,NUM_BANKS=2,NUM_WAYS=8,NUM_MSHRS=4,NUM_SETS=16 \
   iv_bank-layout:iv_bank:NUM_PORTS=4,NUM_BANKS=2,NUM_WAYS=16,NUM_MSHRS=16,NUM_SETS=32 \
   iv_bank-default:iv_bank:NUM_PORTS=16,NUM_BANKS=8,NUM_WAYS=16,NUM_MSHRS=16,NUM_SETS=256
