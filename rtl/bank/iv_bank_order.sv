@@ -114,8 +114,31 @@ module iv_bank_order
     if (alloc_turn_park) wait_ticket[walk_entry] <= b3_walk.alloc_ticket;
   end
 
+  // The ready flags are registered, because the compare of every entry with
+  // the oldest ticket fans out into the replay arbiter. Each flag is the
+  // compare of the next cycle, made with the entry's next ticket against both
+  // possible next oldest tickets and picked by the advance.
+  logic [MSHR_W-1:0] oldest_step;
+
+  assign oldest_step = oldest + 1'b1;
+
   for (genvar e = 0; e < NUM_MSHRS; e++) begin : g_ready
-    assign alloc_turn_ready[e] = waiting[e] && (wait_ticket[e] == oldest);
+    logic              parks_here;
+    logic              waiting_next;
+    logic [MSHR_W-1:0] ticket_next;
+    logic              ready_stay;
+    logic              ready_step;
+
+    assign parks_here   = alloc_turn_park && (walk_entry == ENTRY_BITS'(e));
+    assign waiting_next = parks_here || (waiting[e] && !(walk_goes && walk_entry == ENTRY_BITS'(e)));
+    assign ticket_next  = parks_here ? b3_walk.alloc_ticket : wait_ticket[e];
+    assign ready_stay   = waiting_next && (ticket_next == oldest);
+    assign ready_step   = waiting_next && (ticket_next == oldest_step);
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) alloc_turn_ready[e] <= 1'b0;
+      else alloc_turn_ready[e] <= advance ? ready_step : ready_stay;
+    end
   end
 
 endmodule
