@@ -184,10 +184,10 @@ module iv_bank
   logic                   tag_we;
   logic [   SET_BITS-1:0] tag_set;
   logic [  TAG_ROW_W-1:0] tag_wrow;
-  logic                   state_we;
-  logic [   SET_BITS-1:0] state_set;
-  logic [STATE_ROW_W-1:0] state_wrow;
-  logic [     PLRU_W-1:0] plru_wrow;
+  logic                   b4_state_we;
+  logic [   SET_BITS-1:0] b4_state_set;
+  logic [STATE_ROW_W-1:0] b4_state_wrow;
+  logic [     PLRU_W-1:0] b4_plru_wrow;
   logic [  TAG_ROW_W-1:0] tag_flip;
   logic [STATE_ROW_W-1:0] state_flip;
 
@@ -208,10 +208,10 @@ module iv_bank
       .tag_we    (tag_we),
       .tag_set   (tag_set),
       .tag_wrow  (tag_wrow),
-      .state_we  (state_we),
-      .state_set (state_set),
-      .state_wrow(state_wrow),
-      .plru_wrow (plru_wrow),
+      .state_we  (b4_state_we),
+      .state_set (b4_state_set),
+      .state_wrow(b4_state_wrow),
+      .plru_wrow (b4_plru_wrow),
       .tag_flip  (tag_flip),
       .state_flip(state_flip)
   );
@@ -253,10 +253,10 @@ module iv_bank
       .b3_tag_we      (tag_we),
       .b3_tag_set     (tag_set),
       .b3_tag_wrow    (tag_wrow),
-      .b3_state_we    (state_we),
-      .b3_state_set   (state_set),
-      .b3_state_wrow  (state_wrow),
-      .b3_plru_wrow   (plru_wrow),
+      .b4_state_we    (b4_state_we),
+      .b4_state_set   (b4_state_set),
+      .b4_state_wrow  (b4_state_wrow),
+      .b4_plru_wrow   (b4_plru_wrow),
       .b2_new         (b2_new),
       .b2_src         (b2_src),
       .b2_fill_read   (b2_fill_read),
@@ -432,10 +432,10 @@ module iv_bank
       .tag_we         (tag_we),
       .tag_set        (tag_set),
       .tag_wrow       (tag_wrow),
-      .state_we       (state_we),
-      .state_set      (state_set),
-      .state_wrow     (state_wrow),
-      .plru_wrow      (plru_wrow),
+      .b4_state_we    (b4_state_we),
+      .b4_state_set   (b4_state_set),
+      .b4_state_wrow  (b4_state_wrow),
+      .b4_plru_wrow   (b4_plru_wrow),
       .b4_data_op     (b4_data_op),
       .b4_rsp_op      (b4_rsp_op),
       .commit_valid   (b3_commit_valid),

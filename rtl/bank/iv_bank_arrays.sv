@@ -21,7 +21,7 @@ module iv_bank_arrays
     output logic [     STATE_ROW_W-1:0] state_row,
     output logic [          PLRU_W-1:0] plru_row,
 
-    // row writes at decide
+    // row writes, the tag row at B3 and the state row at B4
     input logic                        tag_we,
     input logic [$clog2(NUM_SETS)-1:0] tag_set,
     input logic [       TAG_ROW_W-1:0] tag_wrow,
@@ -30,7 +30,7 @@ module iv_bank_arrays
     input logic [     STATE_ROW_W-1:0] state_wrow,
     input logic [          PLRU_W-1:0] plru_wrow,
 
-    // error injection, flipped in the stored row only
+    // error injection at B3, flipped in the stored row only
     input logic [  TAG_ROW_W-1:0] tag_flip,
     input logic [STATE_ROW_W-1:0] state_flip
 );
@@ -104,6 +104,13 @@ module iv_bank_arrays
   // ---------------------------------------------------------------------------
   // The pseudo-LRU bits share the state row, so they ride on the state
   // bypass and fill spare columns of the macros. Every write carries both.
+  // The state flip is chosen at B3 and waits a cycle for its row.
+  logic [STATE_ROW_W-1:0] state_flip_q;
+
+  always_ff @(posedge clk) begin
+    state_flip_q <= state_flip;
+  end
+
   iv_ram_1r1w #(
       .WIDTH(PLRU_W + STATE_ROW_W),
       .DEPTH(NUM_SETS)
@@ -115,7 +122,7 @@ module iv_bank_arrays
       .rdata({plru_row, state_row}),
       .we   (sweeping || state_we),
       .waddr(sweeping ? sweep_set : state_set),
-      .wdata(sweeping ? '0 : {plru_wrow, state_wrow ^ state_flip})
+      .wdata(sweeping ? '0 : {plru_wrow, state_wrow ^ state_flip_q})
   );
 
 endmodule

@@ -80,14 +80,14 @@ module iv_bank_decide
     output logic                 arm_valid,
     output logic    [MSHR_W-1:0] arm_entry,
 
-    // array writes
+    // array writes, the tag row at B3 and the state row at B4
     output logic                               tag_we,
     output logic [       $clog2(NUM_SETS)-1:0] tag_set,
     output logic [     NUM_WAYS*(TAG_W+2)-1:0] tag_wrow,
-    output logic                               state_we,
-    output logic [       $clog2(NUM_SETS)-1:0] state_set,
-    output logic [NUM_WAYS*(STATE_CODE_W)-1:0] state_wrow,
-    output logic [                 PLRU_W-1:0] plru_wrow,
+    output logic                               b4_state_we,
+    output logic [       $clog2(NUM_SETS)-1:0] b4_state_set,
+    output logic [NUM_WAYS*(STATE_CODE_W)-1:0] b4_state_wrow,
+    output logic [                 PLRU_W-1:0] b4_plru_wrow,
 
     // data stage
     output data_op_t b4_data_op,
@@ -158,12 +158,9 @@ module iv_bank_decide
   // ===========================================================================
   // State row bypass
   // ===========================================================================
-  // The flit now in B4 wrote its row last cycle, after this flit's read. The
-  // written row keeps the stored check bits of the ways it did not rewrite,
-  // so their uncorrectable flags travel with it.
-  logic                          b4_state_we;
-  logic           [ST_ROW_W-1:0] b4_state_wrow;
-  logic           [  PLRU_W-1:0] b4_plru_wrow;
+  // The flit now in B4 writes its row, after this flit's read. The written
+  // row keeps the stored check bits of the ways it did not rewrite, so their
+  // uncorrectable flags travel with it.
   logic           [NUM_WAYS-1:0] b4_double;
   logic           [SET_BITS-1:0] set;
   logic           [ST_ROW_W-1:0] code_row;
@@ -727,6 +724,7 @@ module iv_bank_decide
   logic                state_fix;
   logic [WAY_BITS-1:0] write_way;
   logic                way_write;
+  logic                state_we;
 
   assign plru_touch = (responds && is_read && b3_hit) || is_drain;
 
@@ -737,37 +735,40 @@ module iv_bank_decide
       .TAG_W    (TAG_W),
       .PLRU_W   (PLRU_W)
   ) u_write (
-      .set          (set),
-      .line         (b3_flit.line),
-      .flit_way     (b3_flit.way),
-      .hit_way      (b3_hit_way),
-      .is_drain     (is_drain),
-      .fix_now      (fix_now),
-      .entry_alloc  (entry_alloc),
-      .hit_write    (hit_write),
-      .recall       (recall),
-      .rmw_go       (atomic_go || (update_go && !is_probe)),
-      .dir_write    (dir_out.respond && (dir_out.state_write || pin_write)),
-      .dir_next     (pin_next),
-      .applied_state(applied_state),
-      .dir_state    (dir_state),
-      .plru_touch   (plru_touch),
-      .rewrite_row  (state_fix),
-      .plru_bits    (plru_bits),
-      .sweep_write  (sweep_write),
-      .sweep_state  (sweep_state),
-      .sweep_drop   (sweep_drop),
-      .code_row     (code_row),
-      .tag_row      (b3_tag_row),
-      .way_write    (way_write),
-      .write_way    (write_way),
-      .state_we     (state_we),
-      .state_set    (state_set),
-      .state_wrow   (state_wrow),
-      .plru_wrow    (plru_wrow),
-      .tag_we       (tag_we),
-      .tag_set      (tag_set),
-      .tag_wrow     (tag_wrow)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .set           (set),
+      .line          (b3_flit.line),
+      .flit_way      (b3_flit.way),
+      .hit_way       (b3_hit_way),
+      .is_drain      (is_drain),
+      .fix_now       (fix_now),
+      .entry_alloc   (entry_alloc),
+      .hit_write     (hit_write),
+      .recall        (recall),
+      .rmw_go        (atomic_go || (update_go && !is_probe)),
+      .dir_write     (dir_out.respond && (dir_out.state_write || pin_write)),
+      .dir_next      (pin_next),
+      .applied_state (applied_state),
+      .dir_state     (dir_state),
+      .plru_touch    (plru_touch),
+      .rewrite_row   (state_fix),
+      .plru_bits     (plru_bits),
+      .sweep_write   (sweep_write),
+      .sweep_state   (sweep_state),
+      .sweep_drop    (sweep_drop),
+      .code_row      (code_row),
+      .tag_row       (b3_tag_row),
+      .way_write     (way_write),
+      .write_way     (write_way),
+      .state_we      (state_we),
+      .b4_state_we   (b4_state_we),
+      .b4_state_set  (b4_state_set),
+      .b4_state_wrow (b4_state_wrow),
+      .b4_plru_wrow  (b4_plru_wrow),
+      .tag_we        (tag_we),
+      .tag_set       (tag_set),
+      .tag_wrow      (tag_wrow)
   );
 
   assign state_way_we = state_we && way_write;
@@ -876,7 +877,6 @@ module iv_bank_decide
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      b4_state_we <= 1'b0;
       b4_data_op  <= '0;
       b4_rsp_op   <= '0;
       prev_push   <= 1'b0;
@@ -886,7 +886,6 @@ module iv_bank_decide
       arm_d2      <= 1'b0;
       arm_valid   <= 1'b0;
     end else begin
-      b4_state_we <= state_we;
       b4_data_op  <= data_op;
       b4_rsp_op   <= rsp_op;
       prev_push   <= cmd.push;
@@ -901,9 +900,7 @@ module iv_bank_decide
   end
 
   always_ff @(posedge clk) begin
-    b4_state_wrow <= state_wrow;
     b4_double     <= double_error & ~(way_write ? NUM_WAYS'(1) << write_way : '0);
-    b4_plru_wrow  <= plru_wrow;
     arm_entry_d1  <= sweep_arm ? sweep_entry : alloc_entry;
     arm_entry_d2  <= arm_entry_d1;
     arm_entry     <= arm_entry_d2;

@@ -24,14 +24,14 @@ module iv_bank_lookup
     // stage B2, straight from the tag array
     input logic [NUM_WAYS*(TAG_W+2)-1:0] b2_tag_row,
 
-    // row writes at decide, for the bypass
+    // row writes, for the bypass
     input logic                               b3_tag_we,
     input logic [       $clog2(NUM_SETS)-1:0] b3_tag_set,
     input logic [     NUM_WAYS*(TAG_W+2)-1:0] b3_tag_wrow,
-    input logic                               b3_state_we,
-    input logic [       $clog2(NUM_SETS)-1:0] b3_state_set,
-    input logic [NUM_WAYS*(STATE_CODE_W)-1:0] b3_state_wrow,
-    input logic [                 PLRU_W-1:0] b3_plru_wrow,
+    input logic                               b4_state_we,
+    input logic [       $clog2(NUM_SETS)-1:0] b4_state_set,
+    input logic [NUM_WAYS*(STATE_CODE_W)-1:0] b4_state_wrow,
+    input logic [                 PLRU_W-1:0] b4_plru_wrow,
 
     // stage B2, for parking-space accounting and the class mask
     output logic              b2_new,
@@ -94,36 +94,36 @@ module iv_bank_lookup
   logic                 b4_tag_we;
   logic [ SET_BITS-1:0] b4_tag_set;
   logic [TAG_ROW_W-1:0] b4_tag_wrow;
-  logic                 b4_state_we;
-  logic [ SET_BITS-1:0] b4_state_set;
-  logic [ ST_ROW_W-1:0] b4_state_wrow;
-  logic [   PLRU_W-1:0] b4_plru_wrow;
   logic                 b5_state_we;
   logic [ SET_BITS-1:0] b5_state_set;
   logic [ ST_ROW_W-1:0] b5_state_wrow;
   logic [   PLRU_W-1:0] b5_plru_wrow;
+  logic                 b6_state_we;
+  logic [ SET_BITS-1:0] b6_state_set;
+  logic [ ST_ROW_W-1:0] b6_state_wrow;
+  logic [   PLRU_W-1:0] b6_plru_wrow;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       b4_tag_we   <= 1'b0;
-      b4_state_we <= 1'b0;
       b5_state_we <= 1'b0;
+      b6_state_we <= 1'b0;
     end else begin
       b4_tag_we   <= b3_tag_we;
-      b4_state_we <= b3_state_we;
       b5_state_we <= b4_state_we;
+      b6_state_we <= b5_state_we;
     end
   end
 
   always_ff @(posedge clk) begin
     b4_tag_set    <= b3_tag_set;
     b4_tag_wrow   <= b3_tag_wrow;
-    b4_state_set  <= b3_state_set;
-    b4_state_wrow <= b3_state_wrow;
-    b4_plru_wrow  <= b3_plru_wrow;
     b5_state_set  <= b4_state_set;
     b5_state_wrow <= b4_state_wrow;
     b5_plru_wrow  <= b4_plru_wrow;
+    b6_state_set  <= b5_state_set;
+    b6_state_wrow <= b5_state_wrow;
+    b6_plru_wrow  <= b5_plru_wrow;
   end
 
   // ---------------------------------------------------------------------------
@@ -131,8 +131,10 @@ module iv_bank_lookup
   // ---------------------------------------------------------------------------
   // The tag array registers its port, so both the read of this row and the
   // tag writes of the flits now in B3 and B4 reach it a cycle late, and those
-  // writes are newer than the row. The state write of the flit in B3 is taken at B3, with
-  // the set comparison made here so that it stays off the decide path.
+  // writes are newer than the row. The state row was read two cycles ago and
+  // its writes land two cycles after decide, so those of the flits now in B4,
+  // B5 and B6 are newer. The state write of the flit in B3 is taken at B3,
+  // with the set comparison made here so that it stays off the decide path.
   logic [ SET_BITS-1:0] b2_set;
   logic [TAG_ROW_W-1:0] early_row;
   logic                 b3_tag_bypass;
@@ -148,6 +150,10 @@ module iv_bank_lookup
 
     state_row = b2_state_raw;
     plru_row  = b2_plru_raw;
+    if (b6_state_we && b6_state_set == b2_set) begin
+      state_row = b6_state_wrow;
+      plru_row  = b6_plru_wrow;
+    end
     if (b5_state_we && b5_state_set == b2_set) begin
       state_row = b5_state_wrow;
       plru_row  = b5_plru_wrow;

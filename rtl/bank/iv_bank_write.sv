@@ -11,6 +11,9 @@ module iv_bank_write
     parameter int TAG_W     = 23,
     parameter int PLRU_W    = 15
 ) (
+    input logic clk,
+    input logic rst_n,
+
     input logic [       $clog2(NUM_SETS)-1:0] set,
     // only the tag bits of the line are written, and small builds use the low way bits
     /* verilator lint_off UNUSEDSIGNAL */
@@ -43,16 +46,19 @@ module iv_bank_write
     input logic [NUM_WAYS*STATE_CODE_W-1:0] code_row,
     input logic [   NUM_WAYS*(TAG_W+2)-1:0] tag_row,
 
-    // writes
+    // writes decided at B3
     output logic                               way_write,
     output logic [         $clog2(NUM_WAYS)-1:0] write_way,
     output logic                               state_we,
-    output logic [         $clog2(NUM_SETS)-1:0] state_set,
-    output logic [  NUM_WAYS*STATE_CODE_W-1:0] state_wrow,
-    output logic [                 PLRU_W-1:0] plru_wrow,
     output logic                               tag_we,
     output logic [         $clog2(NUM_SETS)-1:0] tag_set,
-    output logic [     NUM_WAYS*(TAG_W+2)-1:0] tag_wrow
+    output logic [     NUM_WAYS*(TAG_W+2)-1:0] tag_wrow,
+
+    // state row write, merged in B4
+    output logic                               b4_state_we,
+    output logic [         $clog2(NUM_SETS)-1:0] b4_state_set,
+    output logic [  NUM_WAYS*STATE_CODE_W-1:0] b4_state_wrow,
+    output logic [                 PLRU_W-1:0] b4_plru_wrow
 );
 
   localparam int BANK_BITS = $clog2(NUM_BANKS);
@@ -85,7 +91,6 @@ module iv_bank_write
   iv_line_state_t                   write_state;
   iv_line_state_t                   recall_state;
   iv_line_state_t                   atomic_state;
-  logic           [STATE_ECC_W-1:0] write_check;
   logic           [    TAG_E_W-1:0] tag_entry;
 
   always_comb begin
@@ -115,24 +120,47 @@ module iv_bank_write
     end
   end
 
-  iv_secded_enc #(
-      .DATA_W(STATE_W)
-  ) u_state_enc (
-      .data (write_state),
-      .check(write_check)
-  );
-
   // A pseudo-LRU touch alone rewrites the row with its ways unchanged.
   assign way_write = hit_write || is_drain || fix_now || sweep_write;
   assign state_we  = way_write || plru_touch || rewrite_row;
-  assign state_set = set;
 
-  always_comb begin
-    state_wrow = code_row;
-    if (way_write) state_wrow[write_way*STATE_CODE_W+:STATE_CODE_W] = {write_check, write_state};
+  // ---------------------------------------------------------------------------
+  // B4 row merge
+  // ---------------------------------------------------------------------------
+  // The new state is known late in B3 and its way select fans out across the
+  // whole row, so the row, the new state and the one-hot way are registered
+  // and the check bits and the merge are made in B4.
+  logic [ NUM_WAYS*STATE_CODE_W-1:0] b4_base_row;
+  logic [              NUM_WAYS-1:0] b4_way_hot;
+  iv_line_state_t                    b4_state;
+  logic [           STATE_ECC_W-1:0] b4_check;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) b4_state_we <= 1'b0;
+    else b4_state_we <= state_we;
   end
 
-  assign plru_wrow = plru_touch ? plru_next : plru_bits;
+  always_ff @(posedge clk) begin
+    b4_state_set <= set;
+    b4_base_row  <= code_row;
+    b4_way_hot   <= way_write ? NUM_WAYS'(1) << write_way : '0;
+    b4_state     <= write_state;
+    b4_plru_wrow <= plru_touch ? plru_next : plru_bits;
+  end
+
+  iv_secded_enc #(
+      .DATA_W(STATE_W)
+  ) u_state_enc (
+      .data (b4_state),
+      .check(b4_check)
+  );
+
+  always_comb begin
+    b4_state_wrow = b4_base_row;
+    for (int w = 0; w < NUM_WAYS; w++) begin
+      if (b4_way_hot[w]) b4_state_wrow[w*STATE_CODE_W+:STATE_CODE_W] = {b4_check, b4_state};
+    end
+  end
 
   // ===========================================================================
   // Tag row

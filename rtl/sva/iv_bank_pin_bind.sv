@@ -30,7 +30,7 @@ bind iv_bank iv_bank_pin_chk #(
     .tag_error      (b3_tag_error),
     .double_error   (u_decide.double_error),
     .old_row        (u_decide.code_row),
-    .state_we       (state_we),
-    .new_row        (state_wrow),
+    .state_we       (b4_state_we),
+    .new_row        (b4_state_wrow),
     .engine_count   (u_pin.engine_count)
 );

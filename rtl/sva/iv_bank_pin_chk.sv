@@ -40,6 +40,7 @@ module iv_bank_pin_chk
     input logic [             NUM_WAYS-1:0] tag_error,
     input logic [             NUM_WAYS-1:0] double_error,
     input logic [NUM_WAYS*STATE_CODE_W-1:0] old_row,
+    // the row write of the flit decided in the previous cycle
     input logic                             state_we,
     input logic [NUM_WAYS*STATE_CODE_W-1:0] new_row,
 
@@ -63,8 +64,10 @@ module iv_bank_pin_chk
   iv_line_state_t      old_state [NUM_WAYS];
   iv_line_state_t      new_state [NUM_WAYS];
   logic [NUM_WAYS-1:0] old_pinned;
+  logic [NUM_WAYS-1:0] old_pinned_q;
   logic [NUM_WAYS-1:0] cleared;
   logic [NUM_WAYS-1:0] allowed;
+  logic [NUM_WAYS-1:0] allowed_q;
   logic                last_unpin;
   int                  new_count;
 
@@ -76,11 +79,16 @@ module iv_bank_pin_chk
       old_state[w]  = iv_line_state_t'(old_row[w*STATE_CODE_W+:STATE_W]);
       new_state[w]  = iv_line_state_t'(new_row[w*STATE_CODE_W+:STATE_W]);
       old_pinned[w] = tag_valid[w] && old_state[w].pinned;
-      cleared[w]    = state_we && old_pinned[w] && !new_state[w].pinned;
+      cleared[w]    = state_we && old_pinned_q[w] && !new_state[w].pinned;
       allowed[w]    = tag_error[w] || double_error[w] ||
           (last_unpin && (hit_way[WAY_BITS-1:0] == WAY_BITS'(w)));
       if (new_state[w].pinned) new_count++;
     end
+  end
+
+  always_ff @(posedge clk) begin
+    old_pinned_q <= old_pinned;
+    allowed_q    <= allowed;
   end
 
   // ---------------------------------------------------------------------------
@@ -91,7 +99,7 @@ module iv_bank_pin_chk
   else $error("iv_bank_pin_chk: pinned way %0d chosen as victim", victim_way);
 
   for (genvar w = 0; w < NUM_WAYS; w++) begin : g_clear
-    assert property (@(posedge clk) disable iff (!active) cleared[w] |-> allowed[w])
+    assert property (@(posedge clk) disable iff (!active) cleared[w] |-> allowed_q[w])
     else $error("iv_bank_pin_chk: state write clears the pin of way %0d", w);
   end
 
