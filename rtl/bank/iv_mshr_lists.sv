@@ -399,18 +399,13 @@ module iv_mshr_lists
       // the resource list replays once per freed resource or departure
       // A head that parks again goes to the tail and lets the next one try.
       // Requests that follow a held update wait there too, so a departure
-      // from the hold list also wakes it. A departure is known late in decide,
-      // so its wake is registered first and counts as armed a cycle later,
-      // which is when the armed flag would have shown it.
-      res_wake_q <= (res_pop && !(own_tail && push_select[RES_LIST])) || hold_leave ||
-          pin_turn_leave;
-      if (res_event) begin
-        res_armed <= 1'b1;
-      end else if (launch && grant[RES_LIST]) begin
-        res_armed <= 1'b0;
-      end else if (res_wake_q) begin
-        res_armed <= 1'b1;
-      end
+      // from the hold list also wakes it. Events and departures are known
+      // late in decide, so a wake is registered first and counts as armed a
+      // cycle later, which is when the armed flag would have shown it.
+      res_wake_q <= res_event || (res_pop && !(own_tail && push_select[RES_LIST])) ||
+          hold_leave || pin_turn_leave;
+      if (launch && grant[RES_LIST]) res_armed <= 1'b0;
+      else if (res_wake_q) res_armed <= 1'b1;
       // the hold list replays its head once per finished walk or departure
       if (hold_event || hold_leave) hold_armed <= 1'b1;
       else if (launch && grant[HOLD_LIST]) hold_armed <= 1'b0;
