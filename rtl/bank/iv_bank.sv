@@ -114,6 +114,7 @@ module iv_bank
   logic                         b1_valid;
   bank_flit_t                   b1_flit;
   logic                         b2_new;
+  logic       [      SET_W-1:0] b2_set;
   logic                         b3_new;
   logic                         rc_valid;
   bank_flit_t                   rc_flit;
@@ -258,6 +259,7 @@ module iv_bank
       .b4_state_wrow  (b4_state_wrow),
       .b4_plru_wrow   (b4_plru_wrow),
       .b2_new         (b2_new),
+      .b2_flit_set    (b2_set),
       .b2_src         (b2_src),
       .b2_fill_read   (b2_fill_read),
       .b2_fill_entry  (b2_fill_entry),
@@ -856,6 +858,7 @@ module iv_bank
       .rst_n          (rst_n),
       .cmd            (cmd),
       .b3_flit        (b3_flit),
+      .b2_set         (b2_set),
       .lock_match     (lock_match),
       .chain_match    (chain_match),
       .way_locked     (way_locked),

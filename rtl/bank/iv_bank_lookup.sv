@@ -35,6 +35,7 @@ module iv_bank_lookup
 
     // stage B2, for parking-space accounting and the class mask
     output logic              b2_new,
+    output logic [ SET_W-1:0] b2_flit_set,
     output logic [ SRC_W-1:0] b2_src,
     output logic              b2_fill_read,
     output logic [MSHR_W-1:0] b2_fill_entry,
@@ -84,6 +85,7 @@ module iv_bank_lookup
   end
 
   assign b2_new = b2_valid && b2_flit.new_slot;
+  assign b2_flit_set = b2_flit.set;
   assign b2_src = b2_flit.req.src;
   assign b2_fill_read = b2_valid && (b2_flit.op == BOP_DRAIN || b2_flit.op == BOP_SNPWR);
   assign b2_fill_entry = b2_flit.entry;

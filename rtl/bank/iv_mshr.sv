@@ -16,6 +16,8 @@ module iv_mshr
     // decide stage
     input  b3_cmd_t                        cmd,
     input  bank_flit_t                     b3_flit,
+    // set of the flit in B2, for the set checks of the next cycle
+    input  logic           [      SET_W-1:0] b2_set,
     output logic           [NUM_MSHRS-1:0] lock_match,
     output logic           [NUM_MSHRS-1:0] chain_match,
     output logic           [ NUM_WAYS-1:0] way_locked,
@@ -199,6 +201,7 @@ module iv_mshr
       .clk            (clk),
       .rst_n          (rst_n),
       .b3_flit        (b3_flit),
+      .b2_set         (b2_set),
       .chain_line     (chain_line),
       .chain_match    (chain_match),
       .chain_valid    (chain_valid),

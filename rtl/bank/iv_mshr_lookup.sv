@@ -15,6 +15,7 @@ module iv_mshr_lookup
     /* verilator lint_off UNUSEDSIGNAL */
     input  bank_flit_t                       b3_flit,
     /* verilator lint_on UNUSEDSIGNAL */
+    input  logic           [      SET_W-1:0] b2_set,
     input  logic           [LINE_ADDR_W-1:0] chain_line     [NUM_MSHRS],
     output logic           [  NUM_MSHRS-1:0] chain_match,
     input  logic           [  NUM_MSHRS-1:0] chain_valid,
@@ -75,6 +76,35 @@ module iv_mshr_lookup
   assign query_set   = b3_flit.set;
   assign query_entry = b3_flit.entry[ENTRY_BITS-1:0];
 
+  // The set of every entry and pass lock is compared with the flit's set in
+  // B2 and registered, because the compare fans out from every entry into the
+  // way checks of decide. An entry written at the end of B2 takes the set of
+  // the flit then in B3, so the compare of the two flits' sets stands in.
+  logic [NUM_MSHRS-1:0] set_early;
+  logic [NUM_MSHRS-1:0] set_written;
+  logic [NUM_MSHRS-1:0] pass_set_early;
+  logic [NUM_MSHRS-1:0] pass_set_written;
+  logic                 last_same_set;
+  logic [NUM_MSHRS-1:0] set_hit;
+  logic [NUM_MSHRS-1:0] pass_set_hit;
+
+  always_ff @(posedge clk) begin
+    last_same_set <= b2_set == b3_flit.set;
+    for (int e = 0; e < NUM_MSHRS; e++) begin
+      set_early[e]        <= set[e] == b2_set;
+      pass_set_early[e]   <= pass_set[e] == b2_set;
+      set_written[e]      <= cmd.valid && cmd.alloc &&
+          (cmd.entry[ENTRY_BITS-1:0] == ENTRY_BITS'(e));
+      pass_set_written[e] <= cmd.valid && cmd.pass_lock &&
+          (cmd.pass_entry[ENTRY_BITS-1:0] == ENTRY_BITS'(e));
+    end
+  end
+
+  for (genvar e = 0; e < NUM_MSHRS; e++) begin : g_set_hit
+    assign set_hit[e]      = set_written[e] ? last_same_set : set_early[e];
+    assign pass_set_hit[e] = pass_set_written[e] ? last_same_set : pass_set_early[e];
+  end
+
   for (genvar e = 0; e < NUM_MSHRS; e++) begin : g_holds
     assign holds_way[e] = locked[e] && kind[e] != KIND_HASH;
   end
@@ -102,7 +132,7 @@ module iv_mshr_lookup
           (pass_valid[e] && pass_line[e] == b3_flit.line);
       chain_match[e] = (chain_valid[e] && chain_line[e] == b3_flit.line) ||
           (keep_valid[e] && keep_line[e] == b3_flit.line);
-      if ((holds_way[e] && set[e] == query_set) || (pass_valid[e] && pass_set[e] == query_set))
+      if ((holds_way[e] && set_hit[e]) || (pass_valid[e] && pass_set_hit[e]))
       begin
         way_owner_valid = 1'b1;
         way_owner       = MSHR_W'(e);
@@ -114,8 +144,8 @@ module iv_mshr_lookup
     end
     way_locked = wb_way_held[NUM_WAYS-1:0];
     for (int e = 0; e < NUM_MSHRS; e++) begin
-      if (holds_way[e] && set[e] == query_set) way_locked[way[e][WAY_BITS-1:0]] = 1'b1;
-      if (pass_valid[e] && pass_set[e] == query_set) way_locked[pass_way[e][WAY_BITS-1:0]] = 1'b1;
+      if (holds_way[e] && set_hit[e]) way_locked[way[e][WAY_BITS-1:0]] = 1'b1;
+      if (pass_valid[e] && pass_set_hit[e]) way_locked[pass_way[e][WAY_BITS-1:0]] = 1'b1;
     end
   end
 
