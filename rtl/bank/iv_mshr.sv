@@ -343,6 +343,8 @@ module iv_mshr
   iv_mshr_offer #(
       .NUM_MSHRS(NUM_MSHRS)
   ) u_offer (
+      .clk          (clk),
+      .rst_n        (rst_n),
       .busy         (busy),
       .drain_entry  (drain_entry),
       .drain_issued (drain_issued),
@@ -350,6 +352,7 @@ module iv_mshr
       .drain_op     (drain_op),
       .drain_valid  (drain_valid),
       .drain_way    (drain_way),
+      .drain_take   (drain_take),
       .fill_beats   (fill_beats),
       .fill_busy    (fill_busy),
       .fill_line    (fill_line),

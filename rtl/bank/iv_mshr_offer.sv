@@ -8,6 +8,8 @@ module iv_mshr_offer
 #(
     parameter int NUM_MSHRS = 16
 ) (
+    input  logic                          clk,
+    input  logic                          rst_n,
     input  logic        [  NUM_MSHRS-1:0] busy,
     output logic        [     MSHR_W-1:0] drain_entry,
     input  logic        [  NUM_MSHRS-1:0] drain_issued,
@@ -15,6 +17,7 @@ module iv_mshr_offer
     output bank_op_e                      drain_op,
     output logic                          drain_valid,
     output logic        [      WAY_W-1:0] drain_way,
+    input  logic                          drain_take,
     input  logic        [            1:0] fill_beats   [NUM_MSHRS],
     output logic        [  NUM_MSHRS-1:0] fill_busy,
     output logic        [LINE_ADDR_W-1:0] fill_line    [NUM_MSHRS],
@@ -48,20 +51,50 @@ module iv_mshr_offer
         snpwr_needed[e] && !snpwr_issued[e];
   end
 
+  // The offer is registered, because the pick among the entries and the read
+  // of the picked entry's line reach the tag address in issue. The next offer
+  // skips an entry taken in this cycle, and an offer whose entry is no longer
+  // ready is withdrawn. An entry that becomes ready is offered a cycle later.
+  logic [ NUM_MSHRS-1:0] offer_ready;
+  logic                  offer_next;
+  bank_op_e              offer_op_next;
+  logic [ENTRY_BITS-1:0] offer_entry_next;
+  logic                  offer_valid_q;
+  logic [ENTRY_BITS-1:0] offer_entry_q;
+
+  for (genvar e = 0; e < NUM_MSHRS; e++) begin : g_offer_ready
+    assign offer_ready[e] = (drain_ready[e] || snpwr_ready[e]) &&
+        !(drain_take && drain_entry[ENTRY_BITS-1:0] == ENTRY_BITS'(e));
+  end
+
   always_comb begin
-    drain_valid = 1'b0;
-    drain_op    = BOP_DRAIN;
-    drain_entry = '0;
+    offer_next       = 1'b0;
+    offer_op_next    = BOP_DRAIN;
+    offer_entry_next = '0;
     for (int e = NUM_MSHRS - 1; e >= 0; e--) begin
-      if (drain_ready[e] || snpwr_ready[e]) begin
-        drain_valid = 1'b1;
-        drain_op    = drain_ready[e] ? BOP_DRAIN : BOP_SNPWR;
-        drain_entry = MSHR_W'(e);
+      if (offer_ready[e]) begin
+        offer_next       = 1'b1;
+        offer_op_next    = drain_ready[e] ? BOP_DRAIN : BOP_SNPWR;
+        offer_entry_next = ENTRY_BITS'(e);
       end
     end
-    drain_way  = way[drain_entry[ENTRY_BITS-1:0]];
-    drain_line = line[drain_entry[ENTRY_BITS-1:0]];
   end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) offer_valid_q <= 1'b0;
+    else offer_valid_q <= offer_next;
+  end
+
+  always_ff @(posedge clk) begin
+    offer_entry_q <= offer_entry_next;
+    drain_op      <= offer_op_next;
+    drain_way     <= way[offer_entry_next];
+    drain_line    <= line[offer_entry_next];
+  end
+
+  assign drain_valid = offer_valid_q &&
+      (drain_ready[offer_entry_q] || snpwr_ready[offer_entry_q]);
+  assign drain_entry = MSHR_W'(offer_entry_q);
   // ===========================================================================
   // Sweep progress
   // ===========================================================================
