@@ -152,12 +152,14 @@ below in the default build.
 
 The pseudo-LRU bits of a set share the state row, so they use spare macro columns and the
 state bypass, at the cost of a state write on every read hit. Tags are written only on fill and
-invalidate, and each write takes a lookup slot. The state is
-read with the tag and written three stages later. A younger lookup of the same set takes the
-newest state write still in flight through a bypass, so pinned bits, sharers and dirty bits are
-never read stale. The register file returns the old entry when it is read in the cycle it is
-written, so the bypass must cover two cases: a B3 write in the cycle a younger operation reads
-at B1 (two stages behind), and a B3 write while it is at B2 (one stage behind).
+invalidate, and each write takes a lookup slot. The tag array's port is registered, so its
+reads and writes reach the macros a cycle after they are chosen and the tag row is used at B2
+as it leaves the array. The state is read at B1. Its new row is decided at B3, merged with its
+check bits at B4 and written from there. A younger lookup of the same set takes the newest
+state write still in flight through a bypass, so pinned bits, sharers and dirty bits are never
+read stale. The register file returns the old entry when it is read in the cycle it is written,
+so the B2 bypass takes the rows of the operations in B4, B5 and B6, and an operation at B3
+takes the row of the one in B4.
 
 4.2 Issue and Stages
 --------------------
@@ -166,8 +168,10 @@ The issue stage selects one operation per cycle. Its fixed priority, highest fir
 snoop-data drains, transaction replays and completions, hash recirculations, scrub and sweep
 steps, new requests, prefetches. A parked request whose wait condition clears replays in that
 same cycle, ahead of new requests and oldest first, because per-line order relies on a woken
-replay never being passed by a new request to its line. A prefetch from the memory unit waits
-in a one-line holding register until a lookup slot is left over. It reserves no response beat
+replay never being passed by a new request to its line. The drain offer of the transaction
+table is registered, so an entry is offered a cycle after it becomes ready to drain. A
+prefetch from the memory unit waits in a one-line holding register until a lookup slot is left
+over. It reserves no response beat
 and no replay slot, because it never answers and never parks. A line read or write uses two
 consecutive data-array cycles at a fixed offset from issue. The issue stage keeps a reservation
 table of future data slots, so operations never collide on the data array. A probe reserves two
@@ -188,12 +192,12 @@ The stages are listed below.
      - tag and state read, PLRU and pin state read
    * - B2
      - tag compare, parity check, state bypass, lock check against the transaction table,
-       parked requests and older stages
+       parked requests and older stages, set compares of the transaction table for B3
    * - B3
-     - per-opcode decision, directory decision, transaction allocation, victim choice, state
-       write, commit of responses to ports, data read issue
+     - per-opcode decision, directory decision, transaction allocation, victim choice, new
+       state row, commit of responses to ports, data read issue
    * - B4, B5
-     - data array beats
+     - data array beats, state row merge and write at B4
    * - B6
      - SECDED decode and correction, then the response queue, the hash engine or the
        write-back buffer
@@ -206,7 +210,9 @@ linked to the lock or resource it waits for. New requests are admitted from the 
 while a replay slot is free for every flit in B0 to B3, so a parked request never lacks space.
 Write-backs and host writes park as two flits. The B2 lock check matches the lines of parked
 requests too, whatever they wait for, and a match parks behind them. A younger request to a line
-therefore never passes an older one.
+therefore never passes an older one. The list that a flit parks on is known late in B3, so its
+slot is linked behind the list's tail a cycle later from registers. The pop of a list's head
+and the fetch of a pair's second flit read a link still pending through a bypass.
 
 5 Transactions and Locks
 ========================
@@ -833,7 +839,7 @@ The operations meet the rest of the pipeline as follows.
 * The victim choice excludes ways whose bypassed state is pinned, the same row that gives
   ``set_pinned``. Line requests issue at most every second cycle, so the closest meeting of a
   pin change and a victim choice of one set has the victim's set read at B1 in the cycle the
-  pin change writes the row at B3. The bypass covers that case, and the set limit keeps two
+  pin change decides the row at B3. The bypass covers that case, and the set limit keeps two
   unpinned ways in every set. A victim's line is locked, so no pin reaches B3 for a line being
   evicted.
 * The error merge has a fourth queue for the unit's UNPIN errors, so an UNPIN error and a tag
