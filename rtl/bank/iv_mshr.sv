@@ -192,8 +192,6 @@ module iv_mshr
   // ===========================================================================
   // Lookups for the decide stage
   // ===========================================================================
-  logic           [      SET_W-1:0] query_set;
-
   iv_mshr_lookup #(
       .NUM_WAYS (NUM_WAYS),
       .NUM_MSHRS(NUM_MSHRS)
@@ -226,7 +224,6 @@ module iv_mshr
       .pass_valid     (pass_valid),
       .pass_way       (pass_way),
       .pf_room        (pf_room),
-      .query_set      (query_set),
       .set            (set),
       .token_done     (token_done),
       .token_job      (token_job),
@@ -429,7 +426,7 @@ module iv_mshr
       .alloc_keep    (wb_keep),
       .alloc_set     (cmd.set),
       .alloc_way     (cmd.way),
-      .query_set     (query_set),
+      .next_query_set(b2_set),
       .way_held      (wb_way_held),
       .busy          (wb_busy),
       .free_valid    (wb_free_valid),

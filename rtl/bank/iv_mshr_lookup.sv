@@ -43,7 +43,6 @@ module iv_mshr_lookup
     input  logic           [  NUM_MSHRS-1:0] pass_valid,
     input  logic           [      WAY_W-1:0] pass_way       [NUM_MSHRS],
     output logic                             pf_room,
-    output logic           [      SET_W-1:0] query_set,
     input  logic           [      SET_W-1:0] set            [NUM_MSHRS],
     output logic                             token_done,
     output iv_snoop_job_t                    token_job,
@@ -73,7 +72,6 @@ module iv_mshr_lookup
   logic [ NUM_MSHRS-1:0] holds_way;
   logic [ENTRY_BITS-1:0] query_entry;
 
-  assign query_set   = b3_flit.set;
   assign query_entry = b3_flit.entry[ENTRY_BITS-1:0];
 
   // The set of every entry and pass lock is compared with the flit's set in

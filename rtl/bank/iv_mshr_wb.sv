@@ -19,7 +19,8 @@ module iv_mshr_wb
     input  logic                   alloc_keep,
     input  logic [      SET_W-1:0] alloc_set,
     input  logic [      WAY_W-1:0] alloc_way,
-    input  logic [      SET_W-1:0] query_set,
+    // set of the flit in B2, checked a cycle early for its decide
+    input  logic [      SET_W-1:0] next_query_set,
     output logic [   MAX_WAYS-1:0] way_held,
     output logic [ WB_ENTRIES-1:0] busy,
     output logic                   free_valid,
@@ -75,10 +76,30 @@ module iv_mshr_wb
 
   assign busy = valid;
 
+  // The kept sets are compared with the set of the flit in B2 and the results
+  // registered, and an entry allocated at the end of that cycle uses the
+  // registered compare of its allocation set instead.
+  logic [WB_ENTRIES-1:0] keep_set_early;
+  logic [WB_ENTRIES-1:0] keep_set_written;
+  logic                  alloc_same_set;
+  logic [WB_ENTRIES-1:0] keep_set_hit;
+
+  always_ff @(posedge clk) begin
+    alloc_same_set <= alloc_set == next_query_set;
+    for (int i = 0; i < WB_ENTRIES; i++) begin
+      keep_set_early[i]   <= keep_set[i] == next_query_set;
+      keep_set_written[i] <= alloc && (alloc_index == WB_W'(i));
+    end
+  end
+
+  for (genvar i = 0; i < WB_ENTRIES; i++) begin : g_keep_hit
+    assign keep_set_hit[i] = keep_set_written[i] ? alloc_same_set : keep_set_early[i];
+  end
+
   always_comb begin
     way_held = '0;
     for (int i = 0; i < WB_ENTRIES; i++) begin
-      if (valid[i] && keep[i] && keep_set[i] == query_set) way_held[keep_way[i]] = 1'b1;
+      if (valid[i] && keep[i] && keep_set_hit[i]) way_held[keep_way[i]] = 1'b1;
     end
   end
 
