@@ -59,7 +59,7 @@ module iv_mshr_offer
   logic                  offer_next;
   bank_op_e              offer_op_next;
   logic [ENTRY_BITS-1:0] offer_entry_next;
-  logic                  offer_valid_q;
+  logic [ NUM_MSHRS-1:0] offer_hot_q;
   logic [ENTRY_BITS-1:0] offer_entry_q;
 
   for (genvar e = 0; e < NUM_MSHRS; e++) begin : g_offer_ready
@@ -81,8 +81,8 @@ module iv_mshr_offer
   end
 
   always_ff @(posedge clk) begin
-    if (!rst_n) offer_valid_q <= 1'b0;
-    else offer_valid_q <= offer_next;
+    if (!rst_n) offer_hot_q <= '0;
+    else offer_hot_q <= offer_next ? NUM_MSHRS'(1) << offer_entry_next : '0;
   end
 
   always_ff @(posedge clk) begin
@@ -92,8 +92,7 @@ module iv_mshr_offer
     drain_line    <= line[offer_entry_next];
   end
 
-  assign drain_valid = offer_valid_q &&
-      (drain_ready[offer_entry_q] || snpwr_ready[offer_entry_q]);
+  assign drain_valid = (offer_hot_q & (drain_ready | snpwr_ready)) != '0;
   assign drain_entry = MSHR_W'(offer_entry_q);
   // ===========================================================================
   // Sweep progress
