@@ -114,6 +114,7 @@ module iv_bank
   logic                         b1_valid;
   bank_flit_t                   b1_flit;
   logic                         b2_new;
+  logic       [      SET_W-1:0] b2_set;
   logic                         b3_new;
   logic                         rc_valid;
   bank_flit_t                   rc_flit;
@@ -184,10 +185,10 @@ module iv_bank
   logic                   tag_we;
   logic [   SET_BITS-1:0] tag_set;
   logic [  TAG_ROW_W-1:0] tag_wrow;
-  logic                   state_we;
-  logic [   SET_BITS-1:0] state_set;
-  logic [STATE_ROW_W-1:0] state_wrow;
-  logic [     PLRU_W-1:0] plru_wrow;
+  logic                   b4_state_we;
+  logic [   SET_BITS-1:0] b4_state_set;
+  logic [STATE_ROW_W-1:0] b4_state_wrow;
+  logic [     PLRU_W-1:0] b4_plru_wrow;
   logic [  TAG_ROW_W-1:0] tag_flip;
   logic [STATE_ROW_W-1:0] state_flip;
 
@@ -208,10 +209,10 @@ module iv_bank
       .tag_we    (tag_we),
       .tag_set   (tag_set),
       .tag_wrow  (tag_wrow),
-      .state_we  (state_we),
-      .state_set (state_set),
-      .state_wrow(state_wrow),
-      .plru_wrow (plru_wrow),
+      .state_we  (b4_state_we),
+      .state_set (b4_state_set),
+      .state_wrow(b4_state_wrow),
+      .plru_wrow (b4_plru_wrow),
       .tag_flip  (tag_flip),
       .state_flip(state_flip)
   );
@@ -247,17 +248,18 @@ module iv_bank
       .rst_n          (rst_n),
       .b1_valid       (b1_valid),
       .b1_flit        (b1_flit),
-      .b1_tag_row     (tag_row),
       .b1_state_row   (state_row),
       .b1_plru_row    (plru_row),
+      .b2_tag_row     (tag_row),
       .b3_tag_we      (tag_we),
       .b3_tag_set     (tag_set),
       .b3_tag_wrow    (tag_wrow),
-      .b3_state_we    (state_we),
-      .b3_state_set   (state_set),
-      .b3_state_wrow  (state_wrow),
-      .b3_plru_wrow   (plru_wrow),
+      .b4_state_we    (b4_state_we),
+      .b4_state_set   (b4_state_set),
+      .b4_state_wrow  (b4_state_wrow),
+      .b4_plru_wrow   (b4_plru_wrow),
       .b2_new         (b2_new),
+      .b2_flit_set    (b2_set),
       .b2_src         (b2_src),
       .b2_fill_read   (b2_fill_read),
       .b2_fill_entry  (b2_fill_entry),
@@ -432,10 +434,10 @@ module iv_bank
       .tag_we         (tag_we),
       .tag_set        (tag_set),
       .tag_wrow       (tag_wrow),
-      .state_we       (state_we),
-      .state_set      (state_set),
-      .state_wrow     (state_wrow),
-      .plru_wrow      (plru_wrow),
+      .b4_state_we    (b4_state_we),
+      .b4_state_set   (b4_state_set),
+      .b4_state_wrow  (b4_state_wrow),
+      .b4_plru_wrow   (b4_plru_wrow),
       .b4_data_op     (b4_data_op),
       .b4_rsp_op      (b4_rsp_op),
       .commit_valid   (b3_commit_valid),
@@ -856,6 +858,7 @@ module iv_bank
       .rst_n          (rst_n),
       .cmd            (cmd),
       .b3_flit        (b3_flit),
+      .b2_set         (b2_set),
       .lock_match     (lock_match),
       .chain_match    (chain_match),
       .way_locked     (way_locked),

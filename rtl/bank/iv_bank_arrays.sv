@@ -14,14 +14,14 @@ module iv_bank_arrays
     input  logic rst_n,
     output logic init_done,
 
-    // lookup read at issue
+    // lookup read at issue, state row in B1 and tag row in B2
     input  logic                        rd_en,
     input  logic [$clog2(NUM_SETS)-1:0] rd_set,
     output logic [       TAG_ROW_W-1:0] tag_row,
     output logic [     STATE_ROW_W-1:0] state_row,
     output logic [          PLRU_W-1:0] plru_row,
 
-    // row writes at decide
+    // row writes, the tag row at B3 and the state row at B4
     input logic                        tag_we,
     input logic [$clog2(NUM_SETS)-1:0] tag_set,
     input logic [       TAG_ROW_W-1:0] tag_wrow,
@@ -30,7 +30,7 @@ module iv_bank_arrays
     input logic [     STATE_ROW_W-1:0] state_wrow,
     input logic [          PLRU_W-1:0] plru_wrow,
 
-    // error injection, flipped in the stored row only
+    // error injection at B3, flipped in the stored row only
     input logic [  TAG_ROW_W-1:0] tag_flip,
     input logic [STATE_ROW_W-1:0] state_flip
 );
@@ -62,13 +62,29 @@ module iv_bank_arrays
   // ---------------------------------------------------------------------------
   // Tag array
   // ---------------------------------------------------------------------------
-  logic                tag_en;
-  logic                tag_write;
-  logic [SET_BITS-1:0] tag_addr;
+  // The port is registered ahead of the macros, because the address select
+  // is late and fans out to every tag macro. Reads and writes both reach the
+  // macros a cycle later, so the row is read out in B2 and the write order
+  // seen by the lookup bypass is unchanged.
+  logic                 tag_en_q;
+  logic                 tag_write_q;
+  logic [ SET_BITS-1:0] tag_addr_q;
+  logic [TAG_ROW_W-1:0] tag_wdata_q;
 
-  assign tag_en    = sweeping || rd_en || tag_we;
-  assign tag_write = sweeping || tag_we;
-  assign tag_addr  = sweeping ? sweep_set : (tag_we ? tag_set : rd_set);
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      tag_en_q    <= 1'b0;
+      tag_write_q <= 1'b0;
+    end else begin
+      tag_en_q    <= sweeping || rd_en || tag_we;
+      tag_write_q <= sweeping || tag_we;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    tag_addr_q  <= sweeping ? sweep_set : (tag_we ? tag_set : rd_set);
+    tag_wdata_q <= sweeping ? '0 : (tag_wrow ^ tag_flip);
+  end
 
   iv_ram_1p #(
       .WIDTH(TAG_ROW_W),
@@ -76,10 +92,10 @@ module iv_bank_arrays
   ) u_tag_ram (
       .clk  (clk),
       .rst_n(rst_n),
-      .en   (tag_en),
-      .we   (tag_write),
-      .addr (tag_addr),
-      .wdata(sweeping ? '0 : (tag_wrow ^ tag_flip)),
+      .en   (tag_en_q),
+      .we   (tag_write_q),
+      .addr (tag_addr_q),
+      .wdata(tag_wdata_q),
       .rdata(tag_row)
   );
 
@@ -88,6 +104,13 @@ module iv_bank_arrays
   // ---------------------------------------------------------------------------
   // The pseudo-LRU bits share the state row, so they ride on the state
   // bypass and fill spare columns of the macros. Every write carries both.
+  // The state flip is chosen at B3 and waits a cycle for its row.
+  logic [STATE_ROW_W-1:0] state_flip_q;
+
+  always_ff @(posedge clk) begin
+    state_flip_q <= state_flip;
+  end
+
   iv_ram_1r1w #(
       .WIDTH(PLRU_W + STATE_ROW_W),
       .DEPTH(NUM_SETS)
@@ -99,7 +122,7 @@ module iv_bank_arrays
       .rdata({plru_row, state_row}),
       .we   (sweeping || state_we),
       .waddr(sweeping ? sweep_set : state_set),
-      .wdata(sweeping ? '0 : {plru_wrow, state_wrow ^ state_flip})
+      .wdata(sweeping ? '0 : {plru_wrow, state_wrow ^ state_flip_q})
   );
 
 endmodule

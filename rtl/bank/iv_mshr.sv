@@ -16,6 +16,8 @@ module iv_mshr
     // decide stage
     input  b3_cmd_t                        cmd,
     input  bank_flit_t                     b3_flit,
+    // set of the flit in B2, for the set checks of the next cycle
+    input  logic           [      SET_W-1:0] b2_set,
     output logic           [NUM_MSHRS-1:0] lock_match,
     output logic           [NUM_MSHRS-1:0] chain_match,
     output logic           [ NUM_WAYS-1:0] way_locked,
@@ -190,8 +192,6 @@ module iv_mshr
   // ===========================================================================
   // Lookups for the decide stage
   // ===========================================================================
-  logic           [      SET_W-1:0] query_set;
-
   iv_mshr_lookup #(
       .NUM_WAYS (NUM_WAYS),
       .NUM_MSHRS(NUM_MSHRS)
@@ -199,6 +199,7 @@ module iv_mshr
       .clk            (clk),
       .rst_n          (rst_n),
       .b3_flit        (b3_flit),
+      .b2_set         (b2_set),
       .chain_line     (chain_line),
       .chain_match    (chain_match),
       .chain_valid    (chain_valid),
@@ -223,7 +224,6 @@ module iv_mshr
       .pass_valid     (pass_valid),
       .pass_way       (pass_way),
       .pf_room        (pf_room),
-      .query_set      (query_set),
       .set            (set),
       .token_done     (token_done),
       .token_job      (token_job),
@@ -340,6 +340,8 @@ module iv_mshr
   iv_mshr_offer #(
       .NUM_MSHRS(NUM_MSHRS)
   ) u_offer (
+      .clk          (clk),
+      .rst_n        (rst_n),
       .busy         (busy),
       .drain_entry  (drain_entry),
       .drain_issued (drain_issued),
@@ -347,6 +349,7 @@ module iv_mshr
       .drain_op     (drain_op),
       .drain_valid  (drain_valid),
       .drain_way    (drain_way),
+      .drain_take   (drain_take),
       .fill_beats   (fill_beats),
       .fill_busy    (fill_busy),
       .fill_line    (fill_line),
@@ -423,7 +426,7 @@ module iv_mshr
       .alloc_keep    (wb_keep),
       .alloc_set     (cmd.set),
       .alloc_way     (cmd.way),
-      .query_set     (query_set),
+      .next_query_set(b2_set),
       .way_held      (wb_way_held),
       .busy          (wb_busy),
       .free_valid    (wb_free_valid),

@@ -121,6 +121,10 @@ module iv_mshr_lists
   list_set_t                   filled;
   list_set_t                   inflight;
   logic                        res_armed;
+  logic                        res_wake_q;
+  logic                        rb_taken_q;
+  logic                        rb_given_q;
+  logic      [        RB_W:0] rb_count;
   logic                        hold_armed;
   logic                        pin_turn_armed;
   logic      [  NUM_MSHRS-1:0] way_armed;
@@ -197,8 +201,12 @@ module iv_mshr_lists
   logic                       rb_store;
   logic      [SLOT_DEPTH-1:0] push_onehot;
   logic      [SLOT_DEPTH-1:0] new_onehot;
+  logic      [  RB_SLOTS-1:0] restore_onehot;
   logic      [SLOT_DEPTH-1:0] tail_hit;
   logic                       own_tail;
+  logic                       link_valid_q;
+  list_id_t                   link_list_q;
+  slot_t                      link_slot_q;
 
   always_comb begin
     free_slot = '0;
@@ -217,15 +225,23 @@ module iv_mshr_lists
   // state may have moved on.
   assign rb_restore  = cmd.valid && cmd.slot_valid_replay && (cmd.push || cmd.stay);
   assign rb_store    = rb_write || rb_restore;
-  assign own_tail    = slot_tail[own_slot];
+  assign own_tail    = slot_tail[own_slot] && !tail_hit[own_slot];
 
-  // The slot that is the tail of the target list takes the new link.
+  // The slot that is the tail of the target list takes the new link a cycle
+  // after the push, because the target list is known late in decide. Until
+  // then the list has two tails, and the one just pushed is not the target.
+  // The pop and the follower fetch read the pending link through the bypass.
+  // The slot fields are written whether or not the flit parks, because the
+  // park is known late. The free slot is empty until a new flit takes it, and
+  // a replayed flit's own slot is either kept for it or freed, so neither
+  // write can change a parked request.
   for (genvar i = 0; i < SLOT_DEPTH; i++) begin : g_push
     if (i < RB_SLOTS) begin : g_used
       assign push_onehot[i] = do_push && (push_slot == slot_t'(i));
-      assign new_onehot[i] = rb_write && (free_slot == slot_t'(i));
-      assign tail_hit[i]    = do_push && !cmd.push_front && slot_valid[i] && slot_tail[i] &&
-          (slot_list[i] == cmd.to_list);
+      assign new_onehot[i] = !slot_valid[i] && (free_slot == slot_t'(i));
+      assign restore_onehot[i] = cmd.valid && cmd.slot_valid_replay && (own_slot == slot_t'(i));
+      assign tail_hit[i]    = link_valid_q && slot_valid[i] && slot_tail[i] &&
+          (slot_list[i] == link_list_q) && (link_slot_q != slot_t'(i));
     end else begin : g_unused
       assign push_onehot[i] = 1'b0;
       assign new_onehot[i]  = 1'b0;
@@ -264,7 +280,7 @@ module iv_mshr_lists
       eligible[NUM_MSHRS+e] = filled[NUM_MSHRS+e] && !inflight[NUM_MSHRS+e] &&
           (way_ready[e] || way_armed[e]);
     end
-    eligible[RES_LIST] = filled[RES_LIST] && !inflight[RES_LIST] && res_armed;
+    eligible[RES_LIST] = filled[RES_LIST] && !inflight[RES_LIST] && (res_armed || res_wake_q);
     eligible[HOLD_LIST] = filled[HOLD_LIST] && !inflight[HOLD_LIST] && hold_armed;
     eligible[PIN_TURN_LIST] = filled[PIN_TURN_LIST] && !inflight[PIN_TURN_LIST] &&
         pin_turn_armed;
@@ -295,11 +311,18 @@ module iv_mshr_lists
     end
   end
 
+  // next slot of a list, with the pending link
+  slot_t link_next[SLOT_DEPTH];
+
+  for (genvar i = 0; i < SLOT_DEPTH; i++) begin : g_link_next
+    assign link_next[i] = tail_hit[i] ? link_slot_q : slot_next[i];
+  end
+
   // A second flit is fetched as its first issues, so it is offered in the
   // next cycle as the issue stage expects.
   assign launch_follower = rp_take && rp_flit.pair;
   assign launch = !launch_follower && (|eligible) && (!rp_valid || rp_take);
-  assign read_slot = launch_follower ? slot_next[rp_flit.slot[SLOT_BITS-1:0]] : grant_head;
+  assign read_slot = launch_follower ? link_next[rp_flit.slot[SLOT_BITS-1:0]] : grant_head;
 
   // ===========================================================================
   // Registers
@@ -308,13 +331,17 @@ module iv_mshr_lists
     if (!rst_n) begin
       slot_valid <= '0;
       slot_tail  <= '0;
+      link_valid_q <= 1'b0;
       filled     <= '0;
       inflight   <= '0;
       res_armed  <= 1'b0;
+      res_wake_q <= 1'b0;
       hold_armed <= 1'b0;
       pin_turn_armed <= 1'b0;
       way_armed  <= '0;
-      rb_free    <= (RB_W + 1)'(RB_SLOTS);
+      rb_count   <= (RB_W + 1)'(RB_SLOTS);
+      rb_taken_q <= 1'b0;
+      rb_given_q <= 1'b0;
       for (int l = 0; l < NUM_LISTS; l++) head[l] <= '0;
       for (int i = 0; i < SLOT_DEPTH; i++) begin
         slot_next[i] <= '0;
@@ -329,7 +356,7 @@ module iv_mshr_lists
           if (pop_select[l]) begin
             // a sole member that parks again on its own list stays in it
             if (own_tail && !push_select[l]) filled[l] <= 1'b0;
-            else if (!own_tail) head[l] <= slot_next[own_slot];
+            else if (!own_tail) head[l] <= link_next[own_slot];
           end
         end
         if (!do_push) slot_valid[own_slot] <= 1'b0;
@@ -343,9 +370,12 @@ module iv_mshr_lists
           filled[l] <= 1'b1;
         end
       end
+      link_valid_q <= do_push && !cmd.push_front;
+      link_list_q  <= cmd.to_list;
+      link_slot_q  <= push_slot;
       for (int i = 0; i < RB_SLOTS; i++) begin
         if (tail_hit[i]) begin
-          slot_next[i] <= push_slot;
+          slot_next[i] <= link_slot_q;
           slot_tail[i] <= 1'b0;
         end
         if (push_onehot[i]) begin
@@ -369,13 +399,13 @@ module iv_mshr_lists
       // the resource list replays once per freed resource or departure
       // A head that parks again goes to the tail and lets the next one try.
       // Requests that follow a held update wait there too, so a departure
-      // from the hold list also wakes it.
-      if (res_event || (res_pop && !(own_tail && push_select[RES_LIST])) || hold_leave ||
-          pin_turn_leave) begin
-        res_armed <= 1'b1;
-      end else if (launch && grant[RES_LIST]) begin
-        res_armed <= 1'b0;
-      end
+      // from the hold list also wakes it. Events and departures are known
+      // late in decide, so a wake is registered first and counts as armed a
+      // cycle later, which is when the armed flag would have shown it.
+      res_wake_q <= res_event || (res_pop && !(own_tail && push_select[RES_LIST])) ||
+          hold_leave || pin_turn_leave;
+      if (launch && grant[RES_LIST]) res_armed <= 1'b0;
+      else if (res_wake_q) res_armed <= 1'b1;
       // the hold list replays its head once per finished walk or departure
       if (hold_event || hold_leave) hold_armed <= 1'b1;
       else if (launch && grant[HOLD_LIST]) hold_armed <= 1'b0;
@@ -386,16 +416,20 @@ module iv_mshr_lists
       // a way list also replays once per lock released in its set
       way_armed <= (way_armed & ~(launch ? grant[2*NUM_MSHRS-1:NUM_MSHRS] : '0)) | way_wake;
 
-      rb_free   <= rb_free - (RB_W + 1)'(rb_write) + (RB_W + 1)'(do_pop && !do_push);
+      // slots taken and given back, counted a cycle later off the decide path
+      rb_taken_q <= rb_write;
+      rb_given_q <= do_pop && !do_push;
+      rb_count   <= rb_free;
     end
   end
 
-  // A flit parked again keeps its slot and line, so only new flits write it.
+  // A replayed flit that parks again keeps its slot, and rewrites its line
+  // with the one it now parks under.
   for (genvar i = 0; i < SLOT_DEPTH; i++) begin : g_line
     if (i < RB_SLOTS) begin : g_used
       always_ff @(posedge clk) begin
         if (new_onehot[i]) slot_line[i] <= b3_line;
-        if (rb_restore && own_slot == slot_t'(i)) slot_line[i] <= b3_line;
+        if (restore_onehot[i]) slot_line[i] <= b3_line;
       end
     end else begin : g_unused
       assign slot_line[i] = '0;
@@ -428,7 +462,7 @@ module iv_mshr_lists
   for (genvar i = 0; i < SLOT_DEPTH; i++) begin : g_hash
     if (i < RB_SLOTS) begin : g_used
       always_ff @(posedge clk) begin
-        if (rb_store && push_slot == slot_t'(i)) begin
+        if (new_onehot[i] || restore_onehot[i]) begin
           slot_hash[i]    <= store_hash;
           slot_blocked[i] <= store_blocked;
           slot_steady[i]  <= store_steady;
@@ -516,6 +550,8 @@ module iv_mshr_lists
   // ===========================================================================
   // Outputs
   // ===========================================================================
+  assign rb_free = rb_count - (RB_W + 1)'(rb_taken_q) + (RB_W + 1)'(rb_given_q);
+
   for (genvar i = 0; i < RB_SLOTS; i++) begin : g_parked
     assign parked[i]      = slot_valid[i];
     assign parked_line[i] = slot_line[i];
