@@ -140,7 +140,8 @@ with the reason.
 2 Second Review
 ===============
 
-A second review of the revised plan worked six further cases. They are listed below with their
+A second review of the revised plan worked six further cases, and a seventh was found later in
+the pin turn. They are listed below with their
 resolution.
 
 .. list-table::
@@ -176,8 +177,8 @@ resolution.
      - Fixed. A pinning Probe takes an entry and locks each bucket it reads from B3 until the
        compare rejects it or the pin is written.
      - bank testbench (flagged probes on head and later buckets, and the unpin race against a
-       victim choice), with the bank pin checker's victim assertion; ``PinningProbeVictim`` at
-       the top level is planned
+       victim choice), with the bank pin checker's victim assertion, and ``PinningProbeVictim`` at
+       the top level
    * - 4
      - Requests waiting for a victim way sat on a lock's wait list and kept the lock from being
        released, so the way they waited for was never freed.
@@ -206,3 +207,18 @@ resolution.
        backpressure, then by a held response), ``SweepFillVictim`` (an invalidate racing a
        fill that waits for its victim), ``RandomSweeps``, the bank testbench's sweep tests and
        the completion assertion of the sweep checker
+   * - 7
+     - A plain Probe parks on a bucket other than a chain's head behind a write that waits for a
+       pin request held back for its turn. A later update of the chain from the Probe's port
+       passes the bucket first, so the Probe returns the update's value and port issue order
+       breaks.
+     - high
+     - Not fixed. Plain Probes read past a held-back pin request, and write-backs, atomics and
+       host writes pass a held-back PIN or UNPIN, which closes the common cases. Letting every
+       request pass a held-back pin request breaks the order of one line instead, because a
+       flagged read does not commute with a later write,, and serving the blocked Probe ahead of the
+       walk closes a wait cycle through the turn holder. The architecture document gives the
+       argument and the changes a full fix needs.
+     - ``PinWaiter`` tests (the closed cases); ``PinBlockedAtomic``, ``PinBlockedFlagUnique``,
+       ``PinBlockedWriteBack``, ``PinBlockedQueued``, ``PinWalkReplayS166`` and the bank
+       testbench's ``pin_gap`` variant build the open case and are known issues
