@@ -216,7 +216,7 @@ resolution.
      - Not fixed. Plain Probes read past a held-back pin request, and write-backs, atomics and
        host writes pass a held-back PIN or UNPIN, which closes the common cases. Letting every
        request pass a held-back pin request breaks the order of one line instead, because a
-       flagged read does not commute with a later write,, and serving the blocked Probe ahead of the
+       flagged read does not commute with a later write, and serving the blocked Probe ahead of the
        walk closes a wait cycle through the turn holder. The architecture document gives the
        argument and the changes a full fix needs.
      - ``PinWaiter`` tests (the closed cases); ``PinBlockedAtomic``, ``PinBlockedFlagUnique``,
