@@ -162,6 +162,7 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--build-dir", default="build/mutants")
     parser.add_argument("--units", default=None, help="comma list; default every row")
+    parser.add_argument("--ids", default=None, help="comma list of row ids; default every row")
     parser.add_argument("--jobs", type=int, default=4)
     parser.add_argument("--timeout", type=int, default=600)
     args = parser.parse_args()
@@ -172,6 +173,9 @@ def main():
     if args.units:
         chosen = set(args.units.split(","))
         rows = [row for row in rows if row["unit"] in chosen]
+    if args.ids:
+        chosen = set(args.ids.split(","))
+        rows = [row for row in rows if row["id"] in chosen]
     if not rows:
         print("FAIL mutants no rows to run")
         return 1
