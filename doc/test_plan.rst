@@ -1168,3 +1168,52 @@ Bucket pass locks and kept bucket locks are not covered by the proof. Their excl
 on the order of a walk's passes, which is decided outside the table, and it is asserted in
 simulation by ``iv_mshr_chk``.
 
+11.1 Refactor Proofs
+--------------------
+
+A refactor that must not change behaviour is proved equivalent to the revision before it by
+``make formal-refactor`` (not in CI). Each row of ``formal/refactor/refactors.tsv`` names the
+refactor, its base and head revisions and its proofs. Both revisions are extracted, and each
+proof matches the nets that keep their names and must prove every match. A failed, unproved or
+missing proof fails the target. ``REFACTOR=NAME`` runs one row.
+
+The ``split`` row covers the split of the decide stage and of the transaction table into child
+modules, at the small build's parameters. In the table proof the write-back buffer
+(``iv_mshr_wb``) and the replay RAM wrapper are black boxes on both sides and are turned into
+ports. Their inputs must then be proved equal and their outputs are shared by both sides. This
+cut is sound only because the split left these modules alone, so the proof stops unless
+``iv_mshr_wb.sv``, ``iv_pkg.sv`` and the common wrappers are the same files in both revisions,
+and it checks the RAM's parameters. Arrays are read as registers on both sides, because the
+split passes some entry arrays to children through ports, which would otherwise give the two
+sides different names and reset models for the same state.
+
+The results of one run of ``make formal-refactor REFACTOR=split`` on a shared machine are given
+below. The whole target took 1 minute 53 seconds.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 20 20
+
+   * - Proof
+     - Matches
+     - Result
+     - Process time
+   * - Decide stage (``split_iv_bank_decide``)
+     - 8,257
+     - all proved
+     - 84 s
+   * - Transaction table (``split_iv_mshr``)
+     - 8,875
+     - all proved
+     - 27 s
+
+Each match was proved by the simple pass, which looks up to five cycles back, and none was left
+to induction. The table proof was checked against two planted changes in the head revision.
+An inverted line compare in ``iv_mshr_lookup`` left four matches of ``lock_match`` unproved,
+and an extra line in ``iv_mshr_wb.sv`` stopped the proof at the file check.
+
+Fault M55 (a loop bound one past the last entry in the table's release loop) is an equivalent
+fault and is proved so by ``formal/mutants/M55.eqy``. Its proof cuts the write-back buffer and
+the wait lists out at their ports, because the fault changes only ``iv_mshr.sv``. The largest
+partition then took 46 s of its 240 s limit, and the whole row took 1 minute 18 seconds in
+``python3 dv/mutants/run.py --ids M55 --jobs 1``.
