@@ -1216,4 +1216,5 @@ Fault M55 (a loop bound one past the last entry in the table's release loop) is 
 fault and is proved so by ``formal/mutants/M55.eqy``. Its proof cuts the write-back buffer and
 the wait lists out at their ports, because the fault changes only ``iv_mshr.sv``. The largest
 partition then took 46 s of its 240 s limit, and the whole row took 1 minute 18 seconds in
-``python3 dv/mutants/run.py --ids M55 --jobs 1``.
+``python3 dv/mutants/run.py --ids M55 --jobs 1``. A planted change to the write-back buffer's
+allocation input made this proof fail, which shows that the inputs of a cut child are compared.
