@@ -1627,6 +1627,7 @@ module tb_iv_bank
   `include "tb_iv_bank_order.svh"
   `include "tb_iv_bank_pin_turn.svh"
   `include "tb_iv_bank_pin_probe.svh"
+  `include "tb_iv_bank_pf_room.svh"
 
   // ===========================================================================
   // Random hash traffic
@@ -1731,6 +1732,8 @@ module tb_iv_bank
     if (!$value$plusargs("RSP_READY=%d", rsp_ready_pct)) rsp_ready_pct = 80;
     if (!$value$plusargs("HOT_SETS=%d", hot_sets)) hot_sets = 4;
     if (!$value$plusargs("PF=%d", prefetch_pct)) prefetch_pct = 0;
+    pf_room_on = $test$plusargs("PF_ROOM");
+    pf_force = 1'b0;
     error_count        = 0;
     count_error_rsp    = 0;
     max_latency        = 0;
@@ -1867,6 +1870,7 @@ module tb_iv_bank
       check(outstanding[p] == 0, $sformatf("port %0d has %0d requests unanswered", p, outstanding[p]
             ));
     end
+    if (pf_room_on) pf_room_tests();
 
     $display("tb_iv_bank: sent %0d %0d %0d %0d, reads %0d, writes %0d, errors answered %0d,",
              count_sent[0], count_sent[1], count_sent[2], count_sent[3], count_reads, count_writes,
@@ -1914,7 +1918,12 @@ module tb_iv_bank
       if (pf_valid_q && mem.pf_ready) count_pf_taken++;
       if (!pf_valid_q || mem.pf_ready) begin
         pf_valid_q <= 1'b0;
-        if (stim_on && prefetch_pct > 0 && ($urandom % 100) < prefetch_pct) begin
+        if (pf_force) begin
+          pf_valid_q <= 1'b1;
+          pf_line_q  <= pf_force_line;
+          pf_force = 1'b0;
+          count_pf_offered++;
+        end else if (stim_on && prefetch_pct > 0 && ($urandom % 100) < prefetch_pct) begin
           pf_valid_q <= 1'b1;
           pf_line_q  <= line_addr[$urandom % NUM_LINES];
           count_pf_offered++;
@@ -1927,7 +1936,8 @@ module tb_iv_bank
         pf_read_open[mem.rd_req.entry] = mem.rd_req.prefetch;
         if (mem.rd_req.prefetch) begin
           count_pf_reads++;
-          check(prefetch_pct > 0, "prefetch read with no prefetch offered");
+          check(prefetch_pct > 0 || pf_room_on, "prefetch read with no prefetch offered");
+          if (lidx >= 0) pf_fetched[lidx] = 1'b1;
           for (int p = 0; p < NUM_PORTS; p++) begin
             if (lidx >= 0) begin
               check(l1_state[p][lidx] == MESI_I, $sformatf(
