@@ -332,6 +332,12 @@ The unit benches are listed below. They are SystemVerilog, self-checking and run
        then an UpsertAdd of the same key. Every answer must be that of acceptance order, so
        the Probe returns the payload and version before the add. It fails while the exception
        of the interface specification, section 10.1, stands, and is a known issue
+   * - ``tb_iv_bank`` (pf_room)
+     - the base bench with six transaction entries, plus 16 directed trials after a reset.
+       Each trial holds two entries (a read miss whose memory read is held back, and a
+       downgrade of a line that port 3 holds exclusive, with two reads waiting on its lock)
+       and offers one prefetch of an untouched line, 0 to 30 cycles after the waiting reads
+       are sent. Four entries stay free, so every prefetch must reach memory
    * - ``tb_dir``
      - directory decisions and snoop engine against a reference coherence table
    * - ``tb_mem``
@@ -1395,8 +1401,8 @@ The rows per unit are listed below.
      - Data
      - Lines drawn from
    * - bank
-     - 29
-     - 23
+     - 31
+     - 25
      - the bank, transaction entries, write-back buffer, pin turns
    * - xbar
      - 2
@@ -1435,9 +1441,9 @@ The rows per unit are listed below.
      - 1
      - registers and error log
    * - Total
-     - 54
-     - 48
-     - 102 rows
+     - 56
+     - 50
+     - 106 rows
 
 Rows M99 to M114 were drawn from single files so that they land on the logic named in the
 table above. M113 and M114 were named rather than drawn, because the draw from the read table
@@ -1456,9 +1462,23 @@ the end of each run to have been prefetched. On this revision 133 of 157 demands
 read ahead, and with M114, which leaves ascending streams unchanged, only 38 of 157 did, so it
 is caught.
 
-The results are listed below. The rows M99 to M114 were run on this revision with
-``python3 dv/mutants/run.py --ids ...``. The other rows were not run again, and their results are
-those of their last run.
+Rows M115 to M118 were drawn from the replay and wait lists (``iv_mshr_lists``). M117 makes an
+entry's way-list busy flag read the lock list of another entry, which survived the base and ways
+variants of the bank bench. The real flag is set only while its list is filled, so the fault
+only adds a spurious busy state: entry e (from 1 up) of an N-entry table looks taken while a
+replay from the lock list of entry N-e is in flight. The entry is then not counted free, and a
+prefetch decided in that window is dropped although four entries are free, which the interface
+specification (section 11.4) does not allow. The pf_room variant of the bank bench builds this
+case, and with M117 applied 5 of its 16 prefetches are dropped. M118 adds a loop pass one list
+past the last when a list is appended, which writes nothing. It is proved equivalent by
+``formal/mutants/M118.eqy`` on the list unit alone, with two entries (seven lists) and four
+replay slots, and with the replay RAM and the launch arbiter cut at their ports. The proof
+finishes in under a minute. The same set-up finds a difference when the loop instead stops one
+list short.
+
+The results are listed below. The rows M115 to M118 were run on this revision, and the rows M99
+to M114 before them, with ``python3 dv/mutants/run.py --ids ...``. The other rows were not run
+again, and their results are those of their last run.
 
 .. list-table::
    :header-rows: 1
@@ -1474,6 +1494,10 @@ those of their last run.
      - 14 caught, 1 proved
      - M108 left the table because its fault does not build (an inverted enumeration value),
        and M112 (a loop pass past the last slot, which selects nothing) is proved equivalent
-   * - Total (102 rows)
-     - 97 caught, 3 proved, 2 waived
+   * - M115 to M118 (4 rows)
+     - 3 caught, 1 proved
+     - M115 and M116 by the bank bench, M117 by its pf_room variant, and M118 proved
+       equivalent
+   * - Total (106 rows)
+     - 100 caught, 4 proved, 2 waived
      - at most 2 waived
