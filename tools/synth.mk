@@ -96,7 +96,7 @@ define syn_run
 	$(SYN_SUMMARY) $(5)/synth.log $(5)/run.json $(1) "$(3)" | tee $(5)/summary.txt
 endef
 
-.PHONY: synth synth-unit synth-units synth-paths synth-layout synth-equiv pnr pnr-equiv equiv-unit
+.PHONY: synth synth-unit synth-units synth-paths synth-layout synth-equiv pnr pnr-flow pnr-equiv equiv-unit
 
 # make synth-unit UNIT=iv_port [PARAMS="NUM_BANKS=8"] [TAG=name]
 UNIT   ?=
@@ -160,12 +160,29 @@ synth-layout:
 	$(call syn_run,$(TOP)-layout,$(TOP),$(call syn_gparams,$(PARAMS_layout)),$(RTL_LIST),$(SYN_DIR)/layout)
 
 pnr: synth-layout
-	@mkdir -p $(PNR_RESULTS)
-	cp $(PNR_NETLIST) $(PNR_RESULTS)/1_2_yosys.v
-	cp syn/iv_l2.sdc $(PNR_RESULTS)/1_2_yosys.sdc
-	$(PNR_FLOW) $(PNR_TARGET) > $(PNR_DIR)/flow.log 2>&1 \
+	$(MAKE) --no-print-directory pnr-flow
+
+# The flow on the last layout netlist. The netlist and constraints are copied
+# only when they changed, so a second call goes on from the last stage made.
+pnr-flow:
+	@test -s $(PNR_NETLIST) || { echo "FAIL pnr: no layout netlist, run make synth-layout"; exit 1; }
+	@if ! cmp -s $(PNR_NETLIST) $(PNR_RESULTS)/1_2_yosys.v || ! cmp -s syn/iv_l2.sdc $(PNR_RESULTS)/1_2_yosys.sdc; then \
+	  echo "new netlist or constraints: the layout starts over"; \
+	  rm -rf $(addprefix $(PNR_DIR)/,results logs reports objects flow.log flow.time summary.txt); \
+	  mkdir -p $(PNR_RESULTS); \
+	  cp $(PNR_NETLIST) $(PNR_RESULTS)/1_2_yosys.v; \
+	  cp syn/iv_l2.sdc $(PNR_RESULTS)/1_2_yosys.sdc; \
+	fi
+	@echo "layout flow to $(PNR_TARGET) in $(PNR_DIR)"
+	@/usr/bin/time -f "flow wall %e s, peak %M kB" -o $(PNR_DIR)/flow.time \
+	  $(PNR_FLOW) $(PNR_TARGET) >> $(PNR_DIR)/flow.log 2>&1 \
 	  || { tail -40 $(PNR_DIR)/flow.log; echo "FAIL pnr at $(PNR_TARGET)"; exit 1; }
+	@cat $(PNR_DIR)/flow.time
+ifeq ($(PNR_TARGET),finish)
 	python3 tools/syn/pnr_summary.py $(abspath $(PNR_DIR)) | tee $(PNR_DIR)/summary.txt
+else
+	@echo "stopped at $(PNR_TARGET) on request, no summary"
+endif
 
 # -----------------------------------------------------------------------------
 # Equivalence of a netlist with the RTL

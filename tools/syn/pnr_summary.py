@@ -1,78 +1,213 @@
 #!/usr/bin/env python3
 # -----------------------------------------------------------------------------
-# pnr_summary.py : stages reached, slack and DRC of one layout run
+# pnr_summary.py : figures of record of one layout run
 # -----------------------------------------------------------------------------
-"""Usage: pnr_summary.py WORK_HOME. Exits 1 when a stage is missing, timing
-fails at a corner or the router left DRC violations, 2 when a figure is missing."""
+"""Usage: pnr_summary.py WORK_HOME
 
-import glob
+Exit 0 when the layout is routed clean and meets setup and hold at every
+corner, 1 when it is complete but misses, 2 when a stage, report, section or
+figure is missing or a line cannot be read."""
+
 import json
 import os
 import re
 import sys
 
 DESIGN = "asap7/iv_l2_layout/base"
+CORNERS = ("WC", "BC")
+CHECKS = ("setup", "hold")
+WORST_PATHS = 3
+
 STAGES = [
     ("floorplan", "2_floorplan.odb"),
     ("placement", "3_place.odb"),
     ("clock tree", "4_cts.odb"),
     ("global route", "5_1_grt.odb"),
-    ("detailed route", "5_route.odb"),
-    ("final", "6_final.gds"),
+    ("detailed route", "5_2_route.odb"),
+    ("final", "6_final.odb"),
 ]
-FIGURES = re.compile(
-    r"timing__(setup|hold)__(ws|tns)|route__drc_errors|design__instance__(count|area)"
-    r"(__stdcell|__macros)?$|design__instance__utilization$|route__net$|antenna")
+
+CORNER_LINE = re.compile(
+    r"^corner (\S+)\s+(setup|hold)\s+worst\s+(-?\d+\.\d+)\s+total\s+(-?\d+\.\d+)$")
+PATHS_TITLE = re.compile(r"^paths (\S+) (max|min)$")
+PATH_LINE = re.compile(r"^(\S+) \(\S+\)\s+(\S+) \(\S+\)\s+(-?\d+\.\d+)$")
+PATH_HEADER = re.compile(r"^Startpoint\s+Endpoint\s+Slack$|^-+$|^No paths found\.$")
+DRC_LINE = re.compile(
+    r"^violation type:|^srcs:|^congestion information:|^bbox = |^comment:|^\S.* on Layer ")
+ELAPSED = re.compile(r"Elapsed time: (?:(\d+):)?(\d+):(\d+(?:\.\d+)?)\[h:\]min:sec")
 
 
+class Missing(Exception):
+    pass
+
+
+def read_text(path):
+    if not os.path.isfile(path):
+        raise Missing(f"report {path} is missing")
+    with open(path, encoding="utf-8", errors="replace") as handle:
+        return handle.read().splitlines()
+
+
+def read_metrics(path):
+    if not os.path.isfile(path):
+        raise Missing(f"metrics {path} are missing")
+    with open(path, encoding="utf-8") as handle:
+        try:
+            return json.load(handle)
+        except ValueError as error:
+            raise Missing(f"metrics {path} cannot be read: {error}") from error
+
+
+def metric(metrics, key, path):
+    value = metrics.get(key)
+    if not isinstance(value, (int, float)):
+        raise Missing(f"figure {key} is missing from {path}")
+    return value
+
+
+# -----------------------------------------------------------------------------
+# Reports
+# -----------------------------------------------------------------------------
+def corner_slacks(path):
+    slacks = {}
+    paths = {}
+    section = None
+    for number, line in enumerate(read_text(path), 1):
+        line = line.strip()
+        if not line:
+            continue
+        match = CORNER_LINE.match(line)
+        if match and section is None:
+            corner, check, worst, total = match.groups()
+            slacks[(corner, check)] = (float(worst), float(total))
+            continue
+        match = PATHS_TITLE.match(line)
+        if match:
+            corner, delay = match.groups()
+            section = (corner, "setup" if delay == "max" else "hold")
+            paths[section] = []
+            continue
+        match = PATH_LINE.match(line)
+        if match and section is not None:
+            start, end, slack = match.groups()
+            paths[section].append((start, end, float(slack)))
+            continue
+        if PATH_HEADER.match(line) and section is not None:
+            continue
+        raise Missing(f"{path}:{number}: cannot read '{line}'")
+    for corner in CORNERS:
+        for check in CHECKS:
+            if (corner, check) not in slacks:
+                raise Missing(f"{path} has no {check} figures for corner {corner}")
+            if (corner, check) not in paths:
+                raise Missing(f"{path} has no {check} paths for corner {corner}")
+    return slacks, paths
+
+
+def drc_count(path):
+    count = 0
+    for number, line in enumerate(read_text(path), 1):
+        line = line.strip()
+        if not line:
+            continue
+        if not DRC_LINE.match(line):
+            raise Missing(f"{path}:{number}: cannot read '{line}'")
+        if line.startswith("violation type:"):
+            count += 1
+    return count
+
+
+def wall_time(logs):
+    if not os.path.isdir(logs):
+        raise Missing(f"log folder {logs} is missing")
+    total = 0.0
+    names = sorted(name for name in os.listdir(logs)
+                   if name.endswith(".log") and name[0] in "123456" and "yosys" not in name)
+    if not names:
+        raise Missing(f"no stage logs in {logs}")
+    for name in names:
+        found = None
+        for line in read_text(os.path.join(logs, name)):
+            match = ELAPSED.search(line)
+            if match:
+                found = match
+        if found is None:
+            raise Missing(f"{name} has no elapsed time")
+        hours, minutes, seconds = found.groups()
+        total += int(hours or 0) * 3600 + int(minutes) * 60 + float(seconds)
+    return total, len(names)
+
+
+# -----------------------------------------------------------------------------
+# Summary
+# -----------------------------------------------------------------------------
 def main():
+    if len(sys.argv) != 2:
+        print(__doc__)
+        sys.exit(2)
     work = sys.argv[1]
     results = os.path.join(work, "results", DESIGN)
+    reports = os.path.join(work, "reports", DESIGN)
     logs = os.path.join(work, "logs", DESIGN)
-    status = 0
 
     reached = None
     for name, result in STAGES:
         present = os.path.exists(os.path.join(results, result))
-        print(f"{name:<18}{'done' if present else 'not reached'}")
+        print(f"{name:<28}{'done' if present else 'not reached'}")
         if present:
             reached = name
-        else:
-            status = 1
-    if reached is None:
-        print("ERROR no stage finished")
+    print()
+
+    try:
+        if reached != "final":
+            raise Missing(f"the run stopped after {reached or 'no stage'}")
+        slacks, paths = corner_slacks(os.path.join(reports, "6_corners.rpt"))
+        final_path = os.path.join(logs, "6_report.json")
+        final = read_metrics(final_path)
+        route_path = os.path.join(logs, "5_2_route.json")
+        route = read_metrics(route_path)
+        drc = drc_count(os.path.join(reports, "5_route_drc.rpt"))
+        router_drc = metric(route, "detailedroute__route__drc_errors", route_path)
+        if drc != router_drc:
+            raise Missing(f"DRC report lists {drc} violations, the router's metric {router_drc}")
+        figures = {
+            "instances": metric(final, "finish__design__instance__count", final_path),
+            "macros": metric(final, "finish__design__instance__count__macros", final_path),
+            "area": metric(final, "finish__design__instance__area", final_path),
+            "macro area": metric(final, "finish__design__instance__area__macros", final_path),
+            "core area": metric(final, "finish__design__core__area", final_path),
+            "die area": metric(final, "finish__design__die__area", final_path),
+            "utilization": metric(final, "finish__design__instance__utilization", final_path),
+        }
+        seconds, stage_count = wall_time(logs)
+    except Missing as error:
+        print(f"ERROR {error}")
         sys.exit(2)
 
-    metrics = {}
-    for path in sorted(glob.glob(os.path.join(logs, "*.json"))):
-        try:
-            with open(path, encoding="utf-8") as handle:
-                data = json.load(handle)
-        except (OSError, ValueError):
-            continue
-        if isinstance(data, dict):
-            metrics.update({key: value for key, value in data.items() if FIGURES.search(key)})
-    if not metrics:
-        print("ERROR no metrics found in the logs")
-        sys.exit(2)
+    for corner in CORNERS:
+        for check in CHECKS:
+            worst, total = slacks[(corner, check)]
+            label = f"{check} {corner} worst, total (ps)"
+            print(f"{label:<28}{worst:>12.2f}{total:>16.2f}")
+    print(f"{'instances':<28}{figures['instances']:>12.0f}")
+    print(f"{'macros':<28}{figures['macros']:>12.0f}")
+    print(f"{'cell area (um2)':<28}{figures['area']:>12.1f}")
+    print(f"{'macro area (um2)':<28}{figures['macro area']:>12.1f}")
+    print(f"{'core area (um2)':<28}{figures['core area']:>12.1f}")
+    print(f"{'die area (um2)':<28}{figures['die area']:>12.1f}")
+    print(f"{'utilization (%)':<28}{100.0 * figures['utilization']:>12.1f}")
+    print(f"{'router DRC violations':<28}{drc:>12d}")
+    print(f"{'flow wall time (s)':<28}{seconds:>12.0f}  ({stage_count} stages)")
 
     print()
-    for key in sorted(metrics):
-        print(f"{key:<60}{metrics[key]}")
-        value = metrics[key]
-        if not isinstance(value, (int, float)):
-            continue
-        if key.startswith("finish__timing__") and "__ws" in key and value < 0:
-            status = 1
-        if key.startswith("detailedroute__route__drc_errors") and value > 0:
-            status = 1
+    for corner in CORNERS:
+        for check in CHECKS:
+            for start, end, slack in paths[(corner, check)][:WORST_PATHS]:
+                print(f"{check} {corner} {slack:>10.2f}  {start} -> {end}")
 
-    finals = [key for key in metrics if key.startswith("finish__timing__")]
-    if reached == "final" and not finals:
-        print("ERROR final timing figures missing")
-        sys.exit(2)
-    print(f"\nlayout {'clean' if status == 0 else 'NOT CLEAN'}")
-    sys.exit(status)
+    clean = drc == 0 and all(worst >= 0.0 for worst, _ in slacks.values())
+    print(f"\nlayout {'clean' if clean else 'NOT CLEAN'}")
+    sys.exit(0 if clean else 1)
 
 
 if __name__ == "__main__":
