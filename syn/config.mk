@@ -51,3 +51,7 @@ export PLACE_DENSITY        = 0.60
 # From the timing repair after placement on, they are timed.
 export PRE_REPAIR_TIMING_POST_PLACE_TCL = $(DESIGN_DIR)/time_reset.tcl
 export PRE_CTS_TCL                      = $(DESIGN_DIR)/time_reset.tcl
+
+# The final report gives the worst over both corners, so each corner's slacks
+# and worst paths are written again to 6_corners.rpt.
+export POST_FINAL_REPORT_TCL            = $(DESIGN_DIR)/corner_report.tcl
