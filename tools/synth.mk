@@ -188,6 +188,8 @@ endif
 # Equivalence of a netlist with the RTL
 # -----------------------------------------------------------------------------
 EQUIV_WALL     ?= 3600
+EQUIV_THREADS  ?=
+EQUIV_RSS_GB   ?=
 syn_sources = $(foreach word,$(1),$(if $(filter %.f,$(word)),-f $(word),$(word)))
 
 # The checker refuses inputs in its own folder, so they go one folder below.
@@ -213,6 +215,8 @@ define equiv_run
 	   echo "clock: ['clk']"; \
 	   if [ -d $(7)/in/stages ]; then echo "hints: ['in/stages']"; fi; \
 	   echo "budget_wall_s: $(EQUIV_WALL)"; \
+	   if [ -n "$(EQUIV_THREADS)" ]; then echo "threads: $(EQUIV_THREADS)"; fi; \
+	   if [ -n "$(EQUIV_RSS_GB)" ]; then echo "budget_rss_gb: $(EQUIV_RSS_GB)"; fi; \
 	   echo "report_json: equiv.json"; } > $(7)/job.yaml
 	@cd $(7) && $(EQUIV_TOOL) --config job.yaml > equiv.log 2>&1; \
 	  code=$$?; tail -5 equiv.log; \
