@@ -218,8 +218,8 @@ define equiv_run
 	   if [ -n "$(EQUIV_THREADS)" ]; then echo "threads: $(EQUIV_THREADS)"; fi; \
 	   if [ -n "$(EQUIV_RSS_GB)" ]; then echo "budget_rss_gb: $(EQUIV_RSS_GB)"; fi; \
 	   echo "report_json: equiv.json"; } > $(7)/job.yaml
-	@cd $(7) && $(EQUIV_TOOL) --config job.yaml > equiv.log 2>&1; \
-	  code=$$?; tail -5 equiv.log; \
+	@cd $(7) && code=0; $(EQUIV_TOOL) --config job.yaml > equiv.log 2>&1 || code=$$?; \
+	  tail -5 equiv.log; \
 	  if [ $$code -eq 0 ]; then echo "PASS equiv $(1)"; else echo "FAIL equiv $(1) (exit $$code)"; exit 1; fi
 endef
 
