@@ -24,7 +24,8 @@ STAGES = [
     ("clock tree", "4_cts.odb"),
     ("global route", "5_1_grt.odb"),
     ("detailed route", "5_2_route.odb"),
-    ("final", "6_final.odb"),
+    ("final report", "6_final.odb"),
+    ("GDS", "6_final.gds"),
 ]
 
 CORNER_LINE = re.compile(
@@ -159,7 +160,7 @@ def main():
     print()
 
     try:
-        if reached != "final":
+        if reached != "GDS":
             raise Missing(f"the run stopped after {reached or 'no stage'}")
         slacks, paths = corner_slacks(os.path.join(reports, "6_corners.rpt"))
         final_path = os.path.join(logs, "6_report.json")
@@ -172,7 +173,9 @@ def main():
             raise Missing(f"DRC report lists {drc} violations, the router's metric {router_drc}")
         figures = {
             "instances": metric(final, "finish__design__instance__count", final_path),
+            "standard cells": metric(final, "finish__design__instance__count__stdcell", final_path),
             "macros": metric(final, "finish__design__instance__count__macros", final_path),
+            "slew violations": metric(final, "finish__timing__drv__max_slew", final_path),
             "area": metric(final, "finish__design__instance__area", final_path),
             "macro area": metric(final, "finish__design__instance__area__macros", final_path),
             "core area": metric(final, "finish__design__core__area", final_path),
@@ -189,7 +192,8 @@ def main():
             worst, total = slacks[(corner, check)]
             label = f"{check} {corner} worst, total (ps)"
             print(f"{label:<28}{worst:>12.2f}{total:>16.2f}")
-    print(f"{'instances':<28}{figures['instances']:>12.0f}")
+    print(f"{'instances, fill included':<28}{figures['instances']:>12.0f}")
+    print(f"{'standard cells':<28}{figures['standard cells']:>12.0f}")
     print(f"{'macros':<28}{figures['macros']:>12.0f}")
     print(f"{'cell area (um2)':<28}{figures['area']:>12.1f}")
     print(f"{'macro area (um2)':<28}{figures['macro area']:>12.1f}")
@@ -197,6 +201,7 @@ def main():
     print(f"{'die area (um2)':<28}{figures['die area']:>12.1f}")
     print(f"{'utilization (%)':<28}{100.0 * figures['utilization']:>12.1f}")
     print(f"{'router DRC violations':<28}{drc:>12d}")
+    print(f"{'max slew violations':<28}{figures['slew violations']:>12.0f}")
     print(f"{'flow wall time (s)':<28}{seconds:>12.0f}  ({stage_count} stages)")
 
     print()
