@@ -8,6 +8,10 @@ import cocotb
 from cocotb.triggers import ReadOnly, RisingEdge
 from cocotbext.apb import Apb4Bus, ApbMaster
 
+from model import registers as regs
+
+from . import coverage
+
 
 class ApbTransfer:
     def __init__(self, cycle, write, addr, wdata, strobe, rdata, error, unknown):
@@ -92,6 +96,20 @@ class ApbRegisters:
             unknown = (0 if write else rdata_x) | (error_x << 32)
             self.transfers.append(ApbTransfer(self.bench.cycle, write, addr, wdata, strobe,
                                               rdata, error, unknown))
+            if not write and not rdata_x and getattr(self.bench, "coverage_on", False):
+                self._sample_error_code(addr, rdata)
+
+    @staticmethod
+    def _sample_error_code(addr, rdata):
+        """An error code is covered when its counter reads non-zero or the log
+        shows it."""
+        offset = addr - regs.ERR_COUNT_BASE
+        if 0 <= offset < 4 * (regs.NUM_CODES + 1) and offset % 4 == 0 and rdata:
+            code = offset // 4
+            if code:
+                coverage.sample_error_code(code)
+        elif addr == regs.ERR_LOG_CODE and rdata >> 31:
+            coverage.sample_error_code(rdata & 0x1F)
 
     # -------------------------------------------------------------------------
     # Accesses

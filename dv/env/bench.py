@@ -11,6 +11,7 @@ from cocotb.triggers import ReadOnly, RisingEdge
 
 from builds import BUILDS
 from model.coherent import I, CardMemory, CoherentModel, E, M, STATE_NAMES
+from model.hash_table import RES_ERROR, RESULT_NAMES
 from model.host import HostCoherentModel
 
 from . import coverage
@@ -20,6 +21,9 @@ from .l1_bfm import OP_NAMES, SNP_NAMES, BfmConfig, L1Bfm
 from .pins import HdlPins
 
 COHERENT_OPCODES = range(5)
+HASH_OPCODES = range(5, 9)
+OP_ATOMIC = 11
+ATOMIC_OPS = 10
 
 
 class BuildParams:
@@ -217,6 +221,8 @@ class L2Bench:
         if irq and not self.irq_allowed:
             self.fail("irq raised")
         for bfm, out in zip(self.bfms, self.ports_out):
+            if self.coverage_on:
+                self._sample_response(bfm, out)
             bfm.sample(cycle, out)
         for master, out in zip(self.masters, self.masters_out):
             master.sample(cycle, out)
@@ -281,6 +287,46 @@ class L2Bench:
             if drv["bvalid"] and not out["bready"]:
                 coverage.sample_backpressure("b_stall")
 
+    def _sample_response(self, bfm, out):
+        """Opcode and result of every last response beat, read before the
+        port model retires the request."""
+        if not (bfm.drive_values["rsp_ready"] and out["rsp_valid"] and out["rsp_last"]):
+            return
+        opcode, result = out["rsp_opcode"], out["rsp_result"]
+        request = bfm.outstanding.get(out["rsp_id"])
+        if request is None:
+            request = getattr(bfm, "raw_outstanding", {}).get(out["rsp_id"])
+        fields = getattr(request, "op", None) or request
+        if opcode > OP_ATOMIC:
+            coverage.sample_response("unknown:ERROR" if result == RES_ERROR
+                                     else f"unknown:{result}")
+            if result == RES_ERROR:
+                coverage.sample_refusal("port:BAD_OPCODE")
+            return
+        name = OP_NAMES[opcode]
+        if opcode in COHERENT_OPCODES:
+            if opcode == 2:
+                with_data = bfm.rsp_current is not None
+                grant = f"{STATE_NAMES[out['rsp_state']]}_with{'' if with_data else 'out'}_data"
+            elif opcode in (0, 1):
+                grant = STATE_NAMES[out["rsp_state"]]
+            else:
+                grant = RESULT_NAMES[result] if result < len(RESULT_NAMES) else str(result)
+            coverage.sample_response(f"{name}:{grant}")
+            return
+        coverage.sample_response(f"{name}:"
+                                 + (RESULT_NAMES[result] if result < len(RESULT_NAMES)
+                                    else str(result)))
+        if result != RES_ERROR or fields is None:
+            return
+        if opcode == OP_ATOMIC:
+            if getattr(fields, "atomic_op", 0) >= ATOMIC_OPS:
+                coverage.sample_refusal("port:BAD_ATOMIC_OP")
+            elif getattr(fields, "addr", 0) & 7:
+                coverage.sample_refusal("port:MISALIGNED")
+        elif opcode in HASH_OPCODES:
+            coverage.sample_refusal("port:TABLE_DISABLED")
+
     # -------------------------------------------------------------------------
     # Listener: request and snoop events from the L1 models
     # -------------------------------------------------------------------------
@@ -321,6 +367,10 @@ class L2Bench:
                 coverage.sample_poison(name, "miss" if request.miss else "hit")
         else:
             coverage.sample_release(name, request.snooped)
+        if name == "Upgrade" and request.with_data:
+            coverage.sample_race("upgrade_non_sharer")
+        if name == "Evict" and request.snooped:
+            coverage.sample_race("evict_against_snoop")
 
     @staticmethod
     def _directory_bin(holders):
@@ -352,6 +402,14 @@ class L2Bench:
         if not self.coverage_on:
             return
         coverage.sample_snoop(SNP_NAMES[kind], "M_wb" if from_wb else STATE_NAMES[held], cause)
+        if from_wb:
+            coverage.sample_race(f"write_back_race_{SNP_NAMES[kind].lower()}")
+        elif held == I:
+            reads = [r for r in bfm.outstanding.values() if r.line == line and r.opcode in (0, 1)]
+            if reads:
+                coverage.sample_race("snoop_ahead_of_read")
+            elif line in bfm.dropped_lines:
+                coverage.sample_race(f"silent_drop_{SNP_NAMES[kind].lower()}")
 
     def _memory_event(self, kind, master, line, cycle):
         self.trace(line, f"memory master {master} {kind}")

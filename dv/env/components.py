@@ -158,6 +158,8 @@ class L2BaseTest(uvm_test):
         bench = self.bench
         self.logger.info(f"build: {self.params}; seed {self.seed}")
         loop = bench.start()
+        if bench.coverage_on:
+            coverage.sample_build(coverage.build_name(self.params))
         await bench.reset()
         await self.scenario()
         await bench.drain(self.drain_limit)

@@ -2,6 +2,7 @@
 # coverage.py : test-plan cover points of the main path
 # -----------------------------------------------------------------------------
 
+from builds import BUILDS
 from cocotb_coverage.coverage import CoverCross, CoverPoint, coverage_db
 
 COHERENT_OPS = ["ReadShared", "ReadUnique", "Upgrade"]
@@ -61,6 +62,91 @@ def sample_poison(op, outcome):
 
 @CoverPoint("top.merge.readers", xf=lambda count: min(count, 4), bins=[2, 3, 4])
 def sample_merge(count):
+    pass
+
+
+# =============================================================================
+# Engine responses, refusals and error codes
+# =============================================================================
+# Every result that the specification allows for each opcode, and the grants
+# of the coherent requests; unknown opcodes (12 to 15) are one row.
+RESPONSES = (
+    ["ReadShared:S", "ReadShared:E", "ReadUnique:E", "Upgrade:E_without_data",
+     "Upgrade:E_with_data", "WriteBack:OK", "Evict:OK"]
+    + [f"Probe:{r}" for r in ("HIT", "MISS", "POISON", "ERROR")]
+    + [f"Insert:{r}" for r in ("INSERTED", "EXISTS", "TABLE_FULL", "CHAIN_LIMIT", "POISON",
+                               "ERROR")]
+    + [f"UpsertAdd:{r}" for r in ("HIT", "INSERTED", "TABLE_FULL", "CHAIN_LIMIT", "POISON",
+                                  "ERROR")]
+    + [f"Delete:{r}" for r in ("HIT", "MISS", "POISON", "ERROR")]
+    + ["PIN:OK", "PIN:PIN_REFUSED", "UNPIN:OK", "UNPIN:ERROR",
+       "Atomic:OK", "Atomic:POISON", "Atomic:ERROR", "unknown:ERROR"]
+)
+
+# refusals: the four pin refusal causes for PIN and for a pin flag, the two
+# UNPIN errors and the four causes of an ERROR answered by the port
+REFUSALS = (
+    [f"PIN:{cause}" for cause in ("set limit", "quota", "pin table full", "count saturated")]
+    + [f"pin flag:{cause}" for cause in ("set limit", "quota", "pin table full")]
+    + ["UNPIN:UNPIN_UNPINNED", "UNPIN:QUOTA_UNDERFLOW"]
+    + ["port:BAD_OPCODE", "port:BAD_ATOMIC_OP", "port:TABLE_DISABLED", "port:MISALIGNED"]
+)
+
+ERROR_CODES = ["DUP_ID", "NO_CREDIT", "BAD_OPCODE", "TABLE_DISABLED", "MISALIGNED",
+               "MEM_READ", "MEM_WRITE", "DATA_CORRECTED", "DATA_UNCORR", "TAG_PARITY",
+               "TAG_UNCORR", "STATE_CORRECTED", "STATE_UNCORR", "UNPIN_UNPINNED",
+               "QUOTA_UNDERFLOW", "CORRUPT_CHAIN", "IO_FIXED_BURST", "PART_WIDENED",
+               "PINNED_IN_SWEEP"]
+
+
+@CoverPoint("top.response.result", xf=lambda name: name, bins=RESPONSES)
+def sample_response(name):
+    pass
+
+
+@CoverPoint("top.refusal", xf=lambda name: name, bins=REFUSALS)
+def sample_refusal(name):
+    pass
+
+
+@CoverPoint("top.error.code", xf=lambda code: code, bins=list(range(1, len(ERROR_CODES) + 1)))
+def sample_error_code(code):
+    pass
+
+
+# =============================================================================
+# Races of the coherence section, builds and corner cases
+# =============================================================================
+RACES = ["write_back_race_invalidate", "write_back_race_downgrade", "upgrade_non_sharer",
+         "silent_drop_invalidate", "silent_drop_downgrade", "snoop_ahead_of_read",
+         "evict_against_snoop"]
+
+CORNERS = ["probe_modified_bucket", "host_full_write_pinned_bucket",
+           "insert_full_bucket_overflow_exhausted", "unpin_at_victim_choice",
+           "double_bit_probe_poison"]
+
+
+@CoverPoint("top.race", xf=lambda name: name, bins=RACES)
+def sample_race(name):
+    pass
+
+
+def build_name(params):
+    values = (params.ports, params.banks, params.ways, params.mshrs, params.sets)
+    for name, build in BUILDS.items():
+        if values == (build["NUM_PORTS"], build["NUM_BANKS"], build["NUM_WAYS"],
+                      build["NUM_MSHRS"], build["NUM_SETS"]):
+            return name
+    return "unlisted"
+
+
+@CoverPoint("top.build", xf=lambda name: name, bins=list(BUILDS))
+def sample_build(name):
+    pass
+
+
+@CoverPoint("top.corner", xf=lambda name: name, bins=CORNERS)
+def sample_corner(name):
     pass
 
 

@@ -180,6 +180,7 @@ class L1Bfm:
         self.snoop_count = 0
         self.wb_answers = 0
         self.dropped_ops = 0
+        self.dropped_lines = set()
 
     @staticmethod
     def _idle():
@@ -259,6 +260,7 @@ class L1Bfm:
                 self._set_state(line, S, cycle, data, self.lines[line][2])
         if self.listener:
             self.listener.snoop_answered(self, kind, line, held, from_wb, cycle)
+        self.dropped_lines.discard(line)
         beats = split_beats(data) if held == M else [0]
         return [line, held, beats]
 
@@ -369,6 +371,7 @@ class L1Bfm:
                 raise AssertionError(f"port {self.port}: drop of {op.line:#x} held "
                                      f"{STATE_NAMES[state]}")
             self._set_state(op.line, I, cycle)
+            self.dropped_lines.add(op.line)
         if op.on_done:
             op.on_done(op)
 
@@ -383,6 +386,7 @@ class L1Bfm:
             self.lines.pop(line, None)
         else:
             self.lines[line] = [state, data, poisoned]
+            self.dropped_lines.discard(line)
         self.model.set_state(self.port, line, state, cycle)
 
     # -------------------------------------------------------------------------

@@ -9,6 +9,7 @@ from model.coherent import E, S, STATE_NAMES
 from model.hash_table import OP_ATOMIC, OP_DELETE, OP_INSERT, OP_PROBE, OP_UPSERT_ADD, RES_HIT
 from model.pin_table import PIN_NONE, PIN_PINNED, PIN_STATUS_NAMES, PinModel
 
+from . import coverage
 from .l1_bfm import OP_READ_SHARED, OP_READ_UNIQUE, OP_UPGRADE, SNP_INVALIDATE, PinOp
 
 OP_PIN = 9
@@ -130,10 +131,19 @@ class PinChecker:
                       f"{expect}")
         if request.beats[0] != 0:
             self.fail(f"{name} answered data {request.beats[0]:#x}, expected zero")
+        if seen == wanted and self.bench.coverage_on:
+            if expect.cause:
+                coverage.sample_refusal(f"PIN:{expect.cause}")
+            if expect.error:
+                coverage.sample_refusal(f"UNPIN:{coverage.ERROR_CODES[expect.error - 1]}")
         if request.opcode == OP_PIN and expect.status == PIN_PINNED:
             self._now_resident(request.line, request.pin_epoch)
 
     def _judge_status(self, name, request, status, cycle):
+        expect = getattr(request, "pin_expect", None)
+        if request.pin_status == status and expect is not None and expect.cause \
+                and self.bench.coverage_on:
+            coverage.sample_refusal(f"pin flag:{expect.cause}")
         if request.pin_status != status:
             expect = getattr(request, "pin_expect", None)
             cause = f" ({expect.cause})" if expect is not None and expect.cause else ""

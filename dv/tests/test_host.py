@@ -10,6 +10,7 @@ from cocotb.triggers import RisingEdge
 from cocotbext.axi import AxiBurstType, AxiResp
 
 from env.apb import ApbRegisters
+from env import coverage
 from env.hash_port import HashBfm
 from env.l1_bfm import BfmConfig, L1Op
 from env.raw_port import OP_PIN, OP_UNPIN, RES_ERROR, RawBeat, RawBfm
@@ -977,3 +978,6 @@ class HostPinnedBucket(HashTest):
                     f"{self.reads_of(head) - reads} more time(s) after its PIN")
         await pin_op(bench, 0, OP_UNPIN, head, RES_OK, PIN_NONE)
         await pin_op(bench, 0, OP_UNPIN, head, RES_ERROR, PIN_NONE)
+        if resp == OKAY and hit.result == hx.RESULT_NAMES.index("HIT") \
+                and self.reads_of(head) == reads:
+            coverage.sample_corner("host_full_write_pinned_bucket")

@@ -7,6 +7,7 @@ import random
 import pyuvm
 
 from env.apb import ApbRegisters
+from env import coverage
 from env.l1_bfm import HashOp, L1Op, PinOp
 from env.pin_check import PinChecker
 from env.traffic import HashTraffic, RandomTraffic
@@ -685,6 +686,8 @@ class UnpinAtVictimChoice(PinTest):
             self.expect(gap == offset and pin.accept_cycle == unpin.accept_cycle,
                         f"offset {offset}: miss accepted at cycle {read.accept_cycle}, UNPIN "
                         f"at {unpin.accept_cycle}, PIN at {pin.accept_cycle}")
+            if offset == 0 and gap == 0 and pin.accept_cycle == unpin.accept_cycle:
+                coverage.sample_corner("unpin_at_victim_choice")
             self.expect_cause(ops[2], None)
             await self.unpin(pinner, extra)
             await self.send(reader, "EV", miss)
