@@ -9,6 +9,7 @@ import pyuvm
 from cocotb.triggers import RisingEdge
 
 from env.apb import ApbRegisters
+from env import coverage
 from env.hash_port import HashBfm, HashRequest
 from env.l1_bfm import BfmConfig
 from env.raw_port import RawBeat
@@ -307,9 +308,11 @@ class HashProbeModified(HashTest):
 
         await self.send(1, "RU", head, expect=E)
         await self.store(1, head, word, 0xD1D1_0000_0001)
-        await self.run(2, hx.PROBE, table, keys[0])
+        probe = await self.run(2, hx.PROBE, table, keys[0])
         self.expect_state(1, head, S)
         self.expect_state(2, head, I)
+        if probe.result == hx.RESULT_NAMES.index("HIT") and self.state(1, head) == S:
+            coverage.sample_corner("probe_modified_bucket")
 
         await self.send(1, "EV", head)
         await self.send(1, "RU", head, expect=E)
@@ -346,6 +349,8 @@ class HashTableFull(HashTest):
             request = await self.run(0, opcode, table, keys[9], 77)
             self.expect(request.result == hx.TABLE_FULL, f"{request} gave "
                                                         f"{hx.RESULT_NAMES[request.result]}")
+            if opcode == hx.INSERT and request.result == hx.TABLE_FULL:
+                coverage.sample_corner("insert_full_bucket_overflow_exhausted")
         other = self.head_line(table, 1 + p.banks)
         others = self.keys(table, other, 4)
         for key in others[:3]:
@@ -402,6 +407,54 @@ class HashPoisonBucket(HashTest):
 
         # the poison is still there, and the good head is unchanged
         await self.read_back([head, chained, head2])
+
+
+# =============================================================================
+# Double-bit error in a resident bucket
+# =============================================================================
+@pyuvm.test()
+class HashDoubleBitProbe(HashTest):
+    """A double-bit data flip is armed in a resident bucket's bank and lands
+    with the next Insert into that bucket. A Probe of a key in the bucket, a
+    Probe of a missing key, an Insert and a Delete must then answer POISON,
+    never HIT or MISS, change nothing and log DATA_UNCORR each."""
+
+    async def body(self):
+        p, table = self.params, 3
+        await self.table(table, limit=1, log2=4)
+        self.allow_errors()
+        head = self.head_line(table, 6)
+        keys = self.keys(table, head, 3)
+        await self.run(0, hx.INSERT, table, keys[0], 0x70)
+
+        armed = regs.ras_inject(regs.TARGET_DATA, p.bank_of(head), double=True)
+        await self.apb.write(regs.RAS_INJECT, armed)
+        await self.run(1 % p.ports, hx.INSERT, table, keys[1], 0x71)
+        for _ in range(50):
+            if not await self.apb.read(regs.RAS_INJECT) & regs.INJECT_ARM:
+                break
+        else:
+            self.bench.fail("RAS_INJECT still armed 50 reads after the Insert that writes "
+                            "the bucket")
+
+        # bits 0 and 1 of the bucket's lowest word are flipped
+        self.model.lines.word_poison[head] = 0x01
+        reading = self.own.poisoned
+        self.own.poisoned = lambda line: line == head or reading(line)
+        answers = []
+        for port, opcode, key in ((2, hx.PROBE, keys[0]), (3, hx.PROBE, keys[2]),
+                                  (0, hx.INSERT, keys[2]), (1, hx.DELETE, keys[1])):
+            request = await self.run(port % p.ports, opcode, table, key, 5)
+            answers.append(request.result)
+            self.expect(request.result == hx.POISON,
+                        f"{request} on a bucket with a double-bit error gave "
+                        f"{hx.RESULT_NAMES[request.result]}")
+        if answers[:2] == [hx.POISON, hx.POISON]:
+            coverage.sample_corner("double_bit_probe_poison")
+        await self.check_log("double-bit error in a bucket")
+
+        # the line holds one poisoned word, which the coherent read-back does not model
+        self.written.discard(head)
 
 
 # =============================================================================

@@ -433,3 +433,6 @@ KNOWN_ISSUES["PinWalkReplayS166"] = (
     "a plain Probe of a chain's second bucket, on which a flagged Probe and a PIN wait for the "
     "bank's pin turn, answers after its own port's later Insert into that bucket and sees it")
 MAIN += [entry(build, "HostMixResetMid") for build in ("small", "mid")]
+
+# a double-bit error in a resident bucket answers POISON
+MAIN += [entry(build, "HashDoubleBitProbe") for build in ("small", "mid")]
