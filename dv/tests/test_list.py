@@ -436,3 +436,9 @@ MAIN += [entry(build, "HostMixResetMid") for build in ("small", "mid")]
 
 # a double-bit error in a resident bucket answers POISON
 MAIN += [entry(build, "HashDoubleBitProbe") for build in ("small", "mid")]
+
+# the layout build, so every build of the build table runs in the main list
+MAIN += [
+    entry("layout", "RandomMain", seed=9, env={"IVTB_OPS": "200"}),
+    entry("layout", "RandomHash", seed=10, env={"IVTB_OPS": "80"}),
+]
