@@ -377,6 +377,35 @@ listed below.
    * - ``top.merge.readers``
      - 2, 3, 4 or more requests on one fill
      - a read is sent while several requests to the line are open
+   * - ``top.response.result``
+     - every result that section 8.5 and section 4.3 of the interface specification allow for
+       each opcode, the grants S and E of the coherent requests, Upgrade with and without
+       data, and ERROR for an unknown opcode (35 bins)
+     - the last beat of any engine response is taken
+   * - ``top.refusal``
+     - PIN refused for set limit, quota, full pin table or saturated count, a pin flag
+       refused for the first three, UNPIN with ``UNPIN_UNPINNED`` or ``QUOTA_UNDERFLOW``,
+       and ERROR answered by the port for an unknown opcode, an unknown atomic operation, a
+       disabled table or a misaligned atomic
+     - the pin model agrees with the response, or an ERROR response is taken
+   * - ``top.error.code``
+     - error codes 1 to 19
+     - an ``ERR_COUNT`` register reads non-zero, or ``ERR_LOG_CODE`` reads a valid entry
+   * - ``top.race``
+     - the races of the coherence section: write-back race under Invalidate and under
+       Downgrade, Upgrade from a non-sharer, silent drop under Invalidate and under
+       Downgrade, snoop ahead of a read, Evict against a snoop
+     - an L1 answers a snoop from its write-back buffer, answers I with a read open or
+       after a silent drop, an Upgrade is answered with data, or a snooped Evict completes
+   * - ``top.build``
+     - every build of the build table
+     - a test starts
+   * - ``top.corner``
+     - the five corner cases of the requirements: a Probe of a bucket held Modified, a host
+       full-line write to a pinned bucket, an Insert into a full bucket with the overflow
+       region exhausted, an UNPIN in the cycle of a victim choice in a set with all but two
+       ways pinned, a double-bit error in a probed bucket answering POISON
+     - the directed test of the case has confirmed its outcome
 
 6 Coverage
 ==========
@@ -409,6 +438,83 @@ The exclusions are listed below.
      - bound checker modules, assertions only and never synthesized
    * - ``rtl/common/macros/``
      - behavioral models of the PDK SRAM macros, replaced by the macros in layout
+
+The latest figures were taken on the small build alone, merged over 55 jobs of the main
+list run under Verilator. The small-build jobs were run in an order that takes one job from
+each group of tests in turn (registers, hash, host, pins, RAS, host mixing, orders, pin walks,
+random, coherent directed), and the run was stopped after 55 of its 150 small-build jobs had
+written their coverage. Of those 55, 38 passed and 17 failed on the checker assertion
+``a_pointer_step`` of the overflow allocator, which fires under Verilator (at 100 ns in most of
+them) in every test that writes a table descriptor. Verilator stops on a failed assertion, so
+those 17 jobs cover only their first cycles. The same tests pass on the simulator of the suite.
+The figures are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 35 35
+
+   * - Measure
+     - Covered
+     - Figure
+   * - RTL lines
+     - 3616 of 3905
+     - 92.6%
+   * - RTL branches
+     - 1349 of 1526
+     - 88.4%
+
+The files below 90% of their lines or branches, with the most missed points first, are
+``iv_mem_prefetch`` (72.7% of lines, 45.5% of branches), ``iv_hash_decide`` (70.7%, 60.0%),
+``iv_bank_issue`` (76.8%, 83.3%), ``iv_bank_decide_outcome`` (65.3%, 57.1%), ``iv_ras_sweep``
+(86.4%, 71.7%), ``iv_port_addr`` (72.3%, 83.3%), ``iv_ras_scrub`` (88.6%, 73.9%),
+``iv_bank_hash`` (91.2%, 76.3%), ``iv_bank_decide_err`` (57.1%, 50.0%), ``iv_hash_alloc``
+(91.4%, 71.4%), ``iv_ras_inject`` (80.0%, 58.3%), ``iv_bank_atomic`` (96.2%, 72.7%),
+``iv_csr_maint``, ``iv_bank_order``, ``iv_bank_pkg``, ``iv_io``, ``iv_io_pkg``,
+``iv_mem_rd_table`` and ``iv_ras_sweep_step``. The prefetcher is run only by the prefetch tests
+of the performance build, and most hash and sweep-by-table tests stopped at the allocator
+assertion, so these figures say little about those units. No exclusion was added.
+
+The cover points missed in these 55 jobs are listed below. Most of them are the outcomes that
+tests of the main list which did not run or stopped early are written for (such as
+``HashPoisonBucket``, ``HashTableFull``, ``HashTableDisabled``, ``AtomicPoison`` and the RAS
+tests), and every build other than small has jobs of its own. This was not measured.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Cover point
+     - Missed bins
+   * - ``top.response.result``
+     - Insert, UpsertAdd and Delete with POISON or ERROR, Insert and UpsertAdd with TABLE_FULL,
+       Probe and Atomic with POISON
+   * - ``top.refusal``
+     - PIN refused for a saturated count (run only by ``PinCountSaturated`` of the long list),
+       PIN and pin flag refused for a full pin table (run only on the mid build)
+   * - ``top.error.code``
+     - 8, 10, 11, 12, 13, 16, 17 and 19
+   * - ``top.build``
+     - every build but small
+   * - ``top.corner``
+     - all but the Probe of a bucket held Modified
+   * - ``top.poison.cross``
+     - Upgrade, hit and miss
+   * - ``top.request.cross``
+     - Upgrade, miss, no holder
+   * - ``top.snoop.cross``
+     - Downgrade answered S
+   * - ``top.snoop.eviction``
+     - eviction answered from the write-back buffer
+   * - ``top.backpressure``
+     - read-data and write-response stalls
+
+The layout build had no job in the main list, so its ``top.build`` bin could never be hit. Two
+random jobs on it were added (``RandomMain`` and ``RandomHash``), and they pass on the
+simulator of the suite. The corner case of a double-bit error in a probed bucket had no test.
+``HashDoubleBitProbe`` arms a double-bit data flip in a resident bucket's bank, lets an Insert
+write the bucket, and expects POISON and ``DATA_UNCORR`` for a Probe of a present key, a
+Probe of a missing key, an Insert and a Delete. It passes on the simulator of the suite on
+the small build and did not run under Verilator.
 
 7 Model-Checking Counterexamples
 ================================
