@@ -439,14 +439,14 @@ The exclusions are listed below.
    * - ``rtl/common/macros/``
      - behavioral models of the PDK SRAM macros, replaced by the macros in layout
 
-The latest figures were taken on the small build alone, merged over 55 jobs of the main
+The latest figures were taken on the small build alone, merged over 68 jobs of the main
 list run under Verilator. The small-build jobs were run in an order that takes one job from
 each group of tests in turn (registers, hash, host, pins, RAS, host mixing, orders, pin walks,
-random, coherent directed), and the run was stopped after 55 of its 150 small-build jobs had
-written their coverage. Of those 55, 38 passed and 17 failed on the checker assertion
+random, coherent directed), and the run was stopped after 68 of its 150 small-build jobs had
+written their coverage. Of those 68, 48 passed and 20 failed on the checker assertion
 ``a_pointer_step`` of the overflow allocator, which fires under Verilator (at 100 ns in most of
-them) in every test that writes a table descriptor. Verilator stops on a failed assertion, so
-those 17 jobs cover only their first cycles. The same tests pass on the simulator of the suite.
+them) in most of the tests that set up a hash table. Verilator stops on a failed assertion, so
+those 20 jobs cover only their first cycles. The same tests pass on the simulator of the suite.
 The figures are listed below.
 
 .. list-table::
@@ -457,24 +457,24 @@ The figures are listed below.
      - Covered
      - Figure
    * - RTL lines
-     - 3616 of 3905
-     - 92.6%
+     - 3637 of 3905
+     - 93.1%
    * - RTL branches
-     - 1349 of 1526
-     - 88.4%
+     - 1369 of 1526
+     - 89.7%
 
 The files below 90% of their lines or branches, with the most missed points first, are
 ``iv_mem_prefetch`` (72.7% of lines, 45.5% of branches), ``iv_hash_decide`` (70.7%, 60.0%),
-``iv_bank_issue`` (76.8%, 83.3%), ``iv_bank_decide_outcome`` (65.3%, 57.1%), ``iv_ras_sweep``
-(86.4%, 71.7%), ``iv_port_addr`` (72.3%, 83.3%), ``iv_ras_scrub`` (88.6%, 73.9%),
-``iv_bank_hash`` (91.2%, 76.3%), ``iv_bank_decide_err`` (57.1%, 50.0%), ``iv_hash_alloc``
-(91.4%, 71.4%), ``iv_ras_inject`` (80.0%, 58.3%), ``iv_bank_atomic`` (96.2%, 72.7%),
-``iv_csr_maint``, ``iv_bank_order``, ``iv_bank_pkg``, ``iv_io``, ``iv_io_pkg``,
-``iv_mem_rd_table`` and ``iv_ras_sweep_step``. The prefetcher is run only by the prefetch tests
+``iv_bank_issue`` (76.8%, 83.3%), ``iv_bank_decide_outcome`` (65.3%, 60.7%), ``iv_port_addr``
+(72.3%, 83.3%), ``iv_ras_scrub`` (88.6%, 73.9%), ``iv_bank_hash`` (91.2%, 76.3%),
+``iv_ras_sweep`` (93.5%, 84.8%), ``iv_hash_alloc`` (91.4%, 71.4%), ``iv_bank_decide_err``
+(64.3%, 62.5%), ``iv_ras_inject`` (80.0%, 58.3%), ``iv_bank_atomic`` (96.2%, 72.7%),
+``iv_bank_order``, ``iv_bank_pkg``, ``iv_io``, ``iv_io_pkg``, ``iv_mem_rd_table`` and
+``iv_ras_sweep_step``. The prefetcher is run only by the prefetch tests
 of the performance build, and most hash and sweep-by-table tests stopped at the allocator
 assertion, so these figures say little about those units. No exclusion was added.
 
-The cover points missed in these 55 jobs are listed below. Most of them are the outcomes that
+The cover points missed in these 68 jobs are listed below. Most of them are the outcomes that
 tests of the main list which did not run or stopped early are written for (such as
 ``HashPoisonBucket``, ``HashTableFull``, ``HashTableDisabled``, ``AtomicPoison`` and the RAS
 tests), and every build other than small has jobs of its own. This was not measured.
@@ -492,13 +492,13 @@ tests), and every build other than small has jobs of its own. This was not measu
      - PIN refused for a saturated count (run only by ``PinCountSaturated`` of the long list),
        PIN and pin flag refused for a full pin table (run only on the mid build)
    * - ``top.error.code``
-     - 8, 10, 11, 12, 13, 16, 17 and 19
+     - 8, 10, 11, 12, 13, 16 and 17
    * - ``top.build``
      - every build but small
    * - ``top.corner``
      - all but the Probe of a bucket held Modified
    * - ``top.poison.cross``
-     - Upgrade, hit and miss
+     - Upgrade, miss
    * - ``top.request.cross``
      - Upgrade, miss, no holder
    * - ``top.snoop.cross``
