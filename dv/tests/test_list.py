@@ -489,3 +489,12 @@ KNOWN_ISSUES["PinWalkReplayS166"] = (
     "a plain Probe of a chain's second bucket, on which a flagged Probe and a PIN wait for the "
     "bank's pin turn, answers after its own port's later Insert into that bucket and sees it")
 MAIN += [entry(build, "HostMixResetMid") for build in ("small", "mid")]
+
+# a double-bit error in a resident bucket answers POISON
+MAIN += [entry(build, "HashDoubleBitProbe") for build in ("small", "mid")]
+
+# the layout build, so every build of the build table runs in the main list
+MAIN += [
+    entry("layout", "RandomMain", seed=9, env={"IVTB_OPS": "200"}),
+    entry("layout", "RandomHash", seed=10, env={"IVTB_OPS": "80"}),
+]
