@@ -193,7 +193,7 @@ LISTS = {"main": MAIN, "long": LONG, "smoke": SMOKE}
 # CI list: every test of MAIN once, on its smallest build
 # -----------------------------------------------------------------------------
 # builds from the smallest to the largest (ports and banks, then sets)
-BUILD_COST = ["small", "narrow", "waywait", "mid", "wide", "performance", "default"]
+BUILD_COST = ["small", "narrow", "waywait", "layout", "mid", "wide", "performance", "default"]
 
 # test -> build, for a test that CI runs on a build other than its smallest
 CI_BUILD = {}
