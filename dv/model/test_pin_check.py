@@ -36,6 +36,7 @@ class Bench:
         self.open_by_line = {}
         self.bfms = [Port(p) for p in range(self.params.ports)]
         self.cycle = 0
+        self.coverage_on = False
 
     def fail(self, message):
         raise Failure(message)
