@@ -1268,26 +1268,17 @@ assertion on the replay offer.
      - pass
      -
    * - Deliberate faults M115 to M118
-     - M115 and M116 killed, M117 and M118 survive
-     - M115 is caught by the replay-offer assertion. M117 reads another list's busy flag for
-       an entry's way list, which only shifts when entries free up, and survives the base and
-       ways variants. M118 adds a loop pass one list past the last, which writes nothing. Its
-       equivalence proof with the transaction table's set-up left one partition unproved at
-       the 240 s limit
+     - M115, M116 and M117 killed, M118 proved equivalent
+     - M115 is caught by the replay-offer assertion and M117 by the bank bench's ``pf_room``
+       variant. M118 adds a loop pass one list past the last, which writes nothing, and is
+       proved equivalent on the wait-list unit alone (section 12)
    * - ``PinWalkRandom`` long seed 166 on mid
      - fail, known issue
      - no order fits one chain's responses, as before
 
-Line and branch coverage were measured under Verilator on the small and on the mid build,
-each merged over its jobs of the main list and reported separately, because the RTL changed
-between the two builds. Both reached about 87.5% of the RTL's lines (small 1642 of 1877, mid
-1642 of 1873) and 92.0% of its branches (small 613 of 666, mid 609 of 662), short of the 90%
-line target. The register unit, whose tests are planned, is the largest gap (``iv_csr`` at 37%
-of its lines). The other files below 90% in lines or branches are ``iv_bank_decide``,
-``iv_bank_err``, ``iv_bank_issue``, ``iv_csr_bump``, ``iv_csr_err``, ``iv_dir_decide``,
-``iv_mem_bresp`` and ``iv_mem_rd_table``. Five cover points have missed bins on the mid build.
-The misses of ``top.request.cross`` and ``top.poison.cross`` are misses of lines that L1s held
-at acceptance, reachable only when the line is evicted between acceptance and service.
+An earlier coverage measurement on the small and mid builds, made before the register tests
+were added, reached about 87.5% of the RTL's lines and 92.0% of its branches. It is superseded
+by the partial measurement of section 6.
 
 The timing runs of section 4.1 were made on this revision, in three parts of the CI list and one
 run of each other check. Every job passed: all 159 top-level jobs of the CI list, the 25

@@ -60,6 +60,7 @@ under Known issues.
   whole and then linked. Inserts and upserts are held near the end of a region, and a walk
   that needs a new bucket waits until every older insert and upsert of its bank has taken its
   line or been answered, so TABLE_FULL and the buckets taken both follow acceptance order.
+  An overflow region whose end passes the top of the line address space ends there.
 - 64-bit atomics (ADD, AND, OR, XOR, SWAP, CAS, SMIN, SMAX, UMIN, UMAX) under a transaction
   entry, with every L1 copy invalidated first and POISON on an uncorrectable word.
 - An eight-stream scan prefetcher in the memory unit, ascending and descending, with its
@@ -89,17 +90,20 @@ registers through `include/iv_l2_regs.h`.
 ## Build and test
 
 The test command is `make ci`, which `.ci/run` calls after installing the Python packages of
-`dv/requirements.txt`. It runs the targets below and ends with one line of passed and failed
+`dv/requirements.txt`. It runs lint, elaboration, `make test` and `make formal-ci`, with the
+top-level list running beside the other checks, and ends with one line of passed and failed
 checks. The targets run from the repository root.
 
 | Target          | What it runs                                                               |
 |-----------------|----------------------------------------------------------------------------|
 | `make lint`     | Verilator `-Wall` and slang on the default, performance, layout and small builds, and on the pin table alone |
 | `make elab`     | elaboration of the whole design, refusing latches, loops and bad nets      |
-| `make test`     | SystemVerilog and cocotb unit benches, the reference model's self-tests and the cocotb top-level tests, assertions on |
-| `make formal`   | the crossbar's SymbiYosys proofs                                           |
-| `make formal-refactor` | eqy proofs that the modules a refactor changed equal their earlier revision (not in CI) |
-| `make mutants`  | the deliberate faults of `dv/mutants/mutants.tsv` (deliberate test bugs), each on a copy, caught by its test or proved equivalent with eqy |
+| `make test`     | the CI lists: every top-level test of the main list once, on the smallest build it runs on, with every target measurement and one seed of each random test; every SystemVerilog unit bench; every cocotb unit test once; the reference model's self-tests; assertions on |
+| `make test-full`| the main and long top-level lists, every unit bench job and the model's self-tests (not in CI) |
+| `make formal-ci`| the fast proofs: crossbar integrity, order and arbitration bound at one message credit, transaction-table line locks |
+| `make formal`   | every SymbiYosys proof: the crossbar at three credit sizes, the transaction table's line locks, the pin table's counts (not in CI) |
+| `make formal-refactor` | proofs that the modules a refactor changed equal their earlier revision (not in CI) |
+| `make mutants`  | the deliberate faults of `dv/mutants/mutants.tsv` (deliberate test bugs), each on a copy, caught by its test or proved equivalent with eqy (not in CI) |
 | `make coverage` | line and branch coverage of the top-level tests under Verilator (not in CI)|
 | `make model`    | the protocol and pipeline models in rumur (not in CI)                      |
 | `make synth`, `make pnr` | synthesis of the default build, layout of the layout build (not in CI) |
@@ -128,17 +132,25 @@ The results below were measured by the make target named in each row, on the per
 | Unloaded read hit, first data beat              | `make test`     | 13 cycles                | at most 14 cycles        |
 | Unloaded resident probe hit                     | `make test`     | 17 cycles                | at most 18 cycles        |
 | Probe throughput, all ports, resident table     | `make test`     | 3.25 probes per cycle    | at least 3.0 per cycle   |
-| Streaming misses, 60-cycle memory, victims in L1s | `make test`   | 97.6% of 64 B per cycle  | at least 90%             |
-| Streaming, prefetcher on and off                | `make test`     | 99.8% and 99.6%          | at least 90%             |
+| Streaming misses, 60-cycle memory, victims in L1s | `make test`   | 95.9% of 64 B per cycle  | at least 90%             |
+| Streaming, prefetcher on and off                | `make test`     | 99.8% and 99.4%          | at least 90%             |
 | Misses outstanding at once (default build)      | `make test`     | 128                      | 128                      |
 | Worst read or probe of a pinned line, saturated | `make test`     | 69 cycles at 2.85 probes per cycle | at most 160 cycles |
-| Line and branch coverage (small and mid builds) | `make coverage` | 87.5% lines, 92.0% branches, measured before the register tests | 90% each |
-| Deliberate faults caught                        | `make mutants`  | 83 of 87 caught, 2 proved equivalent with eqy, 2 waived with reasons | at most 2 waived |
+| Flagged-Probe throughput, every hit unpinned    | `make test`     | 0.331 flagged Probes per cycle (0.583 requests per cycle with the UNPINs) | none set |
+| PIN and UNPIN throughput, one PIN in four missing | `make test`   | 0.441 PINs and UNPINs per cycle | none set |
+| UpsertAdd throughput, single-bucket chains      | `make test`     | 0.305 UpsertAdds per cycle | none set |
+| Line and branch coverage                        | `make coverage` | 93.1% lines, 89.7% branches on 68 of the small build's 150 main-list jobs (a partial run) | 90% each |
+| Deliberate faults caught                        | `make mutants`  | 106 rows: 100 caught, 4 proved equivalent with eqy, 2 waived with reasons; rows M99 to M118 run on this design, the earlier rows at their last run | at most 2 waived |
+| Crossbar order and arbitration bound, unit proof | `make formal`  | complete by k-induction: acceptance order, first beat within 5, 6 and 11 ready cycles at one message, two beat and two message credits | complete proof |
+| Line-lock exclusivity and lock hold, unit proof | `make formal-ci` | complete by k-induction at 4 entries and 8 ways | complete proof |
+| Pin count underflow, unit proof                 | `make formal`   | complete by k-induction  | complete proof           |
 | Overflow allocation order, unit proof           | `make formal-alloc` | proved by induction at 4 entries | complete proof |
-| Unit timing at 2.5 ns, slow corner              | `make synth-units` | every unit run meets it by the layout estimate; four miss it with ideal clocks (Known issues) | 2.5 ns |
-| Bank, default build, pin decision path          | `make synth-unit` | +8 ps by the layout estimate (the bank's latest path), -565.3 ps with ideal clocks | 2.5 ns clock |
-| Full-size synthesis, default build              | `make synth`    | not completed on this design: stopped out of memory after 1,318 s at a 15,979 MB peak, no netlist | 2.5 ns clock |
-| Layout build, routed and timed                  | `make pnr`      | not completed            | 2.5 ns, both corners     |
+| Split of the decide stage and transaction table | `make formal-refactor` | 8,257 and 8,875 matches, all proved, at the small build's sizes | complete proof |
+| Bank timing at 2.5 ns, slow corner              | `make synth-unit` | layout estimate met in every bank build (0, +3 and +12 ps for default, layout and small); ideal clocks -386.8, -215.0 and -162.2 ps | 2.5 ns |
+| Memory unit, prefetcher stream update           | `make synth-unit` | +5 ps by the layout estimate, +63.7 ps with ideal clocks | 2.5 ns |
+| Full-size synthesis, default build              | `make synth`    | completed with the banks kept: 2,313,300 cells, 526,696 registers, 558 macros, 1,295,649 um2; -23 ps by the layout estimate, -545.9 ps with ideal clocks; 1,348 s at a 14.4 GB peak | 2.5 ns clock |
+| Layout build, routed and timed                  | `make pnr`      | routed with 0 DRC violations, setup +118.81 ps (WC) and +987.03 ps (BC), hold +31.92 ps (WC) and +0.41 ps (BC), no negative total; 783,950 cells and 184 macros at 46.2% of a 296,666 um2 core, 5,614 s; laid out on the design before this release's bank split and timing changes | 2.5 ns, both corners |
+| CI run time                                     | `.ci/run`       | 10 min 33 s on the 8-core development machine (219 checks) | about 10 minutes |
 
 ## Known issues
 
@@ -146,59 +158,73 @@ The results below were measured by the make target named in each row, on the per
   ordered freely while both are in flight (specification, section 7.2).
 - Pins and hash order: a Probe without the pin flag can wait on a bucket other than its
   chain's head behind a request that changes the bucket's data and that itself waits for a
-  pin request held back for its bank's turn (a write behind a ReadShared or ReadUnique with
-  the pin flag, a write behind another request queued behind a PIN, or a hash update, scrub or
-  sweep step queued behind the pin request). An update of its chain accepted after it can then
+  pin request held back for its bank's turn. An update of its chain accepted after it can then
   pass that bucket, which breaks the port issue order the requirements ask for (specification,
-  section 10.1). No test builds this case yet. `PinWalkRandom` with the long list's seed 166
-  on mid finds no acceptance order that fits one chain's responses; the run is not reduced, and
-  the test is listed as a known issue.
+  section 10.1). The same Probe can also be passed for a few cycles after the held-back pin
+  request is decided, until it is replayed. The `PinBlocked` tests build the case, and in each
+  the Probe returns its own port's later update; the bank bench's `pin_gap` variant builds it
+  at the cycle level. `PinWalkRandom`'s long seed 166 on mid is reduced to `PinWalkReplayS166`,
+  in which a plain Probe of a second bucket, where a flagged Probe and a PIN wait for the pin
+  turn, sees its own port's later Insert. All are listed as known issues. Letting every request
+  pass a held-back pin request was tried and breaks the order of one line, and clearing a parked
+  Probe's blocked flag when the last pin waiter of its line leaves was tried and failed a long
+  `PinWalkRandom` seed; the architecture document gives the wait cycle and the changes a full
+  fix needs.
 - Pins: a PIN that misses, and a flagged Probe while it walks, holds back every later pin
   request of its bank until it is decided, and the next waiter replays about five cycles after
-  each decision. A tag error on a pinned way or an uncorrectable state entry loses the pin, and
-  the table entry and the engine's count stay allocated until reset (sections 10.1 and 13.2).
-  The bank bench's hand-back case runs only on builds with four transaction entries.
+  each decision. Flagged Probes, PIN and UNPIN traffic and UpsertAdds run at 0.33, 0.44 and 0.31
+  per cycle on the performance build. A tag error on a pinned way or an uncorrectable state
+  entry loses the pin, and the table entry and the engine's count stay allocated until reset
+  (sections 10.1 and 13.2).
 - A tag error on a line that L1s hold loses that line's coherence: it is logged as
   uncorrectable with the interrupt, but the damaged address is unknown, so the copies cannot
   be recalled (section 13.2).
 - Sweeps: a line whose state is uncorrectable is skipped and left to the recall of its next
   request, so a clean does not write it. A line whose lock passes from one waiter to the next
-  without a pause keeps the sweep retrying until that traffic stops.
-- Host traffic is mixed with hash operations and atomics in the `HostMix` tests, but host
-  reads of bucket lines are checked only when they cover the whole line, host writes never
-  touch a bucket's `NEXT` bytes or an overflow line, and reset, poison and FIXED bursts are
-  not mixed in. Host same-ID order is checked per line by the model and across two lines only
-  in `HostSameIdOrder`.
+  without a pause keeps the sweep retrying until that traffic stops. A table sweep of a table
+  whose overflow region passes the top of the line address space skips that region.
+- Host traffic mixed with hash operations: partial reads, NEXT and overflow-line writes, poison,
+  FIXED bursts and reset are mixed in the `HostMix` directed tests. `HostMixRandom` mixes partial
+  reads and FIXED bursts only, and never writes NEXT or an overflow line. Host same-ID order is
+  checked per line by the model and across two lines only in `HostSameIdOrder`.
 - Inserts and upserts: at most `NUM_MSHRS` - 1 are counted in a bank at once (three on the
-  small build), and a walk that waits for its allocation turn keeps its chain lock. Insert
-  throughput is not measured.
-- Timing with ideal clocks at the slow corner fails in four unit runs (`make synth-units`),
-  while the layout estimate meets 2.5 ns in each: the bank's pin decision path, from the hit
-  way through the pin table's flag select to the state array write data (-565.3 ps in the
-  default build's bank, -84.4 ps in the layout build's), the tag array address (-317.5 ps and
-  -878.0 ps), the replay lists (-184.7 ps and -217.7 ps), the hit decision (-26.6 ps and
-  -26.8 ps), the prefetcher's stream update in the memory unit (-97.9 ps) and a replay list
-  link in the small build's bank (-203.8 ps). The allocation-order and pin-turn compares added
-  since were not synthesized.
-- Full-size synthesis (`make synth`) of this design did not complete: the machine ran out of
-  memory after 1,318 s at a peak of 15,979 MB while other work shared it. An earlier run, on
-  the design before the pin table, host line operations, scrubbing and sweeps were attached,
-  finished with 1,827,524 cells (416,163 registers), 552 macros and 1,226,960 um2, worst slack
-  +3 ps by the layout estimate and -592.2 ps with ideal clocks.
-- Coverage is below the 90% line target (87.5% on the small and mid builds, measured before
-  the register tests were added), and some cover-point bins are missed. It is not re-measured.
-- The last `make pnr` run on the layout build, before the hash engine was attached, stopped
-  after detailed placement, and it has not been run again. Clock tree, routing, DRC, both-corner timing and the equivalence check of
-  the routed netlist were not reached.
-- The crossbar's formal ordering and age proofs are bounded (depths 8 and 13). The unbounded
-  forms did not converge. The pin table's count proofs (`make formal-pin`) are complete but not
-  in CI. Line-lock exclusivity proofs are not written.
+  small build), and a walk that waits for its allocation turn keeps its chain lock.
+- `iv_bank` is not split into child modules. It holds about 330 lines of declarations and
+  statements and about 590 lines of instance connections, and its instances are named by the
+  bound checkers and the bank bench.
+- Timing with ideal clocks at the slow corner still fails in the bank builds, while the layout
+  estimate meets 2.5 ns. In the default build the paths run from the B4 written-way register
+  through decide into the transaction-table entry writes (-386.8 ps), and the hit decision
+  misses by 41.4 ps. In the layout and small builds the worst path is in the hash overflow
+  allocator (-215.0 ps and -162.2 ps). These figures were taken before the overflow end rule
+  was merged, and the other unit runs were not repeated on this design.
+- Full-size synthesis (`make synth`) completes with each bank kept as its own module, but it
+  misses 2.5 ns by 23 ps by the layout estimate, on two-cell paths that cross a bank's ports
+  (the snoop answer into a bank, the response operation to the pinned-line report, the promote
+  request), because the estimate gives each kept port a share of the period. With ideal clocks
+  the worst path runs from the hash recirculation queue's read pointer to the registered tag
+  address (-545.9 ps). The run peaks at 14.4 GB, and four earlier runs were ended by other work
+  on the same machine. The eight banks are built as eight variants, because each bank's index
+  sets constants inside it.
+- The layout (`make pnr`) was run on the design before this release's split of the decide
+  stage and transaction table and before the bank timing changes; the current design has not
+  been laid out. The laid-out netlist is not proved equal to its RTL: `make synth-equiv` reached
+  its 3,600 s wall budget on a shared machine before comparing any point, and `make pnr-equiv`
+  was not run. The input ports' minimum delay is taken against the clock at its source while the
+  clock tree adds about 0.5 ns, so the layout pads port-fed paths with about 128,000 hold
+  buffers, and one maximum slew violation remains after routing.
+- Coverage was measured on 68 of the small build's main-list jobs only (93.1% of lines, 89.7% of
+  branches); no other build was run under Verilator. Under Verilator the overflow allocator's
+  checker assertion `a_pointer_step` fails in most tests that set up a hash table and stops
+  them, while the same tests pass in the simulator, so `make coverage` fails. The cause is not
+  found. Missed cover-point bins are listed in the test plan.
+- `make formal` takes about 21 minutes and runs outside CI. CI runs `make formal-ci`, which
+  proves the crossbar's order and age bound at one message credit only. The transaction-table
+  proof covers line, victim and chain locks under environment rules stated over the table's
+  state; bucket pass locks and kept bucket locks are checked in simulation only.
 - The full three-L1, two-line protocol model does not finish within five minutes and is checked
   as two cut-down configurations. Review finding DR-2 cannot occur at the pipeline model's size.
-- An overflow region that wraps past the top of the line address space is counted modulo
-  2^34 by the banks, which differs from the specification's literal rule. No test covers it.
 - Under streaming the prefetcher drops most of its prefetches, because a bank takes at most one
   every two cycles behind new requests, and it trains on one demand read per bank per cycle.
-  `PrefetchScanDescending` reports the same figures as `PrefetchScan` and may not exercise a
-  descending stream; `PrefetchPromotion` has not been shown to fail on a design without
-  promotion.
+- The full lists (`make test-full`) and the whole fault table (`make mutants`) were not run on
+  this design; the figures above come from the runs named in the test plan.
