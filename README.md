@@ -149,7 +149,7 @@ The results below were measured by the make target named in each row, on the per
 | Bank timing at 2.5 ns, slow corner              | `make synth-unit` | layout estimate met in every bank build (0, +3 and +12 ps for default, layout and small); ideal clocks -386.8, -215.0 and -162.2 ps | 2.5 ns |
 | Memory unit, prefetcher stream update           | `make synth-unit` | +5 ps by the layout estimate, +63.7 ps with ideal clocks | 2.5 ns |
 | Full-size synthesis, default build              | `make synth`    | completed with the banks kept: 2,313,300 cells, 526,696 registers, 558 macros, 1,295,649 um2; -23 ps by the layout estimate, -545.9 ps with ideal clocks; 1,348 s at a 14.4 GB peak | 2.5 ns clock |
-| Layout build, routed and timed                  | `make pnr`      | routed with 0 DRC violations, setup +118.81 ps (WC) and +987.03 ps (BC), hold +31.92 ps (WC) and +0.41 ps (BC), no negative total; 783,950 cells and 184 macros at 46.2% of a 296,666 um2 core, 5,614 s; laid out on the design before this release's bank split and timing changes | 2.5 ns, both corners |
+| Layout build, routed and timed                  | `make pnr`      | routed with 0 DRC violations, setup +118.81 ps (WC) and +987.03 ps (BC), hold +31.92 ps (WC) and +0.41 ps (BC), no negative total; 783,950 cells and 184 macros at 46.2% of a 296,666 um2 core, 5,614 s; laid out on the design before the bank split and timing changes | 2.5 ns, both corners |
 | CI run time                                     | `.ci/run`       | 10 min 33 s on the 8-core development machine (219 checks) | about 10 minutes |
 
 ## Known issues
@@ -206,8 +206,8 @@ The results below were measured by the make target named in each row, on the per
   address (-545.9 ps). The run peaks at 14.4 GB, and four earlier runs were ended by other work
   on the same machine. The eight banks are built as eight variants, because each bank's index
   sets constants inside it.
-- The layout (`make pnr`) was run on the design before this release's split of the decide
-  stage and transaction table and before the bank timing changes; the current design has not
+- The layout (`make pnr`) was run on the design before the split of the decide stage and
+  transaction table and before the bank timing changes; the current design has not
   been laid out. The laid-out netlist is not proved equal to its RTL: `make synth-equiv` reached
   its 3,600 s wall budget on a shared machine before comparing any point, and `make pnr-equiv`
   was not run. The input ports' minimum delay is taken against the clock at its source while the
