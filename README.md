@@ -150,7 +150,7 @@ The results below were measured by the make target named in each row, on the per
 | Memory unit, prefetcher stream update           | `make synth-unit` | +5 ps by the layout estimate, +63.7 ps with ideal clocks | 2.5 ns |
 | Full-size synthesis, default build              | `make synth`    | completed with the banks kept: 2,313,300 cells, 526,696 registers, 558 macros, 1,295,649 um2; -23 ps by the layout estimate, -545.9 ps with ideal clocks; 1,348 s at a 14.4 GB peak | 2.5 ns clock |
 | Layout build, routed and timed                  | `make pnr`      | routed with 0 DRC violations, setup +118.81 ps (WC) and +987.03 ps (BC), hold +31.92 ps (WC) and +0.41 ps (BC), no negative total; 783,950 cells and 184 macros at 46.2% of a 296,666 um2 core, 5,614 s; laid out on the design before the bank split and timing changes | 2.5 ns, both corners |
-| CI run time                                     | `.ci/run`       | 10 min 33 s on the 8-core development machine (219 checks) | about 10 minutes |
+| CI run time                                     | `.ci/run`       | 10 min 51 s for `.ci/run` on a clean clone, 8-core development machine (219 checks) | about 10 minutes |
 
 ## Known issues
 
