@@ -118,14 +118,20 @@ class PinWaiterTest(PinOrderTest):
     parked_update = False
     atomic = False
 
-    async def pin_body(self):
+    async def set_up_chain(self):
+        """Chains, roomy quotas and the serial reference; returns the chain's
+        description, keys, head, second bucket, bank and bucket readers."""
         p = self.params
         desc = await self.chains()
         await self.quotas(ROOMY_QUOTA)
         self.serial = SerialTable(self.bench.memory, self.card, p.banks)
         key, probe_key, head, line = self.pick_chain(desc)
-        bank = p.bank_of(head)
         reads = BucketReads(self.bench.bfms, [head, line])
+        return desc, key, probe_key, head, line, p.bank_of(head), reads
+
+    async def pin_body(self):
+        p = self.params
+        desc, key, probe_key, head, line, bank, reads = await self.set_up_chain()
         pinner, prober, third = (port % p.ports for port in (self.pinner, self.prober,
                                                              self.third))
 
@@ -594,12 +600,7 @@ class PinBlockedProbeTest(PinWaiterTest):
 
     async def pin_body(self):
         p = self.params
-        desc = await self.chains()
-        await self.quotas(ROOMY_QUOTA)
-        self.serial = SerialTable(self.bench.memory, self.card, p.banks)
-        key, probe_key, head, line = self.pick_chain(desc)
-        bank = p.bank_of(head)
-        reads = BucketReads(self.bench.bfms, [head, line])
+        desc, key, probe_key, head, line, bank, reads = await self.set_up_chain()
         pinner, prober, third, fourth = (port % p.ports for port in
                                          (self.pinner, self.prober, self.third, self.fourth))
 
