@@ -2538,10 +2538,17 @@ The log registers are listed below. They read the oldest entry, and reading does
      - ``VALID``
      - the log holds an entry
    * - ``ERR_LOG_INFO``
-     - 15:0
-     - ``INFO``
-     - for engine port events, request ID in bits 4:0, opcode in bits 11:8 and atomic
-       operation in bits 15:12, otherwise diagnostic only
+     - 4:0
+     - ``ID``
+     - request ID
+   * -
+     - 11:8
+     - ``OPCODE``
+     - opcode
+   * -
+     - 15:12
+     - ``ATOMIC_OP``
+     - atomic operation
    * - ``ERR_LOG_ADDR_LO``
      - 31:0
      - ``ADDR[31:0]``
@@ -2554,6 +2561,9 @@ The log registers are listed below. They read the oldest entry, and reading does
      - 31:0
      - none
      - a write removes the oldest entry, ignored when the log is empty
+
+``ERR_LOG_INFO`` holds these fields for events of an engine port only. For every other unit its
+bits 15 to 0 are diagnostic only.
 
 14.8 Bump Pointers
 ------------------
