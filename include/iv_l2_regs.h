@@ -19,11 +19,11 @@
 /* Identification and build                                                   */
 /* ========================================================================== */
 
-#define IV_L2_ID                     0x0000u
-#define IV_L2_VERSION                0x0004u
-#define IV_L2_BUILD0                 0x0008u
-#define IV_L2_BUILD1                 0x000Cu
-#define IV_L2_STATUS                 0x0010u
+#define IV_L2_ID                     0x0000u  /* RO */
+#define IV_L2_VERSION                0x0004u  /* RO */
+#define IV_L2_BUILD0                 0x0008u  /* RO */
+#define IV_L2_BUILD1                 0x000Cu  /* RO */
+#define IV_L2_STATUS                 0x0010u  /* RO */
 
 #define IV_L2_ID_RESET               0x49564C32u
 #define IV_L2_VERSION_RESET          0x00010000u
@@ -59,13 +59,13 @@
 #define IV_L2_DESC_STRIDE            0x0020u
 #define IV_L2_DESC(t)                (IV_L2_DESC_BASE + (t) * IV_L2_DESC_STRIDE)
 
-#define IV_L2_DESC_CTRL(t)           (IV_L2_DESC(t) + 0x00u)
-#define IV_L2_BASE_LO(t)             (IV_L2_DESC(t) + 0x04u)
-#define IV_L2_BASE_HI(t)             (IV_L2_DESC(t) + 0x08u)
-#define IV_L2_OVF_BASE_LO(t)         (IV_L2_DESC(t) + 0x0Cu)
-#define IV_L2_OVF_BASE_HI(t)         (IV_L2_DESC(t) + 0x10u)
-#define IV_L2_OVF_LINES_LO(t)        (IV_L2_DESC(t) + 0x14u)
-#define IV_L2_OVF_LINES_HI(t)        (IV_L2_DESC(t) + 0x18u)
+#define IV_L2_DESC_CTRL(t)           (IV_L2_DESC(t) + 0x00u)  /* RW */
+#define IV_L2_BASE_LO(t)             (IV_L2_DESC(t) + 0x04u)  /* RW */
+#define IV_L2_BASE_HI(t)             (IV_L2_DESC(t) + 0x08u)  /* RW */
+#define IV_L2_OVF_BASE_LO(t)         (IV_L2_DESC(t) + 0x0Cu)  /* RW */
+#define IV_L2_OVF_BASE_HI(t)         (IV_L2_DESC(t) + 0x10u)  /* RW */
+#define IV_L2_OVF_LINES_LO(t)        (IV_L2_DESC(t) + 0x14u)  /* RW */
+#define IV_L2_OVF_LINES_HI(t)        (IV_L2_DESC(t) + 0x18u)  /* RW */
 
 #define IV_L2_DESC_CTRL_ENABLE               0x00000001u
 #define IV_L2_DESC_CTRL_KEY16                0x00000002u
@@ -86,11 +86,11 @@
 /* Partitions, classes, quotas, prefetch                                      */
 /* ========================================================================== */
 
-#define IV_L2_PART_MASK(c)           (0x0300u + (c) * 4u)
-#define IV_L2_REQ_CLASS0             0x0310u
-#define IV_L2_REQ_CLASS1             0x0314u
-#define IV_L2_QUOTA(p)               (0x0340u + (p) * 4u)
-#define IV_L2_PF_CTRL                0x0380u
+#define IV_L2_PART_MASK(c)           (0x0300u + (c) * 4u)  /* RW */
+#define IV_L2_REQ_CLASS0             0x0310u               /* RW */
+#define IV_L2_REQ_CLASS1             0x0314u               /* RW */
+#define IV_L2_QUOTA(p)               (0x0340u + (p) * 4u)  /* RW */
+#define IV_L2_PF_CTRL                0x0380u               /* RW */
 
 #define IV_L2_REQ_CLASS0_ENGINE_SHIFT(p) (2u * (p))
 #define IV_L2_REQ_CLASS0_ENGINE_MASK(p)  (0x3u << (2u * (p)))
@@ -109,16 +109,16 @@
 /* Maintenance and error injection                                            */
 /* ========================================================================== */
 
-#define IV_L2_MAINT_CTRL             0x0400u
-#define IV_L2_MAINT_STATUS           0x0404u
-#define IV_L2_MAINT_START_LO         0x0408u
-#define IV_L2_MAINT_START_HI         0x040Cu
-#define IV_L2_MAINT_END_LO           0x0410u
-#define IV_L2_MAINT_END_HI           0x0414u
-#define IV_L2_MAINT_PINNED_COUNT     0x0418u
-#define IV_L2_MAINT_PINNED_ADDR_LO   0x041Cu
-#define IV_L2_MAINT_PINNED_ADDR_HI   0x0420u
-#define IV_L2_RAS_INJECT             0x0430u
+#define IV_L2_MAINT_CTRL             0x0400u  /* RW */
+#define IV_L2_MAINT_STATUS           0x0404u  /* RO, W1C */
+#define IV_L2_MAINT_START_LO         0x0408u  /* RW */
+#define IV_L2_MAINT_START_HI         0x040Cu  /* RW */
+#define IV_L2_MAINT_END_LO           0x0410u  /* RW */
+#define IV_L2_MAINT_END_HI           0x0414u  /* RW */
+#define IV_L2_MAINT_PINNED_COUNT     0x0418u  /* RO */
+#define IV_L2_MAINT_PINNED_ADDR_LO   0x041Cu  /* RO */
+#define IV_L2_MAINT_PINNED_ADDR_HI   0x0420u  /* RO */
+#define IV_L2_RAS_INJECT             0x0430u  /* RW */
 
 #define IV_L2_MAINT_CTRL_START       0x00000001u
 #define IV_L2_MAINT_CTRL_OP_SHIFT    4u
@@ -151,24 +151,28 @@
 /* Error counters and log                                                     */
 /* ========================================================================== */
 
-#define IV_L2_ERR_COUNT(n)           (0x0500u + (n) * 4u)
-#define IV_L2_ERR_LOG_STATUS         0x0600u
-#define IV_L2_ERR_LOG_OVERFLOW       0x0604u
-#define IV_L2_ERR_LOG_CODE           0x0608u
-#define IV_L2_ERR_LOG_INFO           0x060Cu
-#define IV_L2_ERR_LOG_ADDR_LO        0x0610u
-#define IV_L2_ERR_LOG_ADDR_HI        0x0614u
-#define IV_L2_ERR_LOG_POP            0x0618u
+#define IV_L2_ERR_COUNT(n)           (0x0500u + (n) * 4u)  /* WC */
+#define IV_L2_ERR_LOG_STATUS         0x0600u               /* RO */
+#define IV_L2_ERR_LOG_OVERFLOW       0x0604u               /* WC */
+#define IV_L2_ERR_LOG_CODE           0x0608u               /* RO */
+#define IV_L2_ERR_LOG_INFO           0x060Cu               /* RO */
+#define IV_L2_ERR_LOG_ADDR_LO        0x0610u               /* RO */
+#define IV_L2_ERR_LOG_ADDR_HI        0x0614u               /* RO */
+#define IV_L2_ERR_LOG_POP            0x0618u               /* WO */
 
-#define IV_L2_ERR_LOG_STATUS_COUNT_MASK 0x0000001Fu
-#define IV_L2_ERR_LOG_CODE_CODE_SHIFT   0u
-#define IV_L2_ERR_LOG_CODE_CODE_MASK    0x0000001Fu
-#define IV_L2_ERR_LOG_CODE_UNIT_SHIFT   8u
-#define IV_L2_ERR_LOG_CODE_UNIT_MASK    0x00001F00u
-#define IV_L2_ERR_LOG_CODE_VALID        0x80000000u
-#define IV_L2_ERR_LOG_INFO_ID_MASK      0x0000001Fu
-#define IV_L2_ERR_LOG_INFO_OPCODE_SHIFT 8u
-#define IV_L2_ERR_LOG_INFO_OPCODE_MASK  0x00000F00u
+#define IV_L2_ERR_LOG_STATUS_COUNT_MASK    0x0000001Fu
+#define IV_L2_ERR_LOG_CODE_CODE_SHIFT      0u
+#define IV_L2_ERR_LOG_CODE_CODE_MASK       0x0000001Fu
+#define IV_L2_ERR_LOG_CODE_UNIT_SHIFT      8u
+#define IV_L2_ERR_LOG_CODE_UNIT_MASK       0x00001F00u
+#define IV_L2_ERR_LOG_CODE_VALID           0x80000000u
+#define IV_L2_ERR_LOG_INFO_ID_SHIFT        0u
+#define IV_L2_ERR_LOG_INFO_ID_MASK         0x0000001Fu
+#define IV_L2_ERR_LOG_INFO_OPCODE_SHIFT    8u
+#define IV_L2_ERR_LOG_INFO_OPCODE_MASK     0x00000F00u
+#define IV_L2_ERR_LOG_INFO_ATOMIC_OP_SHIFT 12u
+#define IV_L2_ERR_LOG_INFO_ATOMIC_OP_MASK  0x0000F000u
+#define IV_L2_ERR_LOG_ADDR_HI_MASK         0x000000FFu
 
 /* error codes */
 #define IV_L2_ERR_DUP_ID             1u
@@ -201,8 +205,8 @@
 /* Interrupt                                                                  */
 /* ========================================================================== */
 
-#define IV_L2_IRQ_STATUS             0x0700u
-#define IV_L2_IRQ_ENABLE             0x0704u
+#define IV_L2_IRQ_STATUS             0x0700u  /* W1C */
+#define IV_L2_IRQ_ENABLE             0x0704u  /* RW */
 
 #define IV_L2_IRQ_UNCORRECTED        0x00000001u
 #define IV_L2_IRQ_CORRECTED          0x00000002u
@@ -217,8 +221,8 @@
 /* Bump pointers                                                              */
 /* ========================================================================== */
 
-#define IV_L2_BUMP_LO(b, t)          (0x1000u + (b) * 0x100u + (t) * 0x10u)
-#define IV_L2_BUMP_HI(b, t)          (0x1004u + (b) * 0x100u + (t) * 0x10u)
+#define IV_L2_BUMP_LO(b, t)          (0x1000u + (b) * 0x100u + (t) * 0x10u)  /* RW */
+#define IV_L2_BUMP_HI(b, t)          (0x1004u + (b) * 0x100u + (t) * 0x10u)  /* RW */
 #define IV_L2_BUMP_LO_RESET(b)       ((b) * 0x40u)
 
 #endif
