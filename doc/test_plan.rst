@@ -47,6 +47,17 @@ The components are listed below.
        reset checks, cover-point sampling
    * - Random traffic
      - per-port generator that picks a pool line and a request that suits the state held
+   * - Hash port
+     - L1 model that also sends hash operations and atomics, checked against the sequential
+       hash-table model and the linearizability check
+   * - Host agent
+     - cocotbext-axi AXI4 master on the host slave, and a monitor that checks response order,
+       read data and write visibility against the coherent model
+   * - APB master
+     - cocotbext-apb master on the register slave, and a monitor of every transfer
+   * - Pin checker
+     - every request followed through the pin model in acceptance order, and the pinned-line
+       invariants at the memory masters and engine ports
 
 2 Builds
 ========
@@ -79,6 +90,13 @@ built once per run.
      - 16
      - 32
      - performance targets
+   * - layout
+     - 4
+     - 2
+     - 16
+     - 16
+     - 32
+     - random traffic at the sizes that are laid out
    * - small
      - 4
      - 2
@@ -165,9 +183,9 @@ test.
    * - Write-back carries poison only for a line that was filled poisoned
      - WUSER
      - 11.3
-   * - ``irq`` stays low
-     - registers not built
-     - 1
+   * - ``irq`` stays low unless the test expects an error event or a sweep completion
+     - interrupt
+     - 14.9
    * - No response for 20,000 cycles while requests are outstanding, or the test past its cycle
        limit
      - watchdog
@@ -309,8 +327,8 @@ the specification), the finding of the design review (DR) or the case of the sec
        deliver at least 90% of 64 bytes per cycle
      - 16, DR-10, DR-14
 
-The unit benches are listed below. They are SystemVerilog, self-checking and run by
-``make test`` beside the top-level suite.
+The unit benches are listed below. They are self-checking and run by ``make test`` beside
+the top-level suite. Every bench is SystemVerilog except the host port bench, which is cocotb.
 
 .. list-table::
    :header-rows: 1
@@ -325,6 +343,9 @@ The unit benches are listed below. They are SystemVerilog, self-checking and run
    * - ``tb_iv_bank`` (base, layout, poison, random, ways)
      - one bank with L1, host port and memory models, host reads and full and partial host
        writes directed and random beside engine traffic
+   * - ``tb_iv_bank`` (prefetch, scrub)
+     - the base bench with random lines offered as prefetches on one hot set, or with
+       single-bit data flips during random traffic, which are corrected and scrubbed
    * - ``tb_iv_bank`` (pin_gap)
      - the base bench plus one directed case: a PIN that misses keeps the pin turn, a flagged
        ReadShared of the chain's second bucket waits for its turn, an atomic on another slot
@@ -342,12 +363,22 @@ The unit benches are listed below. They are SystemVerilog, self-checking and run
      - directory decisions and snoop engine against a reference coherence table
    * - ``tb_mem``
      - memory masters against an AXI memory with random latency and backpressure
+   * - ``tb_mem_prefetch``
+     - stream prefetcher
    * - ``tb_hash``
      - hash engine bucket datapath against a bucket reference model
+   * - ``tb_hash_alloc``
+     - overflow allocation over five banks
+   * - ``tb_pin``, ``tb_pin_small``
+     - pin table against a reference model, default and small sizes
    * - ``tb_csr``
      - register unit over three builds
-   * - ``tb_age_matrix``, ``tb_crc32``, ``tb_fifo``, ``tb_plru``, ``tb_ram``, ``tb_secded``
-     - common library modules, CRC-32 against zlib vectors, SECDED exhaustively
+   * - ``tb_io`` (cocotb)
+     - host port with two, four and eight banks
+   * - ``tb_age_matrix``, ``tb_crc32``, ``tb_fifo``, ``tb_plru``, ``tb_ram``, ``tb_ram_macros``,
+       ``tb_secded``
+     - common library modules, the RAM wrappers with flops and with the PDK macro models,
+       CRC-32 against zlib vectors, SECDED exhaustively
 
 4.1 Test Lists
 --------------
@@ -360,8 +391,8 @@ four directed tests.
 
 CI runs the CI list, which the runner forms from the main list when it starts. It holds every
 test of the main list once, on the smallest build that the main list runs it on, with the first
-seed listed there. The builds are ranked by size: small, narrow, waywait, mid, wide,
-performance, default. A test added to the main list therefore joins CI on its smallest build,
+seed listed there. The builds are ranked by size: small, narrow, waywait, layout, mid,
+wide, performance, default. A test added to the main list therefore joins CI on its smallest build,
 and every target measurement is in CI because each one is a test of its own. A test is moved to
 another build by one line in ``CI_BUILD``, and ``CI_EXTRA`` adds entries beside the one per test. The dearest builds start first, so the longest jobs do not end the run. The cocotb unit
 bench runs each of its tests once, with two banks, and every SystemVerilog unit bench runs.
@@ -376,22 +407,25 @@ The table below lists what each target runs. A test that leaves CI stays in the 
      - Top-level jobs
      - Unit benches
    * - ``make test``
-     - CI list, 159 jobs
+     - CI list, 173 jobs
      - every SystemVerilog bench, cocotb bench 8 jobs
    * - ``make test-full``
-     - main and long lists, 361 jobs
+     - main and long lists, 387 jobs
      - every SystemVerilog bench, cocotb bench 17 jobs
    * - ``make mutants``
      - the test named in each row of the fault table (section 12)
      - the bench named in each row
 
-``make ci`` runs lint, elaboration, ``make test`` and the crossbar's proofs. The full lists and
+``make ci`` runs lint, elaboration, ``make test`` and the fast proofs of ``make formal-ci`` (the
+crossbar and the transaction table's line locks). The full lists and
 the deliberate faults run outside CI, once before each release, and their results are
 recorded in section 10 and in the README.
 
 The runners write the wall and processor time of every job to ``times.tsv`` in their build
-folder. The processor times below were measured on this revision, on a shared machine of 8 cores
-whose other work made wall times two to four times longer, so only processor time is given.
+folder. The processor times below were measured on an earlier revision, whose CI list held 159
+top-level jobs and whose unit benches were 25, on a shared machine of 8 cores whose other work
+made wall times two to four times longer, so only processor time is given. They were not
+measured again on this revision.
 
 .. list-table::
    :header-rows: 1
@@ -433,10 +467,10 @@ whose other work made wall times two to four times longer, so only processor tim
 
 The longest jobs are the three streaming tests (160 to 166 s each), and the longest check is the
 lint of the default build (about 340 s, its share of the lint run's wall time). ``make ci`` runs
-the top-level list beside the other checks, so on 8 free cores it should take about 9 minutes,
-plus the package install. On 2 cores
-the same work takes about 35 minutes. Neither figure was measured as a whole run, because the
-shared machine was never free.
+the top-level list beside the other checks. One whole run of ``.ci/run`` on a clean clone, on an
+8-core machine, took 10 minutes 51 seconds for its 219 checks, package install included. On 2
+cores the same work should take about 35 minutes, an estimate from the processor times above
+that was not measured.
 
 5 Cover Points
 ==============
@@ -625,11 +659,11 @@ counterexamples and their tests are listed in section 17.4 of the interface spec
 by fills, and ``WayWaitPinned`` with pinned ways) and ``WriteBackRefetch`` (refetch during a
 write-back).
 
-8 Planned Tests
-===============
+8 Tests by Function
+===================
 
-Every function is built in this release, and the sections below list the tests of each, which
-run in the main list on the small and mid builds unless stated. Each test checks its responses against
+The sections below list the tests of each function. They run in the main list on the small and
+mid builds unless stated. Each test checks its responses against
 the reference model (sequential hash-table semantics with ``zlib.crc32`` for every bucket index,
 and pin counts) and the linearizability check of section 7.2 of the specification.
 
@@ -690,6 +724,11 @@ stated, and check every response and the final bucket contents against the model
      - a poisoned head or chained bucket returns POISON for every operation, never MISS, and logs
        DATA_UNCORR; each kind of corrupt ``NEXT`` returns POISON and logs CORRUPT_CHAIN
      - 8.4, 13.1, requirement corner case
+   * - ``HashDoubleBitProbe``
+     - a double-bit flip armed through ``RAS_INJECT`` lands in a resident bucket with an
+       Insert, then a Probe of a present key, a Probe of a missing key, an Insert and a Delete
+       each answer POISON, change nothing and log DATA_UNCORR
+     - 8.5, 13.1, 13.3, requirement corner case
    * - ``HashChainLimit``, ``HashVersionWrap``, ``HashSlotReuse``, ``HashOverflowBucket``
      - CHAIN_LIMIT at each limit for both key widths, version and upsert wrap, slot reuse after
        Delete, a new overflow bucket written whole and linked without a memory read of it
@@ -894,8 +933,7 @@ The atomic tests are listed below, on the small and mid builds.
 8.4 Host Port
 -------------
 
-The planned host-port tests are listed below. The host master is the AXI master of the
-package named in the requirements.
+The host-port tests are listed below. The host master is the AXI master of cocotbext-axi.
 
 .. list-table::
    :header-rows: 1
@@ -904,21 +942,64 @@ package named in the requirements.
    * - Test
      - Stimulus and expected outcome
      - Covers
-   * - ``HostReadWrite``
-     - INCR and WRAP bursts of every size with strobes, reads snoop a dirty owner, writes
-       invalidate sharers, full lines allocate without a fetch and partial lines merge
-     - 12, 6.2 host rows
-   * - ``HostWriteOrder``
-     - writes with one AWID become visible in order, responses in acceptance order
-     - 12, 7.2
-   * - ``HostWritePinned``
-     - a full-line host write to a pinned bucket allocates without a fetch, invalidates the L1
-       copies, leaves the line pinned with its count, and a later Probe sees the new data
-     - 12, requirement corner case
-   * - ``HostErrors``
-     - FIXED bursts answered SLVERR, reads of poisoned words answered SLVERR, a write over a
-       whole poisoned word clears it
+   * - ``HostReadModified``
+     - a host read of a line held Modified returns the owner's data and leaves the owner in S,
+       a line held E is downgraded too, and a narrow read of one word of a Modified line
+     - 6.2 host rows, 12
+   * - ``HostWriteShared``
+     - full and partial host writes to a line shared by several engines invalidate every copy
+       before the write response, and the engines then read the new data
+     - 6.2 host rows, 12
+   * - ``HostVisibleAtResponse``
+     - an engine read sent in the cycle after a host write response sees the write, for full
+       and partial writes to held, resident and missing lines
+     - 7.2, 12
+   * - ``HostPartialModified``
+     - a partial write with sparse strobes merges into a line held Modified
+     - 12
+   * - ``HostWriteAllocate``
+     - a full-line write to a missing line allocates without a fetch, a partial one fetches
+       once and merges, and both lines reach memory when evicted
+     - 12
+   * - ``HostWriteBackHazard``
+     - a host read and a partial host write of a line whose write-back response is held see
+       the engine's data, and no fetch of the line passes the write
+     - 7.4, 12
+   * - ``HostFullTable``
+     - host writes and reads of one bank while every transaction entry waits on a slow memory
+       complete in order per ID with the right data
+     - 12
+   * - ``HostSameIdOrder``
+     - writes with one ID take effect in order, on one line and across two lines while the
+       owner of the first holds off its Invalidate
+     - 7.2, 12
+   * - ``HostPoison``
+     - reads of a poisoned line answer SLVERR on every beat that holds a poisoned word, a write
+       of a whole word clears it, a partial write does not
      - 12, 13.1
+   * - ``HostPartitionClass``
+     - the host allocates in its own class, widening counted as ``PART_WIDENED``
+     - 10.2, 12
+   * - ``HostFixedBurst``
+     - FIXED bursts answered SLVERR, their write data dropped, each logged as
+       ``IO_FIXED_BURST``
+     - 12, 14.7
+   * - ``HostPinnedWrite``, ``HostPinnedBucket``
+     - full-line and partial host writes to a pinned line or bucket keep the line cached and
+       its pin count unchanged, and later reads and Probes see the host's data
+     - 10.1, 12, requirement corner case
+   * - ``HostRandom`` (small, mid, default)
+     - random host bursts from five IDs beside random engine traffic on the same lines, then
+       every line the host wrote read back
+     - 7.2, 12
+   * - ``HostHotLines`` (small), ``HostBackpressure`` (mid)
+     - random host and engine traffic on six lines with up to three host writes in flight per
+       line, and random traffic with slow host and engine channels
+     - 7.2, 12
+   * - ``HostResetMidDma``
+     - reset twice while host bursts and engine requests are in flight, then a write and a
+       read queued during reset start in the first cycle after it
+     - 15
    * - ``HostMixReadInserts``, ``HostMixBucketWrite``, ``HostMixPartialUpsert``,
        ``HostMixFullUpsert``, ``HostMixAtomicWord``
      - host reads of heads beside inserts, whole bucket images written over dirty, Modified or
@@ -956,7 +1037,7 @@ package named in the requirements.
 8.5 RAS and Maintenance
 -----------------------
 
-The planned RAS tests are listed below.
+The RAS and maintenance tests are listed below.
 
 .. list-table::
    :header-rows: 1
@@ -965,29 +1046,61 @@ The planned RAS tests are listed below.
    * - Test
      - Stimulus and expected outcome
      - Covers
-   * - ``DataErrors``
-     - single-bit errors corrected and scrubbed, double-bit errors poison the word, and poison
-       reaches engines, atomics, hash operations, the host and write-backs as section 13.1
-       lists
-     - 13.1, 13.3
-   * - ``TagStateErrors``
-     - tag and state errors on lines held E, M, shared and pinned are logged as the
-       specification lists, and the line is recalled before any request is served
-     - 13.2, DR-7
-   * - ``SweepCompletion``
-     - clean and clean-invalidate sweeps over lines whose write response is held back and
-       whose fills are in flight, and DONE is set only after memory holds every write
-     - 13.4, 13.5, second review case 6
-   * - ``SweepPinned``
-     - sweeps over pinned lines keep them, count them and report the first address
+   * - ``SweepCleanRange``, ``SweepInvalidateRange``, ``SweepCleanInvalidateRange``,
+       ``SweepCleanTable``, ``SweepInvalidateTable``, ``SweepCleanInvalidateTable``
+     - one sweep by range or by table over lines in every state, with neighbours just outside
+       the scope: memory and L1s as the sweep model gives, no write outside the scope or under
+       an invalidate, and every line read back
      - 13.4
+   * - ``SweepPinned``
+     - sweeps over pinned lines keep them, count them in ``MAINT_PINNED_COUNT`` and
+       ``PINNED_IN_SWEEP`` and report the address of one
+     - 13.4, 14.6
+   * - ``SweepEvictionHeld``, ``SweepFillVictim``
+     - a clean racing an eviction whose write is held by address backpressure and then by a
+       held response, and an invalidate racing a fill that waits for its victim: DONE only
+       after the write or the fill is handled
+     - 13.5, second review case 6
+   * - ``CleanDirtyEvict``
+     - a clean whose write response is held, the line written again and forced out: never two
+       writes of the line outstanding, and memory ends with the second value
+     - 7.4, 13.5, DR-6
+   * - ``SweepStartBusy``
+     - a START while BUSY is ignored, DONE set once, ``irq`` follows ``MAINT_DONE``, and a
+       start with no operation touches no line
+     - 13.4, 14.6, 14.9
+   * - ``SweepResetMid``
+     - reset while a sweep is BUSY and an injection armed, then the registers read their reset
+       values and a request is served in the cycle after the first credit
+     - 15
+   * - ``TagErrors``
+     - tag errors on lines held E, M and shared, dirty and clean with no holder and pinned,
+       logged as ``TAG_UNCORR`` or ``TAG_PARITY`` as the line's use gives
+     - 13.2, DR-7
+   * - ``StateErrorSingle``, ``StateErrorDouble``
+     - state errors corrected, or uncorrectable with every L1 copy recalled before the request
+       is served and the line treated as dirty
+     - 13.2, DR-7
+   * - ``InjectionTargets``
+     - every target and kind of ``RAS_INJECT``: the code, unit, status bits, ``irq`` and the
+       ARM bit
+     - 13.3, 14.6
+   * - ``ScrubSingleBit``, ``ScrubQueueFull``
+     - a corrected line is scrubbed so later reads log nothing, and more corrected lines than
+       the scrub queue holds
+     - 13.1
+   * - ``RandomSweeps`` (small, mid)
+     - sweeps one after another beside random main-path traffic with evictions and
+       back-invalidations, each checked against the sweep model at DONE
+     - 13.4, 13.5
 
 8.6 Registers
 -------------
 
-The register unit is built, and its tests run in the main list (``dv/tests/test_regs.py``).
-They drive the APB slave through cocotbext-apb and check a register model written from the
-map. The tests are listed below.
+The register tests run in the main list (``dv/tests/test_regs.py``). They drive the APB slave
+through cocotbext-apb and check a register model written from the map. The tests are listed
+below. The model's self-tests also check the register header against the map of the
+specification (``dv/model/test_reg_header.py``).
 
 .. list-table::
    :header-rows: 1
@@ -1002,16 +1115,17 @@ map. The tests are listed below.
        held across a reset
      - 14.1 to 14.6, 15
    * - ``ErrorCodes``
-     - every error code that the engine ports and memory masters raise in this release, with
-       the log fields, counters, interrupt status, ``irq`` and write-one-to-clear
+     - every error code that the engine ports and memory masters raise, with the log fields,
+       counters, interrupt status, ``irq`` and write-one-to-clear
      - 5.6, 14.7, 14.9
    * - ``ErrorBurst``
      - the same fault on every port in one cycle: log order, overflow count and refill
      - 14.7
    * - ``DescriptorEnable``
-     - hash operations to a disabled and to an enabled table, PIN and Atomic, each answered
-       ERROR as section 1 states
-     - 1, 5.6, 8.1
+     - hash operations to a disabled table refused with ``TABLE_DISABLED``, the same table
+       enabled and answered as the model gives, also after a key width change, a PIN refused
+       under the reset quota and an aligned Atomic answered with its old value
+     - 5.6, 8.1, 10.1
    * - ``PartitionClasses``
      - partition masks and requester classes, widening on an empty mask and eviction within a
        one-way mask
@@ -1128,36 +1242,18 @@ The findings of the design reviews and the tests that cover them are listed belo
      - ``TableFullOrder``, ``HashTableFullOrder``, ``HashTableFullRace``, the ``HashOrder``
        tests and ``RandomHashStrict``
    * - Second review case 6
-     - ``SweepCompletion`` (planned)
+     - ``SweepEvictionHeld``, ``SweepFillVictim``, ``RandomSweeps``
 
 10 Status
 =========
 
-The runs behind this plan are listed below. Every job not listed was not run for it.
+The runs behind this plan are listed below. They were made under the simulator on revisions of
+this release as each function landed, and every job not listed was not run for it. The figures
+are those of each run, and the latest measured figures of the targets are those of the README.
+``WayWaitRelease`` on the waywait build, which once failed because the waiters of a set were not
+replayed after the first freed way, passes on this revision.
 
-.. list-table::
-   :header-rows: 1
-   :widths: 34 18 48
-
-   * - Run
-     - Result
-     - Notes
-   * - ``ReadErrorPoison``, ``WriteErrorNoHang`` on small and mid
-     - pass
-     - simulator and Verilator
-   * - ``WayWaitRelease`` on waywait
-     - fail
-     - after one fill is released, the waiters for the set's ways are served once through
-       the freed way and are then not replayed, though the way is unlocked. They complete only
-       when further fills complete.
-   * - Main-list jobs of the small and mid builds under Verilator with coverage
-     - 36 of 39 pass
-     - ``RandomInitialState`` stops on a FIFO count assertion at time zero with random initial
-       state on both builds, and ``RandomMain`` on small stopped on the request crossbar's
-       wait-bound assertion on an earlier snapshot of the RTL
-
-The pin tests were run on a merge of this branch with the bank's pin attachment, under the
-simulator. On main they fail at the first PIN, which is answered ERROR.
+The pin tests gave the results below.
 
 .. list-table::
    :header-rows: 1
@@ -1189,8 +1285,7 @@ simulator. On main they fail at the first PIN, which is answered ERROR.
      - since each bank decides its pin requests in acceptance order; before that they failed
        because a PIN or flagged read that waited for a fill was decided after the wait
 
-The pin-order, throughput and host-mixing tests were run under the simulator on the design
-of this plan, with the results below.
+The pin-order, throughput and host-mixing tests gave the results below.
 
 .. list-table::
    :header-rows: 1
@@ -1276,15 +1371,12 @@ assertion on the replay offer.
      - fail, known issue
      - no order fits one chain's responses, as before
 
-An earlier coverage measurement on the small and mid builds, made before the register tests
-were added, reached about 87.5% of the RTL's lines and 92.0% of its branches. It is superseded
-by the partial measurement of section 6.
-
-The timing runs of section 4.1 were made on this revision, in three parts of the CI list and one
-run of each other check. Every job passed: all 159 top-level jobs of the CI list, the 25
-SystemVerilog unit benches, all 17 cocotb unit jobs, lint, elaboration, the crossbar proofs and
-the model self-tests. ``PrefetchPromotion`` passed after its second stream was added (promoted
-read 98 cycles to its first beat, bound 290). The full lists were not run on this revision.
+The timing runs of section 4.1 were made on an earlier revision, in three parts of the CI list
+and one run of each other check. Every job passed: all 159 top-level jobs of the CI list then,
+the 25 SystemVerilog unit benches, all 17 cocotb unit jobs, lint, elaboration, the crossbar
+proofs and the model self-tests. ``PrefetchPromotion`` passed after its second stream was added
+(promoted read 98 cycles to its first beat, bound 290). The full lists were not run on this
+revision.
 
 11 Proofs
 =========
