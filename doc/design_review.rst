@@ -7,9 +7,9 @@ Ivrea-L2 Design Review
 
 The architecture plan was reviewed before design work by reviewers who saw only the
 requirements and the plan. Each finding below was shown with a failing case, and the plan was
-fixed before any RTL was written. The last column names the top-level tests, proofs and model
-runs that reproduce each case. A finding that nothing reproduces yet is marked "not yet covered"
-with the reason.
+fixed before any RTL was written. The last column names the top-level tests, unit benches,
+proofs and model runs that reproduce each case, and every finding has at least one. The
+top-level tests are those of the test list of the testbench.
 
 .. list-table::
    :header-rows: 1
@@ -141,8 +141,7 @@ with the reason.
 ===============
 
 A second review of the revised plan worked six further cases, and a seventh was found later in
-the pin turn. They are listed below with their
-resolution.
+the pin turn. They are listed below with their resolution.
 
 .. list-table::
    :header-rows: 1
