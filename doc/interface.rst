@@ -15,9 +15,9 @@ holds the registers.
 The block runs on one clock (``clk``) and has one active-low reset (``rst_n``). There is one
 clock domain and no clock-domain crossing.
 
-This document specifies everything seen at the ports and registers. The first release
-implements the main path only. The table below lists every function and whether this
-release builds it.
+This document specifies everything seen at the ports and registers. This release builds every
+function. The table below lists them with the two exceptions where the release differs from
+this specification.
 
 .. list-table::
    :header-rows: 1
@@ -161,7 +161,8 @@ The fixed sizes are listed below.
 2.2 Builds
 ----------
 
-Four builds are maintained. They are listed below.
+Four builds are shipped. They are listed below, and the tests also run further sizes within the
+supported ranges.
 
 .. list-table::
    :header-rows: 1
@@ -2562,8 +2563,9 @@ The log registers are listed below. They read the oldest entry, and reading does
      - none
      - a write removes the oldest entry, ignored when the log is empty
 
-``ERR_LOG_INFO`` holds these fields for events of an engine port only. For every other unit its
-bits 15 to 0 are diagnostic only.
+``ERR_LOG_INFO`` holds these fields for events of an engine port. For the UNPIN errors it holds
+the sending port number (section 10.1), and for every other event its bits 15 to 0 are
+diagnostic only.
 
 14.8 Bump Pointers
 ------------------
