@@ -19,7 +19,7 @@ sweeps its tag and state arrays invalid after reset, and the registered AND of t
 ``init_done`` (``block_ready``) gates credit return at the engine ports and acceptance at the
 host port.
 
-The first release builds every unit: engine ports, crossbars, banks with their transaction
+This release builds every unit: engine ports, crossbars, banks with their transaction
 tables and directory, the memory masters with the prefetcher, and in every bank the hash engine
 and the atomics, the pin table, the host port's line operations, scrubbing, error injection and
 sweeps, and the register unit.
@@ -248,6 +248,8 @@ lock.
      - host line operation
    * - MAINT
      - scrub and sweep steps
+   * - ATOMIC
+     - atomic, from decide until its beat is rewritten
 
 5.2 Wait Lists
 --------------
@@ -1365,6 +1367,9 @@ of the two latency targets is listed below.
    * - Target
      - 14
      - 18
+
+The built paths are longer than planned. ``ReadHitLatency`` and ``ProbeHitLatency`` measure 13
+and 17 cycles, and section 7.2 gives the probe path as built.
 
 One probe every two cycles per bank gives a peak of 4.0 probes per cycle in eight banks against
 the 3.0 target. The 160-cycle bound for pinned lines holds because pinned lines never miss, a
