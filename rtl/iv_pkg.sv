@@ -126,6 +126,11 @@ package iv_pkg;
     PIN_STATUS_REFUSED = 2'd2
   } iv_pin_status_e;
 
+  localparam int ATOMIC_OP_W  = $bits(iv_atomic_e);
+  localparam int RESULT_W     = $bits(iv_result_e);
+  localparam int MESI_W       = $bits(iv_mesi_e);
+  localparam int PIN_STATUS_W = $bits(iv_pin_status_e);
+
   // ---------------------------------------------------------------------------
   // Hash bucket layout (byte offsets inside the 64-byte bucket line)
   // ---------------------------------------------------------------------------
@@ -161,6 +166,13 @@ package iv_pkg;
     logic [LINE_ADDR_W-1:0] ovf_base_line;
     logic [LINE_ADDR_W-1:0] ovf_lines;
   } iv_desc_t;
+
+  // sweep operation, as in MAINT_CTRL.OP
+  localparam int MAINT_OP_W = 2;
+  localparam logic [MAINT_OP_W-1:0] MAINT_OP_NONE       = 2'd0;
+  localparam logic [MAINT_OP_W-1:0] MAINT_OP_CLEAN      = 2'd1;
+  localparam logic [MAINT_OP_W-1:0] MAINT_OP_INVALIDATE = 2'd2;
+  localparam logic [MAINT_OP_W-1:0] MAINT_OP_CLEAN_INV  = 2'd3;
 
   // ---------------------------------------------------------------------------
   // Internal request beat (port or host port to bank)
@@ -317,7 +329,11 @@ package iv_pkg;
   // ---------------------------------------------------------------------------
   // Error events
   // ---------------------------------------------------------------------------
-  typedef enum logic [4:0] {
+  localparam int ERR_UNIT_W = 5;
+  localparam int ERR_CODE_W = 5;
+  localparam int ERR_INFO_W = 16;
+
+  typedef enum logic [ERR_CODE_W-1:0] {
     ERR_DUP_ID          = 5'd1,
     ERR_NO_CREDIT       = 5'd2,
     ERR_BAD_OPCODE      = 5'd3,
@@ -340,15 +356,15 @@ package iv_pkg;
   } iv_err_code_e;
 
   // unit numbers: engine ports 0..15, host port 16, memory 17, banks 24..31
-  localparam logic [4:0] ERR_UNIT_IO   = 5'd16;
-  localparam logic [4:0] ERR_UNIT_MEM  = 5'd17;
-  localparam logic [4:0] ERR_UNIT_BANK = 5'd24;
+  localparam logic [ERR_UNIT_W-1:0] ERR_UNIT_IO   = 5'd16;
+  localparam logic [ERR_UNIT_W-1:0] ERR_UNIT_MEM  = 5'd17;
+  localparam logic [ERR_UNIT_W-1:0] ERR_UNIT_BANK = 5'd24;
 
   typedef struct packed {
-    logic [4:0]        unit;
-    iv_err_code_e      code;
-    logic [ADDR_W-1:0] addr;
-    logic [15:0]       info;
+    logic [ERR_UNIT_W-1:0] unit;
+    iv_err_code_e          code;
+    logic [ADDR_W-1:0]     addr;
+    logic [ERR_INFO_W-1:0] info;
   } iv_err_event_t;
 
 endpackage
