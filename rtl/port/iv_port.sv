@@ -18,7 +18,7 @@ module iv_port
     input  logic [        ID_W-1:0] eng_req_id,
     input  logic [      ADDR_W-1:0] eng_req_addr,
     input  logic [     TABLE_W-1:0] eng_req_table,
-    input  logic [             3:0] eng_req_atomic_op,
+    input  logic [ ATOMIC_OP_W-1:0] eng_req_atomic_op,
     input  logic                    eng_req_pin,
     input  logic [      BEAT_W-1:0] eng_req_data,
     output logic                    eng_req_credit,
@@ -28,9 +28,9 @@ module iv_port
     input  logic                      eng_rsp_ready,
     output logic [          ID_W-1:0] eng_rsp_id,
     output logic [  ENG_OPCODE_W-1:0] eng_rsp_opcode,
-    output logic [               3:0] eng_rsp_result,
-    output logic [               1:0] eng_rsp_state,
-    output logic [               1:0] eng_rsp_pin_status,
+    output logic [      RESULT_W-1:0] eng_rsp_result,
+    output logic [        MESI_W-1:0] eng_rsp_state,
+    output logic [  PIN_STATUS_W-1:0] eng_rsp_pin_status,
     output logic                      eng_rsp_last,
     output logic [WORDS_PER_BEAT-1:0] eng_rsp_poison,
     output logic [        BEAT_W-1:0] eng_rsp_data,
@@ -45,7 +45,7 @@ module iv_port
     input  logic                   eng_snpr_valid,
     output logic                   eng_snpr_ready,
     input  logic [LINE_ADDR_W-1:0] eng_snpr_line,
-    input  logic [            1:0] eng_snpr_state,
+    input  logic [     MESI_W-1:0] eng_snpr_state,
     input  logic                   eng_snpr_last,
     input  logic [     BEAT_W-1:0] eng_snpr_data,
 
@@ -120,7 +120,7 @@ module iv_port
   logic [ENG_OPCODE_W-1:0] take_opcode;
   logic [      ADDR_W-1:0] take_addr;
   logic [     TABLE_W-1:0] take_table;
-  logic [             3:0] take_atomic_op;
+  logic [ ATOMIC_OP_W-1:0] take_atomic_op;
   logic                    take_pin;
   logic                    local_valid;
   logic [        ID_W-1:0] local_id;

@@ -18,7 +18,7 @@ module iv_port_accept
     input  logic [        ID_W-1:0] eng_req_id,
     input  logic [      ADDR_W-1:0] eng_req_addr,
     input  logic [     TABLE_W-1:0] eng_req_table,
-    input  logic [             3:0] eng_req_atomic_op,
+    input  logic [ ATOMIC_OP_W-1:0] eng_req_atomic_op,
     input  logic                    eng_req_pin,
     output logic                    eng_req_credit,
     input  logic                    table_enable,
@@ -31,7 +31,7 @@ module iv_port_accept
     output logic [ENG_OPCODE_W-1:0] take_opcode,
     output logic [      ADDR_W-1:0] take_addr,
     output logic [     TABLE_W-1:0] take_table,
-    output logic [             3:0] take_atomic_op,
+    output logic [ ATOMIC_OP_W-1:0] take_atomic_op,
     output logic                    take_pin,
 
     // locally answered requests, one cycle after acceptance
@@ -59,7 +59,7 @@ module iv_port_accept
 
   localparam int CREDIT_W = $clog2(SLOTS + 1);
   localparam int SUM_W = CREDIT_W + 2;
-  localparam logic [3:0] ATOMIC_OP_MAX = 4'(AOP_UMAX);
+  localparam logic [ATOMIC_OP_W-1:0] ATOMIC_OP_MAX = AOP_UMAX;
 
   // ---------------------------------------------------------------------------
   // Opcode checks

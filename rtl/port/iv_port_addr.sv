@@ -20,7 +20,7 @@ module iv_port_addr
     input logic [ ENG_OPCODE_W-1:0] take_opcode,
     input logic [       ADDR_W-1:0] take_addr,
     input logic [      TABLE_W-1:0] take_table,
-    input logic [              3:0] take_atomic_op,
+    input logic [  ATOMIC_OP_W-1:0] take_atomic_op,
     input logic                     take_pin,
     input logic [            127:0] take_key,
     input logic [$clog2(SLOTS)-1:0] take_slot,
@@ -109,7 +109,7 @@ module iv_port_addr
   logic [ENG_OPCODE_W-1:0] s1_opcode;
   logic [      ADDR_W-1:0] s1_addr;
   logic [     TABLE_W-1:0] s1_table;
-  logic [             3:0] s1_atomic_op;
+  logic [ ATOMIC_OP_W-1:0] s1_atomic_op;
   logic                    s1_pin;
   logic [      SLOT_W-1:0] s1_slot;
   logic                    s1_hash;
@@ -174,7 +174,7 @@ module iv_port_addr
   logic [ENG_OPCODE_W-1:0] s2_opcode;
   logic [      ADDR_W-1:0] s2_addr;
   logic [     TABLE_W-1:0] s2_table;
-  logic [             3:0] s2_atomic_op;
+  logic [ ATOMIC_OP_W-1:0] s2_atomic_op;
   logic                    s2_pin;
   logic [      SLOT_W-1:0] s2_slot;
   logic                    s2_hash;

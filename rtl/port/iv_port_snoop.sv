@@ -29,7 +29,7 @@ module iv_port_snoop
     input  logic                   eng_snpr_valid,
     output logic                   eng_snpr_ready,
     input  logic [LINE_ADDR_W-1:0] eng_snpr_line,
-    input  logic [            1:0] eng_snpr_state,
+    input  logic [     MESI_W-1:0] eng_snpr_state,
     input  logic                   eng_snpr_last,
     input  logic [     BEAT_W-1:0] eng_snpr_data,
 
