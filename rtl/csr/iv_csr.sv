@@ -26,9 +26,6 @@ module iv_csr
 
   localparam logic [MAX_WAYS-1:0] WAY_MASK = MAX_WAYS'((33'd1 << NUM_WAYS) - 33'd1);
 
-  // Initialization ends within NUM_SETS + 16 cycles of the external reset
-  // release, and this unit leaves reset two cycles after that release.
-
   typedef enum logic [5:0] {
     REG_NONE,
     REG_ID,
@@ -227,7 +224,7 @@ module iv_csr
   logic [   TABLE_W-1:0] table_index;
   logic [    PORT_W-1:0] port_index;
   logic [   CLASS_W-1:0] class_index;
-  logic [           4:0] code_index;
+  logic [ERR_CODE_W-1:0] code_index;
   logic [    BANK_W-1:0] bump_bank;
   logic [   TABLE_W-1:0] bump_table;
   logic [NUM_TABLES-1:0] ovf_write;
@@ -334,25 +331,25 @@ module iv_csr
   // ===========================================================================
   // Sweeps
   // ===========================================================================
-  logic                                  sweep_start;
-  logic [                           1:0] sweep_op;
-  logic [                LINE_ADDR_W-1:0] range0_lo;
-  logic [                LINE_ADDR_W-1:0] range0_hi;
-  logic [                LINE_ADDR_W-1:0] range1_lo;
-  logic [                LINE_ADDR_W-1:0] range1_hi;
-  logic [                  NUM_BANKS-1:0] bank_done;
-  logic [                  NUM_BANKS-1:0] bank_pinned;
-  logic [NUM_BANKS-1:0][LINE_ADDR_W-1:0] bank_pinned_line;
-  logic [                          31:0] maint_ctrl_value;
-  logic [                          31:0] maint_status_value;
-  logic [                          31:0] maint_start_lo_value;
-  logic [                          31:0] maint_start_hi_value;
-  logic [                          31:0] maint_end_lo_value;
-  logic [                          31:0] maint_end_hi_value;
-  logic [                          31:0] maint_pinned_count_value;
-  logic [                          31:0] maint_pinned_lo_value;
-  logic [                          31:0] maint_pinned_hi_value;
-  logic                                  maint_done;
+  logic                                    sweep_start;
+  logic [ MAINT_OP_W-1:0]                  sweep_op;
+  logic [LINE_ADDR_W-1:0]                  range0_lo;
+  logic [LINE_ADDR_W-1:0]                  range0_hi;
+  logic [LINE_ADDR_W-1:0]                  range1_lo;
+  logic [LINE_ADDR_W-1:0]                  range1_hi;
+  logic [  NUM_BANKS-1:0]                  bank_done;
+  logic [  NUM_BANKS-1:0]                  bank_pinned;
+  logic [  NUM_BANKS-1:0][LINE_ADDR_W-1:0] bank_pinned_line;
+  logic [           31:0]                  maint_ctrl_value;
+  logic [           31:0]                  maint_status_value;
+  logic [           31:0]                  maint_start_lo_value;
+  logic [           31:0]                  maint_start_hi_value;
+  logic [           31:0]                  maint_end_lo_value;
+  logic [           31:0]                  maint_end_hi_value;
+  logic [           31:0]                  maint_pinned_count_value;
+  logic [           31:0]                  maint_pinned_lo_value;
+  logic [           31:0]                  maint_pinned_hi_value;
+  logic                                    maint_done;
 
   iv_csr_maint #(
       .NUM_BANKS(NUM_BANKS)
@@ -445,6 +442,8 @@ module iv_csr
   // ===========================================================================
   // Status
   // ===========================================================================
+  // Initialization ends within NUM_SETS + 16 cycles of the external reset
+  // release, and this unit leaves reset two cycles after that release.
   logic status_ready;
 
   always_ff @(posedge clk) begin
@@ -464,10 +463,10 @@ module iv_csr
   logic                                   log_pop;
   logic          [ LOG_COUNT_W-1:0]       log_count;
   logic                                   log_valid;
-  logic          [             4:0]       log_unit;
-  logic          [             4:0]       log_code;
+  logic          [  ERR_UNIT_W-1:0]       log_unit;
+  logic          [  ERR_CODE_W-1:0]       log_code;
   logic          [      ADDR_W-1:0]       log_addr;
-  logic          [            15:0]       log_info;
+  logic          [  ERR_INFO_W-1:0]       log_info;
   logic          [    IRQ_BITS-1:0]       irq_clear;
   logic          [    IRQ_BITS-1:0]       irq_enable;
   logic          [    IRQ_BITS-1:0]       irq_status;
@@ -479,7 +478,7 @@ module iv_csr
 
   always_comb begin
     for (int n = 1; n <= NUM_ERR_CODES; n++) begin
-      count_clear[n] = write_fire && sel.kind == REG_ERR_COUNT && code_index == 5'(n);
+      count_clear[n] = write_fire && sel.kind == REG_ERR_COUNT && code_index == ERR_CODE_W'(n);
     end
   end
 
@@ -570,7 +569,7 @@ module iv_csr
   always_comb begin
     read_count = '0;
     for (int n = 1; n <= NUM_ERR_CODES; n++) begin
-      if (code_index == 5'(n)) read_count = err_count[n];
+      if (code_index == ERR_CODE_W'(n)) read_count = err_count[n];
     end
   end
 

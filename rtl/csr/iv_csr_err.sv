@@ -27,10 +27,10 @@ module iv_csr_err
     input  logic                   log_pop,
     output logic [LOG_COUNT_W-1:0] log_count,
     output logic                   log_valid,
-    output logic [            4:0] log_unit,
-    output logic [            4:0] log_code,
+    output logic [ ERR_UNIT_W-1:0] log_unit,
+    output logic [ ERR_CODE_W-1:0] log_code,
     output logic [     ADDR_W-1:0] log_addr,
-    output logic [           15:0] log_info,
+    output logic [ ERR_INFO_W-1:0] log_info,
 
     // interrupt
     input  logic [IRQ_BITS-1:0] irq_clear,
@@ -43,10 +43,10 @@ module iv_csr_err
   localparam int NUM_W = 6;
 
   typedef struct packed {
-    logic [4:0]        unit;
-    logic [4:0]        code;
+    logic [ERR_UNIT_W-1:0] unit;
+    logic [ERR_CODE_W-1:0] code;
     logic [ADDR_W-1:0] addr;
-    logic [15:0]       info;
+    logic [ERR_INFO_W-1:0] info;
   } log_entry_t;
 
   if (NUM_SRCS != NUM_PORTS + 2 + NUM_BANKS || NUM_SRCS >= 2 ** NUM_W) begin : g_bad_srcs
@@ -55,14 +55,14 @@ module iv_csr_err
 
   // Sources are ordered by unit number, so the source index orders a cycle's
   // events and names the unit that raised them.
-  function automatic logic [4:0] unit_of(int source);
-    if (source < NUM_PORTS) return 5'(source);
+  function automatic logic [ERR_UNIT_W-1:0] unit_of(int source);
+    if (source < NUM_PORTS) return ERR_UNIT_W'(source);
     if (source == NUM_PORTS) return ERR_UNIT_IO;
     if (source == NUM_PORTS + 1) return ERR_UNIT_MEM;
-    return ERR_UNIT_BANK + 5'(source - NUM_PORTS - 2);
+    return ERR_UNIT_BANK + ERR_UNIT_W'(source - NUM_PORTS - 2);
   endfunction
 
-  function automatic logic [IRQ_BITS-1:0] status_of(logic [4:0] code);
+  function automatic logic [IRQ_BITS-1:0] status_of(logic [ERR_CODE_W-1:0] code);
     logic [IRQ_BITS-1:0] bits;
     bits = '0;
     unique case (code)

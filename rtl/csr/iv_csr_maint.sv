@@ -24,7 +24,7 @@ module iv_csr_maint
 
     // banks
     output logic                                    sweep_start,
-    output logic [            1:0]                  sweep_op,
+    output logic [ MAINT_OP_W-1:0]                  sweep_op,
     output logic [LINE_ADDR_W-1:0]                  range0_lo,
     output logic [LINE_ADDR_W-1:0]                  range0_hi,
     output logic [LINE_ADDR_W-1:0]                  range1_lo,
@@ -51,7 +51,7 @@ module iv_csr_maint
   // ===========================================================================
   // Fields
   // ===========================================================================
-  logic [            1:0] op;
+  logic [ MAINT_OP_W-1:0] op;
   logic                   by_table;
   logic [    TABLE_W-1:0] table_id;
   logic [LINE_ADDR_W-1:0] start_line;
