@@ -1,10 +1,6 @@
 // -----------------------------------------------------------------------------
 // iv_maint_if.sv : sweeps and error injection, register unit to one bank
 // -----------------------------------------------------------------------------
-// The register unit resolves a sweep's scope into at most two line ranges when
-// it starts the sweep: the address range, or a table's head buckets and its
-// overflow region. A range with lo >= hi is empty. The scope and the operation
-// stay stable from the start pulse until every bank has reported done.
 
 interface iv_maint_if;
   import iv_pkg::*;
@@ -12,8 +8,12 @@ interface iv_maint_if;
   // ---------------------------------------------------------------------------
   // Sweep, register unit to bank
   // ---------------------------------------------------------------------------
+  // The register unit resolves a sweep's scope into at most two line ranges when
+  // it starts the sweep: the address range, or a table's head buckets and its
+  // overflow region. A range with lo >= hi is empty. The scope and the operation
+  // stay stable from the start pulse until every bank has reported done.
   logic                   sweep_start;     // one cycle: a sweep begins
-  logic [            1:0] sweep_op;        // MAINT_CTRL.OP: 1 clean, 2 invalidate, 3 both
+  logic [ MAINT_OP_W-1:0] sweep_op;
   logic [LINE_ADDR_W-1:0] range0_lo;       // first range [lo, hi) in lines
   logic [LINE_ADDR_W-1:0] range0_hi;
   logic [LINE_ADDR_W-1:0] range1_lo;       // second range, empty for an address range
@@ -22,13 +22,13 @@ interface iv_maint_if;
   // ---------------------------------------------------------------------------
   // Sweep, bank to register unit
   // ---------------------------------------------------------------------------
-  logic                   sweep_done;      // this bank's part is complete (section 13.5),
+  logic                   sweep_done;      // this bank's part is complete,
                                            // held until the next sweep_start
   logic                   pinned_valid;    // one pinned line met, one cycle each
   logic [LINE_ADDR_W-1:0] pinned_line;
 
   // ---------------------------------------------------------------------------
-  // Error injection (section 13.3)
+  // Error injection
   // ---------------------------------------------------------------------------
   logic                   inject_arm;      // RAS_INJECT.ARM for this bank
   logic [            1:0] inject_target;   // 0 data array, 1 tag, 2 state

@@ -21,7 +21,7 @@ module iv_ras_sweep
 
     // register unit
     input  logic                   sweep_start,
-    input  logic [            1:0] sweep_op,
+    input  logic [ MAINT_OP_W-1:0] sweep_op,
     input  logic [LINE_ADDR_W-1:0] range0_lo,
     input  logic [LINE_ADDR_W-1:0] range0_hi,
     input  logic [LINE_ADDR_W-1:0] range1_lo,
@@ -84,7 +84,7 @@ module iv_ras_sweep
   } state_e;
 
   state_e                   state;
-  logic   [            1:0] op;
+  logic   [ MAINT_OP_W-1:0] op;
   logic   [LINE_ADDR_W-1:0] lo0;
   logic   [LINE_ADDR_W-1:0] hi0;
   logic   [LINE_ADDR_W-1:0] lo1;
@@ -201,9 +201,9 @@ module iv_ras_sweep
             set          <= '0;
             second       <= 1'b0;
             revisiting   <= 1'b0;
-            revisit      <= (sweep_op == 2'd0) ? '0 : in_bank;
+            revisit      <= (sweep_op == MAINT_OP_NONE) ? '0 : in_bank;
             revisit_open <= in_bank;
-            state        <= (sweep_op == 2'd0) ? ST_SETTLE : ST_SCAN;
+            state        <= (sweep_op == MAINT_OP_NONE) ? ST_SETTLE : ST_SCAN;
             wait_count   <= BACKOFF_W'(SETTLE);
           end
         end
@@ -353,9 +353,9 @@ module iv_ras_sweep
 
   always_comb begin
     unique case (op)
-      2'd1:    step_opcode = OP_CLEAN;
-      2'd2:    step_opcode = OP_INVALIDATE;
-      default: step_opcode = OP_CLEAN_INV;
+      MAINT_OP_CLEAN:      step_opcode = OP_CLEAN;
+      MAINT_OP_INVALIDATE: step_opcode = OP_INVALIDATE;
+      default:             step_opcode = OP_CLEAN_INV;
     endcase
   end
 
