@@ -43,7 +43,7 @@ module iv_io_burst
   assign wrap_lines = (total > SPAN_W'(LINE_BYTES)) ? COUNT_W'(total[SPAN_W-1:LINE_OFF_W])
                                                     : COUNT_W'(1);
 
-  assign refused = (burst == AXI_FIXED) || (burst == 2'd3);
+  assign refused = (burst == AXI_FIXED) || (burst == AXI_RESERVED);
   assign wrap    = (burst == AXI_WRAP);
 
   // ---------------------------------------------------------------------------

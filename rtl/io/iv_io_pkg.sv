@@ -13,10 +13,11 @@ package iv_io_pkg;
   localparam int CMASK_W     = 9;
   localparam int WRAP_LINE_W = 3;
 
-  localparam logic [1:0] AXI_FIXED  = 2'd0;
-  localparam logic [1:0] AXI_WRAP   = 2'd2;
-  localparam logic [1:0] AXI_OKAY   = 2'd0;
-  localparam logic [1:0] AXI_SLVERR = 2'd2;
+  localparam logic [1:0] AXI_FIXED    = 2'd0;
+  localparam logic [1:0] AXI_WRAP     = 2'd2;
+  localparam logic [1:0] AXI_RESERVED = 2'd3;
+  localparam logic [1:0] AXI_OKAY     = 2'd0;
+  localparam logic [1:0] AXI_SLVERR   = 2'd2;
 
   typedef struct packed {
     logic [S_AXI_ID_W-1:0]  id;
