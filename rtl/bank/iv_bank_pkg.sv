@@ -47,8 +47,8 @@ package iv_bank_pkg;
     BOP_DRAIN  = 3'd2,  // fill buffer into the data array, tag and state write
     BOP_SNPWR  = 3'd3,  // snoop data from the fill buffer into the data array
     BOP_TAGFIX = 3'd4,  // invalidate a way whose tag failed parity
-    BOP_SCRUB  = 3'd5,  // rewrite a corrected line in place (section 13.1)
-    BOP_SWEEP  = 3'd6   // one line of a clean or invalidate sweep (section 13.4)
+    BOP_SCRUB  = 3'd5,  // rewrite a corrected line in place
+    BOP_SWEEP  = 3'd6   // one line of a clean or invalidate sweep
   } bank_op_e;
 
   // ---------------------------------------------------------------------------
