@@ -1,5 +1,5 @@
 // -----------------------------------------------------------------------------
-// fakeregfile_128x64.sv : simulation model of the 128 x 64 register file macro
+// fakeregfile_128x64.sv : simulation model of the 128 x 64 register-file macro
 // -----------------------------------------------------------------------------
 
 module fakeregfile_128x64 (

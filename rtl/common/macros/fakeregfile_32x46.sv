@@ -1,5 +1,5 @@
 // -----------------------------------------------------------------------------
-// fakeregfile_32x46.sv : simulation model of the 32 x 46 register file macro
+// fakeregfile_32x46.sv : simulation model of the 32 x 46 register-file macro
 // -----------------------------------------------------------------------------
 
 module fakeregfile_32x46 (

@@ -1,5 +1,5 @@
 // -----------------------------------------------------------------------------
-// fakeregfile_64x64.sv : simulation model of the 64 x 64 register file macro
+// fakeregfile_64x64.sv : simulation model of the 64 x 64 register-file macro
 // -----------------------------------------------------------------------------
 
 module fakeregfile_64x64 (
