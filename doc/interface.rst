@@ -15,9 +15,9 @@ holds the registers.
 The block runs on one clock (``clk``) and has one active-low reset (``rst_n``). There is one
 clock domain and no clock-domain crossing.
 
-This document specifies everything seen at the ports and registers. The first release
-implements the main path only. The table below lists every function and whether this
-release builds it.
+This document specifies everything seen at the ports and registers. This release builds every
+function. The table below lists them with the two exceptions where the release differs from
+this specification.
 
 .. list-table::
    :header-rows: 1
@@ -161,7 +161,8 @@ The fixed sizes are listed below.
 2.2 Builds
 ----------
 
-Four builds are maintained. They are listed below.
+Four builds are shipped. They are listed below, and the tests also run further sizes within the
+supported ranges.
 
 .. list-table::
    :header-rows: 1
@@ -2538,10 +2539,17 @@ The log registers are listed below. They read the oldest entry, and reading does
      - ``VALID``
      - the log holds an entry
    * - ``ERR_LOG_INFO``
-     - 15:0
-     - ``INFO``
-     - for engine port events, request ID in bits 4:0, opcode in bits 11:8 and atomic
-       operation in bits 15:12, otherwise diagnostic only
+     - 4:0
+     - ``ID``
+     - request ID
+   * -
+     - 11:8
+     - ``OPCODE``
+     - opcode
+   * -
+     - 15:12
+     - ``ATOMIC_OP``
+     - atomic operation
    * - ``ERR_LOG_ADDR_LO``
      - 31:0
      - ``ADDR[31:0]``
@@ -2554,6 +2562,10 @@ The log registers are listed below. They read the oldest entry, and reading does
      - 31:0
      - none
      - a write removes the oldest entry, ignored when the log is empty
+
+``ERR_LOG_INFO`` holds these fields for events of an engine port. For the UNPIN errors it holds
+the sending port number (section 10.1), and for every other event its bits 15 to 0 are
+diagnostic only.
 
 14.8 Bump Pointers
 ------------------
