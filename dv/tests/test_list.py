@@ -498,3 +498,9 @@ MAIN += [
     entry("layout", "RandomMain", seed=9, env={"IVTB_OPS": "200"}),
     entry("layout", "RandomHash", seed=10, env={"IVTB_OPS": "80"}),
 ]
+
+# requests that meet the eviction of their line
+EVICT_RACE = ["UpgradeEvicted", "UpgradeEvictedShared", "UpgradeEvictedPoison",
+              "EvictWriteBackBuffer"]
+TEST_MODULES.append("tests.test_evict_race")
+MAIN += [entry(build, test) for test in EVICT_RACE for build in ("small", "mid")]
