@@ -504,3 +504,9 @@ EVICT_RACE = ["UpgradeEvicted", "UpgradeEvictedShared", "UpgradeEvictedPoison",
               "EvictWriteBackBuffer"]
 TEST_MODULES.append("tests.test_evict_race")
 MAIN += [entry(build, test) for test in EVICT_RACE for build in ("small", "mid")]
+
+# every hash and atomic answer, and the requests the port refuses
+HASH_OUTCOMES = ["HashSlotMatrix", "HashSlotMatrixWide", "HashHeadWrap", "AtomicWordPoison",
+                 "PortRequestChecks"]
+TEST_MODULES.append("tests.test_hash_outcomes")
+MAIN += [entry(build, test) for test in HASH_OUTCOMES for build in ("small", "mid")]
