@@ -515,3 +515,8 @@ MAIN += [entry(build, test) for test in HASH_OUTCOMES for build in ("small", "mi
 PREFETCH_STREAMS = ["PrefetchStreamRules", "PrefetchDisableMidScan", "PrefetchReadError"]
 TEST_MODULES.append("tests.test_prefetch_streams")
 MAIN += [entry(build, test) for test in PREFETCH_STREAMS for build in ("small", "mid")]
+
+# scrubbing by every reader, and injection settings
+SCRUB = ["ScrubReaders", "ScrubPoisonedWord", "ScrubLockedLine", "InjectionReplace"]
+TEST_MODULES.append("tests.test_scrub")
+MAIN += [entry(build, test) for test in SCRUB for build in ("small", "mid")]
