@@ -520,3 +520,7 @@ MAIN += [entry(build, test) for test in PREFETCH_STREAMS for build in ("small", 
 SCRUB = ["ScrubReaders", "ScrubPoisonedWord", "ScrubLockedLine", "InjectionReplace"]
 TEST_MODULES.append("tests.test_scrub")
 MAIN += [entry(build, test) for test in SCRUB for build in ("small", "mid")]
+
+# sweep scopes at their edges
+TEST_MODULES.append("tests.test_sweep_scope")
+MAIN += [entry(build, "SweepScopes") for build in ("small", "mid")]
