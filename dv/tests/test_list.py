@@ -524,3 +524,8 @@ MAIN += [entry(build, test) for test in SCRUB for build in ("small", "mid")]
 # sweep scopes at their edges
 TEST_MODULES.append("tests.test_sweep_scope")
 MAIN += [entry(build, "SweepScopes") for build in ("small", "mid")]
+
+# bucket index widths and bump pointers written over APB
+TEST_MODULES.append("tests.test_hash_index")
+MAIN += [entry(build, test) for test in ("HashIndexWidths", "BumpPointerWrite")
+         for build in ("small", "mid")]
