@@ -271,6 +271,24 @@ the specification), the finding of the design review (DR) or the case of the sec
      - every write response is SLVERR while three times the ways of one set are dirtied and
        evicted through the write-back buffer, nothing hangs and every line reads back
      - 11.3, 7.4
+   * - ``UpgradeEvicted``, ``UpgradeEvictedShared``
+     - small, mid
+     - port 0 has a one-way class mask, so its miss to a set evicts the line it fetched there
+       first. Another port's Upgrade of that line, sent in the cycle of the miss, waits for
+       the eviction and is served as a miss, E with two data beats and one memory read, with
+       and without a third sharer, which is invalidated
+     - 6.1, 6.2 Upgrade: line absent
+   * - ``UpgradeEvictedPoison``
+     - small, mid
+     - as ``UpgradeEvicted`` with the refetch answered SLVERR on both beats: the grant carries
+       all eight poison bits and ``ERR_COUNT(MEM_READ)`` counts each failed fill
+     - 11.3, 13.1
+   * - ``EvictWriteBackBuffer``
+     - small, mid
+     - the same eviction meets the owner's WriteBack sent in the cycle of the miss: the
+       back-invalidation is answered M from the write-back buffer, the eviction writes that
+       data to memory once, the WriteBack is acknowledged and the next read fetches memory
+     - 6.1, 6.3 write-back race
    * - ``OutstandingMisses``
      - default
      - ``NUM_BANKS`` x ``NUM_MSHRS`` distinct misses outstanding at once on the read channels
@@ -719,6 +737,32 @@ stated, and check every response and the final bucket contents against the model
    * - ``HashTableDisabled``, ``DescriptorEnable``
      - a disabled table is refused by the port, an enabled one answered as the model gives
      - 5.6, 8.1
+   * - ``HashSlotMatrix``, ``HashSlotMatrixWide``
+     - a chain of four buckets built in memory for each key width, with a free slot holding a
+       stale key, reserved header bytes and high occupancy bits set: every key probed, inserted
+       again, upserted (once wrapping) and some deleted in the head and in chained buckets,
+       free slots taken in walk order, CHAIN_LIMIT for Insert and UpsertAdd, key bytes past an
+       8-byte key ignored, a 16-byte key matching in its low half only missing, and the walk
+       stopped by a lowered limit
+     - 8.3 to 8.5
+   * - ``HashHeadWrap``
+     - head buckets that start four lines below the top of the line address space and wrap
+       to line 0, with chains grown into the overflow region on both sides of the top
+     - 8.2
+   * - ``HashIndexWidths``
+     - ``LOG2_BUCKETS`` of 0, 1, 7, 16 and 31 with both key widths, every operation landing
+       on the head that zlib's CRC-32 selects
+     - 8.1, 8.2
+   * - ``BumpPointerWrite``
+     - a bump pointer written over APB with other bank bits and above 4 GiB, set to the
+       bank's last line (one more bucket, then TABLE_FULL), past the region (TABLE_FULL at
+       once) and back to the start
+     - 8.6, 14.8
+   * - ``PortRequestChecks``
+     - opcodes 12 to 15, atomic operations 10 to 15, atomics at every misaligned offset, and
+       every hash operation on a table never enabled and one disabled after use: ERROR with
+       zero data, the log entry's code, unit, address and info, and no memory access
+     - 5.6, 14.7
    * - ``MissPairs``
      - an Atomic and a Probe that both miss in one bank at gaps of 0 to 12 cycles
      - 4 (data-slot reservation)
@@ -890,6 +934,12 @@ The atomic tests are listed below, on the small and mid builds.
    * - ``AtomicPoison``
      - a poisoned word returns POISON with old value zero and is not written
      - 9
+   * - ``AtomicWordPoison``
+     - a double-bit flip injected into a line write poisons word 0, and one injected into an
+       atomic's write of word 6 poisons word 4: every operation on a poisoned word answers
+       POISON with old value zero and logs ``DATA_UNCORR``, and every operation on the other
+       words answers as the model gives
+     - 9, 13.3
 
 8.4 Host Port
 -------------
@@ -981,6 +1031,30 @@ The planned RAS tests are listed below.
    * - ``SweepPinned``
      - sweeps over pinned lines keep them, count them and report the first address
      - 13.4
+   * - ``SweepScopes``
+     - ranges with ``END`` equal to and below ``START`` touch nothing, byte addresses with low
+       bits set are taken as their lines, a range above 4 GiB, a table of one head bucket with
+       an overflow region in every bank, a table with no overflow region, and ``OP`` 0 by
+       table, each judged by the sweep model
+     - 13.4, 14.6
+   * - ``ScrubReaders``
+     - a single-bit error in word 0 found by an atomic, a Probe, an eviction and a clean
+       sweep, each logged once and answered corrected, atomics on other words logging
+       nothing, and no further event once the line is scrubbed or written to memory
+     - 9, 13.1
+   * - ``ScrubPoisonedWord``
+     - a line with a corrected word 0 and a poisoned word 4: the first read logs both codes,
+       the scrub keeps word 4 poisoned, the next read logs ``DATA_UNCORR`` alone, and the
+       eviction writes the line with ``WUSER``
+     - 13.1, 11.3
+   * - ``ScrubLockedLine``
+     - the scrub of a line queued by a ReadShared meets a ReadUnique that holds the line while
+       an Invalidate is answered late, and is done after it
+     - 13.1
+   * - ``InjectionReplace``
+     - ``RAS_INJECT`` rewritten while armed replaces the setting, and a bank the build does not
+       have corrupts nothing and stays armed until a write of zero
+     - 13.3, 14.6
 
 8.6 Registers
 -------------
@@ -1048,6 +1122,20 @@ The prefetch tests are listed below, on the performance build unless stated.
    * - ``PrefetchRandom`` (mid and wide)
      - random main traffic while two ports scan with the prefetcher on
      - 7.2
+   * - ``PrefetchStreamRules`` (small and mid)
+     - ascending and descending scans with strides of one to three lines, ten runs
+       interleaved past the eight streams, a stride of four that confirms nothing, and reads
+       behind and far ahead of a stream: every prefetch within ``DISTANCE`` of an earlier
+       demand read, no line prefetched twice while its stream lives
+     - 11.4
+   * - ``PrefetchDisableMidScan`` (small and mid)
+     - ``ENABLE`` cleared in a confirmed scan stops prefetching, set again it needs two new
+       demand reads before the first prefetch, and ``DISTANCE`` 0 prefetches nothing
+     - 11.4, 14.5
+   * - ``PrefetchReadError`` (small and mid)
+     - lines ahead of a scan answer SLVERR: each is installed with every word poisoned,
+       whether prefetched or read on demand, and each failed read is one ``MEM_READ``
+     - 11.3, 11.4
 
 8.8 Saturation
 --------------
