@@ -529,3 +529,8 @@ MAIN += [entry(build, "SweepScopes") for build in ("small", "mid")]
 TEST_MODULES.append("tests.test_hash_index")
 MAIN += [entry(build, test) for test in ("HashIndexWidths", "BumpPointerWrite")
          for build in ("small", "mid")]
+
+# state errors found by requests other than reads
+TEST_MODULES.append("tests.test_state_finders")
+MAIN += [entry(build, test) for test in ("StateFindersSingle", "StateFindersDouble")
+         for build in ("small", "mid")]
