@@ -59,8 +59,9 @@ class StateFinders(InjectionTest):
         await self.evict_set_of(line, first_tag=20)
         writes = self.writes_of(line, start)
         expected = 1 if dirty or self.double else 0
-        self.expect(writes == expected or (dirty is None and not self.double and writes <= 1), f"{what}: eviction wrote line {line:#x} {writes} times, "
-                                        f"expected {expected}")
+        either = dirty is None and not self.double and writes <= 1
+        self.expect(writes == expected or either,
+                    f"{what}: eviction wrote line {line:#x} {writes} times, expected {expected}")
         self.expect(bench.memory.peek(line) == bench.model.value(line) or not expected,
                     f"{what}: memory does not hold line {line:#x} after its eviction")
 
