@@ -534,3 +534,7 @@ MAIN += [entry(build, test) for test in ("HashIndexWidths", "BumpPointerWrite")
 TEST_MODULES.append("tests.test_state_finders")
 MAIN += [entry(build, test) for test in ("StateFindersSingle", "StateFindersDouble")
          for build in ("small", "mid")]
+
+# the second beat of a WriteBack
+TEST_MODULES.append("tests.test_port_beats")
+MAIN += [entry(build, "WriteBackBeats") for build in ("small", "mid")]
