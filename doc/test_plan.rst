@@ -289,6 +289,13 @@ the specification), the finding of the design review (DR) or the case of the sec
        back-invalidation is answered M from the write-back buffer, the eviction writes that
        data to memory once, the WriteBack is acknowledged and the next read fetches memory
      - 6.1, 6.3 write-back race
+   * - ``WriteBackBeats``
+     - small, mid
+     - beat 1 of a WriteBack carries the ID of another request that memory holds back,
+       another line's address and stray fields, with and without idle cycles between the
+       beats: the WriteBack is acknowledged on its own ID and writes its own line, the held
+       request is answered once, the other line is untouched and nothing is logged
+     - 5.1, 5.2
    * - ``OutstandingMisses``
      - default
      - ``NUM_BANKS`` x ``NUM_MSHRS`` distinct misses outstanding at once on the read channels
@@ -1055,6 +1062,12 @@ The planned RAS tests are listed below.
      - ``RAS_INJECT`` rewritten while armed replaces the setting, and a bank the build does not
        have corrupts nothing and stays armed until a write of zero
      - 13.3, 14.6
+   * - ``StateFindersSingle``, ``StateFindersDouble``
+     - a state entry corrupted with one and with two flips is found by an atomic, a Probe, an
+       Evict, a WriteBack, an Upgrade, a ReadUnique and a PIN: one event each, and with two
+       flips every L1 copy recalled first (the Upgrade answered with data) and the line
+       written to memory on eviction
+     - 13.2
 
 8.6 Registers
 -------------
