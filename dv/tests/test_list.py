@@ -538,3 +538,7 @@ MAIN += [entry(build, test) for test in ("StateFindersSingle", "StateFindersDoub
 # the second beat of a WriteBack
 TEST_MODULES.append("tests.test_port_beats")
 MAIN += [entry(build, "WriteBackBeats") for build in ("small", "mid")]
+
+# hash operations on buckets held by L1s
+TEST_MODULES.append("tests.test_hash_holders")
+MAIN += [entry(build, "HashBucketHolders") for build in ("small", "mid")]
