@@ -752,6 +752,12 @@ stated, and check every response and the final bucket contents against the model
        8-byte key ignored, a 16-byte key matching in its low half only missing, and the walk
        stopped by a lowered limit
      - 8.3 to 8.5
+   * - ``HashBucketHolders``
+     - every bucket a walk reads is shared by two ports, exclusive or Modified with a new
+       payload before a Probe, UpsertAdd or Delete of a key in the head, second or third
+       bucket, from a holder and from a non-holder: a Probe downgrades only unique holders and
+       reads the Modified data, an update invalidates every copy of every bucket it reads
+     - 6.2 Probe and update rows
    * - ``HashHeadWrap``
      - head buckets that start four lines below the top of the line address space and wrap
        to line 0, with chains grown into the overflow region on both sides of the top
