@@ -1393,6 +1393,42 @@ SystemVerilog unit benches, all 17 cocotb unit jobs, lint, elaboration, the cros
 the model self-tests. ``PrefetchPromotion`` passed after its second stream was added (promoted
 read 98 cycles to its first beat, bound 290). The full lists were not run on this revision.
 
+The coverage tests of sections 4 and 8 added in this landing were run under the simulator on
+the design of this plan, with the results below. The cover points were merged from the
+``coverage.yml`` of every job.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 18 48
+
+   * - Run
+     - Result
+     - Notes
+   * - The 23 new tests on small and mid, seed 1
+     - 46 of 46 pass
+     - 324 s of processor time on small (mean 14 s, longest ``StateFindersSingle`` 28 s),
+       519 s on mid
+   * - The same tests on small with seeds 2 and 3, ``HashBucketHolders`` excepted
+     - pass
+     - 44 jobs
+   * - Main list on small without the new tests
+     - 147 of 151 pass, 4 known issues
+     - the four ``PinBlocked`` tests
+   * - Cover points of those 151 jobs and the new tests on small
+     - every bin hit but six
+     - missed: ``b_stall`` and ``r_stall`` of ``top.backpressure``, a Downgrade answered S,
+       PIN refused for a saturated count (``PinCountSaturated``, long list), and PIN and pin
+       flag refused for a full pin table (``PinTableFull``, mid). Without the new tests an
+       Upgrade that misses with poison was missed as well
+
+A Downgrade is sent only to a port listed as the unique owner, a port becomes the unique owner
+only through a grant of E, and the snoop is held until that grant has been delivered. An engine
+that follows the rules of section 5.7 of the specification leaves E only by a store, a drop or a
+snoop, so it never holds S when a Downgrade arrives, and that bin can be hit only by a fault.
+The ``r_stall`` and ``b_stall`` bins are sampled when the block holds ``rready`` or ``bready``
+low while memory offers a beat. The specification does not require the block to do so, and no
+job above saw it.
+
 11 Proofs
 =========
 
