@@ -758,6 +758,11 @@ stated, and check every response and the final bucket contents against the model
        bucket, from a holder and from a non-holder: a Probe downgrades only unique holders and
        reads the Modified data, an update invalidates every copy of every bucket it reads
      - 6.2 Probe and update rows
+   * - ``RefetchAfterWriteBack``
+     - a dirty bucket head and a line written by an atomic are evicted while memory holds back
+       their write responses, then a Probe, UpsertAdd, Delete, Insert or atomic of the line is
+       not answered until the response is let go, and answers from the data written back
+     - 6.1, 7.4
    * - ``HashHeadWrap``
      - head buckets that start four lines below the top of the line address space and wrap
        to line 0, with chains grown into the overflow region on both sides of the top

@@ -542,3 +542,7 @@ MAIN += [entry(build, "WriteBackBeats") for build in ("small", "mid")]
 # hash operations on buckets held by L1s
 TEST_MODULES.append("tests.test_hash_holders")
 MAIN += [entry(build, "HashBucketHolders") for build in ("small", "mid")]
+
+# hash operations and atomics on lines being written back
+TEST_MODULES.append("tests.test_hash_refetch")
+MAIN += [entry(build, "RefetchAfterWriteBack") for build in ("small", "mid")]
