@@ -1409,13 +1409,13 @@ the design of this plan, with the results below. The cover points were merged fr
    * - Run
      - Result
      - Notes
-   * - The 23 new tests on small and mid, seed 1
-     - 46 of 46 pass
-     - 324 s of processor time on small (mean 14 s, longest ``StateFindersSingle`` 28 s),
-       519 s on mid
-   * - The same tests on small with seeds 2 and 3, ``HashBucketHolders`` excepted
-     - pass
-     - 44 jobs
+   * - The 24 new tests on small and mid, seed 1
+     - 48 of 48 pass
+     - 344 s of processor time on small (mean 14 s, longest ``StateFindersSingle`` 28 s),
+       554 s on mid
+   * - The same tests on small with seeds 2 and 3
+     - 48 of 48 pass
+     -
    * - Main list on small without the new tests
      - 147 of 151 pass, 4 known issues
      - the four ``PinBlocked`` tests
