@@ -1160,6 +1160,10 @@ The prefetch tests are listed below, on the performance build unless stated.
      - lines ahead of a scan answer SLVERR: each is installed with every word poisoned,
        whether prefetched or read on demand, and each failed read is one ``MEM_READ``
      - 11.3, 11.4
+   * - ``PrefetchWriteBackHeld`` (small and mid)
+     - a dirty line ahead of a confirmed scan is evicted while memory holds back its write
+       response: it is not read until the response is let go, and then read once on demand
+     - 7.4, 11.4
 
 8.8 Saturation
 --------------
@@ -1409,12 +1413,12 @@ the design of this plan, with the results below. The cover points were merged fr
    * - Run
      - Result
      - Notes
-   * - The 24 new tests on small and mid, seed 1
-     - 48 of 48 pass
-     - 344 s of processor time on small (mean 14 s, longest ``StateFindersSingle`` 28 s),
-       554 s on mid
+   * - The 25 new tests on small and mid, seed 1
+     - 50 of 50 pass
+     - 360 s of processor time on small (mean 14 s, longest ``StateFindersSingle`` 28 s),
+       575 s on mid
    * - The same tests on small with seeds 2 and 3
-     - 48 of 48 pass
+     - 50 of 50 pass
      -
    * - Main list on small without the new tests
      - 147 of 151 pass, 4 known issues

@@ -512,7 +512,8 @@ TEST_MODULES.append("tests.test_hash_outcomes")
 MAIN += [entry(build, test) for test in HASH_OUTCOMES for build in ("small", "mid")]
 
 # prefetcher stream rules on builds with few transaction entries
-PREFETCH_STREAMS = ["PrefetchStreamRules", "PrefetchDisableMidScan", "PrefetchReadError"]
+PREFETCH_STREAMS = ["PrefetchStreamRules", "PrefetchDisableMidScan", "PrefetchReadError",
+                    "PrefetchWriteBackHeld"]
 TEST_MODULES.append("tests.test_prefetch_streams")
 MAIN += [entry(build, test) for test in PREFETCH_STREAMS for build in ("small", "mid")]
 

@@ -222,3 +222,61 @@ class PrefetchReadError(StreamTest):
                     f"reads with SLVERR")
         await self.set_prefetch(False, 4)
         await self.apb.write(regs.IRQ_STATUS, 0xFF)
+
+
+# =============================================================================
+# A stream that reaches a line held in the write-back buffer
+# =============================================================================
+@pyuvm.test()
+class PrefetchWriteBackHeld(StreamTest):
+    """A dirty line ahead of a scan is evicted while memory holds back its
+    write response, so the bank's write-back buffer holds it when the stream
+    reaches it. No read of the line may be issued while its write is
+    outstanding, so its prefetch is dropped and nothing reads it until the
+    response is let go. The demand read then fetches it once, with the data
+    written back."""
+
+    async def body(self):
+        bench, p = self.bench, self.params
+        low = 0x52000
+        lines = [low + offset for offset in range(20)]
+        target = lines[10]
+        writer, scanner = 1 % p.ports, 2 % p.ports
+        await self.send(writer, "RU", target)
+        await self.store(writer, target, 4, 0x7A7A_0000 | target)
+        await self.send(writer, "WB", target)
+
+        master = bench.masters[bench.masters[0].master_of(target)]
+        writes = []
+        master.watchers.append(lambda kind, index, line, cycle:
+                               writes.append(cycle) if kind == "write" and line == target
+                               else None)
+        master.held_lines.add(target)
+        bank, set_index = p.bank_of(target), p.set_of(target)
+        for tag in range(0x100, 0x100 + 2 * p.ways):
+            filler = p.line_at(bank, set_index, tag)
+            await self.send(3 % p.ports, "RS", filler)
+            await self.send(3 % p.ports, "EV", filler)
+            if writes:
+                break
+        self.expect(bool(writes), f"line {target:#x} was never written back")
+
+        await self.set_prefetch(True, 4)
+        start = bench.cycle
+        await self.scan(scanner, lines[:10], self.gap)
+        await bench.cycles(300)
+        early = self.reads.reads_of(target, start)
+        ahead = self.prefetched_in(low, target, start)
+        bench.info(f"{len(ahead)} lines prefetched before the held line")
+        self.expect(not early, f"line {target:#x} read at cycle {early[0][0]} while its write "
+                               f"response was held back" if early else "")
+        master.held_lines.discard(target)
+        await bench.cycles(50)
+        requests = await self.scan(scanner, lines[10:], self.gap)
+        self.expect(len(self.reads.reads_of(target, start)) == 1,
+                    f"line {target:#x} read {len(self.reads.reads_of(target, start))} times "
+                    f"after its write-back")
+        self.expect(requests[0].line == target, "scan order")
+        self.expect_within(4, start, "scan past the held line")
+        await self.drop_all(scanner, lines)
+        await self.set_prefetch(False, 4)
