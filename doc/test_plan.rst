@@ -1164,6 +1164,11 @@ The prefetch tests are listed below, on the performance build unless stated.
      - a dirty line ahead of a confirmed scan is evicted while memory holds back its write
        response: it is not read until the response is let go, and then read once on demand
      - 7.4, 11.4
+   * - ``PrefetchClassWay`` (small and mid)
+     - the prefetcher's class may evict one way and the engines' class every other, every
+       engine way of a set is held by one port, and two scans prefetch into that set: the
+       port is never snooped and no victim choice widens
+     - 10.2, 11.4, 14.4
 
 8.8 Saturation
 --------------
@@ -1413,12 +1418,12 @@ the design of this plan, with the results below. The cover points were merged fr
    * - Run
      - Result
      - Notes
-   * - The 25 new tests on small and mid, seed 1
-     - 50 of 50 pass
-     - 360 s of processor time on small (mean 14 s, longest ``StateFindersSingle`` 28 s),
-       575 s on mid
+   * - The 26 new tests on small and mid, seed 1
+     - 52 of 52 pass
+     - 374 s of processor time on small (mean 14 s, longest ``StateFindersSingle`` 28 s),
+       594 s on mid
    * - The same tests on small with seeds 2 and 3
-     - 50 of 50 pass
+     - 52 of 52 pass
      -
    * - Main list on small without the new tests
      - 147 of 151 pass, 4 known issues

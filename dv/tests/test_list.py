@@ -513,7 +513,7 @@ MAIN += [entry(build, test) for test in HASH_OUTCOMES for build in ("small", "mi
 
 # prefetcher stream rules on builds with few transaction entries
 PREFETCH_STREAMS = ["PrefetchStreamRules", "PrefetchDisableMidScan", "PrefetchReadError",
-                    "PrefetchWriteBackHeld"]
+                    "PrefetchWriteBackHeld", "PrefetchClassWay"]
 TEST_MODULES.append("tests.test_prefetch_streams")
 MAIN += [entry(build, test) for test in PREFETCH_STREAMS for build in ("small", "mid")]
 

@@ -280,3 +280,54 @@ class PrefetchWriteBackHeld(StreamTest):
         self.expect_within(4, start, "scan past the held line")
         await self.drop_all(scanner, lines)
         await self.set_prefetch(False, 4)
+
+
+# =============================================================================
+# Victims of prefetches in the prefetcher's own class
+# =============================================================================
+@pyuvm.test()
+class PrefetchClassWay(StreamTest):
+    """The prefetcher's class may evict one way of every set and the engines'
+    class every other way. Every engine way of one set is filled with lines
+    that port 3 keeps. Two scans stop just before a line of that set, so
+    their streams prefetch into it: each prefetch takes the prefetcher's way,
+    the second evicting the first, and port 3 is never snooped. No victim
+    choice widens beyond its class."""
+
+    async def body(self):
+        bench, p = self.bench, self.params
+        way = 0
+        everything = (1 << p.ways) - 1
+        await self.apb.write(regs.part_mask(0), everything & ~(1 << way))
+        await self.apb.write(regs.part_mask(2), 1 << way)
+        await self.apb.write(regs.REQ_CLASS1, 2 << 2)
+        keeper, scanner = 3 % p.ports, 1 % p.ports
+        set_index = 9
+        kept = [p.line_at(0, set_index, 0x200 + k) for k in range(p.ways - 1)]
+        for line in kept:
+            await self.send(keeper, "RS", line)
+        snoops = bench.bfms[keeper].snoop_count
+
+        await self.set_prefetch(True, 4)
+        start = bench.cycle
+        landed = []
+        for tag in (0x300, 0x340):
+            target = p.line_at(0, set_index, tag)
+            run = [target - offset for offset in range(10, 0, -1)]
+            await self.scan(scanner, run, self.gap)
+            await bench.cycles(300)
+            landed += self.prefetched_in(target, target + 1, start)
+            await self.drop_all(scanner, run)
+        await self.set_prefetch(False, 4)
+        bench.info(f"{len(landed)} prefetches into the kept set")
+        self.expect(bench.bfms[keeper].snoop_count == snoops,
+                    f"port {keeper}, which keeps every engine way of the set, was snooped "
+                    f"{bench.bfms[keeper].snoop_count - snoops} times")
+        self.expect_within(4, start, "scans into the kept set")
+        widened = await self.apb.read(regs.err_count(regs.PART_WIDENED))
+        self.expect(widened == 0, f"ERR_COUNT(PART_WIDENED) reads {widened}")
+        for line in kept:
+            await self.send(keeper, "EV", line)
+        await self.apb.write(regs.REQ_CLASS1, 0)
+        await self.apb.write(regs.part_mask(0), everything)
+        await self.apb.write(regs.part_mask(2), everything)
