@@ -776,6 +776,11 @@ stated, and check every response and the final bucket contents against the model
        bank's last line (one more bucket, then TABLE_FULL), past the region (TABLE_FULL at
        once) and back to the start
      - 8.6, 14.8
+   * - ``OverflowUnalignedBase``
+     - overflow regions whose base is not a multiple of the bank count, one giving some banks
+       two lines and others one, one giving a single bank one line: every bank grows chains
+       to TABLE_FULL and its pointer reads as the model holds it throughout
+     - 8.6, 14.8
    * - ``PortRequestChecks``
      - opcodes 12 to 15, atomic operations 10 to 15, atomics at every misaligned offset, and
        every hash operation on a table never enabled and one disabled after use: ERROR with
@@ -1418,12 +1423,12 @@ the design of this plan, with the results below. The cover points were merged fr
    * - Run
      - Result
      - Notes
-   * - The 26 new tests on small and mid, seed 1
-     - 52 of 52 pass
-     - 374 s of processor time on small (mean 14 s, longest ``StateFindersSingle`` 28 s),
-       594 s on mid
+   * - The 27 new tests on small and mid, seed 1
+     - 54 of 54 pass
+     - 386 s of processor time on small (mean 14 s, longest ``StateFindersSingle`` 28 s),
+       616 s on mid
    * - The same tests on small with seeds 2 and 3
-     - 52 of 52 pass
+     - 54 of 54 pass
      -
    * - Main list on small without the new tests
      - 147 of 151 pass, 4 known issues

@@ -101,3 +101,32 @@ class BumpPointerWrite(HashTest):
             for key in chain:
                 await self.run(1 % p.ports, hx.PROBE, table, key)
         await self.check_log("bump pointers written over APB")
+
+
+@pyuvm.test()
+class OverflowUnalignedBase(HashTest):
+    """Overflow regions whose base is not a multiple of the bank count, so
+    each bank's pointer starts at its own first line at or above the base and
+    the banks get different numbers of lines, none for some. Every bank grows
+    chains until TABLE_FULL, and the pointers read as the model holds them
+    after the descriptor write and after every allocation."""
+
+    async def body(self):
+        p = self.params
+        table = 13
+        for region, ovf_lines in enumerate((p.banks + 1, 1)):
+            ovf_base = 0x6_0000 + 0x1000 * region + 1
+            await self.table(table, limit=2, log2=6, base=0x7_0000 + 0x1000 * region,
+                             ovf_base=ovf_base, ovf_lines=ovf_lines)
+            for bank in range(p.banks):
+                await self.expect_bump(bank, table, f"region {region} after the descriptor write")
+            for bank in range(p.banks):
+                for chain in range(3):
+                    head = self.head_line(table, bank + p.banks * chain)
+                    keys = self.keys(table, head, 4)
+                    for number, key in enumerate(keys):
+                        await self.run((bank + number) % p.ports, hx.INSERT, table, key,
+                                       0x800 + number)
+                    await self.expect_bump(bank, table,
+                                           f"region {region}, bank {bank}, chain {chain}")
+        await self.check_log("overflow regions with an unaligned base")

@@ -528,7 +528,8 @@ MAIN += [entry(build, "SweepScopes") for build in ("small", "mid")]
 
 # bucket index widths and bump pointers written over APB
 TEST_MODULES.append("tests.test_hash_index")
-MAIN += [entry(build, test) for test in ("HashIndexWidths", "BumpPointerWrite")
+MAIN += [entry(build, test) for test in ("HashIndexWidths", "BumpPointerWrite",
+                                          "OverflowUnalignedBase")
          for build in ("small", "mid")]
 
 # state errors found by requests other than reads
