@@ -758,11 +758,12 @@ stated, and check every response and the final bucket contents against the model
        bucket, from a holder and from a non-holder: a Probe downgrades only unique holders and
        reads the Modified data, an update invalidates every copy of every bucket it reads
      - 6.2 Probe and update rows
-   * - ``RefetchAfterWriteBack``
+   * - ``RefetchAfterWriteBack``, ``PinRefetchAfterWriteBack``
      - a dirty bucket head and a line written by an atomic are evicted while memory holds back
-       their write responses, then a Probe, UpsertAdd, Delete, Insert or atomic of the line is
-       not answered until the response is let go, and answers from the data written back
-     - 6.1, 7.4
+       their write responses, then a Probe, UpsertAdd, Delete, Insert, atomic or PIN of the
+       line is not answered until the response is let go, and answers from the data written
+       back. The pinned line stays cached while its set is filled again, until its UNPIN
+     - 6.1, 7.4, 10.1
    * - ``HashHeadWrap``
      - head buckets that start four lines below the top of the line address space and wrap
        to line 0, with chains grown into the overflow region on both sides of the top
@@ -1423,12 +1424,12 @@ the design of this plan, with the results below. The cover points were merged fr
    * - Run
      - Result
      - Notes
-   * - The 27 new tests on small and mid, seed 1
-     - 54 of 54 pass
-     - 386 s of processor time on small (mean 14 s, longest ``StateFindersSingle`` 28 s),
-       616 s on mid
+   * - The 28 new tests on small and mid, seed 1
+     - 56 of 56 pass
+     - 400 s of processor time on small (mean 14 s, longest ``StateFindersSingle`` 28 s),
+       639 s on mid
    * - The same tests on small with seeds 2 and 3
-     - 54 of 54 pass
+     - 56 of 56 pass
      -
    * - Main list on small without the new tests
      - 147 of 151 pass, 4 known issues

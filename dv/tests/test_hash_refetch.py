@@ -4,11 +4,14 @@
 
 import pyuvm
 
+from env.raw_port import OP_PIN, OP_UNPIN, RawBeat
+from model import registers as regs
 from tests import hash_expect as hx
 from tests.test_hash_directed import HashTest
 from tests.test_top import set_lines
 
 HOLD_CYCLES = 400
+PIN_PINNED = 1
 
 
 @pyuvm.test()
@@ -69,3 +72,44 @@ class RefetchAfterWriteBack(HashTest):
         master.held_lines.discard(line)
         await self.settle()
         await self.check_log("refetches after write-backs")
+
+
+@pyuvm.test()
+class PinRefetchAfterWriteBack(RefetchAfterWriteBack):
+    """A PIN of a dirty line evicted while memory holds back its write
+    response fetches the line again only after the response, so it is not
+    answered before. It then pins the line, and the line stays cached while
+    its set is filled again, until its UNPIN."""
+
+    async def body(self):
+        p, bench = self.params, self.bench
+        port = 1 % p.ports
+        await self.apb.write(regs.quota(port), 4)
+        line = p.line_at(0, 10, 1)
+        await self.run_atomic(0, (line << 6) + 8, hx.SWAP, 0xBEEF)
+        master = await self.evict_held(line, 0x40)
+        pin = RawBeat(OP_PIN, self.fresh_id(port), addr=line << 6, expect_result=hx.OK,
+                      expect_pin_status=PIN_PINNED)
+        bench.bfms[port].send_raw(pin)
+        await bench.cycles(HOLD_CYCLES)
+        self.expect(not pin.done, f"PIN of {line:#x} answered while its write response was "
+                                  f"held back")
+        master.held_lines.discard(line)
+        await bench.wait_until(lambda: pin.done, 5000, "PIN answered")
+
+        reads = self.reads_of(line)
+        await self.evict_held_none(line, 0x80)
+        self.expect(self.reads_of(line) == reads, f"pinned line {line:#x} left the cache")
+        unpin = RawBeat(OP_UNPIN, self.fresh_id(port), addr=line << 6, expect_result=hx.OK)
+        bench.bfms[port].send_raw(unpin)
+        await bench.wait_until(lambda: unpin.done, 5000, "UNPIN answered")
+        await self.run_atomic(2 % p.ports, (line << 6) + 8, hx.ADD, 1)
+        await self.apb.write(regs.quota(port), 0)
+
+    async def evict_held_none(self, line, first_tag):
+        p = self.params
+        fillers = set_lines(p, p.bank_of(line), p.set_of(line), 2 * p.ways, first_tag)
+        for index, filler in enumerate(fillers):
+            port = 2 + index % (p.ports - 2)
+            await self.send(port, "RS", filler)
+            await self.send(port, "EV", filler)

@@ -547,4 +547,5 @@ MAIN += [entry(build, "HashBucketHolders") for build in ("small", "mid")]
 
 # hash operations and atomics on lines being written back
 TEST_MODULES.append("tests.test_hash_refetch")
-MAIN += [entry(build, "RefetchAfterWriteBack") for build in ("small", "mid")]
+MAIN += [entry(build, test) for test in ("RefetchAfterWriteBack", "PinRefetchAfterWriteBack")
+         for build in ("small", "mid")]
