@@ -1426,8 +1426,8 @@ the design of this plan, with the results below. The cover points were merged fr
      - Notes
    * - The 28 new tests on small and mid, seed 1
      - 56 of 56 pass
-     - 400 s of processor time on small (mean 14 s, longest ``StateFindersSingle`` 28 s),
-       639 s on mid
+     - 366 s of processor time on small (mean 13 s, longest ``StateFindersSingle`` 24 s),
+       579 s on mid
    * - The same tests on small with seeds 2 and 3
      - 56 of 56 pass
      -
