@@ -289,6 +289,31 @@ the specification), the finding of the design review (DR) or the case of the sec
      - every write response is SLVERR while three times the ways of one set are dirtied and
        evicted through the write-back buffer, nothing hangs and every line reads back
      - 11.3, 7.4
+   * - ``UpgradeEvicted``, ``UpgradeEvictedShared``
+     - small, mid
+     - port 0 has a one-way class mask, so its miss to a set evicts the line it fetched there
+       first. Another port's Upgrade of that line, sent in the cycle of the miss, waits for
+       the eviction and is served as a miss, E with two data beats and one memory read, with
+       and without a third sharer, which is invalidated
+     - 6.1, 6.2 Upgrade: line absent
+   * - ``UpgradeEvictedPoison``
+     - small, mid
+     - as ``UpgradeEvicted`` with the refetch answered SLVERR on both beats: the grant carries
+       all eight poison bits and ``ERR_COUNT(MEM_READ)`` counts each failed fill
+     - 11.3, 13.1
+   * - ``EvictWriteBackBuffer``
+     - small, mid
+     - the same eviction meets the owner's WriteBack sent in the cycle of the miss: the
+       back-invalidation is answered M from the write-back buffer, the eviction writes that
+       data to memory once, the WriteBack is acknowledged and the next read fetches memory
+     - 6.1, 6.3 write-back race
+   * - ``WriteBackBeats``
+     - small, mid
+     - beat 1 of a WriteBack carries the ID of another request that memory holds back,
+       another line's address and stray fields, with and without idle cycles between the
+       beats: the WriteBack is acknowledged on its own ID and writes its own line, the held
+       request is answered once, the other line is untouched and nothing is logged
+     - 5.1, 5.2
    * - ``OutstandingMisses``
      - default
      - ``NUM_BANKS`` x ``NUM_MSHRS`` distinct misses outstanding at once on the read channels
@@ -758,6 +783,49 @@ stated, and check every response and the final bucket contents against the model
    * - ``HashTableDisabled``, ``DescriptorEnable``
      - a disabled table is refused by the port, an enabled one answered as the model gives
      - 5.6, 8.1
+   * - ``HashSlotMatrix``, ``HashSlotMatrixWide``
+     - a chain of four buckets built in memory for each key width, with a free slot holding a
+       stale key, reserved header bytes and high occupancy bits set: every key probed, inserted
+       again, upserted (once wrapping) and some deleted in the head and in chained buckets,
+       free slots taken in walk order, CHAIN_LIMIT for Insert and UpsertAdd, key bytes past an
+       8-byte key ignored, a 16-byte key matching in its low half only missing, and the walk
+       stopped by a lowered limit
+     - 8.3 to 8.5
+   * - ``HashBucketHolders``
+     - every bucket a walk reads is shared by two ports, exclusive or Modified with a new
+       payload before a Probe, UpsertAdd or Delete of a key in the head, second or third
+       bucket, from a holder and from a non-holder: a Probe downgrades only unique holders and
+       reads the Modified data, an update invalidates every copy of every bucket it reads
+     - 6.2 Probe and update rows
+   * - ``RefetchAfterWriteBack``, ``PinRefetchAfterWriteBack``
+     - a dirty bucket head and a line written by an atomic are evicted while memory holds back
+       their write responses, then a Probe, UpsertAdd, Delete, Insert, atomic or PIN of the
+       line is not answered until the response is let go, and answers from the data written
+       back. The pinned line stays cached while its set is filled again, until its UNPIN
+     - 6.1, 7.4, 10.1
+   * - ``HashHeadWrap``
+     - head buckets that start four lines below the top of the line address space and wrap
+       to line 0, with chains grown into the overflow region on both sides of the top
+     - 8.2
+   * - ``HashIndexWidths``
+     - ``LOG2_BUCKETS`` of 0, 1, 7, 16 and 31 with both key widths, every operation landing
+       on the head that zlib's CRC-32 selects
+     - 8.1, 8.2
+   * - ``BumpPointerWrite``
+     - a bump pointer written over APB with other bank bits and above 4 GiB, set to the
+       bank's last line (one more bucket, then TABLE_FULL), past the region (TABLE_FULL at
+       once) and back to the start
+     - 8.6, 14.8
+   * - ``OverflowUnalignedBase``
+     - overflow regions whose base is not a multiple of the bank count, one giving some banks
+       two lines and others one, one giving a single bank one line: every bank grows chains
+       to TABLE_FULL and its pointer reads as the model holds it throughout
+     - 8.6, 14.8
+   * - ``PortRequestChecks``
+     - opcodes 12 to 15, atomic operations 10 to 15, atomics at every misaligned offset, and
+       every hash operation on a table never enabled and one disabled after use: ERROR with
+       zero data, the log entry's code, unit, address and info, and no memory access
+     - 5.6, 14.7
    * - ``MissPairs``
      - an Atomic and a Probe that both miss in one bank at gaps of 0 to 12 cycles
      - 4 (data-slot reservation)
@@ -929,6 +997,12 @@ The atomic tests are listed below, on the small and mid builds.
    * - ``AtomicPoison``
      - a poisoned word returns POISON with old value zero and is not written
      - 9
+   * - ``AtomicWordPoison``
+     - a double-bit flip injected into a line write poisons word 0, and one injected into an
+       atomic's write of word 6 poisons word 4: every operation on a poisoned word answers
+       POISON with old value zero and logs ``DATA_UNCORR``, and every operation on the other
+       words answers as the model gives
+     - 9, 13.3
 
 8.4 Host Port
 -------------
@@ -1093,6 +1167,36 @@ The RAS and maintenance tests are listed below.
      - sweeps one after another beside random main-path traffic with evictions and
        back-invalidations, each checked against the sweep model at DONE
      - 13.4, 13.5
+   * - ``SweepScopes``
+     - ranges with ``END`` equal to and below ``START`` touch nothing, byte addresses with low
+       bits set are taken as their lines, a range above 4 GiB, a table of one head bucket with
+       an overflow region in every bank, a table with no overflow region, and ``OP`` 0 by
+       table, each judged by the sweep model
+     - 13.4, 14.6
+   * - ``ScrubReaders``
+     - a single-bit error in word 0 found by an atomic, a Probe, an eviction and a clean
+       sweep, each logged once and answered corrected, atomics on other words logging
+       nothing, and no further event once the line is scrubbed or written to memory
+     - 9, 13.1
+   * - ``ScrubPoisonedWord``
+     - a line with a corrected word 0 and a poisoned word 4: the first read logs both codes,
+       the scrub keeps word 4 poisoned, the next read logs ``DATA_UNCORR`` alone, and the
+       eviction writes the line with ``WUSER``
+     - 13.1, 11.3
+   * - ``ScrubLockedLine``
+     - the scrub of a line queued by a ReadShared meets a ReadUnique that holds the line while
+       an Invalidate is answered late, and is done after it
+     - 13.1
+   * - ``InjectionReplace``
+     - ``RAS_INJECT`` rewritten while armed replaces the setting, and a bank the build does not
+       have corrupts nothing and stays armed until a write of zero
+     - 13.3, 14.6
+   * - ``StateFindersSingle``, ``StateFindersDouble``
+     - a state entry corrupted with one and with two flips is found by an atomic, a Probe, an
+       Evict, a WriteBack, an Upgrade, a ReadUnique and a PIN: one event each, and with two
+       flips every L1 copy recalled first (the Upgrade answered with data) and the line
+       written to memory on eviction
+     - 13.2
 
 8.6 Registers
 -------------
@@ -1162,6 +1266,29 @@ The prefetch tests are listed below, on the performance build unless stated.
    * - ``PrefetchRandom`` (mid and wide)
      - random main traffic while two ports scan with the prefetcher on
      - 7.2
+   * - ``PrefetchStreamRules`` (small and mid)
+     - ascending and descending scans with strides of one to three lines, ten runs
+       interleaved past the eight streams, a stride of four that confirms nothing, and reads
+       behind and far ahead of a stream: every prefetch within ``DISTANCE`` of an earlier
+       demand read, no line prefetched twice while its stream lives
+     - 11.4
+   * - ``PrefetchDisableMidScan`` (small and mid)
+     - ``ENABLE`` cleared in a confirmed scan stops prefetching, set again it needs two new
+       demand reads before the first prefetch, and ``DISTANCE`` 0 prefetches nothing
+     - 11.4, 14.5
+   * - ``PrefetchReadError`` (small and mid)
+     - lines ahead of a scan answer SLVERR: each is installed with every word poisoned,
+       whether prefetched or read on demand, and each failed read is one ``MEM_READ``
+     - 11.3, 11.4
+   * - ``PrefetchWriteBackHeld`` (small and mid)
+     - a dirty line ahead of a confirmed scan is evicted while memory holds back its write
+       response: it is not read until the response is let go, and then read once on demand
+     - 7.4, 11.4
+   * - ``PrefetchClassWay`` (small and mid)
+     - the prefetcher's class may evict one way and the engines' class every other, every
+       engine way of a set is held by one port, and two scans prefetch into that set: the
+       port is never snooped and no victim choice widens
+     - 10.2, 11.4, 14.4
 
 8.8 Saturation
 --------------
@@ -1377,6 +1504,42 @@ the 25 SystemVerilog unit benches, all 17 cocotb unit jobs, lint, elaboration, t
 proofs and the model self-tests. ``PrefetchPromotion`` passed after its second stream was added
 (promoted read 98 cycles to its first beat, bound 290). The full lists were not run on this
 revision.
+
+The coverage tests of sections 4 and 8 added in this landing were run under the simulator on
+the design of this plan, with the results below. The cover points were merged from the
+``coverage.yml`` of every job.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 18 48
+
+   * - Run
+     - Result
+     - Notes
+   * - The 28 new tests on small and mid, seed 1
+     - 56 of 56 pass
+     - 366 s of processor time on small (mean 13 s, longest ``StateFindersSingle`` 24 s),
+       579 s on mid
+   * - The same tests on small with seeds 2 and 3
+     - 56 of 56 pass
+     -
+   * - Main list on small without the new tests
+     - 147 of 151 pass, 4 known issues
+     - the four ``PinBlocked`` tests
+   * - Cover points of those 151 jobs and the new tests on small
+     - every bin hit but six
+     - missed: ``b_stall`` and ``r_stall`` of ``top.backpressure``, a Downgrade answered S,
+       PIN refused for a saturated count (``PinCountSaturated``, long list), and PIN and pin
+       flag refused for a full pin table (``PinTableFull``, mid). Without the new tests an
+       Upgrade that misses with poison was missed as well
+
+A Downgrade is sent only to a port listed as the unique owner, a port becomes the unique owner
+only through a grant of E, and the snoop is held until that grant has been delivered. An engine
+that follows the rules of section 5.7 of the specification leaves E only by a store, a drop or a
+snoop, so it never holds S when a Downgrade arrives, and that bin can be hit only by a fault.
+The ``r_stall`` and ``b_stall`` bins are sampled when the block holds ``rready`` or ``bready``
+low while memory offers a beat. The specification does not require the block to do so, and no
+job above saw it.
 
 11 Proofs
 =========

@@ -498,3 +498,54 @@ MAIN += [
     entry("layout", "RandomMain", seed=9, env={"IVTB_OPS": "200"}),
     entry("layout", "RandomHash", seed=10, env={"IVTB_OPS": "80"}),
 ]
+
+# requests that meet the eviction of their line
+EVICT_RACE = ["UpgradeEvicted", "UpgradeEvictedShared", "UpgradeEvictedPoison",
+              "EvictWriteBackBuffer"]
+TEST_MODULES.append("tests.test_evict_race")
+MAIN += [entry(build, test) for test in EVICT_RACE for build in ("small", "mid")]
+
+# every hash and atomic answer, and the requests the port refuses
+HASH_OUTCOMES = ["HashSlotMatrix", "HashSlotMatrixWide", "HashHeadWrap", "AtomicWordPoison",
+                 "PortRequestChecks"]
+TEST_MODULES.append("tests.test_hash_outcomes")
+MAIN += [entry(build, test) for test in HASH_OUTCOMES for build in ("small", "mid")]
+
+# prefetcher stream rules on builds with few transaction entries
+PREFETCH_STREAMS = ["PrefetchStreamRules", "PrefetchDisableMidScan", "PrefetchReadError",
+                    "PrefetchWriteBackHeld", "PrefetchClassWay"]
+TEST_MODULES.append("tests.test_prefetch_streams")
+MAIN += [entry(build, test) for test in PREFETCH_STREAMS for build in ("small", "mid")]
+
+# scrubbing by every reader, and injection settings
+SCRUB = ["ScrubReaders", "ScrubPoisonedWord", "ScrubLockedLine", "InjectionReplace"]
+TEST_MODULES.append("tests.test_scrub")
+MAIN += [entry(build, test) for test in SCRUB for build in ("small", "mid")]
+
+# sweep scopes at their edges
+TEST_MODULES.append("tests.test_sweep_scope")
+MAIN += [entry(build, "SweepScopes") for build in ("small", "mid")]
+
+# bucket index widths and bump pointers written over APB
+TEST_MODULES.append("tests.test_hash_index")
+MAIN += [entry(build, test) for test in ("HashIndexWidths", "BumpPointerWrite",
+                                          "OverflowUnalignedBase")
+         for build in ("small", "mid")]
+
+# state errors found by requests other than reads
+TEST_MODULES.append("tests.test_state_finders")
+MAIN += [entry(build, test) for test in ("StateFindersSingle", "StateFindersDouble")
+         for build in ("small", "mid")]
+
+# the second beat of a WriteBack
+TEST_MODULES.append("tests.test_port_beats")
+MAIN += [entry(build, "WriteBackBeats") for build in ("small", "mid")]
+
+# hash operations on buckets held by L1s
+TEST_MODULES.append("tests.test_hash_holders")
+MAIN += [entry(build, "HashBucketHolders") for build in ("small", "mid")]
+
+# hash operations and atomics on lines being written back
+TEST_MODULES.append("tests.test_hash_refetch")
+MAIN += [entry(build, test) for test in ("RefetchAfterWriteBack", "PinRefetchAfterWriteBack")
+         for build in ("small", "mid")]
