@@ -22,6 +22,8 @@ rtl/hash/iv_hash_alloc.sv
 rtl/bank/iv_bank_err.sv
 rtl/bank/iv_bank_atomic.sv
 rtl/bank/iv_bank_hash.sv
+rtl/bank/iv_bank_late.sv
+rtl/bank/iv_bank_merge.sv
 rtl/bank/iv_bank.sv
 rtl/bank/iv_bank_io.sv
 rtl/pin/iv_pin_free.sv

@@ -565,8 +565,6 @@ module iv_bank
       .array_write   (array_write)
   );
 
-  assign dir_if.data_ready = snoop_to_wb ? snoop_wb_ready : fb_snoop_ready;
-
   // ===========================================================================
   // Atomics
   // ===========================================================================
@@ -640,11 +638,6 @@ module iv_bank
       .done_valid  (io_done),
       .done_entry  (io_done_entry)
   );
-
-  // An atomic ends in its write slot and a merge in its second one, so the
-  // two never end in the same cycle.
-  assign rmw_done  = atomic_done || io_done;
-  assign rmw_entry = io_done ? io_done_entry : atomic_done_entry;
 
 
   // ===========================================================================
@@ -797,47 +790,66 @@ module iv_bank
       .data_flip   (data_flip)
   );
 
-  // Late rewrites use slots reserved at issue, so no two of them meet.
-  always_comb begin
-    late_we   = atomic_late_we || hash_late_we || io_late_we || scrub_late_we;
-    late_set  = atomic_late_set;
-    late_way  = atomic_late_way;
-    late_beat = atomic_late_beat;
-    late_code = atomic_late_code;
-    if (hash_late_we) begin
-      late_set  = hash_late_set;
-      late_way  = hash_late_way;
-      late_beat = hash_late_beat;
-      late_code = hash_late_code;
-    end
-    if (io_late_we) begin
-      late_set  = io_late_set;
-      late_way  = io_late_way;
-      late_beat = io_late_beat;
-      late_code = io_late_code;
-    end
-    if (scrub_late_we) begin
-      late_set  = scrub_late_set;
-      late_way  = scrub_late_way;
-      late_beat = scrub_late_beat;
-      late_code = scrub_late_code;
-    end
-  end
+  // ===========================================================================
+  // Late rewrites and read-modify-write ends
+  // ===========================================================================
+  iv_bank_late u_late (
+      .atomic_late_we   (atomic_late_we),
+      .atomic_late_set  (atomic_late_set),
+      .atomic_late_way  (atomic_late_way),
+      .atomic_late_beat (atomic_late_beat),
+      .atomic_late_code (atomic_late_code),
+      .atomic_done      (atomic_done),
+      .atomic_done_entry(atomic_done_entry),
+      .hash_late_we     (hash_late_we),
+      .hash_late_set    (hash_late_set),
+      .hash_late_way    (hash_late_way),
+      .hash_late_beat   (hash_late_beat),
+      .hash_late_code   (hash_late_code),
+      .io_late_we       (io_late_we),
+      .io_late_set      (io_late_set),
+      .io_late_way      (io_late_way),
+      .io_late_beat     (io_late_beat),
+      .io_late_code     (io_late_code),
+      .io_done          (io_done),
+      .io_done_entry    (io_done_entry),
+      .scrub_late_we    (scrub_late_we),
+      .scrub_late_set   (scrub_late_set),
+      .scrub_late_way   (scrub_late_way),
+      .scrub_late_beat  (scrub_late_beat),
+      .scrub_late_code  (scrub_late_code),
+      .late_we          (late_we),
+      .late_set         (late_set),
+      .late_way         (late_way),
+      .late_beat        (late_beat),
+      .late_code        (late_code),
+      .rmw_done         (rmw_done),
+      .rmw_entry        (rmw_entry)
+  );
 
   // ===========================================================================
-  // Responses and commits
+  // Responses, commits and snoop data
   // ===========================================================================
-  // The issue stage reserves every push and commit slot, so at most one
-  // source is active in a cycle.
-  always_comb begin
-    rsp_push = line_rsp_push || atomic_rsp_push || hash_rsp_push;
-    rsp_beat = line_rsp_beat;
-    if (atomic_rsp_push) rsp_beat = atomic_rsp_beat;
-    if (hash_rsp_push) rsp_beat = hash_rsp_beat;
-  end
-
-  assign dir_if.commit_valid = b3_commit_valid || hash_commit_valid;
-  assign dir_if.commit_port  = hash_commit_valid ? hash_commit_port : b3_commit_port;
+  iv_bank_merge u_merge (
+      .line_rsp_push    (line_rsp_push),
+      .line_rsp_beat    (line_rsp_beat),
+      .atomic_rsp_push  (atomic_rsp_push),
+      .atomic_rsp_beat  (atomic_rsp_beat),
+      .hash_rsp_push    (hash_rsp_push),
+      .hash_rsp_beat    (hash_rsp_beat),
+      .rsp_push         (rsp_push),
+      .rsp_beat         (rsp_beat),
+      .b3_commit_valid  (b3_commit_valid),
+      .b3_commit_port   (b3_commit_port),
+      .hash_commit_valid(hash_commit_valid),
+      .hash_commit_port (hash_commit_port),
+      .commit_valid     (dir_if.commit_valid),
+      .commit_port      (dir_if.commit_port),
+      .snoop_to_wb      (snoop_to_wb),
+      .snoop_wb_ready   (snoop_wb_ready),
+      .fb_snoop_ready   (fb_snoop_ready),
+      .snoop_ready      (dir_if.data_ready)
+  );
 
   // ===========================================================================
   // Transaction table
