@@ -207,9 +207,11 @@ formal-alloc:
 # Refactor proofs, outside CI. Each row of formal/refactor/refactors.tsv names
 # a refactor, the revision before it, the revision that made it and its
 # proofs. A proof is an eqy file or a Yosys equivalence script, and compares
-# the head revision against the base one. Only a full proof passes: a failed,
-# unknown or timed-out partition fails, and so does a row, revision or proof
-# that is missing. REFACTOR=NAME runs one row.
+# the head revision against the base one. Harness modules in the proof folder
+# are copied beside the two revisions, and both sides read the same copy. Only
+# a full proof passes: a failed, unknown or timed-out partition fails, and so
+# does a row, revision, harness or proof that is missing. REFACTOR=NAME runs
+# one row.
 REFACTOR_TABLE := formal/refactor/refactors.tsv
 REFACTOR_DIR   := $(BUILD_DIR)/refactor
 REFACTOR       ?=
@@ -226,6 +228,7 @@ formal-refactor:
 	  rm -rf $$dir && mkdir -p $$dir/gold $$dir/gate; \
 	  git archive $$base rtl | tar -x -C $$dir/gold || { echo "FAIL refactor-$$name: base $$base"; status=1; continue; }; \
 	  git archive $$head rtl | tar -x -C $$dir/gate || { echo "FAIL refactor-$$name: head $$head"; status=1; continue; }; \
+	  cp formal/refactor/*.sv $$dir/ || { echo "FAIL refactor-$$name: no harness"; status=1; continue; }; \
 	  for proof in $$(echo $$proofs | tr ',' ' '); do \
 	    code=0; \
 	    if [ -f formal/refactor/$$proof.eqy ]; then \

@@ -1466,6 +1466,73 @@ to induction. The table proof was checked against two planted changes in the hea
 An inverted line compare in ``iv_mshr_lookup`` left four matches of ``lock_match`` unproved,
 and an extra line in ``iv_mshr_wb.sv`` stopped the proof at the file check.
 
+The ``bank-split`` row covers the move of the bank's merges into two children. ``iv_bank_merge``
+merges the responses and the directory commits and steers the snoop data ready, and
+``iv_bank_late`` merges the late data-array rewrites and the ends of atomics and host merges.
+There is one proof for every build of the build table (``split_iv_bank_small`` and so on), each
+with that build's parameters and bank index 0. A harness (``iv_bank_ports``) opens the bank's
+crossbar interface into ports, because the bank hands that interface to two children with
+different modports.
+
+Each proof flattens the bank's own logic and the two new children. The 18 other units that the
+bank instantiates are cut out at their ports. The hierarchy is kept through elaboration, these
+units are then turned into black boxes on both sides, and their inputs must be proved equal
+while their outputs are shared. This cut is sound only while every cut unit is elaborated the
+same way in both revisions, so the proof stops unless every file other than ``iv_bank.sv``,
+``bank.f`` and the two new children is the same, unless the bank's local parameters and the
+parameter lists of all 18 cut instances are the same text, and unless the same 18 cells are cut
+on both sides. A full flattening of the bank at the small build was tried first. It was
+stopped after 40 minutes, when its simple pass had proved about 8,300 of 38,475 matches.
+
+The results of one run of ``make formal-refactor REFACTOR=bank-split`` on a shared machine are
+given below. The whole target took 6 minutes 14 seconds.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 20 20 20
+
+   * - Proof
+     - Matches
+     - Result
+     - Process time
+   * - ``small`` build (``split_iv_bank_small``)
+     - 36,244
+     - all proved
+     - 31 s
+   * - ``layout`` build (``split_iv_bank_layout``)
+     - 42,950
+     - all proved
+     - 51 s
+   * - ``performance`` build (``split_iv_bank_performance``)
+     - 42,822
+     - all proved
+     - 52 s
+   * - ``default`` build (``split_iv_bank_default``)
+     - 42,366
+     - all proved
+     - 55 s
+   * - ``mid`` build (``split_iv_bank_mid``)
+     - 41,670
+     - all proved
+     - 48 s
+   * - ``wide`` build (``split_iv_bank_wide``)
+     - 42,974
+     - all proved
+     - 49 s
+   * - ``narrow`` build (``split_iv_bank_narrow``)
+     - 38,990
+     - all proved
+     - 39 s
+   * - ``waywait`` build (``split_iv_bank_waywait``)
+     - 38,084
+     - all proved
+     - 37 s
+
+Every match was proved by the simple pass. The small proof was checked against two planted
+changes in the head revision. Dropping the scrub queue's write enable from the late write merge
+in ``iv_bank_late`` left two matches unproved, and an extra line in ``iv_bank_order.sv`` stopped
+the proof at the file check.
+
 Fault M55 (a loop bound one past the last entry in the table's release loop) is an equivalent
 fault and is proved so by ``formal/mutants/M55.eqy``. Its proof cuts the write-back buffer and
 the wait lists out at their ports, because the fault changes only ``iv_mshr.sv``. The largest
