@@ -1189,16 +1189,22 @@ leaves no sharer, whatever path the write took.
 -----------
 
 The register unit resolves the scope when software starts a sweep: the address range, or a
-table's head buckets and its overflow region, as two line ranges. Both are sent to every bank
-with the operation in one start pulse. ``MAINT_STATUS.BUSY`` stays set until every bank reports
-its part done, and pinned lines reported by the banks are counted in the cycle they arrive, the
-lowest bank first.
+table's head buckets and its overflow region, as two line ranges. Each range is sent as a low
+and a high line taken modulo 2\ :sup:`34`. Equal lines give an empty range, and a high line
+below the low one gives a range that runs through the top and on from line 0. The head range
+takes the modulo sum as it is. The overflow end is added with a carry in the cycle after START,
+and a carry sets it to 0 in the next cycle, so the region stops at the top. An address range
+whose end is not above its start is sent as an empty range. Both ranges are sent to every bank
+with the operation in one start pulse, three cycles after the START write. ``MAINT_STATUS.BUSY``
+stays set until every bank reports its part done, and pinned lines reported by the banks are
+counted in the cycle they arrive, the lowest bank first.
 
 Each bank walks its sets in order with one flit in the pipeline at a time, at the issue priority
 of scrub and sweep steps (section 4.2). A scan flit reads one set's tags. The tags of valid ways
-are compared with the two ranges in the next cycle, and the lines in scope are then visited one at
-a time by step flits, which look the line up again and are decided at B3 like any lookup. The
-outcomes of a step are listed below.
+are compared with the two ranges in the next cycle, using a wrap flag per range that the bank
+registers from the latched range the cycle after the start, and the lines in scope are then
+visited one at a time by step flits, which look the line up again and are decided at B3 like any
+lookup. The outcomes of a step are listed below.
 
 .. list-table::
    :header-rows: 1

@@ -1887,8 +1887,12 @@ does not have corrupt nothing, and ``ARM`` stays set.
 -----------
 
 Three maintenance operations run by address range or by table. The range is
-``[MAINT_START, MAINT_END)`` in 64-byte lines. A table's scope is its head buckets
-``[BASE, BASE + 2**LOG2_BUCKETS)`` and its overflow region. The operations are listed below.
+``[MAINT_START, MAINT_END)`` in 64-byte lines, and it is empty when ``MAINT_END`` is not above
+``MAINT_START``. A table's scope is its head buckets and its overflow region. The head buckets
+are the 2\ :sup:`LOG2_BUCKETS` lines from ``BASE`` taken modulo 2\ :sup:`34` (section 8.2), so
+an array that passes the top of the line address space continues at line 0. The overflow region
+is ``[OVF_BASE, OVF_BASE + OVF_LINES)`` with the sum formed without wrapping (section 8.6), so a
+region that passes the top ends at line 2\ :sup:`34` - 1. The operations are listed below.
 
 .. list-table::
    :header-rows: 1

@@ -81,10 +81,14 @@ module iv_csr_maint
   // Start, scope and completion
   // ===========================================================================
   // The scope is resolved in the cycle after the START write, from the
-  // fields that write left, and the banks see the start one cycle later.
-  // Their done flags are looked at only once they have seen it.
+  // fields that write left, an overflow end past the top is cut to the top
+  // in the next, and the banks see the start one cycle later. Their done
+  // flags are looked at only once they have seen it.
   logic launch;
   logic resolve;
+  logic clamp;
+  logic ovf_past_top;
+  logic range_empty;
   logic watch;
   logic busy;
   logic done;
@@ -101,19 +105,22 @@ module iv_csr_maint
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      busy        <= 1'b0;
-      done        <= 1'b0;
-      resolve     <= 1'b0;
-      watch       <= 1'b0;
-      sweep_start <= 1'b0;
-      sweep_op    <= '0;
-      range0_lo   <= '0;
-      range0_hi   <= '0;
-      range1_lo   <= '0;
-      range1_hi   <= '0;
+      busy         <= 1'b0;
+      done         <= 1'b0;
+      resolve      <= 1'b0;
+      clamp        <= 1'b0;
+      watch        <= 1'b0;
+      sweep_start  <= 1'b0;
+      sweep_op     <= '0;
+      range0_lo    <= '0;
+      range0_hi    <= '0;
+      range1_lo    <= '0;
+      range1_hi    <= '0;
+      ovf_past_top <= 1'b0;
     end else begin
       resolve     <= launch;
-      sweep_start <= resolve;
+      clamp       <= resolve;
+      sweep_start <= clamp;
       if (launch) busy <= 1'b1;
       if (sweep_start) watch <= 1'b1;
       if (complete) begin
@@ -123,21 +130,34 @@ module iv_csr_maint
       if (complete) done <= 1'b1;
       else if (status_write && wdata[1]) done <= 1'b0;
 
+      // Each range is taken modulo 2**34, with hi below lo running through
+      // the top. Head addresses wrap there, while an overflow region stops
+      // at the top, so its end is held at 0 when the sum carries.
       if (resolve) begin
         sweep_op <= op;
         if (by_table) begin
           range0_lo <= scope_desc.base_line;
           range0_hi <= scope_desc.base_line + (LINE_ADDR_W'(1) << scope_desc.log2_buckets);
           range1_lo <= scope_desc.ovf_base_line;
-          range1_hi <= scope_desc.ovf_base_line + scope_desc.ovf_lines;
+          {ovf_past_top, range1_hi} <= {1'b0, scope_desc.ovf_base_line} +
+              {1'b0, scope_desc.ovf_lines};
         end else begin
-          range0_lo <= start_line;
-          range0_hi <= end_line;
-          range1_lo <= '0;
-          range1_hi <= '0;
+          range0_lo    <= start_line;
+          range0_hi    <= range_empty ? start_line : end_line;
+          range1_lo    <= '0;
+          range1_hi    <= '0;
+          ovf_past_top <= 1'b0;
         end
       end
+      if (clamp && ovf_past_top) range1_hi <= '0;
     end
+  end
+
+  // The END compare is registered from the fields, which settle at least two
+  // cycles before a START write can resolve.
+  always_ff @(posedge clk) begin
+    if (!rst_n) range_empty <= 1'b1;
+    else range_empty <= (end_line <= start_line);
   end
 
   // ===========================================================================

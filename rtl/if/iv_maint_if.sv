@@ -3,8 +3,11 @@
 // -----------------------------------------------------------------------------
 // The register unit resolves a sweep's scope into at most two line ranges when
 // it starts the sweep: the address range, or a table's head buckets and its
-// overflow region. A range with lo >= hi is empty. The scope and the operation
-// stay stable from the start pulse until every bank has reported done.
+// overflow region. Each range is [lo, hi) modulo 2**34: lo == hi is empty,
+// and hi below lo runs through the top of the line space and on from line 0.
+// An overflow region that passes the top arrives with hi at 0. The scope and
+// the operation stay stable from the start pulse until every bank has
+// reported done.
 
 interface iv_maint_if;
   import iv_pkg::*;

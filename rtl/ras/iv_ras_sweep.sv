@@ -89,6 +89,8 @@ module iv_ras_sweep
   logic   [LINE_ADDR_W-1:0] hi0;
   logic   [LINE_ADDR_W-1:0] lo1;
   logic   [LINE_ADDR_W-1:0] hi1;
+  logic                     wrap0;
+  logic                     wrap1;
   logic   [   SET_BITS-1:0] set;
   logic   [   NUM_WAYS-1:0] todo;
   logic   [   WAY_BITS-1:0] way;
@@ -141,12 +143,23 @@ module iv_ras_sweep
     end
   end
 
-  assign step_in_scope = (step_line >= lo0 && step_line < hi0) ||
-      (step_line >= lo1 && step_line < hi1);
-
   // ===========================================================================
   // Scope of each way of the scanned set
   // ===========================================================================
+  // A range whose hi is below its lo runs through the top of the line space
+  // and on from line 0.
+  function automatic logic in_range(logic [LINE_ADDR_W-1:0] line, logic [LINE_ADDR_W-1:0] lo,
+                                    logic [LINE_ADDR_W-1:0] hi, logic wrap);
+    return wrap ? (line >= lo || line < hi) : (line >= lo && line < hi);
+  endfunction
+
+  logic step_hit0;
+  logic step_hit1;
+
+  assign step_hit0     = in_range(step_line, lo0, hi0, wrap0);
+  assign step_hit1     = in_range(step_line, lo1, hi1, wrap1);
+  assign step_in_scope = step_hit0 || step_hit1;
+
   logic [LINE_ADDR_W-1:0] way_line[NUM_WAYS];
   logic [   NUM_WAYS-1:0] in_scope;
 
@@ -156,9 +169,13 @@ module iv_ras_sweep
   endfunction
 
   for (genvar w = 0; w < NUM_WAYS; w++) begin : g_scope
+    logic hit0;
+    logic hit1;
+
     assign way_line[w] = line_of(row[w], set);
-    assign in_scope[w] = row_valid[w] &&
-        ((way_line[w] >= lo0 && way_line[w] < hi0) || (way_line[w] >= lo1 && way_line[w] < hi1));
+    assign hit0        = in_range(way_line[w], lo0, hi0, wrap0);
+    assign hit1        = in_range(way_line[w], lo1, hi1, wrap1);
+    assign in_scope[w] = row_valid[w] && (hit0 || hit1);
   end
 
   logic [WAY_BITS-1:0] first_way;
@@ -292,6 +309,8 @@ module iv_ras_sweep
       hi0       <= '0;
       lo1       <= '0;
       hi1       <= '0;
+      wrap0     <= 1'b0;
+      wrap1     <= 1'b0;
       row_valid <= '0;
       for (int i = 0; i < REVISITS; i++) revisit_line[i] <= '0;
       for (int w = 0; w < NUM_WAYS; w++) row[w] <= '0;
@@ -303,6 +322,12 @@ module iv_ras_sweep
         lo1 <= range1_lo;
         hi1 <= range1_hi;
       end
+
+      // The wrap compares are registered from the latched scope. They settle
+      // the cycle after the start, well before the first scanned row is
+      // compared.
+      wrap0 <= (hi0 < lo0);
+      wrap1 <= (hi1 < lo1);
       if (state == ST_SCAN_WAIT && scan_valid) begin
         row_valid <= scan_tag_valid;
         for (int w = 0; w < NUM_WAYS; w++) row[w] <= scan_tag_row[w*TAG_E_W+:TAG_W];

@@ -70,7 +70,8 @@ module iv_ras_sweep_chk
   function automatic logic in_scope(logic [LINE_ADDR_W-1:0] line, logic [LINE_ADDR_W-1:0] l0,
                                     logic [LINE_ADDR_W-1:0] h0, logic [LINE_ADDR_W-1:0] l1,
                                     logic [LINE_ADDR_W-1:0] h1);
-    return (line >= l0 && line < h0) || (line >= l1 && line < h1);
+    return ((h0 < l0) ? (line >= l0 || line < h0) : (line >= l0 && line < h0)) ||
+        ((h1 < l1) ? (line >= l1 || line < h1) : (line >= l1 && line < h1));
   endfunction
 
   always_ff @(posedge clk) begin

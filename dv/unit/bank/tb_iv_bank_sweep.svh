@@ -14,14 +14,25 @@
 
   always @(posedge clk) if (rst_n && maint.pinned_valid) count_pinned_reports++;
 
+  // A range is [lo, hi) modulo 2**34, and a hi below lo runs through the top
+  // of the line space and on from line 0.
+  function automatic bit in_range(logic [LINE_ADDR_W-1:0] line, logic [LINE_ADDR_W-1:0] lo,
+                                  logic [LINE_ADDR_W-1:0] hi);
+    return (hi < lo) ? (line >= lo || line < hi) : (line >= lo && line < hi);
+  endfunction
+
   function automatic bit in_sweep(int lidx);
-    logic [LINE_ADDR_W-1:0] line;
-    line = line_addr[lidx];
-    return (line >= sweep_range_q[0] && line < sweep_range_q[1]) ||
-        (line >= sweep_range_q[2] && line < sweep_range_q[3]);
+    return in_range(line_addr[lidx], sweep_range_q[0], sweep_range_q[1]) ||
+        in_range(line_addr[lidx], sweep_range_q[2], sweep_range_q[3]);
   endfunction
 
   task automatic run_sweep(int op, int lo0, int hi0, int lo1, int hi1);
+    run_sweep_lines(op, line_addr[lo0], line_addr[hi0], (lo1 < 0) ? '0 : line_addr[lo1],
+                    (lo1 < 0) ? '0 : line_addr[hi1]);
+  endtask
+
+  task automatic run_sweep_lines(int op, logic [LINE_ADDR_W-1:0] lo0, logic [LINE_ADDR_W-1:0] hi0,
+                                 logic [LINE_ADDR_W-1:0] lo1, logic [LINE_ADDR_W-1:0] hi1);
     int waited;
     for (int l = 0; l < NUM_LINES; l++) begin
       backing_before[l] = backing[l];
@@ -30,10 +41,10 @@
     @(negedge clk);
     sweep_start_q    = 1'b1;
     sweep_op_q       = 2'(op);
-    sweep_range_q[0] = line_addr[lo0];
-    sweep_range_q[1] = line_addr[hi0];
-    sweep_range_q[2] = (lo1 < 0) ? '0 : line_addr[lo1];
-    sweep_range_q[3] = (lo1 < 0) ? '0 : line_addr[hi1];
+    sweep_range_q[0] = lo0;
+    sweep_range_q[1] = hi0;
+    sweep_range_q[2] = lo1;
+    sweep_range_q[3] = hi1;
     @(negedge clk);
     sweep_start_q = 1'b0;
     repeat (2) @(posedge clk);
@@ -148,6 +159,19 @@
     sweep_setup(20);
     run_sweep(3, 0, 3, 20, 25);
     check_sweep(3);
+
+    // ranges through the top of the line space: the first from line 20 on to
+    // line 3, as for head buckets past the top, then the second from line 12
+    // with its end at 0, as for an overflow region that stops at the top
+    sweep_setup(0);
+    sweep_setup(12);
+    sweep_setup(20);
+    run_sweep_lines(3, line_addr[20], line_addr[3], '0, '0);
+    check_sweep(3);
+    sweep_setup(0);
+    sweep_setup(12);
+    run_sweep_lines(1, '0, '0, line_addr[12], '0);
+    check_sweep(1);
 
     // A clean whose write response is held: the sweep must not finish, and
     // the cleaned line, written again and pushed out of its set, must not

@@ -364,9 +364,10 @@ module tb_csr_run
   endfunction
 
   function automatic void model_write(int addr, logic [31:0] data);
-    int index;
-    int b;
-    int t;
+    int          index;
+    int          b;
+    int          t;
+    logic [34:0] ovf_end;
     index = reg_index[addr];
     unique case (reg_kind[addr])
       K_RW: begin
@@ -389,16 +390,21 @@ module tb_csr_run
           m_pin_valid = 0;
           m_sweep_op  = data[5:4];
           // scope of the interface specification, section 13.4, resolved at
-          // the start
+          // the start. Ranges are sent modulo 2**34: heads wrap at the top,
+          // an overflow region stops there (end sent as 0), and an empty
+          // address range is sent as lo == hi.
           if (data[8]) begin
             t = int'(data[15:12]);
             m_range[0] = line_of('h0104 + 'h20 * t);
             m_range[1] = m_range[0] + (34'd1 << reg_value['h0100+'h20*t][12:8]);
             m_range[2] = ovf_base_of(t);
-            m_range[3] = m_range[2] + {reg_value['h0118+'h20*t][1:0], reg_value['h0114+'h20*t]};
+            ovf_end    = {1'b0, m_range[2]} +
+                {1'b0, reg_value['h0118+'h20*t][1:0], reg_value['h0114+'h20*t]};
+            m_range[3] = ovf_end[34] ? 34'd0 : ovf_end[33:0];
           end else begin
             m_range[0] = line_of('h0408);
             m_range[1] = line_of('h0410);
+            if (m_range[1] <= m_range[0]) m_range[1] = m_range[0];
             m_range[2] = 0;
             m_range[3] = 0;
           end
@@ -941,6 +947,21 @@ module tb_csr_run
     checked(1'b0, 16'h0404, 0, 0);
     checked(1'b0, 16'h0418, 0, 0);
     checked(1'b0, 16'h0420, 0, 0);
+
+    // heads from two lines below the top wrap to line 0, an overflow region
+    // past the top ends there, and an END below START is an empty range
+    table_index = 6;
+    checked(1'b1, 16'('h0100 + 'h20 * table_index), 32'h0000_0201, 4'hF);
+    checked(1'b1, 16'('h0104 + 'h20 * table_index), 32'hFFFF_FF80, 4'hF);
+    checked(1'b1, 16'('h0108 + 'h20 * table_index), 32'h0000_00FF, 4'hF);
+    checked(1'b1, 16'('h010C + 'h20 * table_index), 32'hFFFF_FE00, 4'hF);
+    checked(1'b1, 16'('h0110 + 'h20 * table_index), 32'h0000_00FF, 4'hF);
+    checked(1'b1, 16'('h0114 + 'h20 * table_index), 32'h0000_0010, 4'hF);
+    checked(1'b1, 16'('h0118 + 'h20 * table_index), 32'h0000_0000, 4'hF);
+    checked(1'b1, 16'h0400, 32'h0000_6131, 4'hF);
+    checked(1'b1, 16'h0408, 32'h0004_0000, 4'hF);
+    checked(1'b1, 16'h0410, 32'h0001_2340, 4'hF);
+    checked(1'b1, 16'h0400, 32'h0000_0011, 4'hF);
     read_all();
   endtask
 
