@@ -981,6 +981,18 @@ The planned RAS tests are listed below.
    * - ``SweepPinned``
      - sweeps over pinned lines keep them, count them and report the first address
      - 13.4
+   * - ``SweepTopClean``, ``SweepTopInvalidate``, ``SweepTopCleanInvalidate``
+     - a table sweep whose overflow region starts three lines per bank below the top of the
+       line address space and is eight lines per bank long. Lines in every state at the top,
+       including line 2\ :sup:`34` - 1, are cleaned or dropped as the operation says, and the
+       lines at the bottom of the space that a wrapped end would reach, and the line below the
+       region, are left untouched. Runs in the main list on the small and mid builds
+     - 8.6, 13.4
+   * - ``SweepTopHeads``
+     - a clean-invalidate by table whose four head buckets start two lines below the top, so
+       two of them are lines 0 and 1. All four heads and the overflow region are written back
+       and dropped, and the lines just past both ends of the head array are left untouched
+     - 8.2, 13.4
 
 8.6 Registers
 -------------

@@ -6,6 +6,7 @@ from .coherent import E, M, STATE_NAMES
 from .registers import MAINT_OP_NAMES, OP_CLEAN, OP_CLEAN_INVALIDATE, OP_INVALIDATE
 
 READ_OPCODES = (0, 1, 2)
+LINE_SPACE = 1 << 34
 
 
 # =============================================================================
@@ -14,7 +15,9 @@ READ_OPCODES = (0, 1, 2)
 class SweepScope:
     """Lines a sweep covers, as half-open line ranges. A range sweep covers
     [MAINT_START, MAINT_END); a table sweep covers the head buckets and the
-    overflow region."""
+    overflow region. Head addresses are taken modulo 2**34, so a bucket
+    array that passes the top continues at line 0, while an overflow region
+    that passes the top ends there."""
 
     def __init__(self, ranges, table=None):
         self.ranges = [(first, end) for first, end in ranges if end > first]
@@ -26,8 +29,10 @@ class SweepScope:
 
     @classmethod
     def by_table(cls, table, desc):
-        return cls([(desc.base, desc.base + desc.buckets),
-                    (desc.ovf_base, desc.ovf_base + desc.ovf_lines)], table)
+        heads_end = desc.base + desc.buckets
+        return cls([(desc.base, min(heads_end, LINE_SPACE)),
+                    (0, heads_end - LINE_SPACE),
+                    (desc.ovf_base, min(desc.ovf_base + desc.ovf_lines, LINE_SPACE))], table)
 
     def __contains__(self, line):
         return any(first <= line < end for first, end in self.ranges)

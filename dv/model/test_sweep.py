@@ -55,6 +55,14 @@ def test_table_scope_holds_heads_and_overflow():
                                                 0x200, 0x201, 0x202]
 
 
+def test_table_scope_at_the_top():
+    top = 1 << 34
+    desc = Descriptor(enable=True, log2_buckets=2, base=top - 2, ovf_base=top - 3, ovf_lines=8)
+    scope = SweepScope.by_table(5, desc)
+    assert scope.select(range(0, 8)) == [0, 1]
+    assert scope.select(range(top - 8, top)) == [top - 3, top - 2, top - 1]
+
+
 # =============================================================================
 # Outcome at DONE
 # =============================================================================

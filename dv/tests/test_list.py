@@ -498,3 +498,8 @@ MAIN += [
     entry("layout", "RandomMain", seed=9, env={"IVTB_OPS": "200"}),
     entry("layout", "RandomHash", seed=10, env={"IVTB_OPS": "80"}),
 ]
+
+# table sweeps of head arrays and overflow regions at the top of the line space
+SWEEP_TOP = ["SweepTopClean", "SweepTopInvalidate", "SweepTopCleanInvalidate", "SweepTopHeads"]
+TEST_MODULES.append("tests.test_sweep_top")
+MAIN += [entry(build, test) for test in SWEEP_TOP for build in ("small", "mid")]
