@@ -1287,6 +1287,17 @@ assertion on the replay offer.
    * - ``PinWalkRandom`` long seed 166 on mid
      - fail, known issue
      - no order fits one chain's responses, as before
+   * - Main-list jobs named ``Sweep`` on small and mid, after the sweep scope fix
+     - 32 of 32 pass
+     - the eight ``SweepTop`` jobs included. All eight failed on the revision before the fix,
+       whose table sweeps skipped a region past the top
+   * - ``tb_csr`` and the base ``tb_iv_bank`` bench, after the sweep scope fix
+     - pass
+     - both fail on the revision before the fix with their new scope cases
+   * - Deliberate faults M119 and M120, and M63 again
+     - M119 and M120 killed, M63 proved equivalent
+     - M119 and M120 by ``SweepTopClean`` on the small build. M63 was run again because its
+       proof holds the sweep unit, which the fix changed
 
 An earlier coverage measurement on the small and mid builds, made before the register tests
 were added, reached about 87.5% of the RTL's lines and 92.0% of its branches. It is superseded
@@ -1538,7 +1549,7 @@ The rows per unit are listed below.
      - 2
      - hash decision, update and overflow allocation
    * - ras
-     - 4
+     - 5
      - 3
      - scrubbing, injection, sweeps, SECDED encoder
    * - io
@@ -1547,12 +1558,12 @@ The rows per unit are listed below.
      - host read and write paths
    * - csr
      - 3
-     - 1
-     - registers and error log
+     - 2
+     - registers, error log and sweep scope
    * - Total
-     - 56
-     - 50
-     - 106 rows
+     - 57
+     - 51
+     - 108 rows
 
 Rows M99 to M114 were drawn from single files so that they land on the logic named in the
 table above. M113 and M114 were named rather than drawn, because the draw from the read table
@@ -1585,9 +1596,16 @@ replay slots, and with the replay RAM and the launch arbiter cut at their ports.
 finishes in under a minute. The same set-up finds a difference when the loop instead stops one
 list short.
 
-The results are listed below. The rows M115 to M118 were run on this revision, and the rows M99
-to M114 before them, with ``python3 dv/mutants/run.py --ids ...``. The other rows were not run
-again, and their results are those of their last run.
+Rows M119 and M120 were named rather than drawn, because they are the lines of the sweep scope
+fix, and their faults come from the operator list. M119 turns the bank's compare of a range that
+runs through the top of the line space into that of a plain range, so such a range is empty.
+M120 cuts an overflow end that passes the top to line 2\ :sup:`34` - 1 instead of the top, so
+that line leaves the scope. ``SweepTopClean`` on the small build catches both, M120 through the
+line at the top, which an L1 still holds exclusive after the clean.
+
+The results are listed below. The rows M119 and M120 were run on this revision, the rows M115 to
+M118 and M99 to M114 before them, with ``python3 dv/mutants/run.py --ids ...``. The other rows
+were not run again, and their results are those of their last run.
 
 .. list-table::
    :header-rows: 1
@@ -1607,6 +1625,9 @@ again, and their results are those of their last run.
      - 3 caught, 1 proved
      - M115 and M116 by the bank bench, M117 by its pf_room variant, and M118 proved
        equivalent
-   * - Total (106 rows)
-     - 100 caught, 4 proved, 2 waived
+   * - M119 and M120 (2 rows)
+     - 2 caught
+     - both by ``SweepTopClean`` on the small build
+   * - Total (108 rows)
+     - 102 caught, 4 proved, 2 waived
      - at most 2 waived
