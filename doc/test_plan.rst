@@ -993,6 +993,12 @@ The planned RAS tests are listed below.
        two of them are lines 0 and 1. All four heads and the overflow region are written back
        and dropped, and the lines just past both ends of the head array are left untouched
      - 8.2, 13.4
+   * - ``SweepTopInserts``
+     - inserts build a chain of three buckets in every bank, whose two overflow buckets are the
+       bank's last two lines below the top. A clean-invalidate by table writes every head and
+       overflow bucket to memory as the hash model holds it and no line outside the scope, and
+       every key then probes HIT from buckets read again from memory
+     - 8.6, 13.4
 
 8.6 Registers
 -------------
@@ -1289,8 +1295,12 @@ assertion on the replay offer.
      - no order fits one chain's responses, as before
    * - Main-list jobs named ``Sweep`` on small and mid, after the sweep scope fix
      - 32 of 32 pass
-     - the eight ``SweepTop`` jobs included. All eight failed on the revision before the fix,
-       whose table sweeps skipped a region past the top
+     - the eight ``SweepTop`` jobs of the first four tests included. All eight failed on the
+       revision before the fix, whose table sweeps skipped a region past the top
+   * - ``SweepTopInserts`` on small and mid, after the sweep scope fix
+     - 2 of 2 pass
+     - added after the run above. Both failed on the revision before the fix, with the
+       overflow buckets at the top not in memory
    * - ``tb_csr`` and the base ``tb_iv_bank`` bench, after the sweep scope fix
      - pass
      - both fail on the revision before the fix with their new scope cases

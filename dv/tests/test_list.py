@@ -500,6 +500,7 @@ MAIN += [
 ]
 
 # table sweeps of head arrays and overflow regions at the top of the line space
-SWEEP_TOP = ["SweepTopClean", "SweepTopInvalidate", "SweepTopCleanInvalidate", "SweepTopHeads"]
+SWEEP_TOP = ["SweepTopClean", "SweepTopInvalidate", "SweepTopCleanInvalidate", "SweepTopHeads",
+             "SweepTopInserts"]
 TEST_MODULES.append("tests.test_sweep_top")
 MAIN += [entry(build, test) for test in SWEEP_TOP for build in ("small", "mid")]

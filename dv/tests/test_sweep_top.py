@@ -4,9 +4,13 @@
 
 import pyuvm
 
+from env.maint import MaintDriver
+from model import registers as regs
 from model.hash_table import Descriptor
 from model.registers import OP_CLEAN, OP_CLEAN_INVALIDATE, OP_INVALIDATE
 from model.sweep import SweepScope
+from tests import hash_expect as hx
+from tests.test_hash_directed import HashTest
 from tests.test_ras import SweepKinds
 
 LINE_SPACE = 1 << 34
@@ -86,3 +90,64 @@ class SweepTopHeads(SweepTopKinds):
         inside = [LINE_SPACE - 2, LINE_SPACE - 1, 0, 1, desc.ovf_base + 1]
         outside = [LINE_SPACE - 3, 2, desc.ovf_base - 1, desc.ovf_base + desc.ovf_lines]
         return inside, outside
+
+
+# =============================================================================
+# Overflow buckets at the top taken by inserts
+# =============================================================================
+@pyuvm.test()
+class SweepTopInserts(HashTest):
+    """Inserts build a chain of three buckets in every bank, whose two
+    overflow buckets are the bank's last two lines below the top of the line
+    address space, written in the cache only. A clean-invalidate by table
+    must write every head and overflow bucket to memory as the hash model
+    holds it and write no line outside the scope. Every key then probes HIT
+    from the buckets read again from memory."""
+
+    async def body(self):
+        p, bench = self.params, self.bench
+        table = 3
+        first = LINE_SPACE - 2 * p.banks
+        desc = await self.table(table, limit=4, log2=4, ovf_base=first, ovf_lines=6 * p.banks)
+        scope = SweepScope.by_table(table, desc)
+        kept = []
+        for bank in range(p.banks):
+            head = self.head_line(table, bank + p.banks)
+            keys = self.keys(table, head, 9)
+            for index, key in enumerate(keys):
+                await self.run(index % p.ports, hx.INSERT, table, key, 0x5000 + index)
+            kept += keys
+        top = list(range(first, LINE_SPACE))
+        missing = [line for line in top if line not in self.written]
+        self.expect(not missing, f"inserts took no bucket at lines {[hex(x) for x in missing]}")
+
+        # clean-invalidate by table
+        maint = MaintDriver(bench, self.apb)
+        self.allow_errors()
+        since = bench.cycle
+        written = sorted(line for line in self.written if line in scope)
+        await maint.run(OP_CLEAN_INVALIDATE, scope)
+        stored = {entry[1] for master in bench.masters for entry in master.log
+                  if entry[0] == "write" and entry[2] >= since}
+        outside = sorted(line for line in stored if line not in scope)
+        self.expect(not outside, f"the sweep wrote lines outside {scope}: "
+                                 f"{[hex(line) for line in outside]}")
+        for line in written:
+            self.expect(line in stored, f"bucket {line:#x} was not written by the sweep")
+            self.expect(bench.memory.peek(line) == bench.model.value(line),
+                        f"memory does not hold bucket {line:#x} as the model does")
+        await self.apb.write(regs.IRQ_STATUS, 0xFF)
+        bench.irq_allowed = False
+
+        # every chain read again from memory
+        since = bench.cycle
+        for index, key in enumerate(kept):
+            request = await self.run(index % p.ports, hx.PROBE, table, key)
+            self.expect(request.result == hx.RESULT_NAMES.index("HIT"),
+                        f"{request} after the clean-invalidate gave "
+                        f"{hx.RESULT_NAMES[request.result]}")
+        fetched = {entry[1] for master in bench.masters for entry in master.log
+                   if entry[0] == "read" and entry[2] >= since}
+        dropped = [line for line in written if line not in fetched]
+        self.expect(not dropped, f"buckets {[hex(line) for line in dropped]} were still cached "
+                                 f"after the clean-invalidate")
