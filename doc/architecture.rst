@@ -1191,13 +1191,15 @@ leaves no sharer, whatever path the write took.
 The register unit resolves the scope when software starts a sweep: the address range, or a
 table's head buckets and its overflow region, as two line ranges. Each range is sent as a low
 and a high line taken modulo 2\ :sup:`34`. Equal lines give an empty range, and a high line
-below the low one gives a range that runs through the top and on from line 0. The head range
-takes the modulo sum as it is. The overflow end is added with a carry in the cycle after START,
-and a carry sets it to 0 in the next cycle, so the region stops at the top. An address range
-whose end is not above its start is sent as an empty range. Both ranges are sent to every bank
-with the operation in one start pulse, three cycles after the START write. ``MAINT_STATUS.BUSY``
-stays set until every bank reports its part done, and pinned lines reported by the banks are
-counted in the cycle they arrive, the lowest bank first.
+below the low one gives a range that runs through the top and on from line 0. The descriptor
+fields are selected in the cycle after the START write and registered, and both ends are added
+from those registers in the next cycle. The head range takes the modulo sum as it is. An
+overflow sum that carries, which a compare of the size with the inverted base finds beside the
+add, gives an end of 0, so the region stops at the top. An address range whose end is not above
+its start is sent as an empty range. Both ranges are sent to every bank with the operation in
+one start pulse, three cycles after the START write. ``MAINT_STATUS.BUSY`` stays set until every
+bank reports its part done, and pinned lines reported by the banks are counted in the cycle they
+arrive, the lowest bank first.
 
 Each bank walks its sets in order with one flit in the pipeline at a time, at the issue priority
 of scrub and sweep steps (section 4.2). A scan flit reads one set's tags. The tags of valid ways

@@ -81,42 +81,53 @@ module iv_csr_maint
   // Start, scope and completion
   // ===========================================================================
   // The scope is resolved in the cycle after the START write, from the
-  // fields that write left, an overflow end past the top is cut to the top
-  // in the next, and the banks see the start one cycle later. Their done
-  // flags are looked at only once they have seen it.
-  logic launch;
-  logic resolve;
-  logic clamp;
-  logic ovf_past_top;
-  logic range_empty;
-  logic watch;
-  logic busy;
-  logic done;
-  logic complete;
-  // only the table's head and overflow lines are needed
+  // fields that write left. A table's range ends are added from the
+  // registered fields in the next cycle, so the descriptor select and the
+  // adds fall in different cycles, and the banks see the start one cycle
+  // later. Their done flags are looked at only once they have seen it.
+  logic                       launch;
+  logic                       resolve;
+  logic                       clamp;
+  logic                       table_scope;
+  logic     [LINE_ADDR_W-1:0] head_count;
+  logic     [LINE_ADDR_W-1:0] ovf_lines;
+  logic                       ovf_past_top;
+  logic                       range_empty;
+  logic                       watch;
+  logic                       busy;
+  logic                       done;
+  logic                       complete;
+  // only the table's head and overflow fields are needed
   /* verilator lint_off UNUSEDSIGNAL */
-  iv_desc_t scope_desc;
+  iv_desc_t                   scope_desc;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign launch     = ctrl_write && wdata[0] && !busy;
-  assign complete   = busy && watch && (&bank_done);
-  assign scope_desc = desc[table_id];
-  assign maint_done = complete;
+  assign launch       = ctrl_write && wdata[0] && !busy;
+  assign complete     = busy && watch && (&bank_done);
+  assign scope_desc   = desc[table_id];
+  assign maint_done   = complete;
+
+  // The overflow sum carries exactly when OVF_LINES exceeds ~OVF_BASE, so the
+  // carry comes from a compare beside the add. An address range leaves the
+  // base at 0, which never carries.
+  assign ovf_past_top = ovf_lines > ~range1_lo;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      busy         <= 1'b0;
-      done         <= 1'b0;
-      resolve      <= 1'b0;
-      clamp        <= 1'b0;
-      watch        <= 1'b0;
-      sweep_start  <= 1'b0;
-      sweep_op     <= '0;
-      range0_lo    <= '0;
-      range0_hi    <= '0;
-      range1_lo    <= '0;
-      range1_hi    <= '0;
-      ovf_past_top <= 1'b0;
+      busy        <= 1'b0;
+      done        <= 1'b0;
+      resolve     <= 1'b0;
+      clamp       <= 1'b0;
+      watch       <= 1'b0;
+      sweep_start <= 1'b0;
+      sweep_op    <= '0;
+      table_scope <= 1'b0;
+      head_count  <= '0;
+      ovf_lines   <= '0;
+      range0_lo   <= '0;
+      range0_hi   <= '0;
+      range1_lo   <= '0;
+      range1_hi   <= '0;
     end else begin
       resolve     <= launch;
       clamp       <= resolve;
@@ -134,20 +145,23 @@ module iv_csr_maint
       // the top. Head addresses wrap there, while an overflow region stops
       // at the top, so its end is held at 0 when the sum carries.
       if (resolve) begin
-        sweep_op <= op;
+        sweep_op    <= op;
+        table_scope <= by_table;
         if (by_table) begin
-          range0_lo <= scope_desc.base_line;
-          range0_hi <= scope_desc.base_line + (LINE_ADDR_W'(1) << scope_desc.log2_buckets);
-          range1_lo <= scope_desc.ovf_base_line;
-          {ovf_past_top, range1_hi} <= {1'b0, scope_desc.ovf_base_line} +
-              {1'b0, scope_desc.ovf_lines};
+          range0_lo  <= scope_desc.base_line;
+          range1_lo  <= scope_desc.ovf_base_line;
+          head_count <= LINE_ADDR_W'(1) << scope_desc.log2_buckets;
+          ovf_lines  <= scope_desc.ovf_lines;
         end else begin
-          range0_lo    <= start_line;
-          range0_hi    <= range_empty ? start_line : end_line;
-          range1_lo    <= '0;
-          range1_hi    <= '0;
-          ovf_past_top <= 1'b0;
+          range0_lo <= range_empty ? end_line : start_line;
+          range0_hi <= end_line;
+          range1_lo <= '0;
+          range1_hi <= '0;
         end
+      end
+      if (clamp && table_scope) begin
+        range0_hi <= range0_lo + head_count;
+        range1_hi <= range1_lo + ovf_lines;
       end
       if (clamp && ovf_past_top) range1_hi <= '0;
     end

@@ -404,7 +404,7 @@ module tb_csr_run
           end else begin
             m_range[0] = line_of('h0408);
             m_range[1] = line_of('h0410);
-            if (m_range[1] <= m_range[0]) m_range[1] = m_range[0];
+            if (m_range[1] <= m_range[0]) m_range[0] = m_range[1];
             m_range[2] = 0;
             m_range[3] = 0;
           end
