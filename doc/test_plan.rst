@@ -1294,16 +1294,15 @@ assertion on the replay offer.
      - fail, known issue
      - no order fits one chain's responses, as before
    * - Main-list jobs named ``Sweep`` on small and mid, after the sweep scope fix
-     - 32 of 32 pass
-     - the eight ``SweepTop`` jobs of the first four tests included. All eight failed on the
-       revision before the fix, whose table sweeps skipped a region past the top
-   * - ``SweepTopInserts`` on small and mid, after the sweep scope fix
-     - 2 of 2 pass
-     - added after the run above. Both failed on the revision before the fix, with the
-       overflow buckets at the top not in memory
+     - 34 of 34 pass
+     - the ten ``SweepTop`` jobs included. All ten failed on the revision before the fix,
+       whose table sweeps skipped a region past the top
    * - ``tb_csr`` and the base ``tb_iv_bank`` bench, after the sweep scope fix
      - pass
      - both fail on the revision before the fix with their new scope cases
+   * - ``make lint`` and ``make elab``, after the sweep scope fix
+     - pass
+     -
    * - Deliberate faults M119 and M120, and M63 again
      - M119 and M120 killed, M63 proved equivalent
      - M119 and M120 by ``SweepTopClean`` on the small build. M63 was run again because its
