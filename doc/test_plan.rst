@@ -1197,6 +1197,24 @@ The RAS and maintenance tests are listed below.
        flips every L1 copy recalled first (the Upgrade answered with data) and the line
        written to memory on eviction
      - 13.2
+   * - ``SweepTopClean``, ``SweepTopInvalidate``, ``SweepTopCleanInvalidate``
+     - a table sweep whose overflow region starts three lines per bank below the top of the
+       line address space and is eight lines per bank long. Lines in every state at the top,
+       including line 2\ :sup:`34` - 1, are cleaned or dropped as the operation says, and the
+       lines at the bottom of the space that a wrapped end would reach, and the line below the
+       region, are left untouched. Runs in the main list on the small and mid builds
+     - 8.6, 13.4
+   * - ``SweepTopHeads``
+     - a clean-invalidate by table whose four head buckets start two lines below the top, so
+       two of them are lines 0 and 1. All four heads and the overflow region are written back
+       and dropped, and the lines just past both ends of the head array are left untouched
+     - 8.2, 13.4
+   * - ``SweepTopInserts``
+     - inserts build a chain of three buckets in every bank, whose two overflow buckets are the
+       bank's last two lines below the top. A clean-invalidate by table writes every head and
+       overflow bucket to memory as the hash model holds it and no line outside the scope, and
+       every key then probes HIT from buckets read again from memory
+     - 8.6, 13.4
 
 8.6 Registers
 -------------
@@ -1497,6 +1515,20 @@ assertion on the replay offer.
    * - ``PinWalkRandom`` long seed 166 on mid
      - fail, known issue
      - no order fits one chain's responses, as before
+   * - Main-list jobs named ``Sweep`` on small and mid, after the sweep scope fix
+     - 34 of 34 pass
+     - the ten ``SweepTop`` jobs included. All ten failed on the revision before the fix,
+       whose table sweeps skipped a region past the top
+   * - ``tb_csr`` and the base ``tb_iv_bank`` bench, after the sweep scope fix
+     - pass
+     - both fail on the revision before the fix with their new scope cases
+   * - ``make lint`` and ``make elab``, after the sweep scope fix
+     - pass
+     -
+   * - Deliberate faults M122 and M123, and M63 again
+     - M122 and M123 killed, M63 proved equivalent
+     - M122 and M123 by ``SweepTopClean`` on the small build. M63 was run again because its
+       proof holds the sweep unit, which the fix changed
 
 The timing runs of section 4.1 were made on an earlier revision, in three parts of the CI list
 and one run of each other check. Every job passed: all 159 top-level jobs of the CI list then,
@@ -1848,7 +1880,7 @@ The rows per unit are listed below.
      - 2
      - hash decision, update and overflow allocation
    * - ras
-     - 4
+     - 5
      - 3
      - scrubbing, injection, sweeps, SECDED encoder
    * - io
@@ -1857,12 +1889,12 @@ The rows per unit are listed below.
      - host read and write paths
    * - csr
      - 3
-     - 1
-     - registers and error log
+     - 2
+     - registers, error log and sweep scope
    * - Total
-     - 56
-     - 50
-     - 106 rows
+     - 57
+     - 51
+     - 108 rows
 
 Rows M99 to M114 were drawn from single files so that they land on the logic named in the
 table above. M113 and M114 were named rather than drawn, because the draw from the read table
@@ -1895,9 +1927,16 @@ replay slots, and with the replay RAM and the launch arbiter cut at their ports.
 finishes in under a minute. The same set-up finds a difference when the loop instead stops one
 list short.
 
-The results are listed below. The rows M115 to M118 were run on this revision, and the rows M99
-to M114 before them, with ``python3 dv/mutants/run.py --ids ...``. The other rows were not run
-again, and their results are those of their last run.
+Rows M122 and M123 were named rather than drawn, because they are the lines of the sweep scope
+fix, and their faults come from the operator list. M122 turns the bank's compare of a range that
+runs through the top of the line space into that of a plain range, so such a range is empty.
+M123 cuts an overflow end that passes the top to line 2\ :sup:`34` - 1 instead of the top, so
+that line leaves the scope. ``SweepTopClean`` on the small build catches both, M123 through the
+line at the top, which an L1 still holds exclusive after the clean.
+
+The results are listed below. The rows M122 and M123 were run on this revision, the rows M115 to
+M118 and M99 to M114 before them, with ``python3 dv/mutants/run.py --ids ...``. The other rows
+were not run again, and their results are those of their last run.
 
 .. list-table::
    :header-rows: 1
@@ -1917,6 +1956,9 @@ again, and their results are those of their last run.
      - 3 caught, 1 proved
      - M115 and M116 by the bank bench, M117 by its pf_room variant, and M118 proved
        equivalent
-   * - Total (106 rows)
-     - 100 caught, 4 proved, 2 waived
+   * - M122 and M123 (2 rows)
+     - 2 caught
+     - both by ``SweepTopClean`` on the small build
+   * - Total (108 rows)
+     - 102 caught, 4 proved, 2 waived
      - at most 2 waived

@@ -549,3 +549,8 @@ MAIN += [entry(build, "HashBucketHolders") for build in ("small", "mid")]
 TEST_MODULES.append("tests.test_hash_refetch")
 MAIN += [entry(build, test) for test in ("RefetchAfterWriteBack", "PinRefetchAfterWriteBack")
          for build in ("small", "mid")]
+# table sweeps of head arrays and overflow regions at the top of the line space
+SWEEP_TOP = ["SweepTopClean", "SweepTopInvalidate", "SweepTopCleanInvalidate", "SweepTopHeads",
+             "SweepTopInserts"]
+TEST_MODULES.append("tests.test_sweep_top")
+MAIN += [entry(build, test) for test in SWEEP_TOP for build in ("small", "mid")]

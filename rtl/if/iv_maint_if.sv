@@ -10,8 +10,11 @@ interface iv_maint_if;
   // ---------------------------------------------------------------------------
   // The register unit resolves a sweep's scope into at most two line ranges when
   // it starts the sweep: the address range, or a table's head buckets and its
-  // overflow region. A range with lo >= hi is empty. The scope and the operation
-  // stay stable from the start pulse until every bank has reported done.
+  // overflow region. Each range is [lo, hi) modulo 2**34: lo == hi is empty,
+  // and hi below lo runs through the top of the line space and on from line 0.
+  // An overflow region that passes the top arrives with hi at 0. The scope and
+  // the operation stay stable from the start pulse until every bank has
+  // reported done.
   logic                   sweep_start;     // one cycle: a sweep begins
   logic [ MAINT_OP_W-1:0] sweep_op;
   logic [LINE_ADDR_W-1:0] range0_lo;       // first range [lo, hi) in lines
