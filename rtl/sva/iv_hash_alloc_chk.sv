@@ -104,25 +104,30 @@ module iv_hash_alloc_chk
   // ===========================================================================
   // Pointers, region end and counters per table
   // ===========================================================================
+  // The nets used under |=> and $past are vectors indexed by the loop
+  // variable, not nets declared in the loop. For a |=> antecedent or a $past
+  // argument that names only loop-local nets, Verilator 5.052 keeps one
+  // sampled copy, and every iteration reads the first iteration's copy.
+  logic [NUM_TABLES-1:0] taken;
+  logic [NUM_TABLES-1:0] moved;
+
   for (genvar t = 0; t < NUM_TABLES; t++) begin : g_table
-    logic taken;
-    logic moved;
     logic [SUM_W-1:0] pointer_line;
 
-    assign taken = take && alloc_table == TABLE_W'(t);
-    assign moved = restart[t] || write_lo_hit[t] || write_hi_hit[t];
+    assign taken[t] = take && alloc_table == TABLE_W'(t);
+    assign moved[t] = restart[t] || write_lo_hit[t] || write_hi_hit[t];
     assign pointer_line = SUM_W'({pointer[t], BANK_ID});
 
     a_pointer_step :
-    assert property (@(posedge clk) disable iff (!active) !moved |=> pointer[t] == $past(
+    assert property (@(posedge clk) disable iff (!active) !moved[t] |=> pointer[t] == $past(
         pointer[t]
     ) + PTR_W'($past(
-        taken
+        taken[t]
     )));
 
     a_alloc_below_end :
     assert property (@(posedge clk) disable iff (!active)
-        taken && !counting[t] && !restart[t] |-> pointer_line < region_end[t]);
+        taken[t] && !counting[t] && !restart[t] |-> pointer_line < region_end[t]);
 
     a_full_at_end :
     assert property (@(posedge clk) disable iff (!active)

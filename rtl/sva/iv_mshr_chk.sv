@@ -197,23 +197,28 @@ module iv_mshr_chk
   // A lock is held from its taking to its release. It ends only once its
   // work is done, its wait list is empty and no walk holds its chain, and
   // its line changes only when the entry is taken again.
-  for (genvar e = 0; e < NUM_MSHRS; e++) begin : g_lock_held
-    logic                   taken;
-    logic [LINE_ADDR_W-1:0] entry_line;
+  //
+  // The nets used under |=> and $stable are vectors indexed by the loop
+  // variable. For a |=> antecedent or a sampled argument that names only
+  // loop-local nets, Verilator 5.052 keeps one sampled copy, and every
+  // iteration reads the first iteration's copy.
+  logic [NUM_MSHRS-1:0]                  taken;
+  logic [NUM_MSHRS-1:0][LINE_ADDR_W-1:0] entry_line;
 
-    assign taken      = cmd.valid && cmd.alloc && cmd.entry[$clog2(NUM_MSHRS)-1:0] == e;
-    assign entry_line = line[e];
+  for (genvar e = 0; e < NUM_MSHRS; e++) begin : g_lock_held
+    assign taken[e]      = cmd.valid && cmd.alloc && cmd.entry[$clog2(NUM_MSHRS)-1:0] == e;
+    assign entry_line[e] = line[e];
 
     a_lock_taken :
-    assert property (@(posedge clk) disable iff (!active) taken |=> locked[e] && valid[e]);
+    assert property (@(posedge clk) disable iff (!active) taken[e] |=> locked[e] && valid[e]);
 
     a_lock_kept :
     assert property (@(posedge clk) disable iff (!active)
-        locked[e] && !taken && (busy[e] || filled[e] || chain_valid[e]) |=> locked[e]);
+        locked[e] && !taken[e] && (busy[e] || filled[e] || chain_valid[e]) |=> locked[e]);
 
     a_lock_line_stable :
     assert property (@(posedge clk) disable iff (!active)
-        locked[e] && !taken |=> !locked[e] || $stable(entry_line));
+        locked[e] && !taken[e] |=> !locked[e] || $stable(entry_line[e]));
 
     a_lock_entry_valid :
     assert property (@(posedge clk) disable iff (!active) locked[e] |-> valid[e]);
