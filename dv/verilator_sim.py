@@ -7,6 +7,8 @@ import os
 import subprocess
 from pathlib import Path
 
+PUBLIC = Path(__file__).resolve().parent / "public_top.vlt"
+
 
 def _config(*args):
     return subprocess.run(["cocotb-config", *args], check=True, capture_output=True,
@@ -22,7 +24,7 @@ def prepare(files, top, parameters, work_dir):
     share = Path(_config("--share"))
     argv = [
         "verilator", "--cc", "--exe", "-Mdir", str(work_dir), "--top-module", top,
-        "--vpi", "--public-flat-rw", "--prefix", "Vtop", "-o", top,
+        "--vpi", str(PUBLIC), "--prefix", "Vtop", "-o", top,
         "-LDFLAGS", f"-Wl,-rpath,{libs} -L{libs} -lcocotbvpi_verilator",
         "--timing", "--assert", "--coverage-line", "--timescale", "1ns/1ps",
         "-Wno-fatal", "-Wno-lint", "-Wno-style", "-O2",
@@ -38,7 +40,7 @@ def prepare(files, top, parameters, work_dir):
     stamp.unlink(missing_ok=True)
     with open(work_dir / "build.log", "w") as log:
         subprocess.run(argv, check=True, stdout=log, stderr=subprocess.STDOUT)
-        jobs = str(max(1, (os.cpu_count() or 2) // 2))
+        jobs = os.environ.get("IVTB_BUILD_JOBS", str(max(1, (os.cpu_count() or 2) // 2)))
         subprocess.run(["make", "-j", jobs, "-C", str(work_dir), "-f", "Vtop.mk"],
                        check=True, stdout=log, stderr=subprocess.STDOUT)
     stamp.write_text(signature)
