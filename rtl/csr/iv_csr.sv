@@ -160,7 +160,10 @@ module iv_csr
             default: sel.kind = REG_NONE;
           endcase
         end
+        // Every value of the three bits is listed above.
+        /* verilator coverage_off */
         default: sel.kind = REG_NONE;
+        /* verilator coverage_on */
       endcase
     end
     return sel;
@@ -282,7 +285,10 @@ module iv_csr
         REG_OVF_BASE_HI:  desc[table_index].ovf_base_line[33:26] <= apb_pwdata[7:0];
         REG_OVF_LINES_LO: desc[table_index].ovf_lines[31:0] <= apb_pwdata;
         REG_OVF_LINES_HI: desc[table_index].ovf_lines[33:32] <= apb_pwdata[1:0];
+        // write_desc is set for the seven kinds above only.
+        /* verilator coverage_off */
         default:          ;
+        /* verilator coverage_on */
       endcase
     end
   end

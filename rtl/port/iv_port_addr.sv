@@ -50,6 +50,8 @@ module iv_port_addr
   typedef logic [31:0][31:0] crc_shift_t;
   typedef logic [31:0][63:0] crc_data_t;
 
+  // Run at elaboration only, to form the constant masks, so not covered.
+  /* verilator coverage_off */
   function automatic logic [31:0] crc_serial(logic [31:0] crc_in, logic [63:0] data);
     logic [31:0] crc;
     crc = crc_in;
@@ -81,6 +83,7 @@ module iv_port_addr
     end
     return masks;
   endfunction
+  /* verilator coverage_on */
 
   localparam crc_shift_t CRC_SHIFT = crc_shift_masks();
   localparam crc_data_t CRC_DATA = crc_data_masks();

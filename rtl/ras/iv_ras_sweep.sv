@@ -280,7 +280,10 @@ module iv_ras_sweep
           if (wait_count == BACKOFF_W'(1)) state <= ST_DRAIN;
         end
         ST_DRAIN:      if (pending_fill == '0 && pending_wb == '0) state <= ST_DONE;
+        // Every state is listed, so only the two unused encodings land here.
+        /* verilator coverage_off */
         default:       state <= ST_IDLE;
+        /* verilator coverage_on */
       endcase
     end
   end
