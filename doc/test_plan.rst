@@ -510,20 +510,202 @@ listed below.
 ==========
 
 Line and branch coverage are measured under Verilator, because the simulator of the suite
-counts none. The whole cocotb suite runs unchanged on a Verilator build of each configuration
-with line coverage on, every job writes its own ``coverage.dat``, and the files are merged. A
-line is covered when any instance in any build executes it. A branch is one arm of an ``if``,
-``else`` or ``case`` item, counted once per source position. The flow runs from the repository
-root as below.
+counts none. The cocotb suite runs unchanged on a Verilator build of each configuration with
+line coverage on, every job writes its own ``coverage.dat``, and the files are merged. A line is
+covered when any instance in any build executes it. A branch is one arm of an ``if``, ``else``,
+``case`` item or conditional operator, counted once per source position. Only the top module is
+public in the Verilator build, because the testbench reaches the top level's ports alone and a
+design that is public throughout runs four to ten times slower. The flow runs from the
+repository root as below.
 
-``python3 dv/coverage_top.py --build-dir build/coverage [--list main] [--filter REGEX]``
+``python3 dv/coverage_top.py --build-dir build/coverage [--list main] [--filter REGEX] [--jobs N]``
 
 It writes ``merged.dat``, an annotated source tree and ``report.txt`` with the figure of every
 file and the hits and misses of every cover point. It fails when a test fails, when no coverage
 data is found, when the RTL is below 90% of its lines or branches, or when a cover-point bin is
 missed. ``--report-only`` merges the jobs already in the build folder without running them.
+``IVTB_BUILD_JOBS`` sets the number of compile jobs of each Verilator build.
 
-The exclusions are listed below.
+6.1 Build and Job Cost
+----------------------
+
+Each build is compiled once, and its jobs then share the model. The table below gives the cost
+measured for the last run on the shared 8-core machine, with other jobs running beside it.
+Front end is Verilator's own step, which holds the peak memory of the build except where
+stated, and compile is the C++ compile of its output.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 22 16 24 24
+
+   * - Build
+     - Front end
+     - Front-end memory
+     - Compile
+     - Jobs of the main list
+   * - small
+     - 95 s (83 s of CPU)
+     - 709 MB
+     - 149 MB of C++, 8 min at 3 jobs, 881 s of CPU in all, 906 MB peak
+     - 151, mean 13.3 s, longest 52 s
+   * - mid
+     - 238 s (219 s of CPU)
+     - 1,628 MB
+     - 338 MB of C++, about 2,400 s of CPU, 1,700 MB peak (a compile job)
+     - 149, mean 21.8 s, longest 149 s
+   * - layout
+     - 127 s (117 s of CPU)
+     - 855 MB
+     - about 850 s of CPU, 939 MB peak
+     - 2, 8 s each
+   * - performance
+     - 638 s (490 s of CPU)
+     - 3,590 MB
+     - 721 MB of C++ in 519 files, stopped after 41 files (5% of the C++) in 15 minutes
+     - 14, not run
+   * - default
+     - not run
+     - not run
+     - not run
+     - 6, not run
+
+At the observed rate the performance build would have needed several hours of compile time,
+and the default and wide builds (also 16 ports and 8 banks) are at least as large. The whole
+main list could therefore not run in the time set for this run.
+
+6.2 Last Run
+------------
+
+The last run used the main list on the small, mid and layout builds: all 151 small jobs at two
+jobs in parallel, all 149 mid jobs at three and the 2 layout jobs at two. It was run on the
+design of this plan, with the checker corrections of section 6.5. The 29 main-list jobs of the
+performance (14), default (6), wide (5), narrow (2) and waywait (2) builds did not run, so the
+prefetch tests of the performance build, the latency and throughput measurements and every
+16-port or 8-bank configuration are missing from the figures. Of the 302 jobs, 292 passed. The
+four ``PinBlocked`` tests on small and mid and ``PinWalkReplayS166`` on mid failed as their
+known issues state, and ``HostResetMidDma`` on mid failed under Verilator only (section 6.6).
+The code coverage of all 302 jobs is merged, that of the stopped job up to its stop, and the
+cover points of the 292 jobs that passed. The builds were compiled ahead with up to
+three compile jobs, and the jobs were run into one build folder by the three calls below, the
+last of which merged all of them.
+
+``python3 dv/coverage_top.py --build-dir build/coverage --list main --filter '^small-' --jobs 2``
+
+``python3 dv/coverage_top.py --build-dir build/coverage --list main --filter '^mid-' --jobs 3``
+
+``python3 dv/coverage_top.py --build-dir build/coverage --list main --filter '^layout-' --jobs 2``
+
+The figures are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 35 35
+
+   * - Measure
+     - Covered
+     - Figure
+   * - RTL lines
+     - 3894 of 3938
+     - 98.88%
+   * - RTL branches
+     - 1528 of 1548
+     - 98.71%
+   * - Cover points with a missed bin
+     - 5 of 24
+     - see section 6.4
+
+The run was made on commit ``56b6229``, before the pragmas of section 6.3 were added, and the
+line numbers below are those of that commit. With the 26 lines and 2 branches that the pragmas
+exclude left out of the merged data, none of them covered, the figures are 99.54% of lines
+(3894 of 3912) and 98.84% of branches (1528 of 1546). This was computed, not run.
+
+The files below 90% of their lines or branches are ``iv_bank_decide_outcome`` (90.7% of
+lines, 89.3% of branches) and ``iv_port_addr`` (72.3%, 83.3%). The missed points of every file
+below 100% are listed below by the function they serve, with the stimulus at the top level that
+reaches them. The files not named reached 100%.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 12 64
+
+   * - File
+     - Lines, branches
+     - Missed points and the stimulus that reaches them
+   * - ``iv_bank_decide_outcome``
+     - 90.7%, 89.3%
+     - A request with an opcode the bank does not serve, answered ERROR (lines 173 to 175):
+       the ports answer an unknown opcode themselves, so no port stimulus is known to reach
+       it. A hit on a line with an uncorrectable state entry while no transaction entry is free
+       (line 209): ``RAS_INJECT`` of a double-bit state error, then ``NUM_MSHRS`` misses to one
+       bank, then a request to the injected line. An overflow allocation whose new bucket is
+       already cached, with no free entry or no room in the write-image queue (line 218): an
+       Insert or UpsertAdd into a full chain after the next bump line was read, while the bank
+       holds ``NUM_MSHRS`` misses or a burst of bucket and host writes. A miss with no
+       victim way and no entry owning one of the class's ways (lines 247 to 249): a
+       ``PART_MASK`` of few ways for the requester's class, all of them pinned. A dirty victim
+       while the eight-line write-back buffer is full, or an allocation without fetch while
+       the write-image queue is full (lines 250 to 252): many dirty evictions in one bank while
+       the memory holds its write responses.
+   * - ``iv_port_addr``
+     - 72.3%, 83.3%
+     - Lines 53 to 82 are the constant functions that build the CRC-32 masks at elaboration.
+       They have no run-time logic and are now excluded (section 6.3).
+   * - ``iv_bank_issue``
+     - 94.9%, 97.9%
+     - Lines 142 to 160 and 177 to 178 are arms that end in ``return``, which Verilator does
+       not count (section 6.6). They are reached by every Atomic, hash operation, line request
+       and host write.
+   * - ``iv_csr``
+     - 99.1%, 100%
+     - Lines 163 and 285 are defaults of full case statements and are now excluded.
+   * - ``iv_csr_err``
+     - 100%, 90.0%
+     - Lines 59 to 61 end in ``return`` (section 6.6). Line 85 saturates an ``ERR_COUNT``
+       counter at 2^32 - 1 errors of one code, which no test reaches.
+   * - ``iv_hash_alloc``
+     - 100%, 96.9%
+     - Line 229: an allocation of a table in the third cycle after a ``BUMP_LO`` or ``BUMP_HI``
+       write of that table, which the specification excludes, because software must quiesce a
+       table before it writes one of its pointers.
+   * - ``iv_io_rd``, ``iv_io_wr``
+     - 100%, 98.1% and 97.6%
+     - A bank answer other than OK to a host read (``iv_io_rd`` line 325) or host write
+       (``iv_io_wr`` line 121). The bank gives one only for a request it does not serve
+       (``iv_bank_decide_outcome`` lines 173 to 175), so no port stimulus is known to reach
+       them.
+   * - ``iv_mem_err``
+     - 93.8%, 100%
+     - Line 60: the dropped-error count saturates after 65535 drops.
+   * - ``iv_mem_prefetch``
+     - 100%, 98.5%
+     - Line 428: a confirmed stream that a demand miss moves past its prefetched lines, so
+       it restarts, in the cycle one of its prefetches is issued. A scan that runs ahead of a
+       short ``PF_CTRL`` distance on a build whose prefetch tests run reaches it.
+   * - ``iv_mem_rd_table``
+     - 100%, 93.8%
+     - Line 147: a demand request joins a prefetch while the prefetch's fill is offered to
+       the bank and not yet taken.
+   * - ``iv_ras_scrub``
+     - 100%, 93.5%
+     - Lines 134, 145 and 147: a scrub step that is retried after its hold time, because its
+       line is locked or no transaction entry is free, or that is dropped. A single-bit error
+       injected into a line that other requests keep busy, or read while the bank holds
+       ``NUM_MSHRS`` misses, reaches it.
+   * - ``iv_ras_sweep``
+     - 99.4%, 100%
+     - Line 283 is the default of a full state case and is now excluded.
+   * - ``iv_xbar_merge``
+     - 98.3%, 92.9%
+     - Lines 147, 157 and 161: the skid register of a bank's request merge, which fills when
+       the bank stops taking requests in the cycle after one was granted. Several ports that
+       send to one bank while its request buffer is full reach it.
+
+6.3 Exclusions
+--------------
+
+The exclusions are listed below. Each code exclusion is marked in the source by Verilator's
+``coverage_off`` and ``coverage_on`` pragmas around exactly the excluded code, with a one-line
+reason.
 
 .. list-table::
    :header-rows: 1
@@ -537,46 +719,24 @@ The exclusions are listed below.
      - bound checker modules, assertions only and never synthesized
    * - ``rtl/common/macros/``
      - behavioral models of the PDK SRAM macros, replaced by the macros in layout
+   * - ``iv_port_addr``: ``crc_serial``, ``crc_shift_masks``, ``crc_data_masks``
+     - constant functions, run at elaboration to build the CRC-32 masks
+   * - ``iv_csr``: default of the decode case on address bits 10 to 8
+     - all eight values are listed
+   * - ``iv_csr``: default of the descriptor write case
+     - the case is entered only for its seven listed registers
+   * - ``iv_ras_sweep``: default of the state case
+     - all 14 states are listed, so only the two unused encodings reach it
 
-The latest figures were taken on the small build alone, merged over 68 jobs of the main
-list run under Verilator. The small-build jobs were run in an order that takes one job from
-each group of tests in turn (registers, hash, host, pins, RAS, host mixing, orders, pin walks,
-random, coherent directed), and the run was stopped after 68 of its 150 small-build jobs had
-written their coverage. Of those 68, 48 passed and 20 failed on the checker assertion
-``a_pointer_step`` of the overflow allocator, which fires under Verilator (at 100 ns in most of
-them) in most of the tests that set up a hash table. Verilator stops on a failed assertion, so
-those 20 jobs cover only their first cycles. The same tests pass on the simulator of the suite.
-The figures are listed below.
+Verilator places no coverage point in the functions of ``iv_bank_pkg`` and ``iv_io_pkg`` when
+only the top module is public, so their 34 lines and 12 branches (counted in an earlier build
+that was public throughout) are not in the figures. They are not excluded on purpose, and they
+are reached by every request class and every host burst.
 
-.. list-table::
-   :header-rows: 1
-   :widths: 30 35 35
+6.4 Missed Cover-Point Bins
+---------------------------
 
-   * - Measure
-     - Covered
-     - Figure
-   * - RTL lines
-     - 3637 of 3905
-     - 93.1%
-   * - RTL branches
-     - 1369 of 1526
-     - 89.7%
-
-The files below 90% of their lines or branches, with the most missed points first, are
-``iv_mem_prefetch`` (72.7% of lines, 45.5% of branches), ``iv_hash_decide`` (70.7%, 60.0%),
-``iv_bank_issue`` (76.8%, 83.3%), ``iv_bank_decide_outcome`` (65.3%, 60.7%), ``iv_port_addr``
-(72.3%, 83.3%), ``iv_ras_scrub`` (88.6%, 73.9%), ``iv_bank_hash`` (91.2%, 76.3%),
-``iv_ras_sweep`` (93.5%, 84.8%), ``iv_hash_alloc`` (91.4%, 71.4%), ``iv_bank_decide_err``
-(64.3%, 62.5%), ``iv_ras_inject`` (80.0%, 58.3%), ``iv_bank_atomic`` (96.2%, 72.7%),
-``iv_bank_order``, ``iv_bank_pkg``, ``iv_io``, ``iv_io_pkg``, ``iv_mem_rd_table`` and
-``iv_ras_sweep_step``. The prefetcher is run only by the prefetch tests
-of the performance build, and most hash and sweep-by-table tests stopped at the allocator
-assertion, so these figures say little about those units. No exclusion was added.
-
-The cover points missed in these 68 jobs are listed below. Most of them are the outcomes that
-tests of the main list which did not run or stopped early are written for (such as
-``HashPoisonBucket``, ``HashTableFull``, ``HashTableDisabled``, ``AtomicPoison`` and the RAS
-tests), and every build other than small has jobs of its own. This was not measured.
+The bins missed in the last run are listed below.
 
 .. list-table::
    :header-rows: 1
@@ -584,36 +744,56 @@ tests), and every build other than small has jobs of its own. This was not measu
 
    * - Cover point
      - Missed bins
-   * - ``top.response.result``
-     - Insert, UpsertAdd and Delete with POISON or ERROR, Insert and UpsertAdd with TABLE_FULL,
-       Probe and Atomic with POISON
-   * - ``top.refusal``
-     - PIN refused for a saturated count (run only by ``PinCountSaturated`` of the long list),
-       PIN and pin flag refused for a full pin table (run only on the mid build)
-   * - ``top.error.code``
-     - 8, 10, 11, 12, 13, 16 and 17
    * - ``top.build``
-     - every build but small
-   * - ``top.corner``
-     - all but the Probe of a bucket held Modified
-   * - ``top.poison.cross``
-     - Upgrade, miss
-   * - ``top.request.cross``
-     - Upgrade, miss, no holder
-   * - ``top.snoop.cross``
-     - Downgrade answered S
-   * - ``top.snoop.eviction``
-     - eviction answered from the write-back buffer
+     - default, performance, wide, narrow and waywait, whose jobs did not run
    * - ``top.backpressure``
-     - read-data and write-response stalls
+     - read-data and write-response stalls of the memory masters (``rready`` or ``bready``
+       low while the memory offers a beat), which happen only while the memory unit's queue
+       toward the banks is full
+   * - ``top.refusal``
+     - PIN refused for a saturated count, run only by ``PinCountSaturated`` of the long list
+   * - ``top.poison.cross``
+     - Upgrade that misses and returns poisoned data
+   * - ``top.snoop.cross``
+     - Downgrade answered by an L1 that holds the line S
 
-The layout build had no job in the main list, so its ``top.build`` bin could never be hit. Two
-random jobs on it were added (``RandomMain`` and ``RandomHash``), and they pass on the
-simulator of the suite. The corner case of a double-bit error in a probed bucket had no test.
-``HashDoubleBitProbe`` arms a double-bit data flip in a resident bucket's bank, lets an Insert
-write the bucket, and expects POISON and ``DATA_UNCORR`` for a Probe of a present key, a
-Probe of a missing key, an Insert and a Delete. It passes on the simulator of the suite on
-the small build and did not run under Verilator.
+6.5 Checkers under Verilator
+----------------------------
+
+The overflow allocator's checker assertion ``a_pointer_step`` failed under Verilator at the
+first restart of any table but table 0 (about 100 ns into most hash tests), while the same
+tests passed on the simulator of the suite. The cause is in Verilator 5.052. For a ``|=>``
+antecedent or a ``$past`` or ``$stable`` argument that names only nets declared inside a
+generate loop, it keeps one sampled copy for all iterations, and every iteration reads the first
+iteration's copy. Every table's check therefore used table 0's pointer moves and allocations,
+and the generated model shows one sampled register read by all 16 tables. The same happened
+to ``a_lock_taken`` and ``a_lock_line_stable`` of the transaction table checker, which read
+entry 0's values for every entry and could have missed a fault. In the models generated for
+the small, mid, layout and performance builds, no other assertion shares a sampled register
+between iterations.
+
+The loop-local nets of both checkers are now vectors indexed by the loop variable, and the
+properties are unchanged. A bench of the allocator with its checker, run under Verilator,
+passes with restarts, allocations of tables 0 and 4 and a ``BUMP_LO`` write, and fails on
+``a_pointer_step`` when a copy of the allocator steps table 4's pointer by two. A copy of the
+transaction table that never locks entry 1 fails ``a_lock_taken`` of entry 1 in
+``FullTransactionTable`` at 98 ns, both under Verilator and on the simulator of the suite.
+
+6.6 Verilator Differences
+-------------------------
+
+Verilator 5.052 does not count an ``if`` arm or a ``case`` item that ends in ``return``. The
+count stays zero although the function is entered and the arm is taken, so the missed points of
+``iv_bank_issue`` (lines 142 to 160, 177 and 178) and ``iv_csr_err`` (lines 59 to 61) are not
+misses of the tests. Writing those functions with one result variable and one ``return`` would
+let them be counted.
+
+``HostResetMidDma`` on mid fails under Verilator on ``a_w_stable`` of the host port checker at
+2524 ns, one cycle after the testbench asserts ``rst_n`` for the second reset with a host write
+burst stalled. The host model flushes its write channel when ``rst_n`` falls, while the checker
+stays enabled until the I/O unit's synchronized reset follows. The same job passes on the
+simulator of the suite, and the reason for the difference was not found. It is not listed as a
+known issue of the suite, because it passes there.
 
 7 Model-Checking Counterexamples
 ================================
