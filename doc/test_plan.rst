@@ -564,14 +564,14 @@ stated, and compile is the C++ compile of its output.
      - 721 MB of C++ in 519 files, stopped after 41 files (5% of the C++) in 15 minutes
      - 14, not run
    * - default
-     - not run
-     - not run
-     - not run
+     - 575 s (522 s of CPU), front end only
+     - 3,589 MB
+     - 721 MB of C++ in 519 files, not compiled
      - 6, not run
 
-At the observed rate the performance build would have needed several hours of compile time,
-and the default and wide builds (also 16 ports and 8 banks) are at least as large. The whole
-main list could therefore not run in the time set for this run.
+At the observed rate the performance build would have needed several hours of compile time, and
+the default build writes as much C++. The wide build (also 16 ports and 8 banks) was not
+measured. The whole main list could therefore not run in the time set for this run.
 
 6.2 Last Run
 ------------
@@ -791,9 +791,11 @@ let them be counted.
 ``HostResetMidDma`` on mid fails under Verilator on ``a_w_stable`` of the host port checker at
 2524 ns, one cycle after the testbench asserts ``rst_n`` for the second reset with a host write
 burst stalled. The host model flushes its write channel when ``rst_n`` falls, while the checker
-stays enabled until the I/O unit's synchronized reset follows. The same job passes on the
-simulator of the suite, and the reason for the difference was not found. It is not listed as a
-known issue of the suite, because it passes there.
+stays enabled until the I/O unit's synchronized reset follows. Run again under Verilator with
+its error limit raised, the job reports no other assertion failure and passes every check of
+the testbench to its end at 18728 ns. The same job passes on the simulator of the suite, and
+the reason for the difference was not found. It is not listed as a known issue of the suite,
+because it passes there.
 
 7 Model-Checking Counterexamples
 ================================
