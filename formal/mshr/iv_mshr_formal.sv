@@ -118,6 +118,7 @@ module iv_mshr_formal
       .way_owner_valid     (),
       .way_owner           (),
       .free_valid          (free_valid),
+      .free_spare          (),
       .free_entry          (free_entry),
       .wb_free_valid       (),
       .wb_free             (),

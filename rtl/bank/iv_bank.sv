@@ -302,6 +302,7 @@ module iv_bank
   logic                           way_owner_valid;
   logic           [   MSHR_W-1:0] way_owner;
   logic                           free_valid;
+  logic                           free_spare;
   logic           [   MSHR_W-1:0] free_entry;
   logic                           wb_free_valid;
   logic           [     WB_W-1:0] wb_free;
@@ -402,6 +403,7 @@ module iv_bank
       .way_owner_valid(way_owner_valid),
       .way_owner      (way_owner),
       .free_valid     (free_valid),
+      .free_spare     (free_spare),
       .free_entry     (free_entry),
       .wb_free_valid  (wb_free_valid),
       .wb_free        (wb_free),
@@ -865,6 +867,7 @@ module iv_bank
       .way_owner_valid(way_owner_valid),
       .way_owner      (way_owner),
       .free_valid     (free_valid),
+      .free_spare     (free_spare),
       .free_entry     (free_entry),
       .wb_free_valid  (wb_free_valid),
       .wb_free        (wb_free),

@@ -46,6 +46,7 @@ module iv_bank_decide
     input logic                           way_owner_valid,
     input logic           [   MSHR_W-1:0] way_owner,
     input logic                           free_valid,
+    input logic                           free_spare,
     input logic           [   MSHR_W-1:0] free_entry,
     input logic                           wb_free_valid,
     input logic           [     WB_W-1:0] wb_free,
@@ -210,6 +211,8 @@ module iv_bank_decide
   logic                    pin_turn_wait;
   logic                    pin_turn_ticketed;
   logic [PIN_TICKET_W-1:0] pin_turn_ticket;
+  logic                    pin_turn_pending;
+  logic                    entry_spare;
 
   // ===========================================================================
   // Request classification
@@ -489,6 +492,7 @@ module iv_bank_decide
       .bucket_alloc   (bucket_alloc),
       .counted_now    (counted_now),
       .dir_out        (dir_out),
+      .entry_spare    (entry_spare),
       .free_entry     (free_entry),
       .free_valid     (free_valid),
       .from_engine    (from_engine),
@@ -621,8 +625,14 @@ module iv_bank_decide
       .turn_wait  (pin_turn_wait),
       .ticketed   (pin_turn_ticketed),
       .ticket     (pin_turn_ticket),
-      .advance    (pin_turn_advance)
+      .advance    (pin_turn_advance),
+      .pending    (pin_turn_pending)
   );
+
+  // While pin requests wait for their turn, a new hash update leaves one
+  // entry free, so the holder always finds one even when every other entry
+  // holds a walk that waits for a request behind the turn.
+  assign entry_spare = free_spare || !pin_turn_pending;
 
   assign no_fetch    = is_release || unpin;
   assign pin_answers = pin_answers_any && pin_op;
@@ -836,7 +846,8 @@ module iv_bank_decide
       .victim_line       (victim_line),
       .victim_way        (victim_way),
       .victim_wb         (victim_wb),
-      .wb_free           (wb_free)
+      .wb_free           (wb_free),
+      .yield             (yield)
   );
 
   // ===========================================================================

@@ -29,6 +29,7 @@ module iv_bank_decide_outcome
     /* verilator lint_off UNUSEDSIGNAL */
     input  iv_dir_out_t                                  dir_out,
     /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                                         entry_spare,
     input  logic         [    MSHR_W-1:0]                free_entry,
     input  logic                                         free_valid,
     input  logic                                         from_engine,
@@ -111,7 +112,8 @@ module iv_bank_decide_outcome
   // A walk that replays at the head of another entry's lock list may pass
   // that lock for a bucket pass, but its own entry takes the line only after
   // the other one has let it go, so meanwhile it waits on the resource list.
-  assign hit_entry = own_walk ? !handover : (reuse || free_valid);
+  assign hit_entry = own_walk ? !handover :
+      (reuse || (free_valid && (entry_spare || !is_update)));
   assign clean_hit = lead_clear && b3_hit && !hit_double && dir_out.respond;
   // A Probe with the pin flag walks under a HASH entry like an update, so
   // each bucket it reads stays locked until it is rejected or pinned.
@@ -195,11 +197,12 @@ module iv_bank_decide_outcome
         '{kind: LIST_RES, index: '0}
         : park_list;
       end else if (locked) begin
-        // A Probe that meets a walk's entry on one of the walk's buckets waits
-        // on the resource list, because the entry's own list replays only at
-        // the end of the walk, and the walk hands the bucket back to it first.
+        // A request that meets another walk's lock on a bucket other than its
+        // head waits on the resource list, because the entry's own list
+        // replays only at the end of the walk. A Probe of the chain there
+        // also has the bucket handed back to it.
         action = ACT_PARK;
-        park_to = (is_probe && walk_lock) ?
+        park_to = walk_lock ?
         '{kind: LIST_RES, index: '0}
         :
         '{kind: LIST_LOCK, index: lock_entry};

@@ -68,7 +68,8 @@ module iv_bank_decide_rsp
     input  logic           [ LINE_ADDR_W-1:0] victim_line,
     input  logic           [       WAY_W-1:0] victim_way,
     input  logic                              victim_wb,
-    input  logic           [        WB_W-1:0] wb_free
+    input  logic           [        WB_W-1:0] wb_free,
+    input  logic                              yield
 );
 
   // ===========================================================================
@@ -100,6 +101,9 @@ module iv_bank_decide_rsp
 
   // The flit that installs a new bucket parks on that bucket's entry as the
   // pass that links the tail to it, and replays once the bucket is written.
+  // A walk that hands its bucket back has written nothing yet. It lets go of
+  // its kept free slot and starts again from its head when it replays, so
+  // it holds no bucket while it waits.
   always_comb begin
     park_req  = req;
     park_walk = b3_flit.walk;
@@ -114,6 +118,15 @@ module iv_bank_decide_rsp
       park_walk.step  = STEP_LINK;
       park_walk.other = b3_flit.line;
       park_line       = b3_flit.walk.other;
+    end
+    if (yield) begin
+      park_req.line         = b3_flit.walk.head;
+      park_walk.depth       = '0;
+      park_walk.step        = STEP_WALK;
+      park_walk.free_valid  = 1'b0;
+      park_walk.rewrite     = 1'b0;
+      park_walk.alloc_wait  = 1'b0;
+      park_line             = b3_flit.walk.head;
     end
   end
 

@@ -26,7 +26,8 @@ module iv_bank_pin_turn
     output logic                    turn_wait,
     output logic                    ticketed,
     output logic [PIN_TICKET_W-1:0] ticket,
-    output logic                    advance
+    output logic                    advance,
+    output logic                    pending
 );
 
   // ===========================================================================
@@ -54,6 +55,7 @@ module iv_bank_pin_turn
   // next cycle already sees the advance.
   assign turn_wait = pin_request && (ticket != serve_ticket);
   assign advance   = pin_commit || walk_end;
+  assign pending   = next_ticket != serve_ticket;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

@@ -24,6 +24,7 @@ module iv_mshr
     output logic                           way_owner_valid,
     output logic           [   MSHR_W-1:0] way_owner,
     output logic                           free_valid,
+    output logic                           free_spare,
     output logic           [   MSHR_W-1:0] free_entry,
     output logic                           wb_free_valid,
     output logic           [     WB_W-1:0] wb_free,
@@ -209,6 +210,7 @@ module iv_mshr
       .fill_error     (fill_error),
       .free_entry     (free_entry),
       .free_valid     (free_valid),
+      .free_spare     (free_spare),
       .job_kind       (job_kind),
       .job_targets    (job_targets),
       .keep_line      (keep_line),
@@ -312,8 +314,17 @@ module iv_mshr
 
   // The end of a walk also frees room for held inserts, and a walk that
   // yields its bucket to a parked hash operation wakes the list it joins.
+  // Requests that meet a walk's lock on a bucket other than its head wait on
+  // the resource list too, so the end of a pass lock and of a victim lock
+  // wake it as well.
   assign res_event = (|release_entry) || wb_freed || walk_done || walk_done_late ||
-      (cmd.valid && cmd.push && cmd.to_list.kind == LIST_RES && b3_flit.walk.hashing);
+      (cmd.valid && cmd.push && cmd.to_list.kind == LIST_RES && b3_flit.walk.hashing) ||
+      (|pass_end) || drain_done;
+
+  // a walk that hands its bucket back lets go of its kept free slot
+  logic walk_yield;
+
+  assign walk_yield = cmd.valid && cmd.alloc && cmd.own && cmd.kind == KIND_HASH && cmd.push;
 
   // Requests waiting for a way park on the list of one locked entry of their
   // set, but any lock released in that set may free the way they need.
@@ -605,6 +616,7 @@ module iv_mshr
       if (cmd.valid && cmd.push && cmd.push_front && cmd.to_list.kind == LIST_LOCK) begin
         walk_front[cmd.to_list.index[ENTRY_BITS-1:0]] <= 1'b1;
       end
+      if (walk_yield) keep_valid[cmd_entry] <= 1'b0;
       if (keep_set) keep_valid[pass_clear_entry[ENTRY_BITS-1:0]] <= 1'b1;
       if (walk_done) keep_valid[walk_done_entry[ENTRY_BITS-1:0]] <= 1'b0;
       if (walk_done_late) keep_valid[walk_done_late_entry[ENTRY_BITS-1:0]] <= 1'b0;

@@ -151,7 +151,7 @@ module iv_mshr_lists
 
   // A plain Probe reads past a pin request waiting for its turn, and past a
   // request behind one that changes no data. Its answer is the same on either
-  // side of them, and it could not take a walk's hand-back behind them.
+  // side of them, so it does not wait for the pin turn.
   for (genvar i = 0; i < SLOT_DEPTH; i++) begin : g_pass
     assign probe_pass[i] = b3_plain_probe && (slot_list[i].kind == LIST_PIN_TURN ||
         (slot_blocked[i] && slot_steady[i]));
@@ -171,7 +171,7 @@ module iv_mshr_lists
         slot_list[i].kind == LIST_PIN_TURN)) && !probe_pass[i] && !writer_pass[i];
     assign youngest[i]  = ahead[i] && ((ahead & older[i]) == '0);
     assign res_hash[i]  = same_line[i] && (!b3_replay || older[i][own_slot]) && !b3_skip_all &&
-        slot_hash[i] && !slot_blocked[i] && slot_list[i].kind == LIST_RES;
+        slot_hash[i] && slot_list[i].kind == LIST_RES;
   end
 
   assign res_hash_match = |res_hash;
@@ -443,9 +443,8 @@ module iv_mshr_lists
       (b3_req.opcode == OP_UPSERT_ADD) || (b3_req.opcode == OP_DELETE);
 
   // A flit parked behind a pin request that waits for its turn, directly or
-  // through other parked flits, takes no hand-back from a walk. It cannot go
-  // ahead before that turn comes, and the walk would yield to it again and
-  // again.
+  // through other parked flits, is blocked. Only the plain Probe's pass of
+  // steady requests reads the flag.
   logic store_blocked;
 
   assign store_blocked = park_match && (park_list.kind == LIST_PIN_TURN ||

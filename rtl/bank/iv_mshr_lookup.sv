@@ -28,6 +28,7 @@ module iv_mshr_lookup
     input  logic           [  NUM_MSHRS-1:0] fill_error,
     output logic           [     MSHR_W-1:0] free_entry,
     output logic                             free_valid,
+    output logic                             free_spare,
     input  iv_snoop_e                        job_kind       [NUM_MSHRS],
     input  logic           [  MAX_PORTS-1:0] job_targets    [NUM_MSHRS],
     input  logic           [LINE_ADDR_W-1:0] keep_line      [NUM_MSHRS],
@@ -107,16 +108,24 @@ module iv_mshr_lookup
     assign holds_way[e] = locked[e] && kind[e] != KIND_HASH;
   end
 
-  // a line that a walk's own entry serves as a bucket other than its head
-  always_comb begin
-    walk_lock = 1'b0;
-    for (int e = 0; e < NUM_MSHRS; e++) begin
-      if (locked[e] && chain_valid[e] && kind[e] != KIND_HASH && line[e] == b3_flit.line &&
-          line[e] != chain_line[e]) begin
-        walk_lock = 1'b1;
-      end
-    end
+  // A line that another walk holds other than by its chain lock: a bucket
+  // its entry fills, recalls or installs, that fill's victim, its pass lock
+  // or its kept bucket. Each ends without waiting for the walk to finish,
+  // so a request that meets one waits on the resource list and never on the
+  // walk's own list, which replays only at the end of the walk.
+  logic [NUM_MSHRS-1:0] walk_side;
+
+  for (genvar e = 0; e < NUM_MSHRS; e++) begin : g_walk_side
+    assign walk_side[e] = chain_valid[e] &&
+        !(b3_flit.walk.hashing && b3_flit.walk.entry == MSHR_W'(e)) && (
+        (locked[e] && kind[e] != KIND_HASH && line[e] == b3_flit.line &&
+        line[e] != chain_line[e]) ||
+        (locked[e] && victim_valid[e] && victim_line[e] == b3_flit.line) ||
+        (pass_valid[e] && pass_line[e] == b3_flit.line && pass_line[e] != chain_line[e]) ||
+        (keep_valid[e] && keep_line[e] == b3_flit.line && keep_line[e] != chain_line[e]));
   end
+
+  assign walk_lock = |walk_side;
 
   always_comb begin
     way_locked      = '0;
@@ -147,9 +156,10 @@ module iv_mshr_lookup
     end
   end
 
-  // A prefetch needs at least four free entries. The count is
-  // registered, less an allocation in the same cycle, and misses only
-  // releases, so it never overstates the room.
+  // A prefetch needs at least four free entries, and a new walk two while
+  // pin requests wait for their turn. Both flags are registered from the
+  // count less an allocation in the same cycle, and miss only releases, so
+  // they never overstate the room.
   localparam int COUNT_W = $clog2(NUM_MSHRS + 1);
   localparam int PF_SPARE = 4;
 
@@ -163,8 +173,13 @@ module iv_mshr_lookup
   end
 
   always_ff @(posedge clk) begin
-    if (!rst_n) pf_room <= 1'b0;
-    else pf_room <= 32'(free_count) >= PF_SPARE + 32'(cmd.valid && cmd.alloc);
+    if (!rst_n) begin
+      pf_room    <= 1'b0;
+      free_spare <= 1'b0;
+    end else begin
+      pf_room    <= 32'(free_count) >= PF_SPARE + 32'(cmd.valid && cmd.alloc);
+      free_spare <= 32'(free_count) >= 2 + 32'(cmd.valid && cmd.alloc);
+    end
   end
 
   assign token_done        = outcome_valid[query_entry];

@@ -29,6 +29,7 @@ bind iv_mshr iv_mshr_chk #(
     .pass_end_entry(pass_clear ? pass_clear_entry : (walk_done ? walk_done_entry :
                     walk_done_late_entry)),
     .cmd         (cmd),
+    .b3_line     (b3_flit.line),
     .slot_valid  (u_lists.slot_valid),
     .slot_list   (u_lists.slot_list),
     .head        (u_lists.head),

@@ -42,6 +42,7 @@ module iv_mshr_chk
     /* verilator lint_off UNUSEDSIGNAL */
     input b3_cmd_t                   cmd,
     /* verilator lint_on UNUSEDSIGNAL */
+    input logic    [LINE_ADDR_W-1:0] b3_line,
 
     // wait lists
     input logic     [      SLOT_DEPTH-1:0] slot_valid,
@@ -236,6 +237,26 @@ module iv_mshr_chk
   assert property (@(posedge clk) disable iff (!active)
       cmd.valid && cmd.alloc && cmd.own |-> valid[cmd.entry[$clog2(NUM_MSHRS)-1:0]] &&
       chain_valid[cmd.entry[$clog2(NUM_MSHRS)-1:0]]);
+
+  // A walk's own list replays only at the end of the walk, so only requests
+  // to its head wait there, besides the walk itself at the front. A walk
+  // that hands its bucket back keeps no free slot.
+  for (genvar e = 0; e < NUM_MSHRS; e++) begin : g_walk_list
+    logic joins;
+    logic hands_back;
+
+    assign joins = cmd.valid && cmd.push && !cmd.push_front && cmd.to_list.kind == LIST_LOCK &&
+        cmd.to_list.index == MSHR_W'(e);
+    assign hands_back = cmd.valid && cmd.alloc && cmd.own && cmd.kind == KIND_HASH &&
+        cmd.push && cmd.entry == MSHR_W'(e);
+
+    a_walk_list_head :
+    assert property (@(posedge clk) disable iff (!active)
+        joins && chain_valid[e] |-> b3_line == chain_line[e]);
+
+    a_hand_back_keeps_nothing :
+    assert property (@(posedge clk) disable iff (!active) hands_back |=> !keep_valid[e]);
+  end
 
   // ---------------------------------------------------------------------------
   // Wait lists well formed
