@@ -251,13 +251,7 @@ UNIT_COCOTB = (
 
 # known issues of the unit benches: "bench.test" for cocotb, the job name for
 # SystemVerilog benches -> reason
-UNIT_KNOWN_ISSUES = {
-    "unit-bank-tb_iv_bank_pin_gap": (
-        "a Probe on a bucket other than the head waits behind an atomic that waits for a "
-        "flagged ReadShared held back for its turn, and a later UpsertAdd of its chain from "
-        "the same port passes both the Probe and the read; the exception of the "
-        "specification, section 10.1"),
-}
+UNIT_KNOWN_ISSUES = {}
 
 
 def unit_ci_list():
@@ -456,9 +450,6 @@ LONG += [
 ] + [
     entry("mid", "PinWalkLinear", seed=seed, env={"IVTB_OPS": "300"}) for seed in (176, 177)
 ]
-KNOWN_ISSUES["PinWalkRandom"] = (
-    "long-list seed 166 on mid: a Probe answers with the version its own port's later Insert "
-    "wrote, so no order fits one chain's responses; reduced to PinWalkReplayS166")
 
 # a Probe behind a write that waits for a held-back pin request, then an update
 PIN_BLOCKED = [
@@ -468,11 +459,6 @@ PIN_BLOCKED = [
     "PinBlockedQueued",
 ]
 MAIN += [entry(build, test) for test in PIN_BLOCKED for build in ("small", "mid")]
-for test in PIN_BLOCKED:
-    KNOWN_ISSUES[test] = (
-        "a Probe parked on a bucket other than the head behind a write that waits for a "
-        "held-back pin request is passed by a later update of its chain from the same port "
-        "(specification, section 10.1)")
 
 # pin, unpin and upsert throughput, reported without a target
 PIN_RATE = ["FlagProbeThroughput", "PinUnpinThroughput", "UpsertThroughput"]
@@ -485,9 +471,6 @@ MAIN += [entry(build, test) for test in HOST_MIX_CHAINS for build in ("small", "
 
 # PinWalkRandom's long seed 166 on mid, replayed from its bank's requests
 MAIN.append(entry("mid", "PinWalkReplayS166", seed=166))
-KNOWN_ISSUES["PinWalkReplayS166"] = (
-    "a plain Probe of a chain's second bucket, on which a flagged Probe and a PIN wait for the "
-    "bank's pin turn, answers after its own port's later Insert into that bucket and sees it")
 MAIN += [entry(build, "HostMixResetMid") for build in ("small", "mid")]
 
 # a double-bit error in a resident bucket answers POISON
