@@ -310,8 +310,9 @@ parked on the head line arrived after the walk took the chain lock, so the walk 
 for them.
 
 The bucket that holds the first free slot, and a tail that a new bucket will be linked to, stay
-locked by line address from the pass that finds them until the walk writes them, so no later
-request to them takes effect before the update. Like the chain lock, this lock holds no way.
+locked by line address from the pass that finds them until the walk writes them or hands a
+bucket back, so no later request to them takes effect before the update. Like the chain lock,
+this lock holds no way.
 
 A walk that reaches a bucket other than its head does not wait for requests parked on that line
 on the resource list, which wait for an entry or a write-back slot. The B2 match of parked
@@ -321,10 +322,20 @@ every entry can hold a walk.
 
 A Probe of the chain parked on such a bucket must still read it before the walk, so replay slots
 record whether they hold a hash operation. When the walk's entry has filled or recalled the
-bucket and the walk finds such a Probe on the resource list, the entry serves the head again,
-without a pass lock, and the walk parks on the resource list behind the Probe. Its parking wakes
-that list. A Probe that meets the line lock of a walk's entry on one of the walk's buckets also
-parks on the resource list, because the entry's own list replays only at the end of the walk.
+bucket and the walk finds such a Probe on the resource list, whatever the Probe waits for, the
+walk hands the bucket back (``yield``). The entry serves the head again, without a pass lock,
+the kept bucket of the walk is released, and the walk parks on the resource list behind the
+Probe with the walk state of its head. It reads the chain again from the head when it replays.
+Only walking passes hand back, so the walk has written nothing yet, and the second walk only
+repeats reads. Its parking wakes the resource list.
+
+A request that meets another walk's lock on a bucket other than that walk's head parks on the
+resource list, because the walk's own list replays only at the end of the walk. These locks are
+the walk entry's fill, recall or install of the bucket, the victim line of that fill, the
+walk's pass lock and its kept bucket. Each of them ends without waiting for the walk to finish,
+and the end of each wakes the resource list: the walk's next pass takes the pass lock or hands
+the bucket back, a pass lock ends with its decision, a victim lock with the drain, and a kept
+bucket with the end of the walk or its next hand-back.
 
 A coherent request, atomic or host operation parked on the bucket takes effect after the walk
 has passed it. Keeping it ahead of the walk would need the entry to serve that request while it
@@ -900,9 +911,12 @@ The rules around the turn list are listed below.
        resource list (section 5.3). The walk may be the holder's own Probe, or an update that
        the holder waits for.
    * - Hand-back
-     - A flit parked behind a waiter, directly or through other parked flits, takes no
-       hand-back from a walk (section 5.3). It cannot move before the turn does, and the walk
-       would yield to it without end.
+     - A hash operation on the resource list takes a walk's hand-back (section 5.3) also when
+       it is parked behind a waiter, directly or through other parked flits. The walk then
+       starts again from its head each time it replays, until that flit has read the bucket.
+   * - Entry for the holder
+     - While tickets are outstanding, a hash update takes a new entry only when a second one
+       is free. The holder and every other request may take the last free entry.
    * - Sweeps, host and prefetch
      - They are never pin requests and take no ticket.
    * - Reset
@@ -923,23 +937,15 @@ A waiter is a PIN, an UNPIN, a flagged read or a flagged Probe, and none of them
 line's data when it is decided. A plain Probe therefore reads past waiters on its bucket, and
 past the flits parked behind them whose requests change no data (ReadShared, ReadUnique,
 Upgrade, Evict, Probe, pin requests and host reads). Its answer is the one of acceptance
-order, and it never parks behind a waiter, so a walk's hand-back to it cannot repeat without
-end. A bucket held Modified by an L1 is still recalled first, by the Probe's own COHERENT entry
-or by the walk's entry before the hand-back. Two flags per replay slot carry this, both written
-with the slot. The blocked flag records that the flit parked behind a waiter, directly or
-through other blocked flits, and the steady flag that its request changes no data. The
+order. A bucket held Modified by an L1 is still recalled first, by the Probe's own COHERENT
+entry or by the walk's entry before the hand-back. Two flags per replay slot carry this, both
+written with the slot. The blocked flag records that the flit parked behind a waiter, directly
+or through other blocked flits, and the steady flag that its request changes no data. The
 parked-request match leaves out, for a plain Probe, every slot on the turn list and every slot
 that is both blocked and steady. Both terms come from flops and add one gate level to the B2
-match.
-
-The blocked flag is refreshed only when its flit replays. After the last waiter of the line
-has left the turn list, a walk that reaches the bucket before the flit replays still finds it
-blocked and passes it. Clearing the flags of the line in the cycle the waiter leaves was
-tried. Every bank bench variant passed with it, and the previous flags failed an assertion
-that a blocked slot has an older waiter of its line. The long top-level seed 165 of
-``PinWalkRandom`` on the small build then failed the acceptance order of one chain (a Probe
-saw one more version of its bucket), while it passes with the flags as they are. The cause
-was not found, so the clear is not in this release.
+match. The blocked flag is refreshed only when its flit replays, so it can still be set after
+the last waiter of the line has left. A Probe then passes a steady flit that waits for nothing
+but its replay, which does not change the Probe's answer either.
 
 Writes that reach a waiter's line are the usual reason for a Probe to wait there. A WriteBack,
 an atomic or a host write therefore also leaves waiting PINs and UNPINs out of its match,
@@ -947,12 +953,16 @@ through a third slot flag that marks them. Their outcome does not depend on the 
 and a write's outcome does not depend on pins. A flagged ReadShared or ReadUnique returns the
 line, so writes keep waiting behind it, and a write never passes a flit parked behind a waiter.
 
+These passes are not needed for order or for deadlock freedom. They are kept because without
+them a Probe of a bucket on which a pin request waits would wait for the whole pin turn, and a
+walk of its chain would repeat its walk for as long.
+
 A plain Probe still parks behind a blocked flit that can change the data, and it is then
 blocked too. This happens behind a write that waits for a flagged read, behind a write that
-waits for another blocked flit, and behind a blocked hash update, scrub or sweep step. The
-Probe takes no hand-back, so an update of its chain accepted later can pass that bucket first,
-when the bucket is not the chain's head. This is the one case in which the turn rules bend the
-order of one chain. The bank testbench builds it in its ``pin_gap`` variant.
+waits for another blocked flit, and behind a blocked hash update, scrub or sweep step. A walk
+of its chain that reaches the bucket hands the bucket back to it as to any other parked hash
+operation, so the Probe reads the bucket before every update of its chain accepted after it.
+The bank testbench builds this case in its ``pin_gap`` variant.
 
 The order of one line follows from three facts. Requests reach decide in acceptance order, so
 every request to a waiter's line that was accepted before the waiter has been decided before
@@ -961,37 +971,43 @@ accepted after the waiter matches the waiter's slot and parks behind it, unless 
 commute: a plain Probe and a pin request change no data, and a write does not change the
 outcome of a PIN or an UNPIN. A flagged read does not commute with a write, because it returns
 the line. The order of one chain follows from the chain lock at the head and the hand-back at
-the other buckets, except for the blocked Probe above.
+the other buckets.
 
-The exception is kept because of the cycle below. Let T be the turn holder, X a flagged read
-waiting for its turn, W a write parked behind X, P a Probe parked behind W on a bucket other
-than the head, and U an update of P's chain accepted after P.
+The hand-back to a blocked flit makes a walk wait for the pin turn. In the case below, T is the
+turn holder, X a flagged read waiting for its turn, W a write parked behind X, P a Probe parked
+behind W on a bucket other than the head, and U an update of P's chain accepted after P. U
+waits for P by the hand-back, P for W and W for X by line order, and X for T by the turn.
+Acceptance order is T, X, W, P, U, so each of these waits is for an older request, and a cycle
+needs T, or a request that T waits for, to wait for a younger walk such as U. Without the
+rules of section 5.3 and of the table above, T could wait for U in three ways: on U's entry
+list for a bucket that U's entry filled or recalled, for the free slot that U kept, and for an
+entry while every entry held a walk that waited like U. The rules remove all three, as
+follows.
 
-.. list-table::
-   :header-rows: 1
-   :widths: 24 76
+* While a walk waits after a hand-back it holds its entry, its chain lock and its replay slot,
+  and nothing else. Its fill or recall of the bucket ended with the hand-back, its kept bucket
+  was released, and it holds no pass lock, recirculation place or way.
+* The chain lock holds back only requests to the head that were accepted after the walk.
+  Older pin requests of the head parked there before the walk's first pass, and that pass,
+  which does not yet leave parked flits out of its match, waited behind them.
+* A request that meets any other lock of a walk waits on the resource list, and that lock ends
+  without the walk finishing and wakes the list. The holder therefore never waits for a walk
+  on its line.
+* A walk can wait for the turn only through a flit blocked behind an undecided waiter X. X is
+  older than that flit and the flit older than the walk (a Probe on a later bucket passed the
+  head before the walk took the chain lock), so X held a ticket when the walk took its entry,
+  and tickets have been outstanding since. A walk that waits for such a walk's allocation turn
+  is younger still. Every such walk therefore took its entry while a second one was free. Every
+  other entry belongs to a request that finishes without the turn: a fill, recall, atomic,
+  host operation or sweep step, or a walk that took its entry before the tickets were
+  outstanding. The holder finds a free entry once one of those is released.
+* When the holder is a flagged Probe, its own walk hands back only to flits older than itself,
+  whose waiters have been decided, so it never waits for the turn it holds.
 
-   * - Edge
-     - Why it exists
-   * - U waits for P
-     - the hand-back, which chain order needs
-   * - P waits for W, W for X
-     - line order, because neither pair commutes
-   * - X waits for T
-     - the pin turn
-   * - T waits for U
-     - U passed T on another bucket of the chain while T waited for its turn or for an entry.
-       T then waits on U's entry list until the walk ends, for a bucket that U's entry fills
-       or recalls, or for the free slot that U keeps for its insert. T can also need an entry
-       while every entry holds a walk that waits in this way.
-
-Acceptance order is T, X, W, P, U, so the orders that the specification requires form no
-cycle, and only the last edge is not one of them. Closing the gap needs the hand-back to a
-blocked Probe and, to remove that edge, at least three changes, none of which has been built.
-A request that meets a walk's fill or recall on a bucket other than the head must wait on the
-resource list, as a Probe does. A walk that keeps a free slot must not pass the older flits
-parked on that bucket. One entry must stay free for the turn holder while walks wait for
-blocked flits.
+The holder is then decided, the turn advances, and every later waiter becomes the holder in
+its turn. Once X has been decided, W and P go ahead, and U reads the bucket after P. A walk
+that hands back to a blocked flit repeats its walk while it waits, which costs bucket passes
+but holds no resource that the turn needs.
 
 A simpler rule, under which no request ever parks behind a waiter, removes the passes and the
 flags, and no Probe is then blocked. It breaks the order of one line instead, because every

@@ -213,12 +213,14 @@ resolution.
        passes the bucket first, so the Probe returns the update's value and port issue order
        breaks.
      - high
-     - Not fixed. Plain Probes read past a held-back pin request, and write-backs, atomics and
-       host writes pass a held-back PIN or UNPIN, which closes the common cases. Letting every
-       request pass a held-back pin request breaks the order of one line instead, because a
-       flagged read does not commute with a later write, and serving the blocked Probe ahead of the
-       walk closes a wait cycle through the turn holder. The architecture document gives the
-       argument and the changes a full fix needs.
-     - ``PinWaiter`` tests (the closed cases); ``PinBlockedAtomic``, ``PinBlockedFlagUnique``,
+     - Fixed. A walk hands its bucket back to every parked hash operation of the resource
+       list, blocked or not. A walk that hands back releases its bucket and its kept free slot
+       and starts again from its head. A request that meets a walk's lock on a bucket other
+       than the head waits on the resource list, and while pin requests wait for their turn a
+       new hash update leaves one entry free. Plain Probes still read past a held-back pin
+       request, and write-backs, atomics and host writes past a held-back PIN or UNPIN, which
+       shortens the common waits. The architecture document gives the argument that no wait
+       cycle through the turn holder remains.
+     - ``PinWaiter`` tests; ``PinBlockedAtomic``, ``PinBlockedFlagUnique``,
        ``PinBlockedWriteBack``, ``PinBlockedQueued``, ``PinWalkReplayS166`` and the bank
-       testbench's ``pin_gap`` variant build the open case and are known issues
+       testbench's ``pin_gap`` variant build the case

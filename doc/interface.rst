@@ -35,10 +35,7 @@ release builds it.
      - as specified
    * - Pinning (PIN, UNPIN, pin flag) and per-engine quotas
      - built
-     - as specified, with one exception: a Probe that waits on a bucket other than its
-       chain's head, behind a request that can change the bucket's data and that waits for a
-       held-back pin request, can be passed there by an update of its chain accepted after it
-       (section 10.1)
+     - as specified
    * - 64-bit atomics
      - built
      - as specified
@@ -1237,9 +1234,7 @@ The outcome wherever requests can meet on one address or resource is listed belo
      - every request to the line, from any engine or the host port, takes effect in
        acceptance order, except for bucket lines as stated below
    * - One hash chain
-     - every hash operation on the chain takes effect in acceptance order, except for a Probe
-       held on a bucket behind a data-changing request that waits behind a pin request
-       (section 10.1)
+     - every hash operation on the chain takes effect in acceptance order
    * - A bucket other than the head, and a hash update of its chain
      - a request to the bucket's line that is accepted after the update's response takes
        effect after the update, and while both are in flight their order is free
@@ -1550,8 +1545,8 @@ Two further rules keep hash operations ordered and free of deadlock.
 A hash walk that reaches a bucket other than its head, on which an older request is parked
 for lack of a transaction entry or a write-back slot, does not wait for an entry to free. The
 walk's own HASH entry performs the bucket's fill or recall first. A parked Probe of the chain
-then reads the bucket before the walk continues, so hash operations on the chain keep
-acceptance order. Any other parked request takes effect after the walk has passed the bucket,
+then reads the bucket before the walk continues, whatever the Probe waits for, so hash
+operations on the chain keep acceptance order. Any other parked request takes effect after the walk has passed the bucket,
 as section 7.2 allows. Hash updates and parked misses therefore never deadlock over
 transaction entries, and every entry can hold a walk.
 
@@ -1594,7 +1589,10 @@ the pin flag) one at a time in acceptance order. A pin request is not started un
 older pin request of its bank has been decided, which for a Probe with the pin flag means that
 its walk has ended. A PIN that misses therefore holds back the later pin requests of its bank
 until its fill is done, and a flagged Probe holds them back while it walks. A request that is
-not a pin request waits only behind a held-back pin request to its own line.
+not a pin request waits only behind a held-back pin request to its own line. While a bank has
+a pin request that has started and is not yet decided, a new Insert, UpsertAdd or Delete of
+that bank starts only when two transaction entries are free, so the oldest pin request always
+finds one.
 
 A Probe without the pin flag is the exception. It reads a bucket without waiting for a
 held-back pin request to the bucket's line, or for a request behind one that changes no data
@@ -1608,12 +1606,6 @@ A WriteBack, an atomic or a host write does not wait for a held-back PIN or UNPI
 either, because neither outcome depends on the other. It still waits for a held-back
 ReadShared or ReadUnique with the pin flag, whose data it must not change, and for every
 request parked behind a held-back pin request.
-
-In this release, a Probe can wait on a bucket other than the head of its chain behind a
-request that changes data and that waits for a held-back pin request, directly or behind other
-requests. An update of the chain accepted after the Probe can then pass that bucket before the
-Probe reads it. This also holds after that pin request has been decided, until the Probe has
-been replayed once.
 
 A pin is refused in each of the cases below. A refused PIN returns PIN_REFUSED with status
 REFUSED. A refused pin flag leaves the request's own result unchanged and reports REFUSED.

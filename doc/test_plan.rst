@@ -330,8 +330,7 @@ The unit benches are listed below. They are SystemVerilog, self-checking and run
        ReadShared of the chain's second bucket waits for its turn, an atomic on another slot
        of that bucket waits behind it, and port 0 sends a Probe of a key in the bucket and
        then an UpsertAdd of the same key. Every answer must be that of acceptance order, so
-       the Probe returns the payload and version before the add. It fails while the exception
-       of the interface specification, section 10.1, stands, and is a known issue
+       the Probe returns the payload and version before the add
    * - ``tb_iv_bank`` (pf_room)
      - the base bench with six transaction entries, plus 16 directed trials after a reset.
        Each trial holds two entries (a read miss whose memory read is held back, and a
@@ -1129,6 +1128,9 @@ The findings of the design reviews and the tests that cover them are listed belo
        tests and ``RandomHashStrict``
    * - Second review case 6
      - ``SweepCompletion`` (planned)
+   * - Second review case 7
+     - the ``PinBlocked`` tests, ``PinWalkReplayS166`` and the bank testbench's ``pin_gap``
+       variant
 
 10 Status
 =========
@@ -1275,6 +1277,39 @@ assertion on the replay offer.
    * - ``PinWalkRandom`` long seed 166 on mid
      - fail, known issue
      - no order fits one chain's responses, as before
+
+The closing of the pin gap (architecture document, section 8.4) was run under the simulator
+with the results below. Walks hand buckets back to blocked Probes and start again from their
+heads, requests that meet a walk's lock on a later bucket wait on the resource list, and new
+hash updates leave one entry free while pin tickets are outstanding.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 18 48
+
+   * - Run
+     - Result
+     - Notes
+   * - Bank bench, every variant
+     - pass
+     - ``pin_gap`` included, with the transaction table checker's two new assertions
+   * - ``PinBlocked`` tests on small and mid, ``PinWalkReplayS166`` on mid
+     - pass
+     - every answer fits an order that keeps port issue order and the request intervals
+   * - Main-list jobs on small and mid whose names hold Pin, Hash, Walk, Waiter, Upsert or
+       Probe
+     - 156 of 156 pass
+     -
+   * - ``PinWalkRandom`` long seeds 163 to 165 on small and 166 and 167 on mid,
+       ``PinWalkLinear`` long seeds 173 to 175 on small and 176 and 177 on mid
+     - pass
+     - 10 of 10
+   * - ``ReadHitLatency``, ``ProbeHitLatency``, ``ProbeThroughput``, ``PinnedLatency``,
+       ``FlagProbeThroughput``, ``PinUnpinThroughput``, ``UpsertThroughput`` on performance
+     - pass
+     - 13 and 17 cycles, 3.248 probes per cycle, pinned worst case 69 cycles at 2.847 probes
+       per cycle, 0.331 flagged Probes, 0.441 PINs and UNPINs and 0.305 UpsertAdds per
+       cycle, each the same as before the change
 
 An earlier coverage measurement on the small and mid builds, made before the register tests
 were added, reached about 87.5% of the RTL's lines and 92.0% of its branches. It is superseded
@@ -1498,7 +1533,7 @@ The rows per unit are listed below.
      - Data
      - Lines drawn from
    * - bank
-     - 31
+     - 30
      - 25
      - the bank, transaction entries, write-back buffer, pin turns
    * - xbar
@@ -1584,9 +1619,10 @@ again, and their results are those of their last run.
    * - Rows
      - Result
      - Notes
-   * - M01 to M98 (87 rows)
-     - 83 caught, 2 proved, 2 waived
-     - M55 and M63 proved equivalent, M19 and M27 waived
+   * - M01 to M98 (86 rows)
+     - 82 caught, 2 proved, 2 waived
+     - M55 and M63 proved equivalent, M19 and M27 waived. M96 left the table because its
+       line, the blocked-flag term of the hand-back match, is gone
    * - M99 to M114 (15 rows)
      - 14 caught, 1 proved
      - M108 left the table because its fault does not build (an inverted enumeration value),
@@ -1595,6 +1631,6 @@ again, and their results are those of their last run.
      - 3 caught, 1 proved
      - M115 and M116 by the bank bench, M117 by its pf_room variant, and M118 proved
        equivalent
-   * - Total (106 rows)
-     - 100 caught, 4 proved, 2 waived
+   * - Total (105 rows)
+     - 99 caught, 4 proved, 2 waived
      - at most 2 waived
