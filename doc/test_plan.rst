@@ -1533,8 +1533,8 @@ The rows per unit are listed below.
      - Data
      - Lines drawn from
    * - bank
-     - 30
-     - 25
+     - 32
+     - 26
      - the bank, transaction entries, write-back buffer, pin turns
    * - xbar
      - 2
@@ -1608,9 +1608,17 @@ replay slots, and with the replay RAM and the launch arbiter cut at their ports.
 finishes in under a minute. The same set-up finds a difference when the loop instead stops one
 list short.
 
-The results are listed below. The rows M115 to M118 were run on this revision, and the rows M99
-to M114 before them, with ``python3 dv/mutants/run.py --ids ...``. The other rows were not run
-again, and their results are those of their last run.
+Rows M119 to M121 were named rather than drawn, on the lines that close the pin gap. M119 keeps
+the free slot of a walk that hands its bucket back, and the transaction table checker's
+hand-back assertion catches it in the bank bench's ``pin_gap`` variant. M120 sends a request
+that meets a walk's later-bucket lock to the walk's own list and every other locked request to
+the resource list, which the checker's walk-list assertion catches in the base bench. M121
+restarts a walk that hands back at a wrong line, and the memory checker's read ID assertion
+catches it in ``PinBlockedAtomic`` on small.
+
+The results are listed below. The rows M119 to M121 were run on this revision, M115 to M118
+and M99 to M114 before them, with ``python3 dv/mutants/run.py --ids ...``. The other rows were
+not run again, and their results are those of their last run.
 
 .. list-table::
    :header-rows: 1
@@ -1631,6 +1639,9 @@ again, and their results are those of their last run.
      - 3 caught, 1 proved
      - M115 and M116 by the bank bench, M117 by its pf_room variant, and M118 proved
        equivalent
-   * - Total (105 rows)
-     - 99 caught, 4 proved, 2 waived
+   * - M119 to M121 (3 rows)
+     - 3 caught
+     - M119 by the ``pin_gap`` variant, M120 by the bank bench, M121 by ``PinBlockedAtomic``
+   * - Total (108 rows)
+     - 102 caught, 4 proved, 2 waived
      - at most 2 waived
