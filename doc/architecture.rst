@@ -326,7 +326,7 @@ bucket and the walk finds such a Probe on the resource list, whatever the Probe 
 walk hands the bucket back (``yield``). The entry serves the head again, without a pass lock,
 the kept bucket of the walk is released, and the walk parks on the resource list behind the
 Probe with the walk state of its head. It reads the chain again from the head when it replays.
-Only walking passes hand back, so the walk has written nothing yet, and the second walk only
+Only walking passes hand back, so the walk has written nothing yet, and walking again only
 repeats reads. Its parking wakes the resource list.
 
 A request that meets another walk's lock on a bucket other than that walk's head parks on the

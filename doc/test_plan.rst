@@ -1281,7 +1281,9 @@ assertion on the replay offer.
 The closing of the pin gap (architecture document, section 8.4) was run under the simulator
 with the results below. Walks hand buckets back to blocked Probes and start again from their
 heads, requests that meet a walk's lock on a later bucket wait on the resource list, and new
-hash updates leave one entry free while pin tickets are outstanding.
+hash updates leave one entry free while pin tickets are outstanding. The rows up to the
+performance tests were run before the release of a kept slot at a hand-back was moved a cycle
+later, off the decide path, and the rows after them on the final design.
 
 .. list-table::
    :header-rows: 1
@@ -1310,6 +1312,25 @@ hash updates leave one entry free while pin tickets are outstanding.
      - 13 and 17 cycles, 3.248 probes per cycle, pinned worst case 69 cycles at 2.847 probes
        per cycle, 0.331 flagged Probes, 0.441 PINs and UNPINs and 0.305 UpsertAdds per
        cycle, each the same as before the change
+   * - Every other main-list job
+     - 168 of 168 pass
+     - with the rows above, the whole main list of 331 jobs
+   * - Bank bench, every variant, and the main-list ``PinBlocked``, ``PinWalk``,
+       ``PinWaiter``, ``HashParked`` and ``HashWalk`` jobs on small and mid, final design
+     - pass
+     - 9 bench variants and 34 jobs
+   * - ``PinWalkRandom`` long seeds 163 to 167, final design
+     - pass
+     - 5 of 5
+   * - ``make lint``, ``make elab``, ``make formal-ci``, final design
+     - pass
+     -
+   * - ``make synth-unit UNIT=iv_bank TAG=small``, final design
+     - layout estimate met
+     - +5 ps by the layout estimate, where the revision before the change gave +8 ps in the
+       same set-up. With ideal clocks the worst path is the allocation unit's free-line update
+       in both (-340.6 and -269.9 ps). The slot-line, kept-slot and resource-wake endpoints
+       have +228.6, +856.7 and +14.0 ps (+202.7, +500.1 and -5.7 ps before)
 
 An earlier coverage measurement on the small and mid builds, made before the register tests
 were added, reached about 87.5% of the RTL's lines and 92.0% of its branches. It is superseded

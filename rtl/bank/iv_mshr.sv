@@ -321,10 +321,21 @@ module iv_mshr
       (cmd.valid && cmd.push && cmd.to_list.kind == LIST_RES && b3_flit.walk.hashing) ||
       (|pass_end) || drain_done;
 
-  // a walk that hands its bucket back lets go of its kept free slot
-  logic walk_yield;
+  // A walk that hands its bucket back lets go of its kept free slot a cycle
+  // later, from registers, because the command settles late in decide. A
+  // request that still meets the slot in between waits on the resource list,
+  // which the hand-back wakes.
+  logic                  walk_yield;
+  logic                  yield_q;
+  logic [ENTRY_BITS-1:0] yield_entry_q;
 
   assign walk_yield = cmd.valid && cmd.alloc && cmd.own && cmd.kind == KIND_HASH && cmd.push;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) yield_q <= 1'b0;
+    else yield_q <= walk_yield;
+    yield_entry_q <= cmd.entry[ENTRY_BITS-1:0];
+  end
 
   // Requests waiting for a way park on the list of one locked entry of their
   // set, but any lock released in that set may free the way they need.
@@ -616,7 +627,7 @@ module iv_mshr
       if (cmd.valid && cmd.push && cmd.push_front && cmd.to_list.kind == LIST_LOCK) begin
         walk_front[cmd.to_list.index[ENTRY_BITS-1:0]] <= 1'b1;
       end
-      if (walk_yield) keep_valid[cmd_entry] <= 1'b0;
+      if (yield_q) keep_valid[yield_entry_q] <= 1'b0;
       if (keep_set) keep_valid[pass_clear_entry[ENTRY_BITS-1:0]] <= 1'b1;
       if (walk_done) keep_valid[walk_done_entry[ENTRY_BITS-1:0]] <= 1'b0;
       if (walk_done_late) keep_valid[walk_done_late_entry[ENTRY_BITS-1:0]] <= 1'b0;

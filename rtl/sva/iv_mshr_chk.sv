@@ -255,7 +255,7 @@ module iv_mshr_chk
         joins && chain_valid[e] |-> b3_line == chain_line[e]);
 
     a_hand_back_keeps_nothing :
-    assert property (@(posedge clk) disable iff (!active) hands_back |=> !keep_valid[e]);
+    assert property (@(posedge clk) disable iff (!active) hands_back |=> ##1 !keep_valid[e]);
   end
 
   // ---------------------------------------------------------------------------
