@@ -1322,6 +1322,10 @@ later, off the decide path, and the rows after them on the final design.
    * - ``PinWalkRandom`` long seeds 163 to 167, final design
      - pass
      - 5 of 5
+   * - Main-list jobs on small and mid whose names hold Pin, Hash, Walk, Waiter, Upsert,
+       Probe, HostMix or Sweep, and the seven performance tests above, final design
+     - 194 of 194 and 7 of 7 pass
+     - the same performance figures as above
    * - ``make lint``, ``make elab``, ``make formal-ci``, final design
      - pass
      -
