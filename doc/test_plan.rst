@@ -376,8 +376,7 @@ the top-level suite. Every bench is SystemVerilog except the host port bench, wh
        ReadShared of the chain's second bucket waits for its turn, an atomic on another slot
        of that bucket waits behind it, and port 0 sends a Probe of a key in the bucket and
        then an UpsertAdd of the same key. Every answer must be that of acceptance order, so
-       the Probe returns the payload and version before the add. It fails while the exception
-       of the interface specification, section 10.1, stands, and is a known issue
+       the Probe returns the payload and version before the add
    * - ``tb_iv_bank`` (pf_room)
      - the base bench with six transaction entries, plus 16 directed trials after a reset.
        Each trial holds two entries (a read miss whose memory read is held back, and a
@@ -1570,6 +1569,9 @@ The findings of the design reviews and the tests that cover them are listed belo
        tests and ``RandomHashStrict``
    * - Second review case 6
      - ``SweepEvictionHeld``, ``SweepFillVictim``, ``RandomSweeps``
+   * - Second review case 7
+     - the ``PinBlocked`` tests, ``PinWalkReplayS166`` and the bank testbench's ``pin_gap``
+       variant
 
 10 Status
 =========
@@ -1718,6 +1720,63 @@ the 25 SystemVerilog unit benches, all 17 cocotb unit jobs, lint, elaboration, t
 proofs and the model self-tests. ``PrefetchPromotion`` passed after its second stream was added
 (promoted read 98 cycles to its first beat, bound 290). The full lists were not run on this
 revision.
+The closing of the pin gap (architecture document, section 8.4) was run under the simulator
+with the results below. Walks hand buckets back to blocked Probes and start again from their
+heads, requests that meet a walk's lock on a later bucket wait on the resource list, and new
+hash updates leave one entry free while pin tickets are outstanding. The rows up to the
+performance tests were run before the release of a kept slot at a hand-back was moved a cycle
+later, off the decide path, and the rows after them on the final design.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 18 48
+
+   * - Run
+     - Result
+     - Notes
+   * - Bank bench, every variant
+     - pass
+     - ``pin_gap`` included, with the transaction table checker's two new assertions
+   * - ``PinBlocked`` tests on small and mid, ``PinWalkReplayS166`` on mid
+     - pass
+     - every answer fits an order that keeps port issue order and the request intervals
+   * - Main-list jobs on small and mid whose names hold Pin, Hash, Walk, Waiter, Upsert or
+       Probe
+     - 156 of 156 pass
+     -
+   * - ``PinWalkRandom`` long seeds 163 to 165 on small and 166 and 167 on mid,
+       ``PinWalkLinear`` long seeds 173 to 175 on small and 176 and 177 on mid
+     - pass
+     - 10 of 10
+   * - ``ReadHitLatency``, ``ProbeHitLatency``, ``ProbeThroughput``, ``PinnedLatency``,
+       ``FlagProbeThroughput``, ``PinUnpinThroughput``, ``UpsertThroughput`` on performance
+     - pass
+     - 13 and 17 cycles, 3.248 probes per cycle, pinned worst case 69 cycles at 2.847 probes
+       per cycle, 0.331 flagged Probes, 0.441 PINs and UNPINs and 0.305 UpsertAdds per
+       cycle, each the same as before the change
+   * - Every other main-list job
+     - 168 of 168 pass
+     - with the rows above, the whole main list of 331 jobs
+   * - Bank bench, every variant, and the main-list ``PinBlocked``, ``PinWalk``,
+       ``PinWaiter``, ``HashParked`` and ``HashWalk`` jobs on small and mid, final design
+     - pass
+     - 9 bench variants and 34 jobs
+   * - ``PinWalkRandom`` long seeds 163 to 167, final design
+     - pass
+     - 5 of 5
+   * - Main-list jobs on small and mid whose names hold Pin, Hash, Walk, Waiter, Upsert,
+       Probe, HostMix or Sweep, and the seven performance tests above, final design
+     - 194 of 194 and 7 of 7 pass
+     - the same performance figures as above
+   * - ``make lint``, ``make elab``, ``make formal-ci``, final design
+     - pass
+     -
+   * - ``make synth-unit UNIT=iv_bank TAG=small``, final design
+     - layout estimate met
+     - +5 ps by the layout estimate, where the revision before the change gave +8 ps in the
+       same set-up. With ideal clocks the worst path is the allocation unit's free-line update
+       in both (-340.6 and -269.9 ps). The slot-line, kept-slot and resource-wake endpoints
+       have +228.6, +856.7 and +14.0 ps (+202.7, +500.1 and -5.7 ps before)
 
 The coverage tests of sections 4 and 8 added in this landing were run under the simulator on
 the design of this plan, with the results below. The cover points were merged from the
@@ -2034,8 +2093,8 @@ The rows per unit are listed below.
      - Data
      - Lines drawn from
    * - bank
-     - 31
-     - 25
+     - 32
+     - 26
      - the bank, transaction entries, write-back buffer, pin turns
    * - xbar
      - 2
@@ -2109,6 +2168,14 @@ replay slots, and with the replay RAM and the launch arbiter cut at their ports.
 finishes in under a minute. The same set-up finds a difference when the loop instead stops one
 list short.
 
+Rows M119 to M121 were named rather than drawn, on the lines that close the pin gap. M119 keeps
+the free slot of a walk that hands its bucket back, and the transaction table checker's
+hand-back assertion catches it in the bank bench's ``pin_gap`` variant. M120 sends a request
+that meets a walk's later-bucket lock to the walk's own list and every other locked request to
+the resource list, which the checker's walk-list assertion catches in the base bench. M121
+restarts a walk that hands back at a wrong line, and the memory checker's read ID assertion
+catches it in ``PinBlockedAtomic`` on small.
+
 Rows M122 and M123 were named rather than drawn, because they are the lines of the sweep scope
 fix, and their faults come from the operator list. M122 turns the bank's compare of a range that
 runs through the top of the line space into that of a plain range, so such a range is empty.
@@ -2116,9 +2183,9 @@ M123 cuts an overflow end that passes the top to line 2\ :sup:`34` - 1 instead o
 that line leaves the scope. ``SweepTopClean`` on the small build catches both, M123 through the
 line at the top, which an L1 still holds exclusive after the clean.
 
-The results are listed below. The rows M122 and M123 were run on this revision, the rows M115 to
-M118 and M99 to M114 before them, with ``python3 dv/mutants/run.py --ids ...``. The other rows
-were not run again, and their results are those of their last run.
+The results are listed below. The rows M119 to M123 were run on the revisions that added them, M115 to M118
+and M99 to M114 before them, with ``python3 dv/mutants/run.py --ids ...``. The other rows were
+not run again, and their results are those of their last run.
 
 .. list-table::
    :header-rows: 1
@@ -2127,9 +2194,10 @@ were not run again, and their results are those of their last run.
    * - Rows
      - Result
      - Notes
-   * - M01 to M98 (87 rows)
-     - 83 caught, 2 proved, 2 waived
-     - M55 and M63 proved equivalent, M19 and M27 waived
+   * - M01 to M98 (86 rows)
+     - 82 caught, 2 proved, 2 waived
+     - M55 and M63 proved equivalent, M19 and M27 waived. M96 left the table because its
+       line, the blocked-flag term of the hand-back match, is gone
    * - M99 to M114 (15 rows)
      - 14 caught, 1 proved
      - M108 left the table because its fault does not build (an inverted enumeration value),
@@ -2138,9 +2206,12 @@ were not run again, and their results are those of their last run.
      - 3 caught, 1 proved
      - M115 and M116 by the bank bench, M117 by its pf_room variant, and M118 proved
        equivalent
+   * - M119 to M121 (3 rows)
+     - 3 caught
+     - M119 by the ``pin_gap`` variant, M120 by the bank bench, M121 by ``PinBlockedAtomic``
    * - M122 and M123 (2 rows)
      - 2 caught
      - both by ``SweepTopClean`` on the small build
-   * - Total (108 rows)
-     - 102 caught, 4 proved, 2 waived
+   * - Total (110 rows)
+     - 104 caught, 4 proved, 2 waived
      - at most 2 waived
