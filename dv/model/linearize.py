@@ -409,9 +409,18 @@ class Linearizer:
         full = (1 << count) - 1
         earlier_same_port = []
         last_of_port = {}
+        every_pair = type(self).port_ordered is Linearizer.port_ordered
         for index, op in enumerate(ops):
-            earlier_same_port.append(last_of_port.get(op.port))
-            last_of_port[op.port] = index
+            earlier = last_of_port.setdefault(op.port, [])
+            if every_pair:
+                required = 1 << earlier[-1] if earlier else 0
+            else:
+                required = 0
+                for position in earlier:
+                    if self.port_ordered(ops[position], op):
+                        required |= 1 << position
+            earlier_same_port.append(required)
+            earlier.append(index)
 
         start = self.initial_state(part)
         seen = set()
@@ -447,13 +456,18 @@ class Linearizer:
                     break
                 first_done = op.done if first_done is None else min(first_done, op.done)
                 before = earlier_same_port[index]
-                if before is not None and not mask >> before & 1:
+                if mask & before != before:
                     continue
                 ok, new_state, _ = self.step(part, state, op)
                 if ok:
                     children.append((mask | 1 << index, new_state, low))
             stack.extend(reversed(children))
         return Failure(part, self._explain(part, ops, best, final), ops)
+
+    def port_ordered(self, earlier, later):
+        """Whether two operations of one port must take effect in issue
+        order. Every pair must, unless a subclass states an exception."""
+        return True
 
     def _explain(self, part, ops, best, final):
         count, mask, state = best
