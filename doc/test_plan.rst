@@ -857,6 +857,21 @@ one of each line answers OK, one more answers ERROR, and the error counters equa
        one at a time, those in the window at their original spacing; judged as
        ``PinWalkLinear``
      - 10.1, requirements (issue order)
+   * - ``PinOrderStress``
+     - three tables with chains built at their limits of two, three and four buckets, two
+       heads per bank, so every bucket sits in a few sets. Every port mixes plain and flagged
+       Probes, Inserts, UpsertAdds and Deletes of the chains' keys with PINs and UNPINs of the
+       later buckets, PINs of missing lines of the same banks (which hold back the bank's pin
+       turn), atomics to the later buckets' payload words, and flagged ReadShared and
+       ReadUnique of them followed by a store and a WriteBack or an Evict. Quotas of 3 and 6 on
+       half of the ports. Every hash response, atomic, bucket read and store and the final
+       chains must fit one order that keeps port issue order and the request intervals, with
+       each table checked per bank. A cycle limit bounds the traffic
+     - 7.2, 8.7, 9, 10.1, requirements (linearizability, pinned lines)
+   * - ``PinOrderStressHash``
+     - ``PinOrderStress`` without atomics and bucket reads and writes. Acceptance order must
+       also be a valid serial order of every chain
+     - 7.2, 10.1
    * - ``PartitionClasses``
      - class masks restrict victims, widening is counted as ``PART_WIDENED`` when no way
        qualifies

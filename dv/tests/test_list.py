@@ -481,3 +481,28 @@ MAIN += [
     entry("layout", "RandomMain", seed=9, env={"IVTB_OPS": "200"}),
     entry("layout", "RandomHash", seed=10, env={"IVTB_OPS": "80"}),
 ]
+
+# walks, pins, atomics and bucket writes on chains of two to four buckets
+PIN_STRESS = ["PinOrderStress", "PinOrderStressHash"]
+PROBE_PASSED_BY_ATOMIC = (
+    "a plain Probe of a key in a chain's third bucket is answered with the payload that an "
+    "atomic to that word, accepted later from the same port, wrote")
+WALK_LIST_JOINED = (
+    "the transaction table checker's assertion that only requests to a walk's head join the "
+    "walk's own list fails")
+TEST_MODULES.append("tests.test_pin_order_stress")
+MAIN += [
+    entry("small", "PinOrderStress", seed=181, env={"IVTB_OPS": "80"},
+          known_issue=PROBE_PASSED_BY_ATOMIC),
+    entry("small", "PinOrderStressHash", seed=181, env={"IVTB_OPS": "80"}),
+    entry("mid", "PinOrderStress", seed=182, env={"IVTB_OPS": "60"},
+          known_issue=WALK_LIST_JOINED),
+    entry("mid", "PinOrderStressHash", seed=182, env={"IVTB_OPS": "60"}),
+]
+LONG += [
+    entry("small", test, seed=seed, env={"IVTB_OPS": "400"})
+    for test in PIN_STRESS for seed in (183, 184, 185)
+] + [
+    entry("mid", test, seed=seed, env={"IVTB_OPS": "300"})
+    for test in PIN_STRESS for seed in (186, 187, 188)
+]
