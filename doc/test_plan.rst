@@ -872,6 +872,11 @@ one of each line answers OK, one more answers ERROR, and the error counters equa
      - ``PinOrderStress`` without atomics and bucket reads and writes. Acceptance order must
        also be a valid serial order of every chain
      - 7.2, 10.1
+   * - ``PinOrderProbeAtomic``
+     - the chains of ``PinOrderStress``, all missing. One port sends a plain Probe of a key in
+       the third bucket of a four-bucket chain and one cycle later an atomic add to that key's
+       payload word. The Probe must answer with the payload from before the add
+     - 7.2, 9
    * - ``PartitionClasses``
      - class masks restrict victims, widening is counted as ``PART_WIDENED`` when no way
        qualifies

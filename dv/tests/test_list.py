@@ -486,7 +486,7 @@ MAIN += [
 PIN_STRESS = ["PinOrderStress", "PinOrderStressHash"]
 PROBE_PASSED_BY_ATOMIC = (
     "a plain Probe of a key in a chain's third bucket is answered with the payload that an "
-    "atomic to that word, accepted later from the same port, wrote")
+    "atomic to that word, accepted one cycle later from the same port, wrote (7.2)")
 WALK_LIST_JOINED = (
     "the transaction table checker's assertion that only requests to a walk's head join the "
     "walk's own list fails")
@@ -498,6 +498,9 @@ MAIN += [
     entry("mid", "PinOrderStress", seed=182, env={"IVTB_OPS": "60"},
           known_issue=WALK_LIST_JOINED),
     entry("mid", "PinOrderStressHash", seed=182, env={"IVTB_OPS": "60"}),
+] + [
+    entry(build, "PinOrderProbeAtomic", known_issue=PROBE_PASSED_BY_ATOMIC)
+    for build in ("small", "mid")
 ]
 LONG += [
     entry("small", test, seed=seed, env={"IVTB_OPS": "400"})

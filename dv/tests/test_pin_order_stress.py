@@ -177,6 +177,7 @@ class PinOrderStress(PinHashTest):
 
     max_cycles = 3_000_000
     writes = True
+    random_traffic = True
 
     def configure(self, bench):
         super().configure(bench)
@@ -187,12 +188,37 @@ class PinOrderStress(PinHashTest):
         p, bench = self.params, self.bench
         rng = random.Random(self.seed * 6151 + 11)
         ops_per_port = env_int("IVTB_OPS", 80)
+        keys, chain_lines, later, far, serial, history, tracker, done = \
+            await self.set_up(rng)
+
+        # traffic, under a cycle limit; IVTB_STRESS_PORTS leaves the higher ports idle
+        active = env_int("IVTB_STRESS_PORTS", p.ports)
+        traffic = []
+        for bfm in bench.bfms:
+            generator = StressTraffic(random.Random(rng.getrandbits(32)), keys, later, far,
+                                      self.checker.model, ops_per_port, done,
+                                      writes=self.writes)
+            if bfm.port < active:
+                bfm.traffic = generator
+                traffic.append(generator)
+        await bench.wait_until(lambda: all(t.done() for t in traffic),
+                               400 * ops_per_port + 50_000, "stress traffic issued")
+        for bfm in bench.bfms:
+            bfm.traffic = None
+        await bench.drain(self.drain_limit)
+        await self.judge(history, tracker, chain_lines, serial)
+
+    async def set_up(self, rng):
+        """Chains, missing lines, quotas, the serial model and the history
+        with its recorder of responses."""
+        p, bench = self.params, self.bench
 
         # chains at their limit, so no overflow line is taken
         card = HashTableModel(CardLines(bench.memory), p.banks)
         self.card = card
         keys, chain_lines, later = [], [], []
         self.head_of = {}
+        self.stored_at = {}
         for table, (index, limit) in STRESS_TABLES.items():
             heads = 2 << p.bank_bits
             desc = self.layout(index, False, limit, p.bank_bits + 1, heads * (limit - 1) + p.banks)
@@ -213,6 +239,9 @@ class PinOrderStress(PinHashTest):
                     entries.append(stored[start:start + count])
                     start += count
                 lines = card.build_chain(table, head, entries, version=rng.getrandbits(32))
+                for depth, bucket in enumerate(entries):
+                    for slot, (key, _) in enumerate(bucket):
+                        self.stored_at[(table, key)] = (lines[depth], depth, slot)
                 chain_lines += lines
                 later += lines[1:]
                 self.head_of.update({line: head for line in lines})
@@ -249,22 +278,7 @@ class PinOrderStress(PinHashTest):
                                          request.response)
                 self.key_lines[added.seq] = request.serial_line
 
-        # traffic, under a cycle limit; IVTB_STRESS_PORTS leaves the higher ports idle
-        active = env_int("IVTB_STRESS_PORTS", p.ports)
-        traffic = []
-        for bfm in bench.bfms:
-            generator = StressTraffic(random.Random(rng.getrandbits(32)), keys, later, far,
-                                      self.checker.model, ops_per_port, done,
-                                      writes=self.writes)
-            if bfm.port < active:
-                bfm.traffic = generator
-                traffic.append(generator)
-        await bench.wait_until(lambda: all(t.done() for t in traffic),
-                               400 * ops_per_port + 50_000, "stress traffic issued")
-        for bfm in bench.bfms:
-            bfm.traffic = None
-        await bench.drain(self.drain_limit)
-        await self.judge(history, tracker, chain_lines, serial)
+        return keys, chain_lines, later, far, serial, history, tracker, done
 
     async def judge(self, history, tracker, chain_lines, serial):
         p, bench = self.params, self.bench
@@ -314,7 +328,8 @@ class PinOrderStress(PinHashTest):
         hash_ops = sum(1 for op in history.ops if op.kind == "hash")
         atomics = sum(1 for op in history.ops if op.kind == "atomic")
         reads = sum(1 for op in history.ops if op.kind == "read")
-        self.expect(hash_ops > 0 and model.pins > 0 and (not self.writes or atomics and reads),
+        self.expect(not self.random_traffic or hash_ops > 0 and model.pins > 0
+                    and (not self.writes or atomics and reads),
                     f"traffic carried {hash_ops} hash operations, {atomics} atomics, "
                     f"{reads} bucket reads and {model.pins} pins")
         self.expect(errors == 0, f"{errors} hash operations or atomics answered ERROR")
@@ -324,6 +339,33 @@ class PinOrderStress(PinHashTest):
                     f"{len(checker.order_mismatches)} partitions where acceptance order does "
                     f"not fit; first: "
                     f"{checker.order_mismatches[0] if checker.order_mismatches else ''}")
+
+
+@pyuvm.test()
+class PinOrderProbeAtomic(PinOrderStress):
+    """One port sends a plain Probe of a key in the third bucket of a
+    four-bucket chain whose buckets are all missing, and one cycle later an
+    atomic add to that key's payload word. The Probe was issued first, so it
+    must answer with the payload from before the add."""
+
+    random_traffic = False
+
+    async def pin_body(self):
+        rng = random.Random(self.seed * 6151 + 11)
+        keys, chain_lines, later, far, serial, history, tracker, done = \
+            await self.set_up(rng)
+        table, key, line, slot = next((t, k, l, s) for (t, k), (l, d, s)
+                                      in sorted(self.stored_at.items()) if t == 11 and d == 2)
+        probe = HashOp(OP_PROBE, table=table, key=key, on_done=lambda op: done(0, op))
+        atomic = HashOp(OP_ATOMIC, addr=(line << 6) + 8 * (3 + 2 * slot), atomic_op=ATOMIC_ADD,
+                        value=DELTA, on_done=lambda op: done(0, op))
+        await self.at_offsets([(0, 0, probe), (1, 0, atomic)])
+        for op in (probe, atomic):
+            request = op.request
+            self.logger.info(f"{op}: accepted at cycle {request.accept_cycle}, answered at "
+                             f"cycle {request.done_cycle}, {request.response}")
+        await self.bench.drain(self.drain_limit)
+        await self.judge(history, tracker, chain_lines, serial)
 
 
 @pyuvm.test()
