@@ -12,7 +12,8 @@ from model.coherent import E, I, S
 from model.hash_table import (ATOMIC_ADD, ATOMIC_CAS, NUM_ATOMIC_OPS, OP_ATOMIC, OP_DELETE,
                               OP_INSERT, OP_PROBE, OP_UPSERT_ADD, RES_ERROR, RESULT_NAMES,
                               CardLines, HashTableModel)
-from model.linearize import ATOMIC, HASH, History, Linearizer, check_acceptance_order
+from model.linearize import (ATOMIC, HASH, STORE, History, Linearizer,
+                             check_acceptance_order)
 from tests.test_hash import Tracker
 from tests.test_pin import PinHashTest
 from tests.test_pin_order import ROOMY_QUOTA
@@ -35,7 +36,8 @@ class LaterBucketLinearizer(Linearizer):
     than the head and an update of its chain take effect in either order
     while both are in flight, and requests to different lines, or to a line
     outside a hash operation's chain, are free. head_of maps every bucket
-    line to its chain's head."""
+    line to its chain's head. A store is made in an L1 while it owns the
+    line, so coherence and not issue order places it."""
 
     UPDATES = (OP_INSERT, OP_UPSERT_ADD, OP_DELETE)
 
@@ -52,6 +54,8 @@ class LaterBucketLinearizer(Linearizer):
         return desc.head(key & desc.key_mask())
 
     def port_ordered(self, earlier, later):
+        if STORE in (earlier.kind, later.kind):
+            return False
         hashes = [op for op in (earlier, later) if op.kind == HASH]
         if len(hashes) == 2:
             return True
