@@ -1331,6 +1331,51 @@ hash updates leave one entry free while pin tickets are outstanding.
        per cycle, 0.331 flagged Probes, 0.441 PINs and UNPINs and 0.305 UpsertAdds per
        cycle, each the same as before the change
 
+The same change was then stressed under the simulator with new seeds (500 and up) of the
+random tests that reach its rules, and with the pin order stress tests, with the results
+below. Operation counts per port are those of the long list, or of the main list for a test
+that the long list does not hold. Every failing seed is in the long list as a known issue.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 18 48
+
+   * - Run
+     - Result
+     - Notes
+   * - ``PinWalkRandom`` seeds 500 to 506 on small (400) and 510 to 513 on mid (300),
+       ``PinWalkLinear`` seeds 520 to 525 on small (400) and 530 to 533 on mid (300)
+     - 20 of 21 pass
+     - seed 503 on small fails the walk-list assertion three times, the first at 646 ns.
+       Every answer is linearizable
+   * - ``PinRandomMain``, ``PinRandomHash``, ``PinRandomSerial`` and
+       ``PinRandomHashSerial``, seeds 540 to 573, on small and mid
+     - 19 of 20 pass
+     - ``PinRandomHashSerial`` seed 571 on small fails the walk-list assertion, every answer
+       correct
+   * - ``RandomHash`` seeds 580 to 583 on small (800), 584 and 585 on mid (400), 586 and 587
+       on narrow (600), ``RandomHashStrict`` seeds 590 and 591 on small (1000), 592 and 593
+       on mid (600), ``HostMixRandom`` seeds 600 to 606 on small, mid and waywait
+     - 16 of 19 pass
+     - ``RandomHash`` seeds 581 and 582 and ``RandomHashStrict`` seed 590, all on small, fail
+       the walk-list assertion, every answer correct
+   * - ``PinOrderStressHash`` main and long seeds
+     - 6 of 8 pass
+     - long seeds 184 and 185 on small fail the walk-list assertion, every answer correct
+   * - ``PinOrderStress`` main and long seeds
+     - 0 of 8 pass
+     - the walk-list assertion fails on every seed but 181. On mid, seed 186 stops:
+       bank 2 answers nothing after cycle 2733, the pin turn assertion fires and the watchdog
+       ends the run (also with 100 operations per port, not with four ports). Seeds 181, 187
+       and 188 find a plain Probe answering with the payload of a younger atomic of its own
+       port, seed 185 a Probe that returns an L1 store made after its port's next Probe was
+       answered, and seed 183 no order for a flagged ReadShared of a later bucket
+   * - ``PinOrderProbeAtomic`` on small and mid
+     - fail, known issue
+     - Probe accepted at cycle 123 and answered at 344 with the sum of the atomic add accepted
+       at 124 and answered at 233 (small). The same test fails the same way on the design
+       before the change
+
 An earlier coverage measurement on the small and mid builds, made before the register tests
 were added, reached about 87.5% of the RTL's lines and 92.0% of its branches. It is superseded
 by the partial measurement of section 6.

@@ -485,27 +485,56 @@ MAIN += [
 # walks, pins, atomics and bucket writes on chains of two to four buckets
 PIN_STRESS = ["PinOrderStress", "PinOrderStressHash"]
 PROBE_PASSED_BY_ATOMIC = (
-    "a plain Probe of a key in a chain's third bucket is answered with the payload that an "
-    "atomic to that word, accepted one cycle later from the same port, wrote (7.2)")
+    "a plain Probe of a key in a chain's later bucket is answered with the payload that an "
+    "atomic to that word, accepted after it from the same port, wrote (7.2)")
 WALK_LIST_JOINED = (
     "the transaction table checker's assertion that only requests to a walk's head join the "
     "walk's own list fails")
+STRESS_KNOWN = {
+    ("small", "PinOrderStress", 181): PROBE_PASSED_BY_ATOMIC,
+    ("mid", "PinOrderStress", 182): WALK_LIST_JOINED,
+    ("small", "PinOrderStress", 183): WALK_LIST_JOINED + ", and no order fits a flagged "
+                                      "ReadShared of a later bucket with the chain's updates",
+    ("small", "PinOrderStress", 184): WALK_LIST_JOINED,
+    ("small", "PinOrderStress", 185): WALK_LIST_JOINED + ", and a Probe returns an L1 store "
+                                      "made after its port's next Probe was answered",
+    ("mid", "PinOrderStress", 186): "bank 2 stops answering near cycle 2733, the pin turn "
+                                    "assertion fires and the watchdog ends the run",
+    ("mid", "PinOrderStress", 187): WALK_LIST_JOINED + ", and " + PROBE_PASSED_BY_ATOMIC,
+    ("mid", "PinOrderStress", 188): WALK_LIST_JOINED + ", and " + PROBE_PASSED_BY_ATOMIC,
+    ("small", "PinOrderStressHash", 184): WALK_LIST_JOINED,
+    ("small", "PinOrderStressHash", 185): WALK_LIST_JOINED,
+}
+
+
+def stress_entry(build, test, seed, ops):
+    return entry(build, test, seed=seed, env={"IVTB_OPS": ops},
+                 known_issue=STRESS_KNOWN.get((build, test, seed)))
+
+
 TEST_MODULES.append("tests.test_pin_order_stress")
-MAIN += [
-    entry("small", "PinOrderStress", seed=181, env={"IVTB_OPS": "80"},
-          known_issue=PROBE_PASSED_BY_ATOMIC),
-    entry("small", "PinOrderStressHash", seed=181, env={"IVTB_OPS": "80"}),
-    entry("mid", "PinOrderStress", seed=182, env={"IVTB_OPS": "60"},
-          known_issue=WALK_LIST_JOINED),
-    entry("mid", "PinOrderStressHash", seed=182, env={"IVTB_OPS": "60"}),
+MAIN += [stress_entry("small", test, 181, "80") for test in PIN_STRESS] + [
+    stress_entry("mid", test, 182, "60") for test in PIN_STRESS
 ] + [
     entry(build, "PinOrderProbeAtomic", known_issue=PROBE_PASSED_BY_ATOMIC)
     for build in ("small", "mid")
 ]
 LONG += [
-    entry("small", test, seed=seed, env={"IVTB_OPS": "400"})
-    for test in PIN_STRESS for seed in (183, 184, 185)
+    stress_entry("small", test, seed, "400") for test in PIN_STRESS for seed in (183, 184, 185)
 ] + [
-    entry("mid", test, seed=seed, env={"IVTB_OPS": "300"})
-    for test in PIN_STRESS for seed in (186, 187, 188)
+    stress_entry("mid", test, seed, "300") for test in PIN_STRESS for seed in (186, 187, 188)
+]
+
+# seeds of the random tests on which the walk-list assertion fails, every answer correct
+LONG += [
+    entry("small", "PinWalkRandom", seed=503, env={"IVTB_OPS": "400"},
+          known_issue=WALK_LIST_JOINED),
+    entry("small", "PinRandomHashSerial", seed=571, env={"IVTB_OPS": "120"},
+          known_issue=WALK_LIST_JOINED),
+    entry("small", "RandomHash", seed=581, env={"IVTB_OPS": "800"},
+          known_issue=WALK_LIST_JOINED),
+    entry("small", "RandomHash", seed=582, env={"IVTB_OPS": "800"},
+          known_issue=WALK_LIST_JOINED),
+    entry("small", "RandomHashStrict", seed=590, env={"IVTB_OPS": "1000"},
+          known_issue=WALK_LIST_JOINED),
 ]

@@ -153,7 +153,10 @@ class StressTraffic:
             return L1Op("EV", line, optional=True)
         if state == E and rng.random() < 0.3:
             return L1Op("EV", line, optional=True)
-        if not bfm.lines[line][2]:
+        # an engine answers a snoop with the line as it was when the snoop arrived
+        snooped = any(snoop[2] == line for snoop in bfm.snoops) or \
+            (bfm.answer is not None and bfm.answer[0] == line)
+        if not bfm.lines[line][2] and not snooped:
             bfm.store(line, rng.choice(PAYLOAD_WORDS), self.value(), cycle)
         return L1Op("WB", line, optional=True)
 
