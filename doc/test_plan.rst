@@ -865,8 +865,11 @@ one of each line answers OK, one more answers ERROR, and the error counters equa
        turn), atomics to the later buckets' payload words, and flagged ReadShared and
        ReadUnique of them followed by a store and a WriteBack or an Evict. Quotas of 3 and 6 on
        half of the ports. Every hash response, atomic, bucket read and store and the final
-       chains must fit one order that keeps port issue order and the request intervals, with
-       each table checked per bank. A cycle limit bounds the traffic
+       chains must fit one order that keeps the request intervals, with each table checked
+       per bank. Issue order binds two requests of one port where the specification orders
+       them: two hash operations, two requests to one line, and a bucket request and a Probe
+       of its chain. A bucket request and an update of the chain are free while both are in
+       flight, and an L1 store is placed by coherence. A cycle limit bounds the traffic
      - 7.2, 8.7, 9, 10.1, requirements (linearizability, pinned lines)
    * - ``PinOrderStressHash``
      - ``PinOrderStress`` without atomics and bucket reads and writes. Acceptance order must

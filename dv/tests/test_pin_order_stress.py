@@ -178,9 +178,10 @@ class PinOrderStress(PinHashTest):
     PINs and UNPINs of the later buckets, PINs of missing lines of the same
     banks, atomics to the later buckets' payload words and flagged reads,
     stores and WriteBacks of them. The pin checker judges every pin outcome
-    and the pinned-line invariants, and every hash response, atomic, read
-    and the final chains must be linearizable in an order that keeps each
-    port's issue order and every request interval."""
+    and the pinned-line invariants, and every hash response, atomic, read,
+    store and the final chains must fit one order that keeps every request
+    interval and each port's issue order where the specification orders two
+    requests."""
 
     max_cycles = 3_000_000
     writes = True
