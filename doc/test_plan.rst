@@ -1362,9 +1362,10 @@ that the long list does not hold. Every failing seed is in the long list as a kn
      - 16 of 19 pass
      - ``RandomHash`` seeds 581 and 582 and ``RandomHashStrict`` seed 590, all on small, fail
        the walk-list assertion, every answer correct
-   * - ``PinOrderStressHash`` main and long seeds
-     - 6 of 8 pass
-     - long seeds 184 and 185 on small fail the walk-list assertion, every answer correct
+   * - ``PinOrderStressHash`` main and long seeds, and seeds 700 to 702 on small (400) and
+       703 to 705 on mid (300)
+     - 11 of 14 pass
+     - seeds 184, 185 and 700 on small fail the walk-list assertion, every answer correct
    * - ``PinOrderStress`` main and long seeds
      - 0 of 8 pass
      - the walk-list assertion fails on every seed but 181. On mid, seed 186 stops:

@@ -537,4 +537,6 @@ LONG += [
           known_issue=WALK_LIST_JOINED),
     entry("small", "RandomHashStrict", seed=590, env={"IVTB_OPS": "1000"},
           known_issue=WALK_LIST_JOINED),
+    entry("small", "PinOrderStressHash", seed=700, env={"IVTB_OPS": "400"},
+          known_issue=WALK_LIST_JOINED),
 ]
