@@ -914,6 +914,7 @@ The rules around the turn list are listed below.
      - A hash operation on the resource list takes a walk's hand-back (section 5.3) also when
        it is parked behind a waiter, directly or through other parked flits. The walk then
        starts again from its head each time it replays, until that flit has read the bucket.
+       The walk of a flagged Probe never hands back to such a blocked flit.
    * - Entry for the holder
      - While tickets are outstanding, a hash update takes a new entry only when a second one
        is free. The holder and every other request may take the last free entry.
@@ -992,7 +993,11 @@ follows.
   which does not yet leave parked flits out of its match, waited behind them.
 * A request that meets any other lock of a walk waits on the resource list, and that lock ends
   without the walk finishing and wakes the list. The holder therefore never waits for a walk
-  on its line.
+  on its line. This includes a request that finds the walk itself parked in front of its own
+  list, for the fill or recall of a later bucket. Its parked-request match would otherwise put
+  it behind the walk on that list, where it waits for the walk's end. The replay slot keeps a
+  flag, written when the walk parks there, that sends such a request to the resource list,
+  and the walk wakes that list as it leaves the front of its own list.
 * A walk can wait for the turn only through a flit blocked behind an undecided waiter X. X is
   older than that flit and the flit older than the walk (a Probe on a later bucket passed the
   head before the walk took the chain lock), so X held a ticket when the walk took its entry,
@@ -1001,8 +1006,11 @@ follows.
   other entry belongs to a request that finishes without the turn: a fill, recall, atomic,
   host operation or sweep step, or a walk that took its entry before the tickets were
   outstanding. The holder finds a free entry once one of those is released.
-* When the holder is a flagged Probe, its own walk hands back only to flits older than itself,
-  whose waiters have been decided, so it never waits for the turn it holds.
+* When the holder is a flagged Probe, its walk never hands back to a blocked flit. Every such
+  flit waits for a waiter with a later ticket, so it was accepted after the Probe and must
+  read the bucket after it anyway. A pass that comes from the hash engine is not a replay and
+  has no slot age to compare, so without this rule the walk would hand back to the blocked
+  flit and wait for its own turn.
 
 The holder is then decided, the turn advances, and every later waiter becomes the holder in
 its turn. Once X has been decided, W and P go ahead, and U reads the bucket after P. A walk

@@ -275,6 +275,7 @@ module iv_mshr
       .b3_skip_res(b3_flit.walk.hashing),
       .b3_skip_list('{kind: LIST_LOCK, index: b3_flit.walk.entry}),
       .b3_plain_probe(b3_flit.req.opcode == OP_PROBE && !b3_flit.req.pin),
+      .b3_turn_walk(b3_flit.walk.hashing && b3_flit.walk.pin_ticketed),
       .b3_writer (b3_flit.req.opcode == OP_WRITE_BACK || b3_flit.req.opcode == OP_ATOMIC ||
                   b3_flit.req.opcode == OP_IO_WRITE),
       .park_match(park_match),
@@ -312,14 +313,20 @@ module iv_mshr
         !way_busy[e] && !way_push[e];
   end
 
+  // a walk replays from the front of its own entry's list
+  logic walk_front_leave;
+
+  assign walk_front_leave = cmd.valid && cmd.pop && cmd.from_list.kind == LIST_LOCK &&
+      b3_flit.walk.hashing && cmd.from_list.index == b3_flit.walk.entry;
+
   // The end of a walk also frees room for held inserts, and a walk that
   // yields its bucket to a parked hash operation wakes the list it joins.
   // Requests that meet a walk's lock on a bucket other than its head wait on
   // the resource list too, so the end of a pass lock and of a victim lock
-  // wake it as well.
+  // wake it as well, and so does a walk that leaves the front of its list.
   assign res_event = (|release_entry) || wb_freed || walk_done || walk_done_late ||
       (cmd.valid && cmd.push && cmd.to_list.kind == LIST_RES && b3_flit.walk.hashing) ||
-      (|pass_end) || drain_done;
+      (|pass_end) || drain_done || walk_front_leave;
 
   // a walk that hands its bucket back lets go of its kept free slot
   logic walk_yield;
@@ -609,8 +616,7 @@ module iv_mshr
       if (cmd.valid && cmd.alloc && cmd.kind == KIND_HASH && !cmd.own) begin
         chain_valid[cmd_entry] <= 1'b1;
       end
-      if (cmd.valid && cmd.pop && cmd.from_list.kind == LIST_LOCK && b3_flit.walk.hashing &&
-          cmd.from_list.index == b3_flit.walk.entry) begin
+      if (walk_front_leave) begin
         walk_front[cmd.from_list.index[ENTRY_BITS-1:0]] <= 1'b0;
       end
       if (cmd.valid && cmd.push && cmd.push_front && cmd.to_list.kind == LIST_LOCK) begin

@@ -33,6 +33,8 @@ module iv_mshr_lists
     // a Probe without the pin flag, which reads past pin requests waiting
     // for their turn
     input  logic                           b3_plain_probe,
+    // the walk of a flagged Probe, which holds the pin turn
+    input  logic                           b3_turn_walk,
     // a WriteBack, atomic or host write, which passes PIN and UNPIN requests
     // waiting for their turn
     input  logic                           b3_writer,
@@ -143,6 +145,7 @@ module iv_mshr_lists
   logic      [ SLOT_DEPTH-1:0] slot_steady;
   logic      [ SLOT_DEPTH-1:0] probe_pass;
   logic      [ SLOT_DEPTH-1:0] slot_pin_op;
+  logic      [ SLOT_DEPTH-1:0] slot_side;
   logic      [ SLOT_DEPTH-1:0] writer_pass;
   logic      [ SLOT_DEPTH-1:0] youngest;
   slot_t                       own_slot;
@@ -171,17 +174,26 @@ module iv_mshr_lists
         slot_list[i].kind == LIST_PIN_TURN)) && !probe_pass[i] && !writer_pass[i];
     assign youngest[i]  = ahead[i] && ((ahead & older[i]) == '0);
     assign res_hash[i]  = same_line[i] && (!b3_replay || older[i][own_slot]) && !b3_skip_all &&
-        slot_hash[i] && slot_list[i].kind == LIST_RES;
+        slot_hash[i] && slot_list[i].kind == LIST_RES && !(b3_turn_walk && slot_blocked[i]);
   end
 
+  // The walk of a flagged Probe holds the pin turn, so every blocked flit
+  // waits for a younger waiter and was accepted after the walk. The walk
+  // reads the bucket before it and never hands the bucket back to it, or it
+  // would wait for its own turn.
   assign res_hash_match = |res_hash;
 
+  // A walk parked in front of its own list for a bucket other than its head
+  // leaves that list long before the walk ends, and its waiters replay only
+  // at the end. A request that follows such a walk waits on the resource
+  // list instead, which the walk wakes as it leaves.
   always_comb begin
     park_match = |ahead;
     park_list  = '0;
     for (int i = 0; i < SLOT_DEPTH; i++) begin
       if (youngest[i]) park_list = park_list | slot_list[i];
     end
+    if ((youngest & slot_side) != '0) park_list = '{kind: LIST_RES, index: '0};
   end
 
   // ===========================================================================
@@ -450,6 +462,12 @@ module iv_mshr_lists
   assign store_blocked = park_match && (park_list.kind == LIST_PIN_TURN ||
       ((youngest & slot_blocked) != '0));
 
+  // a walk parked in front of its own list away from its head
+  logic store_side;
+
+  assign store_side = cmd.valid && cmd.push && cmd.push_front && cmd.to_list.kind == LIST_LOCK &&
+      (b3_line != b3_walk.head);
+
   // requests that leave the line's data as it is
   logic store_steady;
 
@@ -466,6 +484,7 @@ module iv_mshr_lists
           slot_blocked[i] <= store_blocked;
           slot_steady[i]  <= store_steady;
           slot_pin_op[i]  <= (b3_req.opcode == OP_PIN) || (b3_req.opcode == OP_UNPIN);
+          slot_side[i]    <= store_side;
         end
       end
     end else begin : g_unused
@@ -473,6 +492,7 @@ module iv_mshr_lists
       assign slot_blocked[i] = 1'b0;
       assign slot_steady[i]  = 1'b0;
       assign slot_pin_op[i]  = 1'b0;
+      assign slot_side[i]    = 1'b0;
     end
   end
 
