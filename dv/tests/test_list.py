@@ -492,18 +492,12 @@ WALK_LIST_JOINED = (
     "walk's own list fails")
 STRESS_KNOWN = {
     ("small", "PinOrderStress", 181): PROBE_PASSED_BY_ATOMIC,
-    ("mid", "PinOrderStress", 182): WALK_LIST_JOINED,
     ("small", "PinOrderStress", 183): WALK_LIST_JOINED + ", and no order fits a flagged "
                                       "ReadShared of a later bucket with the chain's updates",
-    ("small", "PinOrderStress", 184): WALK_LIST_JOINED,
     ("small", "PinOrderStress", 185): WALK_LIST_JOINED + ", and a Probe returns an L1 store "
                                       "made after its port's next Probe was answered",
-    ("mid", "PinOrderStress", 186): "bank 2 stops answering near cycle 2733, the pin turn "
-                                    "assertion fires and the watchdog ends the run",
     ("mid", "PinOrderStress", 187): WALK_LIST_JOINED + ", and " + PROBE_PASSED_BY_ATOMIC,
     ("mid", "PinOrderStress", 188): WALK_LIST_JOINED + ", and " + PROBE_PASSED_BY_ATOMIC,
-    ("small", "PinOrderStressHash", 184): WALK_LIST_JOINED,
-    ("small", "PinOrderStressHash", 185): WALK_LIST_JOINED,
 }
 
 
@@ -525,18 +519,13 @@ LONG += [
     stress_entry("mid", test, seed, "300") for test in PIN_STRESS for seed in (186, 187, 188)
 ]
 
-# seeds of the random tests on which the walk-list assertion fails, every answer correct
+# seeds of the random tests on which the walk-list assertion failed, every answer correct
 LONG += [
-    entry("small", "PinWalkRandom", seed=503, env={"IVTB_OPS": "400"},
-          known_issue=WALK_LIST_JOINED),
-    entry("small", "PinRandomHashSerial", seed=571, env={"IVTB_OPS": "120"},
-          known_issue=WALK_LIST_JOINED),
-    entry("small", "RandomHash", seed=581, env={"IVTB_OPS": "800"},
-          known_issue=WALK_LIST_JOINED),
-    entry("small", "RandomHash", seed=582, env={"IVTB_OPS": "800"},
-          known_issue=WALK_LIST_JOINED),
+    entry("small", "PinWalkRandom", seed=503, env={"IVTB_OPS": "400"}),
+    entry("small", "PinRandomHashSerial", seed=571, env={"IVTB_OPS": "120"}),
+    entry("small", "RandomHash", seed=581, env={"IVTB_OPS": "800"}),
+    entry("small", "RandomHash", seed=582, env={"IVTB_OPS": "800"}),
     entry("small", "RandomHashStrict", seed=590, env={"IVTB_OPS": "1000"},
           known_issue=WALK_LIST_JOINED),
-    entry("small", "PinOrderStressHash", seed=700, env={"IVTB_OPS": "400"},
-          known_issue=WALK_LIST_JOINED),
+    entry("small", "PinOrderStressHash", seed=700, env={"IVTB_OPS": "400"}),
 ]
