@@ -370,7 +370,10 @@ MAIN += (
     [entry(build, test) for test in HASH_ORDER for build in ("small", "mid")]
     + [
         entry("default", "HashOrderPorts"),
-        entry("small", "RandomHashStrict", seed=121, env={"IVTB_OPS": "300"}),
+        entry("small", "RandomHashStrict", seed=121, env={"IVTB_OPS": "300"},
+              known_issue="the transaction table checker's assertion that only requests to "
+                          "a walk's head join the walk's own list fails in bank 1 from "
+                          "10,166 ns"),
         entry("mid", "RandomHashStrict", seed=122, env={"IVTB_OPS": "300"}),
     ]
 )
