@@ -1146,6 +1146,29 @@ one of each line answers OK, one more answers ERROR, and the error counters equa
        one at a time, those in the window at their original spacing; judged as
        ``PinWalkLinear``
      - 10.1, requirements (issue order)
+   * - ``PinOrderStress``
+     - three tables with chains built at their limits of two, three and four buckets, two
+       heads per bank, so every bucket sits in a few sets. Every port mixes plain and flagged
+       Probes, Inserts, UpsertAdds and Deletes of the chains' keys with PINs and UNPINs of the
+       later buckets, PINs of missing lines of the same banks (which hold back the bank's pin
+       turn), atomics to the later buckets' payload words, and flagged ReadShared and
+       ReadUnique of them followed by a store and a WriteBack or an Evict. Quotas of 3 and 6 on
+       half of the ports. Every hash response, atomic, bucket read and store and the final
+       chains must fit one order that keeps the request intervals, with each table checked
+       per bank. Issue order binds two requests of one port where the specification orders
+       them: two hash operations, two requests to one line, and a bucket request and a Probe
+       of its chain. A bucket request and an update of the chain are free while both are in
+       flight, and an L1 store is placed by coherence. A cycle limit bounds the traffic
+     - 7.2, 8.7, 9, 10.1, requirements (linearizability, pinned lines)
+   * - ``PinOrderStressHash``
+     - ``PinOrderStress`` without atomics and bucket reads and writes. Acceptance order must
+       also be a valid serial order of every chain
+     - 7.2, 10.1
+   * - ``PinOrderProbeAtomic``
+     - the chains of ``PinOrderStress``, all missing. One port sends a plain Probe of a key in
+       the third bucket of a four-bucket chain and one cycle later an atomic add to that key's
+       payload word. The Probe must answer with the payload from before the add
+     - 7.2, 9
    * - ``PartitionClasses``
      - class masks restrict victims, widening is counted as ``PART_WIDENED`` when no way
        qualifies
@@ -1777,6 +1800,91 @@ later, off the decide path, and the rows after them on the final design.
        same set-up. With ideal clocks the worst path is the allocation unit's free-line update
        in both (-340.6 and -269.9 ps). The slot-line, kept-slot and resource-wake endpoints
        have +228.6, +856.7 and +14.0 ps (+202.7, +500.1 and -5.7 ps before)
+
+The same change was then stressed under the simulator with new seeds (500 and up) of the
+random tests that reach its rules, and with the pin order stress tests, with the results
+below. Operation counts per port are those of the long list, or of the main list for a test
+that the long list does not hold. Every failing seed is in the long list as a known issue.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 18 48
+
+   * - Run
+     - Result
+     - Notes
+   * - ``PinWalkRandom`` seeds 500 to 506 on small (400) and 510 to 513 on mid (300),
+       ``PinWalkLinear`` seeds 520 to 525 on small (400) and 530 to 533 on mid (300)
+     - 20 of 21 pass
+     - seed 503 on small fails the walk-list assertion three times, the first at 646 ns.
+       Every answer is linearizable
+   * - ``PinRandomMain``, ``PinRandomHash``, ``PinRandomSerial`` and
+       ``PinRandomHashSerial``, seeds 540 to 573, on small and mid
+     - 19 of 20 pass
+     - ``PinRandomHashSerial`` seed 571 on small fails the walk-list assertion, every answer
+       correct
+   * - ``RandomHash`` seeds 580 to 583 on small (800), 584 and 585 on mid (400), 586 and 587
+       on narrow (600), ``RandomHashStrict`` seeds 590 and 591 on small (1000), 592 and 593
+       on mid (600), ``HostMixRandom`` seeds 600 to 606 on small, mid and waywait
+     - 16 of 19 pass
+     - ``RandomHash`` seeds 581 and 582 and ``RandomHashStrict`` seed 590, all on small, fail
+       the walk-list assertion, every answer correct
+   * - ``PinOrderStressHash`` main and long seeds, and seeds 700 to 702 on small (400) and
+       703 to 705 on mid (300)
+     - 11 of 14 pass
+     - seeds 184, 185 and 700 on small fail the walk-list assertion, every answer correct
+   * - ``PinOrderStress`` main and long seeds
+     - 0 of 8 pass
+     - the walk-list assertion fails on every seed but 181. On mid, seed 186 stops:
+       bank 2 answers nothing after cycle 2733, the pin turn assertion fires and the watchdog
+       ends the run (also with 100 operations per port, not with four ports). Seeds 181, 187
+       and 188 find a plain Probe answering with the payload of a younger atomic of its own
+       port, seed 185 a Probe that returns an L1 store made after its port's next Probe was
+       answered, and seed 183 no order for a flagged ReadShared of a later bucket
+   * - ``PinOrderProbeAtomic`` on small and mid
+     - fail, known issue
+     - Probe accepted at cycle 123 and answered at 344 with the sum of the atomic add accepted
+       at 124 and answered at 233 (small). The same test fails the same way on the design
+       before the change
+
+Two fixes followed, described in section 8.4 of the architecture document: a request that
+matches a walk's slot parked away from its head waits on the resource list, and the walk of a
+flagged Probe hands no bucket back to a blocked flit. They were run with the results below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 18 48
+
+   * - Run
+     - Result
+     - Notes
+   * - ``PinOrderStress`` seed 186 on mid, ``PinWalkRandom`` seed 503 on small at 20 and 400
+       operations
+     - pass
+     - the hang and the first walk-list case above
+   * - Seeds 571, 581, 582 and 700 on small, ``PinOrderStress`` 184 on small and 182 on mid,
+       ``PinOrderStressHash`` 184 and 185 on small and 182, 187 and 188 on mid
+     - pass
+     -
+   * - ``RandomHashStrict`` seeds 590 and 121 on small
+     - fail, known issue
+     - the walk-list assertion: a request that waits for a fill's victim line stays on that
+       entry's list after a walk takes the entry over. Seed 121 is in the main list and passed
+       before the fixes. On the design before the change, seed 590 at 600 or more operations
+       per port hangs on the same wait, with an update walk behind a younger walk that waits
+       for its allocation turn on one list
+   * - ``PinOrderStress`` seeds 187 and 188 on mid
+     - fail, known issue
+     - no order fits one table's responses. The walk-list assertion no longer fires. The
+       design before the fixes fails the same check on the same tables
+   * - ``PinBlocked`` tests on small and mid, ``PinWalkReplayS166`` on mid, the bank bench's
+       nine variants, ``make lint``
+     - pass
+     -
+   * - Main-list jobs on small whose names hold Pin, Hash, Walk, Waiter, Upsert or Probe
+     - 77 of 80 pass
+     - ``PinOrderStress`` 181 and ``PinOrderProbeAtomic`` fail as listed, and
+       ``RandomHashStrict`` 121 as above
 
 The coverage tests of sections 4 and 8 added in this landing were run under the simulator on
 the design of this plan, with the results below. The cover points were merged from the

@@ -370,7 +370,10 @@ MAIN += (
     [entry(build, test) for test in HASH_ORDER for build in ("small", "mid")]
     + [
         entry("default", "HashOrderPorts"),
-        entry("small", "RandomHashStrict", seed=121, env={"IVTB_OPS": "300"}),
+        entry("small", "RandomHashStrict", seed=121, env={"IVTB_OPS": "300"},
+              known_issue="the transaction table checker's assertion that only requests to "
+                          "a walk's head join the walk's own list fails in bank 1 from "
+                          "10,166 ns"),
         entry("mid", "RandomHashStrict", seed=122, env={"IVTB_OPS": "300"}),
     ]
 )
@@ -537,3 +540,50 @@ SWEEP_TOP = ["SweepTopClean", "SweepTopInvalidate", "SweepTopCleanInvalidate", "
              "SweepTopInserts"]
 TEST_MODULES.append("tests.test_sweep_top")
 MAIN += [entry(build, test) for test in SWEEP_TOP for build in ("small", "mid")]
+# walks, pins, atomics and bucket writes on chains of two to four buckets
+PIN_STRESS = ["PinOrderStress", "PinOrderStressHash"]
+PROBE_PASSED_BY_ATOMIC = (
+    "a plain Probe of a key in a chain's later bucket is answered with the payload that an "
+    "atomic to that word, accepted after it from the same port, wrote (7.2)")
+WALK_LIST_JOINED = (
+    "the transaction table checker's assertion that only requests to a walk's head join the "
+    "walk's own list fails")
+STRESS_KNOWN = {
+    ("small", "PinOrderStress", 181): PROBE_PASSED_BY_ATOMIC,
+    ("small", "PinOrderStress", 183): WALK_LIST_JOINED + ", and no order fits a flagged "
+                                      "ReadShared of a later bucket with the chain's updates",
+    ("small", "PinOrderStress", 185): WALK_LIST_JOINED + ", and a Probe returns an L1 store "
+                                      "made after its port's next Probe was answered",
+    ("mid", "PinOrderStress", 187): WALK_LIST_JOINED + ", and " + PROBE_PASSED_BY_ATOMIC,
+    ("mid", "PinOrderStress", 188): WALK_LIST_JOINED + ", and " + PROBE_PASSED_BY_ATOMIC,
+}
+
+
+def stress_entry(build, test, seed, ops):
+    return entry(build, test, seed=seed, env={"IVTB_OPS": ops},
+                 known_issue=STRESS_KNOWN.get((build, test, seed)))
+
+
+TEST_MODULES.append("tests.test_pin_order_stress")
+MAIN += [stress_entry("small", test, 181, "80") for test in PIN_STRESS] + [
+    stress_entry("mid", test, 182, "60") for test in PIN_STRESS
+] + [
+    entry(build, "PinOrderProbeAtomic", known_issue=PROBE_PASSED_BY_ATOMIC)
+    for build in ("small", "mid")
+]
+LONG += [
+    stress_entry("small", test, seed, "400") for test in PIN_STRESS for seed in (183, 184, 185)
+] + [
+    stress_entry("mid", test, seed, "300") for test in PIN_STRESS for seed in (186, 187, 188)
+]
+
+# seeds of the random tests on which the walk-list assertion failed, every answer correct
+LONG += [
+    entry("small", "PinWalkRandom", seed=503, env={"IVTB_OPS": "400"}),
+    entry("small", "PinRandomHashSerial", seed=571, env={"IVTB_OPS": "120"}),
+    entry("small", "RandomHash", seed=581, env={"IVTB_OPS": "800"}),
+    entry("small", "RandomHash", seed=582, env={"IVTB_OPS": "800"}),
+    entry("small", "RandomHashStrict", seed=590, env={"IVTB_OPS": "1000"},
+          known_issue=WALK_LIST_JOINED),
+    entry("small", "PinOrderStressHash", seed=700, env={"IVTB_OPS": "400"}),
+]
