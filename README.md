@@ -71,7 +71,10 @@ under Known issues.
   ReadShared, ReadUnique and Probe, with per-engine quotas charged to the sending engine, every
   refusal case, two unpinned ways kept in every set, pinned ways skipped by victim choice, and
   a ReadShared that pins granted S. A flagged Probe locks each bucket it reads until it is
-  rejected or pinned. Each bank decides its pin requests one at a time in acceptance order.
+  rejected or pinned. Each bank decides its pin requests one at a time in acceptance order,
+  and hash operations on one chain keep acceptance order beside that pin turn: a walk hands a
+  bucket back to every older hash operation parked there, also one held behind a pin request,
+  and then starts its walk again from the chain's head.
 - An I/O-coherent host DMA slave (AXI4, 256 bits): INCR and WRAP bursts of any size with
   strobes split into line operations, per-ID write order, responses in acceptance order, FIXED
   answered SLVERR. Host reads snoop a dirty owner and allocate in the host's class, host writes
@@ -82,10 +85,13 @@ under Known issues.
   handling (an uncorrectable state recalls the line from every port first), and clean,
   invalidate and clean-invalidate sweeps by address range or by table that complete only after
   the write-backs and fills in flight for lines in scope, keep pinned lines and report them.
+  A table sweep covers a head array that passes the top of the line address space, continuing
+  at line 0, and an overflow region up to the top.
 
 The specification is `doc/interface.rst`, the microarchitecture `doc/architecture.rst`, the
 review record `doc/design_review.rst` and the test plan `doc/test_plan.rst`. Software sees the
-registers through `include/iv_l2_regs.h`.
+registers through `include/iv_l2_regs.h`, which the reference model's self-tests check
+against the specification's register map.
 
 ## Build and test
 
@@ -139,14 +145,15 @@ The results below were measured by the make target named in each row, on the per
 | Flagged-Probe throughput, every hit unpinned    | `make test`     | 0.331 flagged Probes per cycle (0.583 requests per cycle with the UNPINs) | none set |
 | PIN and UNPIN throughput, one PIN in four missing | `make test`   | 0.441 PINs and UNPINs per cycle | none set |
 | UpsertAdd throughput, single-bucket chains      | `make test`     | 0.305 UpsertAdds per cycle | none set |
-| Line and branch coverage                        | `make coverage` | 93.1% lines, 89.7% branches on 68 of the small build's 150 main-list jobs (a partial run) | 90% each |
-| Deliberate faults caught                        | `make mutants`  | 106 rows: 100 caught, 4 proved equivalent with eqy, 2 waived with reasons; rows M99 to M118 run on this design, the earlier rows at their last run | at most 2 waived |
+| Line and branch coverage                        | `make coverage` | 98.88% lines, 98.71% branches on the 302 main-list jobs of the small, mid and layout builds (the 29 jobs of the 16-port builds not run) | 90% each |
+| Deliberate faults caught                        | `make mutants`  | 110 rows: 104 caught, 4 proved equivalent with eqy, 2 waived with reasons; M119 to M121 run on the pin-order change before its two later fixes, M122 and M123 on the sweep scope fix, M99 to M118 before them, the earlier rows at their last run | at most 2 waived |
 | Crossbar order and arbitration bound, unit proof | `make formal`  | complete by k-induction: acceptance order, first beat within 5, 6 and 11 ready cycles at one message, two beat and two message credits | complete proof |
 | Line-lock exclusivity and lock hold, unit proof | `make formal-ci` | complete by k-induction at 4 entries and 8 ways | complete proof |
 | Pin count underflow, unit proof                 | `make formal`   | complete by k-induction  | complete proof           |
 | Overflow allocation order, unit proof           | `make formal-alloc` | proved by induction at 4 entries | complete proof |
 | Split of the decide stage and transaction table | `make formal-refactor` | 8,257 and 8,875 matches, all proved, at the small build's sizes | complete proof |
-| Bank timing at 2.5 ns, slow corner              | `make synth-unit` | layout estimate met in every bank build (0, +3 and +12 ps for default, layout and small); ideal clocks -386.8, -215.0 and -162.2 ps | 2.5 ns |
+| Split of the bank's result merges | `make formal-refactor` | proved at all eight builds (36,244 to 42,974 matches each), 6 min 14 s | complete proof |
+| Bank timing at 2.5 ns, slow corner              | `make synth-unit` | layout estimate met in every bank build (0, +3 and +12 ps for default, layout and small; small +5 ps on the pin-order change before its two later fixes); ideal clocks -386.8, -215.0 and -162.2 ps | 2.5 ns |
 | Memory unit, prefetcher stream update           | `make synth-unit` | +5 ps by the layout estimate, +63.7 ps with ideal clocks | 2.5 ns |
 | Full-size synthesis, default build              | `make synth`    | completed with the banks kept: 2,313,300 cells, 526,696 registers, 558 macros, 1,295,649 um2; -23 ps by the layout estimate, -545.9 ps with ideal clocks; 1,348 s at a 14.4 GB peak | 2.5 ns clock |
 | Layout build, routed and timed                  | `make pnr`      | routed with 0 DRC violations, setup +118.81 ps (WC) and +987.03 ps (BC), hold +31.92 ps (WC) and +0.41 ps (BC), no negative total; 783,950 cells and 184 macros at 46.2% of a 296,666 um2 core, 5,614 s; laid out on the design before the bank split and timing changes | 2.5 ns, both corners |
@@ -156,42 +163,41 @@ The results below were measured by the make target named in each row, on the per
 
 - A plain line request to a bucket other than a chain's head and an update of that chain are
   ordered freely while both are in flight (specification, section 7.2).
-- Pins and hash order: a Probe without the pin flag can wait on a bucket other than its
-  chain's head behind a request that changes the bucket's data and that itself waits for a
-  pin request held back for its bank's turn. An update of its chain accepted after it can then
-  pass that bucket, which breaks the port issue order the requirements ask for (specification,
-  section 10.1). The same Probe can also be passed for a few cycles after the held-back pin
-  request is decided, until it is replayed. The `PinBlocked` tests build the case, and in each
-  the Probe returns its own port's later update; the bank bench's `pin_gap` variant builds it
-  at the cycle level. `PinWalkRandom`'s long seed 166 on mid is reduced to `PinWalkReplayS166`,
-  in which a plain Probe of a second bucket, where a flagged Probe and a PIN wait for the pin
-  turn, sees its own port's later Insert. All are listed as known issues. Letting every request
-  pass a held-back pin request was tried and breaks the order of one line, and clearing a parked
-  Probe's blocked flag when the last pin waiter of its line leaves was tried and failed a long
-  `PinWalkRandom` seed; the architecture document gives the wait cycle and the changes a full
-  fix needs.
+- Hash order: a plain Probe of a key in a bucket other than its chain's head can answer with
+  the payload that an atomic from its own port, accepted a cycle after it, wrote to that word
+  (`PinOrderProbeAtomic`; specification, section 7.2, allows this only for hash updates). The
+  same holds on the design before the pin-order change. `PinOrderStress` seeds 181 on small and
+  187 and 188 on mid find no order for one table's responses, and seeds 183 and 185 on small
+  fail as their list entries state; none is reduced further. All are listed as known issues.
+- Hash walks: a request that waits for a fill's victim line stays on that transaction entry's
+  list after a walk takes the entry over, and waits until the walk ends. The transaction-table
+  checker's assertion that only requests to a walk's head join its list fails on it in
+  `RandomHashStrict` seeds 121 (main list) and 590 (long list) on small, with every answer
+  correct. On the design before the pin-order change, seed 590 at 600 or more operations per
+  port hangs on the same wait: an update walk waits on another entry's list behind a younger
+  walk that waits for its allocation turn.
 - Pins: a PIN that misses, and a flagged Probe while it walks, holds back every later pin
   request of its bank until it is decided, and the next waiter replays about five cycles after
   each decision. Flagged Probes, PIN and UNPIN traffic and UpsertAdds run at 0.33, 0.44 and 0.31
   per cycle on the performance build. A tag error on a pinned way or an uncorrectable state
   entry loses the pin, and the table entry and the engine's count stay allocated until reset
-  (sections 10.1 and 13.2).
+  (sections 10.1 and 13.2). While a pin request of a bank is undecided, a new hash update there
+  starts only with two transaction entries free, and a walk that handed its bucket back to a
+  Probe held behind the pin turn reads its chain again at every wake of the resource list until
+  the turn moves. The resource list re-arms itself while it holds two or more waiters that
+  cannot proceed, so they replay about every 13 cycles.
 - A tag error on a line that L1s hold loses that line's coherence: it is logged as
   uncorrectable with the interrupt, but the damaged address is unknown, so the copies cannot
   be recalled (section 13.2).
 - Sweeps: a line whose state is uncorrectable is skipped and left to the recall of its next
   request, so a clean does not write it. A line whose lock passes from one waiter to the next
-  without a pause keeps the sweep retrying until that traffic stops. A table sweep of a table
-  whose overflow region passes the top of the line address space skips that region.
+  without a pause keeps the sweep retrying until that traffic stops.
 - Host traffic mixed with hash operations: partial reads, NEXT and overflow-line writes, poison,
   FIXED bursts and reset are mixed in the `HostMix` directed tests. `HostMixRandom` mixes partial
   reads and FIXED bursts only, and never writes NEXT or an overflow line. Host same-ID order is
   checked per line by the model and across two lines only in `HostSameIdOrder`.
 - Inserts and upserts: at most `NUM_MSHRS` - 1 are counted in a bank at once (three on the
   small build), and a walk that waits for its allocation turn keeps its chain lock.
-- `iv_bank` is not split into child modules. It holds about 330 lines of declarations and
-  statements and about 590 lines of instance connections, and its instances are named by the
-  bound checkers and the bank bench.
 - Timing with ideal clocks at the slow corner still fails in the bank builds, while the layout
   estimate meets 2.5 ns. In the default build the paths run from the B4 written-way register
   through decide into the transaction-table entry writes (-386.8 ps), and the hit decision
@@ -213,11 +219,23 @@ The results below were measured by the make target named in each row, on the per
   was not run. The input ports' minimum delay is taken against the clock at its source while the
   clock tree adds about 0.5 ns, so the layout pads port-fed paths with about 128,000 hold
   buffers, and one maximum slew violation remains after routing.
-- Coverage was measured on 68 of the small build's main-list jobs only (93.1% of lines, 89.7% of
-  branches); no other build was run under Verilator. Under Verilator the overflow allocator's
-  checker assertion `a_pointer_step` fails in most tests that set up a hash table and stops
-  them, while the same tests pass in the simulator, so `make coverage` fails. The cause is not
-  found. Missed cover-point bins are listed in the test plan.
+- Coverage was measured on the small, mid and layout builds only (302 main-list jobs, before the
+  coverage tests, the sweep scope fix and the pin-order change were merged). The Verilator
+  builds of the 16-port, 8-bank configurations write about 720 MB of C++ each and were not
+  compiled in the time of the run, so the 29 jobs of the performance, default, wide, narrow and
+  waywait builds did not run. `make coverage` fails on `HostResetMidDma` on mid and on the
+  missed cover-point bins. `HostResetMidDma` fails under
+  Verilator only, on the host port checker's W-channel hold assertion one cycle after a reset
+  is asserted; it passes in the simulator. Verilator 5.052 counts no `if` arm or `case` item
+  that ends in `return`, places no coverage points in the functions of `iv_bank_pkg` and
+  `iv_io_pkg`, and samples a `|=>` antecedent or a `$past` argument that names only nets
+  declared in a generate loop once for the whole loop, so the checkers index such nets by the
+  loop variable instead. The cover-point bins still missed are a Downgrade answered S, which
+  an engine that follows the specification cannot produce, read-data and write-response
+  stalls at the memory masters, a PIN refused for a saturated count (long list only), and the
+  builds that did not run (test plan, section 6).
+- A failed CAS left its line to be written to memory with unchanged data on eviction in
+  `StateFindersSingle`; the specification does not forbid this, and the test accepts it.
 - `make formal` takes about 21 minutes and runs outside CI. CI runs `make formal-ci`, which
   proves the crossbar's order and age bound at one message credit only. The transaction-table
   proof covers line, victim and chain locks under environment rules stated over the table's
@@ -227,4 +245,6 @@ The results below were measured by the make target named in each row, on the per
 - Under streaming the prefetcher drops most of its prefetches, because a bank takes at most one
   every two cycles behind new requests, and it trains on one demand read per bank per cycle.
 - The full lists (`make test-full`) and the whole fault table (`make mutants`) were not run on
-  this design; the figures above come from the runs named in the test plan.
+  this design; the figures above come from the runs named in the test plan. A run of the full
+  lists on an earlier form of the pin-order change was stopped after 113 of its 453 top-level
+  jobs, all of which passed.
