@@ -31,58 +31,47 @@ The units are listed below. Per-bank units are instantiated inside ``iv_bank``.
 
 .. list-table::
    :header-rows: 1
-   :widths: 14 14 12 60
+   :widths: 16 14 70
 
    * - Unit
      - Count
-     - Built
      - Function
    * - ``iv_port``
      - one per engine
-     - yes
      - credits, request IDs, opcode checks, descriptor lookup, two-stage CRC-32, bucket
        address, bank select, response and snoop delivery
    * - ``iv_xbar``
      - one
-     - yes
      - request crossbar in exact acceptance order per bank, response crossbar, snoop path
    * - ``iv_bank``
      - one per bank
-     - yes
      - issue arbitration, lookup pipeline, tag, state, data and fill-buffer arrays,
        pseudo-LRU, victim choice, replay buffer
    * - ``iv_mshr``
      - one per bank
-     - yes
      - transaction table, line locks and wait lists, write-back buffer, memory hazards
    * - ``iv_dir``
      - one per bank
-     - yes
      - coherence decisions, snoop issue and collection, back-invalidation, write-back race
    * - ``iv_mem``
      - one
-     - yes
      - two AXI4 masters, interleave, read and write scheduling, fill routing, stream
        prefetcher
    * - ``iv_hash``
      - one per bank
-     - yes
-     - bucket parse and compare, chain walk, updates, atomics, bump pointers
+     - bucket parse and compare, chain walk, updates, and the bump pointers in
+       ``iv_hash_alloc``. Atomics run in ``iv_bank_atomic`` beside it
    * - ``iv_pin``
      - one per bank
-     - yes
      - pin table, reference counts, two-unpinned-way rule, quotas
-   * - ``iv_ras``
-     - one per bank
-     - yes
-     - error events, scrub queue, sweeps
+   * - ``iv_ras_scrub``, ``iv_ras_inject``, ``iv_ras_sweep``
+     - one each per bank
+     - scrub queue, error injection, clean and invalidate sweeps
    * - ``iv_io``
      - one
-     - yes
      - host AXI4 slave, burst splitting, per-ID write ordering
    * - ``iv_csr``
      - one
-     - yes
      - APB registers, error log, interrupt
 
 Shared modules (FIFOs, arbiters, age matrix, RAM wrappers, SECDED encoder and decoder, CRC-32,
