@@ -157,7 +157,7 @@ The results below were measured by the make target named in each row, on the per
 | Memory unit, prefetcher stream update           | `make synth-unit` | +5 ps by the layout estimate, +63.7 ps with ideal clocks | 2.5 ns |
 | Full-size synthesis, default build              | `make synth`    | completed with the banks kept: 2,313,300 cells, 526,696 registers, 558 macros, 1,295,649 um2; -23 ps by the layout estimate, -545.9 ps with ideal clocks; 1,348 s at a 14.4 GB peak | 2.5 ns clock |
 | Layout build, routed and timed                  | `make pnr`      | routed with 0 DRC violations, setup +118.81 ps (WC) and +987.03 ps (BC), hold +31.92 ps (WC) and +0.41 ps (BC), no negative total; 783,950 cells and 184 macros at 46.2% of a 296,666 um2 core, 5,614 s; laid out on the design before the bank split and timing changes | 2.5 ns, both corners |
-| CI run time                                     | `.ci/run`       | 10 min 51 s for `.ci/run` on a clean clone, 8-core development machine (219 checks) | about 10 minutes |
+| CI run time                                     | `.ci/run`       | 17 min 30 s for 258 checks (209 top-level jobs) on a clean clone while a three-job simulation shared the 8-core machine; 10 min 51 s for the previous 219 checks on an idle machine | about 10 minutes |
 
 ## Known issues
 
@@ -175,7 +175,11 @@ The results below were measured by the make target named in each row, on the per
   `RandomHashStrict` seeds 121 (main list) and 590 (long list) on small, with every answer
   correct. On the design before the pin-order change, seed 590 at 600 or more operations per
   port hangs on the same wait: an update walk waits on another entry's list behind a younger
-  walk that waits for its allocation turn.
+  walk that waits for its allocation turn. Sending every request that meets a fill's victim
+  lock to the resource list was tried: it clears the assertion on both seeds, but a plain Probe
+  of `PinOrderStress` seed 184 on small then answers with a younger atomic's sum, because the
+  resource list requeues a head that must wait again behind younger waiters, so it was not
+  adopted.
 - Pins: a PIN that misses, and a flagged Probe while it walks, holds back every later pin
   request of its bank until it is decided, and the next waiter replays about five cycles after
   each decision. Flagged Probes, PIN and UNPIN traffic and UpsertAdds run at 0.33, 0.44 and 0.31
