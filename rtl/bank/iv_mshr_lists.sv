@@ -166,6 +166,10 @@ module iv_mshr_lists
     assign writer_pass[i] = b3_writer && slot_list[i].kind == LIST_PIN_TURN && slot_pin_op[i];
   end
 
+  // The walk of a flagged Probe holds the pin turn, so every blocked flit
+  // waits for a younger waiter and was accepted after the walk. The walk
+  // reads the bucket before it and never hands the bucket back to it, or it
+  // would wait for its own turn.
   for (genvar i = 0; i < SLOT_DEPTH; i++) begin : g_match
     assign same_line[i] = slot_valid[i] && (slot_line[i] == query_line);
     assign ahead[i]     = same_line[i] && (!b3_replay || older[i][own_slot]) &&
@@ -177,10 +181,6 @@ module iv_mshr_lists
         slot_hash[i] && slot_list[i].kind == LIST_RES && !(b3_turn_walk && slot_blocked[i]);
   end
 
-  // The walk of a flagged Probe holds the pin turn, so every blocked flit
-  // waits for a younger waiter and was accepted after the walk. The walk
-  // reads the bucket before it and never hands the bucket back to it, or it
-  // would wait for its own turn.
   assign res_hash_match = |res_hash;
 
   // A walk parked in front of its own list for a bucket other than its head

@@ -162,6 +162,7 @@ module iv_mshr_lookup
   // they never overstate the room.
   localparam int COUNT_W = $clog2(NUM_MSHRS + 1);
   localparam int PF_SPARE = 4;
+  localparam int TURN_SPARE = 2;
 
   logic [COUNT_W-1:0] free_count;
 
@@ -178,7 +179,7 @@ module iv_mshr_lookup
       free_spare <= 1'b0;
     end else begin
       pf_room    <= 32'(free_count) >= PF_SPARE + 32'(cmd.valid && cmd.alloc);
-      free_spare <= 32'(free_count) >= 2 + 32'(cmd.valid && cmd.alloc);
+      free_spare <= 32'(free_count) >= TURN_SPARE + 32'(cmd.valid && cmd.alloc);
     end
   end
 
