@@ -1060,36 +1060,38 @@ class HostMixTraffic:
         return [16 + 16 * i + KEY8_PAYLOAD for i in range(desc.slots)]
 
     async def worker(self, axi_id):
-        rng, test = self.rng, self.test
         while self.remaining > 0:
             self.remaining -= 1
-            await test.bench.cycles(rng.randrange(6))
-            pick = rng.random()
-            if pick < 0.25:
-                await test.host_read(rng.choice(self.heads + self.lines), axi_id)
-                self.done["read"] += 1
-            elif pick < 0.4:
-                line = rng.choice(self.heads + self.lines)
-                await test.partial_read(line, rng, axi_id,
-                                        header=line in self.heads and rng.random() < 0.5)
-                self.done["partial"] += 1
-            elif pick < 0.45:
-                await test.fixed_burst(rng.choice(self.heads + self.lines), rng, axi_id)
-                self.done["fixed"] += 1
-            elif pick < 0.6:
-                head = rng.choice(self.heads)
-                offset = rng.choice(self.payload_offsets(head))
-                await test.host_write(head * LINE_BYTES + offset,
-                                      rng.getrandbits(64).to_bytes(8, "little"), axi_id, size=3)
-                self.done["payload"] += 1
-            else:
-                line = rng.choice(self.lines)
-                offset = rng.choice([0, 0, rng.randrange(LINE_BYTES)])
-                length = LINE_BYTES - offset if rng.random() < 0.5 else \
-                    rng.randint(1, LINE_BYTES - offset)
-                await test.host_write(line * LINE_BYTES + offset,
-                                      bytes(rng.getrandbits(8) for _ in range(length)), axi_id)
-                self.done["write"] += 1
+            await self.test.bench.cycles(self.rng.randrange(6))
+            await self.burst(axi_id, self.rng.random())
+
+    async def burst(self, axi_id, pick):
+        rng, test = self.rng, self.test
+        if pick < 0.25:
+            await test.host_read(rng.choice(self.heads + self.lines), axi_id)
+            self.done["read"] += 1
+        elif pick < 0.4:
+            line = rng.choice(self.heads + self.lines)
+            await test.partial_read(line, rng, axi_id,
+                                    header=line in self.heads and rng.random() < 0.5)
+            self.done["partial"] += 1
+        elif pick < 0.45:
+            await test.fixed_burst(rng.choice(self.heads + self.lines), rng, axi_id)
+            self.done["fixed"] += 1
+        elif pick < 0.6:
+            head = rng.choice(self.heads)
+            offset = rng.choice(self.payload_offsets(head))
+            await test.host_write(head * LINE_BYTES + offset,
+                                  rng.getrandbits(64).to_bytes(8, "little"), axi_id, size=3)
+            self.done["payload"] += 1
+        else:
+            line = rng.choice(self.lines)
+            offset = rng.choice([0, 0, rng.randrange(LINE_BYTES)])
+            length = LINE_BYTES - offset if rng.random() < 0.5 else \
+                rng.randint(1, LINE_BYTES - offset)
+            await test.host_write(line * LINE_BYTES + offset,
+                                  bytes(rng.getrandbits(8) for _ in range(length)), axi_id)
+            self.done["write"] += 1
 
     async def run(self):
         tasks = [cocotb.start_soon(self.worker(axi_id)) for axi_id in self.ids]
@@ -1122,6 +1124,22 @@ class HostMixRandom(HostMixTest):
         self.ops_per_port = env_int("IVTB_OPS", self.ops_per_port)
         self.host_ops = env_int("IVTB_HOST_OPS", self.host_ops)
 
+    def region_size(self, buckets, limit):
+        return buckets * (limit - 1) + self.params.banks
+
+    async def prepare_regions(self, card, keys):
+        self.poisoned = set()
+        self.bump_lines = {}
+
+    def host_traffic(self, rng, heads, lines):
+        return HostMixTraffic(self, rng, heads, lines, self.host_ops)
+
+    def region_read_back(self):
+        return []
+
+    def extra_metrics(self, host, history):
+        return ""
+
     async def body(self):
         p, bench, rng = self.params, self.bench, self.rng
         await self.first_credits()
@@ -1133,7 +1151,7 @@ class HostMixRandom(HostMixTest):
         for index, (table, key16, limit, log2) in enumerate(((0, False, 3, 3),
                                                              (5, True, 2, 2))):
             buckets = 1 << log2
-            desc = self.layout(index, key16, limit, log2, buckets * (limit - 1) + p.banks)
+            desc = self.layout(index, key16, limit, log2, self.region_size(buckets, limit))
             await self.program(table, desc)
             card.set_descriptor(table, desc)
             keys[table] = self.key_pool(desc, buckets * (desc.slots + 2))
@@ -1152,12 +1170,12 @@ class HostMixRandom(HostMixTest):
         atomic_addrs = [(line << 6) + WORD_BYTES * w for line in pool[:6] + lonely
                         for w in range(8)]
         self.owned.update(heads, pool, lonely)
+        await self.prepare_regions(card, keys)
 
         snapshot = dict(bench.memory.lines)
         history, tracker, traffic = self.start_hash_traffic(pool + heads, keys, atomic_addrs,
                                                             frozenset(heads))
-        host = HostMixTraffic(self, random.Random(rng.getrandbits(32)), heads,
-                              pool + lonely, self.host_ops)
+        host = self.host_traffic(random.Random(rng.getrandbits(32)), heads, pool + lonely)
         host_task = cocotb.start_soon(host.run())
         await bench.wait_until(lambda: all(t.done() for t in traffic), None)
         await host_task
@@ -1168,7 +1186,7 @@ class HostMixRandom(HostMixTest):
         # final contents, read back coherently
         tracker.collecting = True
         final = {}
-        for line in pool + heads + lonely:
+        for line in pool + heads + lonely + self.region_read_back():
             final[line] = await self.read_line(line)
         for table, desc in self.tables.items():
             region = range(desc.ovf_base, desc.ovf_base + desc.ovf_lines)
@@ -1193,7 +1211,9 @@ class HostMixRandom(HostMixTest):
         host_ports = {op.port for op in history.ops if HOST_WRITE_PORT <= op.port < STORE_PORT}
         checker = HostLinearizer([self.tables.get(t, Descriptor()) for t in range(16)],
                                  p.banks, lambda line: (snapshot.get(line, initial_value(line)),
-                                                        0), max_states=300_000)
+                                                        0xFF if line in self.poisoned else 0),
+                                 coupled_tables=self.coupled, bump=self.bump_lines,
+                                 max_states=300_000)
 
         def final_read(line):
             if line not in final:
@@ -1207,7 +1227,8 @@ class HostMixRandom(HostMixTest):
               f"partial_reads={host.done['partial']} fixed_bursts={host.done['fixed']} "
               f"host_writes={host.done['write']} payload_writes={host.done['payload']} "
               f"partitions={len(checker.partitions(history))} states={checker.explored} "
-              f"host_order_mismatches={len(checker.order_mismatches) - len(engine_only)}")
+              f"host_order_mismatches={len(checker.order_mismatches) - len(engine_only)}"
+              f"{self.extra_metrics(host, history)}")
         for failure in failures:
             self.logger.error(f"not linearizable, {failure}")
         for mismatch in engine_only:
@@ -1221,3 +1242,233 @@ class HostMixRandom(HostMixTest):
                     f"{len(engine_only)} partitions without host operations where acceptance "
                     f"order does not fit; first: {engine_only[0] if engine_only else ''}")
         self.expect(all(host.done.values()), f"host traffic left a kind out: {host.done}")
+
+
+# =============================================================================
+# Random mix with NEXT, header and overflow-line writes
+# =============================================================================
+class HostMixChainTraffic(HostMixTraffic):
+    """The traffic above, with a share of bursts that change chains: NEXT
+    written zero, to a reserved line of the head's own chain, or corrupt (low
+    bits set, a line of another bank, a line outside the region), header
+    bytes and whole images written into heads, whole images and single words
+    written into overflow lines, and parts of overflow lines read. A valid
+    pointer of a reserved line only leads to a later reserved line of its
+    head, so no chain loops or shares a bucket with another."""
+
+    CHAIN_KINDS = (("next_bytes", 0.2), ("header", 0.15), ("head_image", 0.1),
+                   ("region_image", 0.2), ("region_word", 0.15), ("region_read", 0.2))
+
+    def __init__(self, test, rng, heads, lines, ops, chain_share=0.5):
+        super().__init__(test, rng, heads, lines, ops)
+        self.chain_share = chain_share
+        self.done.update((kind, 0) for kind, _ in self.CHAIN_KINDS)
+
+    async def burst(self, axi_id, pick):
+        if pick >= self.chain_share:
+            await super().burst(axi_id, (pick - self.chain_share) / (1 - self.chain_share))
+            return
+        pick = self.rng.random()
+        for kind, weight in self.CHAIN_KINDS:
+            if pick < weight:
+                break
+            pick -= weight
+        await getattr(self, kind)(axi_id)
+        self.done[kind] += 1
+
+    # -------------------------------------------------------------------------
+    # Values
+    # -------------------------------------------------------------------------
+    def pointer(self, table, bank, owner=None, after=-1):
+        rng, test = self.rng, self.test
+        desc, banks = test.tables[table], test.params.banks
+        valid = test.host_lines.get(owner, [])[after + 1:]
+        pick = rng.random()
+        if pick < 0.25:
+            return 0
+        if pick < 0.65 and valid:
+            return rng.choice(valid) << 6
+        region = test.region[table]
+        kind = rng.randrange(3)
+        if kind == 0:
+            return rng.choice(region) << 6 | rng.randrange(1, 64)
+        others = [line for line in region if line % banks != bank]
+        if kind == 1 and others:
+            return rng.choice(others) << 6
+        outside = rng.choice([desc.ovf_base - 1 - rng.randrange(4),
+                              desc.region_end() + rng.randrange(4), desc.head_of_index(0)])
+        return outside << 6
+
+    def image(self, table, line):
+        """A bucket image for a head or an overflow line, holding distinct keys
+        of the chain it belongs to."""
+        rng, test = self.rng, self.test
+        desc, banks = test.tables[table], test.params.banks
+        owner = line if line in test.table_of_head else test.line_owner.get(line)
+        after = test.host_lines[owner].index(line) if line in test.line_owner else -1
+        if owner is not None:
+            own = [key for key in test.chain_keys[table] if desc.head(key) == owner]
+        else:
+            own = [key for key in test.chain_keys[table] if desc.head(key) % banks == line % banks]
+        keys = rng.sample(own, min(len(own), rng.randint(1, desc.slots)))
+        while len(keys) < desc.slots:
+            keys.append(rng.getrandbits(128 if desc.key16 else 64))
+        rng.shuffle(keys)
+        occupancy = rng.getrandbits(desc.slots)
+        if rng.random() < 0.3:
+            occupancy |= rng.getrandbits(8) << desc.slots
+        return Bucket(desc.key16, next_addr=self.pointer(table, line % banks, owner, after),
+                      version=rng.choice([rng.getrandbits(32), 0xFFFF_FFFF]),
+                      occupancy=occupancy, reserved=rng.getrandbits(24),
+                      slots=[(key, rng.getrandbits(64)) for key in keys])
+
+    # -------------------------------------------------------------------------
+    # Bursts
+    # -------------------------------------------------------------------------
+    async def next_bytes(self, axi_id):
+        """All five NEXT bytes, or byte 0 alone with low bits set, which makes
+        the pointer corrupt whatever the other bytes hold."""
+        rng, test = self.rng, self.test
+        head = rng.choice(self.heads)
+        table = test.table_number[head]
+        if rng.random() < 0.2:
+            data = bytes([rng.randrange(1, 64) | rng.getrandbits(2) << 6])
+            await test.host_write(head * LINE_BYTES, data, axi_id, size=0)
+            return
+        pointer = self.pointer(table, head % test.params.banks, head)
+        await test.host_write(head * LINE_BYTES, pointer.to_bytes(5, "little"), axi_id,
+                              size=rng.choice([0, 3, 5]))
+
+    async def header(self, axi_id):
+        """The whole header, or some of bytes 5 to 15 (reserved, VERSION and
+        OCCUPANCY)."""
+        rng, test = self.rng, self.test
+        head = rng.choice(self.heads)
+        table = test.table_number[head]
+        if rng.random() < 0.4:
+            pointer = self.pointer(table, head % test.params.banks, head)
+            data = pointer.to_bytes(5, "little") + bytes(rng.getrandbits(8) for _ in range(11))
+            await test.host_write(head * LINE_BYTES, data, axi_id, size=rng.choice([3, 5]))
+            return
+        offset = rng.randint(5, 15)
+        length = rng.randint(1, 16 - offset)
+        await test.host_write(head * LINE_BYTES + offset,
+                              bytes(rng.getrandbits(8) for _ in range(length)), axi_id,
+                              size=rng.choice([0, 2, 3, 5]))
+
+    async def head_image(self, axi_id):
+        head = self.rng.choice(self.heads)
+        image = self.image(self.test.table_number[head], head)
+        await self.test.host_write(head * LINE_BYTES, image.value().to_bytes(64, "little"),
+                                   axi_id)
+
+    async def region_image(self, axi_id):
+        test = self.test
+        table = self.rng.choice(sorted(test.region))
+        line = self.rng.choice(test.region[table])
+        image = self.image(table, line)
+        await test.host_write(line * LINE_BYTES, image.value().to_bytes(64, "little"), axi_id)
+
+    async def region_word(self, axi_id):
+        """One word of an overflow line that was not poisoned, so that every
+        poisoned line is poisoned whole until an image clears it."""
+        rng, test = self.rng, self.test
+        table = rng.choice(sorted(test.region))
+        line = rng.choice([each for each in test.region[table] if each not in test.poisoned])
+        word = rng.randrange(8)
+        if word == 0:
+            owner = test.line_owner.get(line)
+            after = test.host_lines[owner].index(line) if owner is not None else -1
+            value = self.pointer(table, line % test.params.banks, owner, after)
+            value |= rng.getrandbits(24) << 40
+        else:
+            value = rng.getrandbits(64)
+        await test.host_write(line * LINE_BYTES + WORD_BYTES * word,
+                              value.to_bytes(8, "little"), axi_id, size=3)
+
+    async def region_read(self, axi_id):
+        rng, test = self.rng, self.test
+        line = rng.choice(test.region[rng.choice(sorted(test.region))])
+        await test.partial_read(line, rng, axi_id, header=rng.random() < 0.5)
+
+
+@pyuvm.test()
+class HostMixRandomChains(HostMixRandom):
+    """The random mix of HostMixRandom, with the host also rewriting NEXT,
+    VERSION and OCCUPANCY of heads, writing whole bucket images into heads,
+    and images and single words into the overflow lines of both tables,
+    and reading those lines in parts. Each bank's part of a region starts
+    with lines reserved for the host's chains, one per overflow bucket a
+    chain may have, and the bump pointer is written past them; one of them
+    per table and bank starts poisoned. Both tables are checked one bank at
+    a time with the real bump pointer, and every overflow line is read back
+    at the end."""
+
+    coupled = (0, 5)
+
+    def region_size(self, buckets, limit):
+        """Reserved lines, then half as many for allocation, so that some
+        banks run out."""
+        reserved = (limit - 1) * -(-buckets // self.params.banks)
+        return (reserved + max(1, reserved // 2)) * self.params.banks
+
+    async def prepare_regions(self, card, keys):
+        p, rng, memory = self.params, self.rng, self.bench.memory
+        self.poisoned = set()
+        self.bump_lines = {}
+        self.chain_keys = keys
+        self.region = {}
+        self.host_lines = {}
+        self.line_owner = {}
+        self.table_number = {}
+        for table, desc in self.tables.items():
+            self.region[table] = list(range(desc.ovf_base, desc.region_end()))
+            self.owned.update(self.region[table])
+            for bank in range(p.banks):
+                lines = list(range(desc.bump_start(bank, p.banks), desc.region_end(), p.banks))
+                heads = [h for h in self.head_lines(table) if h % p.banks == bank]
+                for head in heads:
+                    self.table_number[head] = table
+                    self.host_lines[head] = [lines.pop(0) for _ in range(desc.chain_limit - 1)]
+                    for line in self.host_lines[head]:
+                        self.line_owner[line] = head
+                bump = lines[0] if lines else desc.region_end()
+                await self.write_bump(bank, table, bump)
+                self.bump_lines[(bank, table)] = bump
+
+            # reserved lines start as buckets of their chain, NEXT zero
+            for head in self.head_lines(table):
+                own = [key for key in keys[table] if desc.head(key) == head]
+                for line in self.host_lines[head]:
+                    slots = rng.sample(own, min(len(own), desc.slots))
+                    while len(slots) < desc.slots:
+                        slots.append(rng.getrandbits(128 if desc.key16 else 64))
+                    card.write_bucket(line, Bucket(
+                        desc.key16, version=rng.getrandbits(32),
+                        occupancy=rng.getrandbits(desc.slots), reserved=rng.getrandbits(24),
+                        slots=[(key, rng.getrandbits(64)) for key in slots]))
+            for bank in range(p.banks):
+                reserved = [line for head in self.head_lines(table) if head % p.banks == bank
+                            for line in self.host_lines[head]]
+                if reserved:
+                    line = rng.choice(reserved)
+                    memory.write(line, memory.peek(line), True)
+                    memory.poison_expected.add(line)
+                    self.poisoned.add(line)
+
+    def host_traffic(self, rng, heads, lines):
+        return HostMixChainTraffic(self, rng, heads, lines, self.host_ops)
+
+    def region_read_back(self):
+        return [line for table in sorted(self.region) for line in self.region[table]]
+
+    def extra_metrics(self, host, history):
+        counts = " ".join(f"{kind}={host.done[kind]}" for kind, _ in host.CHAIN_KINDS)
+        results = {}
+        for op in history.ops:
+            if op.kind == "hash":
+                name = RESULT_NAMES[op.observed.result].lower()
+                results[name] = results.get(name, 0) + 1
+        shown = " ".join(f"{name.lower()}={results.get(name.lower(), 0)}"
+                         for name in RESULT_NAMES[1:8])
+        return f" {counts} poisoned_lines={len(self.poisoned)} {shown}"

@@ -423,6 +423,17 @@ LONG += [
     entry("waywait", "HostMixRandom", seed=147, env={"IVTB_OPS": "300", "IVTB_HOST_OPS": "300"}),
 ]
 
+# the random mix with NEXT, header and overflow-line writes and poisoned overflow lines
+MAIN.append(entry("small", "HostMixRandomChains", seed=151,
+                  env={"IVTB_OPS": "160", "IVTB_HOST_OPS": "80"}))
+LONG += [
+    entry("small", "HostMixRandomChains", seed=seed,
+          env={"IVTB_OPS": "400", "IVTB_HOST_OPS": "300"}) for seed in (152, 153)
+] + [
+    entry("mid", "HostMixRandomChains", seed=seed,
+          env={"IVTB_OPS": "300", "IVTB_HOST_OPS": "300"}) for seed in (154, 155)
+]
+
 # pin requests meeting hash walks on one chain
 PIN_WALK = [
     "PinWaiterProbeUpdate",
