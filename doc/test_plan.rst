@@ -1311,6 +1311,24 @@ The host-port tests are listed below. The host master is the AXI master of cocot
        from every port, with whole and partial reads (header bytes included) and FIXED bursts
        in the mix, judged by the linearizability search with host line operations
      - 7.2, 12
+   * - ``HostMixRandomChains``
+     - the mix of ``HostMixRandom`` with the host also writing ``NEXT`` bytes of heads (zero,
+       a reserved line of the head's chain, or a pointer made corrupt by its low bits, its
+       bank or its region), header bytes and whole images into heads, whole images and single
+       words into overflow lines, and reading overflow lines in parts, with one reserved line
+       per table and bank poisoned at the start; both tables judged one bank at a time with
+       the real bump pointer, and every overflow line read back at the end
+     - 7.2, 8.4, 8.6, 12, 13.1
+
+In ``HostMixRandomChains`` each bank's part of an overflow region begins with lines reserved
+for the host, one for each overflow bucket a chain may hold, and the bump pointer is written
+past them over APB before the traffic starts. The rest of the part holds half as many lines, so
+some banks answer TABLE_FULL. A valid pointer that the host writes leads only to a later
+reserved line of the same head. The host therefore never builds a loop, never makes two
+chains share a bucket and never links a line that the bump pointer has not reached, because
+the specification states no outcome for those cases. Single words are written only into
+overflow lines that were not poisoned, since the testbench memory keeps poison per line and
+a partly poisoned line written back would return poisoned whole.
 
 8.5 RAS and Maintenance
 -----------------------
