@@ -1691,6 +1691,16 @@ The pin-order, throughput and host-mixing tests gave the results below.
    * - ``HostMixRandom`` long seeds 141, 142 and 143 on small and 145 on mid
      - pass
      - 42 to 57 partial reads and 10 to 14 FIXED bursts in each
+   * - ``HostMixRandomChains`` main seed 151 on small, long seeds 152 and 153 on small and 154
+       and 155 on mid, and seeds 156 to 158 on small and 159 to 161 on mid outside the lists,
+       with every other ``HostMix`` job of the main and long lists
+     - pass
+     - 37 s for the main seed and 57 to 93 s for the others. Each of the ten longer runs made
+       20 to 39 ``NEXT`` writes and 24 to 41 overflow-line images, and its engines saw 85 to
+       414 POISON results, 0 to 42 TABLE_FULL and 0 to 51 CHAIN_LIMIT. Seed 151 fails, as it
+       should, against a copy of the check in which host writes leave the ``NEXT`` bytes
+       unchanged, the reserved lines start clean, or a pointer into another bank counts as
+       valid
    * - ``RandomHash`` seed 71, ``RandomHashStrict`` seed 121, ``PinRandomHash`` seed 93,
        ``PinRandomHashSerial`` seed 97 and the ``PinWaiter`` tests on small
      - pass
