@@ -1466,7 +1466,7 @@ class HostMixRandomChains(HostMixRandom):
         counts = " ".join(f"{kind}={host.done[kind]}" for kind, _ in host.CHAIN_KINDS)
         results = {}
         for op in history.ops:
-            if op.kind == "hash":
+            if op.kind == "hash" and op.observed.result < len(RESULT_NAMES):
                 name = RESULT_NAMES[op.observed.result].lower()
                 results[name] = results.get(name, 0) + 1
         shown = " ".join(f"{name.lower()}={results.get(name.lower(), 0)}"
