@@ -1412,7 +1412,8 @@ The slots of the two key widths are listed below.
      - 16 to 23
 
 A key matches a slot when the slot's occupancy bit is set and its key bytes equal the
-request's key bytes. ``NEXT`` holds a line's byte address, so its bits 5 to 0 are zero.
+request's key bytes. When host writes leave two occupied slots of a bucket with the same key,
+the lower slot matches. ``NEXT`` holds a line's byte address, so its bits 5 to 0 are zero.
 
 8.4 Chain Walk
 --------------
@@ -1421,6 +1422,12 @@ An operation reads the head bucket and compares every occupied slot with the key
 pass. While the key is not found and ``NEXT`` is not zero, it follows ``NEXT`` to the next
 bucket. It reads at most the chain depth limit of buckets, counting the head, and never reads
 a bucket beyond the limit. Every bucket of a chain is in the head's bank.
+
+Chains are walked by these rules whatever host writes have made of them. A chain whose
+``NEXT`` pointers form a loop is read up to the depth limit, two chains may share a bucket, and
+a line that a host write has linked before the bump pointer reached it is still written whole
+when an allocation takes it (section 8.6). Only the order rules of section 7.2 for one line
+then hold between the chains.
 
 ``NEXT`` is corrupt when its bits 5 to 0 are not zero, when its line is outside
 ``[OVF_BASE, OVF_BASE + OVF_LINES)`` or when its line is not in the head's bank. An operation
