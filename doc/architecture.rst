@@ -328,6 +328,12 @@ and the end of each wakes the resource list: the walk's next pass takes the pass
 the bucket back, a pass lock ends with its decision, a victim lock with the drain, and a kept
 bucket with the end of the walk or its next hand-back.
 
+The victim lock of a fill that a walk will take over is treated in the same way. When an
+insert, upsert, delete or flagged Probe waits on the list of an entry that holds a victim lock,
+a request that meets that victim lock parks on the resource list, which the drain wakes. The
+operation converts the entry to HASH when it replays, and a victim waiter behind it on the
+entry's list would otherwise wait there until the walk ends.
+
 A coherent request, atomic or host operation parked on the bucket takes effect after the walk
 has passed it. Keeping it ahead of the walk would need the entry to serve that request while it
 still holds the chain lock, whose waiters share the entry's list. The interface specification,

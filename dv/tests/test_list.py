@@ -370,10 +370,7 @@ MAIN += (
     [entry(build, test) for test in HASH_ORDER for build in ("small", "mid")]
     + [
         entry("default", "HashOrderPorts"),
-        entry("small", "RandomHashStrict", seed=121, env={"IVTB_OPS": "300"},
-              known_issue="the transaction table checker's assertion that only requests to "
-                          "a walk's head join the walk's own list fails in bank 1 from "
-                          "10,166 ns"),
+        entry("small", "RandomHashStrict", seed=121, env={"IVTB_OPS": "300"}),
         entry("mid", "RandomHashStrict", seed=122, env={"IVTB_OPS": "300"}),
     ]
 )
@@ -545,17 +542,14 @@ PIN_STRESS = ["PinOrderStress", "PinOrderStressHash"]
 PROBE_PASSED_BY_ATOMIC = (
     "a plain Probe of a key in a chain's later bucket is answered with the payload that an "
     "atomic to that word, accepted after it from the same port, wrote (7.2)")
-WALK_LIST_JOINED = (
-    "the transaction table checker's assertion that only requests to a walk's head join the "
-    "walk's own list fails")
 STRESS_KNOWN = {
     ("small", "PinOrderStress", 181): PROBE_PASSED_BY_ATOMIC,
-    ("small", "PinOrderStress", 183): WALK_LIST_JOINED + ", and no order fits a flagged "
-                                      "ReadShared of a later bucket with the chain's updates",
-    ("small", "PinOrderStress", 185): WALK_LIST_JOINED + ", and a Probe returns an L1 store "
-                                      "made after its port's next Probe was answered",
-    ("mid", "PinOrderStress", 187): WALK_LIST_JOINED + ", and " + PROBE_PASSED_BY_ATOMIC,
-    ("mid", "PinOrderStress", 188): WALK_LIST_JOINED + ", and " + PROBE_PASSED_BY_ATOMIC,
+    ("small", "PinOrderStress", 183): "no order fits a flagged ReadShared of a later bucket "
+                                      "with the chain's updates",
+    ("small", "PinOrderStress", 185): "a Probe returns an L1 store made after its port's next "
+                                      "Probe was answered",
+    ("mid", "PinOrderStress", 187): PROBE_PASSED_BY_ATOMIC,
+    ("mid", "PinOrderStress", 188): PROBE_PASSED_BY_ATOMIC,
 }
 
 
@@ -583,7 +577,6 @@ LONG += [
     entry("small", "PinRandomHashSerial", seed=571, env={"IVTB_OPS": "120"}),
     entry("small", "RandomHash", seed=581, env={"IVTB_OPS": "800"}),
     entry("small", "RandomHash", seed=582, env={"IVTB_OPS": "800"}),
-    entry("small", "RandomHashStrict", seed=590, env={"IVTB_OPS": "1000"},
-          known_issue=WALK_LIST_JOINED),
+    entry("small", "RandomHashStrict", seed=590, env={"IVTB_OPS": "1000"}),
     entry("small", "PinOrderStressHash", seed=700, env={"IVTB_OPS": "400"}),
 ]

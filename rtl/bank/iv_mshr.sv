@@ -184,6 +184,7 @@ module iv_mshr
   logic           [  NUM_MSHRS-1:0] way_ready;
   logic           [  NUM_MSHRS-1:0] way_wake;
   logic                             res_event;
+  logic           [  NUM_MSHRS-1:0] lock_walker;
 
   logic           [  NUM_MSHRS-1:0] release_lock;
   logic           [  NUM_MSHRS-1:0] release_entry;
@@ -219,6 +220,7 @@ module iv_mshr
       .line           (line),
       .lock_match     (lock_match),
       .locked         (locked),
+      .lock_walker    (lock_walker),
       .outcome        (outcome),
       .outcome_valid  (outcome_valid),
       .pass_line      (pass_line),
@@ -281,6 +283,7 @@ module iv_mshr
       .park_match(park_match),
       .park_list(park_list),
       .res_hash_match(res_hash_match),
+      .lock_walker(lock_walker),
       .res_event(res_event),
       .hold_event(walk_done || walk_done_late),
       .pin_turn_event(pin_turn_advance),

@@ -41,6 +41,8 @@ module iv_mshr_lists
     output logic                           park_match,
     output list_id_t                       park_list,
     output logic                           res_hash_match,
+    // a hash update or flagged Probe waits on the entry's lock list
+    output logic         [  NUM_MSHRS-1:0] lock_walker,
 
     // list state for the transaction table
     input  logic                 res_event,
@@ -146,6 +148,7 @@ module iv_mshr_lists
   logic      [ SLOT_DEPTH-1:0] probe_pass;
   logic      [ SLOT_DEPTH-1:0] slot_pin_op;
   logic      [ SLOT_DEPTH-1:0] slot_side;
+  logic      [ SLOT_DEPTH-1:0] slot_walker;
   logic      [ SLOT_DEPTH-1:0] writer_pass;
   logic      [ SLOT_DEPTH-1:0] youngest;
   slot_t                       own_slot;
@@ -476,6 +479,12 @@ module iv_mshr_lists
       (b3_req.opcode == OP_PROBE) || (b3_req.opcode == OP_PIN) || (b3_req.opcode == OP_UNPIN) ||
       (b3_req.opcode == OP_IO_READ);
 
+  // operations that walk under a HASH entry
+  logic store_walker;
+
+  assign store_walker = (b3_req.opcode == OP_INSERT) || (b3_req.opcode == OP_UPSERT_ADD) ||
+      (b3_req.opcode == OP_DELETE) || (b3_req.opcode == OP_PROBE && b3_req.pin);
+
   for (genvar i = 0; i < SLOT_DEPTH; i++) begin : g_hash
     if (i < RB_SLOTS) begin : g_used
       always_ff @(posedge clk) begin
@@ -485,6 +494,7 @@ module iv_mshr_lists
           slot_steady[i]  <= store_steady;
           slot_pin_op[i]  <= (b3_req.opcode == OP_PIN) || (b3_req.opcode == OP_UNPIN);
           slot_side[i]    <= store_side;
+          slot_walker[i]  <= store_walker;
         end
       end
     end else begin : g_unused
@@ -493,6 +503,22 @@ module iv_mshr_lists
       assign slot_steady[i]  = 1'b0;
       assign slot_pin_op[i]  = 1'b0;
       assign slot_side[i]    = 1'b0;
+      assign slot_walker[i]  = 1'b0;
+    end
+  end
+
+  // An operation that may take an entry over for a walk, found on that
+  // entry's lock list. Only the slot registers are read, so the flags settle
+  // early in decide.
+  always_comb begin
+    lock_walker = '0;
+    for (int i = 0; i < RB_SLOTS; i++) begin
+      for (int e = 0; e < NUM_MSHRS; e++) begin
+        if (slot_valid[i] && slot_walker[i] && slot_list[i].kind == LIST_LOCK &&
+            slot_list[i].index == MSHR_W'(e)) begin
+          lock_walker[e] = 1'b1;
+        end
+      end
     end
   end
 

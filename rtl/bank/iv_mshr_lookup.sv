@@ -37,6 +37,7 @@ module iv_mshr_lookup
     input  logic           [LINE_ADDR_W-1:0] line           [NUM_MSHRS],
     output logic           [  NUM_MSHRS-1:0] lock_match,
     input  logic           [  NUM_MSHRS-1:0] locked,
+    input  logic           [  NUM_MSHRS-1:0] lock_walker,
     input  iv_snoop_done_t                   outcome        [NUM_MSHRS],
     input  logic           [  NUM_MSHRS-1:0] outcome_valid,
     input  logic           [LINE_ADDR_W-1:0] pass_line      [NUM_MSHRS],
@@ -113,16 +114,22 @@ module iv_mshr_lookup
   // or its kept bucket. Each ends without waiting for the walk to finish,
   // so a request that meets one waits on the resource list and never on the
   // walk's own list, which replays only at the end of the walk.
+  //
+  // The victim lock of an entry that a walk will take over counts too. A
+  // hash update or flagged Probe on the entry's list converts it to HASH
+  // when it replays, and a victim waiter behind it would stay on the list
+  // for the whole walk.
   logic [NUM_MSHRS-1:0] walk_side;
 
   for (genvar e = 0; e < NUM_MSHRS; e++) begin : g_walk_side
-    assign walk_side[e] = chain_valid[e] &&
-        !(b3_flit.walk.hashing && b3_flit.walk.entry == MSHR_W'(e)) && (
+    assign walk_side[e] = !(b3_flit.walk.hashing && b3_flit.walk.entry == MSHR_W'(e)) && (
+        ((chain_valid[e] || lock_walker[e]) && locked[e] && victim_valid[e] &&
+        victim_line[e] == b3_flit.line) ||
+        (chain_valid[e] && (
         (locked[e] && kind[e] != KIND_HASH && line[e] == b3_flit.line &&
         line[e] != chain_line[e]) ||
-        (locked[e] && victim_valid[e] && victim_line[e] == b3_flit.line) ||
         (pass_valid[e] && pass_line[e] == b3_flit.line && pass_line[e] != chain_line[e]) ||
-        (keep_valid[e] && keep_line[e] == b3_flit.line && keep_line[e] != chain_line[e]));
+        (keep_valid[e] && keep_line[e] == b3_flit.line && keep_line[e] != chain_line[e]))));
   end
 
   assign walk_lock = |walk_side;
