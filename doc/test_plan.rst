@@ -1886,6 +1886,42 @@ flagged Probe hands no bucket back to a blocked flit. They were run with the res
      - ``PinOrderStress`` 181 and ``PinOrderProbeAtomic`` fail as listed, and
        ``RandomHashStrict`` 121 as above
 
+A later fix sends a request that meets a victim lock to the resource list while a hash update
+or flagged Probe waits on that entry's list (section 5.3 of the architecture document). It was
+run with the results below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 18 48
+
+   * - Run
+     - Result
+     - Notes
+   * - ``RandomHashStrict`` seeds 121 and 590 on small
+     - pass
+     - the walk-list case above
+   * - Jobs of the main and long lists on small and mid whose names start with PinBlocked,
+       PinWalkReplayS166, PinOrder, PinWalkRandom, RandomHash, PinRandomHash, HashParked,
+       PinWaiter, HashTableFull, Upsert or Insert
+     - 96 of 103 pass, 7 known issues
+     - ``PinOrderStress`` 181, 183 and 185 on small and 187 and 188 on mid, and
+       ``PinOrderProbeAtomic`` on small and mid, fail their order checks as listed. None of
+       them fires the walk-list assertion, and neither do 183 and 185 on the revision before
+       the fix. ``PinOrderStress`` 184 on small, which failed under the broader rule tried first,
+       passes
+   * - The bank bench's nine variants, ``make lint``
+     - pass
+     -
+   * - ``make synth-unit UNIT=iv_bank TAG=small``
+     - layout estimate met
+     - 0 ps by the layout estimate, on the tag lookup's hit register, where the revision
+       before gave +14 ps on the allocation unit's free-line update in the same set-up. With
+       ideal clocks the slot-list, list-head and list-filled endpoints have +73.9, +29.1 and
+       +164.3 ps (+74.4, +18.2 and +124.9 ps before)
+   * - Deliberate fault M124
+     - killed
+     - by ``small-RandomHashStrict-s121``, through the walk-list assertion
+
 The coverage tests of sections 4 and 8 added in this landing were run under the simulator on
 the design of this plan, with the results below. The cover points were merged from the
 ``coverage.yml`` of every job.
