@@ -169,17 +169,6 @@ The results below were measured by the make target named in each row, on the per
   same holds on the design before the pin-order change. `PinOrderStress` seeds 181 on small and
   187 and 188 on mid find no order for one table's responses, and seeds 183 and 185 on small
   fail as their list entries state; none is reduced further. All are listed as known issues.
-- Hash walks: a request that waits for a fill's victim line stays on that transaction entry's
-  list after a walk takes the entry over, and waits until the walk ends. The transaction-table
-  checker's assertion that only requests to a walk's head join its list fails on it in
-  `RandomHashStrict` seeds 121 (main list) and 590 (long list) on small, with every answer
-  correct. On the design before the pin-order change, seed 590 at 600 or more operations per
-  port hangs on the same wait: an update walk waits on another entry's list behind a younger
-  walk that waits for its allocation turn. Sending every request that meets a fill's victim
-  lock to the resource list was tried: it clears the assertion on both seeds, but a plain Probe
-  of `PinOrderStress` seed 184 on small then answers with a younger atomic's sum, because the
-  resource list requeues a head that must wait again behind younger waiters, so it was not
-  adopted.
 - Pins: a PIN that misses, and a flagged Probe while it walks, holds back every later pin
   request of its bank until it is decided, and the next waiter replays about five cycles after
   each decision. Flagged Probes, PIN and UNPIN traffic and UpsertAdds run at 0.33, 0.44 and 0.31
@@ -196,9 +185,13 @@ The results below were measured by the make target named in each row, on the per
 - Sweeps: a line whose state is uncorrectable is skipped and left to the recall of its next
   request, so a clean does not write it. A line whose lock passes from one waiter to the next
   without a pause keeps the sweep retrying until that traffic stops.
-- Host traffic mixed with hash operations: partial reads, NEXT and overflow-line writes, poison,
-  FIXED bursts and reset are mixed in the `HostMix` directed tests. `HostMixRandom` mixes partial
-  reads and FIXED bursts only, and never writes NEXT or an overflow line. Host same-ID order is
+- Host traffic mixed with hash operations: `HostMixRandomChains` adds random writes of head
+  NEXT, VERSION and OCCUPANCY bytes (zero, valid and corrupt pointers), bucket images and single
+  words in overflow lines, partial reads of those lines and poisoned overflow lines to the random
+  mix, and the `HostMix` directed tests add reset and poisoned heads. The random mix builds no
+  chain that loops, shares a bucket or links a line before the bump pointer reaches it (the
+  specification, section 8.4, states only that such chains are walked by the same rules), and
+  poisons no head, because the testbench memory keeps poison per line. Host same-ID order is
   checked per line by the model and across two lines only in `HostSameIdOrder`.
 - Inserts and upserts: at most `NUM_MSHRS` - 1 are counted in a bank at once (three on the
   small build), and a walk that waits for its allocation turn keeps its chain lock.
