@@ -207,14 +207,22 @@ formal-alloc:
 # Refactor proofs, outside CI. Each row of formal/refactor/refactors.tsv names
 # a refactor, the revision before it, the revision that made it and its
 # proofs. A proof is an eqy file or a Yosys equivalence script, and compares
-# the head revision against the base one. Harness modules in the proof folder
-# are copied beside the two revisions, and both sides read the same copy. Only
-# a full proof passes: a failed, unknown or timed-out partition fails, and so
-# does a row, revision, harness or proof that is missing. REFACTOR=NAME runs
-# one row.
+# the head revision against the base one. A proof named NAME_BUILD with no
+# script of its own is filled from the template NAME.ys.in, whose @PARAMS@
+# becomes that build's parameters from the build table. Harness modules in
+# the proof folder are copied beside the two revisions, and both sides read
+# the same copy. Only a full proof passes: a failed, unknown or timed-out
+# partition fails, and so does a row, revision, harness or proof that is
+# missing. REFACTOR=NAME runs one row.
 REFACTOR_TABLE := formal/refactor/refactors.tsv
 REFACTOR_DIR   := $(BUILD_DIR)/refactor
 REFACTOR       ?=
+
+# slang's parameter options of one build: -G NAME=VALUE for every column
+refactor_params = $(build_rows) | awk -v build=$(1) \
+                    'NR == 1 {for (i = 2; i < NF; i++) name[i] = $$i} \
+                     NR > 1 && $$1 == build {for (i = 2; i < NF; i++) \
+                       printf "%s-G %s=%s", (i > 2 ? " " : ""), name[i], $$i}'
 
 .PHONY: formal-refactor
 formal-refactor:
@@ -231,17 +239,27 @@ formal-refactor:
 	  cp formal/refactor/*.sv $$dir/ || { echo "FAIL refactor-$$name: no harness"; status=1; continue; }; \
 	  for proof in $$(echo $$proofs | tr ',' ' '); do \
 	    code=0; \
+	    script=$(CURDIR)/formal/refactor/$$proof.ys; \
+	    for build in $(ALL_BUILDS); do \
+	      template=formal/refactor/$${proof%_$$build}.ys.in; \
+	      if [ ! -f $$script ] && [ "$${proof%_$$build}" != "$$proof" ] && [ -f $$template ]; then \
+	        params=$$($(call refactor_params,$$build)); \
+	        [ -n "$$params" ] || continue; \
+	        script=$(abspath $(REFACTOR_DIR))/$$name/$$proof.ys; \
+	        sed "s/@PARAMS@/$$params/g" $$template > $$script; \
+	      fi; \
+	    done; \
 	    if [ -f formal/refactor/$$proof.eqy ]; then \
 	      ( cd $$dir && eqy -f -j 2 -d $$proof $(CURDIR)/formal/refactor/$$proof.eqy ) \
 	        > $$dir/$$proof.log 2>&1 || code=$$?; \
 	      [ $$code -eq 0 ] && [ -f $$dir/$$proof/PASS ] \
 	        && grep -q "Successfully proved designs equivalent" $$dir/$$proof.log || code=$${code/#0/1}; \
-	    elif [ -f formal/refactor/$$proof.ys ]; then \
-	      ( cd $$dir && yosys -ql $$proof.log $(CURDIR)/formal/refactor/$$proof.ys ) \
+	    elif [ -f $$script ] && ! grep -q '@[A-Z_]*@' $$script; then \
+	      ( cd $$dir && yosys -ql $$proof.log $$script ) \
 	        > $$dir/$$proof.out 2>&1 || code=$$?; \
 	      [ $$code -eq 0 ] && grep -q "Equivalence successfully proven" $$dir/$$proof.log || code=$${code/#0/1}; \
 	    else \
-	      echo "FAIL refactor-$$name-$$proof: no formal/refactor/$$proof.eqy or .ys"; status=1; continue; \
+	      echo "FAIL refactor-$$name-$$proof: no formal/refactor/$$proof.eqy or .ys, or an unfilled template"; status=1; continue; \
 	    fi; \
 	    if [ $$code -eq 0 ]; then \
 	      echo "PASS refactor-$$name-$$proof"; \

@@ -2106,9 +2106,11 @@ The ``bank-split`` row covers the move of the bank's merges into two children. `
 merges the responses and the directory commits and steers the snoop data ready, and
 ``iv_bank_late`` merges the late data-array rewrites and the ends of atomics and host merges.
 There is one proof for every build of the build table (``split_iv_bank_small`` and so on), each
-with that build's parameters and bank index 0. A harness (``iv_bank_ports``) opens the bank's
-crossbar interface into ports, because the bank hands that interface to two children with
-different modports.
+with that build's parameters and bank index 0. The target fills every one of them from the
+template ``formal/refactor/split_iv_bank.ys.in``, whose ``@PARAMS@`` becomes the build's
+parameters from ``builds.txt``, so the proofs differ in nothing else. A harness
+(``iv_bank_ports``) opens the bank's crossbar interface into ports, because the bank hands that
+interface to two children with different modports.
 
 Each proof flattens the bank's own logic and the two new children. The 18 other units that the
 bank instantiates are cut out at their ports. The hierarchy is kept through elaboration, these
@@ -2120,8 +2122,10 @@ parameter lists of all 18 cut instances are the same text, and unless the same 1
 on both sides. A full flattening of the bank at the small build was tried first. It was
 stopped after 40 minutes, when its simple pass had proved about 8,300 of 38,475 matches.
 
-The results of one run of ``make formal-refactor REFACTOR=bank-split`` on a shared machine are
-given below. The whole target took 6 minutes 14 seconds.
+The results of one run of ``make formal-refactor REFACTOR=bank-split`` with the proofs filled from
+the template are given below. The target ran its proofs one after another on a shared machine of
+8 cores and took 9 minutes 9 seconds. The process time is the user and system time that each
+proof reported.
 
 .. list-table::
    :header-rows: 1
@@ -2134,35 +2138,35 @@ given below. The whole target took 6 minutes 14 seconds.
    * - ``small`` build (``split_iv_bank_small``)
      - 36,244
      - all proved
-     - 31 s
+     - 35 s
    * - ``layout`` build (``split_iv_bank_layout``)
      - 42,950
      - all proved
-     - 51 s
+     - 54 s
    * - ``performance`` build (``split_iv_bank_performance``)
      - 42,822
      - all proved
-     - 52 s
+     - 53 s
    * - ``default`` build (``split_iv_bank_default``)
      - 42,366
      - all proved
-     - 55 s
+     - 52 s
    * - ``mid`` build (``split_iv_bank_mid``)
      - 41,670
      - all proved
-     - 48 s
+     - 49 s
    * - ``wide`` build (``split_iv_bank_wide``)
      - 42,974
      - all proved
-     - 49 s
+     - 52 s
    * - ``narrow`` build (``split_iv_bank_narrow``)
      - 38,990
      - all proved
-     - 39 s
+     - 42 s
    * - ``waywait`` build (``split_iv_bank_waywait``)
      - 38,084
      - all proved
-     - 37 s
+     - 42 s
 
 Every match was proved by the simple pass. The small proof was checked against two planted
 changes in the head revision. Dropping the scrub queue's write enable from the late write merge
