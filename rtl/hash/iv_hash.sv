@@ -82,10 +82,10 @@ module iv_hash
   always_ff @(posedge clk) begin
     if (mid_valid_q) begin
       hash.dec      <= dec;
-      hash.err.unit <= ERR_UNIT_BANK + 5'(BANK_INDEX);
+      hash.err.unit <= ERR_UNIT_BANK + ERR_UNIT_W'(BANK_INDEX);
       hash.err.code <= ERR_CORRUPT_CHAIN;
       hash.err.addr <= {mid_q.bucket_line, {LINE_OFF_W{1'b0}}};
-      hash.err.info <= 16'(dec.depth);
+      hash.err.info <= ERR_INFO_W'(dec.depth);
     end
   end
 
