@@ -168,15 +168,15 @@ module iv_hash_decide
     end
   end
 
-  // Beat 0 always changes because it holds the header. Beat 1 changes when
-  // the touched slot bytes reach byte 32.
   // payload byte of the hit slot
   int add_byte;
 
   assign add_byte = pass.key16 ?
-      BKT_SLOT_OFF + int'(hit_slot[0]) * BKT_SLOT16_BYTES + 16 :
-      BKT_SLOT_OFF + int'(hit_slot) * BKT_SLOT8_BYTES + 8;
+      BKT_SLOT_OFF + int'(hit_slot[0]) * BKT_SLOT16_BYTES + HASH_KEY_W / 8 :
+      BKT_SLOT_OFF + int'(hit_slot) * BKT_SLOT8_BYTES + KEY8_W / 8;
 
+  // Beat 0 always changes because it holds the header. Beat 1 changes when
+  // the touched slot bytes reach byte 32.
   assign insert_beats = {pass.key16 || (write_slot != 2'd0), 1'b1};
   assign add_beats = {pass.key16 || (hit_slot != 2'd0), 1'b1};
 
