@@ -49,6 +49,7 @@ module iv_hash_alloc
 
   // the _LO register holds line bits 25:0, the _HI register bits 33:26
   localparam int LO_LINE_BITS = 26;
+  localparam int HI_LINE_BITS = LINE_ADDR_W - LO_LINE_BITS;
   localparam int LO_PTR_W = LO_LINE_BITS - BANK_BITS;
   localparam int LO_DATA_LSB = LINE_OFF_W + BANK_BITS;
 
@@ -217,8 +218,8 @@ module iv_hash_alloc
         if (restart[t]) begin
           pointer[t] <= start_pointer;
         end else if (write_lo_hit[t] || write_hi_hit[t]) begin
-          if (write_lo_hit[t]) pointer[t][LO_PTR_W-1:0] <= bump.write_data[31:LO_DATA_LSB];
-          if (write_hi_hit[t]) pointer[t][PTR_W-1:LO_PTR_W] <= bump.write_data[7:0];
+          if (write_lo_hit[t]) pointer[t][LO_PTR_W-1:0] <= bump.write_data[LO_DATA_LSB+:LO_PTR_W];
+          if (write_hi_hit[t]) pointer[t][PTR_W-1:LO_PTR_W] <= bump.write_data[HI_LINE_BITS-1:0];
         end else if (taken[t]) begin
           pointer[t] <= pointer[t] + PTR_W'(1);
         end
