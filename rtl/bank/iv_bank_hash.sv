@@ -17,14 +17,14 @@ module iv_bank_hash
     iv_cfg_if.user cfg,
 
     // pass launch at decide
-    input logic             launch,
+    input logic                       launch,
     // the request and set are kept, the other pipeline fields are not
     /* verilator lint_off UNUSEDSIGNAL */
-    input bank_flit_t       launch_flit,
+    input bank_flit_t                 launch_flit,
     /* verilator lint_on UNUSEDSIGNAL */
-    input walk_t            launch_walk,
-    input logic [WAY_W-1:0] launch_way,
-    input iv_pin_status_e   launch_pin_status,
+    input walk_t                      launch_walk,
+    input logic           [WAY_W-1:0] launch_way,
+    input iv_pin_status_e             launch_pin_status,
 
     // bucket beats, read at issue plus 4 and 5
     input logic                      rmw_valid,
@@ -33,16 +33,16 @@ module iv_bank_hash
     input logic [WORDS_PER_BEAT-1:0] rmw_double,
 
     // answer and commit when the pass is decided
-    output logic                rsp_push,
-    output iv_rsp_beat_t        rsp_beat,
-    output logic                commit_valid,
-    output logic [PORT_W-1:0]   commit_port,
+    output logic                      rsp_push,
+    output iv_rsp_beat_t              rsp_beat,
+    output logic                      commit_valid,
+    output logic         [PORT_W-1:0] commit_port,
 
     // walks to the next bucket, back into the issue stage
-    output logic                rc_valid,
-    output bank_flit_t          rc_flit,
-    input  logic                rc_take,
-    output logic [RC_CNT_W-1:0] hash_live,
+    output logic                      rc_valid,
+    output bank_flit_t                rc_flit,
+    input  logic                      rc_take,
+    output logic       [RC_CNT_W-1:0] hash_live,
 
     // bucket rewrite at issue plus 10 and 11
     output logic               late_we,
@@ -61,22 +61,22 @@ module iv_bank_hash
     output logic [    TABLE_W-1:0] finish_table,
 
     // allocation turns in counting order
-    output logic [     MSHR_W-1:0] early_ticket,
-    input  logic                   early_turn,
-    output logic                   resolve_valid,
-    output logic [     MSHR_W-1:0] resolve_ticket,
+    output logic [MSHR_W-1:0] early_ticket,
+    input  logic              early_turn,
+    output logic              resolve_valid,
+    output logic [MSHR_W-1:0] resolve_ticket,
 
     // pass lock release and the end of a walk
-    output logic              pass_clear,
-    output logic [MSHR_W-1:0] pass_clear_entry,
+    output logic                   pass_clear,
+    output logic [     MSHR_W-1:0] pass_clear_entry,
     output logic                   keep_set,
     output logic [LINE_ADDR_W-1:0] keep_line,
-    output logic              walk_done,
-    output logic [MSHR_W-1:0] walk_done_entry,
-    output logic              walk_done_late,
-    output logic [MSHR_W-1:0] walk_done_late_entry,
+    output logic                   walk_done,
+    output logic [     MSHR_W-1:0] walk_done_entry,
+    output logic                   walk_done_late,
+    output logic [     MSHR_W-1:0] walk_done_late_entry,
     // a flagged probe's walk ends without a pin pass
-    output logic              pin_turn_walk_end,
+    output logic                   pin_turn_walk_end,
 
     // corrupt chain pointer
     output logic          err_valid,
@@ -91,14 +91,14 @@ module iv_bank_hash
   // ===========================================================================
   // The request and walk state of each pass in flight are kept by tag from
   // decide until the pass is decided. At most RC_DEPTH passes are in flight.
-  iv_req_beat_t             ctx_req      [CTX_TAGS];
-  walk_t                    ctx_walk     [CTX_TAGS];
-  logic         [SET_W-1:0] ctx_set      [CTX_TAGS];
-  logic         [WAY_W-1:0] ctx_way      [CTX_TAGS];
-  iv_pin_status_e           ctx_pin      [CTX_TAGS];
-  logic         [CTX_W-1:0] next_tag;
-  logic         [      2:0] stage_valid;
-  logic         [CTX_W-1:0] stage_tag    [3];
+  iv_req_beat_t               ctx_req     [CTX_TAGS];
+  walk_t                      ctx_walk    [CTX_TAGS];
+  logic           [SET_W-1:0] ctx_set     [CTX_TAGS];
+  logic           [WAY_W-1:0] ctx_way     [CTX_TAGS];
+  iv_pin_status_e             ctx_pin     [CTX_TAGS];
+  logic           [CTX_W-1:0] next_tag;
+  logic           [      2:0] stage_valid;
+  logic           [CTX_W-1:0] stage_tag   [       3];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -150,10 +150,10 @@ module iv_bank_hash
   assign pass_desc = cfg.desc[pass_req.table_id];
 
   always_comb begin
-    hash_if.pass_valid          = stage_valid[2];
-    hash_if.pass                = '0;
-    hash_if.pass.tag            = HASH_TAG_W'(stage_tag[2]);
-    hash_if.pass.opcode         = pass_req.opcode;
+    hash_if.pass_valid  = stage_valid[2];
+    hash_if.pass        = '0;
+    hash_if.pass.tag    = HASH_TAG_W'(stage_tag[2]);
+    hash_if.pass.opcode = pass_req.opcode;
     unique case (pass_walk.step)
       STEP_REVISIT: hash_if.pass.mode = HASH_FILL;
       STEP_LINK:    hash_if.pass.mode = HASH_LINK;
@@ -187,74 +187,75 @@ module iv_bank_hash
   // ===========================================================================
   // Decision
   // ===========================================================================
-  iv_req_beat_t          dec_req;
-  walk_t                 dec_walk;
-  logic                  dec_done;
-  logic                  dec_next;
-  logic                  dec_revisit;
-  logic                  dec_new;
-  logic                  dec_full;
-  logic                  dec_write;
-  logic                  dec_update;
-  logic                  dec_pin;
-  logic                  dec_retry;
-  logic                  dec_wait;
-  logic                  turn_q;
-  logic     [CTX_W-1:0]  dec_tag;
+  iv_req_beat_t             dec_req;
+  walk_t                    dec_walk;
+  logic                     dec_done;
+  logic                     dec_next;
+  logic                     dec_revisit;
+  logic                     dec_new;
+  logic                     dec_full;
+  logic                     dec_write;
+  logic                     dec_update;
+  logic                     dec_pin;
+  logic                     dec_retry;
+  logic                     dec_wait;
+  logic                     turn_q;
+  logic         [CTX_W-1:0] dec_tag;
+  walk_t                    held_walk;
+  req_class_e               held_class;
 
-  assign dec_tag     = hash_if.dec.tag[CTX_W-1:0];
-  assign dec_req     = ctx_req[dec_tag];
-  assign dec_update  = ctx_walk[dec_tag].hashing;
+  assign dec_tag = hash_if.dec.tag[CTX_W-1:0];
+  assign held_walk = ctx_walk[dec_tag];
+  assign held_class = pass_class(CLS_UPDATE, held_walk.hashing, held_walk.step, held_walk.rewrite);
+  assign dec_req = ctx_req[dec_tag];
+  assign dec_update = held_walk.hashing;
   assign dec_revisit = hash_if.dec_valid && (hash_if.dec.kind == HASH_REVISIT);
-  assign dec_new     = hash_if.dec_valid && (hash_if.dec.kind == HASH_NEW_BUCKET);
+  assign dec_new = hash_if.dec_valid && (hash_if.dec.kind == HASH_NEW_BUCKET);
   // A pass that needs a line before its turn takes none. It parks on its own
   // entry and reads its tail again once every older ticket is resolved.
-  assign dec_wait    = dec_new && !turn_q;
-  assign dec_full    = dec_new && !alloc_ok && !dec_wait;
+  assign dec_wait = dec_new && !turn_q;
+  assign dec_full = dec_new && !alloc_ok && !dec_wait;
   // A flagged probe that hits goes back to the same bucket, still locked, for
   // the pass that pins it and answers.
-  assign dec_pin     = hash_if.dec_valid && dec_update && (dec_req.opcode == OP_PROBE) &&
-      dec_req.pin && !ctx_walk[dec_tag].pin_pass && (hash_if.dec.kind == HASH_DONE) &&
+  assign dec_pin = hash_if.dec_valid && dec_update && (dec_req.opcode == OP_PROBE) &&
+      dec_req.pin && !held_walk.pin_pass && (hash_if.dec.kind == HASH_DONE) &&
       (hash_if.dec.result == RES_HIT);
   // A pass that claimed no rewrite slots and must write goes round again to
   // the same bucket, this time with them.
-  assign dec_retry   = hash_if.dec_valid && (hash_if.dec.kind == HASH_DONE) &&
-      (hash_if.dec.write_beats != '0) && dec_update &&
-      (pass_class(CLS_UPDATE, ctx_walk[dec_tag].hashing, ctx_walk[dec_tag].step,
-      ctx_walk[dec_tag].rewrite) != CLS_UPDATE);
-  assign dec_next    = (hash_if.dec_valid && (hash_if.dec.kind == HASH_NEXT)) || dec_revisit ||
+  assign dec_retry = hash_if.dec_valid && (hash_if.dec.kind == HASH_DONE) &&
+      (hash_if.dec.write_beats != '0) && dec_update && (held_class != CLS_UPDATE);
+  assign dec_next = (hash_if.dec_valid && (hash_if.dec.kind == HASH_NEXT)) || dec_revisit ||
       (dec_new && alloc_ok) || dec_pin || dec_retry || dec_wait;
-  assign dec_done    = hash_if.dec_valid && !dec_next;
-  assign dec_write   = dec_done && dec_update && (hash_if.dec.kind == HASH_DONE) &&
+  assign dec_done = hash_if.dec_valid && !dec_next;
+  assign dec_write = dec_done && dec_update && (hash_if.dec.kind == HASH_DONE) &&
       (hash_if.dec.write_beats != '0);
 
-
   always_comb begin
-    dec_walk            = ctx_walk[dec_tag];
+    dec_walk            = held_walk;
     dec_walk.depth      = hash_if.dec.depth;
     dec_walk.free_valid = hash_if.dec.free_valid;
     dec_walk.free_line  = hash_if.dec.free_line;
     dec_walk.free_slot  = hash_if.dec.free_slot;
     dec_walk.step       = dec_revisit ? STEP_REVISIT : STEP_WALK;
     dec_walk.rewrite    = 1'b0;
-    dec_walk.alloc_wait  = 1'b0;
+    dec_walk.alloc_wait = 1'b0;
     if (dec_new) begin
-      dec_walk.step     = STEP_ALLOC;
-      dec_walk.other    = hash_if.dec.line;
+      dec_walk.step           = STEP_ALLOC;
+      dec_walk.other          = hash_if.dec.line;
       dec_walk.alloc_resolved = 1'b1;
     end
     if (dec_pin) begin
-      dec_walk.depth    = ctx_walk[dec_tag].depth;
+      dec_walk.depth    = held_walk.depth;
       dec_walk.pin_pass = 1'b1;
     end
     if (dec_retry) begin
-      dec_walk         = ctx_walk[dec_tag];
+      dec_walk         = held_walk;
       dec_walk.rewrite = 1'b1;
     end
     if (dec_wait) begin
-      dec_walk           = ctx_walk[dec_tag];
-      dec_walk.step      = STEP_WALK;
-      dec_walk.rewrite   = 1'b0;
+      dec_walk            = held_walk;
+      dec_walk.step       = STEP_WALK;
+      dec_walk.rewrite    = 1'b0;
       dec_walk.alloc_wait = 1'b1;
     end
   end
@@ -271,7 +272,7 @@ module iv_bank_hash
   assign early_ticket = ctx_walk[early_tag[CTX_W-1:0]].alloc_ticket;
   assign alloc_valid  = hash_if.early_new && early_turn;
   assign alloc_table  = ctx_req[early_tag[CTX_W-1:0]].table_id;
-  assign finish_valid = dec_done && ctx_walk[dec_tag].counted;
+  assign finish_valid = dec_done && held_walk.counted;
   assign finish_table = dec_req.table_id;
 
   always_ff @(posedge clk) begin
@@ -281,9 +282,9 @@ module iv_bank_hash
 
   // A ticket resolves once: when its pass takes a line or TABLE_FULL, or
   // else when the operation is answered.
-  assign resolve_valid  = ctx_walk[dec_tag].counted && !ctx_walk[dec_tag].alloc_resolved &&
+  assign resolve_valid  = held_walk.counted && !held_walk.alloc_resolved &&
       ((dec_new && !dec_wait) || dec_done);
-  assign resolve_ticket = ctx_walk[dec_tag].alloc_ticket;
+  assign resolve_ticket = held_walk.alloc_ticket;
 
   // the answer arrives with the decision
   logic unused_alloc_done;
@@ -315,10 +316,10 @@ module iv_bank_hash
   // Both beats are encoded when the pass is decided and written in the two
   // slots that the pass reserved at issue. The bucket holds no poisoned word,
   // because a poisoned bucket is never rewritten.
-  logic [2*DCODE_W-1:0] bucket_code;
+  logic [BEATS_PER_LINE*DCODE_W-1:0] bucket_code;
 
   iv_secded_beat_enc #(
-      .WORDS (2 * WORDS_PER_BEAT),
+      .WORDS (BEATS_PER_LINE * WORDS_PER_BEAT),
       .WORD_W(64)
   ) u_beat_enc (
       .data  (hash_if.dec.data),
@@ -326,12 +327,12 @@ module iv_bank_hash
       .code  (bucket_code)
   );
 
-  logic                 write0_q;
-  logic                 write1_q;
-  logic [2*DCODE_W-1:0] code_q;
-  logic [    SET_W-1:0] write_set_q;
-  logic [    WAY_W-1:0] write_way_q;
-  logic [   MSHR_W-1:0] write_entry_q;
+  logic                              write0_q;
+  logic                              write1_q;
+  logic [BEATS_PER_LINE*DCODE_W-1:0] code_q;
+  logic [                 SET_W-1:0] write_set_q;
+  logic [                 WAY_W-1:0] write_way_q;
+  logic [                MSHR_W-1:0] write_entry_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -348,13 +349,13 @@ module iv_bank_hash
       code_q        <= bucket_code;
       write_set_q   <= ctx_set[dec_tag];
       write_way_q   <= ctx_way[dec_tag];
-      write_entry_q <= ctx_walk[dec_tag].entry;
+      write_entry_q <= held_walk.entry;
     end
   end
 
-  assign late_we   = write0_q || write1_q;
-  assign late_set  = write_set_q;
-  assign late_way  = write_way_q;
+  assign late_we = write0_q || write1_q;
+  assign late_set = write_set_q;
+  assign late_way = write_way_q;
   assign late_beat = write1_q;
   assign late_code = write1_q ? code_q[DCODE_W+:DCODE_W] : code_q[0+:DCODE_W];
 
@@ -363,36 +364,40 @@ module iv_bank_hash
   // ---------------------------------------------------------------------------
   // The pass lock ends when the pass is decided, or with the rewrite, which
   // also ends the walk.
-  assign pass_clear           = dec_next && dec_update && !dec_pin;
+  assign pass_clear = dec_next && dec_update && !dec_pin;
+  assign pass_clear_entry = held_walk.entry;
 
   // The bucket that holds the first free slot, and a tail that a new bucket
   // will be linked to, stay locked by line until the walk writes them, so no
   // later request to them takes effect before the update.
   assign keep_set  = dec_next && dec_update && ((dec_new && !dec_wait) ||
-      (hash_if.dec.free_valid && !ctx_walk[dec_tag].free_valid));
+      (hash_if.dec.free_valid && !held_walk.free_valid));
   assign keep_line = dec_new ? hash_if.dec.line : hash_if.dec.free_line;
-  assign pass_clear_entry     = ctx_walk[dec_tag].entry;
-  assign walk_done            = dec_done && dec_update && !dec_write;
-  assign walk_done_entry      = ctx_walk[dec_tag].entry;
-  assign walk_done_late       = write1_q;
+
+  assign walk_done = dec_done && dec_update && !dec_write;
+  assign walk_done_entry = held_walk.entry;
+  assign walk_done_late = write1_q;
   assign walk_done_late_entry = write_entry_q;
   // A flagged probe that hits hands the turn on when its pin pass commits.
-  assign pin_turn_walk_end        = dec_done && ctx_walk[dec_tag].pin_ticketed &&
-      !ctx_walk[dec_tag].pin_pass;
+  assign pin_turn_walk_end = dec_done && held_walk.pin_ticketed && !held_walk.pin_pass;
 
   assign commit_valid = dec_done;
-  assign commit_port  = dec_req.src[PORT_W-1:0];
+  assign commit_port = dec_req.src[PORT_W-1:0];
 
   // ---------------------------------------------------------------------------
   // Next bucket
   // ---------------------------------------------------------------------------
-  bank_flit_t next_flit;
+  logic       [       LINE_ADDR_W-1:0] next_line;
+  bank_flit_t                          next_flit;
   // the checker asserts the ready
-  logic       rc_push_ready;
+  logic                                rc_push_ready;
   // occupancy is bounded by hash_live
   /* verilator lint_off UNUSEDSIGNAL */
-  logic [$clog2(RC_DEPTH+1)-1:0] rc_count;
+  logic       [$clog2(RC_DEPTH+1)-1:0] rc_count;
   /* verilator lint_on UNUSEDSIGNAL */
+
+  assign next_line = (dec_pin || dec_wait) ? dec_req.line :
+      (dec_new ? alloc_line : hash_if.dec.line);
 
   always_comb begin
     next_flit           = '0;
@@ -400,10 +405,9 @@ module iv_bank_hash
     next_flit.new_slot  = 1'b1;
     next_flit.last_flit = 1'b1;
     next_flit.req       = dec_req;
-    next_flit.req.line  = (dec_pin || dec_wait) ? dec_req.line :
-        (dec_new ? alloc_line : hash_if.dec.line);
-    next_flit.line      = next_flit.req.line;
-    next_flit.set       = SET_W'(next_flit.req.line[BANK_BITS+:SET_BITS]);
+    next_flit.req.line  = next_line;
+    next_flit.line      = next_line;
+    next_flit.set       = SET_W'(next_line[BANK_BITS+:SET_BITS]);
     next_flit.walk      = dec_walk;
   end
 
