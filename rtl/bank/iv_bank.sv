@@ -483,32 +483,32 @@ module iv_bank
   // ===========================================================================
   // B4 to B6 data
   // ===========================================================================
-  logic                       fb_snoop_ready;
-  logic                       move_we;
-  logic          [  WB_W-1:0] move_index;
-  logic                       move_beat;
-  logic          [BEAT_W-1:0] move_data;
-  logic                       move_poison;
-  logic                       data_err_valid;
-  iv_err_event_t              data_err_event;
-  logic                       snoop_to_wb;
-  logic                       snoop_wb_ready;
-  logic                       rmw_valid;
-  logic                       rmw_beat;
-  logic          [BEAT_W-1:0] rmw_data;
-  logic  [WORDS_PER_BEAT-1:0] rmw_double;
-  logic                       late_we;
-  logic          [ SET_W-1:0] late_set;
-  logic          [ WAY_W-1:0] late_way;
-  logic                       late_beat;
-  logic         [DCODE_W-1:0] late_code;
-  logic                       corrected_valid;
-  logic     [LINE_ADDR_W-1:0] corrected_line;
-  logic           [WAY_W-1:0] corrected_way;
-  logic          [BEAT_W-1:0] read_data;
-  logic  [WORDS_PER_BEAT-1:0] read_uncorr;
-  logic         [DCODE_W-1:0] data_flip;
-  logic                       array_write;
+  logic                               fb_snoop_ready;
+  logic                               move_we;
+  logic          [          WB_W-1:0] move_index;
+  logic                               move_beat;
+  logic          [        BEAT_W-1:0] move_data;
+  logic                               move_poison;
+  logic                               data_err_valid;
+  iv_err_event_t                      data_err_event;
+  logic                               snoop_to_wb;
+  logic                               snoop_wb_ready;
+  logic                               rmw_valid;
+  logic                               rmw_beat;
+  logic          [        BEAT_W-1:0] rmw_data;
+  logic          [WORDS_PER_BEAT-1:0] rmw_double;
+  logic                               late_we;
+  logic          [         SET_W-1:0] late_set;
+  logic          [         WAY_W-1:0] late_way;
+  logic                               late_beat;
+  logic          [       DCODE_W-1:0] late_code;
+  logic                               corrected_valid;
+  logic          [   LINE_ADDR_W-1:0] corrected_line;
+  logic          [         WAY_W-1:0] corrected_way;
+  logic          [        BEAT_W-1:0] read_data;
+  logic          [WORDS_PER_BEAT-1:0] read_uncorr;
+  logic          [       DCODE_W-1:0] data_flip;
+  logic                               array_write;
 
   assign b3_fill_read = b3_valid && (b3_flit.op == BOP_DRAIN || b3_flit.op == BOP_SNPWR);
 
@@ -518,67 +518,67 @@ module iv_bank
       .NUM_MSHRS (NUM_MSHRS),
       .NUM_SETS  (NUM_SETS)
   ) u_data (
-      .clk           (clk),
-      .rst_n         (rst_n),
-      .b2_fill_read  (b2_fill_read),
-      .b2_fill_entry (b2_fill_entry),
-      .b3_fill_read  (b3_fill_read),
-      .b3_fill_entry (b3_flit.entry),
-      .b3_fill_poison(b3_fill_read && b3_flit.op == BOP_DRAIN && entry_poison),
-      .b3_write_data (b3_flit.req.data),
-      .b4_data_op    (b4_data_op),
-      .b4_rsp_op     (b4_rsp_op),
-      .fill_valid    (mem.fill_valid),
-      .fill          (mem.fill),
-      .snoop_valid   (dir_if.data_valid && !snoop_to_wb),
-      .snoop_data    (dir_if.data),
-      .snoop_ready   (fb_snoop_ready),
-      .image_valid   (image_valid),
-      .image_entry   (image_entry),
-      .image_req     (b3_flit.req),
-      .image_io      (b3_flit.req.src == SRC_IO),
-      .image_room    (image_room),
-      .image_we      (image_we),
-      .image_we_entry(image_we_entry),
-      .rsp_push      (line_rsp_push),
-      .rsp_beat      (line_rsp_beat),
-      .rmw_valid     (rmw_valid),
-      .rmw_beat      (rmw_beat),
-      .rmw_data      (rmw_data),
-      .rmw_double    (rmw_double),
-      .late_we       (late_we),
-      .late_set      (late_set),
-      .late_way      (late_way),
-      .late_beat     (late_beat),
-      .late_code     (late_code),
-      .wb_we         (move_we),
-      .wb_index      (move_index),
-      .wb_beat       (move_beat),
-      .wb_data       (move_data),
-      .wb_poison     (move_poison),
-      .err_valid     (data_err_valid),
-      .err_event     (data_err_event),
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .b2_fill_read   (b2_fill_read),
+      .b2_fill_entry  (b2_fill_entry),
+      .b3_fill_read   (b3_fill_read),
+      .b3_fill_entry  (b3_flit.entry),
+      .b3_fill_poison (b3_fill_read && b3_flit.op == BOP_DRAIN && entry_poison),
+      .b3_write_data  (b3_flit.req.data),
+      .b4_data_op     (b4_data_op),
+      .b4_rsp_op      (b4_rsp_op),
+      .fill_valid     (mem.fill_valid),
+      .fill           (mem.fill),
+      .snoop_valid    (dir_if.data_valid && !snoop_to_wb),
+      .snoop_data     (dir_if.data),
+      .snoop_ready    (fb_snoop_ready),
+      .image_valid    (image_valid),
+      .image_entry    (image_entry),
+      .image_req      (b3_flit.req),
+      .image_io       (b3_flit.req.src == SRC_IO),
+      .image_room     (image_room),
+      .image_we       (image_we),
+      .image_we_entry (image_we_entry),
+      .rsp_push       (line_rsp_push),
+      .rsp_beat       (line_rsp_beat),
+      .rmw_valid      (rmw_valid),
+      .rmw_beat       (rmw_beat),
+      .rmw_data       (rmw_data),
+      .rmw_double     (rmw_double),
+      .late_we        (late_we),
+      .late_set       (late_set),
+      .late_way       (late_way),
+      .late_beat      (late_beat),
+      .late_code      (late_code),
+      .wb_we          (move_we),
+      .wb_index       (move_index),
+      .wb_beat        (move_beat),
+      .wb_data        (move_data),
+      .wb_poison      (move_poison),
+      .err_valid      (data_err_valid),
+      .err_event      (data_err_event),
       .corrected_valid(corrected_valid),
-      .corrected_line(corrected_line),
-      .corrected_way (corrected_way),
-      .read_data     (read_data),
-      .read_uncorr   (read_uncorr),
-      .inject_flip   (data_flip),
-      .array_write   (array_write)
+      .corrected_line (corrected_line),
+      .corrected_way  (corrected_way),
+      .read_data      (read_data),
+      .read_uncorr    (read_uncorr),
+      .inject_flip    (data_flip),
+      .array_write    (array_write)
   );
 
   // ===========================================================================
   // Atomics
   // ===========================================================================
-  logic                 atomic_late_we;
-  logic [    SET_W-1:0] atomic_late_set;
-  logic [    WAY_W-1:0] atomic_late_way;
-  logic                 atomic_late_beat;
-  logic [  DCODE_W-1:0] atomic_late_code;
-  logic                 rmw_done;
-  logic [   MSHR_W-1:0] rmw_entry;
-  logic                 atomic_done;
-  logic [   MSHR_W-1:0] atomic_done_entry;
+  logic               atomic_late_we;
+  logic [  SET_W-1:0] atomic_late_set;
+  logic [  WAY_W-1:0] atomic_late_way;
+  logic               atomic_late_beat;
+  logic [DCODE_W-1:0] atomic_late_code;
+  logic               rmw_done;
+  logic [ MSHR_W-1:0] rmw_entry;
+  logic               atomic_done;
+  logic [ MSHR_W-1:0] atomic_done_entry;
 
   iv_bank_atomic #(
       .BANK_INDEX(BANK_INDEX)
@@ -607,13 +607,13 @@ module iv_bank
   // ===========================================================================
   // Host write merge
   // ===========================================================================
-  logic                 io_late_we;
-  logic [    SET_W-1:0] io_late_set;
-  logic [    WAY_W-1:0] io_late_way;
-  logic                 io_late_beat;
-  logic [  DCODE_W-1:0] io_late_code;
-  logic                 io_done;
-  logic [   MSHR_W-1:0] io_done_entry;
+  logic               io_late_we;
+  logic [  SET_W-1:0] io_late_set;
+  logic [  WAY_W-1:0] io_late_way;
+  logic               io_late_beat;
+  logic [DCODE_W-1:0] io_late_code;
+  logic               io_done;
+  logic [ MSHR_W-1:0] io_done_entry;
 
   iv_bank_io u_io (
       .clk         (clk),
@@ -641,104 +641,103 @@ module iv_bank
       .done_entry  (io_done_entry)
   );
 
-
   // ===========================================================================
   // Hash engine
   // ===========================================================================
-  logic                  hash_commit_valid;
-  logic [    PORT_W-1:0] hash_commit_port;
-  logic                  hash_err_valid;
-  iv_err_event_t         hash_err_event;
-  logic                  hash_late_we;
-  logic [     SET_W-1:0] hash_late_set;
-  logic [     WAY_W-1:0] hash_late_way;
-  logic                  hash_late_beat;
-  logic [   DCODE_W-1:0] hash_late_code;
-  logic                  pass_clear;
-  logic [    MSHR_W-1:0] pass_clear_entry;
-  logic                  keep_set;
-  logic [LINE_ADDR_W-1:0] keep_line;
-  logic                  walk_done;
-  logic [    MSHR_W-1:0] walk_done_entry;
-  logic                  walk_done_late;
-  logic [    MSHR_W-1:0] walk_done_late_entry;
-  logic                  alloc_valid;
-  logic [   TABLE_W-1:0] alloc_table;
-  logic                  alloc_done;
-  logic                  alloc_ok;
-  logic [LINE_ADDR_W-1:0] alloc_line;
-  logic [    MSHR_W-1:0] early_ticket;
-  logic                  early_turn;
-  logic                  resolve_valid;
-  logic [    MSHR_W-1:0] resolve_ticket;
+  logic                            hash_commit_valid;
+  logic          [     PORT_W-1:0] hash_commit_port;
+  logic                            hash_err_valid;
+  iv_err_event_t                   hash_err_event;
+  logic                            hash_late_we;
+  logic          [      SET_W-1:0] hash_late_set;
+  logic          [      WAY_W-1:0] hash_late_way;
+  logic                            hash_late_beat;
+  logic          [    DCODE_W-1:0] hash_late_code;
+  logic                            pass_clear;
+  logic          [     MSHR_W-1:0] pass_clear_entry;
+  logic                            keep_set;
+  logic          [LINE_ADDR_W-1:0] keep_line;
+  logic                            walk_done;
+  logic          [     MSHR_W-1:0] walk_done_entry;
+  logic                            walk_done_late;
+  logic          [     MSHR_W-1:0] walk_done_late_entry;
+  logic                            alloc_valid;
+  logic          [    TABLE_W-1:0] alloc_table;
+  logic                            alloc_done;
+  logic                            alloc_ok;
+  logic          [LINE_ADDR_W-1:0] alloc_line;
+  logic          [     MSHR_W-1:0] early_ticket;
+  logic                            early_turn;
+  logic                            resolve_valid;
+  logic          [     MSHR_W-1:0] resolve_ticket;
 
   iv_bank_hash #(
       .BANK_INDEX(BANK_INDEX),
       .NUM_BANKS (NUM_BANKS),
       .NUM_SETS  (NUM_SETS)
   ) u_hash (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .cfg         (cfg),
-      .launch      (pass_launch),
-      .launch_flit (b3_flit),
-      .launch_walk (launch_walk),
-      .launch_way  (launch_way),
-      .launch_pin_status(launch_pin_status),
-      .rmw_valid   (rmw_valid),
-      .rmw_beat    (rmw_beat),
-      .rmw_data    (rmw_data),
-      .rmw_double  (rmw_double),
-      .rsp_push    (hash_rsp_push),
-      .rsp_beat    (hash_rsp_beat),
-      .commit_valid(hash_commit_valid),
-      .commit_port (hash_commit_port),
-      .rc_valid    (rc_valid),
-      .rc_flit     (rc_flit),
-      .rc_take     (rc_take),
-      .hash_live   (hash_live),
-      .late_we     (hash_late_we),
-      .late_set    (hash_late_set),
-      .late_way    (hash_late_way),
-      .late_beat   (hash_late_beat),
-      .late_code   (hash_late_code),
-      .pass_clear  (pass_clear),
-      .pass_clear_entry(pass_clear_entry),
-      .keep_set    (keep_set),
-      .keep_line   (keep_line),
-      .walk_done   (walk_done),
-      .walk_done_entry(walk_done_entry),
-      .walk_done_late(walk_done_late),
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .cfg                 (cfg),
+      .launch              (pass_launch),
+      .launch_flit         (b3_flit),
+      .launch_walk         (launch_walk),
+      .launch_way          (launch_way),
+      .launch_pin_status   (launch_pin_status),
+      .rmw_valid           (rmw_valid),
+      .rmw_beat            (rmw_beat),
+      .rmw_data            (rmw_data),
+      .rmw_double          (rmw_double),
+      .rsp_push            (hash_rsp_push),
+      .rsp_beat            (hash_rsp_beat),
+      .commit_valid        (hash_commit_valid),
+      .commit_port         (hash_commit_port),
+      .rc_valid            (rc_valid),
+      .rc_flit             (rc_flit),
+      .rc_take             (rc_take),
+      .hash_live           (hash_live),
+      .late_we             (hash_late_we),
+      .late_set            (hash_late_set),
+      .late_way            (hash_late_way),
+      .late_beat           (hash_late_beat),
+      .late_code           (hash_late_code),
+      .pass_clear          (pass_clear),
+      .pass_clear_entry    (pass_clear_entry),
+      .keep_set            (keep_set),
+      .keep_line           (keep_line),
+      .walk_done           (walk_done),
+      .walk_done_entry     (walk_done_entry),
+      .walk_done_late      (walk_done_late),
       .walk_done_late_entry(walk_done_late_entry),
-      .pin_turn_walk_end(pin_turn_walk_end),
-      .alloc_valid (alloc_valid),
-      .alloc_table (alloc_table),
-      .alloc_done  (alloc_done),
-      .alloc_ok    (alloc_ok),
-      .alloc_line  (alloc_line),
-      .finish_valid(finish_valid),
-      .finish_table(finish_table),
-      .early_ticket(early_ticket),
-      .early_turn  (early_turn),
-      .resolve_valid(resolve_valid),
-      .resolve_ticket(resolve_ticket),
-      .err_valid   (hash_err_valid),
-      .err_event   (hash_err_event)
+      .pin_turn_walk_end   (pin_turn_walk_end),
+      .alloc_valid         (alloc_valid),
+      .alloc_table         (alloc_table),
+      .alloc_done          (alloc_done),
+      .alloc_ok            (alloc_ok),
+      .alloc_line          (alloc_line),
+      .finish_valid        (finish_valid),
+      .finish_table        (finish_table),
+      .early_ticket        (early_ticket),
+      .early_turn          (early_turn),
+      .resolve_valid       (resolve_valid),
+      .resolve_ticket      (resolve_ticket),
+      .err_valid           (hash_err_valid),
+      .err_event           (hash_err_event)
   );
 
   // ===========================================================================
   // Scrub queue
   // ===========================================================================
-  logic                 scrub_late_we;
-  logic [    SET_W-1:0] scrub_late_set;
-  logic [    WAY_W-1:0] scrub_late_way;
-  logic                 scrub_late_beat;
-  logic [  DCODE_W-1:0] scrub_late_code;
-  logic                 scrub_done;
-  logic [   MSHR_W-1:0] scrub_entry;
+  logic               scrub_late_we;
+  logic [  SET_W-1:0] scrub_late_set;
+  logic [  WAY_W-1:0] scrub_late_way;
+  logic               scrub_late_beat;
+  logic [DCODE_W-1:0] scrub_late_code;
+  logic               scrub_done;
+  logic [ MSHR_W-1:0] scrub_entry;
   // a full queue drops the line, whose next corrected read queues it again
   /* verilator lint_off UNUSEDSIGNAL */
-  logic                 scrub_dropped;
+  logic               scrub_dropped;
   /* verilator lint_on UNUSEDSIGNAL */
 
   iv_ras_scrub u_scrub (
@@ -998,7 +997,6 @@ module iv_bank
   // ===========================================================================
   // Overflow allocation
   // ===========================================================================
-
   iv_hash_alloc #(
       .BANK_INDEX(BANK_INDEX),
       .NUM_BANKS (NUM_BANKS)
@@ -1051,8 +1049,8 @@ module iv_bank
   // ===========================================================================
   // Error events
   // ===========================================================================
-  // A dropped event only loses a log entry; the condition is seen again on
-  // the next access to the line.
+  // A dropped event only loses a log entry, because the condition is seen
+  // again on the next access to the line.
   /* verilator lint_off UNUSEDSIGNAL */
   logic err_dropped;
   /* verilator lint_on UNUSEDSIGNAL */
