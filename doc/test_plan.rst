@@ -846,14 +846,27 @@ count stays zero although the function is entered and the arm is taken, so the m
 misses of the tests. Writing those functions with one result variable and one ``return`` would
 let them be counted.
 
-``HostResetMidDma`` on mid fails under Verilator on ``a_w_stable`` of the host port checker at
-2524 ns, one cycle after the testbench asserts ``rst_n`` for the second reset with a host write
-burst stalled. The host model flushes its write channel when ``rst_n`` falls, while the checker
-stays enabled until the I/O unit's synchronized reset follows. Run again under Verilator with
-its error limit raised, the job reports no other assertion failure and passes every check of
-the testbench to its end at 18728 ns. The same job passes on the simulator of the suite, and
-the reason for the difference was not found. It is not listed as a known issue of the suite,
-because it passes there.
+``HostResetMidDma`` on mid failed under Verilator on ``a_w_stable`` of the host port checker
+one cycle after the testbench asserted ``rst_n`` with a host write burst stalled (832 ns in the
+last run, 2524 ns in an earlier one). The host model is reset by ``rst_n`` and drops ``wvalid``
+at once, which AXI allows a master in reset. The I/O unit's reset falls one register stage
+later, on the edge that checks the hold, and the checker's ``disable iff`` follows that reset.
+The simulator of the suite evaluates the disable condition with the values after that edge's
+updates and skipped the check, while Verilator uses the values before the edge and failed it.
+Neither the design nor the testbench was at fault.
+
+The hold checks of the host's own channels (``a_aw_stable``, ``a_w_stable`` and
+``a_ar_stable``) are therefore written without ``disable iff``. Each hold is judged one edge
+later from sampled values, and only while the I/O unit is out of reset at the hold's start, in
+the next cycle and on the judging edge, so both simulators check the same rule. A small bench
+of the checker alone was run in both simulators with the old and the new checks. With a stalled
+beat whose ``wvalid`` drops together with ``rst_n``, the old check failed under Verilator only
+and the new one passed in both. With the data changed, or ``wvalid`` dropped, while stalled out
+of reset, both checks failed in both simulators. The bench is not part of the repository.
+With the new checks, ``HostResetMidDma`` on mid passes under Verilator in
+``python3 dv/coverage_top.py --build-dir build/coverage --list main --filter
+'^mid-HostResetMidDma-s' --jobs 1``, and on the simulator of the suite it passes on the small,
+mid and wide builds in ``python3 dv/run_top.py --list full --filter 'HostReset' --jobs 2``.
 
 7 Model-Checking Counterexamples
 ================================

@@ -273,20 +273,33 @@ module iv_io_chk
       rvalid && !rready |=> rvalid && $stable(rid) && $stable(rdata) && $stable(rresp)
       && $stable(rlast));
 
-  // the host's own duties, so that a bench fault shows where it starts
+  // ---------------------------------------------------------------------------
+  // Host hold duties
+  // ---------------------------------------------------------------------------
+  // The host is reset by rst_n itself and drops its valid signals a cycle
+  // before the port's reset falls. Each hold is therefore judged an edge
+  // later, from sampled values only and only while the port is still out of
+  // reset, because simulators disagree on a disable iff that changes on the
+  // checking edge.
   a_aw_stable :
-  assert property (@(posedge clk) disable iff (!active)
-      awvalid && !awready |=> awvalid && $stable(awid) && $stable(awaddr) && $stable(awlen)
-      && $stable(awsize) && $stable(awburst));
+  assert property (@(posedge clk)
+      active && $past(active) && $past(active, 2) && $past(awvalid && !awready, 2)
+      |-> $past(awvalid) && ($past(awid) == $past(awid, 2))
+      && ($past(awaddr) == $past(awaddr, 2)) && ($past(awlen) == $past(awlen, 2))
+      && ($past(awsize) == $past(awsize, 2)) && ($past(awburst) == $past(awburst, 2)));
 
   a_w_stable :
-  assert property (@(posedge clk) disable iff (!active)
-      wvalid && !wready |=> wvalid && $stable(wdata) && $stable(wstrb) && $stable(wlast));
+  assert property (@(posedge clk)
+      active && $past(active) && $past(active, 2) && $past(wvalid && !wready, 2)
+      |-> $past(wvalid) && ($past(wdata) == $past(wdata, 2))
+      && ($past(wstrb) == $past(wstrb, 2)) && ($past(wlast) == $past(wlast, 2)));
 
   a_ar_stable :
-  assert property (@(posedge clk) disable iff (!active)
-      arvalid && !arready |=> arvalid && $stable(arid) && $stable(araddr) && $stable(arlen)
-      && $stable(arsize) && $stable(arburst));
+  assert property (@(posedge clk)
+      active && $past(active) && $past(active, 2) && $past(arvalid && !arready, 2)
+      |-> $past(arvalid) && ($past(arid) == $past(arid, 2))
+      && ($past(araddr) == $past(araddr, 2)) && ($past(arlen) == $past(arlen, 2))
+      && ($past(arsize) == $past(arsize, 2)) && ($past(arburst) == $past(arburst, 2)));
 
   // ===========================================================================
   // Crossbar side
