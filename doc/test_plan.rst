@@ -861,8 +861,10 @@ later from sampled values, and only while the I/O unit is out of reset at the ho
 the next cycle and on the judging edge, so both simulators check the same rule. A small bench
 of the checker alone was run in both simulators with the old and the new checks. With a stalled
 beat whose ``wvalid`` drops together with ``rst_n``, the old check failed under Verilator only
-and the new one passed in both. With the data changed, or ``wvalid`` dropped, while stalled out
-of reset, both checks failed in both simulators. The bench is not part of the repository.
+and the new one passed in both, also with a stalled AW and AR request dropped at the same time.
+With the data changed, or ``wvalid`` dropped, while stalled out of reset, both checks failed in
+both simulators, and a changed address on a stalled AW or AR request failed ``a_aw_stable`` or
+``a_ar_stable`` in both. The bench is not part of the repository.
 With the new checks, ``HostResetMidDma`` on mid passes under Verilator in
 ``python3 dv/coverage_top.py --build-dir build/coverage --list main --filter
 '^mid-HostResetMidDma-s' --jobs 1``, and on the simulator of the suite it passes on the small,
