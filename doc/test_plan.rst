@@ -431,10 +431,10 @@ The table below lists what each target runs. A test that leaves CI stays in the 
      - Top-level jobs
      - Unit benches
    * - ``make test``
-     - CI list, 173 jobs
+     - CI list, 209 jobs
      - every SystemVerilog bench, cocotb bench 8 jobs
    * - ``make test-full``
-     - main and long lists, 387 jobs
+     - main and long lists, 477 jobs
      - every SystemVerilog bench, cocotb bench 17 jobs
    * - ``make mutants``
      - the test named in each row of the fault table (section 12)
@@ -846,14 +846,29 @@ count stays zero although the function is entered and the arm is taken, so the m
 misses of the tests. Writing those functions with one result variable and one ``return`` would
 let them be counted.
 
-``HostResetMidDma`` on mid fails under Verilator on ``a_w_stable`` of the host port checker at
-2524 ns, one cycle after the testbench asserts ``rst_n`` for the second reset with a host write
-burst stalled. The host model flushes its write channel when ``rst_n`` falls, while the checker
-stays enabled until the I/O unit's synchronized reset follows. Run again under Verilator with
-its error limit raised, the job reports no other assertion failure and passes every check of
-the testbench to its end at 18728 ns. The same job passes on the simulator of the suite, and
-the reason for the difference was not found. It is not listed as a known issue of the suite,
-because it passes there.
+``HostResetMidDma`` on mid failed under Verilator on ``a_w_stable`` of the host port checker
+one cycle after the testbench asserted ``rst_n`` with a host write burst stalled (832 ns in the
+last run, 2524 ns in an earlier one). The host model is reset by ``rst_n`` and drops ``wvalid``
+at once, which AXI allows a master in reset. The I/O unit's reset falls one register stage
+later, on the edge that checks the hold, and the checker's ``disable iff`` follows that reset.
+The simulator of the suite evaluates the disable condition with the values after that edge's
+updates and skipped the check, while Verilator uses the values before the edge and failed it.
+Neither the design nor the testbench was at fault.
+
+The hold checks of the host's own channels (``a_aw_stable``, ``a_w_stable`` and
+``a_ar_stable``) are therefore written without ``disable iff``. Each hold is judged one edge
+later from sampled values, and only while the I/O unit is out of reset at the hold's start, in
+the next cycle and on the judging edge, so both simulators check the same rule. A small bench
+of the checker alone was run in both simulators with the old and the new checks. With a stalled
+beat whose ``wvalid`` drops together with ``rst_n``, the old check failed under Verilator only
+and the new one passed in both, also with a stalled AW and AR request dropped at the same time.
+With the data changed, or ``wvalid`` dropped, while stalled out of reset, both checks failed in
+both simulators, and a changed address on a stalled AW or AR request failed ``a_aw_stable`` or
+``a_ar_stable`` in both. The bench is not part of the repository.
+With the new checks, ``HostResetMidDma`` on mid passes under Verilator in
+``python3 dv/coverage_top.py --build-dir build/coverage --list main --filter
+'^mid-HostResetMidDma-s' --jobs 1``, and on the simulator of the suite it passes on the small,
+mid and wide builds in ``python3 dv/run_top.py --list full --filter 'HostReset' --jobs 2``.
 
 7 Model-Checking Counterexamples
 ================================
@@ -2170,9 +2185,11 @@ The ``bank-split`` row covers the move of the bank's merges into two children. `
 merges the responses and the directory commits and steers the snoop data ready, and
 ``iv_bank_late`` merges the late data-array rewrites and the ends of atomics and host merges.
 There is one proof for every build of the build table (``split_iv_bank_small`` and so on), each
-with that build's parameters and bank index 0. A harness (``iv_bank_ports``) opens the bank's
-crossbar interface into ports, because the bank hands that interface to two children with
-different modports.
+with that build's parameters and bank index 0. The target fills every one of them from the
+template ``formal/refactor/split_iv_bank.ys.in``, whose ``@PARAMS@`` becomes the build's
+parameters from ``builds.txt``, so the proofs differ in nothing else. A harness
+(``iv_bank_ports``) opens the bank's crossbar interface into ports, because the bank hands that
+interface to two children with different modports.
 
 Each proof flattens the bank's own logic and the two new children. The 18 other units that the
 bank instantiates are cut out at their ports. The hierarchy is kept through elaboration, these
@@ -2184,8 +2201,10 @@ parameter lists of all 18 cut instances are the same text, and unless the same 1
 on both sides. A full flattening of the bank at the small build was tried first. It was
 stopped after 40 minutes, when its simple pass had proved about 8,300 of 38,475 matches.
 
-The results of one run of ``make formal-refactor REFACTOR=bank-split`` on a shared machine are
-given below. The whole target took 6 minutes 14 seconds.
+The results of one run of ``make formal-refactor REFACTOR=bank-split`` with the proofs filled from
+the template are given below. The target ran its proofs one after another on a shared machine of
+8 cores and took 9 minutes 9 seconds. The process time is the user and system time that each
+proof reported.
 
 .. list-table::
    :header-rows: 1
@@ -2198,35 +2217,35 @@ given below. The whole target took 6 minutes 14 seconds.
    * - ``small`` build (``split_iv_bank_small``)
      - 36,244
      - all proved
-     - 31 s
+     - 35 s
    * - ``layout`` build (``split_iv_bank_layout``)
      - 42,950
      - all proved
-     - 51 s
+     - 54 s
    * - ``performance`` build (``split_iv_bank_performance``)
      - 42,822
      - all proved
-     - 52 s
+     - 53 s
    * - ``default`` build (``split_iv_bank_default``)
      - 42,366
      - all proved
-     - 55 s
+     - 52 s
    * - ``mid`` build (``split_iv_bank_mid``)
      - 41,670
      - all proved
-     - 48 s
+     - 49 s
    * - ``wide`` build (``split_iv_bank_wide``)
      - 42,974
      - all proved
-     - 49 s
+     - 52 s
    * - ``narrow`` build (``split_iv_bank_narrow``)
      - 38,990
      - all proved
-     - 39 s
+     - 42 s
    * - ``waywait`` build (``split_iv_bank_waywait``)
      - 38,084
      - all proved
-     - 37 s
+     - 42 s
 
 Every match was proved by the simple pass. The small proof was checked against two planted
 changes in the head revision. Dropping the scrub queue's write enable from the late write merge
