@@ -431,10 +431,10 @@ The table below lists what each target runs. A test that leaves CI stays in the 
      - Top-level jobs
      - Unit benches
    * - ``make test``
-     - CI list, 209 jobs
+     - CI list, 210 jobs
      - every SystemVerilog bench, cocotb bench 8 jobs
    * - ``make test-full``
-     - main and long lists, 477 jobs
+     - main and long lists, 482 jobs
      - every SystemVerilog bench, cocotb bench 17 jobs
    * - ``make mutants``
      - the test named in each row of the fault table (section 12)
