@@ -145,9 +145,14 @@ mutants:
 # -----------------------------------------------------------------------------
 # Coverage (outside CI in this release) and the formal proofs
 # -----------------------------------------------------------------------------
+# COVER_POINTS_FROM names the top-level folder of a simulator run (make
+# test-full's) whose cover points are merged with those of the coverage jobs.
+COVER_POINTS_FROM ?=
+
 coverage:
 	@mkdir -p $(BUILD_DIR)/coverage
-	python3 dv/coverage_top.py --build-dir $(BUILD_DIR)/coverage --list main
+	python3 dv/coverage_top.py --build-dir $(BUILD_DIR)/coverage --list main \
+	  $(addprefix --points-from ,$(COVER_POINTS_FROM))
 
 # Each proof file runs the tasks named with it. A task passes only when it
 # ends with rc=0: a failed, undecided or timed-out task fails its target.

@@ -123,10 +123,13 @@ def percent(hit, total):
 # =============================================================================
 # Cover points
 # =============================================================================
-def merge_cover_points(top_dir):
-    files = sorted(top_dir.glob("*/coverage.yml"))
-    if not files:
-        raise RuntimeError(f"no coverage.yml under {top_dir}")
+def merge_cover_points(top_dirs):
+    files = []
+    for top_dir in top_dirs:
+        found = sorted(top_dir.glob("*/coverage.yml"))
+        if not found:
+            raise RuntimeError(f"no coverage.yml under {top_dir}")
+        files += found
     points = {}
     for path in files:
         data = yaml.safe_load(path.read_text())
@@ -151,6 +154,9 @@ def main():
     parser.add_argument("--jobs", type=int, default=4)
     parser.add_argument("--report-only", action="store_true",
                         help="merge and report the jobs already run in the build folder")
+    parser.add_argument("--points-from", action="append", default=[], metavar="DIR",
+                        help="also merge the cover points of the jobs of a simulator run "
+                             "(the top-level folder of make test-full); repeatable")
     args = parser.parse_args()
 
     out_dir = Path(args.build_dir).resolve()
@@ -167,7 +173,8 @@ def main():
     try:
         merged, jobs = merge_code_coverage(top_dir, out_dir)
         lines, branches, excluded, other_pages = code_coverage(merged)
-        points, point_jobs = merge_cover_points(top_dir)
+        points, point_jobs = merge_cover_points(
+            [top_dir] + [Path(folder).resolve() for folder in args.points_from])
     except (RuntimeError, ValueError, subprocess.CalledProcessError) as error:
         print(f"FAIL coverage: {error}")
         return 1
@@ -175,7 +182,9 @@ def main():
         print("FAIL coverage: no RTL line coverage points found")
         return 1
 
-    report.append(f"code coverage merged from {jobs} jobs, cover points from {point_jobs}")
+    sources = f" (with {', '.join(args.points_from)})" if args.points_from else ""
+    report.append(f"code coverage merged from {jobs} jobs, cover points from {point_jobs}"
+                  f"{sources}")
     report.append("")
     report.append(f"{'file':44} {'lines':>15} {'branches':>15}")
     total = [0, 0, 0, 0]
