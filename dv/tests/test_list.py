@@ -471,6 +471,20 @@ PIN_BLOCKED = [
 ]
 MAIN += [entry(build, test) for test in PIN_BLOCKED for build in ("small", "mid")]
 
+# requests that pass a held-back pin request, and writers that wait for a flagged read
+PIN_PASS = [
+    "PinPassAtomic",
+    "PinPassUnpinAtomic",
+    "PinPassWriteBack",
+    "PinPassHostWrite",
+    "PinWaitFlagShared",
+    "PinWaitFlagUnique",
+    "PinPassProbe",
+    "PinPassProbeQueued",
+]
+TEST_MODULES.append("tests.test_pin_pass")
+MAIN += [entry("small", test) for test in PIN_PASS]
+
 # pin, unpin and upsert throughput, reported without a target
 PIN_RATE = ["FlagProbeThroughput", "PinUnpinThroughput", "UpsertThroughput"]
 TEST_MODULES.append("tests.test_pin_rate")
