@@ -128,19 +128,6 @@ class PinPassTest(PinWaiterTest):
                     f"held back behind the fetch answered at cycle "
                     f"{pin_fetched.request.done_cycle}")
 
-        # timing: a passer is answered while the fetch is held
-        seen = self.done_cycle(passer)
-        if self.must_pass:
-            self.expect(answered and seen <= released,
-                        f"{passer} answered at cycle {seen}, not while the read of "
-                        f"{fetched:#x} was held up to cycle {released}, so it waited for "
-                        f"the held-back {waiter}")
-        else:
-            self.expect(seen > waiter.request.done_cycle,
-                        f"{passer} answered at cycle {seen}, before the held-back "
-                        f"{waiter} accepted earlier was answered at cycle "
-                        f"{waiter.request.done_cycle}")
-
         # data in acceptance order against the serial model
         serial = self.serial
         for op in [waiter, queued, passer]:
@@ -164,6 +151,19 @@ class PinPassTest(PinWaiterTest):
             self.expect(value == expected and not poison,
                         f"line {target:#x} reads {Bucket.parse(value, False)}, the serial "
                         f"model has {Bucket.parse(expected, False)}")
+
+        # timing: a passer is answered while the fetch is held
+        seen = self.done_cycle(passer)
+        if self.must_pass:
+            self.expect(answered and seen <= released,
+                        f"{passer} answered at cycle {seen}, not while the read of "
+                        f"{fetched:#x} was held up to cycle {released}, so it waited for "
+                        f"the held-back {waiter}")
+        else:
+            self.expect(seen > waiter.request.done_cycle,
+                        f"{passer} answered at cycle {seen}, before the held-back "
+                        f"{waiter} accepted earlier was answered at cycle "
+                        f"{waiter.request.done_cycle}")
 
         for port in (pinner, sender, fourth):
             if self.state(port, line) != I:
