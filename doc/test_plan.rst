@@ -431,10 +431,10 @@ The table below lists what each target runs. A test that leaves CI stays in the 
      - Top-level jobs
      - Unit benches
    * - ``make test``
-     - CI list, 210 jobs
+     - CI list, 218 jobs
      - every SystemVerilog bench, cocotb bench 8 jobs
    * - ``make test-full``
-     - main and long lists, 482 jobs
+     - main and long lists, 498 jobs
      - every SystemVerilog bench, cocotb bench 17 jobs
    * - ``make mutants``
      - the test named in each row of the fault table (section 12)
@@ -1155,6 +1155,25 @@ one of each line answers OK, one more answers ERROR, and the error counters equa
        the key: the responses, the reads and the final chain must fit one order that keeps
        port issue order and the request intervals, so the Probe must not see the UpsertAdd
      - 10.1, requirements (issue order)
+   * - ``PinPassAtomic``, ``PinPassUnpinAtomic``, ``PinPassWriteBack``,
+       ``PinPassHostWrite``
+     - a PIN or UNPIN of a chain's second bucket held back behind a PIN whose read memory
+       holds, then an atomic add to a payload word of the bucket, a write-back of it from an
+       engine that holds it Modified, or a full-line host write of it: the writer must be
+       answered while the read is still held, with the old value, the final bucket and the
+       final chain of acceptance order
+     - 10.1
+   * - ``PinWaitFlagShared``, ``PinWaitFlagUnique``
+     - a ReadShared or ReadUnique with the pin flag held back in the same way, then an atomic
+       add to the bucket from another engine: the atomic must be answered after the flagged
+       read, which returns the bucket from before the add
+     - 10.1
+   * - ``PinPassProbe``, ``PinPassProbeQueued``
+     - a PIN of the bucket held back in the same way, with or without another engine's plain
+       ReadShared of it waiting behind the PIN, then a plain Probe of a key in the bucket: the
+       Probe must be answered while the read is still held, with the reference model's result
+       and payload, and the queued ReadShared returns the unchanged bucket
+     - 10.1
    * - ``PinWalkReplayS166`` (mid, seed 166)
      - the chains of ``PinWalkRandom`` with seed 166 and the requests that bank 0 saw in
        that run (a case file of the test inputs): those accepted before the window are sent
@@ -1188,6 +1207,14 @@ one of each line answers OK, one more answers ERROR, and the error counters equa
      - class masks restrict victims, widening is counted as ``PART_WIDENED`` when no way
        qualifies
      - 10.2
+
+The pin pass tests judge the rule that a request does not wait from the ports alone. Memory
+holds the read of the first PIN's line, so the bank's pin turn and every pin request behind it
+are held back, and the bench releases that read as soon as the passing request is answered, or
+after 250 cycles. A passing request must be answered no later than the cycle of the release,
+and the first PIN and the held-back pin request must both still be open when it is accepted.
+The values are judged before the timing, against the serial hash-table model over card memory
+applied in acceptance order.
 
 8.3 Atomics
 -----------
@@ -2374,9 +2401,24 @@ M123 cuts an overflow end that passes the top to line 2\ :sup:`34` - 1 instead o
 that line leaves the scope. ``SweepTopClean`` on the small build catches both, M123 through the
 line at the top, which an L1 still holds exclusive after the clean.
 
+Rows M95, M97 and M98 break the pass rules of the interface specification (section 10.1)
+and survived every test tried before, so their test column now names a pin pass test on the
+small build. M97 makes the bank treat a WriteBack or an atomic as a request that must wait for
+a held-back PIN or UNPIN to its line. ``PinPassAtomic`` catches it because the atomic is
+answered only after the held read is released, and ``PinPassUnpinAtomic`` and
+``PinPassWriteBack`` fail in the same way. M98 marks a held-back PIN as a request that writers
+wait for and a flagged ReadShared or ReadUnique as one they may pass. ``PinWaitFlagShared``
+catches it because the flagged ReadShared, accepted ahead of the atomic, returns the bucket with
+the atomic's add. ``PinWaitFlagUnique``, ``PinPassAtomic``, ``PinPassWriteBack`` and
+``PinPassHostWrite`` also fail with M98. M95 inverts the blocked mark of a request parked on a
+line. ``PinPassProbeQueued`` catches it because the plain Probe then waits behind the
+ReadShared queued on the held-back PIN, while ``PinPassProbe``, with no queued request, passes
+with M95 applied.
+
 The results are listed below. The rows M119 to M123 were run on the revisions that added them, M115 to M118
-and M99 to M114 before them, with ``python3 dv/mutants/run.py --ids ...``. The other rows were
-not run again, and their results are those of their last run.
+and M99 to M114 before them, and M95, M97 and M98 on the revision that added the pin pass tests,
+with ``python3 dv/mutants/run.py --ids ...``. The other rows were not run again, and their
+results are those of their last run.
 
 .. list-table::
    :header-rows: 1
@@ -2388,7 +2430,8 @@ not run again, and their results are those of their last run.
    * - M01 to M98 (86 rows)
      - 82 caught, 2 proved, 2 waived
      - M55 and M63 proved equivalent, M19 and M27 waived. M96 left the table because its
-       line, the blocked-flag term of the hand-back match, is gone
+       line, the blocked-flag term of the hand-back match, is gone. M95, M97 and M98 were run
+       again against the pin pass tests, which catch all three
    * - M99 to M114 (15 rows)
      - 14 caught, 1 proved
      - M108 left the table because its fault does not build (an inverted enumeration value),

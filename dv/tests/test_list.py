@@ -483,7 +483,7 @@ PIN_PASS = [
     "PinPassProbeQueued",
 ]
 TEST_MODULES.append("tests.test_pin_pass")
-MAIN += [entry("small", test) for test in PIN_PASS]
+MAIN += [entry(build, test) for test in PIN_PASS for build in ("small", "mid")]
 
 # pin, unpin and upsert throughput, reported without a target
 PIN_RATE = ["FlagProbeThroughput", "PinUnpinThroughput", "UpsertThroughput"]
