@@ -123,10 +123,10 @@ class PinPassTest(PinWaiterTest):
         self.expect_fetched(fetched)
         first = self.accept_cycle(passer)
         self.expect(first > waiter.request.accept_cycle and
-                    pin_fetched.request.done_cycle > first,
-                    f"{passer} accepted or started at cycle {first}, not while {waiter} was "
-                    f"held back behind the fetch answered at cycle "
-                    f"{pin_fetched.request.done_cycle}")
+                    min(pin_fetched.request.done_cycle, waiter.request.done_cycle) > first,
+                    f"{passer} accepted or started at cycle {first}, not while {waiter} "
+                    f"(answered at cycle {waiter.request.done_cycle}) was held back behind "
+                    f"the fetch answered at cycle {pin_fetched.request.done_cycle}")
 
         # data in acceptance order against the serial model
         serial = self.serial
