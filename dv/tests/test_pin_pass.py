@@ -37,7 +37,8 @@ class PinPassTest(PinWaiterTest):
     a pin request to the second bucket of a two-bucket chain (X). A request
     to X from another port that the pin rules let pass must be answered
     while the fetched line's read is still held, with the value of
-    acceptance order. A request that must wait is judged by its data."""
+    acceptance order. A writer that must wait for a held-back flagged read
+    must be answered after it, and the read must not see the write."""
 
     waiter = "PIN"
     passer = "ATOMIC"
