@@ -634,24 +634,17 @@ measured. The whole main list could therefore not run in the time set for this r
 6.2 Last Run
 ------------
 
-The last run used the main list on the small, mid and layout builds: all 151 small jobs at two
-jobs in parallel, all 149 mid jobs at three and the 2 layout jobs at two. It was run on the
-design of this plan, with the checker corrections of section 6.5. The 29 main-list jobs of the
-performance (14), default (6), wide (5), narrow (2) and waywait (2) builds did not run, so the
-prefetch tests of the performance build, the latency and throughput measurements and every
-16-port or 8-bank configuration are missing from the figures. Of the 302 jobs, 292 passed. The
-four ``PinBlocked`` tests on small and mid and ``PinWalkReplayS166`` on mid failed as their
-known issues state, and ``HostResetMidDma`` on mid failed under Verilator only (section 6.6).
-The code coverage of all 302 jobs is merged, that of the stopped job up to its stop, and the
-cover points of the 292 jobs that passed. The builds were compiled ahead with up to
-three compile jobs, and the jobs were run into one build folder by the three calls below, the
-last of which merged all of them.
+The last run used the main list on the small, mid and layout builds, 375 jobs in one call at
+three jobs in parallel, on commit ``d547552``. Its RTL is that of this revision; the tests merged
+after it (the pin pass tests of section 8.2) were not part of it. The 29 main-list jobs of the
+performance, default, wide, narrow and waywait builds did not run (section 6.1). Of the 375
+jobs, 370 passed. ``PinOrderStress`` seed 181 on small and ``PinOrderProbeAtomic`` on small
+and mid failed as their known issues state. ``StateFindersDouble`` on small and mid failed
+under Verilator only, on the directory checker's ``a_exclusive_single`` (section 6.6), and
+passes in the simulator. The code coverage of all 375 jobs is merged, and the cover points of
+the 370 that passed.
 
-``python3 dv/coverage_top.py --build-dir build/coverage --list main --filter '^small-' --jobs 2``
-
-``python3 dv/coverage_top.py --build-dir build/coverage --list main --filter '^mid-' --jobs 3``
-
-``python3 dv/coverage_top.py --build-dir build/coverage --list main --filter '^layout-' --jobs 2``
+``python3 dv/coverage_top.py --build-dir build/coverage --list main --filter '^(small|mid|layout)-' --jobs 3``
 
 The figures are listed below.
 
@@ -663,24 +656,22 @@ The figures are listed below.
      - Covered
      - Figure
    * - RTL lines
-     - 3894 of 3938
-     - 98.88%
+     - 3935 of 3953
+     - 99.54%
    * - RTL branches
-     - 1528 of 1548
-     - 98.71%
+     - 1545 of 1564
+     - 98.79%
    * - Cover points with a missed bin
-     - 5 of 24
+     - 4 of 24 in the coverage jobs alone, 2 of 24 with the cover points of the full lists in
+       the simulator merged (section 6.4)
      - see section 6.4
 
-The run was made on commit ``56b6229``, before the pragmas of section 6.3 were added, and the
-line numbers below are those of that commit. With the 26 lines and 2 branches that the pragmas
-exclude left out of the merged data, none of them covered, the figures are 99.54% of lines
-(3894 of 3912) and 98.84% of branches (1528 of 1546). This was computed, not run.
-
-The files below 90% of their lines or branches are ``iv_bank_decide_outcome`` (90.7% of
-lines, 89.3% of branches) and ``iv_port_addr`` (72.3%, 83.3%). The missed points of every file
-below 100% are listed below by the function they serve, with the stimulus at the top level that
-reaches them. The files not named reached 100%.
+The files below 90% of their lines or branches are ``iv_bank_decide_outcome`` (90.8% of
+lines, 89.3% of branches) and ``iv_mem_rd_table`` (100%, 87.5%). The missed points of every
+file below 100% are listed below by the function they serve, with the stimulus at the top level
+that reaches them. The line numbers and the analysis are those of the run before, on commit
+``56b6229``; the points that this run misses and that one did not are marked as not analysed.
+The files not named reached 100%.
 
 .. list-table::
    :header-rows: 1
@@ -690,7 +681,7 @@ reaches them. The files not named reached 100%.
      - Lines, branches
      - Missed points and the stimulus that reaches them
    * - ``iv_bank_decide_outcome``
-     - 90.7%, 89.3%
+     - 90.8%, 89.3%
      - A request with an opcode the bank does not serve, answered ERROR (lines 173 to 175):
        the ports answer an unknown opcode themselves, so no port stimulus is known to reach
        it. A hit on a line with an uncorrectable state entry while no transaction entry is free
@@ -704,18 +695,11 @@ reaches them. The files not named reached 100%.
        while the eight-line write-back buffer is full, or an allocation without fetch while
        the write-image queue is full (lines 250 to 252): many dirty evictions in one bank while
        the memory holds its write responses.
-   * - ``iv_port_addr``
-     - 72.3%, 83.3%
-     - Lines 53 to 82 are the constant functions that build the CRC-32 masks at elaboration.
-       They have no run-time logic and are now excluded (section 6.3).
    * - ``iv_bank_issue``
      - 94.9%, 97.9%
      - Lines 142 to 160 and 177 to 178 are arms that end in ``return``, which Verilator does
        not count (section 6.6). They are reached by every Atomic, hash operation, line request
        and host write.
-   * - ``iv_csr``
-     - 99.1%, 100%
-     - Lines 163 and 285 are defaults of full case statements and are now excluded.
    * - ``iv_csr_err``
      - 100%, 90.0%
      - Lines 59 to 61 end in ``return`` (section 6.6). Line 85 saturates an ``ERR_COUNT``
@@ -740,18 +724,12 @@ reaches them. The files not named reached 100%.
        it restarts, in the cycle one of its prefetches is issued. A scan that runs ahead of a
        short ``PF_CTRL`` distance on a build whose prefetch tests run reaches it.
    * - ``iv_mem_rd_table``
-     - 100%, 93.8%
+     - 100%, 87.5%
      - Line 147: a demand request joins a prefetch while the prefetch's fill is offered to
-       the bank and not yet taken.
-   * - ``iv_ras_scrub``
-     - 100%, 93.5%
-     - Lines 134, 145 and 147: a scrub step that is retried after its hold time, because its
-       line is locked or no transaction entry is free, or that is dropped. A single-bit error
-       injected into a line that other requests keep busy, or read while the bank holds
-       ``NUM_MSHRS`` misses, reaches it.
-   * - ``iv_ras_sweep``
-     - 99.4%, 100%
-     - Line 283 is the default of a full state case and is now excluded.
+       the bank and not yet taken. A second missed branch of this run is not analysed.
+   * - ``iv_mshr``, ``iv_mshr_pick``
+     - 100%, 98.9% and 100%, 92.3%
+     - One and two branches, missed in this run only, not analysed.
    * - ``iv_xbar_merge``
      - 98.3%, 92.9%
      - Lines 147, 157 and 161: the skid register of a bank's request merge, which fills when
@@ -794,7 +772,12 @@ are reached by every request class and every host burst.
 6.4 Missed Cover-Point Bins
 ---------------------------
 
-The bins missed in the last run are listed below.
+The coverage jobs of the last run missed the bins below. The cover points of the 491 jobs of
+the full lists that passed in the simulator on this revision's RTL (section 10) hit every build of
+the test matrix, the read-data stall and the saturated-count refusal. With them merged (861 jobs
+in all, ``make coverage COVER_POINTS_FROM=build/top-full`` after ``make test-full``, run here as
+``--report-only`` on the folders of both runs) only the write-response stall and the Downgrade
+answered S stay missed.
 
 .. list-table::
    :header-rows: 1
@@ -803,17 +786,19 @@ The bins missed in the last run are listed below.
    * - Cover point
      - Missed bins
    * - ``top.build``
-     - default, performance, wide, narrow and waywait, whose jobs did not run
+     - default, performance, wide, narrow and waywait, whose jobs did not run under Verilator;
+       hit in the simulator
    * - ``top.backpressure``
      - read-data and write-response stalls of the memory masters (``rready`` or ``bready``
        low while the memory offers a beat), which happen only while the memory unit's queue
-       toward the banks is full
+       toward the banks is full. The read-data stall is hit in the simulator by the full
+       lists, and the write-response stall by no job
    * - ``top.refusal``
-     - PIN refused for a saturated count, run only by ``PinCountSaturated`` of the long list
-   * - ``top.poison.cross``
-     - Upgrade that misses and returns poisoned data
+     - PIN refused for a saturated count, run only by ``PinCountSaturated`` of the long list,
+       which hits it in the simulator
    * - ``top.snoop.cross``
-     - Downgrade answered by an L1 that holds the line S
+     - Downgrade answered by an L1 that holds the line S, which an engine that follows the
+       specification cannot produce (section 10)
 
 6.5 Checkers under Verilator
 ----------------------------
@@ -839,6 +824,17 @@ transaction table that never locks entry 1 fails ``a_lock_taken`` of entry 1 in
 
 6.6 Verilator Differences
 -------------------------
+
+``StateFindersDouble`` on small and mid fails under Verilator only, on the directory checker's
+``a_exclusive_single`` (an exclusive next state with other than one sharer), at 8314 ns on small
+and 15162 ns on mid in bank 1. The checker is bound to the coherence decision itself, which the
+decide stage forms from the hit way's state entry even when that entry has an uncorrectable
+error. The decide stage then discards the decision and recalls every copy instead (the
+transaction-table outcome uses the decision only for a hit whose state entry is sound), and
+the test's answers, L1 states and write-backs are checked and pass in both simulators. Why the
+simulator of the suite does not report the same decision was not found. The likely remedy is
+to feed the decision a defined state when the entry is uncorrectable, or to bind the check
+where the decision is used; neither was done for this release.
 
 Verilator 5.052 does not count an ``if`` arm or a ``case`` item that ends in ``return``. The
 count stays zero although the function is entered and the arm is taken, so the missed points of
@@ -1659,9 +1655,49 @@ The findings of the design reviews and the tests that cover them are listed belo
 10 Status
 =========
 
-The runs behind this plan are listed below. They were made under the simulator on revisions of
-this release as each function landed, and every job not listed was not run for it. The figures
-are those of each run, and the latest measured figures of the targets are those of the README.
+This revision's RTL was run once through the full lists, the fault table and the coverage jobs,
+on the commits named below, which differ only in tests and documents. The runs shared an 8-core
+machine with each other and with other work.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 16 54
+
+   * - Run
+     - Result
+     - Notes
+   * - ``make test-full`` on commit ``f4ca9ea``, four top-level jobs
+     - 475 passed, 7 known issues, 0 failed
+     - 482 top-level jobs in 73 minutes of wall time and 16,059 s of job processor time, the
+       longest ``PinCountSaturated`` (962 s). The seven known issues are ``PinOrderProbeAtomic``
+       on small and mid and ``PinOrderStress`` seeds 181, 183 and 185 on small and 187 and 188
+       on mid. The 27 unit benches, the 17 cocotb unit jobs and the model self-tests passed
+   * - The pin pass tests on commit ``6dcb36c``, which added them to the main list
+     - 16 passed
+     - ``python3 dv/run_top.py --list full --filter '^(small|mid)-Pin(Pass|Wait)[A-Z]'``; with
+       them the full lists hold 498 jobs
+   * - ``make mutants`` on commit ``6dcb36c``, three jobs
+     - 105 caught, 4 proved, 2 waived
+     - 111 rows in about 10 minutes (section 12)
+   * - ``make coverage`` on commit ``d547552``, small, mid and layout builds
+     - 370 of 375 passed
+     - 99.54% of lines and 98.79% of branches (section 6.2)
+   * - ``make formal-mshr`` and ``make formal-mshr-reach`` on commit ``6dcb36c``
+     - proved
+     - 8 s and 43 s; the other proofs of ``make formal`` cover units that the last
+       changes did not touch and were not run again
+
+The same full lists on the design before the victim-lock rule of the transaction table
+(commit ``2aefbf3``) were stopped after 449 of 482 jobs. Besides the known issues of that
+revision, ``RandomHashStrict`` seeds 131 and 132 on small failed there (the walk-list assertion
+and the watchdog, with no response for 20,000 cycles at cycle 21072), and ``PinOrderStressHash`` seed 183 on small failed
+the walk-list assertion in a separate run. All three pass on this revision.
+
+The earlier runs behind this plan are listed below. They were made under the simulator on
+revisions of this release as each function landed, and every job not listed was not run for
+it. Their figures are those of each run, and results that later changes altered are superseded
+by the table above.
+
 ``WayWaitRelease`` on the waywait build, which once failed because the waiters of a set were not
 replayed after the first freed way, passes on this revision.
 
@@ -2415,10 +2451,20 @@ line. ``PinPassProbeQueued`` catches it because the plain Probe then waits behin
 ReadShared queued on the held-back PIN, while ``PinPassProbe``, with no queued request, passes
 with M95 applied.
 
-The results are listed below. The rows M119 to M123 were run on the revisions that added them, M115 to M118
-and M99 to M114 before them, and M95, M97 and M98 on the revision that added the pin pass tests,
-with ``python3 dv/mutants/run.py --ids ...``. The other rows were not run again, and their
-results are those of their last run.
+Row M124 was named rather than drawn, on the walker flag of the lock lists that sends a victim
+waiter to the resource list when a walk will take its entry over. Its fault inverts the flag as
+it is stored, and the walk-list assertion of the transaction table checker catches it in
+``RandomHashStrict`` seed 121 on small. Row M86 (the plain Probe's pass mark inverted), which
+the bank bench caught when it was drawn, survived the bank bench in the earlier full run named
+below, because the hand-back no longer reads that mark. Its test column now names ``PinWalkRandom`` seed 161 on
+small, whose pin-turn progress assertion fires with the fault applied, in a run of
+``python3 dv/mutants/run.py --ids M86`` with only that row's test changed.
+
+The whole table was run once on this revision's RTL, commit ``6dcb36c``, with
+``python3 dv/mutants/run.py --build-dir build/mutants --jobs 3`` (``make mutants`` runs it with
+four jobs), in about 10 minutes on a shared 8-core machine. The results are listed below. An
+earlier full run of the same day, on commit ``d547552`` before the pin pass tests, had M86, M95,
+M97 and M98 survive their tests of that time and every other row as below.
 
 .. list-table::
    :header-rows: 1
@@ -2430,8 +2476,8 @@ results are those of their last run.
    * - M01 to M98 (86 rows)
      - 82 caught, 2 proved, 2 waived
      - M55 and M63 proved equivalent, M19 and M27 waived. M96 left the table because its
-       line, the blocked-flag term of the hand-back match, is gone. M95, M97 and M98 were run
-       again against the pin pass tests, which catch all three
+       line, the blocked-flag term of the hand-back match, is gone. M86 by ``PinWalkRandom``,
+       M95, M97 and M98 by the pin pass tests
    * - M99 to M114 (15 rows)
      - 14 caught, 1 proved
      - M108 left the table because its fault does not build (an inverted enumeration value),
@@ -2446,6 +2492,9 @@ results are those of their last run.
    * - M122 and M123 (2 rows)
      - 2 caught
      - both by ``SweepTopClean`` on the small build
-   * - Total (110 rows)
-     - 104 caught, 4 proved, 2 waived
+   * - M124
+     - caught
+     - by ``RandomHashStrict`` seed 121 on small
+   * - Total (111 rows)
+     - 105 caught, 4 proved, 2 waived
      - at most 2 waived

@@ -145,18 +145,19 @@ The results below were measured by the make target named in each row, on the per
 | Flagged-Probe throughput, every hit unpinned    | `make test`     | 0.331 flagged Probes per cycle (0.583 requests per cycle with the UNPINs) | none set |
 | PIN and UNPIN throughput, one PIN in four missing | `make test`   | 0.441 PINs and UNPINs per cycle | none set |
 | UpsertAdd throughput, single-bucket chains      | `make test`     | 0.305 UpsertAdds per cycle | none set |
-| Line and branch coverage                        | `make coverage` | 98.88% lines, 98.71% branches on the 302 main-list jobs of the small, mid and layout builds (the 29 jobs of the 16-port builds not run) | 90% each |
-| Deliberate faults caught                        | `make mutants`  | 110 rows: 104 caught, 4 proved equivalent with eqy, 2 waived with reasons; M119 to M121 run on the pin-order change before its two later fixes, M122 and M123 on the sweep scope fix, M99 to M118 before them, the earlier rows at their last run | at most 2 waived |
+| Line and branch coverage                        | `make coverage` | 99.54% lines, 98.79% branches on the 375 main-list jobs of the small, mid and layout builds (the 29 jobs of the 16-port builds not run under Verilator); with the full lists' cover points merged, 2 of 24 cover points miss a bin | 90% each |
+| Deliberate faults caught                        | `make mutants`  | 111 rows, run once on this revision's RTL: 105 caught, 4 proved equivalent with eqy, 2 waived with reasons | at most 2 waived |
 | Crossbar order and arbitration bound, unit proof | `make formal`  | complete by k-induction: acceptance order, first beat within 5, 6 and 11 ready cycles at one message, two beat and two message credits | complete proof |
 | Line-lock exclusivity and lock hold, unit proof | `make formal-ci` | complete by k-induction at 4 entries and 8 ways | complete proof |
 | Pin count underflow, unit proof                 | `make formal`   | complete by k-induction  | complete proof           |
 | Overflow allocation order, unit proof           | `make formal-alloc` | proved by induction at 4 entries | complete proof |
 | Split of the decide stage and transaction table | `make formal-refactor` | 8,257 and 8,875 matches, all proved, at the small build's sizes | complete proof |
-| Split of the bank's result merges | `make formal-refactor` | proved at all eight builds (36,244 to 42,974 matches each), 6 min 14 s | complete proof |
+| Split of the bank's result merges | `make formal-refactor` | proved at all eight builds from one script template (36,244 to 42,974 matches each), 9 min 9 s | complete proof |
 | Bank timing at 2.5 ns, slow corner              | `make synth-unit` | layout estimate met in every bank build (0, +3 and +12 ps for default, layout and small; small +5 ps on the pin-order change before its two later fixes); ideal clocks -386.8, -215.0 and -162.2 ps | 2.5 ns |
 | Memory unit, prefetcher stream update           | `make synth-unit` | +5 ps by the layout estimate, +63.7 ps with ideal clocks | 2.5 ns |
 | Full-size synthesis, default build              | `make synth`    | completed with the banks kept: 2,313,300 cells, 526,696 registers, 558 macros, 1,295,649 um2; -23 ps by the layout estimate, -545.9 ps with ideal clocks; 1,348 s at a 14.4 GB peak | 2.5 ns clock |
 | Layout build, routed and timed                  | `make pnr`      | routed with 0 DRC violations, setup +118.81 ps (WC) and +987.03 ps (BC), hold +31.92 ps (WC) and +0.41 ps (BC), no negative total; 783,950 cells and 184 macros at 46.2% of a 296,666 um2 core, 5,614 s; laid out on the design before the bank split and timing changes | 2.5 ns, both corners |
+| Full lists                                      | `make test-full` | 498 top-level jobs: 491 passed, 7 known issues, 0 failed; every unit bench, cocotb unit job and model self-test passed | none set |
 | CI run time                                     | `.ci/run`       | 17 min 30 s for 258 checks (209 top-level jobs) on a clean clone while a three-job simulation shared the 8-core machine; 10 min 51 s for the previous 219 checks on an idle machine | about 10 minutes |
 
 ## Known issues
@@ -221,21 +222,21 @@ The results below were measured by the make target named in each row, on the per
   was not run. The input ports' minimum delay is taken against the clock at its source while the
   clock tree adds about 0.5 ns, so the layout pads port-fed paths with about 128,000 hold
   buffers, and one maximum slew violation remains after routing.
-- Coverage was measured on the small, mid and layout builds only (302 main-list jobs, before the
-  coverage tests, the sweep scope fix and the pin-order change were merged). The Verilator
-  builds of the 16-port, 8-bank configurations write about 720 MB of C++ each and were not
-  compiled in the time of the run, so the 29 jobs of the performance, default, wide, narrow and
-  waywait builds did not run. `make coverage` fails on `HostResetMidDma` on mid and on the
-  missed cover-point bins. `HostResetMidDma` fails under
-  Verilator only, on the host port checker's W-channel hold assertion one cycle after a reset
-  is asserted; it passes in the simulator. Verilator 5.052 counts no `if` arm or `case` item
-  that ends in `return`, places no coverage points in the functions of `iv_bank_pkg` and
-  `iv_io_pkg`, and samples a `|=>` antecedent or a `$past` argument that names only nets
-  declared in a generate loop once for the whole loop, so the checkers index such nets by the
-  loop variable instead. The cover-point bins still missed are a Downgrade answered S, which
-  an engine that follows the specification cannot produce, read-data and write-response
-  stalls at the memory masters, a PIN refused for a saturated count (long list only), and the
-  builds that did not run (test plan, section 6).
+- Coverage was measured on the small, mid and layout builds only (375 main-list jobs, before the
+  pin pass tests were merged). The Verilator builds of the 16-port, 8-bank configurations write
+  about 720 MB of C++ each and were not compiled in the time of the run, so the 29 jobs of the
+  performance, default, wide, narrow and waywait builds ran in the simulator only, whose cover
+  points are merged. `make coverage` fails on `StateFindersDouble` on small and mid and on the
+  missed cover-point bins. `StateFindersDouble` fails under Verilator only, on the directory
+  checker's assertion that an exclusive line has one sharer: the checker sees the coherence
+  decision that the decide stage forms from a state entry with an uncorrectable error and then
+  discards; why the simulator does not report it was not found. Verilator 5.052 counts no `if`
+  arm or `case` item that ends in `return`, places no coverage points in the functions of
+  `iv_bank_pkg` and `iv_io_pkg`, and samples a `|=>` antecedent or a `$past` argument that
+  names only nets declared in a generate loop once for the whole loop, so the checkers index
+  such nets by the loop variable instead. The cover-point bins still missed are a Downgrade
+  answered S, which an engine that follows the specification cannot produce, and a
+  write-response stall at the memory masters (test plan, section 6).
 - A failed CAS left its line to be written to memory with unchanged data on eviction in
   `StateFindersSingle`; the specification does not forbid this, and the test accepts it.
 - `make formal` takes about 21 minutes and runs outside CI. CI runs `make formal-ci`, which
@@ -246,7 +247,7 @@ The results below were measured by the make target named in each row, on the per
   as two cut-down configurations. Review finding DR-2 cannot occur at the pipeline model's size.
 - Under streaming the prefetcher drops most of its prefetches, because a bank takes at most one
   every two cycles behind new requests, and it trains on one demand read per bank per cycle.
-- The full lists (`make test-full`) and the whole fault table (`make mutants`) were not run on
-  this design; the figures above come from the runs named in the test plan. A run of the full
-  lists on an earlier form of the pin-order change was stopped after 113 of its 453 top-level
-  jobs, all of which passed.
+- The full lists (`make test-full`) ran once on this revision's RTL with the seven known issues
+  above and no other failure; the pin pass tests, merged after that run, were run on their own.
+  On the design before the victim-lock rule, `RandomHashStrict` seeds 131 and 132 on small
+  (long list) failed, 132 with no response for 20,000 cycles; both pass on this revision.
