@@ -110,7 +110,7 @@ checks. The targets run from the repository root.
 | `make formal`   | every SymbiYosys proof: the crossbar at three credit sizes, the transaction table's line locks, the pin table's counts (not in CI) |
 | `make formal-refactor` | proofs that the modules a refactor changed equal their earlier revision (not in CI) |
 | `make mutants`  | the deliberate faults of `dv/mutants/mutants.tsv` (deliberate test bugs), each on a copy, caught by its test or proved equivalent with eqy (not in CI) |
-| `make coverage` | line and branch coverage of the top-level tests under Verilator (not in CI)|
+| `make coverage` | line and branch coverage of the top-level tests under Verilator, with the cover points of a `make test-full` run merged when `COVER_POINTS_FROM` names its folder (not in CI)|
 | `make model`    | the protocol and pipeline models in rumur (not in CI)                      |
 | `make synth`, `make pnr` | synthesis of the default build, layout of the layout build (not in CI) |
 
@@ -158,7 +158,7 @@ The results below were measured by the make target named in each row, on the per
 | Full-size synthesis, default build              | `make synth`    | completed with the banks kept: 2,313,300 cells, 526,696 registers, 558 macros, 1,295,649 um2; -23 ps by the layout estimate, -545.9 ps with ideal clocks; 1,348 s at a 14.4 GB peak | 2.5 ns clock |
 | Layout build, routed and timed                  | `make pnr`      | routed with 0 DRC violations, setup +118.81 ps (WC) and +987.03 ps (BC), hold +31.92 ps (WC) and +0.41 ps (BC), no negative total; 783,950 cells and 184 macros at 46.2% of a 296,666 um2 core, 5,614 s; laid out on the design before the bank split and timing changes | 2.5 ns, both corners |
 | Full lists                                      | `make test-full` | 498 top-level jobs: 491 passed, 7 known issues, 0 failed; every unit bench, cocotb unit job and model self-test passed | none set |
-| CI run time                                     | `.ci/run`       | 17 min 30 s for 258 checks (209 top-level jobs) on a clean clone while a three-job simulation shared the 8-core machine; 10 min 51 s for the previous 219 checks on an idle machine | about 10 minutes |
+| CI run time                                     | `.ci/run`       | 13 min 9 s for 268 checks (218 top-level jobs) on a clean clone, package install included, on an otherwise idle 8-core machine | about 10 minutes |
 
 ## Known issues
 
