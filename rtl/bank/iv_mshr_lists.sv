@@ -479,11 +479,10 @@ module iv_mshr_lists
       (b3_req.opcode == OP_PROBE) || (b3_req.opcode == OP_PIN) || (b3_req.opcode == OP_UNPIN) ||
       (b3_req.opcode == OP_IO_READ);
 
-  // operations that walk under a HASH entry
+  // hash operations that walk under a HASH entry, all but the plain Probe
   logic store_walker;
 
-  assign store_walker = (b3_req.opcode == OP_INSERT) || (b3_req.opcode == OP_UPSERT_ADD) ||
-      (b3_req.opcode == OP_DELETE) || (b3_req.opcode == OP_PROBE && b3_req.pin);
+  assign store_walker = store_hash && !(b3_req.opcode == OP_PROBE && !b3_req.pin);
 
   for (genvar i = 0; i < SLOT_DEPTH; i++) begin : g_hash
     if (i < RB_SLOTS) begin : g_used
