@@ -136,11 +136,17 @@ test-top-full:
 	python3 dv/run_top.py --build-dir $(BUILD_DIR)/top-full --list full --jobs $(TEST_JOBS)
 
 # -----------------------------------------------------------------------------
-# Deliberate faults: each drawn fault against its own test (not in CI)
+# Deliberate faults: each drawn fault against its own test
 # -----------------------------------------------------------------------------
+# MUTANT_JOBS faults run at once, each one simulation or proof; a run or proof
+# past MUTANT_TIMEOUT seconds fails its row
+MUTANT_JOBS    ?= 4
+MUTANT_TIMEOUT ?= 900
+
 mutants:
 	@mkdir -p $(BUILD_DIR)/mutants
-	python3 dv/mutants/run.py --build-dir $(BUILD_DIR)/mutants --jobs 4
+	python3 dv/mutants/run.py --build-dir $(BUILD_DIR)/mutants --jobs $(MUTANT_JOBS) \
+	  --timeout $(MUTANT_TIMEOUT)
 
 # -----------------------------------------------------------------------------
 # Coverage (outside CI in this release) and the formal proofs
@@ -285,11 +291,12 @@ clean:
 	rm -rf $(BUILD_DIR)
 
 # -----------------------------------------------------------------------------
-# CI: lint, elaboration, the CI test lists and the fast proofs, then one
-# summary line
+# CI: lint, elaboration, the CI test lists, the fast proofs and the fault
+# table, then one summary line
 # -----------------------------------------------------------------------------
 # The top-level list runs beside the other checks, because the lint of the two
-# largest builds takes most of their time on only two cores.
+# largest builds takes most of their time on only two cores. The fault table
+# runs after both, so its jobs do not compete with the test lists.
 ci:
 	@mkdir -p $(BUILD_DIR)
 	@rm -f $(BUILD_DIR)/ci.log $(BUILD_DIR)/ci-checks.log
@@ -298,4 +305,5 @@ ci:
 	$(MAKE) --no-print-directory -k test-top 2>&1 | tee $(BUILD_DIR)/ci.log || true; \
 	wait $$checks || true
 	@cat $(BUILD_DIR)/ci-checks.log | tee -a $(BUILD_DIR)/ci.log
+	$(MAKE) --no-print-directory -k mutants 2>&1 | tee -a $(BUILD_DIR)/ci.log || true
 	@python3 dv/ci_summary.py $(BUILD_DIR)/ci.log
