@@ -441,9 +441,9 @@ The table below lists what each target runs. A test that leaves CI stays in the 
      - the bench named in each row
 
 ``make ci`` runs lint, elaboration, ``make test`` and the fast proofs of ``make formal-ci`` (the
-crossbar and the transaction table's line locks). The full lists and
-the deliberate faults run outside CI, once before each release, and their results are
-recorded in section 10 and in the README.
+crossbar and the transaction table's line locks), and then the whole fault table of section 12
+(``make mutants``), each row one check. The full lists run outside CI, once before each
+release, and their results are recorded in section 10 and in the README.
 
 The runners write the wall and processor time of every job to ``times.tsv`` in their build
 folder. The processor times below were measured on an earlier revision, whose CI list held 159
@@ -1676,9 +1676,10 @@ machine with each other and with other work.
      - 16 passed
      - ``python3 dv/run_top.py --list full --filter '^(small|mid)-Pin(Pass|Wait)[A-Z]'``; with
        them the full lists hold 498 jobs
-   * - ``make mutants`` on commit ``6dcb36c``, three jobs
-     - 105 caught, 4 proved, 2 waived
-     - 111 rows in about 10 minutes (section 12)
+   * - ``make mutants`` on commit ``143bbc8``, three jobs
+     - 106 caught, 4 proved, 2 waived
+     - 112 rows in 16 minutes 47 seconds, each named test also passed on an unmodified copy
+       (section 12.2)
    * - ``make coverage`` on commit ``d547552``, small, mid and layout builds
      - 370 of 375 passed
      - 99.54% of lines and 98.79% of branches (section 6.2)
@@ -2332,9 +2333,17 @@ of a fixed list that applies, starting at a place set by the line number. Rows a
 appended. A row leaves the table only when its fault does not build or its line is gone.
 ``dv/mutants/run.py`` applies each fault to a copy of the tree and runs the row's test there. A
 failing test or a tripped cycle watchdog kills the fault, but a build error or a wall-clock
-time-out does not. A row whose fault has no effect is proved equivalent with eqy
+time-out does not. Each test that the table names also runs once on an unmodified copy in the
+same run, and a failure counts as a kill only when that run passed. A row whose test is a known
+issue counts as survived. A row whose fault has no effect is proved equivalent with eqy
 (``formal/mutants``), and at most two survivors are waived, each with its reason in
 ``dv/mutants/waivers.tsv``.
+
+``make ci`` runs the whole table after its other checks, ``MUTANT_JOBS`` rows at a time (four
+unless set), and each row is one check. It fails on every survivor that is not waived, every
+build error and every row whose line is gone. The run ends with one line that counts the rows
+caught, proved equivalent, waived and survived, the build errors, the lines gone and other
+failures (time-outs and proofs that did not finish).
 
 The rows per unit are listed below.
 
@@ -2347,8 +2356,8 @@ The rows per unit are listed below.
      - Data
      - Lines drawn from
    * - bank
-     - 32
-     - 26
+     - 33
+     - 27
      - the bank, transaction entries, write-back buffer, pin turns
    * - xbar
      - 2
@@ -2387,9 +2396,9 @@ The rows per unit are listed below.
      - 2
      - registers, error log and sweep scope
    * - Total
-     - 57
-     - 51
-     - 108 rows
+     - 59
+     - 53
+     - 112 rows
 
 Rows M99 to M114 were drawn from single files so that they land on the logic named in the
 table above. M113 and M114 were named rather than drawn, because the draw from the read table
@@ -2460,11 +2469,61 @@ below, because the hand-back no longer reads that mark. Its test column now name
 small, whose pin-turn progress assertion fires with the fault applied, in a run of
 ``python3 dv/mutants/run.py --ids M86`` with only that row's test changed.
 
-The whole table was run once on this revision's RTL, commit ``6dcb36c``, with
-``python3 dv/mutants/run.py --build-dir build/mutants --jobs 3`` (``make mutants`` runs it with
-four jobs), in about 10 minutes on a shared 8-core machine. The results are listed below. An
-earlier full run of the same day, on commit ``d547552`` before the pin pass tests, had M86, M95,
-M97 and M98 survive their tests of that time and every other row as below.
+12.1 Table History
+------------------
+
+No committed row has had its fault redrawn or rewritten. The old and new text of a row changed
+only with its line, with the same operator at the same place: M03 and M13 when the data stage's
+beat and enable lines changed and again when they were restored, M64, M65 and M67 when the
+allocation order names took the ``alloc_`` prefix, M91 when the writer-pass term joined its
+line, and M119 when the kept-slot release moved to registers. M01, M07 and M60 followed their
+lines into the victim choice module and the shared beat encoder. Rows drawn on parallel
+branches were numbered again when the branches merged, so M51 to M63 carry other ids in their
+draw commits. Every one of them is in the table.
+
+Three rows have left the table. They are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 30 14 44
+
+   * - Row
+     - Fault
+     - Reason
+     - Now
+   * - M50 of the sweep share
+     - ``step_opcode = ~OP_CLEAN`` in the sweep unit's opcode select
+     - does not build
+     - The line is still there under the case label ``MAINT_OP_CLEAN``, and the fault still does
+       not build, because the simulator refuses a value that is not of the enumeration type
+   * - M108
+     - ``cause = ~PIN_CAUSE_QUOTA`` in the pin table's refusal cause
+     - does not build
+     - The fault still does not build, for the same reason
+   * - M96
+     - the negation of the blocked-flag term dropped from the resource list's hand-back match
+     - line gone
+     - The term came back on the same match as ``!(b3_turn_walk && slot_blocked[i])``, so the
+       same fault on that line is row M125, with M96's test. The bank bench catches it through a
+       wrong read data
+
+Ids M33 and M70 to M79 were never in a committed table. The pin table's share was committed as
+M31, M32 and M34. The same draw of four lines, repeated on the tree it was drawn from, gives M31
+and M32 as committed, an M33 that inverts the value of ``PIN_CAUSE_SATURATED`` in the pin
+package, and an M34 on the at-one flag update (today's M109) instead of the written count. That
+M33 does not build, because its value is then taken by another name of the enumeration. The
+arguments of that draw were not recorded, so the difference in M34 is not explained. No draw
+gave rows M70 to M79.
+
+12.2 Last Run
+-------------
+
+The whole table was run on commit ``143bbc8`` by ``make mutants MUTANT_JOBS=3`` in 16 minutes
+47 seconds on a shared 8-core machine (load average 20 to 30), with the runs of the 24 named
+tests on an unmodified copy included. Every one of those runs passed, and the results are
+listed below. A run of the earlier runner on commit ``542cf3a``, before M125 and without the
+unmodified-copy runs, gave the same result for every other row in 11 minutes 26 seconds at
+three jobs.
 
 .. list-table::
    :header-rows: 1
@@ -2475,13 +2534,11 @@ M97 and M98 survive their tests of that time and every other row as below.
      - Notes
    * - M01 to M98 (86 rows)
      - 82 caught, 2 proved, 2 waived
-     - M55 and M63 proved equivalent, M19 and M27 waived. M96 left the table because its
-       line, the blocked-flag term of the hand-back match, is gone. M86 by ``PinWalkRandom``,
-       M95, M97 and M98 by the pin pass tests
+     - M55 and M63 proved equivalent, M19 and M27 waived. M86 by ``PinWalkRandom``, M95, M97
+       and M98 by the pin pass tests
    * - M99 to M114 (15 rows)
      - 14 caught, 1 proved
-     - M108 left the table because its fault does not build (an inverted enumeration value),
-       and M112 (a loop pass past the last slot, which selects nothing) is proved equivalent
+     - M112 (a loop pass past the last slot, which selects nothing) is proved equivalent
    * - M115 to M118 (4 rows)
      - 3 caught, 1 proved
      - M115 and M116 by the bank bench, M117 by its pf_room variant, and M118 proved
@@ -2492,9 +2549,19 @@ M97 and M98 survive their tests of that time and every other row as below.
    * - M122 and M123 (2 rows)
      - 2 caught
      - both by ``SweepTopClean`` on the small build
-   * - M124
-     - caught
-     - by ``RandomHashStrict`` seed 121 on small
-   * - Total (111 rows)
-     - 105 caught, 4 proved, 2 waived
-     - at most 2 waived
+   * - M124 and M125 (2 rows)
+     - 2 caught
+     - M124 by ``RandomHashStrict`` seed 121 on small, M125 by the bank bench
+   * - Total (112 rows)
+     - 106 caught, 4 proved, 2 waived
+     - no survivor beyond the waivers, no build error and no line gone
+
+The four proofs are made on single units, three of them at reduced sizes. M112 is proved on the
+read table at its shipped size, M118 on the list unit at two entries and four replay slots, M55
+on the transaction table at 8 ways and 4 entries with its children cut, and M63 on the sweep step
+and sweep unit joined, at 2 banks, 8 ways, 4 entries and 16 sets.
+
+M27 was also tried with eqy, on the request buffer alone at its default sizes (eight banks and
+four slots). Eight partitions of the offered beat were not proved, because the proof's model
+lets the X that the out-of-range select reads take either value. M27 stays waived on the
+simulation argument.

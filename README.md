@@ -97,8 +97,8 @@ against the specification's register map.
 
 The test command is `make ci`, which `.ci/run` calls after installing the Python packages of
 `dv/requirements.txt`. It runs lint, elaboration, `make test` and `make formal-ci`, with the
-top-level list running beside the other checks, and ends with one line of passed and failed
-checks. The targets run from the repository root.
+top-level list running beside the other checks, then the whole fault table (`make mutants`),
+and ends with one line of passed and failed checks. The targets run from the repository root.
 
 | Target          | What it runs                                                               |
 |-----------------|----------------------------------------------------------------------------|
@@ -109,7 +109,7 @@ checks. The targets run from the repository root.
 | `make formal-ci`| the fast proofs: crossbar integrity, order and arbitration bound at one message credit, transaction-table line locks |
 | `make formal`   | every SymbiYosys proof: the crossbar at three credit sizes, the transaction table's line locks, the pin table's counts (not in CI) |
 | `make formal-refactor` | proofs that the modules a refactor changed equal their earlier revision (not in CI) |
-| `make mutants`  | the deliberate faults of `dv/mutants/mutants.tsv` (deliberate test bugs), each on a copy, caught by its test or proved equivalent with eqy (not in CI) |
+| `make mutants`  | the deliberate faults of `dv/mutants/mutants.tsv` (deliberate test bugs), each on a copy, caught by its test (which must pass on an unmodified copy) or proved equivalent with eqy; `MUTANT_JOBS` rows at a time, 4 unless set; ends with a line of counts |
 | `make coverage` | line and branch coverage of the top-level tests under Verilator, with the cover points of a `make test-full` run merged when `COVER_POINTS_FROM` names its folder (not in CI)|
 | `make model`    | the protocol and pipeline models in rumur (not in CI)                      |
 | `make synth`, `make pnr` | synthesis of the default build, layout of the layout build (not in CI) |
@@ -146,7 +146,7 @@ The results below were measured by the make target named in each row, on the per
 | PIN and UNPIN throughput, one PIN in four missing | `make test`   | 0.441 PINs and UNPINs per cycle | none set |
 | UpsertAdd throughput, single-bucket chains      | `make test`     | 0.305 UpsertAdds per cycle | none set |
 | Line and branch coverage                        | `make coverage` | 99.54% lines, 98.79% branches on the 375 main-list jobs of the small, mid and layout builds (the 29 jobs of the 16-port builds not run under Verilator); with the full lists' cover points merged, 2 of 24 cover points miss a bin | 90% each |
-| Deliberate faults caught                        | `make mutants`  | 111 rows, run once on this revision's RTL: 105 caught, 4 proved equivalent with eqy, 2 waived with reasons | at most 2 waived |
+| Deliberate faults caught                        | `make mutants`  | 112 rows, run once on this revision's RTL at 3 jobs in 16 min 47 s: 106 caught, 4 proved equivalent with eqy (3 at reduced sizes), 2 waived with reasons, none survived | at most 2 waived |
 | Crossbar order and arbitration bound, unit proof | `make formal`  | complete by k-induction: acceptance order, first beat within 5, 6 and 11 ready cycles at one message, two beat and two message credits | complete proof |
 | Line-lock exclusivity and lock hold, unit proof | `make formal-ci` | complete by k-induction at 4 entries and 8 ways | complete proof |
 | Pin count underflow, unit proof                 | `make formal`   | complete by k-induction  | complete proof           |
@@ -158,7 +158,7 @@ The results below were measured by the make target named in each row, on the per
 | Full-size synthesis, default build              | `make synth`    | completed with the banks kept: 2,313,300 cells, 526,696 registers, 558 macros, 1,295,649 um2; -23 ps by the layout estimate, -545.9 ps with ideal clocks; 1,348 s at a 14.4 GB peak | 2.5 ns clock |
 | Layout build, routed and timed                  | `make pnr`      | routed with 0 DRC violations, setup +118.81 ps (WC) and +987.03 ps (BC), hold +31.92 ps (WC) and +0.41 ps (BC), no negative total; 783,950 cells and 184 macros at 46.2% of a 296,666 um2 core, 5,614 s; laid out on the design before the bank split and timing changes | 2.5 ns, both corners |
 | Full lists                                      | `make test-full` | 498 top-level jobs: 491 passed, 7 known issues, 0 failed; every unit bench, cocotb unit job and model self-test passed | none set |
-| CI run time                                     | `.ci/run`       | 13 min 9 s for 268 checks (218 top-level jobs) on a clean clone, package install included, on an otherwise idle 8-core machine | about 10 minutes |
+| CI run time                                     | `.ci/run`       | 13 min 9 s for 268 checks (218 top-level jobs) on a clean clone, package install included, on an otherwise idle 8-core machine, before the fault table joined CI; not measured since | about 10 minutes |
 
 ## Known issues
 
