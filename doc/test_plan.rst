@@ -2343,7 +2343,8 @@ issue counts as survived. A row whose fault has no effect is proved equivalent w
 unless set), and each row is one check. It fails on every survivor that is not waived, every
 build error and every row whose line is gone. The run ends with one line that counts the rows
 caught, proved equivalent, waived and survived, the build errors, the lines gone and other
-failures (time-outs and proofs that did not finish).
+failures (time-outs and proofs that did not finish). The CI summary repeats that line and fails
+when it is missing.
 
 The rows per unit are listed below.
 
