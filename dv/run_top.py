@@ -26,7 +26,7 @@ from tests.test_list import KNOWN_ISSUES, TEST_MODULES, all_lists  # noqa: E402
 
 
 def load_backend(name):
-    path = ROOT / "tools" / "sim.py" if name == "default" else DV / "verilator_sim.py"
+    path = DV / "verilator_sim.py" if name == "verilator" else ROOT / "tools" / "sim.py"
     spec = importlib.util.spec_from_file_location(f"backend_{name}", path)
     module = importlib.util.module_from_spec(spec)
     spec.loader.exec_module(module)
@@ -219,7 +219,8 @@ def main():
     parser.add_argument("--filter", default=None, help="regular expression on job names")
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     parser.add_argument("--timeout", type=int, default=1800)
-    parser.add_argument("--backend", default="default", choices=["default", "verilator"])
+    parser.add_argument("--backend", default="default", choices=["default", "gate", "verilator"],
+                        help="gate: a synthesized netlist named by --file-list")
     parser.add_argument("--file-list", action="append", default=None,
                         help="file list relative to the repository root (repeatable)")
     args = parser.parse_args()
@@ -246,7 +247,8 @@ def main():
             print(f"FAIL build {build}: not in the build table")
             prepared[build] = None
             continue
-        parameters = dict(BUILDS[build])
+        # a netlist has its build's parameters built in and takes none
+        parameters = {} if args.backend == "gate" else dict(BUILDS[build])
         try:
             prepared[build] = backend.prepare(files, TOP, parameters, build_dir / f"build-{build}")
         except Exception as error:  # a build that does not compile fails all of its jobs

@@ -187,7 +187,10 @@ LONG = [
 
 SMOKE = [entry("small", test) for test in DIRECTED[:4]]
 
-LISTS = {"main": MAIN, "long": LONG, "smoke": SMOKE}
+# gate-level run of the layout build's synthesized netlist (not in CI)
+GATE = [entry("layout", "FirstCredit")]
+
+LISTS = {"main": MAIN, "long": LONG, "smoke": SMOKE, "gate": GATE}
 
 # -----------------------------------------------------------------------------
 # CI list: every test of MAIN once, on its smallest build
