@@ -11,6 +11,7 @@ SVA_LIST     := rtl/sva/sva.f
 
 include tools/tools.mk
 include tools/synth.mk
+include tools/gate.mk
 
 # -----------------------------------------------------------------------------
 # Builds: every build's parameters come from the build table

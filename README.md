@@ -113,6 +113,7 @@ checks. The targets run from the repository root.
 | `make coverage` | line and branch coverage of the top-level tests under Verilator, with the cover points of a `make test-full` run merged when `COVER_POINTS_FROM` names its folder (not in CI)|
 | `make model`    | the protocol and pipeline models in rumur (not in CI)                      |
 | `make synth`, `make pnr` | synthesis of the default build, layout of the layout build (not in CI) |
+| `make gate-sim` | the layout build's synthesized netlist in the simulator: one top-level test, and the reset test from unknown values (not in CI) |
 
 The simulator, synthesis, layout and equivalence tools, their versions and the step each one
 runs are described in `tools/README.rst`. Every build is defined once, in `builds.txt`, which the
@@ -158,6 +159,10 @@ The results below were measured by the make target named in each row, on the per
 | Full-size synthesis, default build              | `make synth`    | completed with the banks kept: 2,313,300 cells, 526,696 registers, 558 macros, 1,295,649 um2; -23 ps by the layout estimate, -545.9 ps with ideal clocks; 1,348 s at a 14.4 GB peak | 2.5 ns clock |
 | Layout build, routed and timed                  | `make pnr`      | routed with 0 DRC violations, setup +118.81 ps (WC) and +987.03 ps (BC), hold +31.92 ps (WC) and +0.41 ps (BC), no negative total; 783,950 cells and 184 macros at 46.2% of a 296,666 um2 core, 5,614 s; laid out on the design before the bank split and timing changes | 2.5 ns, both corners |
 | Full lists                                      | `make test-full` | 498 top-level jobs: 491 passed, 7 known issues, 0 failed; every unit bench, cocotb unit job and model self-test passed | none set |
+| Unit synthesis, every run of the unit list      | `make synth-units` | last full run, before the bank timing changes and the prefetcher fix: all 20 runs met 2.5 ns by the layout estimate, and by ideal clocks all but the three bank builds and the memory unit, whose later runs are given above; 1,117 s at two threads, no run above 2.9 GB | 2.5 ns |
+| Layout build synthesis                          | `make synth-layout` | 578,434 cells, 138,622 registers, 184 macros, 118,395 um2; +24 ps by the layout estimate, -404.3 ps with ideal clocks; 622 s at two threads, 5.3 GB peak | 2.5 ns clock |
+| Gate-level reset from unknown values, layout netlist | `make gate-sim` | every control output known for 256 cycles after an 8-cycle reset, first credit 37 cycles after release (at most 48); the test fails on a netlist copy whose `irq` register holds through reset (`make gate-reset-fault`); 8 s | every control output known after reset |
+| Gate-level top-level test, layout netlist       | `make gate-sim` | `FirstCredit` passed without the assertion checkers, 399 s; the whole target, synthesis included, 1,032 s at a 5.6 GB peak | passes |
 | CI run time                                     | `.ci/run`       | 13 min 9 s for 268 checks (218 top-level jobs) on a clean clone, package install included, on an otherwise idle 8-core machine | about 10 minutes |
 
 ## Known issues
