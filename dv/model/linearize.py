@@ -3,7 +3,8 @@
 # -----------------------------------------------------------------------------
 
 from .coherent import LINE_MASK, WORD_MASK
-from .hash_table import HASH_OP_NAMES, LINE_ADDR_MASK, Bucket, atomic_effect, hash_effect
+from .hash_table import (HASH_OP_NAMES, LINE_ADDR_MASK, RES_INSERTED, RES_TABLE_FULL, Bucket,
+                         atomic_effect, hash_effect)
 
 NEXT_MASK = (1 << 40) - 1
 
@@ -11,6 +12,7 @@ READ = "read"
 STORE = "store"
 HASH = "hash"
 ATOMIC = "atomic"
+ENGINE_KINDS = (READ, STORE, HASH, ATOMIC)
 
 
 class Operation:
@@ -291,15 +293,8 @@ class Linearizer:
         """(matches, new state, expected) of op applied to state."""
         lines, bump = state
         table, read = self._reader(lines, part)
-        if op.kind == HASH:
-            number, opcode, key, value = op.args
-            effect = hash_effect(read, self.descriptors[number], opcode, key, value, bump,
-                                 self.num_banks)
-            ok = effect.response == op.observed
-            expected = effect.response
-        elif op.kind == ATOMIC:
-            addr, atomic_op, operand, compare = op.args
-            effect = atomic_effect(read, addr, atomic_op, operand, compare)
+        if op.kind in (HASH, ATOMIC):
+            effect = self._effect(read, bump, op)
             ok = effect.response == op.observed
             expected = effect.response
         elif op.kind == READ:
@@ -322,6 +317,27 @@ class Linearizer:
             table[line] = written
         new_bump = effect.bump if effect.bump is not None else bump
         return True, (tuple(sorted((l, v, p) for l, (v, p) in table.items())), new_bump), expected
+
+    def _effect(self, read, bump, op):
+        if op.kind == HASH:
+            number, opcode, key, value = op.args
+            return hash_effect(read, self.descriptors[number], opcode, key, value, bump,
+                               self.num_banks)
+        addr, atomic_op, operand, compare = op.args
+        return atomic_effect(read, addr, atomic_op, operand, compare)
+
+    def _apply(self, part, state, op):
+        """State after op whatever it answered."""
+        if op.kind not in (HASH, ATOMIC):
+            return self.step(part, state, op)[1]
+        lines, bump = state
+        table, read = self._reader(lines, part)
+        effect = self._effect(read, bump, op)
+        if not effect.writes and effect.bump is None:
+            return state
+        table.update(effect.writes)
+        new_bump = effect.bump if effect.bump is not None else bump
+        return tuple(sorted((l, v, p) for l, (v, p) in table.items())), new_bump
 
     def _read_matches(self, part, line, model, seen):
         value, poison = model
@@ -374,21 +390,34 @@ class Linearizer:
     def check(self, history, final, acceptance_first=True):
         """Failures of the linearizability check. Acceptance order is tried
         first: when it fits the responses, the intervals and the final
-        contents it is the witness and no search is needed. Partitions where
-        it does not fit but some other order does are listed in
-        order_mismatches, because the specification also makes acceptance
-        order a valid serial order."""
+        contents it is the witness and no search is needed. Otherwise the
+        orders that the specification allows are searched (see
+        check_rule_order). A partition that none of them fits, but that
+        some order keeping port order and the request intervals does, is
+        listed in order_mismatches; one that no such order fits either is a
+        failure. Partitions that needed an order other than acceptance
+        order are listed in reordered. With acceptance_first False only the
+        orders of port order and request intervals are searched."""
         failures = []
         self.order_mismatches = []
+        self.reordered = []
         for part in self.partitions(history).values():
             if acceptance_first or self.strict:
                 mismatch = check_acceptance_order(self, part, final)
                 if mismatch is None:
                     continue
+                ruled = self.check_rule_order(part, final)
+                if ruled is None:
+                    self.reordered.append(Failure(part, mismatch, part.ops))
+                    continue
+                if "undecided" in ruled.message:
+                    failures.append(ruled)
+                    continue
             failure = self.check_partition(part, final)
             if self.strict:
                 if failure is None:
-                    other = "another order fits, but strict mode takes acceptance order only"
+                    other = "another order fits, but strict mode takes only the orders of " \
+                            "section 7.2"
                 elif "undecided" in failure.message:
                     other = "the search for another order was undecided"
                 else:
@@ -398,7 +427,9 @@ class Linearizer:
             elif failure is not None:
                 failures.append(failure)
             elif acceptance_first:
-                self.order_mismatches.append(Failure(part, mismatch, part.ops))
+                self.order_mismatches.append(
+                    Failure(part, f"{mismatch}; no order that section 7.2 allows fits: "
+                                  f"{ruled.message}", part.ops))
         return failures
 
     def check_partition(self, part, final):
@@ -499,14 +530,200 @@ class Linearizer:
                 break
         return "\n".join(text)
 
+    # -------------------------------------------------------------------------
+    # Orders of section 7.2
+    # -------------------------------------------------------------------------
+    def line_of(self, op):
+        return op.args[0] >> 6 if op.kind == ATOMIC else op.args[0]
+
+    def chain_of(self, op):
+        table, _, key, _ = op.args
+        desc = self.descriptors[table]
+        return desc.head(key & desc.key_mask())
+
+    def chain_buckets(self, part):
+        """Line -> heads of the chains that hold it as a bucket other than
+        their head. A bank partition takes its chains from the table
+        contents: each chain of the bank walked before the history, and the
+        chain of every hash operation walked again after it is applied in
+        acceptance order, so a bucket that an Insert links is known from
+        then on. A plain request reaches no later bucket in the other
+        partitions."""
+        if part.kind != "bank":
+            return {}
+        desc = self.descriptors[part.table]
+        buckets = {}
+
+        def walk(head, state):
+            _, read = self._reader(state[0], part)
+            for line, _, _ in self._chain_lines(desc, head, read)[1:]:
+                buckets.setdefault(line, set()).add(head)
+
+        state = self.initial_state(part)
+        for index in range(desc.buckets):
+            head = desc.head_of_index(index)
+            if head % self.num_banks == part.bank:
+                walk(head, state)
+        for op in sorted(part.ops, key=lambda o: o.order):
+            state = self._apply(part, state, op)
+            if op.kind == HASH:
+                walk(self.chain_of(op), state)
+        return buckets
+
+    def free_pair(self, first, second, buckets):
+        """Whether section 7.2 leaves two engine operations in either order:
+        a plain request (read, store or atomic) to the line of a bucket
+        other than a chain's head, and a hash operation of that chain, while
+        both are in flight. A store is a point in time."""
+        if first.kind == HASH and second.kind != HASH:
+            hash_op, plain = first, second
+        elif second.kind == HASH and first.kind != HASH:
+            hash_op, plain = second, first
+        else:
+            return False
+        if not (plain.accept < hash_op.done and hash_op.accept < plain.done):
+            return False
+        return self.chain_of(hash_op) in buckets.get(self.line_of(plain), ())
+
+    @staticmethod
+    def takes_overflow(op):
+        """A response that shows a hash operation took a new bucket (a fresh
+        bucket has version 1) or found the region used up."""
+        if op.kind != HASH or op.observed is None:
+            return False
+        result = op.observed.result
+        return result == RES_TABLE_FULL or (result == RES_INSERTED and op.observed.version == 1)
+
+    def rule_predecessors(self, ops, buckets):
+        """For ops in acceptance order, the mask of earlier operations that
+        section 7.2 orders before each one: requests to one line, hash
+        operations of one chain or of chains that share a bucket, a chain's
+        hash operations and the requests to its lines, and the operations
+        that take overflow buckets of the partition, less the free pairs.
+        A store sits right after the request that granted its line, except
+        against the hash operations of a chain whose later bucket it writes:
+        there it counts as a request made in its own cycle, because the
+        grant itself may have taken effect after such an operation. Host
+        line operations keep their port's issue order. Request intervals are
+        kept by the search itself."""
+        chains_of_line = {}
+        for line, heads in buckets.items():
+            for head in heads:
+                chains_of_line.setdefault(line, set()).add(head)
+        linked = {}
+        for heads in buckets.values():
+            for head in heads:
+                linked.setdefault(head, set()).update(heads)
+
+        before = []
+        line_prefix, hash_prefix, plain_prefix, port_prefix = {}, {}, {}, {}
+        hash_list, bucket_plain_list = {}, {}
+        overflow_prefix = 0
+        for index, op in enumerate(ops):
+            bit = 1 << index
+            mask = 0
+            if op.kind not in ENGINE_KINDS:
+                mask = port_prefix.get(op.port, 0)
+                port_prefix[op.port] = mask | bit
+                before.append(mask)
+                continue
+
+            if op.kind == HASH:
+                head = self.chain_of(op)
+                for chain in linked.get(head, set()) | {head}:
+                    mask |= hash_prefix.get(chain, 0)
+                mask |= plain_prefix.get(head, 0)
+                for other in bucket_plain_list.get(head, ()):
+                    if self.free_pair(ops[other], op, buckets):
+                        mask &= ~(1 << other)
+                    elif ops[other].kind == STORE and op.accept < ops[other].accept:
+                        mask &= ~(1 << other)
+                        before[other] |= bit
+                if self.takes_overflow(op):
+                    mask |= overflow_prefix
+                    overflow_prefix |= bit
+                hash_prefix[head] = hash_prefix.get(head, 0) | bit
+                hash_list.setdefault(head, []).append(index)
+            else:
+                line = self.line_of(op)
+                mask |= line_prefix.get(line, 0)
+                line_prefix[line] = line_prefix.get(line, 0) | bit
+                mask |= hash_prefix.get(line, 0)
+                plain_prefix[line] = plain_prefix.get(line, 0) | bit
+                for head in chains_of_line.get(line, ()):
+                    mask |= hash_prefix.get(head, 0)
+                    for other in hash_list.get(head, ()):
+                        if self.free_pair(ops[other], op, buckets):
+                            mask &= ~(1 << other)
+                    plain_prefix[head] = plain_prefix.get(head, 0) | bit
+                    bucket_plain_list.setdefault(head, []).append(index)
+            before.append(mask)
+        return before
+
+    def check_rule_order(self, part, final):
+        """Depth-first search over the orders that section 7.2 allows,
+        memoised on (operations done, state). Pairs that meet keep
+        acceptance order as rule_predecessors gives it, with a store placed
+        right after the request that granted its line. Every operation but a
+        store keeps its request interval against every other. Returns None
+        when such an order fits, or a Failure."""
+        ops = sorted(part.ops, key=lambda o: o.order)
+        count = len(ops)
+        full = (1 << count) - 1
+        before = self.rule_predecessors(ops, self.chain_buckets(part))
+        start = self.initial_state(part)
+        seen = set()
+        best = (0, 0, start)
+        stack = [(0, start, 0)]
+        while stack:
+            mask, state, low = stack.pop()
+            if mask == full:
+                if self.final_matches(part, state, final):
+                    return None
+                best = max(best, (count, mask, state), key=lambda b: b[0])
+                continue
+            memo = (mask, state)
+            if memo in seen:
+                continue
+            seen.add(memo)
+            self.explored += 1
+            if self.explored > self.max_states:
+                return Failure(part, f"search stopped after {self.max_states} states; "
+                                     f"the check is undecided", ops)
+            while mask >> low & 1:
+                low += 1
+            done_count = bin(mask).count("1")
+            if done_count > best[0]:
+                best = (done_count, mask, state)
+
+            # an operation waits for every one answered before its acceptance
+            first_done = None
+            children = []
+            for index in range(low, count):
+                if mask >> index & 1:
+                    continue
+                op = ops[index]
+                if first_done is not None and op.order[0] > first_done:
+                    break
+                if op.kind != STORE:
+                    first_done = op.done if first_done is None else min(first_done, op.done)
+                if before[index] & ~mask:
+                    continue
+                ok, new_state, _ = self.step(part, state, op)
+                if ok:
+                    children.append((mask | 1 << index, new_state, low))
+            stack.extend(reversed(children))
+        return Failure(part, self._explain(part, ops, best, final), ops)
+
 
 # =============================================================================
 # Acceptance order
 # =============================================================================
 def check_acceptance_order(linearizer, part, final=None):
-    """The specification makes acceptance order a valid serial order: apply
-    the partition's operations in (acceptance cycle, port) order and return
-    the first mismatch, or None."""
+    """Apply the partition's operations in acceptance order and return the
+    first mismatch, or None. A store counts as accepted at its own cycle
+    here, so this is the quick witness and never looser than the search of
+    Linearizer.check_rule_order."""
     state = linearizer.initial_state(part)
     latest_accept, latest = -1, None
     for op in sorted(part.ops, key=lambda o: o.order):
