@@ -595,17 +595,18 @@ class Linearizer:
         return result == RES_TABLE_FULL or (result == RES_INSERTED and op.observed.version == 1)
 
     def rule_predecessors(self, ops, buckets):
-        """For ops in acceptance order, the mask of earlier operations that
-        section 7.2 orders before each one: requests to one line, hash
-        operations of one chain or of chains that share a bucket, a chain's
-        hash operations and the requests to its lines, and the operations
-        that take overflow buckets of the partition, less the free pairs.
-        A store sits right after the request that granted its line, except
-        against the hash operations of a chain whose later bucket it writes:
-        there it counts as a request made in its own cycle, because the
-        grant itself may have taken effect after such an operation. Host
-        line operations keep their port's issue order. Request intervals are
-        kept by the search itself."""
+        """For ops in acceptance order, the mask of operations that section
+        7.2 orders before each one: requests to one line, hash operations of
+        one chain or of chains that share a bucket, hash operations of one
+        port, a chain's hash operations and the requests to its lines, and
+        the operations that take overflow buckets of the partition, less the
+        free pairs. A store sits right after the request that granted its
+        line, except against the hash operations of a chain whose later
+        bucket it writes: there it counts as a request made in its own
+        cycle, because the grant itself may have taken effect after such an
+        operation. A store also keeps its cycle against every request
+        interval. Host line operations keep their port's issue order. The
+        search keeps the intervals of all other operations itself."""
         chains_of_line = {}
         for line, heads in buckets.items():
             for head in heads:
@@ -617,7 +618,7 @@ class Linearizer:
 
         before = []
         line_prefix, hash_prefix, plain_prefix, port_prefix = {}, {}, {}, {}
-        hash_list, bucket_plain_list = {}, {}
+        hash_list, bucket_plain_list, hash_port_prefix = {}, {}, {}
         overflow_prefix = 0
         for index, op in enumerate(ops):
             bit = 1 << index
@@ -630,6 +631,8 @@ class Linearizer:
 
             if op.kind == HASH:
                 head = self.chain_of(op)
+                mask |= hash_port_prefix.get(op.port, 0)
+                hash_port_prefix[op.port] = hash_port_prefix.get(op.port, 0) | bit
                 for chain in linked.get(head, set()) | {head}:
                     mask |= hash_prefix.get(chain, 0)
                 mask |= plain_prefix.get(head, 0)
@@ -658,15 +661,26 @@ class Linearizer:
                     plain_prefix[head] = plain_prefix.get(head, 0) | bit
                     bucket_plain_list.setdefault(head, []).append(index)
             before.append(mask)
+
+        # stores against every request interval
+        for index, op in enumerate(ops):
+            if op.kind != STORE:
+                continue
+            for other_index, other in enumerate(ops):
+                if other_index == index:
+                    continue
+                if other.done < op.accept:
+                    before[index] |= 1 << other_index
+                elif op.accept < other.accept:
+                    before[other_index] |= 1 << index
         return before
 
     def check_rule_order(self, part, final):
         """Depth-first search over the orders that section 7.2 allows,
         memoised on (operations done, state). Pairs that meet keep
-        acceptance order as rule_predecessors gives it, with a store placed
-        right after the request that granted its line. Every operation but a
-        store keeps its request interval against every other. Returns None
-        when such an order fits, or a Failure."""
+        acceptance order as rule_predecessors gives it, and every operation
+        keeps its request interval. Returns None when such an order fits, or
+        a Failure."""
         ops = sorted(part.ops, key=lambda o: o.order)
         count = len(ops)
         full = (1 << count) - 1

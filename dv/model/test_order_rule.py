@@ -2,8 +2,8 @@
 # test_order_rule.py : the linearizability check against the order rule
 # -----------------------------------------------------------------------------
 
-from model.hash_table import (ATOMIC_ADD, OP_PROBE, OP_UPSERT_ADD, RES_HIT, Descriptor,
-                              DictLines, HashTableModel)
+from model.hash_table import (ATOMIC_ADD, OP_INSERT, OP_PROBE, OP_UPSERT_ADD, RES_HIT,
+                              Descriptor, DictLines, HashTableModel)
 from model.linearize import History, Linearizer
 
 BANKS = 2
@@ -172,3 +172,39 @@ def test_store_before_a_walk_is_seen_by_it():
     model.lines.write(lines[2], value & ~(((1 << 64) - 1) << 192) | 0xABC << 192, poison)
     checker = checker_for(model, initial)
     assert len(rejections(checker, history, snapshot(model))) == 1
+
+
+def issue_order_case(second_port):
+    """Port 0 probes the third bucket's key and then a key of another chain
+    of the bank, which is answered first. Port 1 then stores into the first
+    key's payload word, and the first Probe answers with the stored value."""
+    model, desc, keys, lines = chain_model()
+    other = desc.head_of_index(2)
+    assert other % BANKS == HEAD % BANKS and other != HEAD
+    key = next(k for k in range(1, 1000) if desc.head(k) == other)
+    model.hash_op(OP_INSERT, TABLE, key, 7)
+    initial = snapshot(model)
+    granted = model.lines.read(lines[2])
+    other_probe = model.hash_op(OP_PROBE, TABLE, key)
+    value, poison = granted
+    model.lines.write(lines[2], value & ~(((1 << 64) - 1) << 192) | 0xABC << 192, poison)
+    probe = model.hash_op(OP_PROBE, TABLE, keys[6])
+    assert probe.value == 0xABC
+    history = History()
+    history.add_read(1, 2, 8, lines[2], *granted)
+    history.add_hash(0, 10, 60, TABLE, OP_PROBE, keys[6], 0, probe)
+    history.add_hash(second_port, 12, 20, TABLE, OP_PROBE, key, 0, other_probe)
+    history.add_store(1, 30, lines[2], 3, 0xABC, grant_accept=2)
+    return model, initial, history
+
+
+def test_hash_operations_of_one_port_keep_issue_order():
+    # The first Probe and the store are free, but the second Probe was answered
+    # before the store and follows the first in its port's issue order. From
+    # another port the second Probe is free. A check that dropped issue order
+    # between hash operations of different chains, or the store's own interval,
+    # would accept the first history.
+    model, initial, history = issue_order_case(0)
+    assert len(rejections(checker_for(model, initial), history, snapshot(model))) == 1
+    model, initial, history = issue_order_case(2)
+    assert rejections(checker_for(model, initial), history, snapshot(model)) == []
