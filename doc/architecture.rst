@@ -337,9 +337,10 @@ entry's list would otherwise wait there until the walk ends.
 A coherent request, atomic or host operation parked on the bucket takes effect after the walk
 has passed it. Keeping it ahead of the walk would need the entry to serve that request while it
 still holds the chain lock, whose waiters share the entry's list. The interface specification,
-section 7.2, leaves the order of a bucket line's requests and an update of its chain free while
-both are in flight, because the bank learns which lines a chain holds only as the walk reads
-them.
+section 7.2, leaves the order of a plain request to a bucket line and a hash operation of its
+chain free while both are in flight, because the bank learns which lines a chain holds only as
+the walk reads them. A plain Probe locks nothing, so an atomic or a line request to a later
+bucket that misses takes its own entry and can finish before the walk arrives.
 
 A walk that replays at the head of another entry's lock list may pass that lock for its bucket
 pass, but its own entry takes the line for a fill or recall only once the other entry has
@@ -404,8 +405,11 @@ free.
 
 The request crossbar delivers to each bank in acceptance order, and within a bank requests to one
 line and operations on one chain take effect in arrival order. Lines and chains of different
-banks are disjoint. Acceptance order is therefore a valid serial order for every request and
-every hash operation.
+banks are disjoint. Acceptance order is therefore a valid serial order, with the one exception
+that the interface specification (section 7.2) allows. A plain request to a bucket other than a
+chain's head can take effect before a hash operation of that chain, a plain Probe included,
+that was accepted earlier and is still walking, because the bank learns which lines a chain
+holds only as the walk reads them.
 
 Deadlock freedom rests on four rules. Snoop answers, AXI read data, AXI write responses and
 delivery notices are always consumed without waiting on new requests. Every transaction completes

@@ -1045,6 +1045,9 @@ nothing about the block.
 * An engine with a ReadShared or ReadUnique of a line outstanding answers a snoop of that line
   with the state its cache holds (I when it holds no copy). The request stays outstanding, and
   the engine installs the line granted by its response.
+* An engine that needs a plain request to a bucket other than a chain's head to take effect
+  after one of its own hash operations of that chain waits for the hash operation's response
+  before sending the request (section 7.2). Sent earlier, the request may take effect first.
 
 6 Coherence
 ===========
@@ -1221,7 +1224,12 @@ burst. This global acceptance order is the reference for every rule below.
 7.2 Where Requests Meet
 -----------------------
 
-The outcome wherever requests can meet on one address or resource is listed below.
+The outcome wherever requests can meet on one address or resource is listed below. A hash
+operation is a Probe (with or without the pin flag), Insert, UpsertAdd or Delete. Every other
+engine request is a plain request here (ReadShared, ReadUnique, Upgrade, WriteBack, Evict, an
+atomic, PIN and UNPIN, with or without the pin flag), and so is a host line operation. Two
+requests are in flight together when each is accepted before the other's response has been
+delivered.
 
 .. list-table::
    :header-rows: 1
@@ -1235,17 +1243,23 @@ The outcome wherever requests can meet on one address or resource is listed belo
      - every request to the line, from any engine or the host port, takes effect in
        acceptance order, except for bucket lines as stated below
    * - One hash chain
-     - every hash operation on the chain takes effect in acceptance order
-   * - A bucket other than the head, and a hash update of its chain
-     - a request to the bucket's line that is accepted after the update's response takes
-       effect after the update, and while both are in flight their order is free
-       (section 8.7)
+     - every hash operation on the chain takes effect in acceptance order, with no exception
+   * - Hash operations of one port
+     - take effect in the port's issue order, also on different chains
+   * - The head of a chain, and a hash operation of the chain
+     - every request to the head's line takes effect in acceptance order against the chain's
+       hash operations
+   * - A bucket other than the head, and a hash operation of its chain
+     - a plain request to the bucket's line that is accepted after the hash operation's
+       response takes effect after the hash operation. While both are in flight their order
+       is free, whatever their ports (section 8.7). A store that an L1 makes to the line
+       while it owns it counts here as a plain request accepted and answered in the cycle
+       of the store.
    * - Overflow region of one table in one bank
      - the operations that receive buckets, those that get TABLE_FULL, and the lines they
        receive follow acceptance order with no exception (section 8.6)
    * - Different lines or different banks
-     - the order in which they take effect is free, but acceptance order is always a valid
-       serial order, except for a bucket other than the head as above
+     - free, unless a row above orders them
    * - Responses of one port
      - free, responses may return in any order
    * - Snoops and responses of one port
@@ -1279,8 +1293,15 @@ The outcome wherever requests can meet on one address or resource is listed belo
        its fill can evict a victim like any miss (section 11.4)
 
 Hash operations are therefore linearizable. Every response and the final table equal those
-of applying the operations serially in acceptance order, which respects each port's issue
-order and each operation's request-to-response interval.
+of applying the requests serially in an order that keeps acceptance order for every pair that
+the table orders and places every request within its request-to-response interval.
+Acceptance order is such an order unless a plain request to a bucket other than the head and
+a hash operation of its chain were in flight together, and such an order keeps each port's
+issue order between every two requests that the table orders, except for such a pair. The
+exception exists because a walk learns a chain's later buckets only as it reads them, so
+ordering plain requests to those lines behind every walk would hold every request to an
+overflow line of a bank behind that bank's walks. An engine that needs its plain request
+ordered after its own hash operation waits for that operation's response (section 5.7).
 
 7.3 Snoop After Response
 ------------------------
