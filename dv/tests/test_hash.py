@@ -221,8 +221,8 @@ class RandomHash(HashTest):
     same sets, which the atomics also use. Atomics also change slot and
     header words (never NEXT) of a few head lines. Three tables: 8-byte keys with room for every
     chain, 16-byte keys, and one whose overflow region runs out. Every
-    response and the final table must fit one order that respects port order
-    and the request intervals, and acceptance order must be such an order."""
+    response and the final table must fit one of the orders that section 7.2
+    of the specification allows."""
 
     ops_per_port = 120
     max_cycles = 600_000
@@ -321,14 +321,14 @@ class RandomHash(HashTest):
         for failure in failures:
             self.logger.error(f"not linearizable, {failure}")
         for mismatch in checker.order_mismatches:
-            self.logger.error(f"acceptance order is not a valid serial order, {mismatch}")
+            self.logger.error(f"linearizable only outside the orders of section 7.2, {mismatch}")
         self.expect(errors == 0, f"{errors} hash operations or atomics answered ERROR, "
                                  f"{len(failures)} partitions not linearizable")
         self.expect(not failures, f"{len(failures)} partitions not linearizable; first: "
                                   f"{failures[0] if failures else ''}")
         self.expect(not checker.order_mismatches,
-                    f"{len(checker.order_mismatches)} partitions where acceptance order does "
-                    f"not fit; first: "
+                    f"{len(checker.order_mismatches)} partitions that no order of section 7.2 "
+                    f"fits; first: "
                     f"{checker.order_mismatches[0] if checker.order_mismatches else ''}")
 
     def table_specs(self):

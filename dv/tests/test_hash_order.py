@@ -854,7 +854,7 @@ class HashOrderReset(test_hash.HashTest):
 @pyuvm.test()
 class RandomHashStrict(RandomHash):
     """Random hash traffic whose tables are all checked per bank with the
-    real bump pointer and in acceptance order only. Chains grow into the
+    real bump pointer and in the orders of section 7.2 only. Chains grow into the
     overflow region through inserts and upserts, beside probes, deletes,
     atomics and coherent traffic on head lines and lines of their sets."""
 

@@ -1232,7 +1232,7 @@ class HostMixRandom(HostMixTest):
         for failure in failures:
             self.logger.error(f"not linearizable, {failure}")
         for mismatch in engine_only:
-            self.logger.error(f"acceptance order is not a valid serial order, {mismatch}")
+            self.logger.error(f"linearizable only outside the orders of section 7.2, {mismatch}")
         errors = sum(1 for op in history.ops if op.kind in ("hash", "atomic")
                      and op.observed.result == 8)
         self.expect(errors == 0, f"{errors} hash operations or atomics answered ERROR")

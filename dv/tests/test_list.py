@@ -564,17 +564,10 @@ TEST_MODULES.append("tests.test_sweep_top")
 MAIN += [entry(build, test) for test in SWEEP_TOP for build in ("small", "mid")]
 # walks, pins, atomics and bucket writes on chains of two to four buckets
 PIN_STRESS = ["PinOrderStress", "PinOrderStressHash"]
-PROBE_PASSED_BY_ATOMIC = (
-    "a plain Probe of a key in a chain's later bucket is answered with the payload that an "
-    "atomic to that word, accepted after it from the same port, wrote (7.2)")
 STRESS_KNOWN = {
-    ("small", "PinOrderStress", 181): PROBE_PASSED_BY_ATOMIC,
-    ("small", "PinOrderStress", 183): "no order fits a flagged ReadShared of a later bucket "
-                                      "with the chain's updates",
-    ("small", "PinOrderStress", 185): "a Probe returns an L1 store made after its port's next "
-                                      "Probe was answered",
-    ("mid", "PinOrderStress", 187): PROBE_PASSED_BY_ATOMIC,
-    ("mid", "PinOrderStress", 188): PROBE_PASSED_BY_ATOMIC,
+    ("small", "PinOrderStress", 185): "a plain Probe of a later bucket answers with an L1 store "
+                                      "made after its port's next Probe, of another chain, was "
+                                      "answered (7.2, hash operations of one port)",
 }
 
 
@@ -587,7 +580,7 @@ TEST_MODULES.append("tests.test_pin_order_stress")
 MAIN += [stress_entry("small", test, 181, "80") for test in PIN_STRESS] + [
     stress_entry("mid", test, 182, "60") for test in PIN_STRESS
 ] + [
-    entry(build, "PinOrderProbeAtomic", known_issue=PROBE_PASSED_BY_ATOMIC)
+    entry(build, test) for test in ("PinOrderProbeAtomic", "PinOrderProbeWaitAtomic")
     for build in ("small", "mid")
 ]
 LONG += [

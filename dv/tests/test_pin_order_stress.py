@@ -12,8 +12,7 @@ from model.coherent import E, I, S
 from model.hash_table import (ATOMIC_ADD, ATOMIC_CAS, NUM_ATOMIC_OPS, OP_ATOMIC, OP_DELETE,
                               OP_INSERT, OP_PROBE, OP_UPSERT_ADD, RES_ERROR, RESULT_NAMES,
                               CardLines, HashTableModel)
-from model.linearize import (ATOMIC, HASH, STORE, History, Linearizer,
-                             check_acceptance_order)
+from model.linearize import History, Linearizer, check_acceptance_order
 from tests.test_hash import Tracker
 from tests.test_pin import PinHashTest
 from tests.test_pin_order import ROOMY_QUOTA
@@ -24,49 +23,6 @@ from tests.test_top import env_int
 STRESS_TABLES = {9: (9, 2), 10: (10, 3), 11: (11, 4)}
 PAYLOAD_WORDS = (3, 5, 7)
 FAR_PER_BANK = 16
-
-
-# =============================================================================
-# Linearizability with the later-bucket exception
-# =============================================================================
-class LaterBucketLinearizer(Linearizer):
-    """Keeps a port's issue order only where the specification orders two
-    requests: two hash operations, two requests to one line, and a request
-    to a bucket line and a Probe of its chain. A request to a bucket other
-    than the head and an update of its chain take effect in either order
-    while both are in flight, and requests to different lines, or to a line
-    outside a hash operation's chain, are free. head_of maps every bucket
-    line to its chain's head. A store is made in an L1 while it owns the
-    line, so coherence and not issue order places it."""
-
-    UPDATES = (OP_INSERT, OP_UPSERT_ADD, OP_DELETE)
-
-    def __init__(self, *args, head_of=None, **kwargs):
-        super().__init__(*args, **kwargs)
-        self.head_of = head_of or {}
-
-    def line_of(self, op):
-        return op.args[0] >> 6 if op.kind == ATOMIC else op.args[0]
-
-    def chain_of(self, op):
-        table, _, key, _ = op.args
-        desc = self.descriptors[table]
-        return desc.head(key & desc.key_mask())
-
-    def port_ordered(self, earlier, later):
-        if STORE in (earlier.kind, later.kind):
-            return False
-        hashes = [op for op in (earlier, later) if op.kind == HASH]
-        if len(hashes) == 2:
-            return True
-        if not hashes:
-            return self.line_of(earlier) == self.line_of(later)
-        hash_op = hashes[0]
-        other = later if hash_op is earlier else earlier
-        line = self.line_of(other)
-        if self.head_of.get(line) != self.chain_of(hash_op):
-            return False
-        return line == self.chain_of(hash_op) or hash_op.args[1] not in self.UPDATES
 
 
 # =============================================================================
@@ -179,9 +135,8 @@ class PinOrderStress(PinHashTest):
     banks, atomics to the later buckets' payload words and flagged reads,
     stores and WriteBacks of them. The pin checker judges every pin outcome
     and the pinned-line invariants, and every hash response, atomic, read,
-    store and the final chains must fit one order that keeps every request
-    interval and each port's issue order where the specification orders two
-    requests."""
+    store and the final chains must fit one of the orders that section 7.2
+    of the specification allows."""
 
     max_cycles = 3_000_000
     writes = True
@@ -225,7 +180,6 @@ class PinOrderStress(PinHashTest):
         card = HashTableModel(CardLines(bench.memory), p.banks)
         self.card = card
         keys, chain_lines, later = [], [], []
-        self.head_of = {}
         self.stored_at = {}
         for table, (index, limit) in STRESS_TABLES.items():
             heads = 2 << p.bank_bits
@@ -252,7 +206,6 @@ class PinOrderStress(PinHashTest):
                         self.stored_at[(table, key)] = (lines[depth], depth, slot)
                 chain_lines += lines
                 later += lines[1:]
-                self.head_of.update({line: head for line in lines})
                 keys += [(table, key) for key in own[:sum(fills) + 3]]
             for bank in range(p.banks):
                 await self.write_bump(bank, table, card.bump_pointer(bank, table))
@@ -309,16 +262,16 @@ class PinOrderStress(PinHashTest):
                 bench.fail(f"the check asked for line {line:#x}, which was not read back")
             return final[line]
 
-        checker = LaterBucketLinearizer([self.card.descriptors[t] for t in range(16)], p.banks,
-                                        serial.initial, coupled_tables=tuple(STRESS_TABLES),
-                                        bump=dict(self.card.bump), max_states=2_000_000,
-                                        head_of=self.head_of)
+        checker = Linearizer([self.card.descriptors[t] for t in range(16)], p.banks,
+                             serial.initial, coupled_tables=tuple(STRESS_TABLES),
+                             bump=dict(self.card.bump), max_states=2_000_000)
         started = time.monotonic()
         failures = checker.check(history, final_read)
         model = self.checker.model
         self.logger.info(f"history {counts}; {model.pins} pins, {model.unpins} unpins, "
                          f"refusals {model.refusals}; linearizability: "
-                         f"{len(checker.partitions(history))} partitions, {checker.explored} "
+                         f"{len(checker.partitions(history))} partitions, "
+                         f"{len(checker.reordered)} not in acceptance order, {checker.explored} "
                          f"states searched in {time.monotonic() - started:.1f} s")
         for failure in failures:
             self.logger.error(f"not linearizable, {failure}")
@@ -328,10 +281,8 @@ class PinOrderStress(PinHashTest):
                 line = self.key_lines.get(op.seq) if op.kind == "hash" else None
                 where = f" (key in line {line:#x} in acceptance order)" if line else ""
                 self.logger.info(f"  {op.describe()}{where}")
-        # a write to a later bucket and an update of its chain may take effect in either order
-        report = self.logger.warning if self.writes else self.logger.error
         for mismatch in checker.order_mismatches:
-            report(f"acceptance order is not a valid serial order, {mismatch}")
+            self.logger.error(f"linearizable only outside the orders of section 7.2, {mismatch}")
         errors = counts.get(RESULT_NAMES[RES_ERROR], 0)
         hash_ops = sum(1 for op in history.ops if op.kind == "hash")
         atomics = sum(1 for op in history.ops if op.kind == "atomic")
@@ -343,20 +294,23 @@ class PinOrderStress(PinHashTest):
         self.expect(errors == 0, f"{errors} hash operations or atomics answered ERROR")
         self.expect(not failures, f"{len(failures)} partitions not linearizable; first: "
                                   f"{failures[0] if failures else ''}")
-        self.expect(self.writes or not checker.order_mismatches,
-                    f"{len(checker.order_mismatches)} partitions where acceptance order does "
-                    f"not fit; first: "
+        self.expect(not checker.order_mismatches,
+                    f"{len(checker.order_mismatches)} partitions that no order of section 7.2 "
+                    f"fits; first: "
                     f"{checker.order_mismatches[0] if checker.order_mismatches else ''}")
+        return checker
 
 
 @pyuvm.test()
 class PinOrderProbeAtomic(PinOrderStress):
     """One port sends a plain Probe of a key in the third bucket of a
     four-bucket chain whose buckets are all missing, and one cycle later an
-    atomic add to that key's payload word. The Probe was issued first, so it
-    must answer with the payload from before the add."""
+    atomic add to that key's payload word. Both are in flight together, so
+    the Probe may answer with the payload from before or after the add, and
+    the check takes either order."""
 
     random_traffic = False
+    wait_for_probe = False
 
     async def pin_body(self):
         rng = random.Random(self.seed * 6151 + 11)
@@ -367,13 +321,31 @@ class PinOrderProbeAtomic(PinOrderStress):
         probe = HashOp(OP_PROBE, table=table, key=key, on_done=lambda op: done(0, op))
         atomic = HashOp(OP_ATOMIC, addr=(line << 6) + 8 * (3 + 2 * slot), atomic_op=ATOMIC_ADD,
                         value=DELTA, on_done=lambda op: done(0, op))
-        await self.at_offsets([(0, 0, probe), (1, 0, atomic)])
+        if self.wait_for_probe:
+            await self.at_offsets([(0, 0, probe)])
+            await self.at_offsets([(0, 0, atomic)])
+        else:
+            await self.at_offsets([(0, 0, probe), (1, 0, atomic)])
         for op in (probe, atomic):
             request = op.request
             self.logger.info(f"{op}: accepted at cycle {request.accept_cycle}, answered at "
                              f"cycle {request.done_cycle}, {request.response}")
+        overlap = atomic.request.accept_cycle < probe.request.done_cycle
+        self.expect(overlap != self.wait_for_probe,
+                    f"the atomic was accepted at cycle {atomic.request.accept_cycle} and the "
+                    f"Probe answered at cycle {probe.request.done_cycle}, so the two were "
+                    f"{'' if overlap else 'not '}in flight together")
         await self.bench.drain(self.drain_limit)
         await self.judge(history, tracker, chain_lines, serial)
+
+
+@pyuvm.test()
+class PinOrderProbeWaitAtomic(PinOrderProbeAtomic):
+    """PinOrderProbeAtomic with the atomic sent only after the Probe has
+    answered, as an engine does that needs the two in order. The Probe must
+    then answer with the payload from before the add."""
+
+    wait_for_probe = True
 
 
 @pyuvm.test()

@@ -203,6 +203,6 @@ class UpsertThroughput(RateTest):
         self.expect(not failures, f"{len(failures)} chains fit no order; first: "
                                   f"{failures[0] if failures else ''}")
         self.expect(not checker.order_mismatches,
-                    f"{len(checker.order_mismatches)} chains where acceptance order does not "
-                    f"fit; first: "
+                    f"{len(checker.order_mismatches)} chains that no order of section 7.2 "
+                    f"fits; first: "
                     f"{checker.order_mismatches[0] if checker.order_mismatches else ''}")

@@ -415,8 +415,8 @@ class PinWalkRandom(PinHashTest):
     and UNPINs of their bucket lines and of lines beside them, from every
     port. The chains are at their limit of two buckets, so no overflow line
     is taken. The pin checker judges every pin outcome against the model in
-    acceptance order, and every hash response and the final chains must be
-    linearizable with acceptance order as a valid serial order."""
+    acceptance order, and every hash response and the final chains must fit
+    one of the orders that section 7.2 of the specification allows."""
 
     table = 6
     acceptance_order = True
@@ -474,13 +474,13 @@ class PinWalkRandom(PinHashTest):
             self.dump_bank(failure, desc)
         report = self.logger.error if self.acceptance_order else self.logger.warning
         for mismatch in checker.order_mismatches:
-            report(f"acceptance order is not a valid serial order, {mismatch}")
+            report(f"linearizable only outside the orders of section 7.2, {mismatch}")
         self.expect(hash_ops > 0 and pins > 0, "traffic carried no hash operation or no pin")
         self.expect(not failures, f"{len(failures)} chains not linearizable; first: "
                                   f"{failures[0] if failures else ''}")
         self.expect(not self.acceptance_order or not checker.order_mismatches,
-                    f"{len(checker.order_mismatches)} chains where acceptance order does not "
-                    f"fit; first: "
+                    f"{len(checker.order_mismatches)} chains that no order of section 7.2 "
+                    f"fits; first: "
                     f"{checker.order_mismatches[0] if checker.order_mismatches else ''}")
 
     async def chains_at_limit(self):
@@ -554,7 +554,7 @@ class PinWalkRandom(PinHashTest):
 class PinWalkLinear(PinWalkRandom):
     """PinWalkRandom judged as the requirements ask: linearizable in an order
     that keeps each port's issue order and every request interval, whether
-    or not acceptance order is such an order."""
+    or not section 7.2 allows that order."""
 
     acceptance_order = False
 
