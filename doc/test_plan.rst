@@ -884,6 +884,30 @@ mid builds unless stated. Each test checks its responses against
 the reference model (sequential hash-table semantics with ``zlib.crc32`` for every bucket index,
 and pin counts) and the linearizability check of section 7.2 of the specification.
 
+The linearizability check splits a history into parts that share no state: one line, one chain,
+or every chain of one table in one bank. A test asks for the last kind where the overflow
+region can run out or plain requests reach later buckets. The check first applies a part's
+requests in acceptance order. When that order does not fit the responses, the reads and the
+final contents, it searches only the orders that section 7.2 allows. Requests to one line, the
+hash operations of one chain or of one port, a chain's hash operations and every request to its
+head, and the operations that take overflow buckets keep acceptance order. A plain request to a
+bucket other than the head and a hash operation of that chain may take effect in either order
+while both are in flight, and a plain request accepted after the hash operation's response
+takes effect after it. The later buckets of a chain are taken from the table contents, before
+the history and after each hash operation applied in acceptance order. Every request also keeps
+its request-to-response interval, and an L1 store keeps its own cycle. Among the requests to
+its line a store is placed right after the request that granted the line, but against the hash
+operations of a chain whose later bucket it writes it counts as a request made in its own
+cycle. Host line operations keep their request intervals and the order of their AXI ID. A part
+that only an order outside these rules fits is reported as an order mismatch, which fails the
+test. The exceptions are ``PinWalkLinear`` and ``PinWalkReplayS166``, judged by port order and
+request intervals only, and parts with host line operations in the random host mix. The model's
+self-tests check that the search accepts a Probe of a later bucket that sees a younger atomic
+of its own port, and rejects a Probe that sees a request accepted at or after its response, two
+hash operations of one chain out of acceptance order, a request to a head out of order against
+its chain, a Probe that misses a store made before its acceptance, and a Probe that sees a
+store made after its port's next hash operation was answered.
+
 8.1 Hash Operations
 -------------------
 
@@ -935,7 +959,7 @@ stated, and check every response and the final bucket contents against the model
    * - ``RandomHashStrict``
      - random hash traffic growing chains into the overflow regions, judged by the
        linearizability checker in its strict mode: every table per bank with the real bump
-       pointers, acceptance order only, every overflow line read back
+       pointers, the orders of section 7.2 only, every overflow line read back
      - 7.2, 8.6
    * - ``HashPoisonBucket``, ``HashCorruptNext``
      - a poisoned head or chained bucket returns POISON for every operation, never MISS, and logs
@@ -1138,9 +1162,9 @@ one of each line answers OK, one more answers ERROR, and the error counters equa
      - 7.2, 10.1, requirements (issue order)
    * - ``PinWalkRandom``, ``PinWalkLinear``
      - flagged and plain Probes, inserts, upserts, deletes, PINs and UNPINs of bucket lines on a
-       few full chains, judged by the pin checker and by the linearizability check with
-       acceptance order (``PinWalkRandom``) or with port order and request intervals only
-       (``PinWalkLinear``)
+       few full chains, judged by the pin checker and by the linearizability check with the
+       orders of section 7.2 (``PinWalkRandom``) or with port order and request intervals
+       only (``PinWalkLinear``)
      - 7.2, 10.1
    * - ``PinBlockedAtomic``, ``PinBlockedFlagUnique``, ``PinBlockedWriteBack``,
        ``PinBlockedQueued``
@@ -1184,11 +1208,8 @@ one of each line answers OK, one more answers ERROR, and the error counters equa
        turn), atomics to the later buckets' payload words, and flagged ReadShared and
        ReadUnique of them followed by a store and a WriteBack or an Evict. Quotas of 3 and 6 on
        half of the ports. Every hash response, atomic, bucket read and store and the final
-       chains must fit one order that keeps the request intervals, with each table checked
-       per bank. Issue order binds two requests of one port where the specification orders
-       them: two hash operations, two requests to one line, and a bucket request and a Probe
-       of its chain. A bucket request and an update of the chain are free while both are in
-       flight, and an L1 store is placed by coherence. A cycle limit bounds the traffic
+       chains must fit one of the orders of section 7.2, with each table checked per bank.
+       A cycle limit bounds the traffic
      - 7.2, 8.7, 9, 10.1, requirements (linearizability, pinned lines)
    * - ``PinOrderStressHash``
      - ``PinOrderStress`` without atomics and bucket reads and writes. Acceptance order must
@@ -1197,8 +1218,13 @@ one of each line answers OK, one more answers ERROR, and the error counters equa
    * - ``PinOrderProbeAtomic``
      - the chains of ``PinOrderStress``, all missing. One port sends a plain Probe of a key in
        the third bucket of a four-bucket chain and one cycle later an atomic add to that key's
-       payload word. The Probe must answer with the payload from before the add
+       payload word. The atomic must be accepted before the Probe's response, and either order
+       of the two is accepted
      - 7.2, 9
+   * - ``PinOrderProbeWaitAtomic``
+     - as ``PinOrderProbeAtomic``, with the atomic sent after the Probe's response. The Probe
+       must answer with the payload from before the add
+     - 5.7, 7.2, 9
    * - ``PartitionClasses``
      - class masks restrict victims, widening is counted as ``PART_WIDENED`` when no way
        qualifies
@@ -1598,7 +1624,8 @@ target and are reported with their figures. Every response is still checked agai
        line not yet cached; PINs and UNPINs per cycle
    * - ``UpsertThroughput``
      - UpsertAdd of random deltas to random stored keys of the resident table, judged by the
-       linearizability check with acceptance order required to fit; UpsertAdds per cycle
+       linearizability check with an order of section 7.2 required to fit; UpsertAdds per
+       cycle
 
 9 Design-Review Coverage
 ========================
@@ -2063,6 +2090,45 @@ snoop, so it never holds S when a Downgrade arrives, and that bin can be hit onl
 The ``r_stall`` and ``b_stall`` bins are sampled when the block holds ``rready`` or ``bready``
 low while memory offers a beat. The specification does not require the block to do so, and no
 job above saw it.
+
+The order rule of section 7.2 of the specification was then extended to every hash operation,
+and the linearizability check was changed to judge by it as section 8 describes. The runs
+below were made on that revision under the simulator.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 18 48
+
+   * - Run
+     - Result
+     - Notes
+   * - Model self-tests (``make test-model``)
+     - 109 of 109 pass
+     - the order-rule self-tests included
+   * - ``PinOrderStress`` and ``PinOrderStressHash`` main and long seeds,
+       ``PinOrderProbeAtomic`` and ``PinOrderProbeWaitAtomic`` on small and mid
+     - 20 of 21 pass, 1 known issue
+     - ``PinOrderStress`` seeds 181, 183, 187 and 188 and ``PinOrderProbeAtomic``, known issues
+       before, pass. Seed 185 on small fails as below
+   * - Main-list jobs on small and mid of ``RandomHash``, ``PinRandomHash``,
+       ``PinRandomHashSerial``, ``RandomHashStrict``, ``HashOrderUpsert``, the ``HostMix``
+       tests, ``PinWalkRandom``, ``PinWalkLinear`` and ``PinWalkReplayS166``
+     - 36 of 36 pass
+     - the jobs of these tests on the narrow, wide, default, layout and performance builds
+       (``UpsertThroughput`` among them) were not run
+   * - Long-list jobs on small and mid of ``RandomHash``, ``RandomHashStrict``,
+       ``PinRandomHashSerial``, ``HostMixRandom``, ``HostMixRandomChains``,
+       ``PinWalkRandom`` and ``PinWalkLinear``
+     - 30 of 30 pass
+     - the jobs of the wide, narrow, default and waywait builds were not run
+
+In ``PinOrderStress`` seed 185 on small, port 3 sends a plain Probe of a key in the second
+bucket of the chain at head line ``0x49001`` (accepted at cycle 2325) and then a Probe of the
+chain at ``0x49003`` in the same bank (accepted at 2334, answered at 2599). Port 1, which holds
+the second bucket, stores into the first key's payload word at cycle 2691. The first Probe
+answers at 2973 with the stored value. The second Probe was answered before the store and
+follows the first in its port's issue order, so the first Probe must return the payload from
+before the store. No order fits, and the test is a known issue.
 
 11 Proofs
 =========

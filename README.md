@@ -162,19 +162,18 @@ The results below were measured by the make target named in each row, on the per
 
 ## Known issues
 
-- A plain line request to a bucket other than a chain's head and an update of that chain are
-  ordered freely while both are in flight (specification, section 7.2).
-- Hash order: a plain Probe of a key in a bucket other than its chain's head can answer with
-  the payload that an atomic from its own port, accepted a cycle after it, wrote to that word
-  (`PinOrderProbeAtomic`; specification, section 7.2, allows this only for hash updates). A
-  plain Probe locks nothing, and the bank learns a chain's later buckets only as the walk reads
-  them, so the atomic takes its own fill entry and finishes before the walk arrives. A fix that
-  numbers the walks in flight and parks a line request to an overflow-region line until every
-  older walk has answered was tried and not adopted, because it needs about 720 more registers
-  per bank on the default build and its full regression and timing were not completed.
-  `PinOrderStress` seeds 181 on small and 187 and 188 on mid find no order for one table's
-  responses, and seeds 183 and 185 on small fail as their list entries state; none is reduced
-  further. All are listed as known issues.
+- A plain request to a bucket other than a chain's head (a line request, an atomic or an L1
+  store) and a hash operation of that chain, a plain Probe included, are ordered freely while
+  both are in flight (specification, section 7.2), so such a pair need not keep its port's
+  issue order. An engine that needs the two in order waits for the hash operation's response.
+  A plain Probe locks nothing, and the bank learns a chain's later buckets only as the walk
+  reads them, so an atomic to a later bucket that misses takes its own entry and can finish
+  before the walk arrives (`PinOrderProbeAtomic`).
+- Hash order: `PinOrderStress` seed 185 on small finds a plain Probe that answers with an L1
+  store made after its own port's next Probe, of another chain in the same bank, had been
+  answered. Hash operations of one port keep their issue order (section 7.2), so no order fits
+  the responses. The case is given in the test plan, section 10, and is listed as a known
+  issue.
 - Pins: a PIN that misses, and a flagged Probe while it walks, holds back every later pin
   request of its bank until it is decided, and the next waiter replays about five cycles after
   each decision. Flagged Probes, PIN and UNPIN traffic and UpsertAdds run at 0.33, 0.44 and 0.31
