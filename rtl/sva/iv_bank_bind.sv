@@ -55,3 +55,17 @@ bind iv_bank iv_bank_chk #(
     .rsp_push_ready     (u_queues.rsp_push_ready),
     .rsp_credits        (rsp_credits)
 );
+
+// The decision checkers sit where the decide stage uses the decision, so
+// they know when it is dropped.
+bind iv_bank_decide iv_dir_decide_chk u_dir_decide_chk (
+    .in     (dir_in),
+    .out    (dir_out_plain),
+    .discard(hit_double)
+);
+
+bind iv_bank_decide iv_dir_decide_chk u_dir_decide_pinned_chk (
+    .in     (dir_in_pinned),
+    .out    (dir_out_pinned),
+    .discard(hit_double)
+);

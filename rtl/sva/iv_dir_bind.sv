@@ -27,8 +27,3 @@ bind iv_dir iv_dir_chk #(
     .snpr_beat   (xbar.snpr_beat),
     .snpr_ready  (xbar.snpr_ready)
 );
-
-bind iv_dir_decide iv_dir_decide_chk u_dir_decide_chk (
-    .in (in),
-    .out(out)
-);

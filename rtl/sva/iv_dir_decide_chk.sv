@@ -6,7 +6,8 @@ module iv_dir_decide_chk
   import iv_pkg::*;
 (
     input iv_dir_in_t  in,
-    input iv_dir_out_t out
+    input iv_dir_out_t out,
+    input logic        discard
 );
 
   logic [MAX_PORTS-1:0] requester;
@@ -48,8 +49,10 @@ module iv_dir_decide_chk
       assert final (in.hit || !(out.snoop || out.respond || out.state_write))
       else $error("decision on a miss");
 
+      // A state entry with an uncorrectable error decodes to any sharer set.
+      // The bank drops that decision and recalls the line, so it is not judged.
       a_exclusive_single :
-      assert final (!(out.state_write && out.next_state.exclusive) || $onehot(
+      assert final (discard || !(out.state_write && out.next_state.exclusive) || $onehot(
           out.next_state.sharers
       ))
       else $error("exclusive line with other than one sharer");

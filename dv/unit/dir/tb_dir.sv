@@ -58,6 +58,12 @@ module tb_dir;
       .out(decide_out)
   );
 
+  iv_dir_decide_chk u_decide_chk (
+      .in     (decide_in),
+      .out    (decide_out),
+      .discard(1'b0)
+  );
+
   iv_dir_apply u_apply (
       .state(apply_state),
       .job  (apply_job),
