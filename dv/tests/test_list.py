@@ -569,10 +569,6 @@ PROBE_PASSED_BY_ATOMIC = (
     "atomic to that word, accepted after it from the same port, wrote (7.2)")
 STRESS_KNOWN = {
     ("small", "PinOrderStress", 181): PROBE_PASSED_BY_ATOMIC,
-    ("small", "PinOrderStress", 183): "no order fits a flagged ReadShared of a later bucket "
-                                      "with the chain's updates",
-    ("small", "PinOrderStress", 185): "a Probe returns an L1 store made after its port's next "
-                                      "Probe was answered",
     ("mid", "PinOrderStress", 187): PROBE_PASSED_BY_ATOMIC,
     ("mid", "PinOrderStress", 188): PROBE_PASSED_BY_ATOMIC,
 }
@@ -590,6 +586,9 @@ MAIN += [stress_entry("small", test, 181, "80") for test in PIN_STRESS] + [
     entry(build, "PinOrderProbeAtomic", known_issue=PROBE_PASSED_BY_ATOMIC)
     for build in ("small", "mid")
 ]
+# reduced pin-order stress cases
+TEST_MODULES.append("tests.test_pin_order_cases")
+MAIN += [entry("small", test) for test in ("PinOrderCaseS183", "PinOrderCaseS185")]
 LONG += [
     stress_entry("small", test, seed, "400") for test in PIN_STRESS for seed in (183, 184, 185)
 ] + [

@@ -31,15 +31,15 @@ FAR_PER_BANK = 16
 # =============================================================================
 class LaterBucketLinearizer(Linearizer):
     """Keeps a port's issue order only where the specification orders two
-    requests: two hash operations, two requests to one line, and a request
-    to a bucket line and a Probe of its chain. A request to a bucket other
-    than the head and an update of its chain take effect in either order
-    while both are in flight, and requests to different lines, or to a line
-    outside a hash operation's chain, are free. head_of maps every bucket
-    line to its chain's head. A store is made in an L1 while it owns the
-    line, so coherence and not issue order places it."""
-
-    UPDATES = (OP_INSERT, OP_UPSERT_ADD, OP_DELETE)
+    requests: two hash operations of one chain, two requests to one line,
+    and a request to a chain's head line and a hash operation of that chain.
+    A request to a bucket other than the head and any hash operation of its
+    chain, the Probe included, take effect in either order while both are in
+    flight, and hash operations of different chains, requests to different
+    lines, or to a line outside a hash operation's chain, are free. Request
+    intervals still order every pair. head_of maps every bucket line to its
+    chain's head. A store is made in an L1 while it owns the line, so
+    coherence and not issue order places it."""
 
     def __init__(self, *args, head_of=None, **kwargs):
         super().__init__(*args, **kwargs)
@@ -58,15 +58,12 @@ class LaterBucketLinearizer(Linearizer):
             return False
         hashes = [op for op in (earlier, later) if op.kind == HASH]
         if len(hashes) == 2:
-            return True
+            return self.chain_of(earlier) == self.chain_of(later)
         if not hashes:
             return self.line_of(earlier) == self.line_of(later)
         hash_op = hashes[0]
         other = later if hash_op is earlier else earlier
-        line = self.line_of(other)
-        if self.head_of.get(line) != self.chain_of(hash_op):
-            return False
-        return line == self.chain_of(hash_op) or hash_op.args[1] not in self.UPDATES
+        return self.line_of(other) == self.chain_of(hash_op)
 
 
 # =============================================================================
