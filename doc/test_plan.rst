@@ -639,10 +639,9 @@ three jobs in parallel, on commit ``d547552``. Its RTL is that of this revision;
 after it (the pin pass tests of section 8.2) were not part of it. The 29 main-list jobs of the
 performance, default, wide, narrow and waywait builds did not run (section 6.1). Of the 375
 jobs, 370 passed. ``PinOrderStress`` seed 181 on small and ``PinOrderProbeAtomic`` on small
-and mid failed as their known issues state. ``StateFindersDouble`` on small and mid failed
-under Verilator only, on the directory checker's ``a_exclusive_single`` (section 6.6), and
-passes in the simulator. The code coverage of all 375 jobs is merged, and the cover points of
-the 370 that passed.
+and mid failed as their known issues state. ``StateFindersDouble`` on small and mid failed on
+the directory checker's ``a_exclusive_single`` (section 6.6). The code coverage of all 375 jobs
+is merged, and the cover points of the 370 that passed.
 
 ``python3 dv/coverage_top.py --build-dir build/coverage --list main --filter '^(small|mid|layout)-' --jobs 3``
 
@@ -825,16 +824,22 @@ transaction table that never locks entry 1 fails ``a_lock_taken`` of entry 1 in
 6.6 Verilator Differences
 -------------------------
 
-``StateFindersDouble`` on small and mid fails under Verilator only, on the directory checker's
+``StateFindersDouble`` on small and mid failed on the directory checker's
 ``a_exclusive_single`` (an exclusive next state with other than one sharer), at 8314 ns on small
-and 15162 ns on mid in bank 1. The checker is bound to the coherence decision itself, which the
-decide stage forms from the hit way's state entry even when that entry has an uncorrectable
-error. The decide stage then discards the decision and recalls every copy instead (the
-transaction-table outcome uses the decision only for a hit whose state entry is sound), and
-the test's answers, L1 states and write-backs are checked and pass in both simulators. Why the
-simulator of the suite does not report the same decision was not found. The likely remedy is
-to feed the decision a defined state when the entry is uncorrectable, or to bind the check
-where the decision is used; neither was done for this release.
+and 15162 ns on mid in bank 1. The failure was first listed here as a Verilator difference, but
+the simulator of the suite reports the same assertion at the same times. Its report is a
+deferred immediate assertion's ``$error``, which the top-level runner did not count, so the job
+passed there.
+
+The checker was bound to the coherence decision itself, which the decide stage forms from the
+hit way's state entry even when that entry has an uncorrectable error. The decide stage then
+discards the decision. It makes no response, commit or pin decision, rewrites the way with the
+recall state and recalls the line from every port with an Invalidate, so nothing is taken from
+the decision. The decision checkers are now bound in the decide stage, to the plain and the
+pinned decision, and ``a_exclusive_single`` skips a decision that is discarded for an
+uncorrectable state entry. The directory bench instantiates the checker with no discard.
+``StateFindersDouble`` passes on small and mid under the simulator with no assertion report,
+and under Verilator on small (section 10).
 
 Verilator 5.052 does not count an ``if`` arm or a ``case`` item that ends in ``return``. The
 count stays zero although the function is entered and the arm is taken, so the missed points of
@@ -1186,9 +1191,10 @@ one of each line answers OK, one more answers ERROR, and the error counters equa
        half of the ports. Every hash response, atomic, bucket read and store and the final
        chains must fit one order that keeps the request intervals, with each table checked
        per bank. Issue order binds two requests of one port where the specification orders
-       them: two hash operations, two requests to one line, and a bucket request and a Probe
-       of its chain. A bucket request and an update of the chain are free while both are in
-       flight, and an L1 store is placed by coherence. A cycle limit bounds the traffic
+       them: two hash operations of one chain, two requests to one line, and a request to a
+       chain's head line and a hash operation of that chain. A request to a bucket other than
+       the head and any hash operation of its chain are free while both are in flight, and an
+       L1 store is placed by coherence. A cycle limit bounds the traffic
      - 7.2, 8.7, 9, 10.1, requirements (linearizability, pinned lines)
    * - ``PinOrderStressHash``
      - ``PinOrderStress`` without atomics and bucket reads and writes. Acceptance order must
@@ -1199,6 +1205,20 @@ one of each line answers OK, one more answers ERROR, and the error counters equa
        the third bucket of a four-bucket chain and one cycle later an atomic add to that key's
        payload word. The Probe must answer with the payload from before the add
      - 7.2, 9
+   * - ``PinOrderCaseS183``
+     - ``PinOrderStress`` seed 183 reduced (small build, steps in a case file). A flagged
+       ReadShared of a chain's second bucket waits for the pin turn behind a PIN of a missing
+       line, a plain Probe of the chain's head from the same port is answered meanwhile, and a
+       Delete of a key in the second bucket, accepted after that answer, takes effect before the
+       read. The case must reach that order, and the history is judged as in ``PinOrderStress``
+     - 7.2, 10.1
+   * - ``PinOrderCaseS185``
+     - ``PinOrderStress`` seed 185 reduced (small build, steps in a case file). One port probes a
+       key in chain X's second bucket, owned by another port, while X's head is missing, and
+       then a key in chain Y's resident head. After the second answer the owner stores to the
+       first key's payload, and the first Probe must return that store. Judged as in
+       ``PinOrderStress``
+     - 7.2
    * - ``PartitionClasses``
      - class masks restrict victims, widening is counted as ``PART_WIDENED`` when no way
        qualifies
@@ -1692,6 +1712,42 @@ The same full lists on the design before the victim-lock rule of the transaction
 revision, ``RandomHashStrict`` seeds 131 and 132 on small failed there (the walk-list assertion
 and the watchdog, with no response for 20,000 cycles at cycle 21072), and ``PinOrderStressHash`` seed 183 on small failed
 the walk-list assertion in a separate run. All three pass on this revision.
+
+The changes after those runs were run under the simulator with the results below. They bind the
+directory decision checkers in the decide stage (section 6.6), correct the later-bucket check of
+the pin-order stress tests and add the reduced cases of seeds 183 and 185 (section 8.2), and
+add fault M155 (section 12). The design itself is unchanged.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 18 48
+
+   * - Run
+     - Result
+     - Notes
+   * - ``StateFindersDouble`` on small and mid
+     - pass
+     - no assertion report in either log. Under Verilator, on small, it passes as well
+   * - Directory bench, the bank bench's nine variants, ``make lint-small`` and
+       ``make lint-default``
+     - pass
+     -
+   * - ``PinOrderCaseS183`` and ``PinOrderCaseS185`` on small
+     - pass
+     - both fail with the check before the change, and ``PinOrderCaseS185`` also fails when
+       every two hash operations of a port keep issue order
+   * - Full-list jobs whose names hold PinOrderStress, PinWalkRandom, RandomHash, PinBlocked,
+       PinOrderCase or StateFinders (65 jobs)
+     - 65 of 65 pass
+     - ``PinOrderStress`` seeds 181, 183 and 185 on small and 187 and 188 on mid pass with the
+       corrected check, and so does ``PinOrderProbeAtomic`` on small and mid. Seeds 181, 187
+       and 188 and ``PinOrderProbeAtomic`` are still listed as known issues
+   * - ``ReadHitLatency`` and ``ProbeHitLatency`` on performance
+     - pass
+     - 13 and 17 cycles
+   * - Fault M155
+     - killed
+     - by ``small-PinBlockedAtomic-s1``, through its order check
 
 The earlier runs behind this plan are listed below. They were made under the simulator on
 revisions of this release as each function landed, and every job not listed was not run for
@@ -2348,7 +2404,7 @@ The rows per unit are listed below.
      - Lines drawn from
    * - bank
      - 32
-     - 26
+     - 28
      - the bank, transaction entries, write-back buffer, pin turns
    * - xbar
      - 2
@@ -2387,9 +2443,9 @@ The rows per unit are listed below.
      - 2
      - registers, error log and sweep scope
    * - Total
-     - 57
-     - 51
-     - 108 rows
+     - 58
+     - 54
+     - 112 rows
 
 Rows M99 to M114 were drawn from single files so that they land on the logic named in the
 table above. M113 and M114 were named rather than drawn, because the draw from the read table
@@ -2436,6 +2492,17 @@ runs through the top of the line space into that of a plain range, so such a ran
 M123 cuts an overflow end that passes the top to line 2\ :sup:`34` - 1 instead of the top, so
 that line leaves the scope. ``SweepTopClean`` on the small build catches both, M123 through the
 line at the top, which an L1 still holds exclusive after the clean.
+
+Row M155 was named rather than drawn, to show that the order checks catch two hash operations
+of one chain taking effect out of acceptance order. Its fault, from the operator list, reduces
+the match of an older hash operation parked on a walk's bucket from any slot to every slot, so
+a walk almost never hands the bucket back and a younger update of the chain overtakes the
+parked operation. ``PinBlockedAtomic`` on small catches it through its order check, with no
+assertion report: the plain Probe, accepted a cycle before its own port's UpsertAdd of the
+same key, waits behind the atomic and answers with the UpsertAdd's version and payload, and
+none of the 12 orders that keep port order and the request intervals fits. ``PinOrderStressHash``
+seed 181 and ``PinWalkRandom`` seed 161 on small pass with the fault, because their traffic
+rarely parks an older operation of the same key on a walk's bucket.
 
 Rows M95, M97 and M98 break the pass rules of the interface specification (section 10.1)
 and survived every test tried before, so their test column now names a pin pass test on the
