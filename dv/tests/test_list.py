@@ -588,7 +588,8 @@ MAIN += [stress_entry("small", test, 181, "80") for test in PIN_STRESS] + [
 ]
 # reduced pin-order stress cases
 TEST_MODULES.append("tests.test_pin_order_cases")
-MAIN += [entry("small", test) for test in ("PinOrderCaseS183", "PinOrderCaseS185")]
+MAIN += [entry("small", test) for test in ("PinOrderCaseS183", "PinOrderCaseS185",
+                                            "PinOrderCaseHandBack")]
 LONG += [
     stress_entry("small", test, seed, "400") for test in PIN_STRESS for seed in (183, 184, 185)
 ] + [

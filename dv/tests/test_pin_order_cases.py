@@ -8,7 +8,8 @@ from pathlib import Path
 import pyuvm
 
 from env.l1_bfm import HashOp, L1Op, PinOp
-from model.hash_table import OP_DELETE, OP_INSERT, OP_PROBE, OP_UPSERT_ADD, RES_HIT
+from model.hash_table import (ATOMIC_ADD, OP_ATOMIC, OP_DELETE, OP_INSERT, OP_PROBE,
+                              OP_UPSERT_ADD, RES_HIT)
 from model.linearize import READ
 from tests.test_pin_order_stress import PinOrderStress
 
@@ -17,6 +18,7 @@ HASH_OPCODES = {"PROBE": OP_PROBE, "INSERT": OP_INSERT, "UPSERT": OP_UPSERT_ADD,
                 "DELETE": OP_DELETE}
 LINE_OPCODES = ("RS", "RU", "WB", "EV")
 STORED_VALUE = 0x5EED_0000_0000_0185
+ADDED_VALUE = 0x1_0000_0003
 
 
 def read_case(name):
@@ -41,9 +43,9 @@ class PinOrderCase(PinOrderStress):
     judges the history as PinOrderStress does. A step starts at once (now),
     some cycles after the step before it (+N), or once a named step has
     been answered (done:NAME). A target is a key in bucket D of a chain
-    (X.D), the line of that bucket for a line request, a missing line of the
-    chain's bank (far), or, for a store, the payload word of the key that a
-    named step used."""
+    (X.D), the line of that bucket for a line request, the key's payload
+    word for an atomic add, a missing line of the chain's bank (far), or, for
+    a store, the payload word of the key that a named step used."""
 
     random_traffic = False
     case = None
@@ -118,8 +120,13 @@ class PinOrderCase(PinOrderStress):
             key, line, slot = depths[int(depth)][0]
         if request in HASH_OPCODES:
             self.keys_used[step] = (table, key, line, slot)
-            return HashOp(HASH_OPCODES[request], table=table, key=key,
+            value = ADDED_VALUE if request == "UPSERT" else 0
+            return HashOp(HASH_OPCODES[request], table=table, key=key, value=value,
                           on_done=lambda op, port=port: done(port, op))
+        if request == "ATOMIC":
+            self.keys_used[step] = (table, key, line, slot)
+            return HashOp(OP_ATOMIC, addr=(line << 6) + 8 * (3 + 2 * slot), atomic_op=ATOMIC_ADD,
+                          value=ADDED_VALUE << 16, on_done=lambda op, port=port: done(port, op))
         if request == "PIN":
             return PinOp("PIN", line)
         flagged = request.endswith("*")
@@ -172,3 +179,20 @@ class PinOrderCaseS185(PinOrderCase):
                     f"made at {stored}, the first Probe answered at {first.done_cycle}")
         self.expect(first.response.value == STORED_VALUE,
                     f"the first Probe answered {first.response}, not the store")
+
+
+@pyuvm.test()
+class PinOrderCaseHandBack(PinOrderCase):
+    """A Probe waits at a chain's second bucket behind an atomic, which
+    waits behind a flagged ReadShared held back by the bank's pin turn. The
+    same port's UpsertAdd of the Probe's key, accepted a cycle later, walks
+    to that bucket and must hand it back, so the Probe answers with the
+    bucket as it was before the UpsertAdd."""
+
+    case = "pin_order_hand_back.txt"
+
+    def check_reached(self):
+        probe, update = self.ops["probe"].request, self.ops["update"].request
+        self.expect(update.accept_cycle < probe.done_cycle,
+                    f"the UpsertAdd was accepted at cycle {update.accept_cycle}, after the "
+                    f"Probe was answered at {probe.done_cycle}")
