@@ -1219,6 +1219,13 @@ one of each line answers OK, one more answers ERROR, and the error counters equa
        first key's payload, and the first Probe must return that store. Judged as in
        ``PinOrderStress``
      - 7.2
+   * - ``PinOrderCaseHandBack``
+     - the chains of ``PinOrderStress`` (small build, steps in a case file). A plain Probe waits
+       at a chain's second bucket behind an atomic, which waits behind a flagged ReadShared held
+       back by the pin turn, and the same port's UpsertAdd of the Probe's key follows a cycle
+       later. The Probe must answer with the bucket from before the UpsertAdd. Judged as in
+       ``PinOrderStress``
+     - 7.2, 10.1
    * - ``PartitionClasses``
      - class masks restrict victims, widening is counted as ``PART_WIDENED`` when no way
        qualifies
@@ -1716,7 +1723,8 @@ the walk-list assertion in a separate run. All three pass on this revision.
 The changes after those runs were run under the simulator with the results below. They bind the
 directory decision checkers in the decide stage (section 6.6), correct the later-bucket check of
 the pin-order stress tests and add the reduced cases of seeds 183 and 185 (section 8.2), and
-add fault M155 (section 12). The design itself is unchanged.
+add the directed case ``PinOrderCaseHandBack`` and fault M155 (section 12). The design itself
+is unchanged.
 
 .. list-table::
    :header-rows: 1
@@ -1745,9 +1753,13 @@ add fault M155 (section 12). The design itself is unchanged.
    * - ``ReadHitLatency`` and ``ProbeHitLatency`` on performance
      - pass
      - 13 and 17 cycles
+   * - ``PinOrderCaseHandBack`` on small
+     - pass
+     -
    * - Fault M155
      - killed
-     - by ``small-PinBlockedAtomic-s1``, through its order check
+     - by ``small-PinOrderCaseHandBack-s1`` and ``small-PinBlockedAtomic-s1``, each through its
+       order check
 
 The earlier runs behind this plan are listed below. They were made under the simulator on
 revisions of this release as each function landed, and every job not listed was not run for
@@ -2497,12 +2509,13 @@ Row M155 was named rather than drawn, to show that the order checks catch two ha
 of one chain taking effect out of acceptance order. Its fault, from the operator list, reduces
 the match of an older hash operation parked on a walk's bucket from any slot to every slot, so
 a walk almost never hands the bucket back and a younger update of the chain overtakes the
-parked operation. ``PinBlockedAtomic`` on small catches it through its order check, with no
-assertion report: the plain Probe, accepted a cycle before its own port's UpsertAdd of the
-same key, waits behind the atomic and answers with the UpsertAdd's version and payload, and
-none of the 12 orders that keep port order and the request intervals fits. ``PinOrderStressHash``
-seed 181 and ``PinWalkRandom`` seed 161 on small pass with the fault, because their traffic
-rarely parks an older operation of the same key on a walk's bucket.
+parked operation. ``PinOrderCaseHandBack`` on small catches it through the linearizability
+check of the pin-order stress tests, with no assertion report: the plain Probe, accepted a
+cycle before its own port's UpsertAdd of the same key, waits behind the atomic and answers with
+the UpsertAdd's version and payload, and no order fits. ``PinBlockedAtomic`` on small catches
+it the same way through its own order check. ``PinOrderStressHash`` seed 181 and
+``PinWalkRandom`` seed 161 on small pass with the fault, because their traffic rarely parks an
+older operation of the same key on a walk's bucket.
 
 Rows M95, M97 and M98 break the pass rules of the interface specification (section 10.1)
 and survived every test tried before, so their test column now names a pin pass test on the
