@@ -838,8 +838,8 @@ recall state and recalls the line from every port with an Invalidate, so nothing
 the decision. The decision checkers are now bound in the decide stage, to the plain and the
 pinned decision, and ``a_exclusive_single`` skips a decision that is discarded for an
 uncorrectable state entry. The directory bench instantiates the checker with no discard.
-``StateFindersDouble`` passes on small and mid under the simulator with no assertion report,
-and under Verilator on small (section 10).
+``StateFindersDouble`` passes on small and mid in both simulators with no assertion report
+(section 10).
 
 Verilator 5.052 does not count an ``if`` arm or a ``case`` item that ends in ``return``. The
 count stays zero although the function is entered and the arm is taken, so the missed points of
@@ -1735,7 +1735,8 @@ is unchanged.
      - Notes
    * - ``StateFindersDouble`` on small and mid
      - pass
-     - no assertion report in either log. Under Verilator, on small, it passes as well
+     - no assertion report in either log. Under Verilator (the coverage runner) both pass
+       with no assertion report as well
    * - Directory bench, the bank bench's nine variants, ``make lint-small`` and
        ``make lint-default``
      - pass
