@@ -586,6 +586,11 @@ MAIN += [stress_entry("small", test, 181, "80") for test in PIN_STRESS] + [
     entry(build, test) for test in ("PinOrderProbeAtomic", "PinOrderProbeWaitAtomic")
     for build in ("small", "mid")
 ]
+# reduced pin-order stress cases
+TEST_MODULES.append("tests.test_pin_order_cases")
+STRESS_KNOWN_CASE = {"PinOrderCaseS185": STRESS_KNOWN[("small", "PinOrderStress", 185)]}
+MAIN += [entry("small", test, known_issue=STRESS_KNOWN_CASE.get(test))
+         for test in ("PinOrderCaseS183", "PinOrderCaseS185", "PinOrderCaseHandBack")]
 LONG += [
     stress_entry("small", test, seed, "400") for test in PIN_STRESS for seed in (183, 184, 185)
 ] + [

@@ -230,17 +230,13 @@ The results below were measured by the make target named in each row, on the per
   pin pass tests were merged). The Verilator builds of the 16-port, 8-bank configurations write
   about 720 MB of C++ each and were not compiled in the time of the run, so the 29 jobs of the
   performance, default, wide, narrow and waywait builds ran in the simulator only, whose cover
-  points are merged. `make coverage` fails on `StateFindersDouble` on small and mid and on the
-  missed cover-point bins. `StateFindersDouble` fails under Verilator only, on the directory
-  checker's assertion that an exclusive line has one sharer: the checker sees the coherence
-  decision that the decide stage forms from a state entry with an uncorrectable error and then
-  discards; why the simulator does not report it was not found. Verilator 5.052 counts no `if`
-  arm or `case` item that ends in `return`, places no coverage points in the functions of
-  `iv_bank_pkg` and `iv_io_pkg`, and samples a `|=>` antecedent or a `$past` argument that
-  names only nets declared in a generate loop once for the whole loop, so the checkers index
-  such nets by the loop variable instead. The cover-point bins still missed are a Downgrade
-  answered S, which an engine that follows the specification cannot produce, and a
-  write-response stall at the memory masters (test plan, section 6).
+  points are merged. `make coverage` fails on the missed cover-point bins. Verilator 5.052
+  counts no `if` arm or `case` item that ends in `return`, places no coverage points in the
+  functions of `iv_bank_pkg` and `iv_io_pkg`, and samples a `|=>` antecedent or a `$past`
+  argument that names only nets declared in a generate loop once for the whole loop, so the
+  checkers index such nets by the loop variable instead. The cover-point bins still missed
+  are a Downgrade answered S, which an engine that follows the specification cannot produce,
+  and a write-response stall at the memory masters (test plan, section 6).
 - A failed CAS left its line to be written to memory with unchanged data on eviction in
   `StateFindersSingle`; the specification does not forbid this, and the test accepts it.
 - `make formal` takes about 21 minutes and runs outside CI. CI runs `make formal-ci`, which
