@@ -4,7 +4,8 @@
 # -----------------------------------------------------------------------------
 """Each dv/unit/<unit>/tb_*.f is one bench. Its top is the last .sv file it
 names. A bench passes when poppy exits 0, the log holds a line with 'passed'
-and no line reports an error, a failed assertion or a fatal stop. A failing bench
+and no line reports an error, a failed assertion or a fatal stop, at any
+simulation time (sim.failures reads poppy's own reports). A failing bench
 named in the known issues of dv/tests/test_list.py is reported KNOWN and still
 runs every time."""
 
@@ -17,6 +18,8 @@ import sys
 
 ROOT = pathlib.Path(__file__).resolve().parent.parent
 sys.path.insert(0, str(ROOT / "dv"))
+sys.path.insert(0, str(ROOT / "tools"))
+from sim import failures  # noqa: E402
 from tests.test_list import UNIT_KNOWN_ISSUES  # noqa: E402
 
 FAIL_RE = re.compile(r"(\bfailed\b|\$error|Error|FATAL|Fatal|[Aa]ssertion)")
@@ -48,9 +51,25 @@ def run(flist, build_dir, timeout):
     log.write_text(text)
     lines = text.splitlines()
     failed_lines = [l for l in lines if FAIL_RE.search(l) and not re.search(r"\b0 failed\b", l)]
-    passed = code == 0 and any(PASS_RE.search(l) for l in lines) and not failed_lines
-    reason = "" if passed else (failed_lines[0] if failed_lines else f"exit {code}, no pass line")
+    reports = failures(text)
+    passed = code == 0 and any(PASS_RE.search(l) for l in lines) and not failed_lines \
+        and not reports
+    if passed:
+        reason = ""
+    elif reports:
+        reason = f"{len(reports)} error reports, first {describe(reports[0])}"
+    elif failed_lines:
+        reason = failed_lines[0]
+    else:
+        reason = f"exit {code}, no pass line"
     return name, passed, reason
+
+
+def describe(report):
+    if report["time"] is None:
+        return f"unparsed: {report['message']}"
+    return (f"{report['scope']} ({report['file']}:{report['line']}) at {report['time']}: "
+            f"{report['message']}")
 
 
 def main():
