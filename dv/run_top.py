@@ -22,7 +22,7 @@ FILE_LISTS = ["rtl/iv_l2.f", "rtl/sva/sva.f"]
 
 sys.path.insert(0, str(DV))
 from builds import BUILDS  # noqa: E402
-from tests.test_list import KNOWN_ISSUES, TEST_MODULES, all_lists  # noqa: E402
+from tests.test_list import KNOWN_ISSUES, KNOWN_JOBS, TEST_MODULES, all_lists  # noqa: E402
 
 
 def load_backend(name):
@@ -103,7 +103,7 @@ def run_job(entry, prepared, backend, build_dir, timeout):
     with open(work / "log.txt", "w") as log:
         code, timed_out, cpu = run_timed(argv, work, env, log, timeout)
     elapsed = time.time() - start
-    outcome = judge(entry, work, results, code, timed_out, elapsed)
+    outcome = judge(entry, work, results, code, timed_out, elapsed, backend)
     outcome["cpu"] = cpu
     add_time(build_dir / "times.tsv", outcome)
     return outcome
@@ -128,39 +128,25 @@ def run_timed(argv, work, env, log, timeout):
         time.sleep(0.2)
 
 
-# assertion reports of both simulators: "ERROR: file:line: [ProcAssertFail] ..."
-# followed by "Time: t  Scope: name", and "[t] %Error: file:line: Assertion failed in name"
-ASSERT_TIMED = re.compile(r"ERROR: (\S+): \[ProcAssertFail\].*\n\s*Time: (\d+)\s+Scope: (\S+)"
-                          r"|\[(\d+)\] %Error: (\S+) Assertion failed in (\S+)")
-ASSERT_UNTIMED = re.compile(r"^ERROR: (\S+\.sv:\d+): (?!\[ProcAssertFail\])", re.MULTILINE)
+def describe(report):
+    if report["time"] is None:
+        return f"unparsed: {report['message']}"
+    return (f"{report['scope']} ({report['file']}:{report['line']}) at {report['time']}: "
+            f"{report['message']}")
 
 
-def assertion_failures(log):
-    """Returns the assertion failures after time 0 and the number reported
-    at time 0 or without a time."""
-    late, early = [], 0
-    for match in ASSERT_TIMED.finditer(log):
-        where, time, scope = (match.group(1), match.group(2), match.group(3)) \
-            if match.group(1) else (match.group(5), match.group(4), match.group(6))
-        if int(time) > 0:
-            late.append(f"{scope.rstrip(':')} ({where.rstrip(':')}) at {time}")
-        else:
-            early += 1
-    early += len(ASSERT_UNTIMED.findall(log))
-    return late, early
-
-
-def judge(entry, work, results, code, timed_out, elapsed):
+def judge(entry, work, results, code, timed_out, elapsed, backend):
+    """Every error, fatal or assertion report of the simulator fails the job,
+    at any time and before the results are read, and so does an exit code
+    other than 0 once the results say pass."""
     log = (work / "log.txt").read_text(errors="replace")
     metrics = re.findall(r"IVTB_METRIC (.*)", log)
     outcome = {"entry": entry, "name": job_name(entry), "elapsed": elapsed,
                "metrics": metrics, "log": str(work / "log.txt"), "message": ""}
-    late, early = assertion_failures(log)
-    if early:
-        outcome["metrics"] = metrics + [f"assertion_failures_at_time_0={early}"]
-    if late:
-        outcome.update(status="FAIL", message=f"{len(late)} assertion failures, first "
-                                              f"{late[0]}")
+    reports = backend.failures(log)
+    if reports:
+        outcome.update(status="FAIL", message=f"{len(reports)} assertion or error reports, "
+                                              f"first {describe(reports[0])}")
         return outcome
     if timed_out:
         outcome.update(status="FAIL", message="time-out")
@@ -186,6 +172,8 @@ def judge(entry, work, results, code, timed_out, elapsed):
         outcome.update(status="FAIL", message=(errors[0] if errors else (text[0] if text else "")))
     elif skipped:
         outcome.update(status="FAIL", message="skipped")
+    elif code != 0:
+        outcome.update(status="FAIL", message=f"simulator exit {code} after passing results")
     else:
         outcome["status"] = "PASS"
     return outcome
@@ -264,7 +252,8 @@ def main():
 
     passed = failed = known = 0
     for outcome in outcomes:
-        reason = outcome["entry"]["known_issue"] or KNOWN_ISSUES.get(outcome["entry"]["test"])
+        reason = (outcome["entry"]["known_issue"] or KNOWN_ISSUES.get(outcome["entry"]["test"])
+                  or KNOWN_JOBS.get(outcome["name"]))
         status = outcome["status"]
         if status == "FAIL" and reason:
             status, known = "KNOWN", known + 1

@@ -4,10 +4,18 @@
 
 import hashlib
 import os
+import re
 import subprocess
 from pathlib import Path
 
 PUBLIC = Path(__file__).resolve().parent / "public_top.vlt"
+
+# Verilator reports a failed assertion, $error and $fatal in one line,
+#   [8314000] %Error: rtl/sva/iv_dir_chk.sv:189: Assertion failed in TOP.iv_l2...: message
+# and a plain assertion gets the message 'assert' failed. The first report
+# also stops the model, which prints an untimed %Error line for the $stop.
+REPORT = re.compile(r"^\[(\d+)\] %(Error|Fatal): (\S+?):(\d+): Assertion failed in ([^\s:]+):? ?(.*)$")
+SEVERE = re.compile(r"^\s*(\[\d+\] )?%(Error|Fatal)")
 
 
 def _config(*args):
@@ -68,3 +76,22 @@ def command(prepared, seed, random_init=None):
         "PYGPI_PYTHON_BIN": _config("--python-bin"),
     }
     return argv, env
+
+
+def failures(log):
+    """Returns one dict per error or fatal report in a model's log, at any
+    time: time, file, line, scope and message. Any other %Error or %Fatal
+    line is returned with time and scope set to None and still counts."""
+    found = []
+    for text in log.splitlines():
+        if not SEVERE.match(text):
+            continue
+        report = REPORT.match(text)
+        if report:
+            found.append({"severity": report.group(2).upper(), "file": report.group(3),
+                          "line": int(report.group(4)), "message": report.group(6).strip(),
+                          "time": int(report.group(1)), "scope": report.group(5)})
+        else:
+            found.append({"severity": "unparsed", "file": None, "line": None,
+                          "message": text.strip(), "time": None, "scope": None})
+    return found

@@ -52,7 +52,8 @@ def run_job(entry, backend, build_dir, timeout):
         code, timed_out, cpu = run_timed(argv, work, env, log, timeout)
     verdict_entry = {"build": entry["bench"], "test": entry["test"], "seed": entry["seed"],
                      "random_init": None, "known_issue": None}
-    outcome = judge(verdict_entry, work, results, code, timed_out, time.time() - start)
+    outcome = judge(verdict_entry, work, results, code, timed_out, time.time() - start,
+                    backend)
     outcome["name"] = name
     outcome["entry"] = entry
     outcome["cpu"] = cpu
