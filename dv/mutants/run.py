@@ -140,22 +140,24 @@ def one(row, build_dir, timeout):
         work = run_dir / "gate"
         make_copy(work)
         if not apply(work, row):
-            return row, "line-gone"
+            return row, "line-gone", ""
         verdict, text = run_proof(run_dir, row, timeout)
         (build_dir / f"{row['id']}.log").write_text(text)
         if verdict == "proved":
             shutil.rmtree(run_dir, ignore_errors=True)
-        return row, verdict
+        return row, verdict, ""
 
     work = build_dir / row["id"]
     make_copy(work)
     if not apply(work, row):
-        return row, "line-gone"
+        return row, "line-gone", ""
     verdict, text = run_test(work, row, timeout)
     (build_dir / f"{row['id']}.log").write_text(text)
     if verdict != "build-error":
         shutil.rmtree(work, ignore_errors=True)
-    return row, verdict
+    # the runner's first failing job says what killed the fault
+    first = next((line for line in text.splitlines() if line.startswith("FAIL")), "")
+    return row, verdict, first if verdict == "killed" else ""
 
 
 def main():
@@ -190,10 +192,12 @@ def main():
 
     failures = 0
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        for row, verdict in pool.map(lambda r: one(r, build_dir, args.timeout), rows):
+        for row, verdict, detail in pool.map(lambda r: one(r, build_dir, args.timeout), rows):
             ident = row["id"]
             if verdict == "killed":
                 print(f"PASS mutant-{ident} killed by {row['test']}")
+                if detail:
+                    print(f"      {detail}")
             elif verdict == "proved":
                 print(f"PASS mutant-{ident} proved equivalent by {row['test'].partition(':')[2]}")
             elif verdict == "survived" and ident in waived:
