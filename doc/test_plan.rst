@@ -19,11 +19,40 @@ from the memory contents the test wrote.
 
 The tests are pyuvm tests with one agent per engine port. Each test starts the clock, resets
 the block, runs its scenario, drains every port and checks the end state. A runner builds each
-configuration once and runs every job with its own seed and results file. A job passes only
-when its results file exists, names at least one test and reports no failure or skip, and when
-no assertion of the bound checkers fails after time zero. Assertion reports at time zero, while
-the reset input is still unknown, are counted and printed with the job. Unit
-benches in SystemVerilog cover the hardest units alone and run beside the top-level suite.
+configuration once and runs every job with its own seed and results file. Unit benches in
+SystemVerilog cover the hardest units alone and run beside the top-level suite.
+
+A job passes only when its results file exists, names at least one test and reports no failure
+or skip, the simulator exits with 0, and the log holds no error report. An error report is any
+failed assertion (concurrent, immediate or deferred, with or without its own message), any
+``$error`` or ``$fatal``, at any simulation time, and also any error line of the simulator that
+the runner cannot parse. No report is exempt because of its time. A checker that fires before
+or during reset is given a reset qualification (``disable iff`` on the checker's ``active``
+flag from ``iv_chk_reset``), and its job fails until it has one. The runners judge jobs as
+listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Runner
+     - Verdict
+   * - Top-level tests (``dv/run_top.py``)
+     - fails on any error report, then on a missing, unreadable, failing or empty results
+       file, then on a non-zero exit with passing results
+   * - cocotb unit benches (``dv/unit/run_cocotb.py``)
+     - the same rule as the top-level tests
+   * - SystemVerilog unit benches
+     - fails on any error report, a non-zero exit or a log without its pass line
+   * - Deliberate faults (``dv/mutants/run.py``)
+     - runs the row's test through the runners above, so an assertion alone kills a fault
+   * - Coverage (``dv/coverage_top.py``)
+     - runs the top-level runner under Verilator, whose ``%Error`` and ``%Fatal`` lines are
+       read the same way, and fails when any job fails
+
+The report formats of the simulator of the suite are read in the tool bindings (``tools/``),
+and those of Verilator in its backend. A job that fails only on a checker assertion, with every
+answer correct, stays in the lists as a known issue of that job.
 
 The components are listed below.
 
@@ -825,14 +854,15 @@ transaction table that never locks entry 1 fails ``a_lock_taken`` of entry 1 in
 6.6 Verilator Differences
 -------------------------
 
-``StateFindersDouble`` on small and mid fails under Verilator only, on the directory checker's
+``StateFindersDouble`` on small and mid fails in both simulators, on the directory checker's
 ``a_exclusive_single`` (an exclusive next state with other than one sharer), at 8314 ns on small
 and 15162 ns on mid in bank 1. The checker is bound to the coherence decision itself, which the
 decide stage forms from the hit way's state entry even when that entry has an uncorrectable
 error. The decide stage then discards the decision and recalls every copy instead (the
 transaction-table outcome uses the decision only for a hit whose state entry is sound), and
-the test's answers, L1 states and write-backs are checked and pass in both simulators. Why the
-simulator of the suite does not report the same decision was not found. The likely remedy is
+the test's answers, L1 states and write-backs are checked and pass in both simulators. The
+simulator of the suite reported the same failures, but its runner passed the jobs until it
+judged every error report. Both jobs are listed as known issues. The likely remedy is
 to feed the decision a defined state when the entry is uncorrectable, or to bind the check
 where the decision is used; neither was done for this release.
 
@@ -2348,14 +2378,14 @@ The rows per unit are listed below.
      - Lines drawn from
    * - bank
      - 32
-     - 26
+     - 27
      - the bank, transaction entries, write-back buffer, pin turns
    * - xbar
      - 2
      - 3
      - snoop path, crossbar top, request order by age (``iv_xbar_req``)
    * - dir
-     - 3
+     - 4
      - 2
      - directory update and snoop collection (``iv_dir``)
    * - port
@@ -2387,9 +2417,9 @@ The rows per unit are listed below.
      - 2
      - registers, error log and sweep scope
    * - Total
-     - 57
-     - 51
-     - 108 rows
+     - 59
+     - 53
+     - 112 rows
 
 Rows M99 to M114 were drawn from single files so that they land on the logic named in the
 table above. M113 and M114 were named rather than drawn, because the draw from the read table
@@ -2397,6 +2427,11 @@ missed the promotion. M113 is the line that clears a waiting read's prefetch mar
 joins it, and it is run against ``PrefetchPromotion``. M114 is the line that turns a descending
 stream's step into a forward distance, which no ascending stream uses, and it is run against
 ``PrefetchScanDescending``. Their faults still come from the operator list.
+
+M150 was also named rather than drawn, to show that a checker assertion alone fails a job. It
+sets the unused entries of the directory's busy mask, which no logic of the bank reads, so only
+the snoop checker's ``a_busy_matches`` can see it. Its test is ``ReadSharedOwner`` on the small
+build, whose four transaction entries leave twelve bits unused.
 
 ``PrefetchPromotion`` first passed with M113 applied, because the joined prefetch was the one
 offered to the master, and that offer is raised on its own. The test now queues a second
