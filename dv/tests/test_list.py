@@ -100,6 +100,9 @@ def entry(build, test, seed=1, env=None, random_init=None, known_issue=None):
 # known issues: test name -> reason; a failing test listed here does not fail the run
 KNOWN_ISSUES = {}
 
+# known issues of single jobs: job name -> reason
+KNOWN_JOBS = {}
+
 MAIN = (
     [entry("small", test) for test in DIRECTED]
     + [entry("mid", test) for test in DIRECTED]
