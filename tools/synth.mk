@@ -86,6 +86,7 @@ syn_gparams = $(patsubst -G%,%,$(1))
 # -----------------------------------------------------------------------------
 # $(1) name  $(2) top  $(3) parameters  $(4) sources and lists  $(5) folder
 # $(6) modules kept and built once (optional)
+# $(7) a missed clock does not fail the run (optional)
 SYN_EXTRA ?=
 
 define syn_run
@@ -100,10 +101,10 @@ define syn_run
 	  effort=$(SYN_EFFORT) threads=$(SYN_THREADS) \
 	  > $(5)/synth.log 2>&1 \
 	  || { tail -30 $(5)/synth.log; echo "FAIL synth $(1)"; exit 1; }
-	$(SYN_SUMMARY) $(5)/synth.log $(5)/run.json $(1) "$(3)" | tee $(5)/summary.txt
+	$(SYN_SUMMARY) $(5)/synth.log $(5)/run.json $(1) "$(3)" | tee $(5)/summary.txt$(if $(7), || test $$? -eq 1)
 endef
 
-.PHONY: synth synth-boundary synth-unit synth-units synth-paths synth-layout synth-equiv pnr pnr-flow pnr-equiv equiv-unit
+.PHONY: synth synth-boundary synth-ports synth-ports-check synth-worst synth-unit synth-units synth-paths synth-layout synth-equiv pnr pnr-flow pnr-equiv equiv-unit
 
 # make synth-unit UNIT=iv_port [PARAMS="NUM_BANKS=8"] [TAG=name]
 UNIT   ?=
@@ -173,6 +174,49 @@ synth-boundary:
 	  || { echo "FAIL synth-boundary: a boundary path is missing"; exit 1; }
 	@grep -E "^(instances|input pins|output pins|worst slack|tns)|^Startpoint|^Endpoint|slack \(" \
 	  $(SYN_DIR)/default/boundary.log | tee $(SYN_DIR)/default/boundary.txt
+
+# -----------------------------------------------------------------------------
+# Bank ports: no path with logic on both sides of a bank port
+# -----------------------------------------------------------------------------
+# A build with the bank kept, each bank pin then traced to the registers on
+# both of its sides by OpenSTA (syn/ports.tcl). The layout build is the
+# default: it has the bank's ports of the default build but for the widths
+# set by NUM_PORTS, NUM_BANKS and NUM_SETS. A missed clock does not stop the
+# check, a failed or incomplete run does.
+SYN_PORTS_BUILD ?= layout
+SYN_PORTS_DIR   ?= $(SYN_DIR)/ports-$(SYN_PORTS_BUILD)
+SYN_PORTS       := syn/ports.tcl
+
+synth-ports:
+	$(call syn_run,$(TOP)-ports-$(SYN_PORTS_BUILD),$(TOP),$(call syn_gparams,$(PARAMS_$(SYN_PORTS_BUILD))),$(RTL_LIST),$(SYN_PORTS_DIR),$(SYN_KEEP_default),timing)
+	@$(MAKE) --no-print-directory -f $(firstword $(MAKEFILE_LIST)) synth-ports-check SYN_PORTS_NETLIST=$(SYN_PORTS_DIR)/netlist.v
+
+# the check alone, on any netlist with the banks kept (SYN_PORTS_NETLIST)
+SYN_PORTS_NETLIST ?= $(SYN_PORTS_DIR)/netlist.v
+synth-ports-check:
+	@test -s $(SYN_PORTS_NETLIST) || { echo "FAIL synth-ports: no netlist $(SYN_PORTS_NETLIST)"; exit 1; }
+	@log=$(dir $(SYN_PORTS_NETLIST))ports.log; \
+	  code=0; NETLIST=$(SYN_PORTS_NETLIST) TOP=$(TOP) LIBS="$(SYN_LIBS)" SDC=$(SYN_SDC) \
+	  KEPT='g_bank*' $(STA) -no_init -exit $(SYN_PORTS) > $$log 2>&1 || code=$$?; \
+	  grep -E "^(instances|pins|FAIL|ERROR)" $$log | tee $(dir $(SYN_PORTS_NETLIST))ports.txt; \
+	  grep -q "^@@ end" $$log || { echo "FAIL synth-ports: report incomplete"; exit 1; }; \
+	  grep -q "^pins checked [1-9]" $$log || { echo "FAIL synth-ports: no bank pin checked"; exit 1; }; \
+	  if [ $$code -ne 0 ]; then echo "FAIL synth-ports: bank ports with logic on both sides (exit $$code)"; exit 1; fi; \
+	  echo "PASS synth-ports"
+
+# Worst endpoints of a written netlist by OpenSTA, one per register, with the
+# cells and the largest fan-out of each path (syn/worst.tcl).
+SYN_WORST_NETLIST ?= $(SYN_PORTS_DIR)/netlist.v
+SYN_WORST_COUNT   ?= 10
+SYN_WORST         := syn/worst.tcl
+
+synth-worst:
+	@test -s $(SYN_WORST_NETLIST) || { echo "FAIL synth-worst: no netlist $(SYN_WORST_NETLIST)"; exit 1; }
+	@log=$(dir $(SYN_WORST_NETLIST))worst.log; \
+	  NETLIST=$(SYN_WORST_NETLIST) TOP=$(TOP) LIBS="$(SYN_LIBS)" SDC=$(SYN_SDC) COUNT=$(SYN_WORST_COUNT) \
+	  $(STA) -no_init -exit $(SYN_WORST) > $$log 2>&1 || { tail -20 $$log; echo "FAIL synth-worst"; exit 1; }; \
+	  grep -q "^@@ end" $$log || { echo "FAIL synth-worst: report incomplete"; exit 1; }; \
+	  sed -n '/^@@ worst/,/^@@ end/p' $$log | grep -v '^@@' | tee $(dir $(SYN_WORST_NETLIST))worst.txt
 
 # -----------------------------------------------------------------------------
 # Layout build: synthesis, then the OpenROAD flow with the router
