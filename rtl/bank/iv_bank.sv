@@ -53,6 +53,7 @@ module iv_bank
   // ===========================================================================
   // Input and response queues
   // ===========================================================================
+  logic                                   init_next;
   logic                                   in_valid;
   iv_req_beat_t                           in_head;
   logic         [ $clog2(IN_DEPTH+1)-1:0] in_count;
@@ -75,7 +76,7 @@ module iv_bank
   ) u_queues (
       .clk        (clk),
       .rst_n      (rst_n),
-      .init_done  (init_done),
+      .init_next  (init_next),
       .xbar       (xbar),
       .in_valid   (in_valid),
       .in_head    (in_head),
@@ -201,6 +202,7 @@ module iv_bank
       .clk       (clk),
       .rst_n     (rst_n),
       .init_done (init_done),
+      .init_next (init_next),
       .rd_en     (rd_en),
       .rd_set    (rd_set),
       .tag_row   (tag_row),

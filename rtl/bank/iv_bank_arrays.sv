@@ -13,6 +13,8 @@ module iv_bank_arrays
     input  logic clk,
     input  logic rst_n,
     output logic init_done,
+    // init_done as it will be in the next cycle
+    output logic init_next,
 
     // lookup read at issue, state row in B1 and tag row in B2
     input  logic                        rd_en,
@@ -58,6 +60,8 @@ module iv_bank_arrays
       end
     end
   end
+
+  assign init_next = init_done || (sweeping && sweep_set == SET_BITS'(NUM_SETS - 1));
 
   // ---------------------------------------------------------------------------
   // Tag array

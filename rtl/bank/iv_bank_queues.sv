@@ -11,7 +11,8 @@ module iv_bank_queues
 ) (
     input logic clk,
     input logic rst_n,
-    input logic init_done,
+    // init_done as it will be in the next cycle
+    input logic init_next,
 
     iv_bank_xbar_if.pipe xbar,
 
@@ -30,9 +31,13 @@ module iv_bank_queues
     input iv_rsp_beat_t rsp_beat
 );
 
+  localparam int IN_CNT_W = $clog2(IN_DEPTH + 1);
   localparam int RSP_CNT_W = $clog2(RSP_DEPTH + 1);
 
+  // the ready register keeps pushes within the queue
+  /* verilator lint_off UNUSEDSIGNAL */
   logic                 in_push_ready;
+  /* verilator lint_on UNUSEDSIGNAL */
   // the credit counter keeps pushes within the queue, the checker asserts it
   logic                 rsp_push_ready;
   logic                 rsp_pop;
@@ -44,8 +49,22 @@ module iv_bank_queues
   // ---------------------------------------------------------------------------
   // Input queue
   // ---------------------------------------------------------------------------
-  // Nothing is taken before the init sweep has finished.
-  assign xbar.req_ready = in_push_ready && init_done;
+  // Nothing is taken before the init sweep has finished. The ready is a
+  // register loaded from the queue's next count, so the crossbar's logic
+  // behind it starts at the bank port.
+  logic                req_ready_q;
+  logic                in_push;
+  logic [IN_CNT_W-1:0] in_count_next;
+
+  assign in_push       = xbar.req_valid && req_ready_q;
+  assign in_count_next = in_count + IN_CNT_W'(in_push) - IN_CNT_W'(in_valid && in_pop);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) req_ready_q <= 1'b0;
+    else req_ready_q <= init_next && (in_count_next != IN_CNT_W'(IN_DEPTH));
+  end
+
+  assign xbar.req_ready = req_ready_q;
 
   iv_fifo #(
       .WIDTH(REQ_W),
@@ -53,7 +72,7 @@ module iv_bank_queues
   ) u_in_fifo (
       .clk       (clk),
       .rst_n     (rst_n),
-      .push_valid(xbar.req_valid && init_done),
+      .push_valid(in_push),
       .push_ready(in_push_ready),
       .push_data (xbar.req_beat),
       .pop_valid (in_valid),
@@ -63,24 +82,50 @@ module iv_bank_queues
   );
 
   // ---------------------------------------------------------------------------
-  // Response queue
+  // Response queue and output register
   // ---------------------------------------------------------------------------
+  // The beat at the bank port sits in its own register. A beat pushed while
+  // the queue behind that register is empty goes straight into it, so it
+  // leaves in the next cycle as it did from the queue alone.
+  logic         rsp_out_valid;
+  iv_rsp_beat_t rsp_out_beat;
+  logic         rsp_load;
+  logic         rsp_bypass;
+  logic         rsp_queue_valid;
+  logic         rsp_queue_pop;
+  iv_rsp_beat_t rsp_queue_beat;
+
+  assign rsp_load      = !rsp_out_valid || xbar.rsp_ready;
+  assign rsp_bypass    = rsp_load && !rsp_queue_valid;
+  assign rsp_queue_pop = rsp_load && rsp_queue_valid;
+
   iv_fifo #(
       .WIDTH(RSP_W),
       .DEPTH(RSP_DEPTH)
   ) u_rsp_fifo (
       .clk       (clk),
       .rst_n     (rst_n),
-      .push_valid(rsp_push),
+      .push_valid(rsp_push && !rsp_bypass),
       .push_ready(rsp_push_ready),
       .push_data (rsp_beat),
-      .pop_valid (xbar.rsp_valid),
-      .pop_ready (xbar.rsp_ready),
-      .pop_data  (xbar.rsp_beat),
+      .pop_valid (rsp_queue_valid),
+      .pop_ready (rsp_queue_pop),
+      .pop_data  (rsp_queue_beat),
       .count     (rsp_count)
   );
 
-  assign rsp_pop = xbar.rsp_valid && xbar.rsp_ready;
+  always_ff @(posedge clk) begin
+    if (!rst_n) rsp_out_valid <= 1'b0;
+    else if (rsp_load) rsp_out_valid <= rsp_queue_valid || rsp_push;
+  end
+
+  always_ff @(posedge clk) begin
+    if (rsp_load) rsp_out_beat <= rsp_queue_valid ? rsp_queue_beat : rsp_beat;
+  end
+
+  assign xbar.rsp_valid = rsp_out_valid;
+  assign xbar.rsp_beat  = rsp_out_beat;
+  assign rsp_pop        = rsp_out_valid && xbar.rsp_ready;
 
   // ---------------------------------------------------------------------------
   // Response credits

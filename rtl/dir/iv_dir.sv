@@ -91,12 +91,15 @@ module iv_dir
   iv_snoop_data_t                            push_data;
   iv_snoop_data_t                            pop_data;
   logic                                      data_push;
-  logic                                      data_push_ready;
   logic                                      data_pop;
-  // Occupancy is not needed because push_ready alone back-pressures answers.
+  // The answer ready is formed from the count, the buffer's own ready is not
+  // needed.
   /* verilator lint_off UNUSEDSIGNAL */
-  logic           [$clog2(DATA_DEPTH+1)-1:0] data_count;
+  logic                                      data_push_ready;
   /* verilator lint_on UNUSEDSIGNAL */
+  logic           [$clog2(DATA_DEPTH+1)-1:0] data_count;
+  logic           [$clog2(DATA_DEPTH+1)-1:0] data_count_next;
+  logic                                      snpr_ready_q;
 
   // job outcome
   logic                                      done_valid_q;
@@ -166,8 +169,8 @@ module iv_dir
   // ---------------------------------------------------------------------------
   // Answer matching
   // ---------------------------------------------------------------------------
-  assign xbar.snpr_ready = data_push_ready;
-  assign answer_take     = xbar.snpr_valid && data_push_ready;
+  assign xbar.snpr_ready = snpr_ready_q;
+  assign answer_take     = xbar.snpr_valid && snpr_ready_q;
   assign answer_last     = xbar.snpr_beat.last;
   assign answer_port     = ports_t'(1) << xbar.snpr_beat.port;
   assign answer_m        = (xbar.snpr_beat.state == MESI_M);
@@ -212,6 +215,16 @@ module iv_dir
 
   assign dir.data = pop_data;
   assign data_pop = dir.data_valid && dir.data_ready;
+
+  // The answer ready is a register loaded from the buffer's next count, so
+  // the crossbar's logic behind it starts at the bank port. It equals the
+  // buffer's own ready in every cycle.
+  assign data_count_next = data_count + BEATS_W'(data_push) - BEATS_W'(data_pop);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) snpr_ready_q <= 1'b1;
+    else snpr_ready_q <= (data_count_next != BEATS_W'(DATA_DEPTH));
+  end
 
   for (genvar e = 0; e < NUM_MSHRS; e++) begin : g_data_hit
     assign data_push_hit[e] = data_push && answer_match[e];
