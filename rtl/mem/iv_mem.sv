@@ -58,18 +58,79 @@ module iv_mem
   logic          [NUM_BANKS-1:0][LINE_ADDR_W-1:0] pf_line;
   logic          [NUM_BANKS-1:0]                  pf_ready;
 
+  // ---------------------------------------------------------------------------
+  // Bank port registers
+  // ---------------------------------------------------------------------------
+  // Read requests and promotions are registered as they arrive, both in one
+  // stage so a promotion keeps its place behind its read. Write-back beats
+  // enter a two-entry queue whose ready is a register loaded from its next
+  // count. The logic on the bank's side of these ports then meets only wire
+  // and registers on this side, at the cost of one cycle on each.
+  localparam int WB_IN_DEPTH = 2;
+  localparam int WB_IN_CNT_W = $clog2(WB_IN_DEPTH + 1);
+
+  // The valids are taken into plain registers, with no reset or gate in front
+  // of them, and qualified behind them by ports_open, which is running a
+  // cycle late. A captured value is used only once a cycle of running has
+  // passed, when the bank has left reset.
+  logic                 ports_open;
+  logic [NUM_BANKS-1:0] rd_valid_in;
+  logic [NUM_BANKS-1:0] promote_valid_in;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) ports_open <= 1'b0;
+    else ports_open <= running;
+  end
+
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank_if
-    assign rd_valid[b]           = bank[b].rd_valid && running;
-    assign rd_req[b]             = bank[b].rd_req;
-    assign miss_line[b]          = bank[b].rd_req.line;
+    always_ff @(posedge clk) begin
+      rd_valid_in[b]      <= bank[b].rd_valid;
+      promote_valid_in[b] <= bank[b].promote_valid;
+      rd_req[b]           <= bank[b].rd_req;
+      promote_entry[b]    <= bank[b].promote_entry;
+    end
+
+    assign rd_valid[b]      = rd_valid_in[b] && ports_open;
+    assign promote_valid[b] = promote_valid_in[b] && ports_open;
+
+    logic                   wb_in_ready;
+    logic                   wb_in_push;
+    logic [WB_IN_CNT_W-1:0] wb_in_count;
+    logic [WB_IN_CNT_W-1:0] wb_in_count_next;
+    // the registered ready keeps pushes within the queue
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic                   wb_in_push_ready;
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    assign wb_in_push       = bank[b].wb_valid && wb_in_ready;
+    assign wb_in_count_next = wb_in_count + WB_IN_CNT_W'(wb_in_push) -
+        WB_IN_CNT_W'(wb_valid[b] && wb_ready[b]);
+
+    iv_fifo #(
+        .WIDTH($bits(iv_wb_beat_t)),
+        .DEPTH(WB_IN_DEPTH)
+    ) u_wb_in (
+        .clk       (clk),
+        .rst_n     (rst_n),
+        .push_valid(wb_in_push),
+        .push_ready(wb_in_push_ready),
+        .push_data (bank[b].wb_beat),
+        .pop_valid (wb_valid[b]),
+        .pop_ready (wb_ready[b]),
+        .pop_data  (wb_beat[b]),
+        .count     (wb_in_count)
+    );
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) wb_in_ready <= 1'b0;
+      else wb_in_ready <= (wb_in_count_next != WB_IN_CNT_W'(WB_IN_DEPTH));
+    end
+
+    assign miss_line[b]          = rd_req[b].line;
     assign bank[b].rd_ready      = running;
-    assign promote_valid[b]      = bank[b].promote_valid && running;
-    assign promote_entry[b]      = bank[b].promote_entry;
     assign bank[b].fill_valid    = fill_valid[b];
     assign bank[b].fill          = fill[b];
-    assign wb_valid[b]           = bank[b].wb_valid;
-    assign wb_beat[b]            = bank[b].wb_beat;
-    assign bank[b].wb_ready      = wb_ready[b];
+    assign bank[b].wb_ready      = wb_in_ready;
     assign bank[b].wb_done_valid = wb_done_valid[b];
     assign bank[b].wb_done       = wb_done[b];
 

@@ -40,8 +40,11 @@ module iv_fifo_chk #(
   // ---------------------------------------------------------------------------
   // Occupancy
   // ---------------------------------------------------------------------------
-  a_count_bound :
-  assert property (@(posedge clk) disable iff (!active) count <= CNT_W'(DEPTH));
+  // a one-entry count cannot pass its bound
+  if (DEPTH > 1) begin : g_count_bound
+    a_count_bound :
+    assert property (@(posedge clk) disable iff (!active) count <= CNT_W'(DEPTH));
+  end
 
   a_no_overflow :
   assert property (@(posedge clk) disable iff (!active) (count == CNT_W'(DEPTH)) |-> !push_ready);
