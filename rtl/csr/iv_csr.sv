@@ -411,22 +411,29 @@ module iv_csr
   // for a cycle, so a bank that has just corrupted a write is armed afresh
   // even when the write meets its done.
   logic                 ras_arm;
-  logic                 ras_written;
   logic [          1:0] ras_target;
   logic                 ras_double;
   logic [          2:0] ras_bank;
   logic [NUM_BANKS-1:0] inject_done;
+  logic                 ras_write;
+  logic [NUM_BANKS-1:0] inject_arm;
+
+  assign ras_write = write_fire && sel.kind == REG_RAS_INJECT;
+
+  // Each bank's arm is a register, low in the cycle after a write or a done
+  // and otherwise ras_arm for the selected bank, so it leaves this unit
+  // straight from a flop.
+  always_ff @(posedge clk) begin
+    if (!rst_n) inject_arm <= '0;
+    else if (ras_write || inject_done != '0) inject_arm <= '0;
+    else for (int b = 0; b < NUM_BANKS; b++) inject_arm[b] <= ras_arm && ras_bank == 3'(b);
+  end
 
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_inject
-    assign maint[b].inject_arm    = ras_arm && !ras_written && ras_bank == 3'(b);
+    assign maint[b].inject_arm    = inject_arm[b];
     assign maint[b].inject_target = ras_target;
     assign maint[b].inject_double = ras_double;
     assign inject_done[b]         = maint[b].inject_done;
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) ras_written <= 1'b0;
-    else ras_written <= write_fire && sel.kind == REG_RAS_INJECT;
   end
 
   always_ff @(posedge clk) begin
@@ -435,7 +442,7 @@ module iv_csr
       ras_target <= '0;
       ras_double <= 1'b0;
       ras_bank   <= '0;
-    end else if (write_fire && sel.kind == REG_RAS_INJECT) begin
+    end else if (ras_write) begin
       ras_arm    <= apb_pwdata[0];
       ras_target <= apb_pwdata[5:4];
       ras_double <= apb_pwdata[8];

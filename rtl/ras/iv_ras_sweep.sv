@@ -359,7 +359,13 @@ module iv_ras_sweep
     end
   end
 
-  assign sweep_done = (state == ST_DONE);
+  // The done flag is a register that follows the state's moves into and out
+  // of ST_DONE, so the report at the bank port comes straight from a flop.
+  always_ff @(posedge clk) begin
+    if (!rst_n) sweep_done <= 1'b0;
+    else if ((state == ST_IDLE || state == ST_DONE) && sweep_start) sweep_done <= 1'b0;
+    else if (state == ST_DRAIN && pending_fill == '0 && pending_wb == '0) sweep_done <= 1'b1;
+  end
 
   // ===========================================================================
   // Pinned lines
