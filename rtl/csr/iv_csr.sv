@@ -171,6 +171,9 @@ module iv_csr
   // ===========================================================================
   // Decode and read data are registered in the setup cycle, so an access
   // completes in its first cycle with prdata and pslverr straight from flops.
+  // A bump pointer read is the one exception: the banks' pointers are
+  // registered in the setup cycle and formatted into prdata in the access
+  // cycle (bump_value).
   logic                      apb_psel;
   logic                      apb_penable;
   logic                      apb_pwrite;
@@ -186,6 +189,7 @@ module iv_csr
   logic                      before_access;
   logic                      write_fire;
   logic     [          31:0] read_value;
+  logic     [          31:0] bump_value;
 
   assign apb_psel = apb.psel;
   assign apb_penable = apb.penable;
@@ -218,7 +222,7 @@ module iv_csr
 
   assign apb.pready   = apb_pready;
   assign apb.pslverr  = apb_pslverr;
-  assign apb.prdata   = apb_prdata;
+  assign apb.prdata   = apb_prdata | bump_value;
 
   // ===========================================================================
   // Write strobes
@@ -535,17 +539,52 @@ module iv_csr
   // Bump pointers
   // ===========================================================================
   // The pointers live in the banks. A write reaches the addressed bank only,
-  // and every bank returns its pointer of the addressed table.
-  logic [  NUM_BANKS-1:0][LINE_ADDR_W-1:0] bank_line;
-  logic [LINE_ADDR_W-1:0]                  bump_line;
-  logic [           31:0]                  bump_lo;
-  logic [           31:0]                  bump_hi;
+  // and every bank returns its pointer of the addressed table. Both sides of
+  // the bank ports are registers here: a write is decided in its setup cycle
+  // and reaches the bank from registers in its access cycle, as write_fire
+  // would give it, and the banks' pointers are taken into registers at the
+  // end of a read's setup cycle, when prdata is loaded for other registers.
+  logic     [  NUM_BANKS-1:0]                  bump_write_lo;
+  logic     [  NUM_BANKS-1:0]                  bump_write_hi;
+  logic     [    TABLE_W-1:0]                  bump_write_table;
+  logic     [           31:0]                  bump_write_data;
+  logic     [  NUM_BANKS-1:0][LINE_ADDR_W-1:0] bank_line;
+  logic     [  NUM_BANKS-1:0][LINE_ADDR_W-1:0] bank_line_q;
+  csr_reg_e                                    bump_read_kind;
+  logic     [     BANK_W-1:0]                  bump_read_bank;
+  logic     [LINE_ADDR_W-1:0]                  bump_line;
+  logic     [           31:0]                  bump_lo;
+  logic     [           31:0]                  bump_hi;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      bump_write_lo  <= '0;
+      bump_write_hi  <= '0;
+      bump_read_kind <= REG_NONE;
+    end else begin
+      for (int b = 0; b < NUM_BANKS; b++) begin
+        bump_write_lo[b] <= before_access && apb_pwrite && !access_error &&
+            sel.kind == REG_BUMP_LO && bump_bank == BANK_W'(b);
+        bump_write_hi[b] <= before_access && apb_pwrite && !access_error &&
+            sel.kind == REG_BUMP_HI && bump_bank == BANK_W'(b);
+      end
+      bump_read_kind <= (before_access && !apb_pwrite && !access_error &&
+          sel.kind inside {REG_BUMP_LO, REG_BUMP_HI}) ? sel.kind : REG_NONE;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    bump_write_table <= bump_table;
+    bump_write_data  <= apb_pwdata;
+    bump_read_bank   <= bump_bank;
+    bank_line_q      <= bank_line;
+  end
 
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bump
-    assign bump[b].write_lo    = write_fire && sel.kind == REG_BUMP_LO && bump_bank == BANK_W'(b);
-    assign bump[b].write_hi    = write_fire && sel.kind == REG_BUMP_HI && bump_bank == BANK_W'(b);
-    assign bump[b].write_table = bump_table;
-    assign bump[b].write_data  = apb_pwdata;
+    assign bump[b].write_lo    = bump_write_lo[b];
+    assign bump[b].write_hi    = bump_write_hi[b];
+    assign bump[b].write_table = bump_write_table;
+    assign bump[b].write_data  = bump_write_data;
     assign bump[b].read_table  = bump_table;
     assign bank_line[b]        = bump[b].read_line;
   end
@@ -553,12 +592,20 @@ module iv_csr
   always_comb begin
     bump_line = '0;
     for (int b = 0; b < NUM_BANKS; b++) begin
-      if (bump_bank == BANK_W'(b)) bump_line = bank_line[b];
+      if (bump_read_bank == BANK_W'(b)) bump_line = bank_line_q[b];
     end
   end
 
   assign bump_lo = {bump_line[25:0], 6'd0};
   assign bump_hi = {24'd0, bump_line[33:26]};
+
+  always_comb begin
+    unique case (bump_read_kind)
+      REG_BUMP_LO: bump_value = bump_lo;
+      REG_BUMP_HI: bump_value = bump_hi;
+      default:     bump_value = '0;
+    endcase
+  end
 
   // ===========================================================================
   // Read data
@@ -638,8 +685,6 @@ module iv_csr
       REG_ERR_LOG_ADDR_HI: read_value = {24'd0, log_addr[39:32]};
       REG_IRQ_STATUS: read_value = {24'd0, irq_status};
       REG_IRQ_ENABLE: read_value = {24'd0, irq_enable};
-      REG_BUMP_LO: read_value = bump_lo;
-      REG_BUMP_HI: read_value = bump_hi;
       default: read_value = '0;
     endcase
   end
