@@ -113,6 +113,8 @@ checks. The targets run from the repository root.
 | `make coverage` | line and branch coverage of the top-level tests under Verilator, with the cover points of a `make test-full` run merged when `COVER_POINTS_FROM` names its folder (not in CI)|
 | `make model`    | the protocol and pipeline models in rumur (not in CI)                      |
 | `make synth`, `make pnr` | synthesis of the default build, layout of the layout build (not in CI) |
+| `make synth-ports` | synthesis of the layout build with the banks kept, failing on any bank port with logic on both sides (not in CI, about 10 to 25 minutes) |
+| `make synth-worst` | the ten worst registers of a written netlist by ideal clocks, with the cells and largest fan-out of each path (not in CI) |
 
 The simulator, synthesis, layout and equivalence tools, their versions and the step each one
 runs are described in `tools/README.rst`. Every build is defined once, in `builds.txt`, which the
@@ -155,7 +157,8 @@ The results below were measured by the make target named in each row, on the per
 | Split of the bank's result merges | `make formal-refactor` | proved at all eight builds from one script template (36,244 to 42,974 matches each), 9 min 9 s | complete proof |
 | Bank timing at 2.5 ns, slow corner              | `make synth-unit` | layout estimate met in every bank build (0, +3 and +12 ps for default, layout and small; small +5 ps on the pin-order change before its two later fixes); ideal clocks -386.8, -215.0 and -162.2 ps | 2.5 ns |
 | Memory unit, prefetcher stream update           | `make synth-unit` | +5 ps by the layout estimate, +63.7 ps with ideal clocks | 2.5 ns |
-| Full-size synthesis, default build              | `make synth`    | completed with the banks kept: 2,313,300 cells, 526,696 registers, 558 macros, 1,295,649 um2; -23 ps by the layout estimate, -545.9 ps with ideal clocks; 1,348 s at a 14.4 GB peak | 2.5 ns clock |
+| Bank ports with logic on both sides, layout build with the banks kept | `make synth-ports` | 0 of 8,288 bank pins (801 in fourteen buses before the port registers); layout estimate +12 ps, -989.3 ps with ideal clocks; 700 s at a 6.1 GB peak | none, 2.5 ns |
+| Full-size synthesis, default build              | `make synth`    | completed with the banks kept, on the design before the bank port registers: 2,313,300 cells, 526,696 registers, 558 macros, 1,295,649 um2; -23 ps by the layout estimate, -545.9 ps with ideal clocks; 1,348 s at a 14.4 GB peak | 2.5 ns clock |
 | Layout build, routed and timed                  | `make pnr`      | routed with 0 DRC violations, setup +118.81 ps (WC) and +987.03 ps (BC), hold +31.92 ps (WC) and +0.41 ps (BC), no negative total; 783,950 cells and 184 macros at 46.2% of a 296,666 um2 core, 5,614 s; laid out on the design before the bank split and timing changes | 2.5 ns, both corners |
 | Full lists                                      | `make test-full` | 498 top-level jobs: 491 passed, 7 known issues, 0 failed; every unit bench, cocotb unit job and model self-test passed | none set |
 | CI run time                                     | `.ci/run`       | 13 min 9 s for 268 checks (218 top-level jobs) on a clean clone, package install included, on an otherwise idle 8-core machine | about 10 minutes |
@@ -207,14 +210,26 @@ The results below were measured by the make target named in each row, on the per
   misses by 41.4 ps. In the layout and small builds the worst path is in the hash overflow
   allocator (-215.0 ps and -162.2 ps). These figures were taken before the overflow end rule
   was merged, and the other unit runs were not repeated on this design.
-- Full-size synthesis (`make synth`) completes with each bank kept as its own module, but it
-  misses 2.5 ns by 23 ps by the layout estimate, on two-cell paths that cross a bank's ports
-  (the snoop answer into a bank, the response operation to the pinned-line report, the promote
-  request), because the estimate gives each kept port a share of the period. With ideal clocks
-  the worst path runs from the hash recirculation queue's read pointer to the registered tag
-  address (-545.9 ps). The run peaks at 14.4 GB, and four earlier runs were ended by other work
-  on the same machine. The eight banks are built as eight variants, because each bank's index
-  sets constants inside it.
+- Full-size synthesis (`make synth`) completed on the design before the bank port registers,
+  with each bank kept as its own module, and missed 2.5 ns by 23 ps by the layout estimate on
+  two-cell paths that end at a bank port. Every bank port now has a register on one side and
+  no logic between that register and the port (`make synth-ports`, layout build), and the
+  layout build with the banks kept meets 2.5 ns by the estimate (+12 ps). Its summary still
+  lists the port segments of the overflow restart (`cfg.ovf_reset`, -3.3 ps) and of the
+  request ready (`xbar.req_ready`, -21.7 ps), whose logic on the far side is long. `make synth`
+  was not run again, because it needs 17 GB free and the shared machine did not have it, so
+  the full-size figures are those of the earlier design. Its run peaks at 14.4 GB, and the
+  eight banks are built as eight variants, because each bank's index sets constants inside it.
+- The port registers add one cycle to every read and write-back sent to the memory masters;
+  hit latency is unchanged.
+- Ideal-clock timing of the layout build with the banks kept: of the ten worst registers,
+  eight miss 2.5 ns only for unbuffered fan-out (the overflow restart select behind
+  `u_csr.ovf_reset` and the APB address decode). The overflow restart into each bank's
+  free-line count (-1101.4 ps, 44 cells, 146 loads on one inverter) and the replay lists'
+  arming (-255.6 ps, 48 cells) stay about 150 ps and 65 ps short of the period once their
+  wide nets are counted as buffered, and were not changed. The hash recirculation queue's
+  read pointer, the full-size run's worst start point (-545.9 ps), no longer reaches the tag
+  address. The figures and the method are in `tools/README.rst`, section 6.10.
 - The layout (`make pnr`) was run on the design before the split of the decide stage and
   transaction table and before the bank timing changes; the current design has not
   been laid out. The laid-out netlist is not proved equal to its RTL: `make synth-equiv` reached
