@@ -140,8 +140,8 @@ The results below were measured by the make target named in each row, on the per
 | Unloaded read hit, first data beat              | `make test`     | 13 cycles                | at most 14 cycles        |
 | Unloaded resident probe hit                     | `make test`     | 17 cycles                | at most 18 cycles        |
 | Probe throughput, all ports, resident table     | `make test`     | 3.25 probes per cycle    | at least 3.0 per cycle   |
-| Streaming misses, 60-cycle memory, victims in L1s | `make test`   | 95.9% of 64 B per cycle  | at least 90%             |
-| Streaming, prefetcher on and off                | `make test`     | 99.8% and 99.4%          | at least 90%             |
+| Streaming misses, 60-cycle memory, victims in L1s | `make test`   | 99.8% of 64 B per cycle  | at least 90%             |
+| Streaming, prefetcher on and off                | `make test`     | 95.9% and 99.7%          | at least 90%             |
 | Misses outstanding at once (default build)      | `make test`     | 128                      | 128                      |
 | Worst read or probe of a pinned line, saturated | `make test`     | 69 cycles at 2.85 probes per cycle | at most 160 cycles |
 | Flagged-Probe throughput, every hit unpinned    | `make test`     | 0.331 flagged Probes per cycle (0.583 requests per cycle with the UNPINs) | none set |
@@ -220,8 +220,12 @@ The results below were measured by the make target named in each row, on the per
   was not run again, because it needs 17 GB free and the shared machine did not have it, so
   the full-size figures are those of the earlier design. Its run peaks at 14.4 GB, and the
   eight banks are built as eight variants, because each bank's index sets constants inside it.
-- The port registers add one cycle to every read and write-back sent to the memory masters;
-  hit latency is unchanged.
+- The port registers add one cycle to every read and write-back sent to the memory masters,
+  and hit latency is unchanged. With the prefetcher on, streaming fell from 99.1% to 95.9% of
+  the two ports' bandwidth, because 770 prefetch reads now reach memory in the test's 3,000
+  cycles where 346 did before, and they take bandwidth from the demand reads. Why more
+  prefetches pass the banks was not found. Streaming without the prefetcher is at 99.7%, and
+  the streaming test with victims in the L1s rose from 95.8% to 99.8%.
 - Ideal-clock timing of the layout build with the banks kept: of the ten worst registers,
   eight miss 2.5 ns only for unbuffered fan-out (the overflow restart select behind
   `u_csr.ovf_reset` and the APB address decode). The overflow restart into each bank's
