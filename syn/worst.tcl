@@ -39,7 +39,9 @@ foreach pin [all_registers -data_pins] {
     continue
   }
   set name [get_full_name $pin]
-  regsub {\[[0-9]+\]} [regsub {/[^/]*$} $name {}] {} group
+  regsub {/[^/]*$} $name {} group
+  regsub {\$_.*$} $group {} group
+  regsub {(\[[0-9]+\])+$} $group {} group
   if {![info exists group_slack($group)] || $slack < $group_slack($group)} {
     set group_slack($group) $slack
     set group_pin($group) $pin
