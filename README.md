@@ -114,7 +114,7 @@ checks. The targets run from the repository root.
 | `make model`    | the protocol and pipeline models in rumur (not in CI)                      |
 | `make synth`, `make pnr` | synthesis of the default build, layout of the layout build (not in CI) |
 | `make synth-ports` | synthesis of the layout build with the banks kept, failing on any bank port with logic on both sides (not in CI, about 10 to 25 minutes) |
-| `make synth-worst` | the ten worst registers of a written netlist by ideal clocks, with the cells and largest fan-out of each path (not in CI) |
+| `make synth-worst` | the ten worst registers of a written netlist by ideal clocks and no wire estimate, with the cells and largest fan-out of each path (not in CI) |
 
 The simulator, synthesis, layout and equivalence tools, their versions and the step each one
 runs are described in `tools/README.rst`. Every build is defined once, in `builds.txt`, which the
