@@ -217,8 +217,9 @@ The results below were measured by the make target named in each row, on the per
   layout build with the banks kept meets 2.5 ns by the estimate (+12 ps). Its summary still
   lists the port segments of the overflow restart (`cfg.ovf_reset`, -3.3 ps) and of the
   request ready (`xbar.req_ready`, -21.7 ps), whose logic on the far side is long. `make synth`
-  was not run again, because it needs 17 GB free and the shared machine did not have it, so
-  the full-size figures are those of the earlier design. Its run peaks at 14.4 GB, and the
+  was started once on this design, with 17 GB free, and was stopped after 15 minutes in its
+  map step, at 10.8 GB, when the shared machine's free memory fell under 2 GB. The full-size
+  figures are therefore those of the earlier design. Its run peaks at 14.4 GB, and the
   eight banks are built as eight variants, because each bank's index sets constants inside it.
 - The port registers add one cycle to every read and write-back sent to the memory masters,
   and hit latency is unchanged. With the prefetcher on, streaming fell from 99.1% to 95.9% of
