@@ -114,6 +114,8 @@ and ends with one line of passed and failed checks. The targets run from the rep
 | `make model`    | the protocol and pipeline models in rumur (not in CI)                      |
 | `make synth`, `make pnr` | synthesis of the default build, layout of the layout build (not in CI) |
 | `make gate-sim` | the layout build's synthesized netlist in the simulator: one top-level test, and the reset test from unknown values (not in CI) |
+| `make synth-ports` | synthesis of the layout build with the banks kept, failing on any bank port with logic on both sides (not in CI, about 10 to 25 minutes) |
+| `make synth-worst` | the ten worst registers of a written netlist by ideal clocks and no wire estimate, with the cells and largest fan-out of each path (not in CI) |
 
 The simulator, synthesis, layout and equivalence tools, their versions and the step each one
 runs are described in `tools/README.rst`. Every build is defined once, in `builds.txt`, which the
@@ -139,8 +141,8 @@ The results below were measured by the make target named in each row, on the per
 | Unloaded read hit, first data beat              | `make test`     | 13 cycles                | at most 14 cycles        |
 | Unloaded resident probe hit                     | `make test`     | 17 cycles                | at most 18 cycles        |
 | Probe throughput, all ports, resident table     | `make test`     | 3.25 probes per cycle    | at least 3.0 per cycle   |
-| Streaming misses, 60-cycle memory, victims in L1s | `make test`   | 95.9% of 64 B per cycle  | at least 90%             |
-| Streaming, prefetcher on and off                | `make test`     | 99.8% and 99.4%          | at least 90%             |
+| Streaming misses, 60-cycle memory, victims in L1s | `make test`   | 99.8% of 64 B per cycle  | at least 90%             |
+| Streaming, prefetcher on and off                | `make test`     | 95.9% and 99.7%          | at least 90%             |
 | Misses outstanding at once (default build)      | `make test`     | 128                      | 128                      |
 | Worst read or probe of a pinned line, saturated | `make test`     | 69 cycles at 2.85 probes per cycle | at most 160 cycles |
 | Flagged-Probe throughput, every hit unpinned    | `make test`     | 0.331 flagged Probes per cycle (0.583 requests per cycle with the UNPINs) | none set |
@@ -156,7 +158,8 @@ The results below were measured by the make target named in each row, on the per
 | Split of the bank's result merges | `make formal-refactor` | proved at all eight builds from one script template (36,244 to 42,974 matches each), 9 min 9 s | complete proof |
 | Bank timing at 2.5 ns, slow corner              | `make synth-unit` | layout estimate met in every bank build (0, +3 and +12 ps for default, layout and small; small +5 ps on the pin-order change before its two later fixes); ideal clocks -386.8, -215.0 and -162.2 ps | 2.5 ns |
 | Memory unit, prefetcher stream update           | `make synth-unit` | +5 ps by the layout estimate, +63.7 ps with ideal clocks | 2.5 ns |
-| Full-size synthesis, default build              | `make synth`    | completed with the banks kept: 2,313,300 cells, 526,696 registers, 558 macros, 1,295,649 um2; -23 ps by the layout estimate, -545.9 ps with ideal clocks; 1,348 s at a 14.4 GB peak | 2.5 ns clock |
+| Bank ports with logic on both sides, layout build with the banks kept | `make synth-ports` | 0 of 8,288 bank pins (801 in fourteen buses before the port registers); layout estimate +12 ps, -989.3 ps with ideal clocks; 700 s at a 6.1 GB peak | none, 2.5 ns |
+| Full-size synthesis, default build              | `make synth`    | completed with the banks kept, on the design before the bank port registers: 2,313,300 cells, 526,696 registers, 558 macros, 1,295,649 um2; -23 ps by the layout estimate, -545.9 ps with ideal clocks; 1,348 s at a 14.4 GB peak | 2.5 ns clock |
 | Layout build, routed and timed                  | `make pnr`      | routed with 0 DRC violations, setup +118.81 ps (WC) and +987.03 ps (BC), hold +31.92 ps (WC) and +0.41 ps (BC), no negative total; 783,950 cells and 184 macros at 46.2% of a 296,666 um2 core, 5,614 s; laid out on the design before the bank split and timing changes | 2.5 ns, both corners |
 | Full lists                                      | `make test-full` | 498 top-level jobs: 491 passed, 7 known issues, 0 failed; every unit bench, cocotb unit job and model self-test passed | none set |
 | Unit synthesis, every run of the unit list      | `make synth-units` | last full run, before the bank timing changes and the prefetcher fix: all 20 runs met 2.5 ns by the layout estimate, and by ideal clocks all but the three bank builds and the memory unit, whose later runs are given above; 1,117 s at two threads, no run above 2.9 GB | 2.5 ns |
@@ -211,14 +214,36 @@ The results below were measured by the make target named in each row, on the per
   misses by 41.4 ps. In the layout and small builds the worst path is in the hash overflow
   allocator (-215.0 ps and -162.2 ps). These figures were taken before the overflow end rule
   was merged, and the other unit runs were not repeated on this design.
-- Full-size synthesis (`make synth`) completes with each bank kept as its own module, but it
-  misses 2.5 ns by 23 ps by the layout estimate, on two-cell paths that cross a bank's ports
-  (the snoop answer into a bank, the response operation to the pinned-line report, the promote
-  request), because the estimate gives each kept port a share of the period. With ideal clocks
-  the worst path runs from the hash recirculation queue's read pointer to the registered tag
-  address (-545.9 ps). The run peaks at 14.4 GB, and four earlier runs were ended by other work
-  on the same machine. The eight banks are built as eight variants, because each bank's index
-  sets constants inside it.
+- Full-size synthesis (`make synth`) completed on the design before the bank port registers,
+  with each bank kept as its own module, and missed 2.5 ns by 23 ps by the layout estimate on
+  two-cell paths that end at a bank port. Every bank port now has a register on one side and
+  no logic between that register and the port (`make synth-ports`, layout build), and the
+  layout build with the banks kept meets 2.5 ns by the estimate (+12 ps). Its summary still
+  lists the port segments of the overflow restart (`cfg.ovf_reset`, -3.3 ps) and of the
+  request ready (`xbar.req_ready`, -21.7 ps), whose logic on the far side is long. `make synth`
+  was started once on this design, with 17 GB free, and was stopped after 15 minutes in its
+  map step, at 10.8 GB, when the shared machine's free memory fell under 2 GB. The full-size
+  figures are therefore those of the earlier design. Its run peaks at 14.4 GB, and the
+  eight banks are built as eight variants, because each bank's index sets constants inside it.
+- The port registers add one cycle to every read and write-back sent to the memory masters,
+  and hit latency is unchanged. With the prefetcher on, streaming fell from 99.1% to 95.9% of
+  the two ports' bandwidth, because 770 prefetch reads now reach memory in the test's 3,000
+  cycles where 346 did before, and they take bandwidth from the demand reads. Why more
+  prefetches pass the banks was not found. Streaming without the prefetcher is at 99.7%, and
+  the streaming test with victims in the L1s rose from 95.8% to 99.8%.
+- `small-HostMixChainWrites-s1` fails on the design with the bank port registers: its
+  responses are linearizable, but only 2 of its host line operations meet an engine operation
+  on their line, under the test's minimum of 3. The extra cycle that the memory unit's port
+  registers add to reads and write-backs moves its timing; with the earlier memory unit the
+  same seed reaches 3. The test is not listed as a known issue, so `make test` fails on it.
+- Ideal-clock timing of the layout build with the banks kept: of the ten worst registers,
+  eight miss 2.5 ns only for unbuffered fan-out (the overflow restart select behind
+  `u_csr.ovf_reset` and the APB address decode). The overflow restart into each bank's
+  free-line count (-1101.4 ps, 44 cells, 146 loads on one inverter) and the replay lists'
+  arming (-255.6 ps, 48 cells) stay about 150 ps and 65 ps short of the period once their
+  wide nets are counted as buffered, and were not changed. The hash recirculation queue's
+  read pointer, the full-size run's worst start point (-545.9 ps), no longer reaches the tag
+  address. The figures and the method are in `tools/README.rst`, section 6.10.
 - The layout (`make pnr`) was run on the design before the split of the decide stage and
   transaction table and before the bank timing changes; the current design has not
   been laid out. The laid-out netlist is not proved equal to its RTL: `make synth-equiv` reached
