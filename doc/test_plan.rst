@@ -1413,7 +1413,8 @@ The host-port tests are listed below. The host master is the AXI master of cocot
      - host writes of a head's ``NEXT`` bytes (zero, a line of the bank's part of the region,
        or a corrupt pointer), whole bucket images and payload words written into overflow
        lines, and partial reads of both, beside inserts that link overflow buckets, upserts,
-       probes and deletes of the chain; checked one bank at a time with the real bump pointer
+       probes and deletes of the chain (14 per port); checked one bank at a time with the real
+       bump pointer. At least 3 host line operations must meet an engine operation on their line
      - 8.4, 8.6, 12
    * - ``HostMixPoisonBucket``
      - a head filled with every word poisoned, cleared word by word by host writes and then by

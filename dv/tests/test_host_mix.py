@@ -529,7 +529,7 @@ class HostMixChainWrites(HostMixTest):
         plan = {}
         for port in range(p.ports):
             plan[port] = []
-            for _ in range(env_int("IVTB_MIX_OPS", 10)):
+            for _ in range(env_int("IVTB_MIX_OPS", 14)):
                 opcode = rng.choice([OP_INSERT, OP_INSERT, OP_UPSERT_ADD, OP_PROBE, OP_DELETE])
                 plan[port].append(HashOp(opcode, table=0, key=rng.choice(keys),
                                          value=rng.getrandbits(16)))

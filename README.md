@@ -231,11 +231,6 @@ The results below were measured by the make target named in each row, on the per
   cycles where 346 did before, and they take bandwidth from the demand reads. Why more
   prefetches pass the banks was not found. Streaming without the prefetcher is at 99.7%, and
   the streaming test with victims in the L1s rose from 95.8% to 99.8%.
-- `small-HostMixChainWrites-s1` fails on the design with the bank port registers: its
-  responses are linearizable, but only 2 of its host line operations meet an engine operation
-  on their line, under the test's minimum of 3. The extra cycle that the memory unit's port
-  registers add to reads and write-backs moves its timing; with the earlier memory unit the
-  same seed reaches 3. The test is not listed as a known issue, so `make test` fails on it.
 - Ideal-clock timing of the layout build with the banks kept: of the ten worst registers,
   eight miss 2.5 ns only for unbuffered fan-out (the overflow restart select behind
   `u_csr.ovf_reset` and the APB address decode). The overflow restart into each bank's
