@@ -574,6 +574,9 @@ STRESS_KNOWN = {
 }
 
 
+STRESS_KNOWN_CASE = {"PinOrderCaseS185": STRESS_KNOWN[("small", "PinOrderStress", 185)]}
+
+
 def stress_entry(build, test, seed, ops):
     return entry(build, test, seed=seed, env={"IVTB_OPS": ops},
                  known_issue=STRESS_KNOWN.get((build, test, seed)))
@@ -586,6 +589,10 @@ MAIN += [stress_entry("small", test, 181, "80") for test in PIN_STRESS] + [
     entry(build, test) for test in ("PinOrderProbeAtomic", "PinOrderProbeWaitAtomic")
     for build in ("small", "mid")
 ]
+# reduced pin-order stress cases
+TEST_MODULES.append("tests.test_pin_order_cases")
+MAIN += [entry("small", test, known_issue=STRESS_KNOWN_CASE.get(test))
+         for test in ("PinOrderCaseS183", "PinOrderCaseS185")]
 LONG += [
     stress_entry("small", test, seed, "400") for test in PIN_STRESS for seed in (183, 184, 185)
 ] + [

@@ -1,0 +1,174 @@
+# -----------------------------------------------------------------------------
+# test_pin_order_cases.py : reduced pin-order stress cases
+# -----------------------------------------------------------------------------
+
+import random
+from pathlib import Path
+
+import pyuvm
+
+from env.l1_bfm import HashOp, L1Op, PinOp
+from model.hash_table import OP_DELETE, OP_INSERT, OP_PROBE, OP_UPSERT_ADD, RES_HIT
+from model.linearize import READ
+from tests.test_pin_order_stress import PinOrderStress
+
+CASES = Path(__file__).resolve().parent / "cases"
+HASH_OPCODES = {"PROBE": OP_PROBE, "INSERT": OP_INSERT, "UPSERT": OP_UPSERT_ADD,
+                "DELETE": OP_DELETE}
+LINE_OPCODES = ("RS", "RU", "WB", "EV")
+STORED_VALUE = 0x5EED_0000_0000_0185
+
+
+def read_case(name):
+    """Chains (name, table, bank) and steps (name, when, port, request,
+    target) of a case file."""
+    chains, steps = {}, []
+    for raw in (CASES / name).read_text().splitlines():
+        fields = raw.split("#")[0].split()
+        if not fields:
+            continue
+        if fields[0] == "chain":
+            _, chain, table, bank = fields
+            chains[chain] = (int(table), int(bank))
+        else:
+            step, when, port, request, target = fields
+            steps.append((step, when, int(port), request, target))
+    return chains, steps
+
+
+class PinOrderCase(PinOrderStress):
+    """Runs the steps of one case file on the chains of PinOrderStress and
+    judges the history as PinOrderStress does. A step starts at once (now),
+    some cycles after the step before it (+N), or once a named step has
+    been answered (done:NAME). A target is a key in bucket D of a chain
+    (X.D), the line of that bucket for a line request, a missing line of the
+    chain's bank (far), or, for a store, the payload word of the key that a
+    named step used."""
+
+    random_traffic = False
+    case = None
+
+    async def pin_body(self):
+        bench = self.bench
+        rng = random.Random(self.seed * 6151 + 11)
+        keys, chain_lines, later, far, serial, history, tracker, done = \
+            await self.set_up(rng)
+        self.history = history
+        chains, steps = read_case(self.case)
+        found = self.find_chains(chains)
+        self.ops, self.keys_used, self.store_cycles = {}, {}, {}
+
+        for step, when, port, request, target in steps:
+            if when.startswith("done:"):
+                await self.wait_op(self.ops[when[5:]], 20_000)
+            elif when.startswith("+"):
+                until = bench.cycle + int(when[1:])
+                await bench.wait_until(lambda: bench.cycle >= until, int(when[1:]) + 10,
+                                       f"start of step {step}")
+            op = self.make(step, port, request, target, found, far, done)
+            self.ops[step] = op
+            bench.bfms[port].enqueue(op)
+
+        for step, op in self.ops.items():
+            if not (isinstance(op, L1Op) and op.kind == "STORE"):
+                await self.wait_op(op, 20_000)
+        for step, op in self.ops.items():
+            request = op.request
+            if request is None:
+                self.logger.info(f"{step}: {op} made at cycle {self.store_cycles.get(step)}")
+            else:
+                self.logger.info(f"{step}: {op} accepted at cycle {request.accept_cycle}, "
+                                 f"answered at cycle {request.done_cycle}, "
+                                 f"{getattr(request, 'response', '')}")
+        self.check_reached()
+        await bench.drain(self.drain_limit)
+        await self.judge(history, tracker, chain_lines, serial)
+
+    def find_chains(self, chains):
+        """Heads, in address order, of the chains of each table and bank that
+        hold a key in their head and in their second bucket."""
+        model = self.checker.model
+        by_head = {}
+        for (table, key), (line, depth, slot) in sorted(self.stored_at.items()):
+            by_head.setdefault((table, self.head_of[line]), {}).setdefault(depth, []).append(
+                (key, line, slot))
+        found, taken = {}, set()
+        for name, (table, bank) in chains.items():
+            choice = next((head for (t, head), depths in sorted(by_head.items())
+                           if t == table and model.bank_of(head) == bank and head not in taken
+                           and 0 in depths and 1 in depths), None)
+            self.expect(choice is not None, f"no chain of table {table} in bank {bank} for {name}")
+            taken.add(choice)
+            found[name] = (table, bank, by_head[(table, choice)])
+        return found
+
+    def make(self, step, port, request, target, found, far, done):
+        model = self.checker.model
+        if request == "STORE":
+            table, key, line, slot = self.keys_used[target]
+            word = 3 + 2 * slot
+            return L1Op("STORE", line, word, STORED_VALUE,
+                        on_done=lambda op: self.store_cycles.setdefault(step, self.bench.cycle))
+        if target == "far":
+            bank = next(iter(found.values()))[1]
+            line = next(line for line in far if model.bank_of(line) == bank)
+        else:
+            name, depth = target.split(".")
+            table, bank, depths = found[name]
+            key, line, slot = depths[int(depth)][0]
+        if request in HASH_OPCODES:
+            self.keys_used[step] = (table, key, line, slot)
+            return HashOp(HASH_OPCODES[request], table=table, key=key,
+                          on_done=lambda op, port=port: done(port, op))
+        if request == "PIN":
+            return PinOp("PIN", line)
+        flagged = request.endswith("*")
+        kind = request.rstrip("*")
+        self.expect(kind in LINE_OPCODES, f"step {step}: unknown request {request}")
+        return L1Op(kind, line, pin=int(flagged))
+
+    def check_reached(self):
+        raise NotImplementedError
+
+
+@pyuvm.test()
+class PinOrderCaseS183(PinOrderCase):
+    """The flagged ReadShared is answered with the bucket as the Delete left
+    it, although the plain Probe that its port issued after it was answered
+    before the Delete was accepted. The read and the Probe meet on a bucket
+    other than the head while both are in flight, so their order is free."""
+
+    case = "pin_order_s183.txt"
+
+    def check_reached(self):
+        read, probe, delete = (self.ops[name].request for name in ("read", "probe", "delete"))
+        self.expect(probe.done_cycle < delete.accept_cycle < read.done_cycle,
+                    f"the Probe was answered at cycle {probe.done_cycle}, the Delete accepted "
+                    f"at {delete.accept_cycle}, the read answered at {read.done_cycle}")
+        self.expect(delete.response.result == RES_HIT, f"the Delete answered {delete.response}")
+        table, key, line, slot = self.keys_used["delete"]
+        seen = next((op.observed[0] for op in self.history.ops if op.kind == READ
+                     and op.port == 1 and op.accept == read.accept_cycle), None)
+        occupancy = None if seen is None else seen >> 96 & 0xFFFF_FFFF
+        self.expect(occupancy is not None and not occupancy >> slot & 1,
+                    f"the read of {line:#x} shows occupancy {occupancy}, slot {slot} of the "
+                    f"deleted key")
+
+
+@pyuvm.test()
+class PinOrderCaseS185(PinOrderCase):
+    """The first Probe returns the store that port 1 made after the second
+    Probe, of another chain, was answered. The store and the first Probe meet
+    on a bucket other than the head while both are in flight, and the two
+    Probes are on different chains, so no order between them is required."""
+
+    case = "pin_order_s185.txt"
+
+    def check_reached(self):
+        first, second = self.ops["first"].request, self.ops["second"].request
+        stored = self.store_cycles.get("store")
+        self.expect(stored is not None and second.done_cycle < stored < first.done_cycle,
+                    f"the second Probe was answered at cycle {second.done_cycle}, the store "
+                    f"made at {stored}, the first Probe answered at {first.done_cycle}")
+        self.expect(first.response.value == STORED_VALUE,
+                    f"the first Probe answered {first.response}, not the store")
