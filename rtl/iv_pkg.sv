@@ -153,6 +153,7 @@ package iv_pkg;
   // response data field positions for hash operations
   localparam int HRSP_PAYLOAD_LSB  = 0;
   localparam int HRSP_VERSION_LSB  = 64;
+  localparam int HRSP_DATA_W       = 96;  // payload and version, higher bits zero
 
   // ---------------------------------------------------------------------------
   // Configuration

@@ -644,8 +644,6 @@ module iv_bank
   // ===========================================================================
   // Hash engine
   // ===========================================================================
-  logic                            hash_commit_valid;
-  logic          [     PORT_W-1:0] hash_commit_port;
   logic                            hash_err_valid;
   iv_err_event_t                   hash_err_event;
   logic                            hash_late_we;
@@ -690,8 +688,6 @@ module iv_bank
       .rmw_double          (rmw_double),
       .rsp_push            (hash_rsp_push),
       .rsp_beat            (hash_rsp_beat),
-      .commit_valid        (hash_commit_valid),
-      .commit_port         (hash_commit_port),
       .rc_valid            (rc_valid),
       .rc_flit             (rc_flit),
       .rc_take             (rc_take),
@@ -842,8 +838,6 @@ module iv_bank
       .rsp_beat         (rsp_beat),
       .b3_commit_valid  (b3_commit_valid),
       .b3_commit_port   (b3_commit_port),
-      .hash_commit_valid(hash_commit_valid),
-      .hash_commit_port (hash_commit_port),
       .commit_valid     (dir_if.commit_valid),
       .commit_port      (dir_if.commit_port),
       .snoop_to_wb      (snoop_to_wb),

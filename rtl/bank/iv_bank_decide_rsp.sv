@@ -76,12 +76,17 @@ module iv_bank_decide_rsp
   // Responses and directory commit
   // ===========================================================================
   logic [1:0] beats_used;
+  logic       hash_answer;
 
   // a bucket pass or an atomic keeps one credit for its later answer
   assign beats_used   = (passes || atomic_go || update_go) ? 2'd1 :
       (!responds ? 2'd0 : (respond_data ? 2'd2 : 2'd1));
   assign rsp_return = is_req ? (b3_flit.rsp_credits - beats_used) : 2'd0;
-  assign commit_valid = (responds || atomic_go) && from_engine;
+
+  // hash answers are not counted for the snoop-after-response rule
+  assign hash_answer = (req.opcode == OP_PROBE) || (req.opcode == OP_INSERT) ||
+      (req.opcode == OP_UPSERT_ADD) || (req.opcode == OP_DELETE);
+  assign commit_valid = (responds || atomic_go) && from_engine && !hash_answer;
   assign pass_launch = passes || update_go;
   assign launch_pin_status = pin_status;
 

@@ -32,11 +32,9 @@ module iv_bank_hash
     input logic [        BEAT_W-1:0] rmw_data,
     input logic [WORDS_PER_BEAT-1:0] rmw_double,
 
-    // answer and commit when the pass is decided
+    // answer when the pass is decided
     output logic                      rsp_push,
     output iv_rsp_beat_t              rsp_beat,
-    output logic                      commit_valid,
-    output logic         [PORT_W-1:0] commit_port,
 
     // walks to the next bucket, back into the issue stage
     output logic                      rc_valid,
@@ -381,8 +379,6 @@ module iv_bank_hash
   // A flagged probe that hits hands the turn on when its pin pass commits.
   assign pin_turn_walk_end = dec_done && held_walk.pin_ticketed && !held_walk.pin_pass;
 
-  assign commit_valid = dec_done;
-  assign commit_port = dec_req.src[PORT_W-1:0];
 
   // ---------------------------------------------------------------------------
   // Next bucket

@@ -18,8 +18,6 @@ module iv_bank_merge
     // directory commits
     input  logic              b3_commit_valid,
     input  logic [PORT_W-1:0] b3_commit_port,
-    input  logic              hash_commit_valid,
-    input  logic [PORT_W-1:0] hash_commit_port,
     output logic              commit_valid,
     output logic [PORT_W-1:0] commit_port,
 
@@ -42,8 +40,10 @@ module iv_bank_merge
     if (hash_rsp_push) rsp_beat = hash_rsp_beat;
   end
 
-  assign commit_valid = b3_commit_valid || hash_commit_valid;
-  assign commit_port  = hash_commit_valid ? hash_commit_port : b3_commit_port;
+  // Hash answers grant no line and may be held at the port for issue order,
+  // so they are kept out of the snoop-after-response count.
+  assign commit_valid = b3_commit_valid;
+  assign commit_port  = b3_commit_port;
 
   // ===========================================================================
   // Snoop data

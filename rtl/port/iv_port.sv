@@ -241,6 +241,11 @@ module iv_port
   // ---------------------------------------------------------------------------
   // Responses
   // ---------------------------------------------------------------------------
+  logic hash_issue;
+
+  assign hash_issue = take && ((take_opcode == 4'(OP_PROBE)) || (take_opcode == 4'(OP_INSERT)) ||
+      (take_opcode == 4'(OP_UPSERT_ADD)) || (take_opcode == 4'(OP_DELETE)));
+
   iv_port_rsp #(
       .NUM_BANKS(NUM_BANKS),
       .SLOTS    (SLOTS)
@@ -250,6 +255,8 @@ module iv_port
       .rsp_valid         (rsp_valid),
       .rsp_beat          (rsp_beat),
       .rsp_ready         (rsp_ready),
+      .hash_issue        (hash_issue),
+      .hash_issue_id     (take_id),
       .local_valid       (local_valid),
       .local_id          (local_id),
       .local_opcode      (local_opcode),

@@ -16,6 +16,10 @@ module iv_port_rsp
     input  iv_rsp_beat_t rsp_beat,
     output logic         rsp_ready,
 
+    // hash operations taken into the request path, in issue order
+    input logic            hash_issue,
+    input logic [ID_W-1:0] hash_issue_id,
+
     // locally answered requests
     input  logic                       local_valid,
     input  logic [           ID_W-1:0] local_id,
@@ -43,6 +47,7 @@ module iv_port_rsp
 );
 
   localparam int LOCAL_W = ID_W + ENG_OPCODE_W;
+  localparam int ORDER_CNT_W = $clog2(NUM_IDS + 1);
 
   // ---------------------------------------------------------------------------
   // Local answer queue
@@ -74,31 +79,104 @@ module iv_port_rsp
   assign local_freed    = queue_pop;
 
   // ---------------------------------------------------------------------------
+  // Hash issue order
+  // ---------------------------------------------------------------------------
+  // A port has at most one hash operation per request ID in flight, so a
+  // queue of one entry per ID never fills.
+  logic                   order_valid;
+  logic [       ID_W-1:0] order_id;
+  logic                   order_pop;
+  // Room and occupancy are read only by the checker.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic                   order_push_ready;
+  logic [ORDER_CNT_W-1:0] order_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  iv_fifo #(
+      .WIDTH(ID_W),
+      .DEPTH(NUM_IDS)
+  ) u_order_queue (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(hash_issue),
+      .push_ready(order_push_ready),
+      .push_data (hash_issue_id),
+      .pop_valid (order_valid),
+      .pop_ready (order_pop),
+      .pop_data  (order_id),
+      .count     (order_count)
+  );
+
+  // ---------------------------------------------------------------------------
+  // Holding slots
+  // ---------------------------------------------------------------------------
+  // A hash answer that is not the oldest of the port waits here, one slot per
+  // request ID. The crossbar is never stalled by a held answer.
+  typedef struct packed {
+    iv_opcode_e                opcode;
+    iv_result_e                result;
+    iv_pin_status_e            pin_status;
+    logic [WORDS_PER_BEAT-1:0] poison;
+    logic [HRSP_DATA_W-1:0]    data;
+  } held_rsp_t;
+
+  logic      [NUM_IDS-1:0] held;
+  held_rsp_t               held_rsp      [NUM_IDS];
+  held_rsp_t               release_rsp;
+  logic                    rsp_hash;
+  logic                    rsp_oldest;
+  logic                    release_valid;
+  logic                    hold_write;
+
+  assign rsp_hash = (rsp_beat.opcode == OP_PROBE) || (rsp_beat.opcode == OP_INSERT) ||
+      (rsp_beat.opcode == OP_UPSERT_ADD) || (rsp_beat.opcode == OP_DELETE);
+  assign rsp_oldest = order_valid && (rsp_beat.id == order_id);
+  assign release_valid = order_valid && held[order_id];
+  assign release_rsp = held_rsp[order_id];
+
+  // ---------------------------------------------------------------------------
   // Source select
   // ---------------------------------------------------------------------------
-  // Sources alternate at response boundaries. A crossbar response is never
-  // split, because the engine expects its beats together.
+  // Local answers alternate with the rest at response boundaries. A released
+  // answer goes ahead of the crossbar, which is bounded by the slots held. A
+  // crossbar response is never split, because the engine expects its beats
+  // together.
   typedef struct packed {
-    logic         from_local;
+    logic         counted;
     iv_rsp_beat_t beat;
   } out_entry_t;
 
   logic       in_ready;
   logic       mid_response;
   logic       local_turn;
+  logic       xbar_direct;
   logic       pick_local;
+  logic       pick_release;
+  logic       pick_xbar;
+  logic       release_fire;
+  logic       xbar_fire;
   logic       in_fire;
   out_entry_t in_entry;
   out_entry_t local_entry;
+  out_entry_t release_entry;
 
-  assign pick_local = queue_valid && !mid_response && (local_turn || !rsp_valid);
-  assign queue_pop  = in_ready && pick_local;
-  assign rsp_ready  = in_ready && !pick_local;
-  assign in_fire    = queue_pop || (rsp_valid && rsp_ready);
+  assign xbar_direct = rsp_valid && (!rsp_hash || rsp_oldest);
+  assign pick_local   = queue_valid && !mid_response &&
+      (local_turn || !(release_valid || xbar_direct));
+  assign pick_release = release_valid && !mid_response && !pick_local;
+  assign pick_xbar = xbar_direct && !pick_local && !pick_release;
+
+  assign queue_pop = in_ready && pick_local;
+  assign release_fire = in_ready && pick_release;
+  assign xbar_fire = in_ready && pick_xbar;
+  assign in_fire = queue_pop || release_fire || xbar_fire;
+
+  assign hold_write = rsp_valid && rsp_hash && !xbar_fire;
+  assign rsp_ready = xbar_fire || hold_write;
+  assign order_pop = release_fire || (xbar_fire && rsp_hash);
 
   always_comb begin
     local_entry                 = '0;
-    local_entry.from_local      = 1'b1;
     local_entry.beat.id         = queue_id;
     local_entry.beat.opcode     = iv_opcode_e'({1'b0, queue_opcode});
     local_entry.beat.result     = RES_ERROR;
@@ -107,18 +185,57 @@ module iv_port_rsp
     local_entry.beat.last       = 1'b1;
   end
 
-  assign in_entry = pick_local ? local_entry : '{from_local: 1'b0, beat: rsp_beat};
+  always_comb begin
+    release_entry                            = '0;
+    release_entry.beat.id                    = order_id;
+    release_entry.beat.opcode                = release_rsp.opcode;
+    release_entry.beat.result                = release_rsp.result;
+    release_entry.beat.state                 = MESI_I;
+    release_entry.beat.pin_status            = release_rsp.pin_status;
+    release_entry.beat.last                  = 1'b1;
+    release_entry.beat.poison                = release_rsp.poison;
+    release_entry.beat.data[HRSP_DATA_W-1:0] = release_rsp.data;
+  end
+
+  // Only crossbar answers other than hash answers are counted for the
+  // snoop-after-response rule.
+  always_comb begin
+    if (pick_local) in_entry = local_entry;
+    else if (pick_release) in_entry = release_entry;
+    else in_entry = '{counted: !rsp_hash, beat: rsp_beat};
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       mid_response <= 1'b0;
       local_turn   <= 1'b0;
     end else begin
-      if (rsp_valid && rsp_ready) begin
+      if (xbar_fire) begin
         mid_response <= !rsp_beat.last;
         if (rsp_beat.last) local_turn <= 1'b1;
       end
+      if (release_fire) local_turn <= 1'b1;
       if (queue_pop) local_turn <= 1'b0;
+    end
+  end
+
+  // held flags
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      held <= '0;
+    end else begin
+      if (release_fire) held[order_id] <= 1'b0;
+      if (hold_write) held[rsp_beat.id] <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (hold_write) begin
+      held_rsp[rsp_beat.id].opcode     <= rsp_beat.opcode;
+      held_rsp[rsp_beat.id].result     <= rsp_beat.result;
+      held_rsp[rsp_beat.id].pin_status <= rsp_beat.pin_status;
+      held_rsp[rsp_beat.id].poison     <= rsp_beat.poison;
+      held_rsp[rsp_beat.id].data       <= rsp_beat.data[HRSP_DATA_W-1:0];
     end
   end
 
@@ -182,8 +299,7 @@ module iv_port_rsp
       delivered <= '0;
     end else begin
       for (int b = 0; b < NUM_BANKS; b++) begin
-        delivered[b] <= id_free_valid && !out_entry.from_local
-                      && (out_entry.beat.bank == BANK_W'(b));
+        delivered[b] <= id_free_valid && out_entry.counted && (out_entry.beat.bank == BANK_W'(b));
       end
     end
   end

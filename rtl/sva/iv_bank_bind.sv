@@ -34,7 +34,7 @@ bind iv_bank iv_bank_chk #(
     .atomic_rsp_push    (atomic_rsp_push),
     .hash_rsp_push      (hash_rsp_push),
     .b3_commit          (b3_commit_valid),
-    .hash_commit        (hash_commit_valid),
+    .hash_commit        (hash_rsp_push),
     .atomic_late_we     (atomic_late_we),
     .hash_late_we       (hash_late_we),
     .b5_second_access   (u_data.second_access),

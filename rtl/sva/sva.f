@@ -5,6 +5,8 @@ rtl/sva/iv_ram_chk.sv
 rtl/sva/iv_ram_bind.sv
 rtl/sva/iv_port_chk.sv
 rtl/sva/iv_port_bind.sv
+rtl/sva/iv_port_rsp_chk.sv
+rtl/sva/iv_port_rsp_bind.sv
 rtl/sva/iv_xbar_chk.sv
 rtl/sva/iv_xbar_bind.sv
 rtl/sva/iv_dir_chk.sv

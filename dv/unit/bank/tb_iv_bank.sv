@@ -496,7 +496,8 @@ module tb_iv_bank
     id_used[port][id] = 1'b0;
     outstanding[port]--;
     count_done[port]++;
-    delivered_q[port] <= 1'b1;
+    // a port gives no delivery notice for a hash answer
+    if (!(op inside {OP_PROBE, OP_INSERT, OP_UPSERT_ADD, OP_DELETE})) delivered_q[port] <= 1'b1;
   endtask
 
   // first cycle with init_done high after each reset

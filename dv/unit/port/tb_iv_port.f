@@ -12,4 +12,6 @@ rtl/port/iv_port.sv
 rtl/sva/iv_chk_reset.sv
 rtl/sva/iv_port_chk.sv
 rtl/sva/iv_port_bind.sv
+rtl/sva/iv_port_rsp_chk.sv
+rtl/sva/iv_port_rsp_bind.sv
 dv/unit/port/tb_iv_port.sv

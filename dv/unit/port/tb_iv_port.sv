@@ -129,6 +129,7 @@ module tb_iv_port;
   taken_t           taken          [        $];
   error_t           errors         [        $];
   iv_rsp_beat_t     responses      [        $];
+  int               response_cycle [        $];
   int               deliveries     [NUM_BANKS];
   iv_snp_rsp_beat_t answers        [        $];
   int               answer_cycle   [        $];
@@ -165,6 +166,7 @@ module tb_iv_port;
       seen.poison     = eng_rsp_poison;
       seen.data       = eng_rsp_data;
       responses.push_back(seen);
+      response_cycle.push_back(cycle);
     end
     if (xbar.snpr_valid && xbar.snpr_ready) begin
       answers.push_back(xbar.snpr_beat);
@@ -234,6 +236,32 @@ module tb_iv_port;
       xbar.rsp_beat.data   = {8{32'(id * 16 + i)}};
       `WAIT_READY(xbar.rsp_ready)
     end
+    xbar.rsp_valid = 1'b0;
+  endtask
+
+  // A hash answer as a bank sends it: one beat, state I, payload and version.
+  // The port must take it in the cycle it is offered.
+  task automatic xbar_hash_respond(input int bank, input int id, input iv_opcode_e opcode,
+                                   input iv_result_e result, input logic [63:0] payload,
+                                   input logic [31:0] version,
+                                   input logic [WORDS_PER_BEAT-1:0] poison = '0,
+                                   input iv_pin_status_e pin_status = PIN_STATUS_NONE);
+    xbar.rsp_valid                                        = 1'b1;
+    xbar.rsp_beat                                         = '0;
+    xbar.rsp_beat.dst                                     = SRC_W'(PORT_INDEX);
+    xbar.rsp_beat.bank                                    = BANK_W'(bank);
+    xbar.rsp_beat.id                                      = ID_W'(id);
+    xbar.rsp_beat.opcode                                  = opcode;
+    xbar.rsp_beat.result                                  = result;
+    xbar.rsp_beat.state                                   = MESI_I;
+    xbar.rsp_beat.pin_status                              = pin_status;
+    xbar.rsp_beat.last                                    = 1'b1;
+    xbar.rsp_beat.poison                                  = poison;
+    xbar.rsp_beat.data[HRSP_PAYLOAD_LSB+:64]              = payload;
+    xbar.rsp_beat.data[HRSP_VERSION_LSB+:32]              = version;
+    #2;
+    check(xbar.rsp_ready, $sformatf("hash answer %0d taken when offered", id));
+    step();
     xbar.rsp_valid = 1'b0;
   endtask
 
@@ -514,6 +542,114 @@ module tb_iv_port;
     wait_quiet();
   endtask
 
+  task automatic check_hash_answer(input int index, input int id, input iv_opcode_e opcode,
+                                   input iv_result_e result, input logic [63:0] payload,
+                                   input logic [31:0] version,
+                                   input logic [WORDS_PER_BEAT-1:0] poison = '0,
+                                   input iv_pin_status_e pin_status = PIN_STATUS_NONE);
+    logic [BEAT_W-1:0] data;
+    data                              = '0;
+    data[HRSP_PAYLOAD_LSB+:64]        = payload;
+    data[HRSP_VERSION_LSB+:32]        = version;
+    if (index >= responses.size()) begin
+      check(0, $sformatf("answer %0d missing", index));
+      return;
+    end
+    check(responses[index].id == ID_W'(id), $sformatf(
+          "answer %0d has ID %0d, expected %0d", index, responses[index].id, id));
+    check(responses[index].opcode == opcode && responses[index].result == result &&
+          responses[index].state == MESI_I && responses[index].last, $sformatf(
+          "answer %0d header", index));
+    check(responses[index].pin_status == pin_status && responses[index].poison == poison,
+          $sformatf("answer %0d pin status and poison", index));
+    check(responses[index].data == data, $sformatf("answer %0d payload and version", index));
+  endtask
+
+  task automatic test_hash_order();
+    int base_deliveries;
+    int offered;
+    $display("test: hash answers in issue order");
+    cfg.desc[2].enable = 1'b1;
+    taken.delete();
+    responses.delete();
+    response_cycle.delete();
+    base_deliveries = deliveries.sum();
+
+    // issue order 1, 2, 3, then a plain read
+    send(OP_PROBE, 1, 40'h0, .table_id(2), .data({128'h0, 128'h11}));
+    send(OP_INSERT, 2, 40'h0, .table_id(2), .data({128'h0, 128'h22}));
+    send(OP_PROBE, 3, 40'h0, .table_id(2), .data({128'h0, 128'h33}));
+    send(OP_READ_SHARED, 4, {34'h44, 6'h0});
+    step(6);
+    check(taken.size() == 4, "four requests taken");
+
+    // younger answers are held, the plain read passes them
+    xbar_hash_respond(1, 3, OP_PROBE, RES_HIT, 64'hC3C3_0000_0000_0003, 32'h300,
+                      .pin_status(PIN_STATUS_PINNED));
+    xbar_hash_respond(2, 2, OP_INSERT, RES_INSERTED, 64'h0, 32'h201, .poison(4'b0010));
+    step(4);
+    check(responses.size() == 0, "no hash answer ahead of the oldest");
+    xbar_respond(4, 4, OP_READ_SHARED, 2);
+    step(4);
+    check(responses.size() == 2 && responses[0].id == 4 && responses[1].id == 4,
+          "plain read not held behind hash answers");
+
+    // the oldest releases the rest, in issue order
+    xbar_hash_respond(3, 1, OP_PROBE, RES_MISS, 64'h0, 32'h100);
+    step(6);
+    check(responses.size() == 5, $sformatf("five beats delivered, got %0d", responses.size()));
+    check_hash_answer(2, 1, OP_PROBE, RES_MISS, 64'h0, 32'h100);
+    check_hash_answer(3, 2, OP_INSERT, RES_INSERTED, 64'h0, 32'h201, .poison(4'b0010));
+    check_hash_answer(4, 3, OP_PROBE, RES_HIT, 64'hC3C3_0000_0000_0003, 32'h300,
+                      .pin_status(PIN_STATUS_PINNED));
+    if (response_cycle.size() == 5) begin
+      check(response_cycle[3] == response_cycle[2] + 1 &&
+            response_cycle[4] == response_cycle[3] + 1, "held answers leave back to back");
+    end
+    check(deliveries.sum() == base_deliveries + 1, "only the plain read gives a delivery notice");
+
+    // the oldest answer passes straight through, as fast as a plain answer
+    responses.delete();
+    response_cycle.delete();
+    send(OP_READ_SHARED, 5, {34'h45, 6'h0});
+    send(OP_PROBE, 6, 40'h0, .table_id(2), .data({128'h0, 128'h66}));
+    step(6);
+    offered = cycle;
+    xbar_respond(5, 5, OP_READ_SHARED, 1);
+    step(4);
+    check(responses.size() == 1, "plain answer delivered");
+    if (responses.size() == 1) offered = response_cycle[0] - offered;
+    responses.delete();
+    response_cycle.delete();
+    base_deliveries = cycle;
+    xbar_hash_respond(6, 6, OP_PROBE, RES_HIT, 64'h6, 32'h6);
+    step(4);
+    check(responses.size() == 1, "oldest hash answer delivered");
+    if (responses.size() == 1) begin
+      check(response_cycle[0] - base_deliveries == offered, $sformatf(
+            "oldest hash answer took %0d cycles, a plain answer %0d",
+            response_cycle[0] - base_deliveries, offered));
+    end
+
+    // engine backpressure: hash answers are still taken while the output is full
+    responses.delete();
+    for (int i = 0; i < 4; i++) begin
+      send(OP_DELETE, 8 + i, 40'h0, .table_id(2), .data({128'h0, 128'(i)}));
+    end
+    step(6);
+    eng_rsp_ready = 1'b0;
+    for (int i = 3; i >= 0; i--) begin
+      xbar_hash_respond(i, 8 + i, OP_DELETE, RES_HIT, 64'(i), 32'(i));
+    end
+    step(4);
+    check(responses.size() == 0, "nothing taken while the engine is not ready");
+    eng_rsp_ready = 1'b1;
+    step(8);
+    check(responses.size() == 4, "four delete answers delivered");
+    for (int i = 0; i < 4; i++) check_hash_answer(i, 8 + i, OP_DELETE, RES_HIT, 64'(i), 32'(i));
+    wait_quiet();
+  endtask
+
   task automatic test_snoops();
     $display("test: snoops");
     answers.delete();
@@ -591,6 +727,7 @@ module tb_iv_port;
     test_local_answers();
     test_write_back();
     test_bucket_index();
+    test_hash_order();
     test_snoops();
 
     if (failures == 0) $display("tb_iv_port passed");
