@@ -99,10 +99,31 @@ order they were accepted. A two-beat message is offered only when both beats are
 crosses as two consecutive transfers.
 
 Responses are single beats on the crossbar, and the beats of one response stay contiguous to
-one requester. When the engine accepts a response's last beat, the port sends a one-cycle
-delivery notice back to the bank that sent it. Snoops are multicast from a bank with a target
-mask and held stable until every target has taken them. Snoop answers return per port, and an
-M answer's two beats stay contiguous.
+one requester. When the engine accepts the last beat of a response other than a hash answer,
+the port sends a one-cycle delivery notice back to the bank that sent it. Snoops are multicast
+from a bank with a target mask and held stable until every target has taken them. Snoop answers
+return per port, and an M answer's two beats stay contiguous.
+
+A port returns its hash answers in issue order. It queues the request ID of every hash
+operation that it sends to a bank, one entry per ID, and keeps one holding slot per ID for the
+fields of a one-beat hash answer (opcode, result, pin status, poison and the 96 bits of payload
+and version). A hash answer whose ID is at the head of the queue goes straight to the output
+register, with no added cycle. Any other hash answer is taken from the crossbar in the cycle it
+arrives and waits in its slot until its ID reaches the head, and the held answers then leave one
+per cycle. Line, atomic and pin answers pass the held ones. The queue, the slots and the release
+are checked by ``iv_port_rsp_chk``.
+
+Holding a younger answer only moves its response later, so its request-to-response interval then
+covers the older operation's effect, and the serial order can place it behind the older one as
+the interface specification's row on hash operations of one port requires (section 7.2). This
+covers every younger operation whose effect is seen only through its own answer, as for a
+Probe. A younger update that another port reads, with that read answered before the older
+operation of the first port takes effect, is not covered, because the update itself has already
+taken effect in its bank.
+
+A held answer holds no crossbar, queue or credit resource, and hash answers are left out of the
+snoop-after-response count (section 6), so a held answer never delays the snoop that an older
+hash operation's walk may need.
 
 4 Bank Pipeline
 ===============
@@ -468,7 +489,8 @@ state, and runs the request again.
 
 A snoop must never reach an engine ahead of an earlier response that it takes back. The bank
 counts a response as committed to its port at B3, in the same cycle as the directory update that
-grants it. For each job the snoop engine snapshots, per target port, the number of responses
+grants it. Hash answers grant no line and are not counted, because the port may hold them for
+issue order. For each job the snoop engine snapshots, per target port, the number of responses
 committed to that port by the bank, whatever their line, and sends the snoop only once that
 port's delivery count has reached the snapshot. Counting at B3 rather than at entry to the
 response queue closes the window in which an Invalidate created between the decision and the
@@ -489,7 +511,7 @@ is an ordinary lookup through B0 to B3. At decide it reads the two beats of the 
 plus 4 and 5 and sends them, corrected and with their poison flags, to ``iv_hash`` at issue
 plus 6. ``iv_hash`` registers the pass, compares every slot's key in parallel and chooses the
 outcome in H1, and adds the UpsertAdd delta, increments ``VERSION`` and checks the ``NEXT``
-pointer in H2. Its decision arrives at issue plus 9, when the answer is pushed and committed. An
+pointer in H2. Its decision arrives at issue plus 9, when the answer is pushed. An
 update that rewrites its bucket encodes both beats at issue plus 9 and writes them at issue plus
 10 and 11. The request, its walk state and the bucket's set and way are kept by a tag in a
 context table of eight entries from decide to the decision.
@@ -1303,7 +1325,8 @@ under the rules below.
    * - ``rsp``
      - one beat per transfer, the beats of one response contiguous
    * - ``delivered[b]``
-     - one-cycle pulse when the engine accepts the last beat of a response from bank ``b``
+     - one-cycle pulse when the engine accepts the last beat of a response from bank ``b``,
+       except a hash answer
    * - ``snp``, ``snpr``
      - snoop to the port (bank, line, kind), and answers (port, line, state, two contiguous
        data beats for M)
@@ -1354,7 +1377,8 @@ The pipeline and the snoop engine inside a bank meet under the rules below.
    * - Signal
      - Rule
    * - ``commit``
-     - one pulse per response committed to an engine port, at B3, with the directory update
+     - one pulse per response other than a hash answer committed to an engine port, at B3,
+       with the directory update
    * - ``job``
      - entry, line, kind and targets, sent to each target once its delivery count reaches the
        snapshot of its committed count

@@ -936,7 +936,10 @@ Bits not named for an opcode are ignored.
 
 A response has one or two beats, and its beats are sent contiguously. Every beat of a
 response carries the same ID, opcode, result, state and pin status, and ``eng_rsp_last`` is
-high on the last beat only. Responses to different requests may be returned in any order.
+high on the last beat only. The responses of a port's hash operations are returned in the
+order in which the operations were accepted at that port. A hash operation answered ERROR by
+the port itself (section 5.6) is outside this order. Every other response may be returned in
+any order, and never waits for a hash operation's response.
 
 A data response carries the line in two beats, bytes 0 to 31 in beat 0 and bytes 32 to 63 in
 beat 1. Its result is OK. A poisoned 64-bit word is flagged in ``eng_rsp_poison`` and its
@@ -1261,7 +1264,8 @@ delivered.
    * - Different lines or different banks
      - free, unless a row above orders them
    * - Responses of one port
-     - free, responses may return in any order
+     - hash-operation responses are delivered in the port's issue order, other responses in any
+       order (section 5.4)
    * - Snoops and responses of one port
      - a snoop from a bank to a port is sent only after every response that the bank
        committed to that port before the snoop was created has been delivered (section 7.3)
@@ -1310,7 +1314,8 @@ A response counts as committed to its port in the cycle the directory update tha
 is made, not when it is queued for delivery. A snoop created later by a bank to a port waits
 until the engine has accepted the last beat of every response that the same bank committed to
 that port before the snoop was created. Responses from other banks concern other lines and
-are not waited for. An engine therefore never sees an Invalidate or a Downgrade before the
+are not waited for. Hash-operation responses grant no line and are not counted, so a snoop
+never waits for one. An engine therefore never sees an Invalidate or a Downgrade before the
 grant that it takes back.
 
 7.4 Memory Ordering

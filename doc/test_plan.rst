@@ -362,7 +362,7 @@ the top-level suite. Every bench is SystemVerilog except the host port bench, wh
    * - Bench
      - Scope
    * - ``tb_iv_port``
-     - engine port
+     - engine port, hash answers held and released in issue order while line answers pass them
    * - ``tb_iv_xbar``, ``tb_iv_xbar_full``
      - request, response and snoop crossbars, small and default sizes
    * - ``tb_iv_bank`` (base, layout, poison, random, ways)
@@ -2129,7 +2129,14 @@ chain at ``0x49003`` in the same bank (accepted at 2334, answered at 2599). Port
 the second bucket, stores into the first key's payload word at cycle 2691. The first Probe
 answers at 2973 with the stored value. The second Probe was answered before the store and
 follows the first in its port's issue order, so the first Probe must return the payload from
-before the store. No order fits, and the test is a known issue.
+before the store. No order fits.
+
+The port now returns the hash answers of one port in issue order (specification, sections 5.4
+and 7.2). ``PinOrderCaseS185`` replays the reduced case: the second Probe is answered only
+after the first, and the store that port 1 makes once the second Probe is answered comes after
+the first Probe's answer, or is not made when the first Probe's recall has already taken the
+line. The case checks that the first Probe is answered first and does not return the stored
+value, and the linearizability check judges the whole history.
 
 11 Proofs
 =========
