@@ -567,14 +567,8 @@ TEST_MODULES.append("tests.test_sweep_top")
 MAIN += [entry(build, test) for test in SWEEP_TOP for build in ("small", "mid")]
 # walks, pins, atomics and bucket writes on chains of two to four buckets
 PIN_STRESS = ["PinOrderStress", "PinOrderStressHash"]
-STRESS_KNOWN = {
-    ("small", "PinOrderStress", 185): "a plain Probe of a later bucket answers with an L1 store "
-                                      "made after its port's next Probe, of another chain, was "
-                                      "answered (7.2, hash operations of one port)",
-}
-
-
-STRESS_KNOWN_CASE = {"PinOrderCaseS185": STRESS_KNOWN[("small", "PinOrderStress", 185)]}
+STRESS_KNOWN = {}
+STRESS_KNOWN_CASE = {}
 
 
 def stress_entry(build, test, seed, ops):

@@ -56,7 +56,7 @@ class PinOrderCase(PinOrderStress):
         self.history = history
         chains, steps = read_case(self.case)
         found = self.find_chains(chains)
-        self.ops, self.keys_used, self.store_cycles = {}, {}, {}
+        self.ops, self.keys_used, self.store_cycles, self.step_ports = {}, {}, {}, {}
 
         for step, when, port, request, target in steps:
             if when.startswith("done:"):
@@ -67,11 +67,19 @@ class PinOrderCase(PinOrderStress):
                                        f"start of step {step}")
             op = self.make(step, port, request, target, found, far, done)
             self.ops[step] = op
+            self.step_ports[step] = port
             bench.bfms[port].enqueue(op)
 
         for step, op in self.ops.items():
             if not (isinstance(op, L1Op) and op.kind == "STORE"):
                 await self.wait_op(op, 20_000)
+        # a store is made only while its port still owns the line, and is
+        # dropped otherwise
+        for step, op in self.ops.items():
+            if isinstance(op, L1Op) and op.kind == "STORE":
+                queue = bench.bfms[self.step_ports[step]].queue
+                await bench.wait_until(lambda op=op, queue=queue: op not in queue, 20_000,
+                                       f"store of step {step}")
         for step, op in self.ops.items():
             request = op.request
             if request is None:
@@ -107,7 +115,7 @@ class PinOrderCase(PinOrderStress):
         if request == "STORE":
             table, key, line, slot = self.keys_used[target]
             word = 3 + 2 * slot
-            return L1Op("STORE", line, word, STORED_VALUE,
+            return L1Op("STORE", line, word, STORED_VALUE, optional=True,
                         on_done=lambda op: self.store_cycles.setdefault(step, self.bench.cycle))
         if target == "far":
             bank = next(iter(found.values()))[1]
@@ -157,18 +165,28 @@ class PinOrderCaseS183(PinOrderCase):
 
 @pyuvm.test()
 class PinOrderCaseS185(PinOrderCase):
-    """The first Probe returns the store that port 1 made after the second
-    Probe, of another chain, was answered. The store and the first Probe meet
-    on a bucket other than the head while both are in flight, and the two
-    Probes are on different chains, so no order between them is required."""
+    """Port 3 probes a key in a later bucket of one chain, then a key of
+    another chain, and port 1, which owned the first key's bucket, stores to
+    that key once the second Probe is answered. Hash answers of one port leave
+    in issue order, so the second Probe is answered after the first. A store
+    made then comes after the first Probe's answer and is not seen by it, and
+    no store is made when the first Probe's recall has already taken the line
+    from port 1."""
 
     case = "pin_order_s185.txt"
 
     def check_reached(self):
         first, second = self.ops["first"].request, self.ops["second"].request
         stored = self.store_cycles.get("store")
-        self.expect(stored is not None and second.done_cycle < stored < first.done_cycle,
-                    f"the second Probe was answered at cycle {second.done_cycle}, the store "
-                    f"made at {stored}, the first Probe answered at {first.done_cycle}")
-        self.expect(first.response.value == STORED_VALUE,
-                    f"the first Probe answered {first.response}, not the store")
+        self.expect(first.done_cycle < second.done_cycle,
+                    f"the first Probe was answered at cycle {first.done_cycle}, after the second "
+                    f"at {second.done_cycle}")
+        if stored is None:
+            self.logger.info("port 1 no longer owned the line when the second Probe was "
+                             "answered, so no store was made")
+        else:
+            self.expect(first.done_cycle < stored,
+                        f"the first Probe was answered at cycle {first.done_cycle}, the store "
+                        f"made at {stored}")
+        self.expect(first.response.value != STORED_VALUE,
+                    f"the first Probe answered {first.response}, the value of a later store")

@@ -181,6 +181,7 @@ class PinOrderStress(PinHashTest):
         self.card = card
         keys, chain_lines, later = [], [], []
         self.stored_at = {}
+        self.head_of = {}
         for table, (index, limit) in STRESS_TABLES.items():
             heads = 2 << p.bank_bits
             desc = self.layout(index, False, limit, p.bank_bits + 1, heads * (limit - 1) + p.banks)
@@ -204,6 +205,8 @@ class PinOrderStress(PinHashTest):
                 for depth, bucket in enumerate(entries):
                     for slot, (key, _) in enumerate(bucket):
                         self.stored_at[(table, key)] = (lines[depth], depth, slot)
+                for line in lines:
+                    self.head_of[line] = head
                 chain_lines += lines
                 later += lines[1:]
                 keys += [(table, key) for key in own[:sum(fills) + 3]]
