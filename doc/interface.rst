@@ -939,7 +939,7 @@ response carries the same ID, opcode, result, state and pin status, and ``eng_rs
 high on the last beat only. The responses of a port's hash operations are returned in the
 order in which the operations were accepted at that port. A hash operation answered ERROR by
 the port itself (section 5.6) is outside this order. Every other response may be returned in
-any order, and never waits for a hash operation's response.
+any order, and is never held until a hash operation has been answered.
 
 A data response carries the line in two beats, bytes 0 to 31 in beat 0 and bytes 32 to 63 in
 beat 1. Its result is OK. A poisoned 64-bit word is flagged in ``eng_rsp_poison`` and its

@@ -2138,6 +2138,13 @@ the first Probe's answer, or is not made when the first Probe's recall has alrea
 line. The case checks that the first Probe is answered first and does not return the stored
 value, and the linearizability check judges the whole history.
 
+The hold does not order a younger update that another port reads before the older operation
+takes effect. ``PinOrderCaseUpdateRead`` aims at that case: port 3 probes a key in chain X's
+second bucket, owned by port 1, and then deletes a key of chain Y in the other bank, port 2
+probes the deleted key, and port 1 stores to the first key once port 2 is answered. On the
+current design port 2's Probe is answered only after the first Probe's recall, so the store is
+not made and the case is not reached. It is listed as a known issue.
+
 11 Proofs
 =========
 

@@ -568,7 +568,12 @@ MAIN += [entry(build, test) for test in SWEEP_TOP for build in ("small", "mid")]
 # walks, pins, atomics and bucket writes on chains of two to four buckets
 PIN_STRESS = ["PinOrderStress", "PinOrderStressHash"]
 STRESS_KNOWN = {}
-STRESS_KNOWN_CASE = {}
+STRESS_KNOWN_CASE = {
+    "PinOrderCaseUpdateRead": "does not reach its case: port 2's Probe of the deleted key is "
+                              "answered only after the first Probe's recall has taken the line "
+                              "from port 1, so no store is made (7.2, hash operations of one "
+                              "port, an update read by another port)",
+}
 
 
 def stress_entry(build, test, seed, ops):
@@ -586,7 +591,7 @@ MAIN += [stress_entry("small", test, 181, "80") for test in PIN_STRESS] + [
 # reduced pin-order stress cases
 TEST_MODULES.append("tests.test_pin_order_cases")
 MAIN += [entry("small", test, known_issue=STRESS_KNOWN_CASE.get(test))
-         for test in ("PinOrderCaseS183", "PinOrderCaseS185")]
+         for test in ("PinOrderCaseS183", "PinOrderCaseS185", "PinOrderCaseUpdateRead")]
 LONG += [
     stress_entry("small", test, seed, "400") for test in PIN_STRESS for seed in (183, 184, 185)
 ] + [

@@ -8,7 +8,7 @@ from pathlib import Path
 import pyuvm
 
 from env.l1_bfm import HashOp, L1Op, PinOp
-from model.hash_table import OP_DELETE, OP_INSERT, OP_PROBE, OP_UPSERT_ADD, RES_HIT
+from model.hash_table import OP_DELETE, OP_INSERT, OP_PROBE, OP_UPSERT_ADD, RES_HIT, RES_MISS
 from model.linearize import READ
 from tests.test_pin_order_stress import PinOrderStress
 
@@ -190,3 +190,27 @@ class PinOrderCaseS185(PinOrderCase):
                         f"made at {stored}")
         self.expect(first.response.value != STORED_VALUE,
                     f"the first Probe answered {first.response}, the value of a later store")
+
+
+@pyuvm.test()
+class PinOrderCaseUpdateRead(PinOrderCase):
+    """Port 3 probes a key in a later bucket of chain X and then deletes a key
+    of chain Y. Port 2 probes the deleted key and is answered MISS, and port
+    1 then stores to the first key, which the first Probe's recall returns.
+    The first Probe follows the store, the Delete follows the first Probe in
+    port 3's issue order, and port 2's Probe follows the Delete but was
+    answered before the store, so no order fits. Holding the Delete's answer
+    does not help, because the Delete has taken effect in its bank."""
+
+    case = "pin_order_update_read.txt"
+
+    def check_reached(self):
+        first, read = self.ops["first"].request, self.ops["read"].request
+        stored = self.store_cycles.get("store")
+        self.expect(read.response.result == RES_MISS,
+                    f"port 2's Probe answered {read.response}, not MISS")
+        self.expect(stored is not None and read.done_cycle < stored < first.done_cycle,
+                    f"port 2's Probe was answered at cycle {read.done_cycle}, the store made at "
+                    f"{stored}, the first Probe answered at {first.done_cycle}")
+        self.expect(first.response.value == STORED_VALUE,
+                    f"the first Probe answered {first.response}, not the store")
