@@ -138,12 +138,12 @@ The results below were measured by the make target named in each row, on the per
 |-------------------------------------------------|-----------------|--------------------------|--------------------------|
 | Unloaded read hit, first data beat              | `make test`     | 13 cycles                | at most 14 cycles        |
 | Unloaded resident probe hit                     | `make test`     | 17 cycles                | at most 18 cycles        |
-| Probe throughput, all ports, resident table     | `make test`     | 3.25 probes per cycle    | at least 3.0 per cycle   |
+| Probe throughput, all ports, resident table     | `make test`     | 3.21 probes per cycle    | at least 3.0 per cycle   |
 | Streaming misses, 60-cycle memory, victims in L1s | `make test`   | 95.9% of 64 B per cycle  | at least 90%             |
 | Streaming, prefetcher on and off                | `make test`     | 99.8% and 99.4%          | at least 90%             |
 | Misses outstanding at once (default build)      | `make test`     | 128                      | 128                      |
-| Worst read or probe of a pinned line, saturated | `make test`     | 69 cycles at 2.85 probes per cycle | at most 160 cycles |
-| Flagged-Probe throughput, every hit unpinned    | `make test`     | 0.331 flagged Probes per cycle (0.583 requests per cycle with the UNPINs) | none set |
+| Worst read or probe of a pinned line, saturated | `make test`     | 69 cycles at 2.84 probes per cycle | at most 160 cycles |
+| Flagged-Probe throughput, every hit unpinned    | `make test`     | 0.333 flagged Probes per cycle (0.587 requests per cycle with the UNPINs) | none set |
 | PIN and UNPIN throughput, one PIN in four missing | `make test`   | 0.441 PINs and UNPINs per cycle | none set |
 | UpsertAdd throughput, single-bucket chains      | `make test`     | 0.305 UpsertAdds per cycle | none set |
 | Line and branch coverage                        | `make coverage` | 99.54% lines, 98.79% branches on the 375 main-list jobs of the small, mid and layout builds (the 29 jobs of the 16-port builds not run under Verilator); with the full lists' cover points merged, 2 of 24 cover points miss a bin | 90% each |
@@ -174,11 +174,13 @@ The results below were measured by the make target named in each row, on the per
   A plain Probe locks nothing, and the bank learns a chain's later buckets only as the walk
   reads them, so an atomic to a later bucket that misses takes its own entry and can finish
   before the walk arrives (`PinOrderProbeAtomic`).
-- Hash order: `PinOrderStress` seed 185 on small finds a plain Probe that answers with an L1
-  store made after its own port's next Probe, of another chain in the same bank, had been
-  answered. Hash operations of one port keep their issue order (section 7.2), so no order fits
-  the responses. The case is given in the test plan, section 10, and is listed as a known
-  issue.
+- Hash order: a port returns its hash answers in issue order, which keeps one port's hash
+  operations in order whenever the younger one is seen only through its own answer. A younger
+  update that another port reads, with that read answered before an older hash operation of the
+  first port takes effect, can still break the issue order of hash operations of one port
+  (specification, section 7.2). `PinOrderCaseUpdateRead` is written for it but does not yet
+  reach the case, because the other port's read is answered only after the older operation's
+  recall, and it is listed as a known issue.
 - Pins: a PIN that misses, and a flagged Probe while it walks, holds back every later pin
   request of its bank until it is decided, and the next waiter replays about five cycles after
   each decision. Flagged Probes, PIN and UNPIN traffic and UpsertAdds run at 0.33, 0.44 and 0.31
@@ -251,7 +253,13 @@ The results below were measured by the make target named in each row, on the per
   as two cut-down configurations. Review finding DR-2 cannot occur at the pipeline model's size.
 - Under streaming the prefetcher drops most of its prefetches, because a bank takes at most one
   every two cycles behind new requests, and it trains on one demand read per bank per cycle.
-- The full lists (`make test-full`) ran once on this revision's RTL with the seven known issues
-  above and no other failure; the pin pass tests, merged after that run, were run on their own.
+- The full lists (`make test-full`) ran once on the RTL before hash answers were held in issue
+  order, with the seven known issues of that revision and no other failure; the pin pass tests,
+  merged after that run, were run on their own. With the hold, 163 jobs were run and passed:
+  every job of the `PinOrder` tests and cases (but `PinOrderCaseUpdateRead`, a known issue),
+  the `HashOrder` tests, `RandomHash`, `RandomHashStrict` and `PinWalkRandom` on both lists,
+  every latency and throughput test of the performance build except the streaming tests, and
+  56 main-list jobs of hash traffic with L1 copies, host traffic and pin passes. The rest of the
+  full lists was not run on this change.
   On the design before the victim-lock rule, `RandomHashStrict` seeds 131 and 132 on small
   (long list) failed, 132 with no response for 20,000 cycles; both pass on this revision.
