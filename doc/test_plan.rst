@@ -391,7 +391,7 @@ the top-level suite. Every bench is SystemVerilog except the host port bench, wh
    * - Bench
      - Scope
    * - ``tb_iv_port``
-     - engine port
+     - engine port, hash answers held and released in issue order while line answers pass them
    * - ``tb_iv_xbar``, ``tb_iv_xbar_full``
      - request, response and snoop crossbars, small and default sizes
    * - ``tb_iv_bank`` (base, layout, poison, random, ways)
@@ -2220,7 +2220,21 @@ chain at ``0x49003`` in the same bank (accepted at 2334, answered at 2599). Port
 the second bucket, stores into the first key's payload word at cycle 2691. The first Probe
 answers at 2973 with the stored value. The second Probe was answered before the store and
 follows the first in its port's issue order, so the first Probe must return the payload from
-before the store. No order fits, and the test is a known issue.
+before the store. No order fits.
+
+The port now returns the hash answers of one port in issue order (specification, sections 5.4
+and 7.2). ``PinOrderCaseS185`` replays the reduced case: the second Probe is answered only
+after the first, and the store that port 1 makes once the second Probe is answered comes after
+the first Probe's answer, or is not made when the first Probe's recall has already taken the
+line. The case checks that the first Probe is answered first and does not return the stored
+value, and the linearizability check judges the whole history.
+
+The hold does not order a younger update that another port reads before the older operation
+takes effect. ``PinOrderCaseUpdateRead`` aims at that case: port 3 probes a key in chain X's
+second bucket, owned by port 1, and then deletes a key of chain Y in the other bank, port 2
+probes the deleted key, and port 1 stores to the first key once port 2 is answered. On the
+current design port 2's Probe is answered only after the first Probe's recall, so the store is
+not made and the case is not reached. It is listed as a known issue.
 
 11 Proofs
 =========
