@@ -1702,6 +1702,13 @@ machine with each other and with other work.
        longest ``PinCountSaturated`` (962 s). The seven known issues are ``PinOrderProbeAtomic``
        on small and mid and ``PinOrderStress`` seeds 181, 183 and 185 on small and 187 and 188
        on mid. The 27 unit benches, the 17 cocotb unit jobs and the model self-tests passed
+   * - ``make test-top-full`` on commit ``77e1a1c``, three top-level jobs, with every error
+       report judged
+     - 489 passed, 9 known issues, 0 failed
+     - 498 jobs in 124 minutes of wall time and 11,978 s of job processor time. The known issues
+       are the seven above and ``StateFindersDouble`` on small and mid, which fail on
+       ``a_exclusive_single`` alone (section 6.6). No other job logged an error report at any
+       time. The 27 unit benches and the 17 cocotb unit jobs passed under the same rule
    * - The pin pass tests on commit ``6dcb36c``, which added them to the main list
      - 16 passed
      - ``python3 dv/run_top.py --list full --filter '^(small|mid)-Pin(Pass|Wait)[A-Z]'``; with
