@@ -240,7 +240,8 @@ The results below were measured by the make target named in each row, on the per
   arming (-255.6 ps, 48 cells) stay about 150 ps and 65 ps short of the period once their
   wide nets are counted as buffered, and were not changed. The hash recirculation queue's
   read pointer, the full-size run's worst start point (-545.9 ps), no longer reaches the tag
-  address. The figures and the method are in `tools/README.rst`, section 6.10.
+  address. The list was taken by `make synth-paths` and `make synth-worst` on the layout build
+  with the banks kept, without a wire estimate, because `make synth` could not be run.
 - The layout (`make pnr`) was run on the design before the split of the decide stage and
   transaction table and before the bank timing changes; the current design has not
   been laid out. The laid-out netlist is not proved equal to its RTL: `make synth-equiv` reached
