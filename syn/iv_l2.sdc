@@ -5,14 +5,22 @@
 # Times in ps, loads in fF (units of the ASAP7 cell libraries).
 
 # -----------------------------------------------------------------------------
-# Clock
+# Clocks
 # -----------------------------------------------------------------------------
 set clock_name        clk
+set port_clock_name   clk_port
 set clock_period      2500.0
 
 # Setup margin for source jitter. Hold margin for the skew left after the tree.
 set uncertainty_setup 50.0
 set uncertainty_hold  20.0
+
+# Insertion delay of the clock tree at the registers. The layout build's tree
+# reaches its registers about 500 ps after the clock port at the slow corner,
+# and in about half that time at the fast corner.
+set tree_latency       500.0
+set tree_latency_early 250.0
+set tree_latency_late  550.0
 
 # A unit without a clock port (pure logic) is timed against a virtual clock.
 set clock_ports [get_ports -quiet $clock_name]
@@ -21,8 +29,28 @@ if {[llength $clock_ports] > 0} {
 } else {
   create_clock -name $clock_name -period $clock_period
 }
-set_clock_uncertainty -setup $uncertainty_setup [get_clocks $clock_name]
-set_clock_uncertainty -hold  $uncertainty_hold  [get_clocks $clock_name]
+
+# Until the tree is built the registers see the clock at its expected insertion
+# delay. Once the clock is propagated this ideal latency no longer applies.
+set_clock_latency $tree_latency [get_clocks $clock_name]
+
+# The input ports are driven by registers on the same clock tree as this
+# block's own, so their delays count from the sender's clock edge after the
+# tree. Counted from the clock port instead, the minimum input delay would
+# come a whole tree delay before the edge at the registers, and every input
+# path would be padded for hold by that much. Here the sender's edge is a
+# virtual clock whose source latency stands for the tree. One latency serves
+# both corners, so its early value is the fast corner's and its late value the
+# slow corner's. Once the layout has built the tree, the same delays are
+# counted from a register of the block instead (sender_clock.tcl).
+create_clock -name $port_clock_name -period $clock_period
+set_clock_latency -source -early $tree_latency_early [get_clocks $port_clock_name]
+set_clock_latency -source -late  $tree_latency_late  [get_clocks $port_clock_name]
+
+foreach clock [list $clock_name $port_clock_name] {
+  set_clock_uncertainty -setup $uncertainty_setup [get_clocks $clock]
+  set_clock_uncertainty -hold  $uncertainty_hold  [get_clocks $clock]
+}
 
 # -----------------------------------------------------------------------------
 # Port groups
@@ -46,13 +74,13 @@ set data_outputs [all_outputs]
 set input_delay_max   750.0
 set input_delay_min   0.0
 
-set_input_delay -clock $clock_name -max $input_delay_max $data_inputs
-set_input_delay -clock $clock_name -min $input_delay_min $data_inputs
+set_input_delay -clock $port_clock_name -max $input_delay_max $data_inputs
+set_input_delay -clock $port_clock_name -min $input_delay_min $data_inputs
 
 # The reset comes from a register of the reset tree, so it has the same budget.
 if {[llength $reset_ports] > 0} {
-  set_input_delay -clock $clock_name -max $input_delay_max $reset_ports
-  set_input_delay -clock $clock_name -min $input_delay_min $reset_ports
+  set_input_delay -clock $port_clock_name -max $input_delay_max $reset_ports
+  set_input_delay -clock $port_clock_name -min $input_delay_min $reset_ports
 }
 
 # -----------------------------------------------------------------------------
