@@ -47,13 +47,31 @@ export CORE_MARGIN          = 2
 export PLACE_DENSITY        = 0.60
 
 # -----------------------------------------------------------------------------
+# Hierarchy
+# -----------------------------------------------------------------------------
+# The banks come from synthesis as modules of their own and stay so through
+# the layout, so that the routed netlist can be proved bank by bank.
+export OPENROAD_HIERARCHICAL = 1
+
+# -----------------------------------------------------------------------------
+# Design repair
+# -----------------------------------------------------------------------------
+# Slew and capacitance are repaired to 80 % of their limits, because the
+# routed wires can load a net more than the estimates of the last repair. With
+# no margin the layout ended with one net over its slew limit.
+export SLEW_MARGIN          = 20
+export CAP_MARGIN           = 20
+
+# -----------------------------------------------------------------------------
 # Hooks
 # -----------------------------------------------------------------------------
 # The reset paths are cut in the constraints until the reset net is buffered.
-# From the timing repair after placement on, they are timed.
+# From the timing repair after placement on, they are timed. From the clock
+# tree on, the input delays count from a register on the tree.
 export PRE_REPAIR_TIMING_POST_PLACE_TCL = $(DESIGN_DIR)/time_reset.tcl
-export PRE_CTS_TCL                      = $(DESIGN_DIR)/time_reset.tcl
+export PRE_CTS_TCL                      = $(DESIGN_DIR)/pre_cts.tcl
 
 # The final report gives the worst over both corners, so each corner's slacks
-# and worst paths are written again to 6_corners.rpt.
+# and worst paths are written again to 6_corners.rpt. The same hook writes the
+# unrouted nets and the nets over their limits to 6_checks.rpt.
 export POST_FINAL_REPORT_TCL            = $(DESIGN_DIR)/corner_report.tcl

@@ -28,3 +28,34 @@ foreach corner $::env(CORNERS) {
       -group_path_count $path_count >> $corner_file
   }
 }
+
+# -----------------------------------------------------------------------------
+# Routing and design rules
+# -----------------------------------------------------------------------------
+# Signal nets with two or more pins and no wire, then the nets over their
+# slew, capacitance or fanout limits, to 6_checks.rpt.
+set checks_file [file join $::env(REPORTS_DIR) 6_checks.rpt]
+set block       [ord::get_db_block]
+set net_count   0
+set unrouted    {}
+foreach net [$block getNets] {
+  if {[$net getSigType] in {POWER GROUND}} {
+    continue
+  }
+  if {[llength [$net getITerms]] + [llength [$net getBTerms]] < 2} {
+    continue
+  }
+  incr net_count
+  if {[$net getWire] eq "NULL"} {
+    lappend unrouted [$net getName]
+  }
+}
+
+set channel [open $checks_file w]
+puts $channel [format "nets %d unrouted %d" $net_count [llength $unrouted]]
+foreach name $unrouted {
+  puts $channel "unrouted $name"
+}
+puts $channel "\nlimits"
+close $channel
+report_check_types -max_slew -max_capacitance -max_fanout -violators >> $checks_file
