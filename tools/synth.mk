@@ -103,7 +103,8 @@ define syn_run
 	$(SYN_SUMMARY) $(5)/synth.log $(5)/run.json $(1) "$(3)" | tee $(5)/summary.txt
 endef
 
-.PHONY: synth synth-boundary synth-unit synth-units synth-paths synth-layout synth-equiv pnr pnr-flow pnr-equiv equiv-unit
+.PHONY: synth synth-boundary synth-unit synth-units synth-paths synth-layout synth-equiv synth-equiv-units \
+        pnr pnr-flow pnr-equiv equiv-unit
 
 # make synth-unit UNIT=iv_port [PARAMS="NUM_BANKS=8"] [TAG=name]
 UNIT   ?=
@@ -148,7 +149,7 @@ synth-paths:
 # which bounds the memory of the run; the flat build ran out of memory.
 # BANK_INDEX sets constants inside the bank, so each bank is its own variant.
 SYN_KEEP_default   := iv_bank
-SYN_EXPECT_default := $(patsubst -GNUM_BANKS=%,iv_bank*=%,$(filter -GNUM_BANKS=%,$(PARAMS_default)))
+SYN_EXPECT_default  = $(patsubst -GNUM_BANKS=%,iv_bank*=%,$(filter -GNUM_BANKS=%,$(PARAMS_default)))
 SYN_CHECK          := python3 tools/syn/netlist_check.py
 
 synth: SYN_EXTRA = cache=$(SYN_DIR)/default/cache
@@ -183,15 +184,26 @@ PNR_NETLIST    := $(abspath $(SYN_DIR)/layout/netlist.v)
 PNR_RESULTS    := $(abspath $(PNR_DIR))/results/asap7/iv_l2_layout/base
 PNR_TARGET     ?= finish
 
+# The hook keeps the ports of the kept banks through every step of the
+# router, so that each bank of the routed netlist can be proved alone.
+PNR_KEEP_HOOK  := $(abspath tools/syn/keep_modules.tcl)
+
 # -o keeps the flow from synthesizing again over the given netlist.
 PNR_FLOW := $(MAKE) --no-print-directory -C $(PNR_DIR) -f $(FLOW_HOME)/Makefile \
               DESIGN_CONFIG=$(PNR_CONFIG) WORK_HOME=$(abspath $(PNR_DIR)) \
               OPENROAD_EXE=$(ROUTER) SYNTH_NETLIST_FILES=$(PNR_NETLIST) \
-              NUM_CORES=$(SYN_THREADS) \
+              PRE_FLOORPLAN_TCL=$(PNR_KEEP_HOOK) NUM_CORES=$(SYN_THREADS) \
               -o $(PNR_RESULTS)/1_2_yosys.v -o $(PNR_RESULTS)/1_2_yosys.sdc
 
+# The banks are kept as in the default build, so that the layout netlist can
+# be proved bank by bank and the top with the banks as boxes.
+SYN_KEEP_layout   := iv_bank
+SYN_EXPECT_layout  = $(patsubst -GNUM_BANKS=%,iv_bank*=%,$(filter -GNUM_BANKS=%,$(PARAMS_layout)))
+
 synth-layout:
-	$(call syn_run,$(TOP)-layout,$(TOP),$(call syn_gparams,$(PARAMS_layout)),$(RTL_LIST),$(SYN_DIR)/layout)
+	$(call syn_run,$(TOP)-layout,$(TOP),$(call syn_gparams,$(PARAMS_layout)),$(RTL_LIST),$(SYN_DIR)/layout,$(SYN_KEEP_layout))
+	$(SYN_CHECK) $(SYN_DIR)/layout/netlist.v $(TOP) "$(SYN_LIBS)" "$(SYN_EXPECT_layout)" \
+	  | tee $(SYN_DIR)/layout/netlist_check.txt
 
 pnr: synth-layout
 	$(MAKE) --no-print-directory pnr-flow
@@ -261,9 +273,34 @@ equiv-unit:
 	@test -n "$(UNIT)" || { echo "FAIL equiv-unit: UNIT is not set"; exit 1; }
 	$(call equiv_run,$(UNIT)$(if $(TAG),-$(TAG)),$(UNIT),$(PARAMS),$(SYN_BASE_FILES) $(or $(SYN_LISTS_$(UNIT)),$(SYN_COMMON)),$(SYN_DIR)/unit/$(UNIT)$(if $(TAG),-$(TAG))/netlist.v,$(abspath $(SYN_DIR)/unit/$(UNIT)$(if $(TAG),-$(TAG))/stages),$(SYN_DIR)/unit/$(UNIT)$(if $(TAG),-$(TAG))/equiv)
 
-# routed netlist of the layout build against the RTL
-pnr-equiv:
-	$(call equiv_run,$(TOP)-layout-routed,$(TOP),$(call syn_gparams,$(PARAMS_layout)),$(RTL_LIST),$(PNR_RESULTS)/6_final.v,$(abspath $(SYN_DIR)/layout/stages),$(PNR_DIR)/equiv)
-
+# The whole synthesized layout netlist against the RTL, in one job.
 synth-equiv:
 	$(call equiv_run,$(TOP)-layout,$(TOP),$(call syn_gparams,$(PARAMS_layout)),$(RTL_LIST),$(SYN_DIR)/layout/netlist.v,$(abspath $(SYN_DIR)/layout/stages),$(SYN_DIR)/layout/equiv)
+
+# Unit by unit: each kept bank against the bank's RTL with its parameters, and
+# the top against the RTL with the banks as boxes compared at their pins. Each
+# job has its own wall budget, and every job must exit 0.
+EQUIV_UNIT_WALL ?= 3600
+
+# A box needs plain directions at its pins, so the bank's generic crossbar
+# port is read as the crossbar's bank view in the top's reference.
+EQUIV_BOX_MODPORTS := iv_bank_xbar_if.bank
+EQUIV_UNITS     := python3 tools/syn/equiv_units.py
+
+# $(1) name  $(2) netlist  $(3) folder
+define equiv_units_run
+	@test -s $(2) || { echo "FAIL equiv $(1): no netlist $(2)"; exit 1; }
+	$(EQUIV_UNITS) $(1) $(3) $(2) $(abspath $(SYN_DIR)/layout/stages) \
+	  top=$(TOP) "params=$(call syn_gparams,$(PARAMS_layout))" "keep=$(SYN_KEEP_layout)" \
+	  "sources=$(RTL_LIST)" "macros=$(SYN_MACROS)" "libs=$(SYN_LIBS)" defines=IV_ASAP7_MACROS \
+	  "modports=$(EQUIV_BOX_MODPORTS)" \
+	  wall=$(EQUIV_UNIT_WALL) threads=$(EQUIV_THREADS) rss=$(EQUIV_RSS_GB) \
+	  | tee $(3).txt
+endef
+
+synth-equiv-units:
+	$(call equiv_units_run,$(TOP)-layout,$(SYN_DIR)/layout/netlist.v,$(SYN_DIR)/layout/equiv-units)
+
+# The routed netlist of the layout build, unit by unit.
+pnr-equiv:
+	$(call equiv_units_run,$(TOP)-layout-routed,$(PNR_RESULTS)/6_final.v,$(PNR_DIR)/equiv-units)

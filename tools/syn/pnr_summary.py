@@ -4,8 +4,9 @@
 # -----------------------------------------------------------------------------
 """Usage: pnr_summary.py WORK_HOME
 
-Exit 0 when the layout is routed clean and meets setup and hold at every
-corner, 1 when it is complete but misses, 2 when a stage, report, section or
+Exit 0 when every net is routed with no DRC violation, no net is over its
+slew, capacitance or fanout limit, and setup and hold are met at every corner;
+1 when the layout is complete but misses; 2 when a stage, report, section or
 figure is missing or a line cannot be read."""
 
 import json
@@ -33,6 +34,8 @@ CORNER_LINE = re.compile(
 PATHS_TITLE = re.compile(r"^paths (\S+) (max|min)$")
 PATH_LINE = re.compile(r"^(\S+) \(\S+\)\s+(\S+) \(\S+\)\s+(-?\d+\.\d+)$")
 PATH_HEADER = re.compile(r"^Startpoint\s+Endpoint\s+Slack$|^-+$|^No paths found\.$")
+NETS_LINE = re.compile(r"^nets (\d+) unrouted (\d+)$")
+UNROUTED_LINE = re.compile(r"^unrouted \S+$")
 DRC_LINE = re.compile(
     r"^violation type:|^srcs:|^congestion information:|^bbox = |^comment:|^\S.* on Layer ")
 ELAPSED = re.compile(r"Elapsed time: (?:(\d+):)?(\d+):(\d+(?:\.\d+)?)\[h:\]min:sec")
@@ -118,6 +121,38 @@ def drc_count(path):
     return count
 
 
+def net_checks(path):
+    """Unrouted nets, then the limits report, which is printed and not judged."""
+    lines = read_text(path)
+    if not lines:
+        raise Missing(f"{path} is empty")
+    match = NETS_LINE.match(lines[0].strip())
+    if not match:
+        raise Missing(f"{path}:1: cannot read '{lines[0].strip()}'")
+    nets, unrouted = int(match.group(1)), int(match.group(2))
+    names = []
+    limits = None
+    for number, line in enumerate(lines[1:], 2):
+        line = line.strip()
+        if limits is not None:
+            if line:
+                limits.append(line)
+            continue
+        if not line:
+            continue
+        if line == "limits":
+            limits = []
+        elif UNROUTED_LINE.match(line):
+            names.append(line.split()[1])
+        else:
+            raise Missing(f"{path}:{number}: cannot read '{line}'")
+    if limits is None:
+        raise Missing(f"{path} has no limits section")
+    if len(names) != unrouted:
+        raise Missing(f"{path} names {len(names)} unrouted nets and counts {unrouted}")
+    return nets, names, limits
+
+
 def wall_time(logs):
     if not os.path.isdir(logs):
         raise Missing(f"log folder {logs} is missing")
@@ -176,12 +211,21 @@ def main():
             "standard cells": metric(final, "finish__design__instance__count__stdcell", final_path),
             "macros": metric(final, "finish__design__instance__count__macros", final_path),
             "slew violations": metric(final, "finish__timing__drv__max_slew", final_path),
+            "cap violations": metric(final, "finish__timing__drv__max_cap", final_path),
+            "fanout violations": metric(final, "finish__timing__drv__max_fanout", final_path),
             "area": metric(final, "finish__design__instance__area", final_path),
             "macro area": metric(final, "finish__design__instance__area__macros", final_path),
             "core area": metric(final, "finish__design__core__area", final_path),
             "die area": metric(final, "finish__design__die__area", final_path),
             "utilization": metric(final, "finish__design__instance__utilization", final_path),
         }
+        nets, unrouted, limits = net_checks(os.path.join(reports, "6_checks.rpt"))
+        cts_path = os.path.join(logs, "4_1_cts.json")
+        grt_path = os.path.join(logs, "5_1_grt.json")
+        hold_buffers = (
+            metric(read_metrics(cts_path), "cts__design__instance__count__hold_buffer", cts_path)
+            + metric(read_metrics(grt_path), "globalroute__design__instance__count__hold_buffer",
+                     grt_path))
         seconds, stage_count = wall_time(logs)
     except Missing as error:
         print(f"ERROR {error}")
@@ -201,7 +245,12 @@ def main():
     print(f"{'die area (um2)':<28}{figures['die area']:>12.1f}")
     print(f"{'utilization (%)':<28}{100.0 * figures['utilization']:>12.1f}")
     print(f"{'router DRC violations':<28}{drc:>12d}")
+    print(f"{'signal nets':<28}{nets:>12d}")
+    print(f"{'unrouted nets':<28}{len(unrouted):>12d}")
     print(f"{'max slew violations':<28}{figures['slew violations']:>12.0f}")
+    print(f"{'max cap violations':<28}{figures['cap violations']:>12.0f}")
+    print(f"{'max fanout violations':<28}{figures['fanout violations']:>12.0f}")
+    print(f"{'hold buffers':<28}{hold_buffers:>12.0f}")
     print(f"{'flow wall time (s)':<28}{seconds:>12.0f}  ({stage_count} stages)")
 
     print()
@@ -210,7 +259,15 @@ def main():
             for start, end, slack in paths[(corner, check)][:WORST_PATHS]:
                 print(f"{check} {corner} {slack:>10.2f}  {start} -> {end}")
 
-    clean = drc == 0 and all(worst >= 0.0 for worst, _ in slacks.values())
+    for name in unrouted[:WORST_PATHS]:
+        print(f"unrouted {name}")
+    for line in limits[:20]:
+        print(f"limits: {line}")
+
+    limits_met = all(figures[key] == 0 for key in
+                     ("slew violations", "cap violations", "fanout violations"))
+    clean = (drc == 0 and not unrouted and limits_met
+             and all(worst >= 0.0 for worst, _ in slacks.values()))
     print(f"\nlayout {'clean' if clean else 'NOT CLEAN'}")
     sys.exit(0 if clean else 1)
 

@@ -91,9 +91,11 @@ foreach box $option(blackboxes) {
 }
 
 # Kept modules are built once per parameter set, with the ports of the text,
-# and are timed in place with their cells.
+# and are timed in place with their cells. Black boxes with parameters are
+# then named by them, as the equivalence reference names its boxes.
 if {$option(keep) ne ""} {
   set_keep_hierarchy -ports {*}$option(keep)
+  lappend read_args -boxes_by_parameters
 }
 
 # A run that was ended takes the modules it had built from the cache.
