@@ -62,6 +62,12 @@ export OPENROAD_HIERARCHICAL = 1
 export SLEW_MARGIN          = 20
 export CAP_MARGIN           = 20
 
+# Hold is repaired to 20 ps in hand (the check itself stays at 0), because the
+# extracted wires of the routed layout are faster at the fast corner than the
+# estimates of the last repair. With no margin, paths from the memory
+# read-data ports missed hold at the fast corner by up to 9 ps after routing.
+export HOLD_SLACK_MARGIN    = 20
+
 # -----------------------------------------------------------------------------
 # Hooks
 # -----------------------------------------------------------------------------
