@@ -103,8 +103,8 @@ define syn_run
 	$(SYN_SUMMARY) $(5)/synth.log $(5)/run.json $(1) "$(3)" | tee $(5)/summary.txt
 endef
 
-.PHONY: synth synth-boundary synth-unit synth-units synth-paths synth-layout synth-equiv synth-equiv-units \
-        pnr pnr-flow pnr-equiv equiv-unit
+.PHONY: synth synth-boundary synth-unit synth-units synth-paths synth-layout synth-layout-units \
+        synth-equiv synth-equiv-units pnr pnr-flow pnr-equiv pnr-equiv-units equiv-unit
 
 # make synth-unit UNIT=iv_port [PARAMS="NUM_BANKS=8"] [TAG=name]
 UNIT   ?=
@@ -281,19 +281,50 @@ synth-equiv:
 # the top against the RTL with the banks as boxes compared at their pins. Each
 # job has its own wall budget, and every job must exit 0.
 EQUIV_UNIT_WALL ?= 3600
+EQUIV_JOBS      ?=
+EQUIV_PARALLEL  ?= 1
 
 # A box needs plain directions at its pins, so the bank's generic crossbar
 # port is read as the crossbar's bank view in the top's reference.
 EQUIV_BOX_MODPORTS := iv_bank_xbar_if.bank
 EQUIV_UNITS     := python3 tools/syn/equiv_units.py
 
+# The stages of the layout synthesis describe the design with the banks
+# flattened, so they guide no unit. Each unit is synthesized once more alone
+# for its own stages: the top with the banks as black boxes, and each bank
+# with its own parameters. Their netlists are not used.
+SYN_TOP_DIR    := $(SYN_DIR)/layout-top
+SYN_BANK_RUNS   = $(shell seq 0 $$(( $(patsubst -GNUM_BANKS=%,%,$(filter -GNUM_BANKS=%,$(PARAMS_layout))) - 1 )))
+EQUIV_BANK_STAGES = $(abspath $(SYN_DIR))/unit/iv_bank-layout-b{BANK_INDEX}/stages
+
+synth-layout-units:
+	@mkdir -p $(SYN_TOP_DIR)
+	@sources="$$($(EQUIV_UNITS) sources $(SYN_TOP_DIR)/box "keep=$(SYN_KEEP_layout)" \
+	    "sources=$(RTL_LIST)" "modports=$(EQUIV_BOX_MODPORTS)")"; \
+	  echo "synthesis of $(TOP) with boxed banks in $(SYN_TOP_DIR)"; \
+	  $(SYNTH_TOOL) --run-record $(SYN_TOP_DIR)/run.json $(SYN_SCRIPT) \
+	    top=$(TOP) "params=$(call syn_gparams,$(PARAMS_layout))" "sources=$$sources" \
+	    defines=IV_ASAP7_MACROS "blackboxes=$(SYN_MACROS) $(SYN_KEEP_layout)" \
+	    "libs=$(SYN_LIBS)" "lefs=$(SYN_LEFS)" sdc=$(SYN_SDC) \
+	    netlist=$(SYN_TOP_DIR)/netlist.v stages=$(SYN_TOP_DIR)/stages \
+	    effort=$(SYN_EFFORT) threads=$(SYN_THREADS) > $(SYN_TOP_DIR)/synth.log 2>&1 \
+	  || { tail -20 $(SYN_TOP_DIR)/synth.log; echo "FAIL synth $(TOP) with boxed banks"; exit 1; }
+	@test -s $(SYN_TOP_DIR)/stages/ladder.txt || { echo "FAIL synth $(TOP) with boxed banks: no stages"; exit 1; }
+	@for bank in $(SYN_BANK_RUNS); do \
+	  $(MAKE) --no-print-directory synth-unit UNIT=iv_bank TAG=layout-b$$bank \
+	    "PARAMS=BANK_INDEX=$$bank $(call syn_gparams,$(PARAMS_layout))" > /dev/null \
+	  || test -s $(SYN_DIR)/unit/iv_bank-layout-b$$bank/stages/ladder.txt \
+	  || { echo "FAIL synth iv_bank-layout-b$$bank: no stages"; exit 1; }; \
+	  echo "stages of bank $$bank in $(SYN_DIR)/unit/iv_bank-layout-b$$bank/stages"; \
+	done
+
 # $(1) name  $(2) netlist  $(3) folder
 define equiv_units_run
 	@test -s $(2) || { echo "FAIL equiv $(1): no netlist $(2)"; exit 1; }
-	$(EQUIV_UNITS) $(1) $(3) $(2) $(abspath $(SYN_DIR)/layout/stages) \
+	$(EQUIV_UNITS) $(1) $(3) $(2) $(abspath $(SYN_TOP_DIR)/stages) \
 	  top=$(TOP) "params=$(call syn_gparams,$(PARAMS_layout))" "keep=$(SYN_KEEP_layout)" \
 	  "sources=$(RTL_LIST)" "macros=$(SYN_MACROS)" "libs=$(SYN_LIBS)" defines=IV_ASAP7_MACROS \
-	  "modports=$(EQUIV_BOX_MODPORTS)" \
+	  "modports=$(EQUIV_BOX_MODPORTS)" "unit_stages=$(EQUIV_BANK_STAGES)" "jobs=$(EQUIV_JOBS)" parallel=$(EQUIV_PARALLEL) \
 	  wall=$(EQUIV_UNIT_WALL) threads=$(EQUIV_THREADS) rss=$(EQUIV_RSS_GB) \
 	  | tee $(3).txt
 endef
@@ -301,6 +332,10 @@ endef
 synth-equiv-units:
 	$(call equiv_units_run,$(TOP)-layout,$(SYN_DIR)/layout/netlist.v,$(SYN_DIR)/layout/equiv-units)
 
-# The routed netlist of the layout build, unit by unit.
+# The whole routed netlist of the layout build against the RTL, in one job.
 pnr-equiv:
+	$(call equiv_run,$(TOP)-layout-routed,$(TOP),$(call syn_gparams,$(PARAMS_layout)),$(RTL_LIST),$(PNR_RESULTS)/6_final.v,$(abspath $(SYN_DIR)/layout/stages),$(PNR_DIR)/equiv)
+
+# The routed netlist of the layout build, unit by unit.
+pnr-equiv-units:
 	$(call equiv_units_run,$(TOP)-layout-routed,$(PNR_RESULTS)/6_final.v,$(PNR_DIR)/equiv-units)

@@ -2,15 +2,26 @@
 # -----------------------------------------------------------------------------
 # equiv_units.py : kept modules and boxed top proved against the RTL
 # -----------------------------------------------------------------------------
-"""Usage: equiv_units.py NAME FOLDER NETLIST STAGES key=value ...
+"""Usage: equiv_units.py NAME FOLDER NETLIST TOP_STAGES key=value ...
+       equiv_units.py sources FOLDER key=value ...
 
-Keys: top, params, keep, sources, macros, libs, defines, modports, wall,
-threads, rss. Lists are words separated by spaces; modports lists
-interface.modport views for the generic interface ports of the kept modules.
-Exit 0 only when every job exits 0."""
+The first form proves the netlist unit by unit, the top guided by the stages
+of its synthesis with the kept modules as boxes. The second writes the box
+stubs of the kept modules to FOLDER and prints the sources with the stubs in
+place of the kept modules' files, for that synthesis.
+
+Keys: top, params, keep, sources, macros, libs, defines, modports,
+unit_stages, jobs, parallel, wall, threads, rss. Lists are words separated by
+spaces.
+modports lists interface.modport views for the generic interface ports of the
+kept modules. unit_stages is the stages folder of a kept module's own
+synthesis, with {NAME} for the value of its parameter NAME. jobs names the
+jobs to run (top and kept module names), all by default, and parallel how
+many run at once. Exit 0 only when every job that runs exits 0."""
 
 import json
 import os
+from concurrent.futures import ThreadPoolExecutor
 import re
 import shutil
 import subprocess
@@ -236,26 +247,51 @@ def prepare(folder, stages):
     return False
 
 
-def main():
-    if len(sys.argv) < 5:
-        print(__doc__)
-        sys.exit(2)
-    name, folder, netlist_path, stages = sys.argv[1:5]
+def parse_options(words):
     options = {"top": "", "params": [], "keep": [], "sources": [], "macros": [], "libs": [],
-               "defines": [], "modports": [], "wall": "3600", "threads": "", "rss": ""}
-    for word in sys.argv[5:]:
+               "defines": [], "modports": [], "unit_stages": "", "jobs": [], "parallel": "1",
+               "wall": "3600",
+               "threads": "", "rss": ""}
+    for word in words:
         key, _, value = word.partition("=")
         if key not in options:
             print(f"equiv_units.py: unknown key '{key}'")
             sys.exit(2)
         options[key] = value.split() if isinstance(options[key], list) else value
+    return options
+
+
+def box_sources(folder, options):
+    modports = dict(view.split(".", 1) for view in options["modports"])
+    files = expand_sources(options["sources"])
+    for module in options["keep"]:
+        original, stub = box_stub(files, module, modports, folder)
+        files = [stub if path == original else path for path in files]
+    return files
+
+
+def main():
+    if len(sys.argv) >= 3 and sys.argv[1] == "sources":
+        folder = sys.argv[2]
+        options = parse_options(sys.argv[3:])
+        os.makedirs(folder, exist_ok=True)
+        try:
+            print(" ".join(box_sources(folder, options)))
+        except Failure as error:
+            print(f"ERROR {error}", file=sys.stderr)
+            sys.exit(1)
+        sys.exit(0)
+    if len(sys.argv) < 5:
+        print(__doc__)
+        sys.exit(2)
+    name, folder, netlist_path, stages = sys.argv[1:5]
+    options = parse_options(sys.argv[5:])
     top = options["top"]
     keep = options["keep"]
     if not top or not keep:
         print("equiv_units.py: top= and keep= are needed")
         sys.exit(2)
 
-    results = []
     try:
         if not os.path.isfile(netlist_path):
             raise Failure(f"netlist {netlist_path} is missing")
@@ -270,12 +306,10 @@ def main():
 
         # top with the kept modules as boxes
         top_folder = os.path.join(folder, "top")
+        if stages and not os.path.isdir(stages):
+            raise Failure(f"stages {stages} of the top are missing")
         hints = prepare(top_folder, stages)
-        modports = dict(view.split(".", 1) for view in options["modports"])
-        files = expand_sources(options["sources"])
-        for module in keep:
-            original, stub = box_stub(files, module, modports, top_folder)
-            files = [stub if path == original else path for path in files]
+        files = box_sources(top_folder, options)
         reference(top_folder, top, options["params"], keep, options, files)
         with open(os.path.join(top_folder, "in", "ref.v"), encoding="utf-8") as handle:
             ref_modules, _ = split_modules(handle.read())
@@ -296,25 +330,40 @@ def main():
                 raise Failure(f"netlist module {module} stands for two boxes")
             renamed[module] = box
 
+        # The kept instances take the reference's box names, which the stages
+        # of the top's own synthesis use too.
         top_text = modules[top]
         for module, box in renamed.items():
             top_text = re.sub(r"(?m)^(\s*)%s(\s)" % re.escape(module), r"\g<1>%s\g<2>" % box, top_text)
-        kept_text = "".join(modules[module] for module in order
-                            if module == top or module not in renamed)
-        kept_text = kept_text.replace(modules[top], top_text)
+        kept_text = "".join(top_text if module == top else modules[module]
+                            for module in order if module not in renamed)
         with open(os.path.join(top_folder, "in", "netlist.v"), "w", encoding="utf-8") as handle:
             handle.write(kept_text)
         write_job(top_folder, top, top, "in/ref.v.boxes", hints, options)
         jobs = [("top", top_folder, top, f"{len(placed)} boxes")]
 
         # each kept module alone
+        # The module alone, under the name of its RTL, as its own synthesis
+        # writes it, so that the stages of that synthesis can guide the proof.
         for module, box in sorted(renamed.items()):
             rtl_module, params = boxes[box]
             job_folder = os.path.join(folder, module)
-            hints = prepare(job_folder, stages)
+            values = dict(param.split("=", 1) for param in params)
+            unit_stages = ""
+            if options["unit_stages"]:
+                try:
+                    unit_stages = options["unit_stages"].format(**values)
+                except KeyError as error:
+                    raise Failure(f"unit_stages names {error}, which {module} lacks") from error
+                if not os.path.isdir(unit_stages):
+                    raise Failure(f"stages {unit_stages} of {module} are missing")
+            hints = prepare(job_folder, unit_stages)
             reference(job_folder, rtl_module, params, [], options)
-            shutil.copy(netlist_path, os.path.join(job_folder, "in", "netlist.v"))
-            write_job(job_folder, rtl_module, module, None, hints, options)
+            alone = re.sub(r"^module\s+\\?%s\b" % re.escape(module), f"module {rtl_module}",
+                           modules[module], count=1)
+            with open(os.path.join(job_folder, "in", "netlist.v"), "w", encoding="utf-8") as handle:
+                handle.write(alone)
+            write_job(job_folder, rtl_module, rtl_module, None, hints, options)
             instances = [instance for instance, placed_module in placed.items()
                          if placed_module == module]
             jobs.append((module, job_folder, module, " ".join(params) + " at " + " ".join(instances)))
@@ -323,23 +372,35 @@ def main():
         print(f"FAIL equiv {name}")
         sys.exit(1)
 
-    status = 0
-    for label, job_folder, _, note in jobs:
+    unknown = set(options["jobs"]) - {label for label, _, _, _ in jobs}
+    if unknown:
+        print(f"ERROR jobs {' '.join(sorted(unknown))} do not exist")
+        print(f"FAIL equiv {name}")
+        sys.exit(1)
+    if options["jobs"]:
+        jobs = [job for job in jobs if job[0] in options["jobs"]]
+
+    def run(job):
+        label, job_folder, _, note = job
         print(f"job {label}: {note}, budget {options['wall']} s", flush=True)
         code, wall, report = check(job_folder)
         resources = report.get("resources", {})
         verdict = report.get("verdict", "no report")
-        results.append((label, code, verdict, wall, resources.get("peak_rss_mb")))
         print(f"job {label}: exit {code}, {verdict}, {wall:.0f} s, "
               f"peak {resources.get('peak_rss_mb', '?')} MB", flush=True)
-        if code != 0:
-            status = 1
+        return label, code, verdict, wall, resources.get("peak_rss_mb")
+
+    with ThreadPoolExecutor(max_workers=max(1, int(options["parallel"]))) as pool:
+        results = list(pool.map(run, jobs))
+    status = 0 if all(code == 0 for _, code, _, _, _ in results) else 1
 
     print()
     print(f"{'job':<28}{'exit':>6}  {'verdict':<18}{'wall (s)':>10}{'peak (MB)':>11}")
     for label, code, verdict, wall, peak in results:
         peak_text = "?" if peak is None else str(peak)
         print(f"{label:<28}{code:>6}  {verdict:<18}{wall:>10.0f}{peak_text:>11}")
+    if options["jobs"]:
+        print(f"\nonly the jobs {' '.join(options['jobs'])} were run")
     print(f"\n{'PASS' if status == 0 else 'FAIL'} equiv {name} ({len(results)} jobs, "
           f"budget {options['wall']} s each)")
     sys.exit(status)

@@ -90,12 +90,14 @@ foreach box $option(blackboxes) {
   lappend read_args -blackbox $box
 }
 
+# Black boxes with parameters are named by them, as the equivalence
+# reference names its boxes.
+lappend read_args -boxes_by_parameters
+
 # Kept modules are built once per parameter set, with the ports of the text,
-# and are timed in place with their cells. Black boxes with parameters are
-# then named by them, as the equivalence reference names its boxes.
+# and are timed in place with their cells.
 if {$option(keep) ne ""} {
   set_keep_hierarchy -ports {*}$option(keep)
-  lappend read_args -boxes_by_parameters
 }
 
 # A run that was ended takes the modules it had built from the cache.
