@@ -15,9 +15,10 @@ set clock_period      2500.0
 set uncertainty_setup 50.0
 set uncertainty_hold  20.0
 
-# Insertion delay of the clock tree at the registers. The layout build's tree
-# reaches its registers about 500 ps after the clock port at the slow corner,
-# and in about half that time at the fast corner.
+# Insertion delay of the clock tree at the registers, for synthesis and the
+# layout steps before the tree: about 500 ps at the slow corner and half that
+# at the fast corner. The layout build's tree now takes 655 to 766 ps at the
+# slow corner, and from the tree on the layout times the tree itself.
 set tree_latency       500.0
 set tree_latency_early 250.0
 set tree_latency_late  550.0
