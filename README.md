@@ -113,6 +113,9 @@ checks. The targets run from the repository root.
 | `make coverage` | line and branch coverage of the top-level tests under Verilator, with the cover points of a `make test-full` run merged when `COVER_POINTS_FROM` names its folder (not in CI)|
 | `make model`    | the protocol and pipeline models in rumur (not in CI)                      |
 | `make synth`, `make pnr` | synthesis of the default build, layout of the layout build (not in CI) |
+| `make pnr-flow` | the layout alone, on the last layout synthesis netlist (not in CI) |
+| `make pnr-equiv`, `make synth-equiv` | the routed or synthesized layout netlist proved equal to the RTL in one job (not in CI) |
+| `make pnr-equiv-units`, `make synth-equiv-units` | the same, unit by unit: each bank against its RTL and the top with the banks as boxes; `make synth-layout-units` first writes the synthesis stages that guide each unit's proof (not in CI) |
 
 The simulator, synthesis, layout and equivalence tools, their versions and the step each one
 runs are described in `tools/README.rst`. Every build is defined once, in `builds.txt`, which the
@@ -156,7 +159,9 @@ The results below were measured by the make target named in each row, on the per
 | Bank timing at 2.5 ns, slow corner              | `make synth-unit` | layout estimate met in every bank build (0, +3 and +12 ps for default, layout and small; small +5 ps on the pin-order change before its two later fixes); ideal clocks -386.8, -215.0 and -162.2 ps | 2.5 ns |
 | Memory unit, prefetcher stream update           | `make synth-unit` | +5 ps by the layout estimate, +63.7 ps with ideal clocks | 2.5 ns |
 | Full-size synthesis, default build              | `make synth`    | completed with the banks kept: 2,313,300 cells, 526,696 registers, 558 macros, 1,295,649 um2; -23 ps by the layout estimate, -545.9 ps with ideal clocks; 1,348 s at a 14.4 GB peak | 2.5 ns clock |
-| Layout build, routed and timed                  | `make pnr`      | routed with 0 DRC violations, setup +118.81 ps (WC) and +987.03 ps (BC), hold +31.92 ps (WC) and +0.41 ps (BC), no negative total; 783,950 cells and 184 macros at 46.2% of a 296,666 um2 core, 5,614 s; laid out on the design before the bank split and timing changes | 2.5 ns, both corners |
+| Layout build, routed and timed                  | `make pnr-flow` | every one of 696,041 signal nets routed, 0 DRC violations, no net over its slew, capacitance or fanout limit; setup +237.59 ps (WC) and +938.85 ps (BC), hold +15.09 ps (WC) and +0.95 ps (BC), no negative total; 712,680 cells and 184 macros at 43.6% of a 300,266 um2 core, 39,652 hold buffers; 2,550 s of stage time at an 8.3 GB peak | 2.5 ns, both corners |
+| Layout build synthesis                          | `make synth-layout` | 570,917 cells, 139,048 registers, 184 macros, 118,227 um2 with the two banks kept; -81 ps by the layout estimate, -524.6 ps with ideal clocks; 661 s at a 5.3 GB peak | 2.5 ns clock |
+| Routed layout netlist equal to the RTL          | `make pnr-equiv` | not proved: no answer (exit 2) within the budget, see Known issues | proved, exit 0 |
 | Full lists                                      | `make test-full` | 498 top-level jobs: 491 passed, 7 known issues, 0 failed; every unit bench, cocotb unit job and model self-test passed | none set |
 | CI run time                                     | `.ci/run`       | 13 min 9 s for 268 checks (218 top-level jobs) on a clean clone, package install included, on an otherwise idle 8-core machine | about 10 minutes |
 
@@ -215,13 +220,29 @@ The results below were measured by the make target named in each row, on the per
   address (-545.9 ps). The run peaks at 14.4 GB, and four earlier runs were ended by other work
   on the same machine. The eight banks are built as eight variants, because each bank's index
   sets constants inside it.
-- The layout (`make pnr`) was run on the design before the split of the decide stage and
-  transaction table and before the bank timing changes; the current design has not
-  been laid out. The laid-out netlist is not proved equal to its RTL: `make synth-equiv` reached
-  its 3,600 s wall budget on a shared machine before comparing any point, and `make pnr-equiv`
-  was not run. The input ports' minimum delay is taken against the clock at its source while the
-  clock tree adds about 0.5 ns, so the layout pads port-fed paths with about 128,000 hold
-  buffers, and one maximum slew violation remains after routing.
+- `make pnr` stops after synthesis: with the two banks kept as modules of their own, the layout
+  synthesis misses 2.5 ns by 81 ps by its layout estimate, on the path from the overflow reset
+  register of the registers unit across the bank's port into the overflow allocator's free
+  lines (-524.6 ps with ideal clocks, 50 cells). The layout figures come from `make pnr-flow`
+  on that netlist, which meets both corners after repair. The layout took two attempts: the
+  first ended with hold missed at the fast corner by up to 8.71 ps (total -145.21 ps) on paths
+  from the memory read-data ports into the read-data buffers, and hold repair now keeps 20 ps
+  in hand.
+- The routed layout netlist is not proved equal to its RTL. `make pnr-equiv` checks the whole
+  netlist in one job, guided by the stages of the layout synthesis. With a 3,600 s wall budget,
+  three threads and 8 GB it ended without an answer (exit 2) after 1,646 s: the guide ran short
+  of its share of the time or memory budget while it was read (5.9 GB peak), and without it no
+  relation was found between the 150,154 registers of the reference and the 138,906 of the
+  netlist. A second run with 2,400 s, four threads and 12 GB ended the same way after 1,628 s at
+  a 9.3 GB peak, so the guide appears to need more memory than a shared machine leaves. The unit
+  route (`make pnr-equiv-units`) is refused on the routed netlist (exit 3), because the layout
+  removed the drivers of bank outputs that the top does not read (such as `xbar.snp_req[9]`) and
+  of bank inputs that the bank does not read (such as `mem.wb_done[0]`), so these box pins are
+  compared with no source. On the synthesized netlist the top's unit job (`make
+  synth-equiv-units EQUIV_JOBS=top`, 4,000 s, one thread, 5 GB) ended the same way after 1,435 s
+  with 251,367 compare points of its guide undecided, and no bank job was completed (one was
+  stopped after 1,500 s of an 1,800 s budget). Each job's budget is its own wall budget
+  (`EQUIV_WALL` or `EQUIV_UNIT_WALL`), and only an exit 0 of every job passes.
 - Coverage was measured on the small, mid and layout builds only (375 main-list jobs, before the
   pin pass tests were merged). The Verilator builds of the 16-port, 8-bank configurations write
   about 720 MB of C++ each and were not compiled in the time of the run, so the 29 jobs of the
