@@ -90,6 +90,10 @@ foreach box $option(blackboxes) {
   lappend read_args -blackbox $box
 }
 
+# Black boxes with parameters are named by them, as the equivalence
+# reference names its boxes.
+lappend read_args -boxes_by_parameters
+
 # Kept modules are built once per parameter set, with the ports of the text,
 # and are timed in place with their cells.
 if {$option(keep) ne ""} {

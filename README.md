@@ -116,6 +116,9 @@ and ends with one line of passed and failed checks. The targets run from the rep
 | `make gate-sim` | the layout build's synthesized netlist in the simulator: one top-level test, and the reset test from unknown values (not in CI) |
 | `make synth-ports` | synthesis of the layout build with the banks kept, failing on any bank port with logic on both sides (not in CI, about 10 to 25 minutes) |
 | `make synth-worst` | the ten worst registers of a written netlist by ideal clocks and no wire estimate, with the cells and largest fan-out of each path (not in CI) |
+| `make pnr-flow` | the layout alone, on the last layout synthesis netlist (not in CI) |
+| `make pnr-equiv`, `make synth-equiv` | the routed or synthesized layout netlist proved equal to the RTL in one job (not in CI) |
+| `make pnr-equiv-units`, `make synth-equiv-units` | the same, unit by unit: each bank against its RTL and the top with the banks as boxes; `make synth-layout-units` first writes the synthesis stages that guide each unit's proof (not in CI) |
 
 The simulator, synthesis, layout and equivalence tools, their versions and the step each one
 runs are described in `tools/README.rst`. Every build is defined once, in `builds.txt`, which the
@@ -160,10 +163,11 @@ The results below were measured by the make target named in each row, on the per
 | Memory unit, prefetcher stream update           | `make synth-unit` | +5 ps by the layout estimate, +63.7 ps with ideal clocks | 2.5 ns |
 | Bank ports with logic on both sides, layout build with the banks kept | `make synth-ports` | 0 of 8,288 bank pins (801 in fourteen buses before the port registers); layout estimate +12 ps, -989.3 ps with ideal clocks; 700 s at a 6.1 GB peak | none, 2.5 ns |
 | Full-size synthesis, default build              | `make synth`    | completed with the banks kept, on the design before the bank port registers: 2,313,300 cells, 526,696 registers, 558 macros, 1,295,649 um2; -23 ps by the layout estimate, -545.9 ps with ideal clocks; 1,348 s at a 14.4 GB peak | 2.5 ns clock |
-| Layout build, routed and timed                  | `make pnr`      | routed with 0 DRC violations, setup +118.81 ps (WC) and +987.03 ps (BC), hold +31.92 ps (WC) and +0.41 ps (BC), no negative total; 783,950 cells and 184 macros at 46.2% of a 296,666 um2 core, 5,614 s; laid out on the design before the bank split and timing changes | 2.5 ns, both corners |
+| Layout build synthesis                          | `make synth-layout` | 570,917 cells, 139,048 registers, 184 macros, 118,227 um2 with the two banks kept; -81 ps by the layout estimate, -524.6 ps with ideal clocks; 661 s at a 5.3 GB peak, on the design before the bank port registers | 2.5 ns clock |
+| Layout build, routed and timed                  | `make pnr-flow` | every one of 696,041 signal nets routed, 0 DRC violations, no net over its slew, capacitance or fanout limit; setup +237.59 ps (WC) and +938.85 ps (BC), hold +15.09 ps (WC) and +0.95 ps (BC), no negative total; 712,680 cells and 184 macros at 43.6% of a 300,266 um2 core, 39,652 hold buffers; 2,550 s of stage time at an 8.3 GB peak; laid out on the design before the bank port registers and the in-order hash answers | 2.5 ns, both corners |
+| Routed layout netlist equal to the RTL          | `make pnr-equiv` | not proved: no answer (exit 2) within the budget, see Known issues | proved, exit 0 |
 | Full lists                                      | `make test-full` | 498 top-level jobs: 491 passed, 7 known issues, 0 failed; every unit bench, cocotb unit job and model self-test passed | none set |
 | Unit synthesis, every run of the unit list      | `make synth-units` | last full run, before the bank timing changes and the prefetcher fix: all 20 runs met 2.5 ns by the layout estimate, and by ideal clocks all but the three bank builds and the memory unit, whose later runs are given above; 1,117 s at two threads, no run above 2.9 GB | 2.5 ns |
-| Layout build synthesis                          | `make synth-layout` | 578,434 cells, 138,622 registers, 184 macros, 118,395 um2; +24 ps by the layout estimate, -404.3 ps with ideal clocks; 622 s at two threads, 5.3 GB peak | 2.5 ns clock |
 | Gate-level reset from unknown values, layout netlist | `make gate-sim` | every control output known for 256 cycles after an 8-cycle reset, first credit 37 cycles after release (at most 48); the test fails on a netlist copy whose `irq` register holds through reset (`make gate-reset-fault`); 8 s | every control output known after reset |
 | Gate-level top-level test, layout netlist       | `make gate-sim` | `FirstCredit` passed without the assertion checkers, 399 s; the whole target, synthesis included, 1,032 s at a 5.6 GB peak | passes |
 | CI run time                                     | `.ci/run`       | 13 min 9 s for 268 checks (218 top-level jobs) on a clean clone, package install included, on an otherwise idle 8-core machine, before the fault table joined CI; not measured since | about 10 minutes |
@@ -242,13 +246,30 @@ The results below were measured by the make target named in each row, on the per
   read pointer, the full-size run's worst start point (-545.9 ps), no longer reaches the tag
   address. The list was taken by `make synth-paths` and `make synth-worst` on the layout build
   with the banks kept, without a wire estimate, because `make synth` could not be run.
-- The layout (`make pnr`) was run on the design before the split of the decide stage and
-  transaction table and before the bank timing changes; the current design has not
-  been laid out. The laid-out netlist is not proved equal to its RTL: `make synth-equiv` reached
-  its 3,600 s wall budget on a shared machine before comparing any point, and `make pnr-equiv`
-  was not run. The input ports' minimum delay is taken against the clock at its source while the
-  clock tree adds about 0.5 ns, so the layout pads port-fed paths with about 128,000 hold
-  buffers, and one maximum slew violation remains after routing.
+- `make pnr` stops after synthesis. On the design before the bank port registers, with the two
+  banks kept as modules of their own, the layout synthesis misses 2.5 ns by 81 ps by its layout
+  estimate, on the path from the overflow reset register of the registers unit across the
+  bank's port into the overflow allocator's free lines (-524.6 ps with ideal clocks, 50 cells).
+  The layout figures come from `make pnr-flow` on that netlist, which meets both corners after
+  repair. The current design, with the bank port registers and the in-order hash answers, has
+  not been laid out. The layout took two attempts: the first ended with hold missed at the fast
+  corner by up to 8.71 ps (total -145.21 ps) on paths from the memory read-data ports into the
+  read-data buffers, and hold repair now keeps 20 ps in hand.
+- The routed layout netlist is not proved equal to its RTL. `make pnr-equiv` checks the whole
+  netlist in one job, guided by the stages of the layout synthesis. With a 3,600 s wall budget,
+  three threads and 8 GB it ended without an answer (exit 2) after 1,646 s: the guide ran short
+  of its share of the time or memory budget while it was read (5.9 GB peak), and without it no
+  relation was found between the 150,154 registers of the reference and the 138,906 of the
+  netlist. A second run with 2,400 s, four threads and 12 GB ended the same way after 1,628 s at
+  a 9.3 GB peak, so the guide appears to need more memory than a shared machine leaves. The unit
+  route (`make pnr-equiv-units`) is refused on the routed netlist (exit 3), because the layout
+  removed the drivers of bank outputs that the top does not read (such as `xbar.snp_req[9]`) and
+  of bank inputs that the bank does not read (such as `mem.wb_done[0]`), so these box pins are
+  compared with no source. On the synthesized netlist the top's unit job (`make
+  synth-equiv-units EQUIV_JOBS=top`, 4,000 s, one thread, 5 GB) ended the same way after 1,435 s
+  with 251,367 compare points of its guide undecided, and no bank job was completed (one was
+  stopped after 1,500 s of an 1,800 s budget). Each job's budget is its own wall budget
+  (`EQUIV_WALL` or `EQUIV_UNIT_WALL`), and only an exit 0 of every job passes.
 - Coverage was measured on the small, mid and layout builds only (375 main-list jobs, before the
   pin pass tests were merged). The Verilator builds of the 16-port, 8-bank configurations write
   about 720 MB of C++ each and were not compiled in the time of the run, so the 29 jobs of the
