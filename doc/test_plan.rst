@@ -2658,8 +2658,13 @@ with M95 applied.
 
 Row M124 was named rather than drawn, on the walker flag of the lock lists that sends a victim
 waiter to the resource list when a walk will take its entry over. Its fault inverts the flag as
-it is stored, and the walk-list assertion of the transaction table checker catches it in
-``RandomHashStrict`` seed 121 on small. Row M86 (the plain Probe's pass mark inverted), which
+it is stored. The walk-list assertion of the transaction table checker caught it in
+``RandomHashStrict`` seed 121 on small until the bank port registers and the in-order hash
+answers moved that seed's timing, after which the fault survived there. Its test column now
+names ``RandomHashStrict`` seed 590 on small (long list), whose cycle watchdog ends the run with
+no response for 20,000 cycles with the fault applied, as the seed did on the design before the
+victim-lock rule. Seed 132 and ``PinOrderStressHash`` seed 183 also fail on it, through the
+walk-list assertion. Row M86 (the plain Probe's pass mark inverted), which
 the bank bench caught when it was drawn, survived the bank bench in the earlier full run named
 below, because the hand-back no longer reads that mark. Its test column now names ``PinWalkRandom`` seed 161 on
 small, whose pin-turn progress assertion fires with the fault applied, in a run of
