@@ -570,7 +570,11 @@ TEST_MODULES.append("tests.test_sweep_top")
 MAIN += [entry(build, test) for test in SWEEP_TOP for build in ("small", "mid")]
 # walks, pins, atomics and bucket writes on chains of two to four buckets
 PIN_STRESS = ["PinOrderStress", "PinOrderStressHash"]
-STRESS_KNOWN = {}
+STRESS_KNOWN = {
+    ("small", "PinOrderStressHash", 183): "a_walk_list_head of the transaction table checker: a "
+                                          "request to a line other than the walk's head joins a "
+                                          "walk's lock list, every answer correct",
+}
 STRESS_KNOWN_CASE = {
     "PinOrderCaseUpdateRead": "does not reach its case: port 2's Probe of the deleted key is "
                               "answered only after the first Probe's recall has taken the line "
