@@ -39,7 +39,8 @@ under Known issues.
 ## Features in this release
 
 - Sixteen engine ports with credits, 32 request IDs each, protocol checks with local ERROR
-  answers, descriptor lookup and the two-stage CRC-32 bucket address.
+  answers, descriptor lookup and the two-stage CRC-32 bucket address. Each port returns the
+  answers of its hash operations in issue order and every other answer as it arrives.
 - Request and response crossbars that deliver to each bank in global acceptance order, and a
   separate snoop path with multicast.
 - Banks with tag (parity), state (SECDED) and data (SECDED per 64 bits, poison) arrays,
@@ -149,10 +150,10 @@ The results below were measured by the make target named in each row, on the per
 | Misses outstanding at once (default build)      | `make test`     | 128                      | 128                      |
 | Worst read or probe of a pinned line, saturated | `make test`     | 69 cycles at 2.84 probes per cycle | at most 160 cycles |
 | Flagged-Probe throughput, every hit unpinned    | `make test`     | 0.333 flagged Probes per cycle (0.587 requests per cycle with the UNPINs) | none set |
-| PIN and UNPIN throughput, one PIN in four missing | `make test`   | 0.441 PINs and UNPINs per cycle | none set |
+| PIN and UNPIN throughput, one PIN in four missing | `make test`   | 0.437 PINs and UNPINs per cycle | none set |
 | UpsertAdd throughput, single-bucket chains      | `make test`     | 0.305 UpsertAdds per cycle | none set |
 | Line and branch coverage                        | `make coverage` | 99.54% lines, 98.79% branches on the 375 main-list jobs of the small, mid and layout builds (the 29 jobs of the 16-port builds not run under Verilator); with the full lists' cover points merged, 2 of 24 cover points miss a bin | 90% each |
-| Deliberate faults caught                        | `make mutants`  | 112 rows, run once on this revision's RTL at 3 jobs in 16 min 47 s: 106 caught, 4 proved equivalent with eqy (3 at reduced sizes), 2 waived with reasons, none survived | at most 2 waived |
+| Deliberate faults caught                        | `make mutants`  | 114 rows, run by `.ci/run` on this revision at 4 jobs: 108 caught, 4 proved equivalent with eqy (3 at reduced sizes), 2 waived with reasons, none survived, no build error and no line gone | at most 2 waived |
 | Crossbar order and arbitration bound, unit proof | `make formal`  | complete by k-induction: acceptance order, first beat within 5, 6 and 11 ready cycles at one message, two beat and two message credits | complete proof |
 | Line-lock exclusivity and lock hold, unit proof | `make formal-ci` | complete by k-induction at 4 entries and 8 ways | complete proof |
 | Pin count underflow, unit proof                 | `make formal`   | complete by k-induction  | complete proof           |
@@ -166,11 +167,11 @@ The results below were measured by the make target named in each row, on the per
 | Layout build synthesis                          | `make synth-layout` | 570,917 cells, 139,048 registers, 184 macros, 118,227 um2 with the two banks kept; -81 ps by the layout estimate, -524.6 ps with ideal clocks; 661 s at a 5.3 GB peak, on the design before the bank port registers | 2.5 ns clock |
 | Layout build, routed and timed                  | `make pnr-flow` | every one of 696,041 signal nets routed, 0 DRC violations, no net over its slew, capacitance or fanout limit; setup +237.59 ps (WC) and +938.85 ps (BC), hold +15.09 ps (WC) and +0.95 ps (BC), no negative total; 712,680 cells and 184 macros at 43.6% of a 300,266 um2 core, 39,652 hold buffers; 2,550 s of stage time at an 8.3 GB peak; laid out on the design before the bank port registers and the in-order hash answers | 2.5 ns, both corners |
 | Routed layout netlist equal to the RTL          | `make pnr-equiv` | not proved: no answer (exit 2) within the budget, see Known issues | proved, exit 0 |
-| Full lists                                      | `make test-full` | 498 top-level jobs: 491 passed, 7 known issues, 0 failed; every unit bench, cocotb unit job and model self-test passed | none set |
+| Full lists                                      | `make test-full` | 498 top-level jobs on the revision whose runner first failed a job on every assertion report, before the order rule, the bank port registers and the in-order hash answers: 489 passed, 9 known issues (since settled), 0 failed; every unit bench, cocotb unit job and model self-test passed. On this revision, 94 full-list jobs of the pin-order, hash-order, walk, random hash and host mix tests: 92 passed, 2 known issues | none set |
 | Unit synthesis, every run of the unit list      | `make synth-units` | last full run, before the bank timing changes and the prefetcher fix: all 20 runs met 2.5 ns by the layout estimate, and by ideal clocks all but the three bank builds and the memory unit, whose later runs are given above; 1,117 s at two threads, no run above 2.9 GB | 2.5 ns |
 | Gate-level reset from unknown values, layout netlist | `make gate-sim` | every control output known for 256 cycles after an 8-cycle reset, first credit 37 cycles after release (at most 48); the test fails on a netlist copy whose `irq` register holds through reset (`make gate-reset-fault`); 8 s | every control output known after reset |
 | Gate-level top-level test, layout netlist       | `make gate-sim` | `FirstCredit` passed without the assertion checkers, 399 s; the whole target, synthesis included, 1,032 s at a 5.6 GB peak | passes |
-| CI run time                                     | `.ci/run`       | 13 min 9 s for 268 checks (218 top-level jobs) on a clean clone, package install included, on an otherwise idle 8-core machine, before the fault table joined CI; not measured since | about 10 minutes |
+| CI run time                                     | `.ci/run`       | 15 min 47 s for 388 checks (223 top-level jobs with 1 known issue, and the 114 rows of the fault table) on a clean clone with an empty HOME, package install included, on an 8-core machine | about half an hour |
 
 ## Known issues
 
@@ -291,13 +292,16 @@ The results below were measured by the make target named in each row, on the per
   as two cut-down configurations. Review finding DR-2 cannot occur at the pipeline model's size.
 - Under streaming the prefetcher drops most of its prefetches, because a bank takes at most one
   every two cycles behind new requests, and it trains on one demand read per bank per cycle.
-- The full lists (`make test-full`) ran once on the RTL before hash answers were held in issue
-  order, with the seven known issues of that revision and no other failure; the pin pass tests,
-  merged after that run, were run on their own. With the hold, 163 jobs were run and passed:
-  every job of the `PinOrder` tests and cases (but `PinOrderCaseUpdateRead`, a known issue),
-  the `HashOrder` tests, `RandomHash`, `RandomHashStrict` and `PinWalkRandom` on both lists,
-  every latency and throughput test of the performance build except the streaming tests, and
-  56 main-list jobs of hash traffic with L1 copies, host traffic and pin passes. The rest of the
-  full lists was not run on this change.
+- The full lists (`make test-full`) were run whole on the revision whose runner first failed a
+  job on every assertion report, before the order rule, the bank port registers and the in-order
+  hash answers, with nine known issues that are settled since and no other failure. On this
+  revision the CI lists and 94 full-list jobs of the pin-order, hash-order, walk, random hash
+  and host mix tests were run; the rest of the full lists was not.
+- `PinOrderStressHash` seed 183 on small (long list) fails the transaction table checker's
+  `a_walk_list_head` on this revision: a request to a line other than a walk's head joins that
+  walk's lock list. Every answer and the final table are linearizable, and the cause was not
+  traced. A walk's own list replays only at the end of the walk, which is why the checker allows
+  only requests to the head there; whether this case can delay a request beyond that or hang
+  it was not determined.
   On the design before the victim-lock rule, `RandomHashStrict` seeds 131 and 132 on small
   (long list) failed, 132 with no response for 20,000 cycles; both pass on this revision.
