@@ -436,8 +436,6 @@ class Linearizer:
         """Depth-first search over the orders allowed by port order and the
         request-to-response intervals, memoised on (operations done, state)."""
         ops = sorted(part.ops, key=lambda o: (o.accept, o.port, o.seq))
-        count = len(ops)
-        full = (1 << count) - 1
         earlier_same_port = []
         last_of_port = {}
         every_pair = type(self).port_ordered is Linearizer.port_ordered
@@ -453,47 +451,8 @@ class Linearizer:
             earlier_same_port.append(required)
             earlier.append(index)
 
-        start = self.initial_state(part)
-        seen = set()
-        best = (0, 0, start)
-        stack = [(0, start, 0)]
-        while stack:
-            mask, state, low = stack.pop()
-            if mask == full:
-                if self.final_matches(part, state, final):
-                    return None
-                best = max(best, (count, mask, state), key=lambda b: b[0])
-                continue
-            memo = (mask, state)
-            if memo in seen:
-                continue
-            seen.add(memo)
-            self.explored += 1
-            if self.explored > self.max_states:
-                return Failure(part, f"search stopped after {self.max_states} states; "
-                                     f"the check is undecided", ops)
-            while mask >> low & 1:
-                low += 1
-            done_count = bin(mask).count("1")
-            if done_count > best[0]:
-                best = (done_count, mask, state)
-            first_done = None
-            children = []
-            for index in range(low, count):
-                if mask >> index & 1:
-                    continue
-                op = ops[index]
-                if first_done is not None and op.accept > first_done:
-                    break
-                first_done = op.done if first_done is None else min(first_done, op.done)
-                before = earlier_same_port[index]
-                if mask & before != before:
-                    continue
-                ok, new_state, _ = self.step(part, state, op)
-                if ok:
-                    children.append((mask | 1 << index, new_state, low))
-            stack.extend(reversed(children))
-        return Failure(part, self._explain(part, ops, best, final), ops)
+        return self._search(part, ops, earlier_same_port, final, lambda op: op.accept,
+                            lambda op: True)
 
     def port_ordered(self, earlier, later):
         """Whether two operations of one port must take effect in issue
@@ -682,9 +641,19 @@ class Linearizer:
         keeps its request interval. Returns None when such an order fits, or
         a Failure."""
         ops = sorted(part.ops, key=lambda o: o.order)
+        before = self.rule_predecessors(ops, self.chain_buckets(part))
+        return self._search(part, ops, before, final, lambda op: op.order[0],
+                            lambda op: op.kind != STORE)
+
+    def _search(self, part, ops, before, final, accepted, bounds):
+        """Depth-first search over the orders of ops (sorted by acceptance)
+        in which every operation follows the ones its mask in before names
+        and none is placed after an operation answered before its own
+        acceptance (accepted gives that cycle, and bounds says whether an
+        operation's answer bounds the others). Memoised on (operations done,
+        state). Returns None when such an order fits, or a Failure."""
         count = len(ops)
         full = (1 << count) - 1
-        before = self.rule_predecessors(ops, self.chain_buckets(part))
         start = self.initial_state(part)
         seen = set()
         best = (0, 0, start)
@@ -717,9 +686,9 @@ class Linearizer:
                 if mask >> index & 1:
                     continue
                 op = ops[index]
-                if first_done is not None and op.order[0] > first_done:
+                if first_done is not None and accepted(op) > first_done:
                     break
-                if op.kind != STORE:
+                if bounds(op):
                     first_done = op.done if first_done is None else min(first_done, op.done)
                 if before[index] & ~mask:
                     continue
