@@ -76,6 +76,13 @@ def job_name(entry):
     return name + ("-rinit" if entry["random_init"] is not None else "")
 
 
+def known_reason(entry):
+    """The known-issue reason of a job, from its entry, its test or its name,
+    or None."""
+    return (entry["known_issue"] or KNOWN_ISSUES.get(entry["test"])
+            or KNOWN_JOBS.get(job_name(entry)))
+
+
 def run_job(entry, prepared, backend, build_dir, timeout):
     name = job_name(entry)
     work = build_dir / name
@@ -254,8 +261,7 @@ def main():
 
     passed = failed = known = 0
     for outcome in outcomes:
-        reason = (outcome["entry"]["known_issue"] or KNOWN_ISSUES.get(outcome["entry"]["test"])
-                  or KNOWN_JOBS.get(outcome["name"]))
+        reason = known_reason(outcome["entry"])
         status = outcome["status"]
         if status == "FAIL" and reason:
             status, known = "KNOWN", known + 1

@@ -37,9 +37,8 @@ TIMEOUT_RE = re.compile(r"^FAIL\s.*\btime-out\b", re.MULTILINE)
 MAX_WAIVERS = 2
 
 sys.path.insert(0, str(ROOT / "dv"))
-from run_top import job_name as top_job_name  # noqa: E402
-from tests.test_list import (KNOWN_ISSUES, UNIT_COCOTB, UNIT_KNOWN_ISSUES,  # noqa: E402
-                             all_lists)
+from run_top import job_name as top_job_name, known_reason  # noqa: E402
+from tests.test_list import UNIT_COCOTB, UNIT_KNOWN_ISSUES, all_lists  # noqa: E402
 
 
 def load_cocotb_runner():
@@ -89,8 +88,7 @@ def test_status(test):
         entries = [e for e in all_lists()["full"] if top_job_name(e) == name]
         if not entries:
             return None, f"no top-level job {name}"
-        entry = entries[0]
-        return entry["known_issue"] or KNOWN_ISSUES.get(entry["test"]), None
+        return known_reason(entries[0]), None
     if kind == "eqy":
         return None, None
     return None, f"unknown test kind {kind}"
