@@ -257,6 +257,29 @@ module iv_mshr
     assign way_ready[e]  = !locked[e];
   end
 
+  // A victim waiter that parked ahead of a walker leaves the entry's list
+  // before the walk starts. A request to its line that followed it there
+  // would sit behind the walker until the walk ends, so it waits on the
+  // resource list instead, which the waiter wakes as it leaves.
+  list_id_t             list_park;
+  logic [NUM_MSHRS-1:0] list_foreign;
+  logic                 foreign_leave;
+
+  for (genvar e = 0; e < NUM_MSHRS; e++) begin : g_foreign
+    assign list_foreign[e] = chain_valid[e] ? (chain_line[e] != b3_flit.line) :
+        (lock_walker[e] && line[e] != b3_flit.line);
+  end
+
+  always_comb begin
+    park_list = list_park;
+    if (list_park.kind == LIST_LOCK && list_foreign[list_park.index[ENTRY_BITS-1:0]]) begin
+      park_list = '{kind: LIST_RES, index: '0};
+    end
+  end
+
+  assign foreign_leave = cmd.valid && cmd.pop && cmd.from_list.kind == LIST_LOCK &&
+      list_foreign[cmd.from_list.index[ENTRY_BITS-1:0]];
+
   iv_mshr_lists #(
       .NUM_MSHRS(NUM_MSHRS),
       .RB_SLOTS (RB_SLOTS)
@@ -281,7 +304,7 @@ module iv_mshr
       .b3_writer (b3_flit.req.opcode == OP_WRITE_BACK || b3_flit.req.opcode == OP_ATOMIC ||
                   b3_flit.req.opcode == OP_IO_WRITE),
       .park_match(park_match),
-      .park_list(park_list),
+      .park_list(list_park),
       .res_hash_match(res_hash_match),
       .lock_walker(lock_walker),
       .res_event(res_event),
@@ -329,7 +352,7 @@ module iv_mshr
   // wake it as well, and so does a walk that leaves the front of its list.
   assign res_event = (|release_entry) || wb_freed || walk_done || walk_done_late ||
       (cmd.valid && cmd.push && cmd.to_list.kind == LIST_RES && b3_flit.walk.hashing) ||
-      (|pass_end) || drain_done || walk_front_leave;
+      (|pass_end) || drain_done || walk_front_leave || foreign_leave;
 
   // A walk that hands its bucket back lets go of its kept free slot a cycle
   // later, from registers, because the command settles late in decide. A
