@@ -570,11 +570,7 @@ TEST_MODULES.append("tests.test_sweep_top")
 MAIN += [entry(build, test) for test in SWEEP_TOP for build in ("small", "mid")]
 # walks, pins, atomics and bucket writes on chains of two to four buckets
 PIN_STRESS = ["PinOrderStress", "PinOrderStressHash"]
-STRESS_KNOWN = {
-    ("small", "PinOrderStressHash", 183): "a_walk_list_head of the transaction table checker: a "
-                                          "request to a line other than the walk's head joins a "
-                                          "walk's lock list, every answer correct",
-}
+STRESS_KNOWN = {}
 STRESS_KNOWN_CASE = {
     "PinOrderCaseUpdateRead": "does not reach its case: port 2's Probe of the deleted key is "
                               "answered only after the first Probe's recall has taken the line "
@@ -599,7 +595,7 @@ MAIN += [stress_entry("small", test, 181, "80") for test in PIN_STRESS] + [
 TEST_MODULES.append("tests.test_pin_order_cases")
 MAIN += [entry("small", test, known_issue=STRESS_KNOWN_CASE.get(test))
          for test in ("PinOrderCaseS183", "PinOrderCaseS185", "PinOrderCaseHandBack",
-                      "PinOrderCaseUpdateRead")]
+                      "PinOrderCaseUpdateRead", "PinOrderCaseVictimFollower")]
 LONG += [
     stress_entry("small", test, seed, "400") for test in PIN_STRESS for seed in (183, 184, 185)
 ] + [

@@ -44,8 +44,9 @@ class PinOrderCase(PinOrderStress):
     some cycles after the step before it (+N), or once a named step has
     been answered (done:NAME). A target is a key in bucket D of a chain
     (X.D), the line of that bucket for a line request, the key's payload
-    word for an atomic add, a missing line of the chain's bank (far), or, for
-    a store, the payload word of the key that a named step used."""
+    word for an atomic add, a missing line of the chain's bank (far), line K
+    of no table in the set of the chain's head (X.sK), or, for a store, the
+    payload word of the key that a named step used."""
 
     random_traffic = False
     case = None
@@ -125,7 +126,14 @@ class PinOrderCase(PinOrderStress):
         else:
             name, depth = target.split(".")
             table, bank, depths = found[name]
-            key, line, slot = depths[int(depth)][0]
+            if depth.startswith("s"):
+                # a line of no table in the set of the chain's head, clear of the far lines
+                self.expect(request not in HASH_OPCODES and request != "ATOMIC",
+                            f"step {step}: {request} of a line of no table")
+                p, head = self.params, depths[0][0][1]
+                line = p.line_at(bank, p.set_of(head), 4 * p.ways + 64 + int(depth[1:]))
+            else:
+                key, line, slot = depths[int(depth)][0]
         if request in HASH_OPCODES:
             self.keys_used[step] = (table, key, line, slot)
             value = ADDED_VALUE if request == "UPSERT" else 0
@@ -238,3 +246,25 @@ class PinOrderCaseHandBack(PinOrderCase):
         self.expect(update.accept_cycle < probe.done_cycle,
                     f"the UpsertAdd was accepted at cycle {update.accept_cycle}, after the "
                     f"Probe was answered at {probe.done_cycle}")
+
+
+@pyuvm.test()
+class PinOrderCaseVictimFollower(PinOrderCase):
+    """A Probe of a chain's missing head evicts a line of its set. A
+    ReadShared of that line waits for the eviction on the fill's entry, and a
+    Delete of the chain waits there behind it, to take the entry over for its
+    walk. A second ReadShared of the evicted line, accepted after the Delete,
+    must not wait behind the walk on the entry's list, and a third one,
+    accepted while the walk goes on, must not join that list either."""
+
+    case = "pin_order_victim_follower.txt"
+
+    def check_reached(self):
+        victim, walk, follow, late = (self.ops[name].request
+                                      for name in ("victim", "walk", "follow", "late"))
+        self.expect(victim.accept_cycle < walk.accept_cycle < follow.accept_cycle,
+                    f"the first read was accepted at cycle {victim.accept_cycle}, the Delete at "
+                    f"{walk.accept_cycle}, the second read at {follow.accept_cycle}")
+        self.expect(late.accept_cycle < walk.done_cycle,
+                    f"the third read was accepted at cycle {late.accept_cycle}, after the Delete "
+                    f"was answered at {walk.done_cycle}")
