@@ -30,6 +30,7 @@ bind iv_mshr iv_mshr_chk #(
                     walk_done_late_entry)),
     .cmd         (cmd),
     .b3_line     (b3_flit.line),
+    .lock_walker (lock_walker),
     .slot_valid  (u_lists.slot_valid),
     .slot_list   (u_lists.slot_list),
     .head        (u_lists.head),

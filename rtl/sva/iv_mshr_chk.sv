@@ -43,6 +43,8 @@ module iv_mshr_chk
     input b3_cmd_t                   cmd,
     /* verilator lint_on UNUSEDSIGNAL */
     input logic    [LINE_ADDR_W-1:0] b3_line,
+    // entries with a hash update or flagged Probe on their lock list
+    input logic    [  NUM_MSHRS-1:0] lock_walker,
 
     // wait lists
     input logic     [      SLOT_DEPTH-1:0] slot_valid,
@@ -258,6 +260,13 @@ module iv_mshr_chk
     a_walk_list_head :
     assert property (@(posedge clk) disable iff (!active)
         joins && chain_valid[e] |-> b3_line == chain_line[e]);
+
+    // Only requests to the entry's line join behind a walker that waits to
+    // take the entry over, because they replay only after its walk.
+    a_walker_list_line :
+    assert property (@(posedge clk) disable iff (!active)
+        joins && !chain_valid[e] && lock_walker[e] &&
+        !(cmd.alloc && cmd.entry == MSHR_W'(e)) |-> b3_line == line[e]);
 
     a_hand_back_keeps_nothing :
     assert property (@(posedge clk) disable iff (!active) hands_back |=> ##1 !keep_valid[e]);
