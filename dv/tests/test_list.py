@@ -572,10 +572,10 @@ MAIN += [entry(build, test) for test in SWEEP_TOP for build in ("small", "mid")]
 PIN_STRESS = ["PinOrderStress", "PinOrderStressHash"]
 STRESS_KNOWN = {}
 STRESS_KNOWN_CASE = {
-    "PinOrderCaseUpdateRead": "does not reach its case: port 2's Probe of the deleted key is "
-                              "answered only after the first Probe's recall has taken the line "
-                              "from port 1, so no store is made (7.2, hash operations of one "
-                              "port, an update read by another port)",
+    "PinOrderCaseUpdateRead": "port 3's Delete takes effect in its bank before port 3's older "
+                              "Probe in the other bank, which returns a store made after port "
+                              "2's Probe saw the Delete (7.2, hash operations of one port, an "
+                              "update read by another port)",
 }
 
 

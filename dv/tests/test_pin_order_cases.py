@@ -209,26 +209,28 @@ class PinOrderCaseS185(PinOrderCase):
 
 @pyuvm.test()
 class PinOrderCaseUpdateRead(PinOrderCase):
-    """Port 3 probes a key in a later bucket of chain X and then deletes a key
-    of chain Y. Port 2 probes the deleted key and is answered MISS, and port
-    1 then stores to the first key, which the first Probe's recall returns.
-    The first Probe follows the store, the Delete follows the first Probe in
-    port 3's issue order, and port 2's Probe follows the Delete but was
-    answered before the store, so no order fits. Holding the Delete's answer
-    does not help, because the Delete has taken effect in its bank."""
+    """Port 3 probes a key in a later bucket of chain X in one bank and then
+    deletes a key of chain Y in the other, whose buckets are all resident.
+    Port 2 probes the deleted key, and port 1 stores to the first key once
+    port 2 is answered, while the first Probe is still in flight. If port 2
+    is answered MISS and the first Probe returns the store, the Delete took
+    effect before port 2's answer and the first Probe after the store, which
+    breaks port 3's issue order. The linearizability check judges each bank
+    on its own, so the test checks that order itself."""
 
     case = "pin_order_update_read.txt"
 
     def check_reached(self):
         first, read = self.ops["first"].request, self.ops["read"].request
         stored = self.store_cycles.get("store")
-        self.expect(read.response.result == RES_MISS,
-                    f"port 2's Probe answered {read.response}, not MISS")
         self.expect(stored is not None and read.done_cycle < stored < first.done_cycle,
                     f"port 2's Probe was answered at cycle {read.done_cycle}, the store made at "
                     f"{stored}, the first Probe answered at {first.done_cycle}")
-        self.expect(first.response.value == STORED_VALUE,
-                    f"the first Probe answered {first.response}, not the store")
+        self.expect(not (read.response.result == RES_MISS
+                         and first.response.value == STORED_VALUE),
+                    f"port 2's Probe answered MISS at cycle {read.done_cycle}, so port 3's "
+                    f"Delete took effect by then, and port 3's older Probe returned the store "
+                    f"made at cycle {stored}, so it took effect after the Delete")
 
 
 @pyuvm.test()
