@@ -367,6 +367,17 @@ a request that meets that victim lock parks on the resource list, which the drai
 operation converts the entry to HASH when it replays, and a victim waiter behind it on the
 entry's list would otherwise wait there until the walk ends.
 
+A victim waiter that parked before the operation arrived stays ahead of it on the list and
+leaves before the walk starts. A later request to the victim line would still follow that
+waiter onto the list (section 4.3) and land behind the operation. The parked-request match
+therefore sends a request to the resource list instead when the youngest older request to its
+line waits on the list of an entry that is walking, or that a hash update or flagged Probe
+waits on, under a line other than the walk's head or the entry's line. Such a waiter wakes the
+resource list when it leaves its list, so the request behind it replays once the waiter has
+gone. A follower left behind the operation would wait for the whole walk, and it could
+deadlock: an insert or upsert counted ahead of the walk that follows such a waiter would wait
+for the walk while the walk waits for its allocation turn.
+
 A coherent request, atomic or host operation parked on the bucket takes effect after the walk
 has passed it. Keeping it ahead of the walk would need the entry to serve that request while it
 still holds the chain lock, whose waiters share the entry's list. The interface specification,

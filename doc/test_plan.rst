@@ -942,6 +942,11 @@ hash operations of one chain out of acceptance order, a request to a head out of
 its chain, a Probe that misses a store made before its acceptance, and a Probe that sees a
 store made after its port's next hash operation was answered.
 
+The issue order of one port's hash operations is kept only within a part. Operations of one
+port in two parts, such as two banks of a table or two chains of a table checked per chain, are
+not ordered against each other by the check. ``PinOrderCaseUpdateRead`` checks that order
+across two banks itself.
+
 8.1 Hash Operations
 -------------------
 
@@ -1281,6 +1286,15 @@ one of each line answers OK, one more answers ERROR, and the error counters equa
        later. The Probe must answer with the bucket from before the UpsertAdd. Judged as in
        ``PinOrderStress``
      - 7.2, 10.1
+   * - ``PinOrderCaseVictimFollower``
+     - ``PinOrderStressHash`` seed 183 reduced (small build, steps in a case file). Eight lines
+       of no table fill the set of a chain's head, a Probe of the missing head evicts the first
+       of them, a ReadShared of that line waits for the eviction, and a Delete of the chain
+       waits behind it on the same entry. A second ReadShared of the line follows the Delete,
+       and a third one is sent while the Delete walks. No request to a line other than the
+       walk's head may join the walk's list (``a_walk_list_head``), and the history is judged
+       as in ``PinOrderStress``
+     - 7.2, 8.7
    * - ``PartitionClasses``
      - class masks restrict victims, widening is counted as ``PART_WIDENED`` when no way
        qualifies
@@ -2239,9 +2253,60 @@ value, and the linearizability check judges the whole history.
 The hold does not order a younger update that another port reads before the older operation
 takes effect. ``PinOrderCaseUpdateRead`` aims at that case: port 3 probes a key in chain X's
 second bucket, owned by port 1, and then deletes a key of chain Y in the other bank, port 2
-probes the deleted key, and port 1 stores to the first key once port 2 is answered. On the
-current design port 2's Probe is answered only after the first Probe's recall, so the store is
-not made and the case is not reached. It is listed as a known issue.
+probes the deleted key, and port 1 stores to the first key once port 2 is answered. When Y's
+second bucket was missing, port 2's Probe read the whole chain, fetched that bucket and was
+answered only after the first Probe's recall, so the store was not made and the case was not
+reached. With both of Y's buckets resident the case is reached on the small build: port 2 is
+answered MISS at cycle 484, port 1 stores at 485, and the first Probe, accepted at 431, returns
+the store at 589. The Delete therefore took effect before port 3's older Probe, against the
+port's issue order. The linearizability check judges each bank on its own and accepts the
+history, so the test checks that order itself and fails. It is listed as a known issue.
+
+``PinOrderStressHash`` seed 183 on small failed the transaction table checker's walk-list
+assertion, every answer correct. A Probe of a missing head had taken an entry whose fill
+evicted a line, a flagged Probe of that line waited on the entry's list for the eviction, and
+an Insert of the head's chain then joined the list behind it to take the entry over. Two plain
+Probes of the evicted line followed the flagged Probe onto the list through the parked-request
+match, so they landed behind the Insert. The flagged Probe left at the drain and the Insert
+took the entry for its walk, and the two Probes then waited for the whole walk. A third Probe
+of the line, accepted about 270 cycles later while they still waited, followed them onto
+the walk's list, which fired the assertion. Such a follower waits until the walk ends, and an
+insert or upsert counted ahead of the walk that follows in this way would deadlock against a
+walk waiting for its allocation turn, as in the earlier hang of ``RandomHashStrict`` seed 590.
+The parked-request match now sends such a request to the resource list (section 5.3 of the
+architecture document), and a new assertion, ``a_walker_list_line``, checks that only requests
+to an entry's line join its list behind a walker that waits to take it over.
+``PinOrderCaseVictimFollower`` reduces the case. The runs below were made on that revision
+under the simulator.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 18 48
+
+   * - Run
+     - Result
+     - Notes
+   * - ``PinOrderCaseVictimFollower`` on the revision before the fix
+     - fail
+     - ``a_walker_list_line`` fires at the second read's join, and ``a_walk_list_head`` at the
+       third read's
+   * - Main-list jobs on small and mid of the ``PinOrder``, ``PinWalk``, ``RandomHash`` and
+       ``HostMix`` tests, ``PinOrderStressHash`` seeds 181 to 188 (183 to 185 on small, 186 to
+       188 on mid, long list), and the long-list seeds 503, 571, 581, 582, 590 and 700 that
+       once failed the walk-list assertion
+     - 75 of 76 pass, 1 known issue
+     - ``PinOrderCaseUpdateRead`` failed there in its earlier form, not reaching its case. Its
+       present form, run alone, fails as above. ``PinOrderCaseVictimFollower`` and
+       ``PinOrderStressHash`` seed 183 pass
+   * - ``ReadHitLatency``, ``ProbeHitLatency`` and ``PinnedLatency`` on the performance build
+     - pass
+     - 13, 17 and 69 cycles, as before
+   * - The bank bench's nine variants, ``make lint-small``, ``make lint-default``, ``make elab``
+     - pass
+     -
+   * - Deliberate fault M156
+     - killed
+     - by ``small-PinOrderCaseVictimFollower-s1``, through ``a_walker_list_line``
 
 11 Proofs
 =========
@@ -2535,7 +2600,7 @@ The rows per unit are listed below.
      - Data
      - Lines drawn from
    * - bank
-     - 33
+     - 34
      - 28
      - the bank, transaction entries, write-back buffer, pin turns
    * - xbar
@@ -2575,9 +2640,9 @@ The rows per unit are listed below.
      - 2
      - registers, error log and sweep scope
    * - Total
-     - 60
+     - 61
      - 54
-     - 114 rows
+     - 115 rows
 
 Rows M99 to M114 were drawn from single files so that they land on the logic named in the
 table above. M113 and M114 were named rather than drawn, because the draw from the read table
@@ -2641,6 +2706,12 @@ the UpsertAdd's version and payload, and no order fits. ``PinBlockedAtomic`` on 
 it the same way through its own order check. ``PinOrderStressHash`` seed 181 and
 ``PinWalkRandom`` seed 161 on small pass with the fault, because their traffic rarely parks an
 older operation of the same key on a walk's bucket.
+
+Row M156 was named rather than drawn, on the line added by the fix for a request that follows a
+victim waiter onto the list of an entry that a walker waits to take over. Its fault, from the
+operator list, turns the line compare of that rule, so such a follower joins the list behind
+the walker again. ``PinOrderCaseVictimFollower`` on small catches it through the transaction
+table checker's ``a_walker_list_line``.
 
 Rows M95, M97 and M98 break the pass rules of the interface specification (section 10.1)
 and survived every test tried before, so their test column now names a pin pass test on the

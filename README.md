@@ -185,10 +185,12 @@ The results below were measured by the make target named in each row, on the per
 - Hash order: a port returns its hash answers in issue order, which keeps one port's hash
   operations in order whenever the younger one is seen only through its own answer. A younger
   update that another port reads, with that read answered before an older hash operation of the
-  first port takes effect, can still break the issue order of hash operations of one port
-  (specification, section 7.2). `PinOrderCaseUpdateRead` is written for it but does not yet
-  reach the case, because the other port's read is answered only after the older operation's
-  recall, and it is listed as a known issue.
+  first port takes effect, breaks the issue order of hash operations of one port
+  (specification, section 7.2). `PinOrderCaseUpdateRead` reaches the case on the small build: a
+  Delete takes effect in its bank, another port reads it, and the port's older Probe in the other
+  bank then returns a store made after that read. It is listed as a known issue. The
+  linearizability check judges each bank, or each chain, on its own, so the random tests do not
+  check one port's issue order across banks or chains, and that case tests it alone.
 - Pins: a PIN that misses, and a flagged Probe while it walks, holds back every later pin
   request of its bank until it is decided, and the next waiter replays about five cycles after
   each decision. Flagged Probes, PIN and UNPIN traffic and UpsertAdds run at 0.33, 0.44 and 0.31
@@ -297,11 +299,5 @@ The results below were measured by the make target named in each row, on the per
   hash answers, with nine known issues that are settled since and no other failure. On this
   revision the CI lists and 94 full-list jobs of the pin-order, hash-order, walk, random hash
   and host mix tests were run; the rest of the full lists was not.
-- `PinOrderStressHash` seed 183 on small (long list) fails the transaction table checker's
-  `a_walk_list_head` on this revision: a request to a line other than a walk's head joins that
-  walk's lock list. Every answer and the final table are linearizable, and the cause was not
-  traced. A walk's own list replays only at the end of the walk, which is why the checker allows
-  only requests to the head there; whether this case can delay a request beyond that or hang
-  it was not determined.
-  On the design before the victim-lock rule, `RandomHashStrict` seeds 131 and 132 on small
+- On the design before the victim-lock rule, `RandomHashStrict` seeds 131 and 132 on small
   (long list) failed, 132 with no response for 20,000 cycles; both pass on this revision.
