@@ -44,7 +44,7 @@ all: lint elab test
 VERILATOR_LINT := verilator --lint-only -Wall --timing rtl/lint/waivers.vlt
 SLANG_LINT     := slang --error-limit=50
 
-lint: $(addprefix lint-,$(BUILDS)) lint-pin
+lint: lint-format $(addprefix lint-,$(BUILDS)) lint-pin
 
 lint-%:
 	@mkdir -p $(BUILD_DIR)/lint
@@ -58,6 +58,24 @@ lint-%:
 	@if grep -q "warning:" $(BUILD_DIR)/lint/slang-$*.log; then \
 	  cat $(BUILD_DIR)/lint/slang-$*.log; echo "FAIL lint-slang-$*"; exit 1; fi
 	@echo "PASS lint-slang-$*"
+
+# -----------------------------------------------------------------------------
+# Format: every RTL and checker file as the formatter writes it
+# -----------------------------------------------------------------------------
+FORMAT       := verible-verilog-format --flagfile=rtl/lint/format.flags
+FORMAT_FILES  = $(shell find rtl -name '*.sv' -o -name '*.svh' -o -name '*.v' | sort)
+
+.PHONY: format lint-format
+format:
+	$(FORMAT) --inplace $(FORMAT_FILES)
+
+lint-format:
+	@command -v verible-verilog-format >/dev/null || { echo "FAIL lint-format: no formatter"; exit 1; }
+	@status=0; \
+	for file in $(FORMAT_FILES); do \
+	  $(FORMAT) --verify $$file > /dev/null 2>&1 || { echo "needs formatting: $$file"; status=1; }; \
+	done; \
+	if [ $$status -eq 0 ]; then echo "PASS lint-format"; else echo "FAIL lint-format"; exit 1; fi
 
 # -----------------------------------------------------------------------------
 # Pin table alone, for its own lint and proofs (default and small sizes)

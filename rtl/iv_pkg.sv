@@ -7,48 +7,48 @@ package iv_pkg;
   // ---------------------------------------------------------------------------
   // Fixed sizes
   // ---------------------------------------------------------------------------
-  localparam int ADDR_W         = 40;
-  localparam int LINE_BYTES     = 64;
-  localparam int LINE_OFF_W     = 6;
-  localparam int LINE_ADDR_W    = ADDR_W - LINE_OFF_W;
-  localparam int BEAT_W         = 256;
-  localparam int BEAT_BYTES     = BEAT_W / 8;
+  localparam int ADDR_W = 40;
+  localparam int LINE_BYTES = 64;
+  localparam int LINE_OFF_W = 6;
+  localparam int LINE_ADDR_W = ADDR_W - LINE_OFF_W;
+  localparam int BEAT_W = 256;
+  localparam int BEAT_BYTES = BEAT_W / 8;
   localparam int BEATS_PER_LINE = LINE_BYTES / BEAT_BYTES;
   localparam int WORDS_PER_BEAT = BEAT_W / 64;
 
-  localparam int MAX_PORTS      = 16;
-  localparam int MAX_BANKS      = 8;
-  localparam int MAX_WAYS       = 16;
-  localparam int MAX_MSHRS      = 16;
+  localparam int MAX_PORTS = 16;
+  localparam int MAX_BANKS = 8;
+  localparam int MAX_WAYS = 16;
+  localparam int MAX_MSHRS = 16;
 
-  localparam int PORT_W         = 4;
-  localparam int SRC_W          = 5;
-  localparam int BANK_W         = 3;
-  localparam int WAY_W          = 4;
-  localparam int MSHR_W         = 4;
-  localparam int SET_W          = 8;
+  localparam int PORT_W = 4;
+  localparam int SRC_W = 5;
+  localparam int BANK_W = 3;
+  localparam int WAY_W = 4;
+  localparam int MSHR_W = 4;
+  localparam int SET_W = 8;
 
-  localparam int ID_W           = 5;
-  localparam int NUM_IDS        = 32;
-  localparam int REQ_CREDITS    = 4;
+  localparam int ID_W = 5;
+  localparam int NUM_IDS = 32;
+  localparam int REQ_CREDITS = 4;
 
-  localparam int NUM_TABLES     = 16;
-  localparam int TABLE_W        = 4;
-  localparam int NUM_CLASSES    = 4;
-  localparam int CLASS_W        = 2;
-  localparam int PIN_ENTRIES    = 256;
-  localparam int PIN_INDEX_W    = 8;
-  localparam int PIN_COUNT_W    = 16;
-  localparam int WB_ENTRIES     = 8;
-  localparam int WB_W           = 3;
-  localparam int PF_STREAMS     = 8;
+  localparam int NUM_TABLES = 16;
+  localparam int TABLE_W = 4;
+  localparam int NUM_CLASSES = 4;
+  localparam int CLASS_W = 2;
+  localparam int PIN_ENTRIES = 256;
+  localparam int PIN_INDEX_W = 8;
+  localparam int PIN_COUNT_W = 16;
+  localparam int WB_ENTRIES = 8;
+  localparam int WB_W = 3;
+  localparam int PF_STREAMS = 8;
 
-  localparam int M_AXI_ID_W     = 8;
-  localparam int S_AXI_ID_W     = 8;
-  localparam int APB_ADDR_W     = 16;
+  localparam int M_AXI_ID_W = 8;
+  localparam int S_AXI_ID_W = 8;
+  localparam int APB_ADDR_W = 16;
 
   // requester numbering: engines 0..15, then the host port and the prefetcher
-  localparam logic [SRC_W-1:0] SRC_IO       = 5'd16;
+  localparam logic [SRC_W-1:0] SRC_IO = 5'd16;
   localparam logic [SRC_W-1:0] SRC_PREFETCH = 5'd17;
   localparam int NUM_REQUESTERS = 18;
 
@@ -126,34 +126,34 @@ package iv_pkg;
     PIN_STATUS_REFUSED = 2'd2
   } iv_pin_status_e;
 
-  localparam int ATOMIC_OP_W  = $bits(iv_atomic_e);
-  localparam int RESULT_W     = $bits(iv_result_e);
-  localparam int MESI_W       = $bits(iv_mesi_e);
+  localparam int ATOMIC_OP_W = $bits(iv_atomic_e);
+  localparam int RESULT_W = $bits(iv_result_e);
+  localparam int MESI_W = $bits(iv_mesi_e);
   localparam int PIN_STATUS_W = $bits(iv_pin_status_e);
 
   // ---------------------------------------------------------------------------
   // Hash bucket layout (byte offsets inside the 64-byte bucket line)
   // ---------------------------------------------------------------------------
-  localparam int BKT_NEXT_OFF      = 0;   // 40-bit byte address of next bucket
-  localparam int BKT_NEXT_BYTES    = 5;
-  localparam int BKT_VERSION_OFF   = 8;   // 32-bit version
-  localparam int BKT_OCC_OFF       = 12;  // occupancy bits, bit i is slot i
-  localparam int BKT_SLOT_OFF      = 16;
-  localparam int BKT_SLOT8_BYTES   = 16;  // 8-byte key, 8-byte payload
-  localparam int BKT_SLOT16_BYTES  = 24;  // 16-byte key, 8-byte payload
-  localparam int BKT_SLOTS8        = 3;
-  localparam int BKT_SLOTS16       = 2;
+  localparam int BKT_NEXT_OFF = 0;  // 40-bit byte address of next bucket
+  localparam int BKT_NEXT_BYTES = 5;
+  localparam int BKT_VERSION_OFF = 8;  // 32-bit version
+  localparam int BKT_OCC_OFF = 12;  // occupancy bits, bit i is slot i
+  localparam int BKT_SLOT_OFF = 16;
+  localparam int BKT_SLOT8_BYTES = 16;  // 8-byte key, 8-byte payload
+  localparam int BKT_SLOT16_BYTES = 24;  // 16-byte key, 8-byte payload
+  localparam int BKT_SLOTS8 = 3;
+  localparam int BKT_SLOTS16 = 2;
 
   // request data field positions for hash operations and atomics
-  localparam int HREQ_KEY_LSB      = 0;   // key bytes 0..15
-  localparam int HREQ_VALUE_LSB    = 128; // payload or delta, 64 bits
-  localparam int AREQ_OPERAND_LSB  = 0;   // atomic operand, 64 bits
-  localparam int AREQ_COMPARE_LSB  = 64;  // CAS compare value, 64 bits
+  localparam int HREQ_KEY_LSB = 0;  // key bytes 0..15
+  localparam int HREQ_VALUE_LSB = 128;  // payload or delta, 64 bits
+  localparam int AREQ_OPERAND_LSB = 0;  // atomic operand, 64 bits
+  localparam int AREQ_COMPARE_LSB = 64;  // CAS compare value, 64 bits
 
   // response data field positions for hash operations
-  localparam int HRSP_PAYLOAD_LSB  = 0;
-  localparam int HRSP_VERSION_LSB  = 64;
-  localparam int HRSP_DATA_W       = 96;  // payload and version, higher bits zero
+  localparam int HRSP_PAYLOAD_LSB = 0;
+  localparam int HRSP_VERSION_LSB = 64;
+  localparam int HRSP_DATA_W = 96;  // payload and version, higher bits zero
 
   // ---------------------------------------------------------------------------
   // Configuration
@@ -170,10 +170,10 @@ package iv_pkg;
 
   // sweep operation, as in MAINT_CTRL.OP
   localparam int MAINT_OP_W = 2;
-  localparam logic [MAINT_OP_W-1:0] MAINT_OP_NONE       = 2'd0;
-  localparam logic [MAINT_OP_W-1:0] MAINT_OP_CLEAN      = 2'd1;
+  localparam logic [MAINT_OP_W-1:0] MAINT_OP_NONE = 2'd0;
+  localparam logic [MAINT_OP_W-1:0] MAINT_OP_CLEAN = 2'd1;
   localparam logic [MAINT_OP_W-1:0] MAINT_OP_INVALIDATE = 2'd2;
-  localparam logic [MAINT_OP_W-1:0] MAINT_OP_CLEAN_INV  = 2'd3;
+  localparam logic [MAINT_OP_W-1:0] MAINT_OP_CLEAN_INV = 2'd3;
 
   // ---------------------------------------------------------------------------
   // Internal request beat (port or host port to bank)
@@ -250,9 +250,9 @@ package iv_pkg;
     logic [PIN_INDEX_W-1:0] pin_index;
   } iv_line_state_t;
 
-  localparam int STATE_W       = $bits(iv_line_state_t);
-  localparam int STATE_ECC_W   = 7;
-  localparam int STATE_CODE_W  = STATE_W + STATE_ECC_W;
+  localparam int STATE_W = $bits(iv_line_state_t);
+  localparam int STATE_ECC_W = 7;
+  localparam int STATE_CODE_W = STATE_W + STATE_ECC_W;
 
   // directory decision, evaluated at B3 on the state after bypass
   typedef struct packed {
@@ -357,8 +357,8 @@ package iv_pkg;
   } iv_err_code_e;
 
   // unit numbers: engine ports 0..15, host port 16, memory 17, banks 24..31
-  localparam logic [ERR_UNIT_W-1:0] ERR_UNIT_IO   = 5'd16;
-  localparam logic [ERR_UNIT_W-1:0] ERR_UNIT_MEM  = 5'd17;
+  localparam logic [ERR_UNIT_W-1:0] ERR_UNIT_IO = 5'd16;
+  localparam logic [ERR_UNIT_W-1:0] ERR_UNIT_MEM = 5'd17;
   localparam logic [ERR_UNIT_W-1:0] ERR_UNIT_BANK = 5'd24;
 
   typedef struct packed {

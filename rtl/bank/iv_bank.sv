@@ -17,12 +17,12 @@ module iv_bank
     input  logic               clk,
     input  logic               rst_n,
     output logic               init_done,
-           iv_cfg_if.user      cfg,
-           iv_bank_xbar_if     xbar,
-           iv_bank_mem_if.bank mem,
-           iv_bump_if.bank     bump,
-           iv_maint_if.bank    maint,
-           iv_err_if.src       err
+    iv_cfg_if.user      cfg,
+    iv_bank_xbar_if     xbar,
+    iv_bank_mem_if.bank mem,
+    iv_bump_if.bank     bump,
+    iv_maint_if.bank    maint,
+    iv_err_if.src       err
 );
 
   localparam int BANK_BITS = $clog2(NUM_BANKS);

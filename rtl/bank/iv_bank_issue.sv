@@ -192,6 +192,9 @@ module iv_bank_issue
   logic [2:0] hash_stage_q;
   logic       hash_room;
   logic       is_hash_flit;
+  logic       replay_room;
+  logic       new_room;
+  logic       scrub_free;
 
   assign new_class    = req_class(in_head.src < SRC_W'(NUM_PORTS), in_head.opcode);
   assign replay_class = pass_class(req_class(rp_flit.req.src < SRC_W'(NUM_PORTS),
@@ -217,6 +220,10 @@ module iv_bank_issue
   assign hash_pipe = (RC_CNT_W + 1)'(hash_live) + (RC_CNT_W + 1)'(hash_stage_q[0]) +
       (RC_CNT_W + 1)'(hash_stage_q[1]) + (RC_CNT_W + 1)'(hash_stage_q[2]);
   assign hash_room = hash_pipe < (RC_CNT_W + 1)'(RC_DEPTH);
+
+  assign replay_room = !is_hash_class(replay_class) || rp_flit.follower || hash_room;
+  assign new_room    = !is_hash_class(new_class) || hash_room;
+  assign scrub_free  = (data_busy_q & data_mask(CLS_UPDATE)) == '0;
 
   always_comb begin
     data_claim   = '0;
@@ -341,7 +348,7 @@ module iv_bank_issue
 
     // transaction replays and completions
     if (!blocked && rp_valid && data_free && tag_read_free && rsp_credits >= RSP_CNT_W'(2) &&
-        replay_free && (!is_hash_class(replay_class) || rp_flit.follower || hash_room)) begin
+        replay_free && replay_room) begin
       pick_replay = 1'b1;
       blocked     = 1'b1;
     end
@@ -357,8 +364,7 @@ module iv_bank_issue
       pick_tagfix = 1'b1;
       blocked     = 1'b1;
     end
-    if (!blocked && scrub_valid && tag_read_free &&
-        ((data_busy_q & data_mask(CLS_UPDATE)) == '0)) begin
+    if (!blocked && scrub_valid && tag_read_free && scrub_free) begin
       pick_scrub = 1'b1;
       blocked    = 1'b1;
     end
@@ -370,7 +376,7 @@ module iv_bank_issue
     // new requests
     if (!blocked && init_done && in_valid && data_free && tag_read_free &&
         rsp_credits >= RSP_CNT_W'(2) && (rb_free >= rb_reserved + new_need) &&
-        (!new_pair || in_count >= 2) && new_free && (!is_hash_class(new_class) || hash_room)) begin
+        (!new_pair || in_count >= 2) && new_free && new_room) begin
       pick_new = 1'b1;
       blocked  = 1'b1;
     end

@@ -146,8 +146,7 @@ module iv_mshr_lookup
           (pass_valid[e] && pass_line[e] == b3_flit.line);
       chain_match[e] = (chain_valid[e] && chain_line[e] == b3_flit.line) ||
           (keep_valid[e] && keep_line[e] == b3_flit.line);
-      if ((holds_way[e] && set_hit[e]) || (pass_valid[e] && pass_set_hit[e]))
-      begin
+      if ((holds_way[e] && set_hit[e]) || (pass_valid[e] && pass_set_hit[e])) begin
         way_owner_valid = 1'b1;
         way_owner       = MSHR_W'(e);
       end

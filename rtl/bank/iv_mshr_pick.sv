@@ -11,7 +11,7 @@ module iv_mshr_pick
 ) (
     input  logic                                 clk,
     input  logic                                 rst_n,
-           iv_bank_mem_if.bank                   mem,
+    iv_bank_mem_if.bank                   mem,
     // only the entry fields of the command and the snoop completion are read
     /* verilator lint_off UNUSEDSIGNAL */
     input  b3_cmd_t                              cmd,

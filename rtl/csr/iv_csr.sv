@@ -16,11 +16,11 @@ module iv_csr
     input  logic           clk,
     input  logic           rst_n,
     input  logic           block_ready,
-           iv_apb_if.slave apb,
-           iv_cfg_if.csr   cfg,
-           iv_bump_if.csr  bump       [   NUM_BANKS],
-           iv_maint_if.csr maint      [   NUM_BANKS],
-           iv_err_if.dst   err        [NUM_ERR_SRCS],
+    iv_apb_if.slave apb,
+    iv_cfg_if.csr   cfg,
+    iv_bump_if.csr  bump       [   NUM_BANKS],
+    iv_maint_if.csr maint      [   NUM_BANKS],
+    iv_err_if.dst   err        [NUM_ERR_SRCS],
     output logic           irq
 );
 

@@ -10,8 +10,8 @@ module iv_dir
 ) (
     input logic                 clk,
     input logic                 rst_n,
-          iv_dir_if.dir         dir,
-          iv_bank_xbar_if.snoop xbar
+    iv_dir_if.dir         dir,
+    iv_bank_xbar_if.snoop xbar
 );
 
   // At most 32 responses from one bank to one port are outstanding (one per

@@ -11,7 +11,7 @@ module iv_hash
 ) (
     input logic           clk,
     input logic           rst_n,
-          iv_hash_if.hash hash
+    iv_hash_if.hash hash
 );
 
   // ---------------------------------------------------------------------------

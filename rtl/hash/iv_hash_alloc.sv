@@ -10,8 +10,8 @@ module iv_hash_alloc
 ) (
     input logic           clk,
     input logic           rst_n,
-          iv_cfg_if.user  cfg,
-          iv_bump_if.bank bump,
+    iv_cfg_if.user  cfg,
+    iv_bump_if.bank bump,
 
     // one overflow line per cycle
     input  logic                   alloc_valid,

@@ -11,10 +11,10 @@ module iv_io
     input logic           clk,
     input logic           rst_n,
     input logic           block_ready,
-          iv_cfg_if.user  cfg,
-          iv_axi_if.slave axi,
-          iv_port_xbar_if.port xbar,
-          iv_err_if.src   err
+    iv_cfg_if.user  cfg,
+    iv_axi_if.slave axi,
+    iv_port_xbar_if.port xbar,
+    iv_err_if.src   err
 );
 
   // Buffered line operations are limited to the crossbar's room for host

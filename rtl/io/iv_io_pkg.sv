@@ -7,17 +7,17 @@ package iv_io_pkg;
 
   // offsets are kept below 16 KiB, enough for any INCR burst that starts
   // inside a 4 KiB page, so beat and line walks need no full address add
-  localparam int OFF_W       = 14;
-  localparam int LEN_W       = 8;
-  localparam int COUNT_W     = 8;
-  localparam int CMASK_W     = 9;
+  localparam int OFF_W = 14;
+  localparam int LEN_W = 8;
+  localparam int COUNT_W = 8;
+  localparam int CMASK_W = 9;
   localparam int WRAP_LINE_W = 3;
 
-  localparam logic [1:0] AXI_FIXED    = 2'd0;
-  localparam logic [1:0] AXI_WRAP     = 2'd2;
+  localparam logic [1:0] AXI_FIXED = 2'd0;
+  localparam logic [1:0] AXI_WRAP = 2'd2;
   localparam logic [1:0] AXI_RESERVED = 2'd3;
-  localparam logic [1:0] AXI_OKAY     = 2'd0;
-  localparam logic [1:0] AXI_SLVERR   = 2'd2;
+  localparam logic [1:0] AXI_OKAY = 2'd0;
+  localparam logic [1:0] AXI_SLVERR = 2'd2;
 
   typedef struct packed {
     logic [S_AXI_ID_W-1:0]  id;
@@ -37,9 +37,8 @@ package iv_io_pkg;
   // ---------------------------------------------------------------------------
   // Beat walk
   // ---------------------------------------------------------------------------
-  function automatic logic [OFF_W-1:0] next_offset(logic [2:0] size, logic wrap,
-                                                   logic [CMASK_W-1:0] container,
-                                                   logic [OFF_W-1:0] offset);
+  function automatic logic [OFF_W-1:0] next_offset(
+      logic [2:0] size, logic wrap, logic [CMASK_W-1:0] container, logic [OFF_W-1:0] offset);
     logic [OFF_W-1:0] bytes;
     logic [OFF_W-1:0] aligned;
     logic [OFF_W-1:0] cmask;
@@ -50,9 +49,8 @@ package iv_io_pkg;
     return aligned + bytes;
   endfunction
 
-  function automatic logic [LINE_ADDR_W-1:0] next_line(logic wrap,
-                                                       logic [WRAP_LINE_W-1:0] line_mask,
-                                                       logic [LINE_ADDR_W-1:0] line);
+  function automatic logic [LINE_ADDR_W-1:0] next_line(
+      logic wrap, logic [WRAP_LINE_W-1:0] line_mask, logic [LINE_ADDR_W-1:0] line);
     logic [WRAP_LINE_W-1:0] low;
     if (!wrap) return line + LINE_ADDR_W'(1);
     low = (line[WRAP_LINE_W-1:0] & ~line_mask)

@@ -231,7 +231,7 @@ module iv_io_wr
       if (take_byte) line_data[i*8+:8] = wdata[(i%BEAT_BYTES)*8+:8];
       else if (merge_strobe[i]) line_data[i*8+:8] = merge_data[i*8+:8];
       else line_data[i*8+:8] = '0;
-      line_strobe[i]    = take_byte || merge_strobe[i];
+      line_strobe[i] = take_byte || merge_strobe[i];
     end
   end
 
@@ -243,10 +243,11 @@ module iv_io_wr
   // ---------------------------------------------------------------------------
   // Walk state
   // ---------------------------------------------------------------------------
-  logic w_next_final;
+  logic [LINE_ADDR_W-1:0] w_next_line;
+  logic                   w_next_final;
 
-  assign w_next_final = w_info.revisit && !w_first_segment
-                      && (next_line(w_info.wrap, w_info.line_mask, w_line) == w_info.line);
+  assign w_next_line  = next_line(w_info.wrap, w_info.line_mask, w_line);
+  assign w_next_final = w_info.revisit && !w_first_segment && (w_next_line == w_info.line);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

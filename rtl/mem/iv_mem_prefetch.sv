@@ -163,10 +163,9 @@ module iv_mem_prefetch
   // are the difference of the high parts less the borrow of the low parts,
   // so the test takes three equality compares against the high part and its
   // neighbours, registered beside the train line, and no long subtraction.
-  function automatic logic near_line(input logic [LINE_ADDR_W-1:0] line,
-                                     input logic [LINE_ADDR_W-1:0] base,
-                                     input logic [HIGH_W-1:0] line_high_up,
-                                     input logic [HIGH_W-1:0] line_high_down);
+  function automatic logic near_line(
+      input logic [LINE_ADDR_W-1:0] line, input logic [LINE_ADDR_W-1:0] base,
+      input logic [HIGH_W-1:0] line_high_up, input logic [HIGH_W-1:0] line_high_down);
     logic borrow;
     borrow = line[LOW_W-1:0] < base[LOW_W-1:0];
     return (line[LINE_ADDR_W-1:LOW_W] == base[LINE_ADDR_W-1:LOW_W]) ||

@@ -104,9 +104,11 @@ module iv_bank_chk
   assert property (@(posedge clk) disable iff (!active)
       pass_launch |-> ##(HASH_DEC_OFFSET - COMMIT_OFFSET) dec_valid);
 
+  // verilog_format: off
   a_hash_decision_expected :
   assert property (@(posedge clk) disable iff (!active)
       dec_valid |-> $past(pass_launch, HASH_DEC_OFFSET - COMMIT_OFFSET));
+  // verilog_format: on
 
   a_atomic_answer_on_time :
   assert property (@(posedge clk) disable iff (!active)
@@ -146,9 +148,11 @@ module iv_bank_chk
   assert property (@(posedge clk) disable iff (!active) start_valid |-> !start_again);
 
   // every reserved slot is used by its owner only
+  // verilog_format: off
   a_one_response_source :
   assert property (@(posedge clk) disable iff (!active)
       $onehot0({line_rsp_push, atomic_rsp_push, hash_rsp_push}));
+  // verilog_format: on
 
   a_one_commit_source :
   assert property (@(posedge clk) disable iff (!active) !(b3_commit && hash_commit));

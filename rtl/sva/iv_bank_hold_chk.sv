@@ -97,8 +97,7 @@ module iv_bank_hold_chk
     assert property (@(posedge clk) disable iff (!active) counted_now[t] == unfinished[t]);
 
     a_unfinished_room :
-    assert property (@(posedge clk) disable iff (!active)
-        unfinished[t] < COUNT_W'(MAX_MSHRS));
+    assert property (@(posedge clk) disable iff (!active) unfinished[t] < COUNT_W'(MAX_MSHRS));
   end
 
   a_counted_once :
@@ -127,8 +126,7 @@ module iv_bank_hold_chk
 
   for (genvar l = 0; l < NUM_LISTS; l++) begin : g_list
     a_replay_bound :
-    assert property (@(posedge clk) disable iff (!active)
-        waited[l] < BOUND_W'(REPLAY_BOUND));
+    assert property (@(posedge clk) disable iff (!active) waited[l] < BOUND_W'(REPLAY_BOUND));
   end
 
   // A held head replays within the bound once its table is no longer held:
@@ -158,7 +156,6 @@ module iv_bank_hold_chk
   end
 
   a_hold_wake :
-  assert property (@(posedge clk) disable iff (!active)
-      hold_waited < BOUND_W'(REPLAY_BOUND));
+  assert property (@(posedge clk) disable iff (!active) hold_waited < BOUND_W'(REPLAY_BOUND));
 
 endmodule

@@ -128,9 +128,11 @@ module iv_bank_pin_chk
   else $error("iv_bank_pin_chk: ReadShared that pins granted %0d", rsp_state);
 
   // Both counts are written at B4, two cycles after the decision.
+  // verilog_format: off
   assert property (@(posedge clk) disable iff (!active || !rst_n)
       $changed(engine_count) |-> $past(pin_valid && pin_granted, 2))
   else $error("iv_bank_pin_chk: engine count changed without a granted operation");
+  // verilog_format: on
 
   // ---------------------------------------------------------------------------
   // Coverage

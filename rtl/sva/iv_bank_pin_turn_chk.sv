@@ -57,17 +57,14 @@ module iv_bank_pin_turn_chk
 
   // every waiter holds a replay slot, and the holder may be in flight
   a_ticket_window :
-  assert property (@(posedge clk) disable iff (!active)
-      outstanding <= PIN_TICKET_W'(WINDOW));
+  assert property (@(posedge clk) disable iff (!active) outstanding <= PIN_TICKET_W'(WINDOW));
 
   // the serve counter never passes the ticket counter
   a_advance_outstanding :
-  assert property (@(posedge clk) disable iff (!active)
-      advance |-> outstanding != '0 || take);
+  assert property (@(posedge clk) disable iff (!active) advance |-> outstanding != '0 || take);
 
   a_one_advance :
-  assert property (@(posedge clk) disable iff (!active)
-      !(pin_commit && walk_end));
+  assert property (@(posedge clk) disable iff (!active) !(pin_commit && walk_end));
 
   // a probe walk hands on exactly the ticket being served
   a_walk_end_holder :
@@ -107,7 +104,6 @@ module iv_bank_pin_turn_chk
   end
 
   a_turn_moves :
-  assert property (@(posedge clk) disable iff (!active)
-      still < BOUND_W'(TURN_BOUND));
+  assert property (@(posedge clk) disable iff (!active) still < BOUND_W'(TURN_BOUND));
 
 endmodule

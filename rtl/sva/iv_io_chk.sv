@@ -264,6 +264,7 @@ module iv_io_chk
   // ===========================================================================
   // Handshake stability
   // ===========================================================================
+  // verilog_format: off
   a_b_stable :
   assert property (@(posedge clk) disable iff (!active)
       bvalid && !bready |=> bvalid && $stable(bid) && $stable(bresp));
@@ -272,6 +273,7 @@ module iv_io_chk
   assert property (@(posedge clk) disable iff (!active)
       rvalid && !rready |=> rvalid && $stable(rid) && $stable(rdata) && $stable(rresp)
       && $stable(rlast));
+  // verilog_format: on
 
   // ---------------------------------------------------------------------------
   // Host hold duties
@@ -281,6 +283,7 @@ module iv_io_chk
   // later, from sampled values only and only while the port is still out of
   // reset, because simulators disagree on a disable iff that changes on the
   // checking edge.
+  // verilog_format: off
   a_aw_stable :
   assert property (@(posedge clk)
       active && $past(active) && $past(active, 2) && $past(awvalid && !awready, 2)
@@ -300,6 +303,7 @@ module iv_io_chk
       |-> $past(arvalid) && ($past(arid) == $past(arid, 2))
       && ($past(araddr) == $past(araddr, 2)) && ($past(arlen) == $past(arlen, 2))
       && ($past(arsize) == $past(arsize, 2)) && ($past(arburst) == $past(arburst, 2)));
+  // verilog_format: on
 
   // ===========================================================================
   // Crossbar side
@@ -318,6 +322,7 @@ module iv_io_chk
   end
 
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank
+    // verilog_format: off
     a_req_stable :
     assert property (@(posedge clk) disable iff (!active)
         req_valid[b] && !req_ready[b] |=> req_valid[b] && $stable(req_beat[b]));
@@ -326,10 +331,10 @@ module iv_io_chk
     assert property (@(posedge clk) disable iff (!active)
         req_valid[b] && req_ready[b] && !req_beat[b].last
         |=> req_valid[b] && req_beat[b].beat && $stable(req_beat[b].id));
+    // verilog_format: on
 
     a_req_enqueued :
-    assert property (@(posedge clk) disable iff (!active)
-        req_valid[b] |-> messages[b] != '0);
+    assert property (@(posedge clk) disable iff (!active) req_valid[b] |-> messages[b] != '0);
 
     a_req_room :
     assert property (@(posedge clk) disable iff (!active) messages[b] <= MSG_W'(IO_MSGS));
@@ -350,8 +355,7 @@ module iv_io_chk
   assert property (@(posedge clk) disable iff (!active) rsp_ready);
 
   a_rsp_id_in_use :
-  assert property (@(posedge clk) disable iff (!active)
-      rsp_valid |-> id_busy[rsp_beat.id]);
+  assert property (@(posedge clk) disable iff (!active) rsp_valid |-> id_busy[rsp_beat.id]);
 
   a_fill_reserved :
   assert property (@(posedge clk) disable iff (!active)

@@ -188,9 +188,11 @@ module iv_mshr_chk
         pass_valid[e] |-> valid[e] && kind[e] == KIND_HASH && busy[e]);
   end
 
+  // verilog_format: off
   a_pass_lock_ends_held :
   assert property (@(posedge clk) disable iff (!active)
       pass_end |-> pass_valid[pass_end_entry[$clog2(NUM_MSHRS)-1:0]]);
+  // verilog_format: on
 
   a_one_lock_per_line :
   assert property (@(posedge clk) disable iff (!active) !lock_conflict);
@@ -217,9 +219,11 @@ module iv_mshr_chk
     assert property (@(posedge clk) disable iff (!active)
         locked[e] && !taken[e] && (busy[e] || filled[e] || chain_valid[e]) |=> locked[e]);
 
+    // verilog_format: off
     a_lock_line_stable :
     assert property (@(posedge clk) disable iff (!active)
         locked[e] && !taken[e] |=> !locked[e] || $stable(entry_line[e]));
+    // verilog_format: on
 
     a_lock_entry_valid :
     assert property (@(posedge clk) disable iff (!active) locked[e] |-> valid[e]);
@@ -238,10 +242,12 @@ module iv_mshr_chk
   )-1:0]] && cmd.from_list.kind == LIST_LOCK && cmd.from_list.index == cmd.entry);
 
   // a walk converts only the entry that holds its chain lock
+  // verilog_format: off
   a_own_entry_holds_chain :
   assert property (@(posedge clk) disable iff (!active)
       cmd.valid && cmd.alloc && cmd.own |-> valid[cmd.entry[$clog2(NUM_MSHRS)-1:0]] &&
       chain_valid[cmd.entry[$clog2(NUM_MSHRS)-1:0]]);
+  // verilog_format: on
 
   // A walk's own list replays only at the end of the walk, so only requests
   // to its head wait there, besides the walk itself at the front. A walk

@@ -132,8 +132,7 @@ module iv_pin_chk
   assert property (@(posedge clk) disable iff (!active)
       valid && pinned |-> 32'(pin_index) < NUM_ENTRIES);
 
-  assert property (@(posedge clk) disable iff (!active)
-      valid |-> 32'(set_pinned) <= NUM_WAYS);
+  assert property (@(posedge clk) disable iff (!active) valid |-> 32'(set_pinned) <= NUM_WAYS);
 
   // ---------------------------------------------------------------------------
   // Free entries

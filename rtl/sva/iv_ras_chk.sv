@@ -82,8 +82,7 @@ module iv_ras_chk
   assert property (@(posedge clk) disable iff (!active) step_take |-> step_valid);
 
   a_scrub_outcome_once :
-  assert property (@(posedge clk) disable iff (!active)
-      $onehot0({step_go, step_drop, step_retry}));
+  assert property (@(posedge clk) disable iff (!active) $onehot0({step_go, step_drop, step_retry}));
 
   a_scrub_outcome_at_decide :
   assert property (@(posedge clk) disable iff (!active)
@@ -96,15 +95,18 @@ module iv_ras_chk
   a_scrub_go_same_way :
   assert property (@(posedge clk) disable iff (!active) step_go |-> b3_hit_way == step_way);
 
+  // verilog_format: off
   a_scrub_writes_read_way :
   assert property (@(posedge clk) disable iff (!active)
       step_go |-> ##7 (scrub_we && scrub_way == $past(b3_hit_way, 7) &&
       scrub_set == $past(b3_set, 7)) ##1 (scrub_we && scrub_done &&
       scrub_way == $past(b3_hit_way, 8) && scrub_entry == $past(step_entry, 8)));
+  // verilog_format: on
 
   a_scrub_done_with_last_write :
   assert property (@(posedge clk) disable iff (!active) scrub_done |-> scrub_we && $past(scrub_we));
 
+  // verilog_format: off
   a_scrub_writes_only_after_go :
   assert property (@(posedge clk) disable iff (!active)
       scrub_we |-> ($past(step_go, 7) || $past(step_go, 8)));
@@ -113,6 +115,7 @@ module iv_ras_chk
   assert property (@(posedge clk) disable iff (!active)
       scrub_we |-> entry_locked[scrub_entry[$clog2(NUM_MSHRS)-1:0]] &&
       entry_kind[scrub_entry[$clog2(NUM_MSHRS)-1:0]] == KIND_MAINT);
+  // verilog_format: on
 
   a_scrub_write_alone :
   assert property (@(posedge clk) disable iff (!active)

@@ -103,7 +103,7 @@ and ends with one line of passed and failed checks. The targets run from the rep
 
 | Target          | What it runs                                                               |
 |-----------------|----------------------------------------------------------------------------|
-| `make lint`     | Verilator `-Wall` and slang on the default, performance, layout and small builds, and on the pin table alone |
+| `make lint`     | the format of every RTL and checker file (`rtl/lint/format.flags`; `make format` rewrites them), Verilator `-Wall` and slang on the default, performance, layout and small builds, and on the pin table alone |
 | `make elab`     | elaboration of the whole design, refusing latches, loops and bad nets      |
 | `make test`     | the CI lists: every top-level test of the main list once, on the smallest build it runs on, with every target measurement and one seed of each random test; every SystemVerilog unit bench; every cocotb unit test once; the reference model's self-tests; assertions on |
 | `make test-full`| the main and long top-level lists, every unit bench job and the model's self-tests (not in CI) |
