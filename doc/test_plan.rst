@@ -470,60 +470,10 @@ The table below lists what each target runs. A test that leaves CI stays in the 
      - the bench named in each row
 
 ``make ci`` runs lint, elaboration, ``make test`` and the fast proofs of ``make formal-ci`` (the
-crossbar and the transaction table's line locks), and then the whole fault table of section 12
+crossbar and the transaction table's line locks), and then the whole fault table of section 11
 (``make mutants``), each row one check. The full lists run outside CI, once before each
-release, and their results are recorded in section 10 and in the README.
-
-The runners write the wall and processor time of every job to ``times.tsv`` in their build
-folder. The processor times below were measured on an earlier revision, whose CI list held 159
-top-level jobs and whose unit benches were 25, on a shared machine of 8 cores whose other work
-made wall times two to four times longer, so only processor time is given. They were not
-measured again on this revision.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 50 14 18
-
-   * - Part of ``make ci``
-     - Jobs
-     - Processor time (s)
-   * - lint, four builds and the pin table
-     - 12
-     - 754
-   * - elaboration, two builds
-     - 2
-     - 6
-   * - crossbar proofs
-     - 1
-     - 63
-   * - reference model self-tests
-     - 1
-     - 3
-   * - SystemVerilog unit benches
-     - 25
-     - 150
-   * - cocotb unit bench, CI list
-     - 8
-     - 52
-   * - top level, performance and default builds
-     - 12
-     - 997
-   * - top level, mid and waywait builds
-     - 6
-     - 243
-   * - top level, small build (mean 13.6 s, longest 58 s)
-     - 141
-     - 1923
-   * - Total
-     -
-     - 4192
-
-The longest jobs are the three streaming tests (160 to 166 s each), and the longest check is the
-lint of the default build (about 340 s, its share of the lint run's wall time). ``make ci`` runs
-the top-level list beside the other checks. One whole run of ``.ci/run`` on a clean clone, on an
-8-core machine, took 10 minutes 51 seconds for its 219 checks, package install included. On 2
-cores the same work should take about 35 minutes, an estimate from the processor times above
-that was not measured.
+release, and their results are recorded in the README. The runners write the wall and processor
+time of every job to ``times.tsv`` in their build folder.
 
 5 Cover Points
 ==============
@@ -592,6 +542,15 @@ listed below.
        region exhausted, an UNPIN in the cycle of a victim choice in a set with all but two
        ways pinned, a double-bit error in a probed bucket answering POISON
      - the directed test of the case has confirmed its outcome
+
+Two bins need not be reachable in a correct run. A Downgrade is sent only to a port listed as
+the unique owner, a port becomes the unique owner only through a grant of E, and the snoop is
+held until that grant has been delivered. An engine that follows section 5.7 of the interface
+specification leaves E only by a store, a drop or a snoop, so it never holds S when a Downgrade
+arrives, and the bin of a Downgrade answered S can be hit only by a faulty engine. The
+read-data and write-response stalls of ``top.backpressure`` are sampled when the block holds
+``rready`` or ``bready`` low while memory offers a beat, which the specification does not
+require the block to do.
 
 6 Coverage
 ==========
@@ -1687,563 +1646,10 @@ target and are reported with their figures. Every response is still checked agai
 9 Design-Review Coverage
 ========================
 
-The findings of the design reviews and the tests that cover them are listed below.
+The findings of the architecture review and of the second review, and the tests, proofs and
+model runs that cover each of them, are listed in the Ivrea-L2 Design Review, sections 1 and 2.
 
-.. list-table::
-   :header-rows: 1
-   :widths: 22 78
-
-   * - Finding
-     - Test
-   * - DR-1
-     - ``AtomicSameLine``
-   * - DR-2
-     - ``ParkedOrder`` on the main path, ``HashParkedProbe``
-   * - DR-3
-     - ``PrefetchPromotion``
-   * - DR-4
-     - ``HashWayDeadlock``, with ways locked by fills, ``WayWaitPinned``
-   * - DR-5
-     - ``CrossEngineUnpin``, ``UnpinErrors``
-   * - DR-6
-     - ``WriteBackRefetch`` on the main path, ``CleanDirtyEvict``
-   * - DR-7
-     - ``TagErrors``, ``StateErrorSingle``, ``StateErrorDouble``, ``InjectionTargets``
-   * - DR-8
-     - ``HashRewriteLimit``
-   * - DR-9
-     - ``HashCrossBank``, ``RandomHash``
-   * - DR-10, DR-14
-     - ``StreamingMisses``
-   * - DR-11, DR-12
-     - ``PinnedReadShared``, ``PinnedLatency``
-   * - DR-13
-     - ``OutstandingMisses``
-   * - Second review case 1
-     - ``ReviewCase1``
-   * - Second review case 2
-     - ``HashParkedDeadlock``, ``HashWalkParkedMiss``
-   * - Second review case 3
-     - ``PinningProbeVictim``
-   * - Second review case 4
-     - ``WayWaitRelease``, ``WayWaitPinned``
-   * - Second review case 5
-     - ``TableFullOrder``, ``HashTableFullOrder``, ``HashTableFullRace``, the ``HashOrder``
-       tests and ``RandomHashStrict``
-   * - Second review case 6
-     - ``SweepEvictionHeld``, ``SweepFillVictim``, ``RandomSweeps``
-   * - Second review case 7
-     - the ``PinBlocked`` tests, ``PinWalkReplayS166`` and the bank testbench's ``pin_gap``
-       variant
-
-10 Status
-=========
-
-This revision's RTL was run once through the full lists, the fault table and the coverage jobs,
-on the commits named below, which differ only in tests and documents. The runs shared an 8-core
-machine with each other and with other work.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 30 16 54
-
-   * - Run
-     - Result
-     - Notes
-   * - ``make test-full`` on commit ``f4ca9ea``, four top-level jobs
-     - 475 passed, 7 known issues, 0 failed
-     - 482 top-level jobs in 73 minutes of wall time and 16,059 s of job processor time, the
-       longest ``PinCountSaturated`` (962 s). The seven known issues are ``PinOrderProbeAtomic``
-       on small and mid and ``PinOrderStress`` seeds 181, 183 and 185 on small and 187 and 188
-       on mid. The 27 unit benches, the 17 cocotb unit jobs and the model self-tests passed
-   * - ``make test-top-full`` on commit ``77e1a1c``, three top-level jobs, with every error
-       report judged
-     - 489 passed, 9 known issues, 0 failed
-     - 498 jobs in 124 minutes of wall time and 11,978 s of job processor time. The known issues
-       are the seven above and ``StateFindersDouble`` on small and mid, which fail on
-       ``a_exclusive_single`` alone (section 6.6). No other job logged an error report at any
-       time. The 27 unit benches and the 17 cocotb unit jobs passed under the same rule
-   * - The pin pass tests on commit ``6dcb36c``, which added them to the main list
-     - 16 passed
-     - ``python3 dv/run_top.py --list full --filter '^(small|mid)-Pin(Pass|Wait)[A-Z]'``; with
-       them the full lists hold 498 jobs
-   * - ``make mutants`` on commit ``143bbc8``, three jobs
-     - 106 caught, 4 proved, 2 waived
-     - 112 rows in 16 minutes 47 seconds, each named test also passed on an unmodified copy
-       (section 12.2)
-   * - ``make coverage`` on commit ``d547552``, small, mid and layout builds
-     - 370 of 375 passed
-     - 99.54% of lines and 98.79% of branches (section 6.2)
-   * - ``make formal-mshr`` and ``make formal-mshr-reach`` on commit ``6dcb36c``
-     - proved
-     - 8 s and 43 s; the other proofs of ``make formal`` cover units that the last
-       changes did not touch and were not run again
-
-The same full lists on the design before the victim-lock rule of the transaction table
-(commit ``2aefbf3``) were stopped after 449 of 482 jobs. Besides the known issues of that
-revision, ``RandomHashStrict`` seeds 131 and 132 on small failed there (the walk-list assertion
-and the watchdog, with no response for 20,000 cycles at cycle 21072), and ``PinOrderStressHash`` seed 183 on small failed
-the walk-list assertion in a separate run. All three pass on this revision.
-
-The changes after those runs were run under the simulator with the results below. They bind the
-directory decision checkers in the decide stage (section 6.6), add the reduced cases of seeds
-183 and 185 (section 8.2), and add the directed case ``PinOrderCaseHandBack`` and fault M155
-(section 12). The design itself is unchanged. The pin-order jobs were judged there by a form
-of the stress check that left two hash operations of one port on different chains unordered.
-That form is not adopted, because the requirements' linearizability keeps each port's issue
-order, so those runs are not given here.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 34 18 48
-
-   * - Run
-     - Result
-     - Notes
-   * - ``StateFindersDouble`` on small and mid
-     - pass
-     - no assertion report in either log. Under Verilator (the coverage runner) both pass
-       with no assertion report as well
-   * - Directory bench, the bank bench's nine variants, ``make lint-small`` and
-       ``make lint-default``
-     - pass
-     -
-   * - ``ReadHitLatency`` and ``ProbeHitLatency`` on performance
-     - pass
-     - 13 and 17 cycles
-   * - ``PinOrderCaseHandBack`` on small
-     - pass
-     -
-   * - Fault M155
-     - killed
-     - by ``small-PinOrderCaseHandBack-s1`` and ``small-PinBlockedAtomic-s1``, each through its
-       order check
-
-The earlier runs behind this plan are listed below. They were made under the simulator on
-revisions of this release as each function landed, and every job not listed was not run for
-it. Their figures are those of each run, and results that later changes altered are superseded
-by the table above.
-
-``WayWaitRelease`` on the waywait build, which once failed because the waiters of a set were not
-replayed after the first freed way, passes on this revision.
-
-The pin tests gave the results below.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 34 18 48
-
-   * - Run
-     - Result
-     - Notes
-   * - Pin directed tests on small and mid, ``PinTableFull`` on mid
-     - pass
-     -
-   * - ``PinCountSaturated`` on small
-     - pass
-     - 65535 PINs of one line in 393,284 cycles, about 15 minutes with the release
-   * - ``PinnedLatency`` on performance
-     - pass
-     - worst first response beat of a read or probe of a pinned line 69 cycles, 2.85 probes
-       per cycle with the reads mixed in
-   * - ``PinRandomSerial``, ``PinRandomHashSerial`` on small and mid
-     - pass
-     -
-   * - ``PinWaiter`` tests on small and mid, ``PinWalkRandom`` and ``PinWalkLinear`` main and
-       long seeds
-     - pass, except ``PinWalkRandom`` long seed 166 on mid
-     - seed 166 finds no order for one chain's responses and is reduced to
-       ``PinWalkReplayS166``
-   * - ``PinRandomMain``, ``PinRandomHash`` on small and mid
-     - pass
-     - since each bank decides its pin requests in acceptance order; before that they failed
-       because a PIN or flagged read that waited for a fill was decided after the wait
-
-The pin-order, throughput and host-mixing tests gave the results below.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 34 18 48
-
-   * - Run
-     - Result
-     - Notes
-   * - ``PinBlocked`` tests on small and mid
-     - fail, known issue
-     - the case is built in every one: the Probe is answered after its port's UpsertAdd has
-       been answered (``PinBlockedAtomic`` on small: Probe accepted at cycle 282 and answered
-       at 601, UpsertAdd accepted at 283 and answered at 325), and it returns the UpsertAdd's
-       sum and version, which no order allowed by port order fits
-   * - ``PinWalkRandom`` long seed 166 on mid
-     - fail, known issue
-     - 209 s. Port 1's Probe of a key in the second bucket, accepted at cycle 6086, answers
-       with the version that its own Insert, accepted at 6092, wrote
-   * - ``PinWalkReplayS166`` on mid
-     - fail, known issue
-     - the same Probe fails the same way with twelve requests left in the window
-   * - ``PinWalkRandom``, ``PinWalkLinear`` main seeds on small and mid
-     - pass
-     - after their set-up and judging were shared with the replay
-   * - ``FlagProbeThroughput``, ``PinUnpinThroughput``, ``UpsertThroughput`` on performance
-     - pass
-     - 0.331 flagged Probes per cycle (with 0.583 requests per cycle counting the UNPINs),
-       0.445 PINs and UNPINs per cycle, 0.305 UpsertAdds per cycle
-   * - ``HostMix`` directed tests and ``HostMixRandom`` main seeds on small and mid
-     - pass
-     - in ``HostMixChainWrites`` a host write of the head waited about 1,000 cycles for its
-       response while the engines updated the chain
-   * - ``HostMixRandom`` long seeds 141, 142 and 143 on small and 145 on mid
-     - pass
-     - 42 to 57 partial reads and 10 to 14 FIXED bursts in each
-   * - ``HostMixRandomChains`` main seed 151 on small, long seeds 152 and 153 on small and 154
-       and 155 on mid, and seeds 156 to 158 on small and 159 to 161 on mid outside the lists,
-       with every other ``HostMix`` job of the main and long lists
-     - pass
-     - 37 s for the main seed and 57 to 93 s for the others. Each of the ten longer runs made
-       20 to 39 ``NEXT`` writes and 24 to 41 overflow-line images, and its engines saw 85 to
-       414 POISON results, 0 to 42 TABLE_FULL and 0 to 51 CHAIN_LIMIT. Seed 151 fails, as it
-       should, against a copy of the check in which host writes leave the ``NEXT`` bytes
-       unchanged, the reserved lines start clean, or a pointer into another bank counts as
-       valid
-   * - ``RandomHash`` seed 71, ``RandomHashStrict`` seed 121, ``PinRandomHash`` seed 93,
-       ``PinRandomHashSerial`` seed 97 and the ``PinWaiter`` tests on small
-     - pass
-     - after the traffic set-up moved to the shared method
-
-The pin-gap work was run under the simulator with the results below. The design of the last
-three rows differs from the one before this work only by the transaction table checker's
-assertion on the replay offer.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 34 18 48
-
-   * - Run
-     - Result
-     - Notes
-   * - Bank bench, every variant
-     - pass, ``pin_gap`` known issue
-     - in ``pin_gap`` the Probe returns the payload and version after its port's UpsertAdd,
-       and the flagged ReadShared returns the line after it
-   * - Bank bench with no request parked behind a held-back pin request
-     - ``pin_gap`` pass, scrub variant fail
-     - a host write of a whole line, accepted after a flagged ReadUnique held back for its
-       turn, took effect first, and the read returned the write's data before the write was
-       acknowledged
-   * - Blocked flags cleared when the last older waiter of the line leaves the turn list
-     - bank bench pass, ``PinWalkRandom`` long seed 165 on small fail
-     - a Probe saw one more version of its bucket than acceptance order gives. The 83
-       main-list pin, hash-order, host-mixing and random jobs run with the change passed.
-       The change was taken back
-   * - Main-list pin, hash-order, host-mixing and random jobs on small, ``PinnedLatency``,
-       ``ProbeHitLatency``, ``PinWalkReplayS166``
-     - 57 of 62 pass, 5 known issues
-     - the known issues are the four ``PinBlocked`` tests and ``PinWalkReplayS166``. Pinned
-       latency 69 cycles at 2.847 probes per cycle, probe hit latency 17 cycles
-   * - Main-list pin, hash-order and random jobs on mid
-     - 46 of 51 pass, 5 known issues
-     - the known issues are the four ``PinBlocked`` tests and ``PinWalkReplayS166``
-   * - ``PinWalkRandom`` long seeds 163 and 165 on small
-     - pass
-     -
-   * - Deliberate faults M115 to M118
-     - M115, M116 and M117 killed, M118 proved equivalent
-     - M115 is caught by the replay-offer assertion and M117 by the bank bench's ``pf_room``
-       variant. M118 adds a loop pass one list past the last, which writes nothing, and is
-       proved equivalent on the wait-list unit alone (section 12)
-   * - ``PinWalkRandom`` long seed 166 on mid
-     - fail, known issue
-     - no order fits one chain's responses, as before
-   * - Main-list jobs named ``Sweep`` on small and mid, after the sweep scope fix
-     - 34 of 34 pass
-     - the ten ``SweepTop`` jobs included. All ten failed on the revision before the fix,
-       whose table sweeps skipped a region past the top
-   * - ``tb_csr`` and the base ``tb_iv_bank`` bench, after the sweep scope fix
-     - pass
-     - both fail on the revision before the fix with their new scope cases
-   * - ``make lint`` and ``make elab``, after the sweep scope fix
-     - pass
-     -
-   * - Deliberate faults M122 and M123, and M63 again
-     - M122 and M123 killed, M63 proved equivalent
-     - M122 and M123 by ``SweepTopClean`` on the small build. M63 was run again because its
-       proof holds the sweep unit, which the fix changed
-
-The timing runs of section 4.1 were made on an earlier revision, in three parts of the CI list
-and one run of each other check. Every job passed: all 159 top-level jobs of the CI list then,
-the 25 SystemVerilog unit benches, all 17 cocotb unit jobs, lint, elaboration, the crossbar
-proofs and the model self-tests. ``PrefetchPromotion`` passed after its second stream was added
-(promoted read 98 cycles to its first beat, bound 290). The full lists were not run on this
-revision.
-The closing of the pin gap (architecture document, section 8.4) was run under the simulator
-with the results below. Walks hand buckets back to blocked Probes and start again from their
-heads, requests that meet a walk's lock on a later bucket wait on the resource list, and new
-hash updates leave one entry free while pin tickets are outstanding. The rows up to the
-performance tests were run before the release of a kept slot at a hand-back was moved a cycle
-later, off the decide path, and the rows after them on the final design.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 34 18 48
-
-   * - Run
-     - Result
-     - Notes
-   * - Bank bench, every variant
-     - pass
-     - ``pin_gap`` included, with the transaction table checker's two new assertions
-   * - ``PinBlocked`` tests on small and mid, ``PinWalkReplayS166`` on mid
-     - pass
-     - every answer fits an order that keeps port issue order and the request intervals
-   * - Main-list jobs on small and mid whose names hold Pin, Hash, Walk, Waiter, Upsert or
-       Probe
-     - 156 of 156 pass
-     -
-   * - ``PinWalkRandom`` long seeds 163 to 165 on small and 166 and 167 on mid,
-       ``PinWalkLinear`` long seeds 173 to 175 on small and 176 and 177 on mid
-     - pass
-     - 10 of 10
-   * - ``ReadHitLatency``, ``ProbeHitLatency``, ``ProbeThroughput``, ``PinnedLatency``,
-       ``FlagProbeThroughput``, ``PinUnpinThroughput``, ``UpsertThroughput`` on performance
-     - pass
-     - 13 and 17 cycles, 3.248 probes per cycle, pinned worst case 69 cycles at 2.847 probes
-       per cycle, 0.331 flagged Probes, 0.441 PINs and UNPINs and 0.305 UpsertAdds per
-       cycle, each the same as before the change
-   * - Every other main-list job
-     - 168 of 168 pass
-     - with the rows above, the whole main list of 331 jobs
-   * - Bank bench, every variant, and the main-list ``PinBlocked``, ``PinWalk``,
-       ``PinWaiter``, ``HashParked`` and ``HashWalk`` jobs on small and mid, final design
-     - pass
-     - 9 bench variants and 34 jobs
-   * - ``PinWalkRandom`` long seeds 163 to 167, final design
-     - pass
-     - 5 of 5
-   * - Main-list jobs on small and mid whose names hold Pin, Hash, Walk, Waiter, Upsert,
-       Probe, HostMix or Sweep, and the seven performance tests above, final design
-     - 194 of 194 and 7 of 7 pass
-     - the same performance figures as above
-   * - ``make lint``, ``make elab``, ``make formal-ci``, final design
-     - pass
-     -
-   * - ``make synth-unit UNIT=iv_bank TAG=small``, final design
-     - layout estimate met
-     - +5 ps by the layout estimate, where the revision before the change gave +8 ps in the
-       same set-up. With ideal clocks the worst path is the allocation unit's free-line update
-       in both (-340.6 and -269.9 ps). The slot-line, kept-slot and resource-wake endpoints
-       have +228.6, +856.7 and +14.0 ps (+202.7, +500.1 and -5.7 ps before)
-
-The same change was then stressed under the simulator with new seeds (500 and up) of the
-random tests that reach its rules, and with the pin order stress tests, with the results
-below. Operation counts per port are those of the long list, or of the main list for a test
-that the long list does not hold. Every failing seed is in the long list as a known issue.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 34 18 48
-
-   * - Run
-     - Result
-     - Notes
-   * - ``PinWalkRandom`` seeds 500 to 506 on small (400) and 510 to 513 on mid (300),
-       ``PinWalkLinear`` seeds 520 to 525 on small (400) and 530 to 533 on mid (300)
-     - 20 of 21 pass
-     - seed 503 on small fails the walk-list assertion three times, the first at 646 ns.
-       Every answer is linearizable
-   * - ``PinRandomMain``, ``PinRandomHash``, ``PinRandomSerial`` and
-       ``PinRandomHashSerial``, seeds 540 to 573, on small and mid
-     - 19 of 20 pass
-     - ``PinRandomHashSerial`` seed 571 on small fails the walk-list assertion, every answer
-       correct
-   * - ``RandomHash`` seeds 580 to 583 on small (800), 584 and 585 on mid (400), 586 and 587
-       on narrow (600), ``RandomHashStrict`` seeds 590 and 591 on small (1000), 592 and 593
-       on mid (600), ``HostMixRandom`` seeds 600 to 606 on small, mid and waywait
-     - 16 of 19 pass
-     - ``RandomHash`` seeds 581 and 582 and ``RandomHashStrict`` seed 590, all on small, fail
-       the walk-list assertion, every answer correct
-   * - ``PinOrderStressHash`` main and long seeds, and seeds 700 to 702 on small (400) and
-       703 to 705 on mid (300)
-     - 11 of 14 pass
-     - seeds 184, 185 and 700 on small fail the walk-list assertion, every answer correct
-   * - ``PinOrderStress`` main and long seeds
-     - 0 of 8 pass
-     - the walk-list assertion fails on every seed but 181. On mid, seed 186 stops:
-       bank 2 answers nothing after cycle 2733, the pin turn assertion fires and the watchdog
-       ends the run (also with 100 operations per port, not with four ports). Seeds 181, 187
-       and 188 find a plain Probe answering with the payload of a younger atomic of its own
-       port, seed 185 a Probe that returns an L1 store made after its port's next Probe was
-       answered, and seed 183 no order for a flagged ReadShared of a later bucket
-   * - ``PinOrderProbeAtomic`` on small and mid
-     - fail, known issue
-     - Probe accepted at cycle 123 and answered at 344 with the sum of the atomic add accepted
-       at 124 and answered at 233 (small). The same test fails the same way on the design
-       before the change
-
-Two fixes followed, described in section 8.4 of the architecture document: a request that
-matches a walk's slot parked away from its head waits on the resource list, and the walk of a
-flagged Probe hands no bucket back to a blocked flit. They were run with the results below.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 34 18 48
-
-   * - Run
-     - Result
-     - Notes
-   * - ``PinOrderStress`` seed 186 on mid, ``PinWalkRandom`` seed 503 on small at 20 and 400
-       operations
-     - pass
-     - the hang and the first walk-list case above
-   * - Seeds 571, 581, 582 and 700 on small, ``PinOrderStress`` 184 on small and 182 on mid,
-       ``PinOrderStressHash`` 184 and 185 on small and 182, 187 and 188 on mid
-     - pass
-     -
-   * - ``RandomHashStrict`` seeds 590 and 121 on small
-     - fail, known issue
-     - the walk-list assertion: a request that waits for a fill's victim line stays on that
-       entry's list after a walk takes the entry over. Seed 121 is in the main list and passed
-       before the fixes. On the design before the change, seed 590 at 600 or more operations
-       per port hangs on the same wait, with an update walk behind a younger walk that waits
-       for its allocation turn on one list
-   * - ``PinOrderStress`` seeds 187 and 188 on mid
-     - fail, known issue
-     - no order fits one table's responses. The walk-list assertion no longer fires. The
-       design before the fixes fails the same check on the same tables
-   * - ``PinBlocked`` tests on small and mid, ``PinWalkReplayS166`` on mid, the bank bench's
-       nine variants, ``make lint``
-     - pass
-     -
-   * - Main-list jobs on small whose names hold Pin, Hash, Walk, Waiter, Upsert or Probe
-     - 77 of 80 pass
-     - ``PinOrderStress`` 181 and ``PinOrderProbeAtomic`` fail as listed, and
-       ``RandomHashStrict`` 121 as above
-
-A later fix sends a request that meets a victim lock to the resource list while a hash update
-or flagged Probe waits on that entry's list (section 5.3 of the architecture document). It was
-run with the results below.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 34 18 48
-
-   * - Run
-     - Result
-     - Notes
-   * - ``RandomHashStrict`` seeds 121 and 590 on small
-     - pass
-     - the walk-list case above
-   * - Jobs of the main and long lists on small and mid whose names start with PinBlocked,
-       PinWalkReplayS166, PinOrder, PinWalkRandom, RandomHash, PinRandomHash, HashParked,
-       PinWaiter, HashTableFull, Upsert or Insert
-     - 96 of 103 pass, 7 known issues
-     - ``PinOrderStress`` 181, 183 and 185 on small and 187 and 188 on mid, and
-       ``PinOrderProbeAtomic`` on small and mid, fail their order checks as listed. None of
-       them fires the walk-list assertion, and neither do 183 and 185 on the revision before
-       the fix. ``PinOrderStress`` 184 on small, which failed under the broader rule tried first,
-       passes
-   * - The bank bench's nine variants, ``make lint``
-     - pass
-     -
-   * - ``make synth-unit UNIT=iv_bank TAG=small``
-     - layout estimate met
-     - 0 ps by the layout estimate, on the tag lookup's hit register, where the revision
-       before gave +14 ps on the allocation unit's free-line update in the same set-up. With
-       ideal clocks the slot-list, list-head and list-filled endpoints have +73.9, +29.1 and
-       +164.3 ps (+74.4, +18.2 and +124.9 ps before)
-   * - Deliberate fault M124
-     - killed
-     - by ``small-RandomHashStrict-s121``, through the walk-list assertion
-
-The coverage tests of sections 4 and 8 added in this landing were run under the simulator on
-the design of this plan, with the results below. The cover points were merged from the
-``coverage.yml`` of every job.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 34 18 48
-
-   * - Run
-     - Result
-     - Notes
-   * - The 28 new tests on small and mid, seed 1
-     - 56 of 56 pass
-     - 366 s of processor time on small (mean 13 s, longest ``StateFindersSingle`` 24 s),
-       579 s on mid
-   * - The same tests on small with seeds 2 and 3
-     - 56 of 56 pass
-     -
-   * - Main list on small without the new tests
-     - 147 of 151 pass, 4 known issues
-     - the four ``PinBlocked`` tests
-   * - Cover points of those 151 jobs and the new tests on small
-     - every bin hit but six
-     - missed: ``b_stall`` and ``r_stall`` of ``top.backpressure``, a Downgrade answered S,
-       PIN refused for a saturated count (``PinCountSaturated``, long list), and PIN and pin
-       flag refused for a full pin table (``PinTableFull``, mid). Without the new tests an
-       Upgrade that misses with poison was missed as well
-
-A Downgrade is sent only to a port listed as the unique owner, a port becomes the unique owner
-only through a grant of E, and the snoop is held until that grant has been delivered. An engine
-that follows the rules of section 5.7 of the specification leaves E only by a store, a drop or a
-snoop, so it never holds S when a Downgrade arrives, and that bin can be hit only by a fault.
-The ``r_stall`` and ``b_stall`` bins are sampled when the block holds ``rready`` or ``bready``
-low while memory offers a beat. The specification does not require the block to do so, and no
-job above saw it.
-
-The order rule of section 7.2 of the specification was then extended to every hash operation,
-and the linearizability check was changed to judge by it as section 8 describes. The runs
-below were made on that revision under the simulator.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 34 18 48
-
-   * - Run
-     - Result
-     - Notes
-   * - Model self-tests (``make test-model``)
-     - 109 of 109 pass
-     - the order-rule self-tests included
-   * - ``PinOrderStress`` and ``PinOrderStressHash`` main and long seeds,
-       ``PinOrderProbeAtomic`` and ``PinOrderProbeWaitAtomic`` on small and mid
-     - 20 of 21 pass, 1 known issue
-     - ``PinOrderStress`` seeds 181, 183, 187 and 188 and ``PinOrderProbeAtomic``, known issues
-       before, pass. Seed 185 on small fails as below
-   * - Main-list jobs on small and mid of ``RandomHash``, ``PinRandomHash``,
-       ``PinRandomHashSerial``, ``RandomHashStrict``, ``HashOrderUpsert``, the ``HostMix``
-       tests, ``PinWalkRandom``, ``PinWalkLinear`` and ``PinWalkReplayS166``
-     - 36 of 36 pass
-     - the jobs of these tests on the narrow, wide, default, layout and performance builds
-       (``UpsertThroughput`` among them) were not run
-   * - Long-list jobs on small and mid of ``RandomHash``, ``RandomHashStrict``,
-       ``PinRandomHashSerial``, ``HostMixRandom``, ``HostMixRandomChains``,
-       ``PinWalkRandom`` and ``PinWalkLinear``
-     - 30 of 30 pass
-     - the jobs of the wide, narrow, default and waywait builds were not run
-
-In ``PinOrderStress`` seed 185 on small, port 3 sends a plain Probe of a key in the second
-bucket of the chain at head line ``0x49001`` (accepted at cycle 2325) and then a Probe of the
-chain at ``0x49003`` in the same bank (accepted at 2334, answered at 2599). Port 1, which holds
-the second bucket, stores into the first key's payload word at cycle 2691. The first Probe
-answers at 2973 with the stored value. The second Probe was answered before the store and
-follows the first in its port's issue order, so the first Probe must return the payload from
-before the store. No order fits.
-
-The port now returns the hash answers of one port in issue order (specification, sections 5.4
-and 7.2). ``PinOrderCaseS185`` replays the reduced case: the second Probe is answered only
-after the first, and the store that port 1 makes once the second Probe is answered comes after
-the first Probe's answer, or is not made when the first Probe's recall has already taken the
-line. The case checks that the first Probe is answered first and does not return the stored
-value, and the linearizability check judges the whole history.
-
-The hold does not order a younger update that another port reads before the older operation
-takes effect. ``PinOrderCaseUpdateRead`` aims at that case: port 3 probes a key in chain X's
-second bucket, owned by port 1, and then deletes a key of chain Y in the other bank, port 2
-probes the deleted key, and port 1 stores to the first key once port 2 is answered. On the
-current design port 2's Probe is answered only after the first Probe's recall, so the store is
-not made and the case is not reached. It is listed as a known issue.
-
-11 Proofs
+10 Proofs
 =========
 
 The proofs run in SymbiYosys on single units at small sizes. Each drives the unit's ports with
@@ -2259,101 +1665,87 @@ holds up to two beats (two beat credits), one message of one or two beats (one m
 credit) or up to two such messages (two message credits), and the crossbar is sized for that
 many messages per requester. The transaction table is proved with four entries, eight ways, twelve
 replay slots and four line addresses, so that requests meet on one line. The pin table is
-proved with two engine ports, four ways, four table entries and 2-bit counts. The results are
-listed below, with the solver process time of each task in one run of ``make formal`` on a
-shared machine. That run took 21 minutes 25 seconds of wall-clock time with two solver
-processes, and ``make formal-ci`` took 1 minute 19 seconds. The crossbar covers were added
-after that run and took 20 seconds on their own. The transaction table tasks were run again
-once ``iv_mshr`` had been split into child modules, and the table gives that run's times
-(``make formal-ci`` then took 1 minute 1 second).
+proved with two engine ports, four ways, four table entries and 2-bit counts. The proofs and
+the result each one must reach are listed below.
 
 .. list-table::
    :header-rows: 1
-   :widths: 34 12 22 16 16
+   :widths: 40 14 24 22
 
    * - Property
      - Target
      - Engine
-     - Result
-     - Process time
+     - Required result
    * - Crossbar: every message reaches its bank once, in its requester's order, beats
        contiguous (``integrity``)
      - ``formal-ci``
      - PDR
      - complete
-     - 18 s
    * - Crossbar: at most one ready cycle without a beat while a bank has work (``hol``)
      - ``formal-ci``
      - k-induction, depth 4
      - complete
-     - 33 s
    * - Crossbar: delivery in acceptance order, one message credit (``order_one``)
      - ``formal-ci``
      - k-induction, depth 4
      - complete
-     - 15 s
    * - Crossbar: first beat within 5 ready cycles of the enqueue, one message credit
        (``age_one``)
      - ``formal-ci``
      - k-induction, depth 4
      - complete
-     - 17 s
    * - Crossbar: delivery in acceptance order, two beat credits (``order``)
      - ``formal``
      - k-induction, depth 4
      - complete
-     - 85 s
    * - Crossbar: first beat within 6 ready cycles, two beat credits (``age``)
      - ``formal``
      - k-induction, depth 2
      - complete
-     - 157 s
    * - Crossbar: acceptance order, two message credits (``order_msg``)
      - ``formal``
      - k-induction, depth 4
      - complete
-     - 239 s
    * - Crossbar: first beat within 11 ready cycles, two message credits (``age_msg``)
      - ``formal``
      - k-induction, depth 2
      - complete
-     - 348 s
    * - Crossbar: a watched message waits the full bound, and a second watched message
        arrives after the first (``age_reach``, ``order_reach``, two beat credits)
      - ``formal``
      - cover, depth 16
-     - both reached, the age at 6 in step 10
-     - 16 s
+     - both reached
    * - Transaction table: no two entries lock one line, as line or victim, and no two hold
        a chain lock on one line; a lock is held from its allocation while its entry is busy,
        its wait list is filled or a walk holds its chain, and keeps its line (``locks``)
      - ``formal-ci``
      - k-induction, depth 2
      - complete
-     - 12 s
    * - Transaction table: the same assertions with the lock rule dropped (``broken``)
      - ``formal-ci``
      - BMC, depth 5
-     - fails at step 3, as it must
-     - 17 s
+     - a counterexample, as it must
    * - Transaction table: two line locks, a line lock beside a victim lock, two chain locks,
        both conversions, a conversion matching its own lock, and a release while two other
        locks are held are reachable (``reach``)
      - ``formal``
      - cover, depth 8
      - all 7 reached
-     - 41 s
    * - Pin table: no count underflow or overflow, engine counts equal entry counts, a line's
        count equals its pins minus unpins (``counts``)
      - ``formal``
      - k-induction, depth 8
      - complete
-     - 194 s
-   * - Overflow allocation order (section 7.4 of the architecture)
+   * - Pin table: each of the six refusal causes, and an UNPIN that writes its entry, are
+       reachable (``reach``)
+     - ``formal``
+     - cover, depth 12
+     - all 7 reached
+   * - Overflow allocation order (architecture document, section 7.4) (``turns``), with its
+       covers (``reach``)
      - ``formal-alloc``
-     - k-induction
-     - complete
-     - not rerun
+     - k-induction, depth 10, and cover, depth 16
+     - complete, every cover reached
 
 The age bound counts the cycles in which the bank is ready, from the cycle after the enqueue
 to the delivery of the message's first beat. It equals the beats that the credits allow ahead
@@ -2379,136 +1771,70 @@ Bucket pass locks and kept bucket locks are not covered by the proof. Their excl
 on the order of a walk's passes, which is decided outside the table, and it is asserted in
 simulation by ``iv_mshr_chk``.
 
-11.1 Refactor Proofs
+10.1 Refactor Proofs
 --------------------
 
 A refactor that must not change behaviour is proved equivalent to the revision before it by
 ``make formal-refactor`` (not in CI). Each row of ``formal/refactor/refactors.tsv`` names the
 refactor, its base and head revisions and its proofs. Both revisions are extracted, and each
 proof matches the nets that keep their names and must prove every match. A failed, unproved or
-missing proof fails the target. ``REFACTOR=NAME`` runs one row.
-
-The ``split`` row covers the split of the decide stage and of the transaction table into child
-modules, at the small build's parameters. In the table proof the write-back buffer
-(``iv_mshr_wb``) and the replay RAM wrapper are black boxes on both sides and are turned into
-ports. Their inputs must then be proved equal and their outputs are shared by both sides. This
-cut is sound only because the split left these modules alone, so the proof stops unless
-``iv_mshr_wb.sv``, ``iv_pkg.sv`` and the common wrappers are the same files in both revisions,
-and it checks the RAM's parameters. Arrays are read as registers on both sides, because the
-split passes some entry arrays to children through ports, which would otherwise give the two
-sides different names and reset models for the same state.
-
-The results of one run of ``make formal-refactor REFACTOR=split`` on a shared machine are given
-below. The whole target took 1 minute 53 seconds.
+missing proof fails the target. ``REFACTOR=NAME`` runs one row. The rows are listed below.
 
 .. list-table::
    :header-rows: 1
-   :widths: 40 20 20 20
+   :widths: 16 44 40
 
-   * - Proof
-     - Matches
-     - Result
-     - Process time
-   * - Decide stage (``split_iv_bank_decide``)
-     - 8,257
-     - all proved
-     - 84 s
-   * - Transaction table (``split_iv_mshr``)
-     - 8,875
-     - all proved
-     - 27 s
+   * - Row
+     - Refactor
+     - Proofs
+   * - ``secded``
+     - every data beat encoded by one shared SECDED beat encoder
+     - the bank's atomic, data, hash and host units and the scrub unit, each alone with the
+       small build's parameters and the RAM wrappers as black boxes
+   * - ``split``
+     - the decide stage and the transaction table split into child modules
+     - ``split_iv_bank_decide`` and ``split_iv_mshr``, at the small build's parameters
+   * - ``bank-split``
+     - the bank's merges moved into two children
+     - ``split_iv_bank_BUILD`` for every build of the build table, with bank index 0
 
-Each match was proved by the simple pass, which looks up to five cycles back, and none was left
-to induction. The table proof was checked against two planted changes in the head revision.
-An inverted line compare in ``iv_mshr_lookup`` left four matches of ``lock_match`` unproved,
-and an extra line in ``iv_mshr_wb.sv`` stopped the proof at the file check.
+In the ``split`` table proof the write-back buffer (``iv_mshr_wb``) and the replay RAM wrapper
+are black boxes on both sides and are turned into ports. Their inputs must then be proved
+equal and their outputs are shared by both sides. This cut is sound only because the split left
+these modules alone, so the proof stops unless ``iv_mshr_wb.sv``, ``iv_pkg.sv`` and the common
+wrappers are the same files in both revisions, and it checks the RAM's parameters. Arrays are
+read as registers on both sides, because the split passes some entry arrays to children through
+ports, which would otherwise give the two sides different names and reset models for the same
+state.
 
-The ``bank-split`` row covers the move of the bank's merges into two children. ``iv_bank_merge``
-merges the responses and the directory commits and steers the snoop data ready, and
-``iv_bank_late`` merges the late data-array rewrites and the ends of atomics and host merges.
-There is one proof for every build of the build table (``split_iv_bank_small`` and so on), each
-with that build's parameters and bank index 0. The target fills every one of them from the
-template ``formal/refactor/split_iv_bank.ys.in``, whose ``@PARAMS@`` becomes the build's
-parameters from ``builds.txt``, so the proofs differ in nothing else. A harness
-(``iv_bank_ports``) opens the bank's crossbar interface into ports, because the bank hands that
-interface to two children with different modports.
+In the ``bank-split`` row, ``iv_bank_merge`` merges the responses and the directory commits and
+steers the snoop data ready, and ``iv_bank_late`` merges the late data-array rewrites and the
+ends of atomics and host merges. The target fills every proof of the row from the template
+``formal/refactor/split_iv_bank.ys.in``, whose ``@PARAMS@`` becomes the build's parameters from
+``builds.txt``, so the proofs differ in nothing else. A harness (``iv_bank_ports``) opens the
+bank's crossbar interface into ports, because the bank hands that interface to two children
+with different modports.
 
-Each proof flattens the bank's own logic and the two new children. The 18 other units that the
-bank instantiates are cut out at their ports. The hierarchy is kept through elaboration, these
-units are then turned into black boxes on both sides, and their inputs must be proved equal
-while their outputs are shared. This cut is sound only while every cut unit is elaborated the
-same way in both revisions, so the proof stops unless every file other than ``iv_bank.sv``,
-``bank.f`` and the two new children is the same, unless the bank's local parameters and the
-parameter lists of all 18 cut instances are the same text, and unless the same 18 cells are cut
-on both sides. A full flattening of the bank at the small build was tried first. It was
-stopped after 40 minutes, when its simple pass had proved about 8,300 of 38,475 matches.
+Each ``bank-split`` proof flattens the bank's own logic and the two new children. The 18 other
+units that the bank instantiates are cut out at their ports, because a full flattening of the
+bank at the small build does not finish within 40 minutes. The hierarchy is kept through
+elaboration, these units are then turned into black boxes on both sides, and their inputs must
+be proved equal while their outputs are shared. This cut is sound only while every cut unit is
+elaborated the same way in both revisions, so the proof stops unless every file other than
+``iv_bank.sv``, ``bank.f`` and the two new children is the same, unless the bank's local
+parameters and the parameter lists of all 18 cut instances are the same text, and unless the
+same 18 cells are cut on both sides.
 
-The results of one run of ``make formal-refactor REFACTOR=bank-split`` with the proofs filled from
-the template are given below. The target ran its proofs one after another on a shared machine of
-8 cores and took 9 minutes 9 seconds. The process time is the user and system time that each
-proof reported.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 40 20 20 20
-
-   * - Proof
-     - Matches
-     - Result
-     - Process time
-   * - ``small`` build (``split_iv_bank_small``)
-     - 36,244
-     - all proved
-     - 35 s
-   * - ``layout`` build (``split_iv_bank_layout``)
-     - 42,950
-     - all proved
-     - 54 s
-   * - ``performance`` build (``split_iv_bank_performance``)
-     - 42,822
-     - all proved
-     - 53 s
-   * - ``default`` build (``split_iv_bank_default``)
-     - 42,366
-     - all proved
-     - 52 s
-   * - ``mid`` build (``split_iv_bank_mid``)
-     - 41,670
-     - all proved
-     - 49 s
-   * - ``wide`` build (``split_iv_bank_wide``)
-     - 42,974
-     - all proved
-     - 52 s
-   * - ``narrow`` build (``split_iv_bank_narrow``)
-     - 38,990
-     - all proved
-     - 42 s
-   * - ``waywait`` build (``split_iv_bank_waywait``)
-     - 38,084
-     - all proved
-     - 42 s
-
-Every match was proved by the simple pass. The small proof was checked against two planted
-changes in the head revision. Dropping the scrub queue's write enable from the late write merge
-in ``iv_bank_late`` left two matches unproved, and an extra line in ``iv_bank_order.sv`` stopped
-the proof at the file check.
-
-Fault M55 (a loop bound one past the last entry in the table's release loop) is an equivalent
-fault and is proved so by ``formal/mutants/M55.eqy``. Its proof cuts the write-back buffer and
-the wait lists out at their ports, because the fault changes only ``iv_mshr.sv``. The largest
-partition then took 46 s of its 240 s limit, and the whole row took 1 minute 18 seconds in
-``python3 dv/mutants/run.py --ids M55 --jobs 1``. A planted change to the write-back buffer's
-allocation input made this proof fail, which shows that the inputs of a cut child are compared.
-
-12 Deliberate Faults
+11 Deliberate Faults
 ====================
 
 Each row of ``dv/mutants/mutants.tsv`` is a one-line fault in the RTL, given as the old and the
 new text of the line and the test that must catch it. The lines are drawn with ``shuf`` by
 ``dv/mutants/draw.py``, half in control logic, and the fault of each line is the first operator
-of a fixed list that applies, starting at a place set by the line number. Rows are only ever
-appended. A row leaves the table only when its fault does not build or its line is gone.
+of a fixed list that applies, starting at a place set by the line number. A line that a test
+must be shown to reach can be named instead of drawn, and its fault still comes from the same
+operator list. Rows are only ever appended. A row leaves the table only when its fault does not
+build or its line is gone, and a row whose line changes keeps its fault on the new text.
 ``dv/mutants/run.py`` applies each fault to a copy of the tree and runs the row's test there. A
 failing test or a tripped cycle watchdog kills the fault, but a build error or a wall-clock
 time-out does not. Each test that the table names also runs once on an unmodified copy in the
@@ -2523,6 +1849,31 @@ build error and every row whose line is gone. The run ends with one line that co
 caught, proved equivalent, waived and survived, the build errors, the lines gone and other
 failures (time-outs and proofs that did not finish). The CI summary repeats that line and fails
 when it is missing.
+
+The columns of the table are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Column
+     - Content
+   * - ``id``
+     - ``M`` and a number, never reused
+   * - ``unit``
+     - the unit whose share holds the row
+   * - ``kind``
+     - ``control`` or ``data``, as the draw classes the line
+   * - ``file``, ``line``
+     - the RTL file and the line number of the fault
+   * - ``operator``
+     - the operator of the fixed list that made the fault
+   * - ``old``, ``new``
+     - the whole line before and after the fault
+   * - ``test``
+     - ``top:BUILD-TEST-sSEED`` for a top-level job, ``unit:FILE_LIST`` for a SystemVerilog
+       unit bench, ``cocotb:BENCH-PARAMETERS-TEST-sSEED`` for a cocotb unit job, or
+       ``eqy:FILE`` for an equivalence proof
 
 The rows per unit are listed below.
 
@@ -2579,190 +1930,126 @@ The rows per unit are listed below.
      - 54
      - 114 rows
 
+11.1 Named Rows and Their Tests
+-------------------------------
+
 Rows M99 to M114 were drawn from single files so that they land on the logic named in the
 table above. M113 and M114 were named rather than drawn, because the draw from the read table
 missed the promotion. M113 is the line that clears a waiting read's prefetch mark when a demand
-joins it, and it is run against ``PrefetchPromotion``. M114 is the line that turns a descending
-stream's step into a forward distance, which no ascending stream uses, and it is run against
-``PrefetchScanDescending``. Their faults still come from the operator list.
+joins it, and it is run against ``PrefetchPromotion``. That test queues a second stream's
+prefetch in the same bank for the same master ahead of the joined one, because a joined
+prefetch that is already offered to the master is raised on its own, so the read is raised only
+through the mark that M113 breaks. M114 is the line that turns a descending stream's step into
+a forward distance, which no ascending stream uses, and it is run against
+``PrefetchScanDescending``. That test reads every AXI read address and requires at least half
+of the demands after training to find their line already read, every prefetch to lie at most
+``DISTANCE`` lines below an earlier demand, and a line below the end of each run to have been
+prefetched.
 
-M150 was also named rather than drawn, to show that a checker assertion alone fails a job. It
-sets the unused entries of the directory's busy mask, which no logic of the bank reads, so only
-the snoop checker's ``a_busy_matches`` can see it. Its test is ``ReadSharedOwner`` on the small
+M150 was named rather than drawn, to show that a checker assertion alone fails a job. It sets
+the unused entries of the directory's busy mask, which no logic of the bank reads, so only the
+snoop checker's ``a_busy_matches`` can see it. Its test is ``ReadSharedOwner`` on the small
 build, whose four transaction entries leave twelve bits unused.
 
-``PrefetchPromotion`` first passed with M113 applied, because the joined prefetch was the one
-offered to the master, and that offer is raised on its own. The test now queues a second
-stream's prefetch in the same bank for the same master ahead of the joined one, so the read is
-raised only through the mark that M113 breaks. ``PrefetchScanDescending`` reads every AXI read
-address and requires at least half of the demands after training to find their line already
-read, every prefetch to lie at most ``DISTANCE`` lines below an earlier demand, and a line below
-the end of each run to have been prefetched. On this revision 133 of 157 demands found their line
-read ahead, and with M114, which leaves ascending streams unchanged, only 38 of 157 did, so it
-is caught.
-
 Rows M115 to M118 were drawn from the replay and wait lists (``iv_mshr_lists``). M117 makes an
-entry's way-list busy flag read the lock list of another entry, which survived the base and ways
-variants of the bank bench. The real flag is set only while its list is filled, so the fault
-only adds a spurious busy state: entry e (from 1 up) of an N-entry table looks taken while a
-replay from the lock list of entry N-e is in flight. The entry is then not counted free, and a
-prefetch decided in that window is dropped although four entries are free, which the interface
-specification (section 11.4) does not allow. The pf_room variant of the bank bench builds this
-case, and with M117 applied 5 of its 16 prefetches are dropped. M118 adds a loop pass one list
-past the last when a list is appended, which writes nothing. It is proved equivalent by
-``formal/mutants/M118.eqy`` on the list unit alone, with two entries (seven lists) and four
-replay slots, and with the replay RAM and the launch arbiter cut at their ports. The proof
-finishes in under a minute. The same set-up finds a difference when the loop instead stops one
-list short.
+entry's way-list busy flag read the lock list of another entry. The real flag is set only while
+its list is filled, so the fault only adds a spurious busy state: entry e (from 1 up) of an
+N-entry table looks taken while a replay from the lock list of entry N-e is in flight. The
+entry is then not counted free, and a prefetch decided in that window is dropped although four
+entries are free, which the interface specification (section 11.4) does not allow. The
+``pf_room`` variant of the bank bench builds this case and is the row's test.
 
-Rows M119 to M121 were named rather than drawn, on the lines that close the pin gap. M119 keeps
-the free slot of a walk that hands its bucket back, and the transaction table checker's
-hand-back assertion catches it in the bank bench's ``pin_gap`` variant. M120 sends a request
-that meets a walk's later-bucket lock to the walk's own list and every other locked request to
-the resource list, which the checker's walk-list assertion catches in the base bench. M121
-restarts a walk that hands back at a wrong line, and the memory checker's read ID assertion
-catches it in ``PinBlockedAtomic`` on small.
+Rows M119 to M121 were named rather than drawn, on the lines that hand a walk's bucket back to
+the parked hash operations of its chain. M119 keeps the free slot of a walk that hands its
+bucket back, and the transaction table checker's hand-back assertion catches it in the bank
+bench's ``pin_gap`` variant. M120 sends a request that meets a walk's later-bucket lock to the
+walk's own list and every other locked request to the resource list, which the checker's
+walk-list assertion catches in the base bench. M121 restarts a walk that hands back at a wrong
+line, and the memory checker's read ID assertion catches it in ``PinBlockedAtomic`` on small.
 
-Rows M122 and M123 were named rather than drawn, because they are the lines of the sweep scope
-fix, and their faults come from the operator list. M122 turns the bank's compare of a range that
-runs through the top of the line space into that of a plain range, so such a range is empty.
-M123 cuts an overflow end that passes the top to line 2\ :sup:`34` - 1 instead of the top, so
-that line leaves the scope. ``SweepTopClean`` on the small build catches both, M123 through the
-line at the top, which an L1 still holds exclusive after the clean.
-
-Row M155 was named rather than drawn, to show that the order checks catch two hash operations
-of one chain taking effect out of acceptance order. Its fault, from the operator list, reduces
-the match of an older hash operation parked on a walk's bucket from any slot to every slot, so
-a walk almost never hands the bucket back and a younger update of the chain overtakes the
-parked operation. ``PinOrderCaseHandBack`` on small catches it through the linearizability
-check of the pin-order stress tests, with no assertion report: the plain Probe, accepted a
-cycle before its own port's UpsertAdd of the same key, waits behind the atomic and answers with
-the UpsertAdd's version and payload, and no order fits. ``PinBlockedAtomic`` on small catches
-it the same way through its own order check. ``PinOrderStressHash`` seed 181 and
-``PinWalkRandom`` seed 161 on small pass with the fault, because their traffic rarely parks an
-older operation of the same key on a walk's bucket.
-
-Rows M95, M97 and M98 break the pass rules of the interface specification (section 10.1)
-and survived every test tried before, so their test column now names a pin pass test on the
-small build. M97 makes the bank treat a WriteBack or an atomic as a request that must wait for
-a held-back PIN or UNPIN to its line. ``PinPassAtomic`` catches it because the atomic is
-answered only after the held read is released, and ``PinPassUnpinAtomic`` and
-``PinPassWriteBack`` fail in the same way. M98 marks a held-back PIN as a request that writers
-wait for and a flagged ReadShared or ReadUnique as one they may pass. ``PinWaitFlagShared``
-catches it because the flagged ReadShared, accepted ahead of the atomic, returns the bucket with
-the atomic's add. ``PinWaitFlagUnique``, ``PinPassAtomic``, ``PinPassWriteBack`` and
-``PinPassHostWrite`` also fail with M98. M95 inverts the blocked mark of a request parked on a
-line. ``PinPassProbeQueued`` catches it because the plain Probe then waits behind the
-ReadShared queued on the held-back PIN, while ``PinPassProbe``, with no queued request, passes
-with M95 applied.
+Rows M122 and M123 were named rather than drawn, on the lines that bound a sweep's scope at the
+top of the line address space. M122 turns the bank's compare of a range that runs through the
+top of the line space into that of a plain range, so such a range is empty. M123 cuts an
+overflow end that passes the top to line 2\ :sup:`34` - 1 instead of the top, so that line
+leaves the scope. ``SweepTopClean`` on the small build catches both, M123 through the line at
+the top, which an L1 still holds exclusive after the clean.
 
 Row M124 was named rather than drawn, on the walker flag of the lock lists that sends a victim
 waiter to the resource list when a walk will take its entry over. Its fault inverts the flag as
-it is stored. The walk-list assertion of the transaction table checker caught it in
-``RandomHashStrict`` seed 121 on small until the bank port registers and the in-order hash
-answers moved that seed's timing, after which the fault survived there. Its test column now
-names ``RandomHashStrict`` seed 590 on small (long list), whose cycle watchdog ends the run with
-no response for 20,000 cycles with the fault applied, as the seed did on the design before the
-victim-lock rule. Seed 132 and ``PinOrderStressHash`` seed 183 also fail on it, through the
-walk-list assertion. Row M86 (the plain Probe's pass mark inverted), which
-the bank bench caught when it was drawn, survived the bank bench in the earlier full run named
-below, because the hand-back no longer reads that mark. Its test column now names ``PinWalkRandom`` seed 161 on
-small, whose pin-turn progress assertion fires with the fault applied, in a run of
-``python3 dv/mutants/run.py --ids M86`` with only that row's test changed.
+it is stored. Its test is ``RandomHashStrict`` seed 590 on small (long list), whose cycle
+watchdog ends the run with no response for 20,000 cycles when the fault is applied.
 
-12.1 Table History
-------------------
+Row M155 was named rather than drawn, to show that the order checks catch two hash operations
+of one chain taking effect out of acceptance order. Its fault reduces the match of an older hash
+operation parked on a walk's bucket from any slot to every slot, so a walk almost never hands
+the bucket back and a younger update of the chain overtakes the parked operation.
+``PinOrderCaseHandBack`` on small catches it through the linearizability check alone: the plain
+Probe, accepted a cycle before its own port's UpsertAdd of the same key, waits behind the atomic
+and answers with the UpsertAdd's version and payload, and no order fits. The random stress
+tests are not used for this row, because their traffic rarely parks an older operation of the
+same key on a walk's bucket.
 
-No committed row has had its fault redrawn or rewritten. The old and new text of a row changed
-only with its line, with the same operator at the same place: M03 and M13 when the data stage's
-beat and enable lines changed and again when they were restored, M64, M65 and M67 when the
-allocation order names took the ``alloc_`` prefix, M91 when the writer-pass term joined its
-line, and M119 when the kept-slot release moved to registers. M01, M07 and M60 followed their
-lines into the victim choice module and the shared beat encoder. Rows drawn on parallel
-branches were numbered again when the branches merged, so M51 to M63 carry other ids in their
-draw commits. Every one of them is in the table.
+Rows M95, M97 and M98 break the pass rules of the interface specification (section 10.1), and
+each is run against a pin pass test on the small build. M97 makes the bank treat a WriteBack
+or an atomic as a request that must wait for a held-back PIN or UNPIN to its line.
+``PinPassAtomic`` catches it because the atomic is answered only after the held read is
+released. M98 marks a held-back PIN as a request that writers wait for and a flagged ReadShared
+or ReadUnique as one they may pass. ``PinWaitFlagShared`` catches it because the flagged
+ReadShared, accepted ahead of the atomic, returns the bucket with the atomic's add. M95 inverts
+the blocked mark of a request parked on a line. ``PinPassProbeQueued`` catches it because the
+plain Probe then waits behind the ReadShared queued on the held-back PIN. ``PinPassProbe``,
+which has no queued request, does not.
 
-Three rows have left the table. They are listed below.
+Row M86 inverts the plain Probe's pass mark. The bank bench does not reach it, because the
+hand-back does not read that mark, so its test is ``PinWalkRandom`` seed 161 on small, whose
+pin-turn progress assertion fires with the fault applied.
+
+11.2 Equivalent Rows and Waivers
+--------------------------------
+
+The rows whose fault has no effect are proved equivalent on single units, three of them at
+reduced sizes. They are listed below.
 
 .. list-table::
    :header-rows: 1
-   :widths: 12 30 14 44
+   :widths: 10 40 50
 
    * - Row
      - Fault
-     - Reason
-     - Now
-   * - M50 of the sweep share
-     - ``step_opcode = ~OP_CLEAN`` in the sweep unit's opcode select
-     - does not build
-     - The line is still there under the case label ``MAINT_OP_CLEAN``, and the fault still does
-       not build, because the simulator refuses a value that is not of the enumeration type
-   * - M108
-     - ``cause = ~PIN_CAUSE_QUOTA`` in the pin table's refusal cause
-     - does not build
-     - The fault still does not build, for the same reason
-   * - M96
-     - the negation of the blocked-flag term dropped from the resource list's hand-back match
-     - line gone
-     - The term came back on the same match as ``!(b3_turn_walk && slot_blocked[i])``, so the
-       same fault on that line is row M125, with M96's test. The bank bench catches it through a
-       wrong read data
+     - Proof
+   * - M55
+     - a loop bound one past the last entry in the transaction table's release loop
+     - ``formal/mutants/M55.eqy``, the transaction table at 8 ways and 4 entries, with the
+       write-back buffer and the wait lists cut at their ports because the fault changes only
+       ``iv_mshr.sv``. The inputs of a cut child are still compared
+   * - M63
+     - the sweep step's done code recoded from 0 to 3
+     - ``formal/mutants/M63.eqy``, the sweep step and the sweep unit joined, at 2 banks,
+       8 ways, 4 entries and 16 sets
+   * - M112
+     - a loop pass past the last slot of the read table, which selects nothing
+     - ``formal/mutants/M112.eqy``, the read table at its shipped size
+   * - M118
+     - a loop pass one list past the last when a list is appended, which writes nothing
+     - ``formal/mutants/M118.eqy``, the list unit at two entries (seven lists) and four replay
+       slots, with the replay RAM and the launch arbiter cut at their ports
 
-Ids M33 and M70 to M79 were never in a committed table. The pin table's share was committed as
-M31, M32 and M34. The same draw of four lines, repeated on the tree it was drawn from, gives M31
-and M32 as committed, an M33 that inverts the value of ``PIN_CAUSE_SATURATED`` in the pin
-package, and an M34 on the at-one flag update (today's M109) instead of the written count. That
-M33 does not build, because its value is then taken by another name of the enumeration. The
-arguments of that draw were not recorded, so the difference in M34 is not explained. No draw
-gave rows M70 to M79.
-
-12.2 Last Run
--------------
-
-The whole table was run on commit ``143bbc8`` by ``make mutants MUTANT_JOBS=3`` in 16 minutes
-47 seconds on a shared 8-core machine (load average 20 to 30), with the runs of the 24 named
-tests on an unmodified copy included. Every one of those runs passed, and the results are
-listed below. A run of the earlier runner on commit ``542cf3a``, before M125 and without the
-unmodified-copy runs, gave the same result for every other row in 11 minutes 26 seconds at
-three jobs.
+The two waived rows and their reasons are listed below.
 
 .. list-table::
    :header-rows: 1
-   :widths: 30 14 56
+   :widths: 10 90
 
-   * - Rows
-     - Result
-     - Notes
-   * - M01 to M98 (86 rows)
-     - 82 caught, 2 proved, 2 waived
-     - M55 and M63 proved equivalent, M19 and M27 waived. M86 by ``PinWalkRandom``, M95, M97
-       and M98 by the pin pass tests
-   * - M99 to M114 (15 rows)
-     - 14 caught, 1 proved
-     - M112 (a loop pass past the last slot, which selects nothing) is proved equivalent
-   * - M115 to M118 (4 rows)
-     - 3 caught, 1 proved
-     - M115 and M116 by the bank bench, M117 by its pf_room variant, and M118 proved
-       equivalent
-   * - M119 to M121 (3 rows)
-     - 3 caught
-     - M119 by the ``pin_gap`` variant, M120 by the bank bench, M121 by ``PinBlockedAtomic``
-   * - M122 and M123 (2 rows)
-     - 2 caught
-     - both by ``SweepTopClean`` on the small build
-   * - M124 and M125 (2 rows)
-     - 2 caught
-     - M124 by ``RandomHashStrict`` seed 121 on small, M125 by the bank bench
-   * - Total (112 rows)
-     - 106 caught, 4 proved, 2 waived
-     - no survivor beyond the waivers, no build error and no line gone
-
-The four proofs are made on single units, three of them at reduced sizes. M112 is proved on the
-read table at its shipped size, M118 on the list unit at two entries and four replay slots, M55
-on the transaction table at 8 ways and 4 entries with its children cut, and M63 on the sweep step
-and sweep unit joined, at 2 banks, 8 ways, 4 entries and 16 sets.
-
-M27 was also tried with eqy, on the request buffer alone at its default sizes (eight banks and
-four slots). Eight partitions of the offered beat were not proved, because the proof's model
-lets the X that the out-of-range select reads take either value. M27 stays waived on the
-simulation argument.
+   * - Row
+     - Reason
+   * - M19
+     - The fault sets the reset value of a free entry's set index to all ones. That value only
+       decides which lock releases can arm the entry's empty way-wait list. Allocation writes
+       the set before any waiter joins, and an early wake only makes a waiter look up its set
+       and park again, so every response and the order of requests to one line are kept.
+   * - M27
+     - The fault starts the request buffer's slot loop at index -1. The out-of-range select of
+       that pass reads X, so its condition takes no slot and the offered beat is unchanged in
+       simulation. eqy does not prove it on the request buffer alone at its default sizes
+       (eight banks and four slots), because its model lets the X select take either value,
+       and eight partitions of the offered beat stay unproved.
