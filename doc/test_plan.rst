@@ -356,7 +356,7 @@ the specification), the finding of the design review (DR) or the case of the sec
        order, then every line reads back
      - 7.2 victim ways, second review case 4
    * - ``RandomMain``
-     - small, mid, wide, narrow
+     - small, mid, wide, narrow, layout
      - random requests, stores and drops on a pool of lines in four sets with backpressure on
        every channel, random snoop delays, interleaved read data, read errors on two lines and
        write errors on 5% of writes
@@ -439,8 +439,11 @@ the top-level suite. Every bench is SystemVerilog except the host port bench, wh
 The top-level jobs are kept in ``dv/tests/test_list.py`` as lists of entries, each naming a
 build, a test, a seed and its traffic settings. The main list holds every directed test on each
 build it is written for and every random test on its seeds. The long list holds random runs on
-more seeds and longer traffic, and the count test of 65535 PINs. The smoke list holds the first
-four directed tests.
+more seeds and longer traffic, the count test of 65535 PINs, and six seeds of the random hash
+and pin tests that reach the walk-list rules of the transaction table (``PinWalkRandom`` 503,
+``PinRandomHashSerial`` 571, ``RandomHash`` 581 and 582, ``RandomHashStrict`` 590 and
+``PinOrderStressHash`` 700, all on small). The smoke list holds the first four directed tests,
+and the gate list the one test that ``make gate-sim`` runs on the synthesized netlist.
 
 CI runs the CI list, which the runner forms from the main list when it starts. It holds every
 test of the main list once, on the smallest build that the main list runs it on, with the first
@@ -449,6 +452,13 @@ wide, performance, default. A test added to the main list therefore joins CI on 
 and every target measurement is in CI because each one is a test of its own. A test is moved to
 another build by one line in ``CI_BUILD``, and ``CI_EXTRA`` adds entries beside the one per test. The dearest builds start first, so the longest jobs do not end the run. The cocotb unit
 bench runs each of its tests once, with two banks, and every SystemVerilog unit bench runs.
+
+A job that fails is listed as a known issue in ``dv/tests/test_list.py``, with its reason: by
+test in ``KNOWN_ISSUES``, by job name in ``KNOWN_JOBS``, by build, test and seed in
+``STRESS_KNOWN``, by test in ``STRESS_KNOWN_CASE`` for the reduced pin-order cases, and by bench
+and test in ``UNIT_KNOWN_ISSUES``. A known issue runs in every list that holds it, and its
+failure is reported as ``KNOWN`` and does not fail the run. The known issues are named with
+their tests in section 8.
 
 The table below lists what each target runs. A test that leaves CI stays in the full lists.
 
@@ -460,13 +470,13 @@ The table below lists what each target runs. A test that leaves CI stays in the 
      - Top-level jobs
      - Unit benches
    * - ``make test``
-     - CI list, 218 jobs
-     - every SystemVerilog bench, cocotb bench 8 jobs
+     - CI list, one job for each test of the main list
+     - every SystemVerilog bench, every cocotb unit test once with two banks
    * - ``make test-full``
-     - main and long lists, 498 jobs
-     - every SystemVerilog bench, cocotb bench 17 jobs
+     - main and long lists
+     - every SystemVerilog bench, every cocotb unit job (two, four and eight banks)
    * - ``make mutants``
-     - the test named in each row of the fault table (section 12)
+     - the test named in each row of the fault table (section 11)
      - the bench named in each row
 
 ``make ci`` runs lint, elaboration, ``make test`` and the fast proofs of ``make formal-ci`` (the
@@ -916,7 +926,7 @@ stated, and check every response and the final bucket contents against the model
      - Covers
    * - ``RandomHash``
      - random Probe, Insert, UpsertAdd, Delete and Atomics from every port mixed with coherent
-       traffic on the small, mid, narrow, wide and default builds, with three tables (8- and
+       traffic on the small, mid, narrow, wide, default and layout builds, with three tables (8- and
        16-byte keys, limits 2 and 3, one region that runs out), checked by the linearizability
        checker, the single-writer invariant and a coherent read-back of every table
      - 7.2, 8, 9, DR-9
@@ -929,7 +939,8 @@ stated, and check every response and the final bucket contents against the model
      - 6.2, requirement corner case
    * - ``HashTableFull``, ``TableFullOrder``, ``HashTableFullOrder``, ``HashTableFullRace``
      - inserts into full chains with the bank's overflow region used up or nearly used up,
-       TABLE_FULL and the last lines in acceptance order
+       TABLE_FULL and the last lines in acceptance order (``TableFullOrder`` on the small and
+       wide builds)
      - 8.6, second review case 5, requirement corner case
    * - ``HashTableFullTop``
      - an overflow region whose end passes the top of the line address space, filled in every
@@ -940,7 +951,8 @@ stated, and check every response and the final bucket contents against the model
      - with lines to spare, an older insert or upsert that must fetch or recall its tail and a
        younger one on a resident chain, from one port or from several ports in one cycle, in
        one or two tables and banks: every new bucket sits at the line that acceptance order
-       gives, and the next free lines are read back unwritten
+       gives, and the next free lines are read back unwritten (``HashOrderPorts`` also on the
+       default build)
      - 8.6, 7.2
    * - ``HashOrderNoGap``, ``HashOrderParked``, ``HashOrderLastLines``,
        ``HashOrderLastLineKept``, ``HashOrderCrowd``, ``HashOrderReset``
@@ -991,6 +1003,7 @@ stated, and check every response and the final bucket contents against the model
      - 7.2, DR-9
    * - ``HashTableDisabled``, ``DescriptorEnable``
      - a disabled table is refused by the port, an enabled one answered as the model gives
+       (``DescriptorEnable`` on the small build, section 8.6)
      - 5.6, 8.1
    * - ``HashSlotMatrix``, ``HashSlotMatrixWide``
      - a chain of four buckets built in memory for each key width, with a free slot holding a
@@ -1206,7 +1219,9 @@ one of each line answers OK, one more answers ERROR, and the error counters equa
      - 7.2, 8.7, 9, 10.1, requirements (linearizability, pinned lines)
    * - ``PinOrderStressHash``
      - ``PinOrderStress`` without atomics and bucket reads and writes. Acceptance order must
-       also be a valid serial order of every chain
+       also be a valid serial order of every chain. Known issue: seed 183 on small (long list)
+       fails the transaction table checker's ``a_walk_list_head``, because a request to a line
+       other than a walk's head joins that walk's lock list, while every answer is correct
      - 7.2, 10.1
    * - ``PinOrderProbeAtomic``
      - the chains of ``PinOrderStress``, all missing. One port sends a plain Probe of a key in
@@ -1226,13 +1241,13 @@ one of each line answers OK, one more answers ERROR, and the error counters equa
        read. The case must reach that order, and the history is judged as in ``PinOrderStress``
      - 7.2, 10.1
    * - ``PinOrderCaseS185``
-     - ``PinOrderStress`` seed 185 reduced (small build, steps in a case file). One port probes a
-       key in chain X's second bucket, owned by another port, while X's head is missing, and
-       then a key in chain Y's resident head. After the second answer the owner stores to the
-       first key's payload, and the first Probe returns that store, which no order
-       that keeps the port's issue order of its hash operations fits. Judged as in
-       ``PinOrderStress``
-     - 7.2
+     - ``PinOrderStress`` seed 185 reduced (small build, steps in a case file). Port 3 probes
+       a key in chain X's second bucket, owned by port 1, while X's head is missing, and then a
+       key in chain Y's resident head. Port 1 stores to the first key's payload once the second
+       Probe is answered. The first Probe must be answered before the second and must not
+       return the stored value, and a store, when port 1 still owns the line, must follow the
+       first Probe's answer. Judged as in ``PinOrderStress``
+     - 5.4, 7.2
    * - ``PinOrderCaseHandBack``
      - the chains of ``PinOrderStress`` (small build, steps in a case file). A plain Probe waits
        at a chain's second bucket behind an atomic, which waits behind a flagged ReadShared held
@@ -1240,6 +1255,17 @@ one of each line answers OK, one more answers ERROR, and the error counters equa
        later. The Probe must answer with the bucket from before the UpsertAdd. Judged as in
        ``PinOrderStress``
      - 7.2, 10.1
+   * - ``PinOrderCaseUpdateRead``
+     - the chains of ``PinOrderStress`` (small build, steps in a case file). Port 3 probes a
+       key in chain X's second bucket, owned by port 1, and then deletes a key of chain Y.
+       Port 2 probes the deleted key and is answered MISS, port 1 then stores to the first
+       key, and the first Probe returns the store. No order that keeps port 3's issue order
+       fits that history. The test requires the case to be reached and then judges it as in
+       ``PinOrderStress``. Known issue: the case is not reached, because port 2's Probe is
+       answered only after the first Probe's recall has taken the line from port 1, so no
+       store is made. A reached case fails the order check, so the test cannot pass in this
+       form
+     - 7.2
    * - ``PartitionClasses``
      - class masks restrict victims, widening is counted as ``PART_WIDENED`` when no way
        qualifies
@@ -1391,7 +1417,7 @@ The host-port tests are listed below. The host master is the AXI master of cocot
        from every port, with whole and partial reads (header bytes included) and FIXED bursts
        in the mix, judged by the linearizability search with host line operations
      - 7.2, 12
-   * - ``HostMixRandomChains``
+   * - ``HostMixRandomChains`` (small, and mid in the long list)
      - the mix of ``HostMixRandom`` with the host also writing ``NEXT`` bytes of heads (zero,
        a reserved line of the head's chain, or a pointer made corrupt by its low bits, its
        bank or its region), header bytes and whole images into heads, whole images and single
@@ -1521,7 +1547,9 @@ The RAS and maintenance tests are listed below.
 8.6 Registers
 -------------
 
-The register tests run in the main list (``dv/tests/test_regs.py``). They drive the APB slave
+The register tests run in the main list on the small build, with ``RegisterMap`` and
+``ErrorBurst`` also on the default build and ``ErrorCodes`` and ``PartitionClasses`` also on the
+mid build (``dv/tests/test_regs.py``). They drive the APB slave
 through cocotbext-apb and check a register model written from the map. The tests are listed
 below. The model's self-tests also check the register header against the map of the
 specification (``dv/model/test_reg_header.py``).
