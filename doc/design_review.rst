@@ -8,8 +8,9 @@ Ivrea-L2 Design Review
 The architecture plan was reviewed before design work by reviewers who saw only the
 requirements and the plan. Each finding below was shown with a failing case, and the plan was
 fixed before any RTL was written. The last column names the top-level tests, unit benches,
-proofs and model runs that reproduce each case, and every finding has at least one. The
-top-level tests are those of the test list of the testbench.
+proofs and model runs that reproduce each case. A top-level test runs in the main list, and so
+in CI, on the builds that the test plan gives for it. Proofs are named by task and make target,
+and model runs by the name that ``make model`` reports. The findings are listed below.
 
 .. list-table::
    :header-rows: 1
@@ -44,7 +45,7 @@ top-level tests are those of the test list of the testbench.
      - A demand request that joins a prefetch fill raises it to demand priority in the bank and
        in the memory unit.
      - ``PrefetchPromotion`` (a demand read joins a prefetch held behind steady demand misses
-       and completes within its stated bound)
+       and completes within its stated bound), and fault M113 run against it
    * - DR-4
      - A set has all but two ways pinned. Two inserts lock their chain heads in those two ways,
        both chains grow into the same set, and each waits for the other's way.
@@ -52,8 +53,8 @@ top-level tests are those of the test list of the testbench.
      - The chain lock holds only the head's line address and not its way. A bucket is locked
        with its way only for the pass that rewrites it, and one entry fills and allocates every
        bucket of its walk.
-     - ``HashWayDeadlock``, with all but two ways of the set locked by fills whose reads are
-       delayed, and ``WayWaitPinned``, with all but two ways pinned
+     - ``HashWayDeadlock`` (waywait build), with all but two ways of the set locked by fills
+       whose reads are held, and ``WayWaitPinned``, with all but two ways pinned
    * - DR-5
      - Engine 3 pins a line and engine 7 unpins it. Either engine 7's count underflows or engine
        3 keeps a count it can never release.
@@ -62,36 +63,42 @@ top-level tests are those of the test list of the testbench.
        count is zero returns ERROR and changes nothing.
      - ``CrossEngineUnpin`` (an engine with a count in the bank unpins another engine's line,
        an engine with none gets ``QUOTA_UNDERFLOW``, repeated without drift), ``UnpinErrors``,
-       ``PinQuota``, the pin table's
-       unit bench and the count proofs of ``make formal-pin``
+       ``PinQuota``, the pin table bench (``tb_pin``, ``tb_pin_small``) and the pin table proof
+       ``counts`` (``make formal-pin``)
    * - DR-6
      - A clean copies a dirty line into one write-back entry, the line is written again and
        evicted into another entry with another AXI ID, and memory ends with the older data.
      - high
      - A line enters the write-back buffer only while the buffer does not hold it, and every
        allocation of the line waits while it does.
-     - ``WriteBackRefetch`` with an eviction in place of the clean, ``CleanDirtyEvict`` (a
-       clean whose write response is held, the line written again and forced out, then read
-       back), and the bank testbench's clean whose write response is held while the line is
-       written again and its set refilled
+     - ``CleanDirtyEvict`` (a clean whose write response is held, the line written again and
+       forced out, then read back), ``WriteBackRefetch`` with an eviction in place of the
+       clean, the base bank bench's clean whose write response is held while the line is
+       written again and its set refilled, and the model run
+       ``pipeline_refetch_during_write_back``
    * - DR-7
      - A tag parity error on a line that an L1 holds in M is treated as clean, and a later
        ReadUnique fetches stale memory. A flipped pinned bit lets a pinned line be evicted.
      - high
-     - A tag error on a held, dirty or pinned line is logged as uncorrectable. State entries
-       carry SECDED, and an uncorrectable state error recalls the line from every port first.
+     - Partly fixed. State entries carry SECDED: a single-bit error is corrected, and an
+       uncorrectable one recalls the line from every port and treats it as dirty before any
+       request is served. A tag error on a held, dirty or pinned line is logged as
+       ``TAG_UNCORR`` with the interrupt. The damaged line's address is lost with its tag, so
+       its L1 copies cannot be recalled, its dirty data is lost and its pin is dropped. The
+       interface specification (section 13.2) states this outcome.
      - ``TagErrors`` (tag errors on lines held E, M and shared, on dirty and clean lines with
        no holder, and on a pinned line), ``StateErrorSingle`` and ``StateErrorDouble`` (state
        errors on lines held E, M, shared and pinned, with the recall and the write-back after
-       an uncorrectable one), ``InjectionTargets``, and the bank testbench's injection cases
+       an uncorrectable one), ``StateFindersSingle``, ``StateFindersDouble``,
+       ``InjectionTargets``, and the tag and state injection cases of the base bank bench
    * - DR-8
      - Software changes only a table's chain limit, the write resets the bump pointers, and the
        next allocation reuses a bucket already linked in another chain.
      - medium
      - Only a write of the overflow base or size resets the pointers, and every pointer is
        readable and writable over APB.
-     - ``HashRewriteLimit`` (chain limit rewritten between inserts, pointers saved and restored
-       over APB), ``RegisterMap``
+     - ``HashRewriteLimit`` (chain limit raised between inserts, pointers saved, reset and
+       restored over APB), ``BumpPointerWrite``, ``RegisterMap``
    * - DR-9
      - Two ports probe two keys in opposite order in two banks while two others insert them.
        With unordered banks no serial order respects both ports' issue order.
@@ -99,15 +106,17 @@ top-level tests are those of the test list of the testbench.
      - Requests are stamped with their acceptance order and the request crossbar delivers to
        each bank in exactly that order.
      - ``HashCrossBank`` (two ports, two banks, opposite orders, two inserting ports),
-       ``RandomHash`` under the linearizability checker, crossbar proofs ``order_one``,
-       ``order``, ``order_msg`` and ``integrity`` (``formal/xbar``, complete), ``RandomMain``
+       ``RandomHash`` under the linearizability check, ``RandomMain``, and the crossbar proofs
+       ``integrity`` and ``order_one`` (``make formal-ci``) and ``order`` and ``order_msg``
+       (``make formal``)
    * - DR-10
      - Streamed lines are granted E, so victims are held in L1s. Sending the read only after the
        recall makes entries live 140 cycles and caps streaming near 80%.
      - high
      - A fill sends its read at allocation, in parallel with the eviction, into a per-entry fill
        buffer.
-     - ``StreamingMisses``
+     - ``StreamingMisses`` (performance build, at least 90% of 64 bytes per cycle with the
+       victims held in L1s)
    * - DR-11
      - An engine reads a pinned bucket and is granted E. A probe of it then waits for that
        engine's Downgrade answer, which the cache cannot bound.
@@ -122,26 +131,28 @@ top-level tests are those of the test list of the testbench.
      - ``REQ_CREDITS`` is 4, which gives 149 cycles.
      - ``PinnedLatency`` (performance build, every port probing a resident table while reads
        and probes go to pinned heads, worst first response beat against 160 cycles), and the
-       crossbar proof ``age``. The worst measured is 69 cycles.
+       crossbar age-bound proofs ``age_one``, ``age`` and ``age_msg``
    * - DR-13
      - Two entries per bank reserved for hash walks left only 112 misses outstanding, short of
        the required 128.
      - medium
      - The reservation was removed with DR-4, so all 16 entries per bank can hold misses.
-     - ``OutstandingMisses``
+     - ``OutstandingMisses`` (default build, 128 misses outstanding at once)
    * - DR-14
      - Both masters deliver beats for one bank in one cycle, and fills written straight into the
        data array stall the read channel in about 12.5% of cycles.
      - medium
-     - Read data lands in the fill buffers at one beat per cycle per bank, and a colliding beat
-       waits one cycle in the memory unit.
-     - ``StreamingMisses``
+     - Read data lands in the fill buffers at one beat per cycle per bank. A beat of master 1
+       that meets one of master 0 for the same bank waits in that bank's two-beat hold queue in
+       the memory unit, and master 1 stalls only while that queue is full.
+     - ``StreamingMisses``, ``PrefetchStreamingOn``, ``PrefetchStreamingOff``, and the memory
+       unit bench (``tb_mem``)
 
 2 Second Review
 ===============
 
 A second review of the revised plan worked six further cases, and a seventh was found later in
-the pin turn. They are listed below with their resolution.
+the pin turn and reviewed in the same way. They are listed below with their resolution.
 
 .. list-table::
    :header-rows: 1
@@ -156,36 +167,38 @@ the pin turn. They are listed below with their resolution.
      - A response counted as committed only when it enters the response queue lets an
        Invalidate created in between reach the engine before the grant it takes back.
      - high
-     - Fixed. A response counts as committed to its port at B3, with the directory update that
-       grants it.
-     - ``ReviewCase1``, model run ``protocol_count_at_queue``
+     - A response counts as committed to its port at B3, with the directory update that grants
+       it.
+     - ``ReviewCase1`` (in part, because the gap inside the bank cannot be held from the
+       ports), and the model run ``protocol_count_at_queue``
    * - 2
      - A hash update waits for an entry held by a parked miss, while the miss waits behind the
        update's chain lock.
      - high
-     - Fixed. A walk does not wait for requests parked on a bucket line for lack of an entry.
-       Its own HASH entry performs the bucket's fill or recall, and the parked request takes
-       effect after the walk, which the specification's ordering rule for bucket lines allows.
-       Every entry can hold a walk.
+     - A walk does not wait for requests parked on a bucket line for lack of an entry. Its own
+       HASH entry performs the bucket's fill or recall, and the parked request takes effect
+       after the walk, which the specification's ordering rule for bucket lines allows. No
+       entry is reserved for walks, so any entry can hold one.
      - ``HashParkedDeadlock`` (small build, four entries) and ``HashWalkParkedMiss``, in
-       which every entry holds a walk that meets a parked miss and which hangs without the fix
+       which every entry holds a walk that meets a parked miss
    * - 3
      - A Probe with the pin flag hits a bucket whose way is chosen as a victim before the pin's
        state write, and the pin lands on a line being evicted.
      - high
-     - Fixed. A pinning Probe takes an entry and locks each bucket it reads from B3 until the
-       compare rejects it or the pin is written.
-     - bank testbench (flagged probes on head and later buckets, and the unpin race against a
-       victim choice), with the bank pin checker's victim assertion, and ``PinningProbeVictim`` at
-       the top level
+     - A pinning Probe takes an entry and locks each bucket it reads from B3 until the compare
+       rejects it or the pin is written.
+     - ``PinningProbeVictim``, and the base bank bench's flagged
+       Probes on head and later buckets and its UNPIN race against a victim choice, under the
+       bank pin checker's assertion that no pinned way is chosen as a victim
    * - 4
      - Requests waiting for a victim way sat on a lock's wait list and kept the lock from being
        released, so the way they waited for was never freed.
      - high
-     - Fixed. Way-waiters wait on a per-set list that never delays lock release and replay in
+     - Way-waiters wait on a per-set list that never delays lock release and replay in
        arrival order when a way of the set is unlocked.
-     - ``WayWaitPinned`` (all but two ways pinned, two held fills, an Atomic waiting for a
-       way), ``WayWaitRelease``, model run ``pipeline_way_wait_on_lock``
+     - ``WayWaitRelease`` (waywait build, every way locked by a held fill), ``WayWaitPinned``
+       (all but two ways pinned, two held fills, an Atomic waiting for a way), and the model
+       run ``pipeline_way_wait_on_lock``
    * - 5
      - When an overflow region ran out, racing inserts on different chains of a bank got the last
        buckets in walk order, so TABLE_FULL broke linearizability in acceptance order.
@@ -194,8 +207,9 @@ the pin turn. They are listed below with their resolution.
        ones finish, so TABLE_FULL follows acceptance order. A walk that needs a new line waits,
        parked on its own entry, until every older insert and upsert of the bank has taken its
        line or been answered, so the lines are taken in acceptance order too.
-     - ``HashTableFullOrder``, ``TableFullOrder``, ``HashTableFullRace`` and the bank bench's
-       allocation-turn case
+     - ``TableFullOrder``, ``HashTableFullOrder``, ``HashTableFullRace``, the ``HashOrder``
+       tests, ``RandomHashStrict``, the base bank bench's allocation-turn case, and the
+       allocation order proof ``turns`` (``make formal-alloc``)
    * - 6
      - A clean or invalidate sweep finishes while a line in range is still in a write-back entry
        or an in-flight fill, so memory does not yet hold the line when software sees DONE.
@@ -204,22 +218,24 @@ the pin turn. They are listed below with their resolution.
        write responses and fills are handled.
      - ``SweepEvictionHeld`` (a clean racing an eviction whose write is held by address
        backpressure, then by a held response), ``SweepFillVictim`` (an invalidate racing a
-       fill that waits for its victim), ``RandomSweeps``, the bank testbench's sweep tests and
-       the completion assertion of the sweep checker
+       fill that waits for its victim), ``RandomSweeps``, the base bank bench's sweep cases,
+       and the sweep checker's ``a_done_drained``
    * - 7
      - A plain Probe parks on a bucket other than a chain's head behind a write that waits for a
        pin request held back for its turn. A later update of the chain from the Probe's port
        passes the bucket first, so the Probe returns the update's value and port issue order
        breaks.
      - high
-     - Fixed. A walk hands its bucket back to every parked hash operation of the resource
-       list, blocked or not. A walk that hands back releases its bucket and its kept free slot
-       and starts again from its head. A request that meets a walk's lock on a bucket other
-       than the head waits on the resource list, and while pin requests wait for their turn a
-       new hash update leaves one entry free. Plain Probes still read past a held-back pin
-       request, and write-backs, atomics and host writes past a held-back PIN or UNPIN, which
-       shortens the common waits. The architecture document gives the argument that no wait
-       cycle through the turn holder remains.
-     - ``PinWaiter`` tests; ``PinBlockedAtomic``, ``PinBlockedFlagUnique``,
-       ``PinBlockedWriteBack``, ``PinBlockedQueued``, ``PinWalkReplayS166`` and the bank
-       testbench's ``pin_gap`` variant build the case
+     - A walk hands its bucket back to every parked hash operation of the resource list,
+       blocked or not. A walk that hands back releases its bucket and its kept free slot and
+       starts again from its head. A request that meets a walk's lock on a bucket other than
+       the head waits on the resource list, and while a pin request waits for its turn a new
+       hash update leaves one entry free. Plain Probes still read past a held-back pin request,
+       and write-backs, atomics and host writes past a held-back PIN or UNPIN, which shortens
+       the common waits. The architecture document (section 8.4) gives the argument that no
+       wait cycle through the turn holder remains.
+     - ``PinBlockedAtomic``, ``PinBlockedFlagUnique``, ``PinBlockedWriteBack``,
+       ``PinBlockedQueued``, ``PinOrderCaseHandBack``, ``PinWalkReplayS166`` and the
+       ``PinWaiter`` tests, which build the case, the ``PinPass`` and ``PinWaitFlag`` tests for
+       the pass rules, the bank bench's ``pin_gap`` variant, and fault M155 run against
+       ``PinOrderCaseHandBack``
