@@ -279,8 +279,8 @@ the specification), the finding of the design review (DR) or the case of the sec
      - 6.3 write-back race, Evict against a snoop
    * - ``ReviewCase1``
      - small, mid
-     - a ReadShared and an Upgrade of one line one to three cycles apart with the reader's
-       response channel stalled, the Invalidate never overtakes the grant
+     - a ReadShared and an Upgrade of one line 0 to 2 cycles apart with the reader's
+       response channel stalled in 95% of cycles, the Invalidate never overtakes the grant
      - 7.3, second review case 1
    * - ``BackInvalidation``
      - small, mid
