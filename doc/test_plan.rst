@@ -447,18 +447,19 @@ and the gate list the one test that ``make gate-sim`` runs on the synthesized ne
 
 CI runs the CI list, which the runner forms from the main list when it starts. It holds every
 test of the main list once, on the smallest build that the main list runs it on, with the first
-seed listed there. The builds are ranked by size: small, narrow, waywait, layout, mid,
-wide, performance, default. A test added to the main list therefore joins CI on its smallest build,
+seed listed there. The builds are ranked by size: small, narrow, waywait, layout, mid, wide,
+performance, default. A test added to the main list therefore joins CI on its smallest build,
 and every target measurement is in CI because each one is a test of its own. A test is moved to
-another build by one line in ``CI_BUILD``, and ``CI_EXTRA`` adds entries beside the one per test. The dearest builds start first, so the longest jobs do not end the run. The cocotb unit
+another build by one line in ``CI_BUILD``, and ``CI_EXTRA`` adds entries beside the one per
+test. The dearest builds start first, so the longest jobs do not end the run. The cocotb unit
 bench runs each of its tests once, with two banks, and every SystemVerilog unit bench runs.
 
-A job that fails is listed as a known issue in ``dv/tests/test_list.py``, with its reason: by
-test in ``KNOWN_ISSUES``, by job name in ``KNOWN_JOBS``, by build, test and seed in
-``STRESS_KNOWN``, by test in ``STRESS_KNOWN_CASE`` for the reduced pin-order cases, and by bench
-and test in ``UNIT_KNOWN_ISSUES``. A known issue runs in every list that holds it, and its
-failure is reported as ``KNOWN`` and does not fail the run. The known issues are named with
-their tests in section 8.
+A failing job that stays in the lists is a known issue, listed with its reason in
+``dv/tests/test_list.py``: by test in ``KNOWN_ISSUES``, by job name in ``KNOWN_JOBS``, by build,
+test and seed in ``STRESS_KNOWN``, by test in ``STRESS_KNOWN_CASE`` for the reduced pin-order
+cases, and by bench and test in ``UNIT_KNOWN_ISSUES``. A known issue runs in every list that
+holds it, and its failure is reported as ``KNOWN`` and does not fail the run. The known issues
+are named with their tests in section 8.
 
 The table below lists what each target runs. A test that leaves CI stays in the full lists.
 
