@@ -19,11 +19,6 @@ sweeps its tag and state arrays invalid after reset, and the registered AND of t
 ``init_done`` (``block_ready``) gates credit return at the engine ports and acceptance at the
 host port.
 
-This release builds every unit: engine ports, crossbars, banks with their transaction
-tables and directory, the memory masters with the prefetcher, and in every bank the hash engine
-and the atomics, the pin table, the host port's line operations, scrubbing, error injection and
-sweeps, and the register unit.
-
 2 Units
 =======
 
@@ -79,6 +74,52 @@ pseudo-LRU and the reset synchronizer) sit in ``rtl/common``. The RAM wrappers m
 4,096 bits onto the PDK's SRAM and register-file macros and keep smaller arrays in flops. The
 wrappers carry their own behavioural models for simulation.
 
+The units are built from the sub-modules listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 84
+
+   * - Unit
+     - Sub-modules
+   * - ``iv_port``
+     - ``iv_port_accept`` (acceptance, credits, request IDs, local ERROR answers),
+       ``iv_port_addr`` (CRC-32, bucket address, bank select), ``iv_port_req_buf`` (request
+       beats, per-bank oldest offer), ``iv_port_rsp`` (response merge, hash answer order,
+       output register), ``iv_port_snoop`` (snoop and snoop-answer buffers)
+   * - ``iv_xbar``
+     - ``iv_xbar_req`` (acceptance-ordered select per bank), ``iv_xbar_snp`` (snoop
+       multicast), ``iv_xbar_merge`` (response and snoop-answer merges)
+   * - ``iv_bank``
+     - ``iv_bank_queues`` (input and response queues), ``iv_bank_issue`` (B0),
+       ``iv_bank_arrays`` (tag and state arrays, initialization sweep), ``iv_bank_lookup``
+       (B1, B2), ``iv_bank_decide`` (B3, with ``iv_bank_decide_cmd``,
+       ``iv_bank_decide_err``, ``iv_bank_decide_outcome``, ``iv_bank_decide_rsp``,
+       ``iv_bank_victim``, ``iv_bank_write``, ``iv_bank_pin``, ``iv_bank_pin_turn``,
+       ``iv_dir_decide``, ``iv_dir_apply`` and ``iv_ras_sweep_step``), ``iv_bank_data`` (B4 to
+       B6, fill buffer), ``iv_bank_hash`` (bucket passes, recirculation buffer and ``iv_hash``),
+       ``iv_bank_atomic``, ``iv_bank_io`` (host write strobes and merge), ``iv_bank_late``
+       (late rewrites), ``iv_bank_merge`` (response, commit and snoop data merge),
+       ``iv_bank_order`` (allocation order), ``iv_bank_err`` (error event merge)
+   * - ``iv_mshr``
+     - ``iv_mshr_lookup`` (lookups for decide), ``iv_mshr_lists`` (replay buffer and wait
+       lists), ``iv_mshr_offer`` (drain, snoop data and sweep offers), ``iv_mshr_pick`` (snoop
+       job, memory read and promotion picks), ``iv_mshr_wb`` (write-back buffer)
+   * - ``iv_hash``
+     - ``iv_hash_decide`` (H1), ``iv_hash_update`` (H2), and ``iv_hash_alloc`` beside it
+   * - ``iv_pin``
+     - ``iv_pin_free`` (free bitmap and held entry)
+   * - ``iv_mem``
+     - ``iv_mem_rd_table`` (read queue per bank), ``iv_mem_ar``, ``iv_mem_wr``,
+       ``iv_mem_rdata`` (read data into the fill buffers), ``iv_mem_bresp``, ``iv_mem_err``,
+       ``iv_mem_prefetch``
+   * - ``iv_io``
+     - ``iv_io_rd`` (read bursts), ``iv_io_wr`` (write bursts, line merge, write responses),
+       ``iv_io_req`` (line operation buffer, request IDs), ``iv_io_burst`` (burst decode)
+   * - ``iv_csr``
+     - ``iv_csr_maint`` (sweep control and status), ``iv_csr_err`` (error counters, log and
+       interrupt status)
+
 3 Engine Port and Crossbars
 ===========================
 
@@ -101,8 +142,9 @@ crosses as two consecutive transfers.
 Responses are single beats on the crossbar, and the beats of one response stay contiguous to
 one requester. When the engine accepts the last beat of a response other than a hash answer,
 the port sends a one-cycle delivery notice back to the bank that sent it. Snoops are multicast
-from a bank with a target mask and held stable until every target has taken them. Snoop answers
-return per port, and an M answer's two beats stay contiguous.
+from a bank with a target mask. The crossbar takes each snoop into a hold register of its bank
+and keeps it there until every target port has taken it. Snoop answers return per port, and an
+M answer's two beats stay contiguous.
 
 A port returns its hash answers in issue order. It queues the request ID of every hash
 operation that it sends to a bank, one entry per ID, and keeps one holding slot per ID for the
@@ -186,9 +228,11 @@ takes the row of the one in B4.
 4.2 Issue and Stages
 --------------------
 
-The issue stage selects one operation per cycle. Its fixed priority, highest first, is: fill and
-snoop-data drains, transaction replays and completions, hash recirculations, scrub and sweep
-steps, new requests, prefetches. A parked request whose wait condition clears replays in that
+The issue stage selects one operation per cycle. Its fixed priority, highest first, is: the
+second flit of a two-beat message, fill and snoop-data drains, transaction replays and
+completions, hash recirculations, tag repairs, scrub and sweep steps, new requests, prefetches.
+The second flit of a two-beat message always issues in the cycle after the first, so its data
+reaches the array in the slot that the first reserved. A parked request whose wait condition clears replays in that
 same cycle, ahead of new requests and oldest first, because per-line order relies on a woken
 replay never being passed by a new request to its line. The drain offer of the transaction
 table is registered, so an entry is offered a cycle after it becomes ready to drain. A
@@ -197,7 +241,8 @@ over. It reserves no response beat
 and no replay slot, because it never answers and never parks. A line read or write uses two
 consecutive data-array cycles at a fixed offset from issue. The issue stage keeps a reservation
 table of future data slots, so operations never collide on the data array. A probe reserves two
-read slots, an update two read and two write slots, and an atomic one of each. A later bucket
+read slots, an update two read and two write slots, and an atomic two read slots and one write
+slot (section 7.1). A later bucket
 pass of an update that only walks reserves the read slots of a probe (section 7.2).
 
 The stages are listed below.
@@ -213,16 +258,18 @@ The stages are listed below.
    * - B1
      - tag and state read, PLRU and pin state read
    * - B2
-     - tag compare, parity check, state bypass, lock check against the transaction table,
+     - tag compare, parity check, state bypass and SECDED check, lock check against the
+       transaction table,
        parked requests and older stages, set compares of the transaction table for B3
    * - B3
      - per-opcode decision, directory decision, transaction allocation, victim choice, new
        state row, commit of responses to ports, data read issue
    * - B4, B5
-     - data array beats, state row merge and write at B4
-   * - B6
-     - SECDED decode and correction, then the response queue, the hash engine or the
-       write-back buffer
+     - data array beats (beat 0 at B4, beat 1 at B5), state row merge and write at B4
+   * - B5, B6
+     - SECDED decode and correction of each beat in the cycle after its read, then the
+       response queue, the hash engine or the write-back buffer. A response without data is
+       pushed at B5
 
 4.3 Replay Buffer
 -----------------
@@ -300,9 +347,7 @@ its line.
 
 A request that needs a victim way when every way of its set is pinned or locked waits on a
 separate list per set. This list never delays the release of a lock. When a way of the set is
-unlocked, the set's waiters replay in arrival order. The way-wait list per set replaces the
-earlier plan, in which way-waiters sat on a lock's list and kept that lock from being released.
-A fill whose victim is dirty while the write-back buffer is full parks until a write-back
+unlocked, the set's waiters replay in arrival order. A fill whose victim is dirty while the write-back buffer is full parks until a write-back
 completes. It must not join the way-wait list, because only a way unlock wakes that list.
 
 A pin request whose turn has not come waits on the bank's turn list (section 8.4). The list is
@@ -451,43 +496,6 @@ buffer entry and its recirculation slot. New requests are admitted only with the
 reserved. The engines follow the rules of the interface specification. A walk that waits for its
 allocation turn also needs every older insert and upsert of its bank to take its line or be
 answered, and section 7.4 shows that the oldest one always can.
-
-5.6 Changes from the Second Review
-----------------------------------
-
-A second review of the plan changed the points below. The last column says where each stands.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 30 54 16
-
-   * - Point
-     - Change
-     - Applies to
-   * - Response commit
-     - A response counts as committed to its port at B3, with the directory update, instead
-       of at entry to the response queue (section 6).
-     - this release
-   * - Way waiters
-     - Requests waiting for a victim way wait on a per-set list instead of a lock's wait list,
-       so lock release is never delayed (section 5.2).
-     - this release
-   * - Chain lock and parked requests
-     - A walk that meets a request parked for lack of an entry performs the bucket's fill or
-       recall with its own HASH entry and continues (section 5.3).
-     - this release
-   * - Pinning probes
-     - A Probe with the pin flag takes an entry and locks each bucket it reads until the
-       compare rejects it or the pin is written (section 5.3).
-     - this release
-   * - Overflow exhaustion
-     - The TABLE_FULL exception to acceptance order is removed. Near exhaustion new inserts
-       and upserts wait for older ones (section 5.3).
-     - this release
-   * - Sweep completion
-     - Sweeps check transaction entries and write-back buffers and finish only after those
-       writes and fills are handled (section 10.2).
-     - this release
 
 6 Coherence
 ===========
@@ -832,9 +840,8 @@ follow. ``valid`` reaches only the update register, the array's read register an
 entry, under thirty flops, so it may settle late in the cycle. The free-entry pick is a two-level
 priority encoder (16 groups of 16) from the bitmap to the held-entry register. An entry taken or
 returned is applied to the bitmap a cycle later from registers, and the pick masks it until
-then, so no late signal reaches the 256 bitmap flops. With the unit alone under the block's port
-budgets (30 % of the cycle for the sender and for the receiver), the worst path, from the engine
-field to the answer, meets the 2.5 ns clock at the slow corner with about 90 ps to spare.
+then, so no late signal reaches the 256 bitmap flops. The worst path of the unit runs from the
+engine field to the answer.
 
 8.4 Attachment to the Bank
 --------------------------
@@ -1054,10 +1061,9 @@ but holds no resource that the turn needs.
 
 A simpler rule, under which no request ever parks behind a waiter, removes the passes and the
 flags, and no Probe is then blocked. It breaks the order of one line instead, because every
-request accepted after a waiter can take effect before it. With that rule the bank testbench
-saw a host write of a whole line, accepted after a flagged ReadUnique that waited for its
-turn, take effect first. The read returned the write's data before the write was
-acknowledged, which the reference reports as stale data.
+request accepted after a waiter can take effect before it. A host write of a whole line,
+accepted after a flagged ReadUnique that waits for its turn, would then take effect first, and
+the read would return the write's data before the write is acknowledged.
 
 8.5 Replacement
 ---------------
@@ -1333,7 +1339,7 @@ under the rules below.
    * - two-beat messages
      - offered only when both beats are buffered and taken on consecutive transfers to the bank
    * - ``req_enq``, ``req_enq_bank``
-     - one pulse per message, in the cycle its first beat enters the buffer
+     - one pulse per message, in the cycle its last beat is written into the buffer
    * - ``rsp``
      - one beat per transfer, the beats of one response contiguous
    * - ``delivered[b]``
@@ -1403,40 +1409,55 @@ The pipeline and the snoop engine inside a bank meet under the rules below.
 12 Budgets
 ==========
 
-Cycle counts below run from the cycle a request beat is accepted at the port. The planned path
-of the two latency targets is listed below.
+Cycle numbers below count from the cycle in which a request beat is accepted at the port
+(cycle 0). The path of the two latency targets through an idle block is listed below.
 
 .. list-table::
    :header-rows: 1
    :widths: 52 24 24
 
-   * - Segment
+   * - Step
      - Read hit
      - Resident probe hit
-   * - Port decode, descriptor, CRC, address, bank select
-     - 3
-     - 3
-   * - Request crossbar to issue
-     - 1
-     - 1
-   * - Bank B0 to B6
-     - 6
-     - 7
-   * - Hash compare and result
+   * - Descriptor and key registered (port stage 0)
      - 0
+     - 0
+   * - CRC-32 and bucket mask (port stage 1)
+     - 1
+     - 1
+   * - Bucket-address add, bank select, request buffer write (port stage 2)
      - 2
-   * - Response crossbar and port output
      - 2
-     - 2
-   * - Planned first response beat
-     - 12
+   * - Request crossbar select, then its output register
+     - 3, 4
+     - 3, 4
+   * - Bank input queue, issue (B0)
+     - 5
+     - 5
+   * - Decide (B3)
+     - 8
+     - 8
+   * - Data array beats (B4, B5)
+     - 9, 10
+     - 9, 10
+   * - Hash engine H1, H2 and decision
+     -
+     - 12, 13, 14
+   * - Answer pushed into the response queue
+     - 10
+     - 14
+   * - Response register at the bank port
+     - 11
      - 15
+   * - Response crossbar output register
+     - 12
+     - 16
+   * - First beat at the engine port
+     - 13
+     - 17
    * - Target
      - 14
      - 18
-
-The built paths are longer than planned. ``ReadHitLatency`` and ``ProbeHitLatency`` measure 13
-and 17 cycles, and section 7.2 gives the probe path as built.
 
 One probe every two cycles per bank gives a peak of 4.0 probes per cycle in eight banks against
 the 3.0 target. The 160-cycle bound for pinned lines holds because pinned lines never miss, a
