@@ -15,49 +15,7 @@ holds the registers.
 The block runs on one clock (``clk``) and has one active-low reset (``rst_n``). There is one
 clock domain and no clock-domain crossing.
 
-This document specifies everything seen at the ports and registers. This release builds every
-function. The table below lists them with the two exceptions where the release differs from
-this specification.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 40 20 40
-
-   * - Function
-     - This release
-     - Behaviour in this release
-   * - Coherent requests (ReadShared, ReadUnique, Upgrade, WriteBack, Evict), misses,
-       evictions, back-invalidation, snoops, memory ports
-     - built
-     - as specified
-   * - Hash operations (Probe, Insert, UpsertAdd, Delete)
-     - built
-     - as specified
-   * - Pinning (PIN, UNPIN, pin flag) and per-engine quotas
-     - built
-     - as specified
-   * - 64-bit atomics
-     - built
-     - as specified
-   * - Host DMA port
-     - built
-     - as specified
-   * - Registers, error log and interrupt
-     - built
-     - as specified
-   * - Data SECDED, tag parity, state SECDED and poison
-     - built with the bank
-     - as specified
-   * - Scrubbing and error injection
-     - built
-     - as specified
-   * - Clean, invalidate and clean-invalidate sweeps
-     - built
-     - as specified, with one exception: a line whose state is uncorrectable is left to the
-       recall of its next request and is not cleaned
-   * - Prefetcher
-     - built
-     - as specified, disabled at reset
+This document specifies everything seen at the ports and registers.
 
 2 Build Parameters
 ==================
@@ -767,7 +725,7 @@ The result codes returned in ``eng_rsp_result`` are listed below.
      - an uncorrectable error or a corrupt chain pointer was met, nothing was changed
    * - 8
      - ERROR
-     - the request was refused (section 5.6, section 10.2)
+     - the request was refused (section 5.6, section 10.1)
    * - 9
      - PIN_REFUSED
      - PIN refused (section 10.1)
