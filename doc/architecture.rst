@@ -232,18 +232,17 @@ The issue stage selects one operation per cycle. Its fixed priority, highest fir
 second flit of a two-beat message, fill and snoop-data drains, transaction replays and
 completions, hash recirculations, tag repairs, scrub and sweep steps, new requests, prefetches.
 The second flit of a two-beat message always issues in the cycle after the first, so its data
-reaches the array in the slot that the first reserved. A parked request whose wait condition clears replays in that
-same cycle, ahead of new requests and oldest first, because per-line order relies on a woken
-replay never being passed by a new request to its line. The drain offer of the transaction
-table is registered, so an entry is offered a cycle after it becomes ready to drain. A
-prefetch from the memory unit waits in a one-line holding register until a lookup slot is left
-over. It reserves no response beat
-and no replay slot, because it never answers and never parks. A line read or write uses two
-consecutive data-array cycles at a fixed offset from issue. The issue stage keeps a reservation
-table of future data slots, so operations never collide on the data array. A probe reserves two
-read slots, an update two read and two write slots, and an atomic two read slots and one write
-slot (section 7.1). A later bucket
-pass of an update that only walks reserves the read slots of a probe (section 7.2).
+reaches the array in the slot that the first reserved. A parked request whose wait condition
+clears replays in that same cycle, ahead of new requests and oldest first, because per-line
+order relies on a woken replay never being passed by a new request to its line. The drain offer
+of the transaction table is registered, so an entry is offered a cycle after it becomes ready to
+drain. A prefetch from the memory unit waits in a one-line holding register until a lookup slot
+is left over. It reserves no response beat and no replay slot, because it never answers and
+never parks. A line read or write uses two consecutive data-array cycles at a fixed offset from
+issue. The issue stage keeps a reservation table of future data slots, so operations never
+collide on the data array. A probe reserves two read slots, an update two read and two write
+slots, and an atomic two read slots and one write slot (section 7.1). A later bucket pass of an
+update that only walks reserves the read slots of a probe (section 7.2).
 
 The stages are listed below.
 
@@ -347,8 +346,9 @@ its line.
 
 A request that needs a victim way when every way of its set is pinned or locked waits on a
 separate list per set. This list never delays the release of a lock. When a way of the set is
-unlocked, the set's waiters replay in arrival order. A fill whose victim is dirty while the write-back buffer is full parks until a write-back
-completes. It must not join the way-wait list, because only a way unlock wakes that list.
+unlocked, the set's waiters replay in arrival order. A fill whose victim is dirty while the
+write-back buffer is full parks until a write-back completes. It must not join the way-wait
+list, because only a way unlock wakes that list.
 
 A pin request whose turn has not come waits on the bank's turn list (section 8.4). The list is
 in ticket order and replays its head once per turn advance. Only pin requests join it, so a
@@ -1129,8 +1129,10 @@ stream's last read to its own line whenever it opens, confirms or advances the s
 choice is registered with it, so the distance to the updated line is formed once beside the
 others and selected after the subtraction. Back-to-back reads of one stream therefore train at
 one per cycle. A stream can issue in the cycle it is updated, and the update counts the issued
-line. A stream that the update restarts issues the line after the read in that same cycle. A sample overwritten before its turn is lost, which only delays training. ``PF_CTRL`` is
-registered in the prefetcher. Clearing ``PF_CTRL.ENABLE`` clears every stream and drains the queues.
+line. A stream that the update restarts issues the line after the read in that same cycle. A
+sample overwritten before its turn is lost, which only delays training. ``PF_CTRL`` is
+registered in the prefetcher. Clearing ``PF_CTRL.ENABLE`` clears every stream and drains the
+queues.
 
 In the bank a prefetch becomes a lookup at the lowest issue priority (section 4.2). At B3 it
 opens a FILL only on a clean miss, with no lock, parked request or write-back buffer entry for
@@ -1169,11 +1171,11 @@ Error injection (``iv_ras_inject``) sits beside the arrays. While the register u
 bank, the bank XORs a flip pattern into the write data of the target array at its RAM input,
 after the bypass paths, so only a later read of the array sees the error. A data flip is applied
 at the data RAM port to the next beat written by any source. A tag flip is placed in the row
-written by a fill drain or a tag repair, in the lowest other valid way of the set read with it,
-so lines already resident can be reached. A state flip lands in the entry of the way that the
-decide stage rewrites. The bank raises ``inject_done`` for one cycle after the corrupted write
-and ignores ARM until the register unit has cleared it, which the register unit does on
-``inject_done``.
+written by a fill drain, a tag repair or a sweep's invalidation, in the lowest other valid way
+of the set read with it, so lines already resident can be reached. A state flip lands in the
+entry of the way that the decide stage rewrites. The bank raises ``inject_done`` for one cycle
+after the corrupted write and ignores ARM until the register unit has cleared it, which the
+register unit does on ``inject_done``.
 
 A tag error is found at B2, where a way with bad parity counts as invalid, so a request to that
 line misses. The decide stage logs the lowest such way, as ``TAG_UNCORR`` when its decoded state
@@ -1185,12 +1187,14 @@ clean. The request, drain or tag repair whose lookup finds a single-bit state er
 rewrites the row in the same pass, so the error is logged once. A request that hits
 a way whose state does not decode takes a COHERENT entry, recalls the line from every port with
 Invalidate and writes the state clean with the dirty bit set before it is served. A victim whose
-state does not decode is recalled from every port and written back. Sweeps run per bank at low issue priority and open a
-MAINT entry for every valid line in scope. They also check transaction entries and the write-back
-buffer for lines in scope and finish only after those write responses and fills are handled.
+state does not decode is recalled from every port and written back. Sweeps run per bank at the
+issue priority of scrub and sweep steps and open a MAINT entry for every valid line in scope.
+They also check transaction entries and the write-back buffer for lines in scope and finish only
+after those write responses and fills are handled (section 10.2).
 
 Error events from ports, banks, the memory unit and the host port reach the register unit through
-a registered collector. ``irq`` is the OR of the enabled interrupt status bits.
+a registered collector. ``irq`` is a register holding the OR of the enabled interrupt status
+bits.
 
 10.1 Host Line Operations in the Bank
 -------------------------------------
@@ -1312,8 +1316,9 @@ crossbar or the bank's input queue at the start are not followed.
 Completion waits for a snapshot. While the walk and these visits run, every busy fill entry and
 every valid write-back buffer entry joins the snapshot, whatever its line, so write-backs and
 fills that were in flight when the walk passed their set are included. After the last step has
-settled, the snapshot only drains, and new traffic never delays the bank's done. A reset in mid-sweep clears
-the walk, the snapshot and the register unit's status with every other control register.
+settled, the snapshot only drains, and new traffic never delays the bank's done. A reset in
+mid-sweep clears the walk, the snapshot and the register unit's status with every other control
+register.
 
 A line whose lock is handed from waiter to waiter without a pause keeps its step retrying. The
 sweep finishes once traffic to that line pauses.
