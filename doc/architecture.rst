@@ -1478,7 +1478,7 @@ the bucket-address add, the 64-bit upsert add and the atomic ALU each take a sta
 The properties that simulation misses most easily are also proved on single units at small
 sizes, each with the unit's ports driven by free inputs under the rules of its neighbours. The
 bound checkers carry the same properties as concurrent assertions, so every simulation checks
-them at full size. The proofs and their results are listed in section 11 of the test plan.
+them at full size. The proofs are listed in the test plan, section 10.
 
 The crossbar proofs are complete because the proof harness states how each bank's order queue
 mirrors the requesters. The invariants below are proved along with the properties.
