@@ -615,3 +615,8 @@ LONG += [
     entry("small", "RandomHashStrict", seed=590, env={"IVTB_OPS": "1000"}),
     entry("small", "PinOrderStressHash", seed=700, env={"IVTB_OPS": "400"}),
 ]
+
+# request ID release and the memory masters in reset
+TEST_MODULES.append("tests.test_port_rules")
+MAIN += [entry(build, test) for test in ("IdReuseAtLastBeat", "MastersQuietInSweep")
+         for build in ("small", "mid")]

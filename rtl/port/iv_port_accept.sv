@@ -117,8 +117,8 @@ module iv_port_accept
   assign no_credit    = eng_req_valid && !credited;
   assign first_beat   = credited && !wb_second;
 
-  // the ID released in this cycle may be reused in this cycle
-  assign id_busy      = id_in_use[eng_req_id] && !(id_free_valid && (id_free == eng_req_id));
+  // an ID whose last beat is taken in this cycle is still in use
+  assign id_busy      = id_in_use[eng_req_id];
 
   assign duplicate    = first_beat && id_busy;
   assign accept_local = first_beat && !id_busy && answer_locally;
