@@ -352,12 +352,13 @@ module iv_l2
   iv_mem #(
       .NUM_BANKS(NUM_BANKS)
   ) u_mem (
-      .clk  (clk),
-      .rst_n(rst_mem_n),
-      .cfg  (cfg),
-      .bank (bank_mem),
-      .axi  (m_axi),
-      .err  (err[ERR_MEM])
+      .clk        (clk),
+      .rst_n      (rst_mem_n),
+      .block_ready(block_ready),
+      .cfg        (cfg),
+      .bank       (bank_mem),
+      .axi        (m_axi),
+      .err        (err[ERR_MEM])
   );
 
   // ---------------------------------------------------------------------------

@@ -9,6 +9,7 @@ module iv_mem
 ) (
     input logic clk,
     input logic rst_n,
+    input logic block_ready,
 
     iv_cfg_if.user     cfg,
     iv_bank_mem_if.mem bank[NUM_BANKS],
@@ -29,13 +30,13 @@ module iv_mem
   // ---------------------------------------------------------------------------
   // Reset
   // ---------------------------------------------------------------------------
-  // Nothing is accepted from the banks or the memory before the first
-  // cycle out of reset.
+  // Nothing is accepted from the banks or the memory until the banks'
+  // initialization sweep is done.
   logic running;
 
   always_ff @(posedge clk) begin
     if (!rst_n) running <= 1'b0;
-    else running <= 1'b1;
+    else running <= block_ready;
   end
 
   // ---------------------------------------------------------------------------

@@ -30,12 +30,13 @@ module tb_mem
   iv_mem #(
       .NUM_BANKS(NUM_BANKS)
   ) u_mem (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .cfg  (cfg),
-      .bank (bank),
-      .axi  (axi),
-      .err  (err)
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .block_ready(1'b1),
+      .cfg        (cfg),
+      .bank       (bank),
+      .axi        (axi),
+      .err        (err)
   );
 
   assign cfg.desc        = '0;
