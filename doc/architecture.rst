@@ -1196,6 +1196,16 @@ Error events from ports, banks, the memory unit and the host port reach the regi
 a registered collector. ``irq`` is a register holding the OR of the enabled interrupt status
 bits.
 
+A bank raises events from five sources (the lookup's tag and state errors, its counted-only
+events, data, hash and pin), and the memory unit from four (a read and a write source per
+master). Each source has a two-entry queue, and the queues drain one event per cycle to the
+register unit. A lookup can raise a tag or state error and ``PART_WIDENED`` or
+``PINNED_IN_SWEEP`` in the same pass, one into each of its two sources. An event that finds its
+queue full keeps only its code, in a per-code pending count of 8 bits. The drop is registered
+before it reaches the count. Pending counts take a turn in the round robin with the queues and
+leave as count-only events, which the register unit counts under their code and, for a logged
+code, adds to ``ERR_LOG_OVERFLOW``. A checker asserts that no pending count reaches its maximum.
+
 10.1 Host Line Operations in the Bank
 -------------------------------------
 

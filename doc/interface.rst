@@ -2390,7 +2390,11 @@ Every error event is counted in ``ERR_COUNT(n)`` of its code, a 32-bit counter t
 Every event except ``PART_WIDENED`` and ``PINNED_IN_SWEEP`` is also written to a 16-entry log and
 sets an interrupt status bit. An event that finds the log full is not logged and increments
 ``ERR_LOG_OVERFLOW`` (32 bits, saturating) and sets ``IRQ_STATUS.LOG_OVERFLOW``. Events raised in
-one cycle are logged in increasing unit number. The error codes are listed below.
+one cycle are logged in increasing unit number. A bank or the memory masters pass on one event per
+cycle, so events that one of them raises faster may also be left out of the log before it is
+full. Each such event is still counted in ``ERR_COUNT(n)`` and sets its status bit, and when its
+code is logged it counts in ``ERR_LOG_OVERFLOW`` and sets ``IRQ_STATUS.LOG_OVERFLOW``. An event of a
+logged code is therefore either entered in the log or counted in ``ERR_LOG_OVERFLOW``. The error codes are listed below.
 
 .. list-table::
    :header-rows: 1

@@ -366,6 +366,8 @@ package iv_pkg;
     iv_err_code_e          code;
     logic [ADDR_W-1:0]     addr;
     logic [ERR_INFO_W-1:0] info;
+    // counted but not logged: a queue on the way was full
+    logic                  count_only;
   } iv_err_event_t;
 
 endpackage

@@ -620,3 +620,8 @@ LONG += [
 TEST_MODULES.append("tests.test_port_rules")
 MAIN += [entry(build, test) for test in ("IdReuseAtLastBeat", "MastersQuietInSweep")
          for build in ("small", "mid")]
+
+# error events in bursts and two events of one lookup
+TEST_MODULES.append("tests.test_error_counts")
+MAIN += [entry(build, test) for test in ("MemWriteErrorBurst", "WidenedWithLookupErrors")
+         for build in ("small", "mid")]

@@ -328,6 +328,8 @@ module iv_bank
   rsp_op_t                        b4_rsp_op;
   logic                           lookup_err_valid;
   iv_err_event_t                  lookup_err_event;
+  logic                           lookup_count_valid;
+  iv_err_event_t                  lookup_count_event;
   logic                           b3_commit_valid;
   logic           [   PORT_W-1:0] b3_commit_port;
   logic                           pass_launch;
@@ -479,7 +481,9 @@ module iv_bank
       .sweep_finish      (sweep_finish),
       .sweep_keep        (sweep_keep),
       .err_valid      (lookup_err_valid),
-      .err_event      (lookup_err_event)
+      .err_event      (lookup_err_event),
+      .count_valid    (lookup_count_valid),
+      .count_event    (lookup_count_event)
   );
 
   // ===========================================================================
@@ -1045,8 +1049,7 @@ module iv_bank
   // ===========================================================================
   // Error events
   // ===========================================================================
-  // A dropped event only loses a log entry, because the condition is seen
-  // again on the next access to the line.
+  // a dropped event is still counted, as a log overflow
   /* verilator lint_off UNUSEDSIGNAL */
   logic err_dropped;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -1057,11 +1060,15 @@ module iv_bank
 
   assign dir_busy = dir_if.busy;
 
-  iv_bank_err u_err (
+  iv_bank_err #(
+      .BANK_INDEX(BANK_INDEX)
+  ) u_err (
       .clk         (clk),
       .rst_n       (rst_n),
       .lookup_valid(lookup_err_valid),
       .lookup_event(lookup_err_event),
+      .count_valid (lookup_count_valid),
+      .count_event (lookup_count_event),
       .data_valid  (data_err_valid),
       .data_event  (data_err_event),
       .hash_valid  (hash_err_valid),

@@ -144,9 +144,11 @@ module iv_bank_decide
     output logic                sweep_finish,
     output logic                sweep_keep,
 
-    // error event
+    // error events
     output logic          err_valid,
     output iv_err_event_t err_event,
+    output logic          count_valid,
+    output iv_err_event_t count_event,
 
     // the pin turn moved on
     output logic pin_turn_advance
@@ -864,6 +866,8 @@ module iv_bank_decide
       .double_error(double_error),
       .err_event   (err_event),
       .err_valid   (err_valid),
+      .count_event (count_event),
+      .count_valid (count_valid),
       .is_drain    (is_drain),
       .is_lead     (is_lead),
       .is_tagfix   (is_tagfix),

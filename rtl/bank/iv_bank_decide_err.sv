@@ -20,6 +20,8 @@ module iv_bank_decide_err
     input  logic           [   NUM_WAYS-1:0] double_error,
     output iv_err_event_t                    err_event,
     output logic                             err_valid,
+    output iv_err_event_t                    count_event,
+    output logic                             count_valid,
     input  logic                             is_drain,
     input  logic                             is_lead,
     input  logic                             is_tagfix,
@@ -89,13 +91,23 @@ module iv_bank_decide_err
     end else if (state_fix) begin
       err_valid      = 1'b1;
       err_event.code = ERR_STATE_CORRECTED;
-    end else if ((action == ACT_FILL || alloc_miss) && widened) begin
-      err_valid      = 1'b1;
-      err_event.code = ERR_PART_WIDENED;
-      err_event.info = 16'(req.src);
+    end
+  end
+
+  // Counted-only events are raised beside any tag or state error of the
+  // same lookup.
+  always_comb begin
+    count_valid      = 1'b0;
+    count_event      = '0;
+    count_event.unit = ERR_UNIT_BANK + 5'(BANK_INDEX);
+    count_event.addr = {b3_flit.line, LINE_OFF_W'(0)};
+    count_event.code = ERR_PART_WIDENED;
+    if ((action == ACT_FILL || alloc_miss) && widened) begin
+      count_valid      = 1'b1;
+      count_event.info = 16'(req.src);
     end else if (sweep_pinned) begin
-      err_valid      = 1'b1;
-      err_event.code = ERR_PINNED_IN_SWEEP;
+      count_valid      = 1'b1;
+      count_event.code = ERR_PINNED_IN_SWEEP;
     end
   end
 

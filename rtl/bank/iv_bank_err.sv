@@ -5,13 +5,16 @@
 module iv_bank_err
   import iv_pkg::*;
 #(
-    parameter int DEPTH = 2
+    parameter int BANK_INDEX = 0,
+    parameter int DEPTH      = 2
 ) (
     input logic clk,
     input logic rst_n,
 
     input logic          lookup_valid,
     input iv_err_event_t lookup_event,
+    input logic          count_valid,
+    input iv_err_event_t count_event,
     input logic          data_valid,
     input iv_err_event_t data_event,
     input logic          hash_valid,
@@ -21,73 +24,33 @@ module iv_bank_err
 
     iv_err_if.src err,
 
-    // an event met a full queue and was not logged
+    // an event met a full queue and was counted but not logged
     output logic dropped
 );
 
-  localparam int SOURCES = 4;
-  localparam int EVENT_W = $bits(iv_err_event_t);
-  localparam int CNT_W = $clog2(DEPTH + 1);
+  localparam int SOURCES = 5;
 
   logic          [SOURCES-1:0] push_valid;
   iv_err_event_t [SOURCES-1:0] push_event;
-  logic          [SOURCES-1:0] push_ready;
-  logic          [SOURCES-1:0] pop_valid;
-  logic          [SOURCES-1:0] pop_ready;
-  iv_err_event_t [SOURCES-1:0] pop_event;
-  logic          [SOURCES-1:0] grant;
+  logic          [SOURCES-1:0] push_dropped;
 
-  // counts are not needed here
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic          [  CNT_W-1:0] count      [SOURCES];
-  /* verilator lint_on UNUSEDSIGNAL */
+  assign push_valid = {pin_valid, hash_valid, data_valid, count_valid, lookup_valid};
+  assign push_event = {pin_event, hash_event, data_event, count_event, lookup_event};
 
-  assign push_valid = {pin_valid, hash_valid, data_valid, lookup_valid};
-  assign push_event = {pin_event, hash_event, data_event, lookup_event};
-
-  for (genvar i = 0; i < SOURCES; i++) begin : g_queue
-    iv_fifo #(
-        .WIDTH(EVENT_W),
-        .DEPTH(DEPTH)
-    ) u_queue (
-        .clk       (clk),
-        .rst_n     (rst_n),
-        .push_valid(push_valid[i]),
-        .push_ready(push_ready[i]),
-        .push_data (push_event[i]),
-        .pop_valid (pop_valid[i]),
-        .pop_ready (pop_ready[i]),
-        .pop_data  (pop_event[i]),
-        .count     (count[i])
-    );
-  end
-
-  // round robin among the queues that hold events
-  iv_rr_arb #(
-      .N(SOURCES)
-  ) u_arb (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .req    (pop_valid),
-      .grant  (grant),
-      .advance(|pop_valid)
+  iv_err_queue #(
+      .SOURCES(SOURCES),
+      .DEPTH  (DEPTH),
+      .UNIT   (ERR_UNIT_BANK + ERR_UNIT_W'(BANK_INDEX))
+  ) u_queue (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .event_valid(push_valid),
+      .event_in   (push_event),
+      .err_valid  (err.valid),
+      .err_event  (err.event_data),
+      .dropped    (push_dropped)
   );
 
-  assign pop_ready = grant & pop_valid;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      err.valid      <= 1'b0;
-      err.event_data <= '0;
-    end else begin
-      err.valid      <= |pop_valid;
-      err.event_data <= '0;
-      for (int i = 0; i < SOURCES; i++) begin
-        if (grant[i]) err.event_data <= pop_event[i];
-      end
-    end
-  end
-
-  assign dropped = |(push_valid & ~push_ready);
+  assign dropped = |push_dropped;
 
 endmodule

@@ -1,6 +1,7 @@
 rtl/common/iv_reset_sync.sv
 rtl/common/iv_fifo.sv
 rtl/common/iv_rr_arb.sv
+rtl/common/iv_err_queue.sv
 rtl/common/iv_age_matrix.sv
 rtl/common/iv_ram_1p.sv
 rtl/common/iv_ram_1r1w.sv

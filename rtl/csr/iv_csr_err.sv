@@ -92,17 +92,24 @@ module iv_csr_err
   // the code compare off the placement path.
   logic          [NUM_SRCS-1:0] col_valid;
   logic          [NUM_SRCS-1:0] loggable;
+  logic          [NUM_SRCS-1:0] unlogged;
   iv_err_event_t [NUM_SRCS-1:0] col_event;
 
+  // A count-only event of a logged code was dropped on its way here for
+  // lack of queue space, so it counts as a log overflow.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       col_valid <= '0;
       loggable  <= '0;
+      unlogged  <= '0;
     end else begin
       col_valid <= src_valid;
       for (int s = 0; s < NUM_SRCS; s++) begin
-        loggable[s] <= src_valid[s] && src_event[s].code != ERR_PART_WIDENED &&
+        logic logged_code;
+        logged_code = src_event[s].code != ERR_PART_WIDENED &&
             src_event[s].code != ERR_PINNED_IN_SWEEP;
+        loggable[s] <= src_valid[s] && logged_code && !src_event[s].count_only;
+        unlogged[s] <= src_valid[s] && logged_code && src_event[s].count_only;
       end
     end
   end
@@ -215,7 +222,7 @@ module iv_csr_err
         end
         code_step[n] <= NUM_W'($countones(hit));
       end
-      overflow_step <= num_overflow;
+      overflow_step <= num_overflow + NUM_W'($countones(unlogged));
     end
   end
 
@@ -245,7 +252,7 @@ module iv_csr_err
     for (int s = 0; s < NUM_SRCS; s++) begin
       if (col_valid[s]) status_set = status_set | status_of(col_event[s].code);
     end
-    status_set[IRQ_LOG_OVERFLOW] = num_overflow != '0;
+    status_set[IRQ_LOG_OVERFLOW] = num_overflow != '0 || unlogged != '0;
     status_set[IRQ_MAINT_DONE]   = maint_done;
   end
 

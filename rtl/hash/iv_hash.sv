@@ -86,6 +86,7 @@ module iv_hash
       hash.err.code <= ERR_CORRUPT_CHAIN;
       hash.err.addr <= {mid_q.bucket_line, {LINE_OFF_W{1'b0}}};
       hash.err.info <= ERR_INFO_W'(dec.depth);
+      hash.err.count_only <= 1'b0;
     end
   end
 

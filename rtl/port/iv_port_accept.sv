@@ -229,6 +229,7 @@ module iv_port_accept
     err_event.unit <= 5'(PORT_INDEX);
     err_event.addr <= eng_req_addr;
     err_event.info <= {eng_req_atomic_op, eng_req_opcode, 3'b000, eng_req_id};
+    err_event.count_only <= 1'b0;
     if (no_credit) err_event.code <= ERR_NO_CREDIT;
     else if (duplicate) err_event.code <= ERR_DUP_ID;
     else err_event.code <= local_code;

@@ -1,3 +1,4 @@
+rtl/iv_pkg.sv
 -f rtl/common/common.f
 rtl/sva/iv_chk_reset.sv
 rtl/sva/iv_fifo_chk.sv

@@ -1,2 +1,3 @@
+rtl/iv_pkg.sv
 -f rtl/common/common.f
 dv/unit/common/tb_plru.sv

@@ -1,4 +1,5 @@
 +define+IV_ASAP7_MACROS
+rtl/iv_pkg.sv
 -f rtl/common/common.f
 -f rtl/common/macros/macros.f
 rtl/sva/iv_chk_reset.sv

@@ -456,7 +456,10 @@ module tb_csr_run
         if (m_count[code] != '1) m_count[code]++;
         if (code != 18 && code != 19) begin
           m_status |= status_bit(code);
-          if (m_log.size() < LOG_DEPTH) begin
+          if (events[s].count_only) begin
+            if (m_overflow != '1) m_overflow++;
+            m_status |= 8'h40;
+          end else if (m_log.size() < LOG_DEPTH) begin
             entry.unit = unit_of(s);
             entry.code = 5'(code);
             entry.addr = events[s].addr;
@@ -477,6 +480,7 @@ module tb_csr_run
     ev.code = iv_err_code_e'(code);
     ev.addr = {$urandom, $urandom};
     ev.info = 16'($urandom);
+    ev.count_only = ($urandom_range(0, 9) == 0);
     return ev;
   endfunction
 
