@@ -370,6 +370,17 @@ the specification), the finding of the design review (DR) or the case of the sec
      - reset twice in the middle of random traffic, then one read per port, and memory keeps
        what was written back
      - 15
+   * - ``MastersQuietInSweep``
+     - small, mid
+     - neither memory master raises ``rready`` or ``bready`` from the internal reset until the
+       first credit, after the first reset and after a reset in mid-traffic
+     - 15
+   * - ``IdReuseAtLastBeat``
+     - small, mid
+     - on three ports a request reuses an ID in the cycle in which the last beat of that ID's
+       response is taken and is dropped as ``DUP_ID`` with no response, while a reuse one cycle
+       later is answered
+     - 5.2, 5.6
    * - ``ReadHitLatency``
      - performance
      - unloaded read hits in every bank deliver the first data beat within 14 cycles of
@@ -432,6 +443,9 @@ the top-level suite. Every bench is SystemVerilog except the host port bench, wh
        ``tb_secded``
      - common library modules, the RAM wrappers with flops and with the PDK macro models,
        CRC-32 against zlib vectors, SECDED exhaustively
+   * - ``tb_err_queue``
+     - error event queue under bursts from five sources: every event counted under its code,
+       every dropped event leaves as a count-only event, queued events in source order
 
 4.1 Test Lists
 --------------
@@ -1574,6 +1588,16 @@ specification (``dv/model/test_reg_header.py``).
    * - ``ErrorBurst``
      - the same fault on every port in one cycle: log order, overflow count and refill
      - 14.7
+   * - ``MemWriteErrorBurst``
+     - sixteen write responses with SLVERR released together on both masters: every
+       ``MEM_WRITE`` counted, and each either logged with its line or counted in
+       ``ERR_LOG_OVERFLOW`` (small and mid, ``dv/tests/test_error_counts.py``)
+     - 11.3, 14.7
+   * - ``WidenedWithLookupErrors``
+     - a miss of a port whose class mask is empty meets a corrected state entry, then a damaged
+       tag, and ``PART_WIDENED`` is counted beside ``STATE_CORRECTED`` and ``TAG_UNCORR``
+       (small and mid)
+     - 10.2, 13.2, 14.7
    * - ``DescriptorEnable``
      - hash operations to a disabled table refused with ``TABLE_DISABLED``, the same table
        enabled and answered as the model gives, also after a key width change, a PIN refused
@@ -2007,6 +2031,12 @@ Row M124 was named rather than drawn, on the walker flag of the lock lists that 
 waiter to the resource list when a walk will take its entry over. Its fault inverts the flag as
 it is stored. Its test is ``RandomHashStrict`` seed 590 on small (long list), whose cycle
 watchdog ends the run with no response for 20,000 cycles when the fault is applied.
+
+Rows M156 to M158 were named rather than drawn, on the error event queue and the memory masters'
+ready in reset. M156 counts a dropped event under every code but its own, which ``tb_err_queue``
+catches. M157 raises ``bready`` whenever the response queue has room, so also during the
+initialization sweep, which ``MastersQuietInSweep`` on small catches. M158 subtracts the
+count-only events from the log overflow step, which ``MemWriteErrorBurst`` on small catches.
 
 Row M155 was named rather than drawn, to show that the order checks catch two hash operations
 of one chain taking effect out of acceptance order. Its fault reduces the match of an older hash
