@@ -2393,8 +2393,9 @@ sets an interrupt status bit. An event that finds the log full is not logged and
 one cycle are logged in increasing unit number. A bank or the memory masters pass on one event per
 cycle, so events that one of them raises faster may also be left out of the log before it is
 full. Each such event is still counted in ``ERR_COUNT(n)`` and sets its status bit, and when its
-code is logged it counts in ``ERR_LOG_OVERFLOW`` and sets ``IRQ_STATUS.LOG_OVERFLOW``. An event of a
-logged code is therefore either entered in the log or counted in ``ERR_LOG_OVERFLOW``. The error codes are listed below.
+code is logged it counts in ``ERR_LOG_OVERFLOW`` and sets ``IRQ_STATUS.LOG_OVERFLOW``. An event of
+a logged code is therefore either entered in the log or counted in ``ERR_LOG_OVERFLOW``. The error
+codes are listed below.
 
 .. list-table::
    :header-rows: 1
