@@ -647,6 +647,16 @@ allocation step, so a yielding walk is never a waiter. When the oldest resolves,
 ticket becomes the oldest within a cycle, and a walk held by the live-ticket bound is replayed
 from the hold list by the end of that walk.
 
+The allocation unit (``iv_hash_alloc``) keeps a pointer and a count of free lines per table, and
+each allocation is decided on the count alone. A write of a table's overflow base or size
+restarts the pointer in the cycle after the write completes, so a pointer read in the next APB
+transfer returns the starting line. The count is zeroed in that cycle and loaded one cycle later
+from the registered region, because the region arithmetic behind the wide restart select does
+not fit one cycle. The table therefore answers TABLE_FULL to an allocation in that one cycle.
+Only an operation already in flight when the descriptor was rewritten can meet it, and the
+interface specification requires the table to be quiesced first (section 8.1). A pointer written
+over APB rebuilds its table's count in three stages instead.
+
 A bound checker follows the tickets in simulation: tickets are handed out in order and resolved
 once, no ticket is live when no operation is counted, the window and the counted operations
 stay within their bounds, and a line is asked for only when no older ticket is live. The last

@@ -72,10 +72,7 @@ module iv_hash_alloc
   logic [LINE_ADDR_W-1:0]              restart_base;
   logic [LINE_ADDR_W-1:0]              restart_lines;
   logic [      SUM_W-1:0]              start_sum;
-  logic [      SUM_W-1:0]              start_end_sum;
-  logic [     FREE_W-1:0]              start_end;
   logic [      PTR_W-1:0]              start_pointer;
-  logic [     FREE_W-1:0]              start_free;
 
   assign restart = cfg.ovf_reset;
 
@@ -91,14 +88,46 @@ module iv_hash_alloc
   end
 
   // Base and end are rounded up to the bank's lines and counted in pointer
-  // units. A region whose end passes the top of the line address space ends
-  // at the top and does not wrap to line 0, so the end is clamped there.
+  // units.
   assign start_sum = SUM_W'(restart_base) + ROUND_UP;
-  assign start_end_sum = SUM_W'(restart_base) + SUM_W'(restart_lines) + ROUND_UP;
-  assign start_end = start_end_sum[SUM_W-1:BANK_BITS] > TOP_UNITS ? TOP_UNITS :
-      start_end_sum[SUM_W-1:BANK_BITS];
   assign start_pointer = start_sum[LINE_ADDR_W-1:BANK_BITS];
-  assign start_free = start_end - start_sum[SUM_W-1:BANK_BITS];
+
+  // ===========================================================================
+  // Free count after a restart
+  // ===========================================================================
+  // The pointer restarts in the cycle of the pulse, but the free count is
+  // zeroed then and loaded a cycle later from the registered region. The
+  // table refuses allocation in that cycle, which keeps the region arithmetic
+  // off the wide restart select.
+  logic [NUM_TABLES-1:0] reload;
+  logic [     SUM_W-1:0] reload_start;
+  logic [LINE_ADDR_W-1:0] reload_lines;
+  logic [     SUM_W-1:0] reload_end_sum;
+  logic [     SUM_W-1:0] reload_inside_sum;
+  logic [    FREE_W-1:0] reload_inside;
+  logic [    FREE_W-1:0] reload_clamped;
+  logic [    FREE_W-1:0] reload_free;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) reload <= '0;
+    else reload <= restart;
+  end
+
+  always_ff @(posedge clk) begin
+    reload_start <= start_sum;
+    reload_lines <= restart_lines;
+  end
+
+  // The bank's lines in the region are its lines below the end less those
+  // below the start, which is the size plus the start's offset in a bank
+  // stride, counted in strides. A region whose end passes the top of the
+  // line address space ends at the top and does not wrap to line 0.
+  assign reload_end_sum = reload_start + SUM_W'(reload_lines);
+  assign reload_inside_sum = SUM_W'(reload_lines) + SUM_W'(reload_start[BANK_BITS-1:0]);
+  assign reload_inside = reload_inside_sum[SUM_W-1:BANK_BITS];
+  assign reload_clamped = TOP_UNITS - reload_start[SUM_W-1:BANK_BITS];
+  assign reload_free = reload_end_sum[SUM_W-1:BANK_BITS] > TOP_UNITS ? reload_clamped :
+      reload_inside;
 
   // ===========================================================================
   // Register writes
@@ -225,7 +254,9 @@ module iv_hash_alloc
         end
 
         if (restart[t]) begin
-          free_lines[t] <= start_free;
+          free_lines[t] <= '0;
+        end else if (reload[t]) begin
+          free_lines[t] <= reload_free;
         end else if (recount_valid && recount_table == TABLE_W'(t)) begin
           free_lines[t] <= taken[t] ? recount_free_taken : recount_free;
         end else if (taken[t]) begin
@@ -283,7 +314,7 @@ module iv_hash_alloc
 
   // bank bits of written words and the sums' rounding bits are not stored
   logic unused_bits;
-  assign unused_bits = ^{bump.write_data, start_sum[BANK_BITS-1:0], start_end_sum[BANK_BITS-1:0],
-                         end_sum[BANK_BITS-1:0]};
+  assign unused_bits = ^{bump.write_data, end_sum[BANK_BITS-1:0], reload_end_sum[BANK_BITS-1:0],
+                         reload_inside_sum[BANK_BITS-1:0]};
 
 endmodule

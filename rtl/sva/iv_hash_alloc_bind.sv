@@ -10,6 +10,7 @@ bind iv_hash_alloc iv_hash_alloc_chk #(
     .rst_n        (rst_n),
     .desc         (cfg.desc),
     .restart      (restart),
+    .reload       (reload),
     .alloc_valid  (alloc_valid),
     .alloc_table  (alloc_table),
     .take         (take),

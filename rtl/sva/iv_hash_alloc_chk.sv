@@ -19,6 +19,7 @@ module iv_hash_alloc_chk
     // Only the overflow fields are checked here.
     input iv_desc_t [NUM_TABLES-1:0] desc,
     input logic     [NUM_TABLES-1:0] restart,
+    input logic     [NUM_TABLES-1:0] reload,
 
     // allocation
     input logic                 alloc_valid,
@@ -66,7 +67,7 @@ module iv_hash_alloc_chk
   // ===========================================================================
   // The free-count rules hold for regions that end, with the bank's rounding,
   // inside the line address space. A pointer write is followed by three cycles
-  // in which its table's free count is rebuilt.
+  // in which its table's free count is rebuilt, and a restart by one.
   logic [NUM_TABLES-1:0][SUM_W-1:0] region_end;
   logic [NUM_TABLES-1:0]            in_space;
   logic [NUM_TABLES-1:0]            counting;
@@ -78,7 +79,7 @@ module iv_hash_alloc_chk
       in_space[t] = region_end[t] + SUM_W'(NUM_BANKS) <= LINE_SPACE;
       counting[t]   = (select_valid && select_table == TABLE_W'(t)) ||
           (sum_valid && sum_table == TABLE_W'(t)) ||
-          (recount_valid && recount_table == TABLE_W'(t));
+          (recount_valid && recount_table == TABLE_W'(t)) || reload[t];
       settled[t] = in_space[t] && !counting[t] && !restart[t];
     end
   end
@@ -128,6 +129,9 @@ module iv_hash_alloc_chk
     a_alloc_below_end :
     assert property (@(posedge clk) disable iff (!active)
         taken[t] && !counting[t] && !restart[t] |-> pointer_line < region_end[t]);
+
+    a_reload_refuses :
+    assert property (@(posedge clk) disable iff (!active) reload[t] |-> !taken[t]);
 
     a_full_at_end :
     assert property (@(posedge clk) disable iff (!active)

@@ -20,6 +20,10 @@ module tb_hash_alloc_run
   // a written pointer reaches the free count three cycles later
   localparam int RECOUNT_CYCLES = 3;
 
+  // a restarted table refuses allocation in the next cycle, while its free
+  // count is loaded
+  localparam int RELOAD_CYCLES = 1;
+
   // ===========================================================================
   // Unit under test
   // ===========================================================================
@@ -77,6 +81,7 @@ module tb_hash_alloc_run
   longint m_pointer   [NUM_TABLES];
   int     m_unfinished[NUM_TABLES];
   int     recount_wait[NUM_TABLES];
+  int     reload_wait [NUM_TABLES];
 
   // A bank with no line at or above the base starts past the top.
   function automatic longint start_line(longint base);
@@ -98,8 +103,9 @@ module tb_hash_alloc_run
     return (region_end_of(t) - m_pointer[t] + NUM_BANKS - 1) / NUM_BANKS;
   endfunction
 
+  // A table that refuses allocation counts as having no free line.
   function automatic bit hold_of(int t);
-    return m_unfinished[t] != 0 && free_of(t) <= m_unfinished[t];
+    return m_unfinished[t] != 0 && (reload_wait[t] != 0 || free_of(t) <= m_unfinished[t]);
   endfunction
 
   function automatic void model_reset();
@@ -109,6 +115,7 @@ module tb_hash_alloc_run
       m_pointer[t]    = BANK_INDEX;
       m_unfinished[t] = 0;
       recount_wait[t] = 0;
+      reload_wait[t]  = 0;
     end
   endfunction
 
@@ -250,13 +257,18 @@ module tb_hash_alloc_run
   function automatic void model_step(cycle_t c);
     bit took;
     bit wrote;
-    for (int t = 0; t < NUM_TABLES; t++) if (recount_wait[t] != 0) recount_wait[t]--;
+    bit refused;
+    refused = c.alloc && reload_wait[c.alloc_t] != 0;
+    for (int t = 0; t < NUM_TABLES; t++) begin
+      if (recount_wait[t] != 0) recount_wait[t]--;
+      if (reload_wait[t] != 0) reload_wait[t]--;
+    end
 
     // allocation answer
     expect_done = c.alloc;
     took        = 0;
     if (c.alloc) begin
-      took        = m_pointer[c.alloc_t] < region_end_of(c.alloc_t);
+      took        = !refused && m_pointer[c.alloc_t] < region_end_of(c.alloc_t);
       expect_ok   = took;
       expect_line = m_pointer[c.alloc_t] % LINE_SPACE;
       if (took) allocations++;
@@ -269,6 +281,7 @@ module tb_hash_alloc_run
       m_base[c.restart_t]    = c.restart_base;
       m_lines[c.restart_t]   = c.restart_lines;
       m_pointer[c.restart_t] = start_line(c.restart_base);
+      reload_wait[c.restart_t] = RELOAD_CYCLES;
     end
     if (wrote) m_pointer[c.write_t] = m_pointer[c.write_t] % LINE_SPACE;
     if (wrote && c.write_lo) begin
