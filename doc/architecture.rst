@@ -350,6 +350,12 @@ unlocked, the set's waiters replay in arrival order. A fill whose victim is dirt
 write-back buffer is full parks until a write-back completes. It must not join the way-wait
 list, because only a way unlock wakes that list.
 
+Lock releases and pass ends settle late in the decide stage. The transaction table registers
+them and forms the way-list and resource-list wakes from those registers in the next cycle, with
+the sets as they stood at the event. The lists count such a wake as armed in the cycle it
+arrives, which is the cycle a registered armed flag would have shown, so replays keep their
+cycles.
+
 A pin request whose turn has not come waits on the bank's turn list (section 8.4). The list is
 in ticket order and replays its head once per turn advance. Only pin requests join it, so a
 request to the same line follows a waiter on the resource list instead, and every departure

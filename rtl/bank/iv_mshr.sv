@@ -327,9 +327,11 @@ module iv_mshr
   // Requests that meet a walk's lock on a bucket other than its head wait on
   // the resource list too, so the end of a pass lock and of a victim lock
   // wake it as well, and so does a walk that leaves the front of its list.
-  assign res_event = (|release_entry) || wb_freed || walk_done || walk_done_late ||
+  logic res_other;
+
+  assign res_other = wb_freed || walk_done || walk_done_late ||
       (cmd.valid && cmd.push && cmd.to_list.kind == LIST_RES && b3_flit.walk.hashing) ||
-      (|pass_end) || drain_done || walk_front_leave;
+      drain_done || walk_front_leave;
 
   // A walk that hands its bucket back lets go of its kept free slot a cycle
   // later, from registers, because the command settles late in decide. A
@@ -347,16 +349,52 @@ module iv_mshr
     yield_entry_q <= cmd.entry[ENTRY_BITS-1:0];
   end
 
+  // ===========================================================================
+  // List wakes
+  // ===========================================================================
+  // Releases and pass ends settle late in decide, so they are registered
+  // first and the wakes are formed from the registers a cycle later. The
+  // lists count a wake in the cycle it arrives, which is when a registered
+  // armed flag would first have shown it, so replays keep their cycles. The
+  // set compares are registered beside the events, so the wake meets only an
+  // AND and an OR on its way into the replay arbiter.
+  logic [NUM_MSHRS-1:0] release_lock_q;
+  logic [NUM_MSHRS-1:0] release_entry_q;
+  logic [NUM_MSHRS-1:0] pass_end_q;
+  logic                 res_other_q;
+  logic [NUM_MSHRS-1:0] same_set_q     [NUM_MSHRS];
+  logic [NUM_MSHRS-1:0] same_pass_set_q[NUM_MSHRS];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      release_lock_q  <= '0;
+      release_entry_q <= '0;
+      pass_end_q      <= '0;
+      res_other_q     <= 1'b0;
+    end else begin
+      release_lock_q  <= release_lock;
+      release_entry_q <= release_entry;
+      pass_end_q      <= pass_end;
+      res_other_q     <= res_other;
+    end
+  end
+
+  assign res_event = (|release_entry_q) || (|pass_end_q) || res_other_q;
+
   // Requests waiting for a way park on the list of one locked entry of their
   // set, but any lock released in that set may free the way they need.
-  for (genvar e = 0; e < NUM_MSHRS; e++) begin : g_wake
-    logic [NUM_MSHRS-1:0] same_set;
-    logic [NUM_MSHRS-1:0] same_pass_set;
-    for (genvar f = 0; f < NUM_MSHRS; f++) begin : g_set
-      assign same_set[f] = (set[f] == set[e]);
-      assign same_pass_set[f] = (pass_set[f] == set[e]) || (pass_set[f] == pass_set[e]);
+  always_ff @(posedge clk) begin
+    for (int e = 0; e < NUM_MSHRS; e++) begin
+      for (int f = 0; f < NUM_MSHRS; f++) begin
+        same_set_q[e][f]      <= (set[f] == set[e]);
+        same_pass_set_q[e][f] <= (pass_set[f] == set[e]) || (pass_set[f] == pass_set[e]);
+      end
     end
-    assign way_wake[e] = ((release_lock & same_set) != '0) || ((pass_end & same_pass_set) != '0);
+  end
+
+  for (genvar e = 0; e < NUM_MSHRS; e++) begin : g_wake
+    assign way_wake[e] = ((release_lock_q & same_set_q[e]) != '0) ||
+        ((pass_end_q & same_pass_set_q[e]) != '0);
   end
 
   for (genvar e = 0; e < NUM_MSHRS; e++) begin : g_pass_end

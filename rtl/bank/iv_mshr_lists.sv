@@ -45,6 +45,7 @@ module iv_mshr_lists
     output logic         [  NUM_MSHRS-1:0] lock_walker,
 
     // list state for the transaction table
+    // res_event and way_wake carry the events of the previous cycle
     input  logic                 res_event,
     input  logic                 hold_event,
     input  logic                 pin_turn_event,
@@ -293,9 +294,10 @@ module iv_mshr_lists
     for (int e = 0; e < NUM_MSHRS; e++) begin
       eligible[e] = filled[e] && !inflight[e] && lock_ready[e];
       eligible[NUM_MSHRS+e] = filled[NUM_MSHRS+e] && !inflight[NUM_MSHRS+e] &&
-          (way_ready[e] || way_armed[e]);
+          (way_ready[e] || way_armed[e] || way_wake[e]);
     end
-    eligible[RES_LIST] = filled[RES_LIST] && !inflight[RES_LIST] && (res_armed || res_wake_q);
+    eligible[RES_LIST] = filled[RES_LIST] && !inflight[RES_LIST] &&
+        (res_armed || res_wake_q || res_event);
     eligible[HOLD_LIST] = filled[HOLD_LIST] && !inflight[HOLD_LIST] && hold_armed;
     eligible[PIN_TURN_LIST] = filled[PIN_TURN_LIST] && !inflight[PIN_TURN_LIST] &&
         pin_turn_armed;
@@ -417,10 +419,10 @@ module iv_mshr_lists
       // from the hold list also wakes it. Events and departures are known
       // late in decide, so a wake is registered first and counts as armed a
       // cycle later, which is when the armed flag would have shown it.
-      res_wake_q <= res_event || (res_pop && !(own_tail && push_select[RES_LIST])) ||
-          hold_leave || pin_turn_leave;
+      res_wake_q <= (res_pop && !(own_tail && push_select[RES_LIST])) || hold_leave ||
+          pin_turn_leave;
       if (launch && grant[RES_LIST]) res_armed <= 1'b0;
-      else if (res_wake_q) res_armed <= 1'b1;
+      else if (res_wake_q || res_event) res_armed <= 1'b1;
       // the hold list replays its head once per finished walk or departure
       if (hold_event || hold_leave) hold_armed <= 1'b1;
       else if (launch && grant[HOLD_LIST]) hold_armed <= 1'b0;
@@ -429,7 +431,7 @@ module iv_mshr_lists
       else if (launch && grant[PIN_TURN_LIST]) pin_turn_armed <= 1'b0;
 
       // a way list also replays once per lock released in its set
-      way_armed <= (way_armed & ~(launch ? grant[2*NUM_MSHRS-1:NUM_MSHRS] : '0)) | way_wake;
+      way_armed <= (way_armed | way_wake) & ~(launch ? grant[2*NUM_MSHRS-1:NUM_MSHRS] : '0);
 
       // slots taken and given back, counted a cycle later off the decide path
       rb_taken_q <= rb_write;
