@@ -912,6 +912,11 @@ hash operations of one chain out of acceptance order, a request to a head out of
 its chain, a Probe that misses a store made before its acceptance, and a Probe that sees a
 store made after its port's next hash operation was answered.
 
+The issue order of one port's hash operations is kept only within a part. Operations of one
+port in two parts, such as two banks of a table or two chains of a table checked per chain, are
+not ordered against each other by the check. ``PinOrderCaseUpdateRead`` checks that order
+across two banks itself.
+
 8.1 Hash Operations
 -------------------
 
@@ -1220,9 +1225,7 @@ one of each line answers OK, one more answers ERROR, and the error counters equa
      - 7.2, 8.7, 9, 10.1, requirements (linearizability, pinned lines)
    * - ``PinOrderStressHash``
      - ``PinOrderStress`` without atomics and bucket reads and writes. Acceptance order must
-       also be a valid serial order of every chain. Known issue: seed 183 on small (long list)
-       fails the transaction table checker's ``a_walk_list_head``, because a request to a line
-       other than a walk's head joins that walk's lock list, while every answer is correct
+       also be a valid serial order of every chain
      - 7.2, 10.1
    * - ``PinOrderProbeAtomic``
      - the chains of ``PinOrderStress``, all missing. One port sends a plain Probe of a key in
@@ -1258,15 +1261,24 @@ one of each line answers OK, one more answers ERROR, and the error counters equa
      - 7.2, 10.1
    * - ``PinOrderCaseUpdateRead``
      - the chains of ``PinOrderStress`` (small build, steps in a case file). Port 3 probes a
-       key in chain X's second bucket, owned by port 1, and then deletes a key of chain Y.
-       Port 2 probes the deleted key and is answered MISS, port 1 then stores to the first
-       key, and the first Probe returns the store. No order that keeps port 3's issue order
-       fits that history. The test requires the case to be reached and then judges it as in
-       ``PinOrderStress``. Known issue: the case is not reached, because port 2's Probe is
-       answered only after the first Probe's recall has taken the line from port 1, so no
-       store is made. A reached case fails the order check, so the test cannot pass in this
-       form
+       key in chain X's second bucket, owned by port 1, and then deletes a key in the head of
+       chain Y in the other bank, whose two buckets are resident. Port 2 probes the deleted key,
+       and port 1 stores to the first key once port 2 is answered. The store must be made after
+       port 2's answer and before the first Probe's. Port 2 answered MISS together with a first
+       Probe that returns the store would mean that the Delete took effect before its port's
+       older Probe. The test checks that order itself, because the linearizability check judges
+       each bank on its own. Known issue: the design gives that history
      - 7.2
+   * - ``PinOrderCaseVictimFollower``
+     - ``PinOrderStressHash`` seed 183 reduced (small build, steps in a case file). Eight lines
+       of no table fill the set of a chain's head, a Probe of the missing head evicts the first
+       of them, a ReadShared of that line waits for the eviction, and a Delete of the chain
+       waits behind it on the same entry. A second ReadShared of the line follows the Delete,
+       and a third one is sent while the Delete walks. No request to a line other than the
+       walk's head may join the walk's list, nor the list of an entry that a walker waits to
+       take over (``a_walk_list_head``, ``a_walker_list_line``). Judged as in
+       ``PinOrderStress``
+     - 7.2, 8.7
    * - ``PartitionClasses``
      - class masks restrict victims, widening is counted as ``PART_WIDENED`` when no way
        qualifies
@@ -1915,7 +1927,7 @@ The rows per unit are listed below.
      - Data
      - Lines drawn from
    * - bank
-     - 33
+     - 34
      - 28
      - the bank, transaction entries, write-back buffer, pin turns
    * - xbar
@@ -1955,9 +1967,9 @@ The rows per unit are listed below.
      - 2
      - registers, error log and sweep scope
    * - Total
-     - 60
+     - 61
      - 54
-     - 114 rows
+     - 115 rows
 
 11.1 Named Rows and Their Tests
 -------------------------------
@@ -2017,6 +2029,12 @@ Probe, accepted a cycle before its own port's UpsertAdd of the same key, waits b
 and answers with the UpsertAdd's version and payload, and no order fits. The random stress
 tests are not used for this row, because their traffic rarely parks an older operation of the
 same key on a walk's bucket.
+
+Row M156 was named rather than drawn, on the line added for a request that follows a victim
+waiter onto the list of an entry that a walker waits to take over. Its fault turns the line
+compare of that rule, so such a follower joins the list behind the walker again.
+``PinOrderCaseVictimFollower`` on small catches it through the transaction table checker's
+``a_walker_list_line``.
 
 Rows M95, M97 and M98 break the pass rules of the interface specification (section 10.1), and
 each is run against a pin pass test on the small build. M97 makes the bank treat a WriteBack
