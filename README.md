@@ -240,15 +240,32 @@ The results below were measured by the make target named in each row, on the per
   cycles where 346 did before, and they take bandwidth from the demand reads. Why more
   prefetches pass the banks was not found. Streaming without the prefetcher is at 99.7%, and
   the streaming test with victims in the L1s rose from 95.8% to 99.8%.
-- Ideal-clock timing of the layout build with the banks kept: of the ten worst registers,
-  eight miss 2.5 ns only for unbuffered fan-out (the overflow restart select behind
-  `u_csr.ovf_reset` and the APB address decode). The overflow restart into each bank's
-  free-line count (-1101.4 ps, 44 cells, 146 loads on one inverter) and the replay lists'
-  arming (-255.6 ps, 48 cells) stay about 150 ps and 65 ps short of the period once their
-  wide nets are counted as buffered, and were not changed. The hash recirculation queue's
-  read pointer, the full-size run's worst start point (-545.9 ps), no longer reaches the tag
-  address. The list was taken by `make synth-paths` and `make synth-worst` on the layout build
-  with the banks kept, without a wire estimate, because `make synth` could not be run.
+- Ideal-clock timing of the layout build with the banks kept, taken by `make synth-ports` and
+  then `make synth-paths` on its netlist, with no wire estimate. Before the changes below, the
+  overflow restart into each bank's free-line count missed 2.5 ns by 513.3 ps (41 cells, 155
+  loads on one inverter) and the way lists' arming by 290.7 ps (46 cells), and neither fitted
+  with its wide nets buffered. A restart now loads the free-line count a cycle after it
+  restarts the pointer, from registered terms, and the table refuses allocation in that cycle.
+  The list wakes are formed a cycle after the releases and pass ends that cause them, from
+  registered events and set compares, and the lists replay in the same cycles as before. The
+  arming registers now meet the period by 414.6 ps (way lists), 531.3 ps (resource list) and
+  583.1 ps (turn list). The paths below are still short.
+  - The restart into the bump pointer and the registered start sum (-575.3 and -520.9 ps, 26
+    and 25 cells) misses only for the restart select's unbuffered fan-out, one inverter with
+    212 loads at 1,186 ps.
+  - The pointer-write recount into the free-line count (-218.6 ps, 40 cells) was not changed.
+  - Registers loaded from the decide stage's command miss because the command itself settles
+    late: the list heads (-357.6 ps, 46 cells, the worst register of the run), the list fill
+    flags (-238.0 ps), the registered wake events (-284.9, -146.0 and -41.5 ps) and the hold
+    list's arming (-77.1 ps), each within six cells of the command.
+  - The replay launch into the offered slot (-96.3 ps, 31 cells, and -181.9 ps before the
+    changes) misses for the arbiter's ripple grant chain and one unbuffered gate with 12 loads.
+
+  `make synth-worst` times the same netlist with OpenSTA and finds no register short of 2.5 ns
+  (the ten worst at +253.4 ps, and +178.4 ps before the changes), because it gives the wide nets
+  far smaller delays than synthesis does. The hash recirculation queue's read pointer, the
+  full-size run's worst start point (-545.9 ps), no longer reaches the tag address. `make synth`
+  could not be run.
 - `make pnr` stops after synthesis. On the design before the bank port registers, with the two
   banks kept as modules of their own, the layout synthesis misses 2.5 ns by 81 ps by its layout
   estimate, on the path from the overflow reset register of the registers unit across the
