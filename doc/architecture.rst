@@ -350,6 +350,12 @@ unlocked, the set's waiters replay in arrival order. A fill whose victim is dirt
 write-back buffer is full parks until a write-back completes. It must not join the way-wait
 list, because only a way unlock wakes that list.
 
+Lock releases and pass ends settle late in the decide stage. The transaction table registers
+them and forms the way-list and resource-list wakes from those registers in the next cycle, with
+the sets as they stood at the event. The lists count such a wake as armed in the cycle it
+arrives, which is the cycle a registered armed flag would have shown, so replays keep their
+cycles.
+
 A pin request whose turn has not come waits on the bank's turn list (section 8.4). The list is
 in ticket order and replays its head once per turn advance. Only pin requests join it, so a
 request to the same line follows a waiter on the resource list instead, and every departure
@@ -665,6 +671,16 @@ order. The hand-back of section 5.3 (``yield``) happens only on walking passes, 
 allocation step, so a yielding walk is never a waiter. When the oldest resolves, the next
 ticket becomes the oldest within a cycle, and a walk held by the live-ticket bound is replayed
 from the hold list by the end of that walk.
+
+The allocation unit (``iv_hash_alloc``) keeps a pointer and a count of free lines per table, and
+each allocation is decided on the count alone. A write of a table's overflow base or size
+restarts the pointer in the cycle after the write completes, so a pointer read in the next APB
+transfer returns the starting line. The count is zeroed in that cycle and loaded one cycle later
+from the registered region, because the region arithmetic behind the wide restart select does
+not fit one cycle. The table therefore answers TABLE_FULL to an allocation in that one cycle.
+Only an operation already in flight when the descriptor was rewritten can meet it, and the
+interface specification requires the table to be quiesced first (section 8.1). A pointer written
+over APB rebuilds its table's count in three stages instead.
 
 A bound checker follows the tickets in simulation: tickets are handed out in order and resolved
 once, no ticket is live when no operation is counted, the window and the counted operations
