@@ -62,7 +62,10 @@ if {[llength $kept] == 0} {
   puts "ERROR no instance matches $::env(KEPT)"
   exit 1
 }
-set clocks [get_full_name [get_clocks *]]
+set clocks {}
+foreach clock [get_clocks *] {
+  lappend clocks [get_full_name $clock]
+}
 if {[llength $clocks] == 0} {
   puts "ERROR the constraints define no clock"
   exit 1
