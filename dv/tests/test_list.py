@@ -74,6 +74,7 @@ RAS_DIRECTED = [
     "SweepCleanInvalidateTable",
     "SweepPinned",
     "SweepEvictionHeld",
+    "SweepWriteResponseBurst",
     "SweepFillVictim",
     "CleanDirtyEvict",
     "SweepStartBusy",

@@ -429,6 +429,50 @@ class SweepEvictionHeld(RasTest):
 
 
 @pyuvm.test()
+class SweepWriteResponseBurst(RasTest):
+    """Six dirty lines of bank 0, three behind each memory master, are
+    cleaned while both masters hold their write responses. The responses are
+    then let go in one cycle, so both masters offer write responses for one
+    bank together. DONE must wait for all six, and memory must then hold
+    every line, which stays cached."""
+
+    max_cycles = 200_000
+
+    async def ras_body(self):
+        bench, p = self.bench, self.params
+        lines = [p.line_at(0, set_index, 7) for set_index in range(6)]
+        for index, line in enumerate(lines):
+            await self.make_dirty(line, index % p.ports, word=index, value=0xB5 << 56 | index)
+        masters = {self.master_of(line).index for line in lines}
+        self.expect(masters == {0, 1}, f"lines {[hex(x) for x in lines]} use masters {masters}, "
+                                       f"expected both")
+
+        for master in bench.masters:
+            master.held_lines.update(lines)
+        start = bench.cycle
+        sweep = await self.maint.start(OP_CLEAN, SweepScope.by_range(lines[0], lines[-1] + 1))
+        await bench.wait_until(lambda: all(self.writes_of(x, start) == 1 for x in lines), 4000,
+                               "write-backs of the six lines on the bus")
+        await bench.cycles(100)
+        await self.maint.expect_not_done("clean with six write responses held")
+
+        # both masters let their responses go at the same edge
+        for master in bench.masters:
+            master.held_lines.difference_update(lines)
+        await self.maint.wait_done(sweep)
+        self.irq_status |= regs.IRQ_MAINT_DONE
+        for line in lines:
+            self.expect(self.writes_of(line, start) == 1,
+                        f"line {line:#x} written {self.writes_of(line, start)} times by the "
+                        f"clean, expected once")
+            self.expect(bench.memory.peek(line) == bench.model.value(line),
+                        f"memory does not hold line {line:#x} at DONE")
+            self.expect(await self.cached(line), f"line {line:#x} left the cache in a clean")
+        await self.clear_irq()
+        await self.expect_no_events("clean with a burst of write responses")
+
+
+@pyuvm.test()
 class SweepFillVictim(RasTest):
     """An invalidate races a fill that waits for its victim: every way of the
     set is held by an L1 that answers snoops late, and the fill's memory read
