@@ -616,3 +616,11 @@ LONG += [
     entry("small", "RandomHashStrict", seed=590, env={"IVTB_OPS": "1000"}),
     entry("small", "PinOrderStressHash", seed=700, env={"IVTB_OPS": "400"}),
 ]
+
+# one job on each build that no test's smallest build is, so that CI starts
+# every build of the build table
+CI_EXTRA += [
+    entry("layout", "RandomMain", seed=9, env={"IVTB_OPS": "200"}),
+    entry("narrow", "RandomMain", seed=4, env={"IVTB_OPS": "200"}),
+    entry("wide", "RandomMain", seed=3, env={"IVTB_OPS": "120"}),
+]
