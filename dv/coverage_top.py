@@ -8,6 +8,7 @@ import re
 import subprocess
 import sys
 from collections import defaultdict
+from concurrent.futures import ThreadPoolExecutor
 from pathlib import Path
 
 import yaml
@@ -23,6 +24,21 @@ EXCLUDED = [
                            "macros in layout"),
 ]
 
+# Cover-point bins that no job can hit, by list ("*" for every list), with the
+# reason. A missed bin fails unless it is listed here and in the test plan.
+EXCLUDED_BINS = {
+    "*": {
+        ("top.snoop.cross", "('Downgrade', 'S')"):
+            "a Downgrade goes only to a port listed unique, which got the line in E and leaves "
+            "E only by a store, a drop or a snoop (interface specification, sections 5.7, 6.1 "
+            "and 7.3)",
+    },
+    "ci": {
+        ("top.refusal", "PIN:count saturated"):
+            "needs 65,535 PINs of one line (PinCountSaturated, long list, about 15 minutes)",
+    },
+}
+
 # Verilator marks every arm of an if, case or conditional as a v_branch point
 # and straight-line blocks as v_line points.
 
@@ -30,20 +46,42 @@ EXCLUDED = [
 # =============================================================================
 # Runs and merge
 # =============================================================================
-def run_suite(args, top_dir):
+def run_suite(args, top_dir, build=None):
+    """Runs the list's jobs under Verilator, those of one build when build is
+    given. Coverage files left by an earlier run are removed first."""
+    for stale in list(top_dir.glob("*/coverage.dat")) + list(top_dir.glob("*/coverage.yml")):
+        stale.unlink()
     argv = [sys.executable, str(ROOT / "dv" / "run_top.py"), "--backend", "verilator",
-            "--build-dir", str(top_dir), "--list", args.list, "--jobs", str(args.jobs)]
+            "--build-dir", str(top_dir), "--list", args.list, "--jobs", str(args.jobs),
+            "--timeout", str(args.timeout)]
+    pattern = f"^{build}-" if build else None
     if args.filter:
-        argv += ["--filter", args.filter]
+        pattern = f"(?={pattern})(?:{args.filter})" if pattern else args.filter
+    if pattern:
+        argv += ["--filter", pattern]
     result = subprocess.run(argv, cwd=ROOT, capture_output=True, text=True)
-    (top_dir.parent / "suite.txt").write_text(result.stdout + result.stderr)
+    name = f"suite-{build}.txt" if build else "suite.txt"
+    (top_dir.parent / name).write_text(result.stdout + result.stderr)
     return result.returncode, result.stdout
 
 
-def merge_code_coverage(top_dir, out_dir):
-    files = sorted(str(p) for p in top_dir.glob("*/coverage.dat"))
+def run_builds(args, out_dir, builds):
+    """One suite run per build, all at once, so that a small build's jobs
+    start while a larger build still compiles."""
+    with ThreadPoolExecutor(max_workers=len(builds)) as pool:
+        runs = list(pool.map(lambda build: run_suite(args, out_dir / f"top-{build}", build),
+                             builds))
+    return max(code for code, _ in runs), "\n".join(text for _, text in runs)
+
+
+def job_folders(out_dir):
+    return sorted(folder for folder in out_dir.glob("top*") if folder.is_dir())
+
+
+def merge_code_coverage(top_dirs, out_dir):
+    files = sorted(str(p) for top_dir in top_dirs for p in top_dir.glob("*/coverage.dat"))
     if not files:
-        raise RuntimeError(f"no coverage.dat under {top_dir}")
+        raise RuntimeError(f"no coverage.dat under {', '.join(map(str, top_dirs)) or out_dir}")
     merged = out_dir / "merged.dat"
     subprocess.run(["verilator_coverage", "--write", str(merged), *files], check=True,
                    capture_output=True, text=True)
@@ -146,45 +184,83 @@ def merge_cover_points(top_dirs):
 # =============================================================================
 # Report
 # =============================================================================
+def list_builds(name):
+    sys.path.insert(0, str(ROOT / "dv"))
+    from tests.test_list import all_lists
+    entries = all_lists()[name]
+    return entries, sorted({entry["build"] for entry in entries})
+
+
 def main():
     parser = argparse.ArgumentParser(description="top-level coverage under Verilator")
     parser.add_argument("--build-dir", default="build/coverage")
     parser.add_argument("--list", default="main")
+    parser.add_argument("--builds", default=None,
+                        help="builds whose jobs run under Verilator, separated by commas or "
+                             "spaces, each in its own run; the list's other jobs are not run")
     parser.add_argument("--filter", default=None, help="regular expression on job names")
     parser.add_argument("--jobs", type=int, default=4)
+    parser.add_argument("--timeout", type=int, default=1800, help="seconds per job")
     parser.add_argument("--report-only", action="store_true",
                         help="merge and report the jobs already run in the build folder")
+    parser.add_argument("--run-only", action="store_true",
+                        help="run the jobs and stop before the merge")
     parser.add_argument("--points-from", action="append", default=[], metavar="DIR",
                         help="also merge the cover points of the jobs of a simulator run "
-                             "(the top-level folder of make test-full); repeatable")
+                             "(the top-level folder of make test or make test-full); repeatable")
     args = parser.parse_args()
+    check = f"coverage-{args.list}"
 
     out_dir = Path(args.build_dir).resolve()
-    top_dir = out_dir / "top"
     out_dir.mkdir(parents=True, exist_ok=True)
-    suite_code, suite_text = 0, ""
+    entries, list_builds_all = list_builds(args.list)
+    builds = args.builds.replace(",", " ").split() if args.builds else None
+    unknown = sorted(set(builds or []) - set(list_builds_all))
+    if unknown:
+        print(f"FAIL {check}-suite: list {args.list} runs no job on build {', '.join(unknown)}")
+        return 1
+    top_dirs = [out_dir / f"top-{build}" for build in builds] if builds else [out_dir / "top"]
+
+    suite_code = 0
     if not args.report_only:
-        suite_code, suite_text = run_suite(args, top_dir)
+        if builds:
+            suite_code, suite_text = run_builds(args, out_dir, builds)
+        else:
+            suite_code, suite_text = run_suite(args, top_dirs[0])
         summary = [line for line in suite_text.splitlines()
                    if re.match(r"(PASS|FAIL|KNOWN)\s|top-level:|\d+ passed", line)]
         print("\n".join(summary))
+        print(f"{'PASS' if suite_code == 0 else 'FAIL'} {check}-suite: jobs under Verilator "
+              f"on {', '.join(builds) if builds else 'every build of the list'}")
+        if args.run_only:
+            return 0 if suite_code == 0 else 1
 
     report = []
     try:
-        merged, jobs = merge_code_coverage(top_dir, out_dir)
+        merged, jobs = merge_code_coverage(top_dirs, out_dir)
         lines, branches, excluded, other_pages = code_coverage(merged)
         points, point_jobs = merge_cover_points(
-            [top_dir] + [Path(folder).resolve() for folder in args.points_from])
+            top_dirs + [Path(folder).resolve() for folder in args.points_from])
     except (RuntimeError, ValueError, subprocess.CalledProcessError) as error:
-        print(f"FAIL coverage: {error}")
+        print(f"FAIL {check}-lines: {error}")
+        print(f"FAIL {check}-branches: no merge")
+        print(f"FAIL {check}-points: no merge")
         return 1
     if not lines:
-        print("FAIL coverage: no RTL line coverage points found")
+        print(f"FAIL {check}-lines: no RTL line coverage points found")
         return 1
 
     sources = f" (with {', '.join(args.points_from)})" if args.points_from else ""
     report.append(f"code coverage merged from {jobs} jobs, cover points from {point_jobs}"
                   f"{sources}")
+    for top_dir in top_dirs:
+        for record in sorted(top_dir.glob("build-*/build-time.txt")):
+            report.append(f"{record.parent.name}: {record.read_text().strip()}")
+    if builds:
+        others = [entry for entry in entries if entry["build"] not in builds]
+        other_builds = sorted({entry["build"] for entry in others})
+        report.append(f"jobs under Verilator on {', '.join(builds)}; {len(others)} jobs on "
+                      f"{', '.join(other_builds) or 'no other build'} in the simulator only")
     report.append("")
     report.append(f"{'file':44} {'lines':>15} {'branches':>15}")
     total = [0, 0, 0, 0]
@@ -213,25 +289,38 @@ def main():
     if other_pages:
         report.append(f"  point kinds not counted: {', '.join(sorted(other_pages))}")
 
+    # cover points
+    excluded_bins = dict(EXCLUDED_BINS["*"])
+    excluded_bins.update(EXCLUDED_BINS.get(args.list, {}))
     report.append("")
     report.append("cover points (bins hit / bins, missed bins)")
     missed_points = 0
     for name in sorted(points):
         bins = points[name]
         hit = sum(1 for count in bins.values() if count > 0)
-        missed = [b for b, count in bins.items() if count == 0]
+        missed = [b for b, count in bins.items() if count == 0 and (name, b) not in excluded_bins]
+        waived = [b for b, count in bins.items() if count == 0 and (name, b) in excluded_bins]
         missed_points += int(bool(missed))
-        report.append(f"  {name:28} {hit:3}/{len(bins):<3} "
-                      + (f"missed: {'; '.join(missed)}" if missed else "all hit"))
+        state = f"missed: {'; '.join(missed)}" if missed else "all hit"
+        if waived:
+            state += f" (excluded: {'; '.join(waived)})"
+        report.append(f"  {name:28} {hit:3}/{len(bins):<3} {state}")
+    for (name, bin_name), reason in sorted(excluded_bins.items()):
+        count = points.get(name, {}).get(bin_name)
+        seen = "not sampled" if count is None else f"{count} hits"
+        report.append(f"  excluded {name} {bin_name}: {reason} ({seen})")
 
     text = "\n".join(report)
     (out_dir / "report.txt").write_text(text + "\n")
     print(text)
+    print(f"{'PASS' if line_total >= TARGET else 'FAIL'} {check}-lines {line_total:.2f}% "
+          f"({total[0]}/{total[1]}), target {TARGET}%")
+    print(f"{'PASS' if branch_total >= TARGET else 'FAIL'} {check}-branches {branch_total:.2f}% "
+          f"({total[2]}/{total[3]}), target {TARGET}%")
+    print(f"{'PASS' if missed_points == 0 else 'FAIL'} {check}-points {len(points)} cover "
+          f"points, {missed_points} with a missed bin")
     ok = suite_code == 0 and line_total >= TARGET and branch_total >= TARGET \
         and missed_points == 0
-    print(f"coverage: {'PASS' if ok else 'FAIL'} (suite exit {suite_code}, lines "
-          f"{line_total:.2f}%, branches {branch_total:.2f}%, cover points with misses "
-          f"{missed_points})")
     return 0 if ok else 1
 
 

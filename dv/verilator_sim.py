@@ -5,7 +5,9 @@
 import hashlib
 import os
 import re
+import resource
 import subprocess
+import time
 from pathlib import Path
 
 PUBLIC = Path(__file__).resolve().parent / "public_top.vlt"
@@ -46,11 +48,19 @@ def prepare(files, top, parameters, work_dir):
     if binary.is_file() and stamp.is_file() and stamp.read_text() == signature:
         return {"binary": str(binary)}
     stamp.unlink(missing_ok=True)
+    start, before = time.time(), resource.getrusage(resource.RUSAGE_CHILDREN)
     with open(work_dir / "build.log", "w") as log:
         subprocess.run(argv, check=True, stdout=log, stderr=subprocess.STDOUT)
+        front_end = time.time() - start
         jobs = os.environ.get("IVTB_BUILD_JOBS", str(max(1, (os.cpu_count() or 2) // 2)))
         subprocess.run(["make", "-j", jobs, "-C", str(work_dir), "-f", "Vtop.mk"],
                        check=True, stdout=log, stderr=subprocess.STDOUT)
+    after = resource.getrusage(resource.RUSAGE_CHILDREN)
+    cpu = (after.ru_utime + after.ru_stime) - (before.ru_utime + before.ru_stime)
+    # ru_maxrss is the largest single process, in KiB
+    (work_dir / "build-time.txt").write_text(
+        f"wall {time.time() - start:.0f} s, front end {front_end:.0f} s, processor {cpu:.0f} s, "
+        f"{jobs} compile jobs, largest process {after.ru_maxrss // 1024} MB\n")
     stamp.write_text(signature)
     return {"binary": str(binary)}
 
