@@ -150,16 +150,39 @@ mutants:
 	  --timeout $(MUTANT_TIMEOUT)
 
 # -----------------------------------------------------------------------------
-# Coverage (outside CI in this release) and the formal proofs
+# Coverage: the top-level tests under Verilator, and the formal proofs
 # -----------------------------------------------------------------------------
 # COVER_POINTS_FROM names the top-level folder of a simulator run (make
 # test-full's) whose cover points are merged with those of the coverage jobs.
-COVER_POINTS_FROM ?=
+COVER_POINTS_FROM   ?=
+COVERAGE_JOBS       ?= 4
+COVERAGE_BUILD_JOBS ?= 4
 
+# Builds of the CI list that Verilator compiles in CI's time. The 16-port
+# builds write about 720 MB of C++ each, so their jobs run in the simulator only.
+COVERAGE_CI_BUILDS  ?= small mid waywait
+COVERAGE_CI         := python3 dv/coverage_top.py --build-dir $(BUILD_DIR)/coverage-ci --list ci \
+                       --builds "$(COVERAGE_CI_BUILDS)" --jobs $(COVERAGE_JOBS)
+
+.PHONY: coverage-ci coverage-ci-run coverage-ci-report
 coverage:
 	@mkdir -p $(BUILD_DIR)/coverage
 	python3 dv/coverage_top.py --build-dir $(BUILD_DIR)/coverage --list main \
 	  $(addprefix --points-from ,$(COVER_POINTS_FROM))
+
+# The CI list's cover points come from its Verilator jobs and from the
+# simulator's run of the same list (make test-top), which must have run.
+# make ci runs the two halves apart, so that the jobs start at once.
+coverage-ci:
+	@mkdir -p $(BUILD_DIR)/coverage-ci
+	IVTB_BUILD_JOBS=$(COVERAGE_BUILD_JOBS) $(COVERAGE_CI) --points-from $(BUILD_DIR)/top
+
+coverage-ci-run:
+	@mkdir -p $(BUILD_DIR)/coverage-ci
+	IVTB_BUILD_JOBS=$(COVERAGE_BUILD_JOBS) $(COVERAGE_CI) --run-only
+
+coverage-ci-report:
+	$(COVERAGE_CI) --report-only --points-from $(BUILD_DIR)/top
 
 # Each proof file runs the tasks named with it. A task passes only when it
 # ends with rc=0: a failed, undecided or timed-out task fails its target.
@@ -179,11 +202,13 @@ define run_proof
 	@echo "PASS formal-$(1)"
 endef
 
-.PHONY: formal formal-ci formal-xbar formal-xbar-full formal-mshr formal-mshr-reach formal-pin
-formal: formal-ci formal-xbar-full formal-mshr-reach formal-pin
+.PHONY: formal formal-ci formal-xbar formal-xbar-full formal-mshr formal-mshr-reach formal-pin \
+        formal-pin-reach
+formal: formal-ci formal-xbar-full formal-mshr-reach formal-pin-reach
 
-# the part of the proofs that CI runs
-formal-ci: formal-xbar formal-mshr
+# every complete proof at its smallest size; the larger sizes and the covers
+# run outside CI
+formal-ci: formal-xbar formal-mshr formal-pin
 
 # crossbar integrity and head-of-line bound at two beat credits, order and
 # age bound at one message credit
@@ -203,9 +228,12 @@ formal-mshr:
 formal-mshr-reach:
 	$(call run_proof,mshr_reach,formal/mshr/mshr_locks.sby,reach)
 
-# pin table counts
+# pin table counts, and covers showing that every refusal is reachable
 formal-pin:
-	$(call run_proof,pin,formal/pin/pin_counts.sby,counts reach)
+	$(call run_proof,pin,formal/pin/pin_counts.sby,counts)
+
+formal-pin-reach:
+	$(call run_proof,pin_reach,formal/pin/pin_counts.sby,reach)
 
 # Overflow allocation order proofs, outside CI; a task that times out fails
 .PHONY: formal-alloc
@@ -292,19 +320,24 @@ clean:
 	rm -rf $(BUILD_DIR)
 
 # -----------------------------------------------------------------------------
-# CI: lint, elaboration, the CI test lists, the fast proofs and the fault
-# table, then one summary line
+# CI: lint, elaboration, tests, proofs, coverage and the fault table, then one
+# summary line
 # -----------------------------------------------------------------------------
-# The top-level list runs beside the other checks, because the lint of the two
-# largest builds takes most of their time on only two cores. The fault table
-# runs after both, so its jobs do not compete with the test lists.
+# Three groups start together: the top-level list, the checks that need few
+# cores (lint, elaboration, unit benches, model tests and proofs), and the
+# Verilator builds and jobs of coverage. The fault table starts when the
+# top-level list ends, so that its jobs do not compete with it. The coverage
+# report comes last, because it merges the cover points of the top-level list.
 ci:
 	@mkdir -p $(BUILD_DIR)
-	@rm -f $(BUILD_DIR)/ci.log $(BUILD_DIR)/ci-checks.log
+	@rm -f $(addprefix $(BUILD_DIR)/,ci.log ci-checks.log ci-coverage.log)
 	$(MAKE) --no-print-directory -k -j4 lint elab test-unit test-model formal-ci \
 	  > $(BUILD_DIR)/ci-checks.log 2>&1 & checks=$$!; \
+	$(MAKE) --no-print-directory coverage-ci-run > $(BUILD_DIR)/ci-coverage.log 2>&1 & coverage=$$!; \
 	$(MAKE) --no-print-directory -k test-top 2>&1 | tee $(BUILD_DIR)/ci.log || true; \
-	wait $$checks || true
-	@cat $(BUILD_DIR)/ci-checks.log | tee -a $(BUILD_DIR)/ci.log
-	$(MAKE) --no-print-directory -k mutants 2>&1 | tee -a $(BUILD_DIR)/ci.log || true
+	$(MAKE) --no-print-directory -k mutants 2>&1 | tee -a $(BUILD_DIR)/ci.log || true; \
+	wait $$checks || true; \
+	wait $$coverage || true
+	@cat $(BUILD_DIR)/ci-checks.log $(BUILD_DIR)/ci-coverage.log | tee -a $(BUILD_DIR)/ci.log
+	$(MAKE) --no-print-directory coverage-ci-report 2>&1 | tee -a $(BUILD_DIR)/ci.log || true
 	@python3 dv/ci_summary.py $(BUILD_DIR)/ci.log
