@@ -17,6 +17,7 @@ DIRECTED = [
     "WriteBackRefetch",
     "MergedMisses",
     "FullTransactionTable",
+    "ReadDataBurst",
     "ParkedOrder",
     "ReadErrorPoison",
     "WriteErrorNoHang",

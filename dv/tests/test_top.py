@@ -403,6 +403,42 @@ class FullTransactionTable(ManyMisses):
 
 
 @pyuvm.test()
+class ReadDataBurst(DirectedTest):
+    """NUM_MSHRS misses to bank 0 in consecutive sets, so that both memory
+    masters serve the bank. Both masters hold the reads until every one is
+    on the bus and then answer them at one edge, so read data for one bank
+    arrives on both masters together. Every request completes in E with
+    one memory read of its line."""
+
+    async def scenario(self):
+        p, bench = self.params, self.bench
+        self.start_memory_log()
+        lines = [p.line_at(0, set_index, 60) for set_index in range(p.mshrs)]
+        masters = {bench.masters[0].master_of(line) for line in lines}
+        self.expect(masters == {0, 1}, f"lines {[hex(x) for x in lines]} use masters "
+                                       f"{masters}, expected both")
+        for master in bench.masters:
+            master.held_reads.update(lines)
+        items = [await self.send(i % p.ports, "RS", line, wait=False)
+                 for i, line in enumerate(lines)]
+        await bench.wait_until(lambda: all(self.reads_of(x) == 1 for x in lines), 3000,
+                               "every read on the bus")
+        await bench.cycles(100)
+        self.expect(not any(item.done.is_set() for item in items),
+                    "a request completed before its read data")
+
+        # both masters answer at the same edge
+        for master in bench.masters:
+            master.held_reads.difference_update(lines)
+        for item in items:
+            await item.done.wait()
+        for i, line in enumerate(lines):
+            self.expect(self.reads_of(line) == 1, f"line {line:#x} read {self.reads_of(line)} "
+                                                  f"times, expected once")
+            self.expect_state(i % p.ports, line, E)
+
+
+@pyuvm.test()
 class OutstandingMisses(ManyMisses):
     """DR-13: NUM_BANKS x NUM_MSHRS distinct misses outstanding at once."""
 
