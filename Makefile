@@ -176,9 +176,11 @@ COVER_POINTS_FROM   ?=
 COVERAGE_JOBS       ?= 4
 COVERAGE_BUILD_JOBS ?= 4
 
-# Builds of the CI list that Verilator compiles in CI's time. The 16-port
-# builds write about 720 MB of C++ each, so their jobs run in the simulator only.
-COVERAGE_CI_BUILDS  ?= small mid waywait
+# Builds of the CI list that Verilator compiles in CI's time. The mid build
+# needs about 2,600 s of processor time and 1.7 GB a compile job for its five
+# CI jobs, and the 16-port builds write about 720 MB of C++ each, so their jobs
+# run in the simulator only.
+COVERAGE_CI_BUILDS  ?= small waywait
 COVERAGE_CI         := python3 dv/coverage_top.py --build-dir $(BUILD_DIR)/coverage-ci --list ci \
                        --builds "$(COVERAGE_CI_BUILDS)" --jobs $(COVERAGE_JOBS)
 
