@@ -300,6 +300,11 @@ the specification), the finding of the design review (DR) or the case of the sec
      - three times ``NUM_MSHRS`` misses to one bank against a slow memory all complete, and
        exactly ``NUM_MSHRS`` reads of the bank are outstanding at the peak
      - 7.2 transaction entries
+   * - ``ReadDataBurst``
+     - small, mid
+     - ``NUM_MSHRS`` misses to one bank, half behind each memory master, answered by both
+       masters at one edge: every request completes in E with one read of its line
+     - 11.1, 11.2
    * - ``ParkedOrder``
      - small, mid
      - with every entry busy, a ReadUnique parks and a younger ReadShared of the line does not
@@ -451,7 +456,9 @@ seed listed there. The builds are ranked by size: small, narrow, waywait, layout
 performance, default. A test added to the main list therefore joins CI on its smallest build,
 and every target measurement is in CI because each one is a test of its own. A test is moved to
 another build by one line in ``CI_BUILD``, and ``CI_EXTRA`` adds entries beside the one per
-test. The dearest builds start first, so the longest jobs do not end the run. The cocotb unit
+test. It holds one random job on each of the layout, narrow and wide builds, which are no
+test's smallest build, so that CI starts every build of the build table. The dearest builds
+start first, so the longest jobs do not end the run. The cocotb unit
 bench runs each of its tests once, with two banks, and every SystemVerilog unit bench runs.
 
 A failing job that stays in the lists is a known issue, listed with its reason in
@@ -480,9 +487,9 @@ The table below lists what each target runs. A test that leaves CI stays in the 
      - the test named in each row of the fault table (section 11)
      - the bench named in each row
 
-``make ci`` runs lint, elaboration, ``make test`` and the fast proofs of ``make formal-ci`` (the
-crossbar and the transaction table's line locks), and then the whole fault table of section 11
-(``make mutants``), each row one check. The full lists run outside CI, once before each
+``make ci`` runs lint, elaboration, ``make test``, the proofs of ``make formal-ci`` (section 10),
+``make coverage-ci`` (section 6) and the whole fault table of section 11 (``make mutants``),
+each row one check. The full lists run outside CI, once before each
 release, and their results are recorded in the README. The runners write the wall and processor
 time of every job to ``times.tsv`` in their build folder.
 
@@ -572,79 +579,104 @@ line coverage on, every job writes its own ``coverage.dat``, and the files are m
 covered when any instance in any build executes it. A branch is one arm of an ``if``, ``else``,
 ``case`` item or conditional operator, counted once per source position. Only the top module is
 public in the Verilator build, because the testbench reaches the top level's ports alone and a
-design that is public throughout runs four to ten times slower. The flow runs from the
-repository root as below.
+design that is public throughout runs four to ten times slower.
 
-``python3 dv/coverage_top.py --build-dir build/coverage [--list main] [--filter REGEX] [--jobs N]``
+The two coverage targets are listed below. Each merges the cover points of its Verilator jobs
+with those of a run of the simulator.
 
-It writes ``merged.dat``, an annotated source tree and ``report.txt`` with the figure of every
-file and the hits and misses of every cover point. It fails when a test fails, when no coverage
-data is found, when the RTL is below 90% of its lines or branches, or when a cover-point bin is
-missed. ``--report-only`` merges the jobs already in the build folder without running them.
-``IVTB_BUILD_JOBS`` sets the number of compile jobs of each Verilator build.
+.. list-table::
+   :header-rows: 1
+   :widths: 20 40 40
+
+   * - Target
+     - Jobs under Verilator
+     - Cover points also merged
+   * - ``make coverage-ci``
+     - the CI list's jobs on the small and waywait builds (``COVERAGE_CI_BUILDS``)
+     - the simulator's run of the whole CI list (``make test-top``), which must have run
+   * - ``make coverage``
+     - the main list's jobs on every build
+     - the top-level folder that ``COVER_POINTS_FROM`` names, such as that of
+       ``make test-full``
+
+``make ci`` runs ``make coverage-ci`` in two halves. The Verilator builds and jobs
+(``coverage-ci-run``) start beside the other checks, and the report (``coverage-ci-report``)
+merges the cover points once the top-level list has ended. The CI list's jobs on the other
+builds run in the simulator only, because their Verilator builds do not fit in CI's time
+(section 6.1). Each 16-port build (performance, default and wide) writes about 720 MB of C++,
+and the mid build needs about 2,600 s of processor time for five CI jobs. The layout and narrow
+builds carry one CI job each, there so that CI starts every build.
+
+Both targets call ``dv/coverage_top.py``. It runs the jobs of each build in a run of its own,
+all at once, so the jobs of a small build start while a larger one still compiles. It writes
+``merged.dat``, an annotated source tree and ``report.txt`` with the figure of every file, the
+hits and misses of every cover point, and the time and memory of each Verilator build. It prints
+one verdict line each for the jobs, the lines, the branches and the cover points
+(``coverage-ci-suite``, ``coverage-ci-lines``, ``coverage-ci-branches`` and
+``coverage-ci-points`` for the CI list). A verdict fails when a job fails, when no coverage data
+or no cover-point file is found, when the RTL is below 90% of its lines or of its branches, or
+when a cover-point bin is missed that section 6.3 does not exclude. ``--report-only`` merges the
+jobs already in the build folder. ``COVERAGE_JOBS`` (4) sets the parallel jobs of each build's
+run and ``COVERAGE_BUILD_JOBS`` (4) the compile jobs of each Verilator build.
 
 6.1 Build and Job Cost
 ----------------------
 
 Each build is compiled once, and its jobs then share the model. The table below gives the cost
-measured for the last run on the shared 8-core machine, with other jobs running beside it.
-Front end is Verilator's own step, which holds the peak memory of the build except where
-stated, and compile is the C++ compile of its output.
+of each build. It was measured on a shared 8-core machine with other work beside it, so
+processor time is a better guide than wall time. The small figures are from this revision
+(``build-time.txt`` beside each model), and the others from an earlier one.
 
 .. list-table::
    :header-rows: 1
-   :widths: 14 22 16 24 24
+   :widths: 14 46 14 26
 
    * - Build
-     - Front end
-     - Front-end memory
-     - Compile
-     - Jobs of the main list
+     - Verilator and C++ compile
+     - Largest process
+     - CI jobs
    * - small
-     - 95 s (83 s of CPU)
-     - 709 MB
-     - 149 MB of C++, 8 min at 3 jobs, 881 s of CPU in all, 906 MB peak
-     - 151, mean 13.3 s, longest 52 s
+     - front end 101 s, then the C++ at two compile jobs, 790 s of processor time in all
+       (1,299 s of wall time)
+     - 908 MB
+     - 203 under Verilator, 1,991 s of processor time in all, longest 44 s
+   * - waywait
+     - 152 C++ files against the small build's 129. Its build was resumed once, so its
+       time was not recorded
+     - not recorded
+     - 2 under Verilator
    * - mid
-     - 238 s (219 s of CPU)
-     - 1,628 MB
-     - 338 MB of C++, about 2,400 s of CPU, 1,700 MB peak (a compile job)
-     - 149, mean 21.8 s, longest 149 s
+     - front end 219 s of processor time, C++ 338 MB and about 2,400 s
+     - 1,700 MB (a compile job)
+     - 5, in the simulator
    * - layout
-     - 127 s (117 s of CPU)
-     - 855 MB
-     - about 850 s of CPU, 939 MB peak
-     - 2, 8 s each
+     - front end 117 s, C++ about 850 s
+     - 939 MB
+     - 1, in the simulator
    * - performance
-     - 638 s (490 s of CPU)
+     - front end 490 s, then 721 MB of C++ in 519 files, of which 5% compiled in 15 minutes
      - 3,590 MB
-     - 721 MB of C++ in 519 files, stopped after 41 files (5% of the C++) in 15 minutes
-     - 14, not run
+     - 14, in the simulator
    * - default
-     - 575 s (522 s of CPU), front end only
+     - front end 522 s, the same C++ as performance, not compiled
      - 3,589 MB
-     - 721 MB of C++ in 519 files, not compiled
-     - 6, not run
+     - 1, in the simulator
 
-At the observed rate the performance build would have needed several hours of compile time, and
-the default build writes as much C++. The wide build (also 16 ports and 8 banks) was not
-measured. The whole main list could therefore not run in the time set for this run.
+The narrow and wide builds were not measured. At the observed rate a 16-port build
+(performance, default or wide) needs several hours of compile time, so the last run of
+``make coverage`` on the main list was filtered to the small, mid and layout builds
+(section 6.2).
 
 6.2 Last Run
 ------------
 
-The last run used the main list on the small, mid and layout builds, 375 jobs in one call at
-three jobs in parallel, on commit ``d547552``. Its RTL is that of this revision; the tests merged
-after it (the pin pass tests of section 8.2) were not part of it. The 29 main-list jobs of the
-performance, default, wide, narrow and waywait builds did not run (section 6.1). Of the 375
-jobs, 370 passed. ``PinOrderStress`` seed 181 on small and ``PinOrderProbeAtomic`` on small
-and mid failed as their known issues state. ``StateFindersDouble`` on small and mid failed on
-the directory checker's ``a_exclusive_single`` (section 6.6). The code coverage of all 375 jobs
-is merged, and the cover points of the 370 that passed.
-
-``python3 dv/coverage_top.py --build-dir build/coverage --list main --filter '^(small|mid|layout)-' --jobs 3``
-
-The figures are listed below.
+The CI list's coverage was last run on this revision by ``dv/coverage_top.py --list ci --builds
+'small waywait' --jobs 3``, the command of ``make coverage-ci-run``. Its report was then merged
+with ``--report-only`` and the cover points of simulator jobs of the CI list: those of a
+``make ci`` run that was ended before its end (12 of the 14 performance jobs, the default, mid
+and waywait jobs and 30 small jobs), the layout, narrow and wide jobs, and the two tests of this
+revision that hold the memory masters' responses. Of the 205 jobs under Verilator, 204 passed
+and ``PinOrderCaseUpdateRead`` failed as its known issue states. The figures are listed below.
 
 .. list-table::
    :header-rows: 1
@@ -654,22 +686,34 @@ The figures are listed below.
      - Covered
      - Figure
    * - RTL lines
-     - 3935 of 3953
-     - 99.54%
+     - 4015 of 4035
+     - 99.50%
    * - RTL branches
-     - 1545 of 1564
-     - 98.79%
+     - 1573 of 1600
+     - 98.31%
    * - Cover points with a missed bin
-     - 4 of 24 in the coverage jobs alone, 2 of 24 with the cover points of the full lists in
-       the simulator merged (section 6.4)
-     - see section 6.4
+     - none of 24, with the two bins of section 6.3 excluded
+     - pass
 
-The files below 90% of their lines or branches are ``iv_bank_decide_outcome`` (90.8% of
-lines, 89.3% of branches) and ``iv_mem_rd_table`` (100%, 87.5%). The missed points of every
-file below 100% are listed below by the function they serve, with the stimulus at the top level
-that reaches them. The line numbers and the analysis are those of the run before, on commit
-``56b6229``; the points that this run misses and that one did not are marked as not analysed.
-The files not named reached 100%.
+The files below 90% of their lines or branches are ``iv_bank_decide_outcome`` (90.8% of lines,
+89.3% of branches) and ``iv_mem_rd_table`` (100%, 87.5%), as in the main-list run below.
+
+The last run of the main list used the small, mid and layout builds, 375 jobs in one call at
+three jobs in parallel, on commit ``d547552``, before the pin pass tests of section 8.2 were
+merged. Of the 375 jobs, 370 passed. ``PinOrderStress`` seed 181 on small and
+``PinOrderProbeAtomic`` on small and mid failed as their known issues then stated, and
+``StateFindersDouble`` on small and mid failed on the directory checker's
+``a_exclusive_single`` (section 6.6). The code coverage of all 375 jobs is merged, and the cover
+points of the 370 that passed. Its figures were 99.54% of lines (3935 of 3953) and 98.79% of
+branches (1545 of 1564), with 4 of 24 cover points missing a bin in the coverage jobs alone and
+2 of 24 with the cover points of the full lists in the simulator merged.
+
+In that run the files below 90% of their lines or branches were ``iv_bank_decide_outcome``
+(90.8% of lines, 89.3% of branches) and ``iv_mem_rd_table`` (100%, 87.5%). The missed points of
+every file below 100% are listed below by the function they serve, with the stimulus at the top
+level that reaches them. The line numbers and the analysis are those of the run before, on
+commit ``56b6229``, and the points that the main-list run missed and that one did not are marked
+as not analysed. The files not named reached 100%.
 
 .. list-table::
    :header-rows: 1
@@ -737,9 +781,9 @@ The files not named reached 100%.
 6.3 Exclusions
 --------------
 
-The exclusions are listed below. Each code exclusion is marked in the source by Verilator's
-``coverage_off`` and ``coverage_on`` pragmas around exactly the excluded code, with a one-line
-reason.
+The code exclusions are listed below. Each exclusion inside the RTL is marked in the source by
+Verilator's ``coverage_off`` and ``coverage_on`` pragmas around exactly the excluded code, with a
+one-line reason.
 
 .. list-table::
    :header-rows: 1
@@ -767,36 +811,58 @@ only the top module is public, so their 34 lines and 12 branches (counted in an 
 that was public throughout) are not in the figures. They are not excluded on purpose, and they
 are reached by every request class and every host burst.
 
+The cover-point bins below are excluded, and are listed with their reasons in
+``EXCLUDED_BINS`` of ``dv/coverage_top.py``. The report still counts their hits.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 14 62
+
+   * - Bin
+     - Lists
+     - Reason
+   * - ``top.snoop.cross``: Downgrade answered S
+     - all
+     - A Downgrade is sent only to a port listed with the unique flag (interface
+       specification, section 6.1), and a port is listed unique only through a grant of E,
+       which is delivered before any later snoop of the line (section 7.3). An engine leaves E
+       only by a store, a drop or a snoop (section 5.7), so it holds E, M or no copy when a
+       Downgrade arrives, and the bin can be hit only by an engine that breaks those rules.
+   * - ``top.refusal``: PIN refused for a saturated count
+     - CI
+     - It needs 65,535 PINs of one line, which ``PinCountSaturated`` of the long list sends in
+       about 15 minutes. ``make coverage`` with the long list's cover points hits it, and the
+       pin table's proofs (section 10) show at 2-bit counts that a full count is refused and
+       never overflows.
+
 6.4 Missed Cover-Point Bins
 ---------------------------
 
-The coverage jobs of the last run missed the bins below. The cover points of the 491 jobs of
-the full lists that passed in the simulator on this revision's RTL (section 10) hit every build of
-the test matrix, the read-data stall and the saturated-count refusal. With them merged (861 jobs
-in all, ``make coverage COVER_POINTS_FROM=build/top-full`` after ``make test-full``, run here as
-``--report-only`` on the folders of both runs) only the write-response stall and the Downgrade
-answered S stay missed.
+The bins that the coverage jobs alone used to miss are reached as listed below. A bin that the
+coverage jobs miss and the simulator's run hits counts as hit.
 
 .. list-table::
    :header-rows: 1
    :widths: 30 70
 
-   * - Cover point
-     - Missed bins
-   * - ``top.build``
-     - default, performance, wide, narrow and waywait, whose jobs did not run under Verilator;
-       hit in the simulator
-   * - ``top.backpressure``
-     - read-data and write-response stalls of the memory masters (``rready`` or ``bready``
-       low while the memory offers a beat), which happen only while the memory unit's queue
-       toward the banks is full. The read-data stall is hit in the simulator by the full
-       lists, and the write-response stall by no job
-   * - ``top.refusal``
-     - PIN refused for a saturated count, run only by ``PinCountSaturated`` of the long list,
-       which hits it in the simulator
-   * - ``top.snoop.cross``
-     - Downgrade answered by an L1 that holds the line S, which an engine that follows the
-       specification cannot produce (section 10)
+   * - Bin
+     - How it is reached
+   * - ``top.build``: every build but small and waywait
+     - the CI list's jobs on the other builds, in the simulator (``CI_EXTRA`` holds one job on
+       each of the layout, narrow and wide builds)
+   * - ``top.backpressure``: write-response stall (``bready`` low while memory offers a
+       response)
+     - ``SweepWriteResponseBurst``, whose held write responses for one bank are let go on both
+       masters at one edge
+   * - ``top.backpressure``: read-data stall (``rready`` low while memory offers a beat)
+     - the CI list's ``RandomMain``, ``RandomHash``, ``ResetMidTraffic`` and
+       ``RandomInitialState`` on small, ``HostBackpressure`` and ``PrefetchRandom`` on mid and
+       ``PrefetchPromotion`` on performance, in the simulator
+   * - ``top.refusal``: PIN refused for a saturated count
+     - ``PinCountSaturated`` of the long list, so only ``make coverage`` with the long list's
+       cover points reaches it (section 6.3)
+   * - ``top.snoop.cross``: Downgrade answered S
+     - excluded for every list (section 6.3)
 
 6.5 Checkers under Verilator
 ----------------------------
@@ -1464,6 +1530,11 @@ The RAS and maintenance tests are listed below.
        held response, and an invalidate racing a fill that waits for its victim: DONE only
        after the write or the fill is handled
      - 13.5, second review case 6
+   * - ``SweepWriteResponseBurst``
+     - a clean of six dirty lines of one bank, three behind each memory master, with every
+       write response held and then let go at one edge: DONE only after all six, memory holds
+       every line and every line stays cached
+     - 13.5
    * - ``CleanDirtyEvict``
      - a clean whose write response is held, the line written again and forced out: never two
        writes of the line outstanding, and memory ends with the second value
@@ -1685,9 +1756,12 @@ The proofs run in SymbiYosys on single units at small sizes. Each drives the uni
 free inputs under the rules of its neighbours, resets it in the first cycle and lets reset
 return in any later cycle. A proof is complete when k-induction or PDR shows the property in
 every reachable state. A task that fails, ends undecided or passes its time limit fails its
-make target. ``make formal-ci`` runs in CI and ``make formal`` runs every proof below. The bound
-checkers assert the same properties in every simulation (``iv_xbar_chk``, ``iv_mshr_chk`` and
-``iv_pin_chk``).
+make target. ``make formal-ci`` runs in CI and holds every complete proof at the smallest
+size at which it is made: the crossbar's integrity and head-of-line bound, its order and age
+bound at one message credit, the transaction table's locks with the check that fails without
+the lock rule, and the pin table's counts. ``make formal`` runs every proof below, adding the
+crossbar at two beat and two message credits and the covers. The bound checkers assert the
+same properties in every simulation (``iv_xbar_chk``, ``iv_mshr_chk`` and ``iv_pin_chk``).
 
 The crossbar is proved with two engine ports and the host port into two banks. Each requester
 holds up to two beats (two beat credits), one message of one or two beats (one message
@@ -1762,7 +1836,7 @@ the result each one must reach are listed below.
      - all 7 reached
    * - Pin table: no count underflow or overflow, engine counts equal entry counts, a line's
        count equals its pins minus unpins (``counts``)
-     - ``formal``
+     - ``formal-ci``
      - k-induction, depth 8
      - complete
    * - Pin table: each of the six refusal causes, and an UNPIN that writes its entry, are
