@@ -97,9 +97,12 @@ against the specification's register map.
 ## Build and test
 
 The test command is `make ci`, which `.ci/run` calls after installing the Python packages of
-`dv/requirements.txt`. It runs lint, elaboration, `make test` and `make formal-ci`, with the
-top-level list running beside the other checks, then the whole fault table (`make mutants`),
-and ends with one line of passed and failed checks. The targets run from the repository root.
+`dv/requirements.txt`. It runs six checks: lint, elaboration, `make test`, `make formal-ci`,
+`make coverage-ci` and the whole fault table (`make mutants`). The top-level list, the other
+checks and the coverage jobs under Verilator start together, the fault table follows the
+top-level list, and the coverage report comes last. The run ends with one line of passed and
+failed checks, and `.ci/run` ends it with a failure after `CI_TIMEOUT` seconds (6,000 unless
+set). The targets run from the repository root.
 
 | Target          | What it runs                                                               |
 |-----------------|----------------------------------------------------------------------------|
@@ -107,11 +110,12 @@ and ends with one line of passed and failed checks. The targets run from the rep
 | `make elab`     | elaboration of the whole design, refusing latches, loops and bad nets      |
 | `make test`     | the CI lists: every top-level test of the main list once, on the smallest build it runs on, with every target measurement and one seed of each random test; every SystemVerilog unit bench; every cocotb unit test once; the reference model's self-tests; assertions on |
 | `make test-full`| the main and long top-level lists, every unit bench job and the model's self-tests (not in CI) |
-| `make formal-ci`| the fast proofs: crossbar integrity, order and arbitration bound at one message credit, transaction-table line locks |
-| `make formal`   | every SymbiYosys proof: the crossbar at three credit sizes, the transaction table's line locks, the pin table's counts (not in CI) |
+| `make formal-ci`| every complete proof at its smallest size: crossbar integrity and head-of-line bound, crossbar order and arbitration bound at one message credit, transaction-table line locks, pin-table counts |
+| `make formal`   | every SymbiYosys proof: `make formal-ci`, the crossbar at two beat and two message credits, and the covers of the crossbar, transaction table and pin table (not in CI) |
 | `make formal-refactor` | proofs that the modules a refactor changed equal their earlier revision (not in CI) |
 | `make mutants`  | the deliberate faults of `dv/mutants/mutants.tsv` (deliberate test bugs), each on a copy, caught by its test (which must pass on an unmodified copy) or proved equivalent with eqy; `MUTANT_JOBS` rows at a time, 4 unless set; ends with a line of counts |
-| `make coverage` | line and branch coverage of the top-level tests under Verilator, with the cover points of a `make test-full` run merged when `COVER_POINTS_FROM` names its folder (not in CI)|
+| `make coverage-ci` | line and branch coverage of the CI list's jobs under Verilator on the small and waywait builds, failing under 90% of lines or branches, and the test plan's cover points merged with those of `make test-top`'s run, failing on a missed bin that the test plan does not exclude |
+| `make coverage` | the same for the main list on every build, with the cover points of a `make test-full` run merged when `COVER_POINTS_FROM` names its folder (not in CI) |
 | `make model`    | the protocol and pipeline models in rumur (not in CI)                      |
 | `make synth`, `make pnr` | synthesis of the default build, layout of the layout build (not in CI) |
 | `make gate-sim` | the layout build's synthesized netlist in the simulator: one top-level test, and the reset test from unknown values (not in CI) |
@@ -152,11 +156,12 @@ The results below were measured by the make target named in each row, on the per
 | Flagged-Probe throughput, every hit unpinned    | `make test`     | 0.333 flagged Probes per cycle (0.587 requests per cycle with the UNPINs) | none set |
 | PIN and UNPIN throughput, one PIN in four missing | `make test`   | 0.437 PINs and UNPINs per cycle | none set |
 | UpsertAdd throughput, single-bucket chains      | `make test`     | 0.305 UpsertAdds per cycle | none set |
-| Line and branch coverage                        | `make coverage` | 99.54% lines, 98.79% branches on the 375 main-list jobs of the small, mid and layout builds (the 29 jobs of the 16-port builds not run under Verilator); with the full lists' cover points merged, 2 of 24 cover points miss a bin | 90% each |
+| Line and branch coverage, CI list               | `make coverage-ci` | 99.50% lines, 98.31% branches on the 205 CI-list jobs of the small and waywait builds under Verilator (204 passed, 1 known issue); with the cover points of the CI list's simulator jobs merged, every bin hit but the two that the test plan excludes (section 6.3). The report was merged apart from `make ci`, because the run that measured it did not finish (test plan, section 6.2) | 90% each |
+| Line and branch coverage, main list             | `make coverage` | 99.54% lines, 98.79% branches on the 375 main-list jobs of the small, mid and layout builds on an earlier revision (the 29 jobs of the other builds not run under Verilator); with the full lists' cover points merged, 2 of 24 cover points miss a bin | 90% each |
 | Deliberate faults caught                        | `make mutants`  | 114 rows, run by `.ci/run` on this revision at 4 jobs: 108 caught, 4 proved equivalent with eqy (3 at reduced sizes), 2 waived with reasons, none survived, no build error and no line gone | at most 2 waived |
-| Crossbar order and arbitration bound, unit proof | `make formal`  | complete by k-induction: acceptance order, first beat within 5, 6 and 11 ready cycles at one message, two beat and two message credits | complete proof |
+| Crossbar order and arbitration bound, unit proof | `make formal-ci`, `make formal` | complete by k-induction: acceptance order, first beat within 5, 6 and 11 ready cycles at one message, two beat and two message credits | complete proof |
 | Line-lock exclusivity and lock hold, unit proof | `make formal-ci` | complete by k-induction at 4 entries and 8 ways | complete proof |
-| Pin count underflow, unit proof                 | `make formal`   | complete by k-induction  | complete proof           |
+| Pin count underflow, unit proof                 | `make formal-ci` | complete by k-induction at depth 8, with 2 ports, 4 ways, 4 entries and 2-bit counts; 196 s on a shared machine | complete proof |
 | Overflow allocation order, unit proof           | `make formal-alloc` | proved by induction at 4 entries | complete proof |
 | Split of the decide stage and transaction table | `make formal-refactor` | 8,257 and 8,875 matches, all proved, at the small build's sizes | complete proof |
 | Split of the bank's result merges | `make formal-refactor` | proved at all eight builds from one script template (36,244 to 42,974 matches each), 9 min 9 s | complete proof |
@@ -171,7 +176,7 @@ The results below were measured by the make target named in each row, on the per
 | Unit synthesis, every run of the unit list      | `make synth-units` | last full run, before the bank timing changes and the prefetcher fix: all 20 runs met 2.5 ns by the layout estimate, and by ideal clocks all but the three bank builds and the memory unit, whose later runs are given above; 1,117 s at two threads, no run above 2.9 GB | 2.5 ns |
 | Gate-level reset from unknown values, layout netlist | `make gate-sim` | every control output known for 256 cycles after an 8-cycle reset, first credit 37 cycles after release (at most 48); the test fails on a netlist copy whose `irq` register holds through reset (`make gate-reset-fault`); 8 s | every control output known after reset |
 | Gate-level top-level test, layout netlist       | `make gate-sim` | `FirstCredit` passed without the assertion checkers, 399 s; the whole target, synthesis included, 1,032 s at a 5.6 GB peak | passes |
-| CI run time                                     | `.ci/run`       | 15 min 47 s for 388 checks (223 top-level jobs with 1 known issue, and the 114 rows of the fault table) on a clean clone with an empty HOME, package install included, on an 8-core machine | about half an hour |
+| CI run time                                     | `.ci/run`       | not measured on this revision: a clean-clone run on a shared 8-core machine loaded three to five times over was ended after 39 minutes, before its top-level list had finished. The run before coverage and the pin proof joined CI took 15 min 47 s for 388 checks, and the parts added need about 4,000 s of processor time, so about 24 minutes on 8 cores is an estimate, not a measurement | about half an hour |
 
 ## Known issues
 
@@ -271,21 +276,25 @@ The results below were measured by the make target named in each row, on the per
   with 251,367 compare points of its guide undecided, and no bank job was completed (one was
   stopped after 1,500 s of an 1,800 s budget). Each job's budget is its own wall budget
   (`EQUIV_WALL` or `EQUIV_UNIT_WALL`), and only an exit 0 of every job passes.
-- Coverage was measured on the small, mid and layout builds only (375 main-list jobs, before the
-  pin pass tests were merged). The Verilator builds of the 16-port, 8-bank configurations write
-  about 720 MB of C++ each and were not compiled in the time of the run, so the 29 jobs of the
-  performance, default, wide, narrow and waywait builds ran in the simulator only, whose cover
-  points are merged. `make coverage` fails on the missed cover-point bins. Verilator 5.052
+- Coverage in CI (`make coverage-ci`) runs the CI list under Verilator on the small and waywait
+  builds only. The mid build needs about 2,600 s of processor time to compile for five CI jobs,
+  and the 16-port builds write about 720 MB of C++ each, so the CI list's jobs on the other
+  builds run in the simulator only, whose cover points are merged. `make coverage` on the main
+  list was last run on an earlier revision, on the small, mid and layout builds. Verilator 5.052
   counts no `if` arm or `case` item that ends in `return`, places no coverage points in the
   functions of `iv_bank_pkg` and `iv_io_pkg`, and samples a `|=>` antecedent or a `$past`
   argument that names only nets declared in a generate loop once for the whole loop, so the
-  checkers index such nets by the loop variable instead. The cover-point bins still missed
-  are a Downgrade answered S, which an engine that follows the specification cannot produce,
-  and a write-response stall at the memory masters (test plan, section 6).
+  checkers index such nets by the loop variable instead. Two cover-point bins are excluded with
+  their reasons (test plan, section 6.3): a Downgrade answered S, which an engine that follows
+  the specification cannot produce, and, in CI only, a PIN refused for a saturated count, which
+  needs 65,535 PINs of one line.
 - A failed CAS left its line to be written to memory with unchanged data on eviction in
   `StateFindersSingle`; the specification does not forbid this, and the test accepts it.
 - `make formal` takes about 21 minutes and runs outside CI. CI runs `make formal-ci`, which
-  proves the crossbar's order and age bound at one message credit only. The transaction-table
+  proves the crossbar's order and age bound at one message credit only. The pin-table count
+  proof takes about 200 s and has a 15-minute limit. On a machine loaded about five times over it
+  reached that limit with its induction step proved and its base case not finished, and failed,
+  as a time-out must. The transaction-table
   proof covers line, victim and chain locks under environment rules stated over the table's
   state; bucket pass locks and kept bucket locks are checked in simulation only.
 - The full three-L1, two-line protocol model does not finish within five minutes and is checked
