@@ -412,6 +412,17 @@ a request that meets that victim lock parks on the resource list, which the drai
 operation converts the entry to HASH when it replays, and a victim waiter behind it on the
 entry's list would otherwise wait there until the walk ends.
 
+A victim waiter that parked before the operation arrived stays ahead of it on the list and
+leaves before the walk starts. A later request to the victim line would still follow that
+waiter onto the list (section 4.3) and land behind the operation. The parked-request match
+therefore sends a request to the resource list instead when the youngest older request to its
+line waits on the list of an entry that is walking, or that a hash update or flagged Probe
+waits on, under a line other than the walk's head or the entry's line. Such a waiter wakes the
+resource list when it leaves its list, so the request behind it replays once the waiter has
+gone. A follower left behind the operation would wait for the whole walk, and it could
+deadlock: an insert or upsert counted ahead of the walk that follows such a waiter would wait
+for the walk while the walk waits for its allocation turn.
+
 A coherent request, atomic or host operation parked on the bucket takes effect after the walk
 has passed it. Keeping it ahead of the walk would need the entry to serve that request while it
 still holds the chain lock, whose waiters share the entry's list. The interface specification,
@@ -1195,6 +1206,16 @@ after those write responses and fills are handled (section 10.2).
 Error events from ports, banks, the memory unit and the host port reach the register unit through
 a registered collector. ``irq`` is a register holding the OR of the enabled interrupt status
 bits.
+
+A bank raises events from five sources (the lookup's tag and state errors, its counted-only
+events, data, hash and pin), and the memory unit from four (a read and a write source per
+master). Each source has a two-entry queue, and the queues drain one event per cycle to the
+register unit. A lookup can raise a tag or state error and ``PART_WIDENED`` or
+``PINNED_IN_SWEEP`` in the same pass, one into each of its two sources. An event that finds its
+queue full keeps only its code, in a per-code pending count of 8 bits. The drop is registered
+before it reaches the count. Pending counts take a turn in the round robin with the queues and
+leave as count-only events, which the register unit counts under their code and, for a logged
+code, adds to ``ERR_LOG_OVERFLOW``. A checker asserts that no pending count reaches its maximum.
 
 10.1 Host Line Operations in the Bank
 -------------------------------------

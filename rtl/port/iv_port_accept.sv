@@ -117,8 +117,8 @@ module iv_port_accept
   assign no_credit    = eng_req_valid && !credited;
   assign first_beat   = credited && !wb_second;
 
-  // the ID released in this cycle may be reused in this cycle
-  assign id_busy      = id_in_use[eng_req_id] && !(id_free_valid && (id_free == eng_req_id));
+  // an ID whose last beat is taken in this cycle is still in use
+  assign id_busy      = id_in_use[eng_req_id];
 
   assign duplicate    = first_beat && id_busy;
   assign accept_local = first_beat && !id_busy && answer_locally;
@@ -229,6 +229,7 @@ module iv_port_accept
     err_event.unit <= 5'(PORT_INDEX);
     err_event.addr <= eng_req_addr;
     err_event.info <= {eng_req_atomic_op, eng_req_opcode, 3'b000, eng_req_id};
+    err_event.count_only <= 1'b0;
     if (no_credit) err_event.code <= ERR_NO_CREDIT;
     else if (duplicate) err_event.code <= ERR_DUP_ID;
     else err_event.code <= local_code;
