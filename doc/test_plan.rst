@@ -638,7 +638,7 @@ run and ``COVERAGE_BUILD_JOBS`` (4) the compile jobs of each Verilator build.
 
 Each build is compiled once, and its jobs then share the model. The table below gives the cost
 of each build. It was measured on a shared 8-core machine with other work beside it, so
-processor time is a better guide than wall time. The small figures are from this revision
+processor time is a better guide than wall time. The small figures are from commit ``3d963ee``
 (``build-time.txt`` beside each model), and the others from an earlier one.
 
 .. list-table::
@@ -684,11 +684,11 @@ The narrow and wide builds were not measured. At the observed rate a 16-port bui
 6.2 Last Run
 ------------
 
-The CI list's coverage was last run on this revision by ``dv/coverage_top.py --list ci --builds
+The CI list's coverage was last run on commit ``3d963ee`` by ``dv/coverage_top.py --list ci --builds
 'small waywait' --jobs 3``, the command of ``make coverage-ci-run``. Its report was then merged
 with ``--report-only`` and the cover points of simulator jobs of the CI list: those of a
 ``make ci`` run that was ended before its end (12 of the 14 performance jobs, the default, mid
-and waywait jobs and 30 small jobs), the layout, narrow and wide jobs, and the two tests of this
+and waywait jobs and 30 small jobs), the layout, narrow and wide jobs, and the two tests of that
 revision that hold the memory masters' responses. Of the 205 jobs under Verilator, 204 passed
 and ``PinOrderCaseUpdateRead`` failed as its known issue states. The figures are listed below.
 

@@ -156,7 +156,7 @@ The results below were measured by the make target named in each row, on the per
 | Flagged-Probe throughput, every hit unpinned    | `make test`     | 0.333 flagged Probes per cycle (0.587 requests per cycle with the UNPINs) | none set |
 | PIN and UNPIN throughput, one PIN in four missing | `make test`   | 0.437 PINs and UNPINs per cycle | none set |
 | UpsertAdd throughput, single-bucket chains      | `make test`     | 0.305 UpsertAdds per cycle | none set |
-| Line and branch coverage, CI list               | `make coverage-ci` | 99.50% lines, 98.31% branches on the 205 CI-list jobs of the small and waywait builds under Verilator (204 passed, 1 known issue); with the cover points of the CI list's simulator jobs merged, every bin hit but the two that the test plan excludes (section 6.3). The report was merged apart from `make ci`, because the run that measured it did not finish (test plan, section 6.2) | 90% each |
+| Line and branch coverage, CI list               | `make coverage-ci` | 99.50% lines, 98.31% branches on commit `3d963ee`, the 205 CI-list jobs of the small and waywait builds under Verilator (204 passed, 1 known issue); with the cover points of the CI list's simulator jobs merged, every bin hit but the two that the test plan excludes (section 6.3). The report was merged apart from `make ci`, because the run that measured it did not finish (test plan, section 6.2) | 90% each |
 | Line and branch coverage, main list             | `make coverage` | 99.54% lines, 98.79% branches on the 375 main-list jobs of the small, mid and layout builds on an earlier revision (the 29 jobs of the other builds not run under Verilator); with the full lists' cover points merged, 2 of 24 cover points miss a bin | 90% each |
 | Deliberate faults caught                        | `make mutants`  | 114 rows, run by `.ci/run` on this revision at 4 jobs: 108 caught, 4 proved equivalent with eqy (3 at reduced sizes), 2 waived with reasons, none survived, no build error and no line gone | at most 2 waived |
 | Crossbar order and arbitration bound, unit proof | `make formal-ci`, `make formal` | complete by k-induction: acceptance order, first beat within 5, 6 and 11 ready cycles at one message, two beat and two message credits | complete proof |
