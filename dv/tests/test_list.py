@@ -17,6 +17,7 @@ DIRECTED = [
     "WriteBackRefetch",
     "MergedMisses",
     "FullTransactionTable",
+    "ReadDataBurst",
     "ParkedOrder",
     "ReadErrorPoison",
     "WriteErrorNoHang",
@@ -74,6 +75,7 @@ RAS_DIRECTED = [
     "SweepCleanInvalidateTable",
     "SweepPinned",
     "SweepEvictionHeld",
+    "SweepWriteResponseBurst",
     "SweepFillVictim",
     "CleanDirtyEvict",
     "SweepStartBusy",
@@ -621,3 +623,11 @@ MAIN += [entry(build, test) for test in ("IdReuseAtLastBeat", "MastersQuietInSwe
 TEST_MODULES.append("tests.test_error_counts")
 MAIN += [entry(build, test) for test in ("MemWriteErrorBurst", "WidenedWithLookupErrors")
          for build in ("small", "mid")]
+
+# one job on each build that no test's smallest build is, so that CI starts
+# every build of the build table
+CI_EXTRA += [
+    entry("layout", "RandomMain", seed=9, env={"IVTB_OPS": "200"}),
+    entry("narrow", "RandomMain", seed=4, env={"IVTB_OPS": "200"}),
+    entry("wide", "RandomMain", seed=3, env={"IVTB_OPS": "120"}),
+]
