@@ -633,13 +633,13 @@ when a cover-point bin is missed that section 6.3 does not exclude. ``--report-o
 jobs already in the build folder. ``COVERAGE_JOBS`` (4) sets the parallel jobs of each build's
 run and ``COVERAGE_BUILD_JOBS`` (4) the compile jobs of each Verilator build.
 
-6.1 Build and Job Cost
-----------------------
+6.1 Builds under Verilator
+--------------------------
 
-Each build is compiled once, and its jobs then share the model. The table below gives the cost
-of each build. It was measured on a shared 8-core machine with other work beside it, so
-processor time is a better guide than wall time. The small figures are from commit ``3d963ee``
-(``build-time.txt`` beside each model), and the others from an earlier one.
+Each build is compiled once, and its jobs then share the model. CI runs the CI list's jobs of the
+small and waywait builds under Verilator, and every other job of the CI list in the simulator
+only, because the larger builds cost far more to compile than their few jobs are worth. The
+compile cost of each build, taken on a shared 8-core machine, is listed below.
 
 .. list-table::
    :header-rows: 1
@@ -676,121 +676,56 @@ processor time is a better guide than wall time. The small figures are from comm
      - 3,589 MB
      - 1, in the simulator
 
-The narrow and wide builds were not measured. At the observed rate a 16-port build
-(performance, default or wide) needs several hours of compile time, so the last run of
-``make coverage`` on the main list was filtered to the small, mid and layout builds
-(section 6.2).
+A 16-port build (performance, default or wide) needs several hours of compile time, so
+``make coverage`` on the main list runs the small, mid and layout builds.
 
-6.2 Last Run
-------------
+6.2 Coverage Holes
+------------------
 
-The CI list's coverage was last run on commit ``3d963ee`` by ``dv/coverage_top.py --list ci --builds
-'small waywait' --jobs 3``, the command of ``make coverage-ci-run``. Its report was then merged
-with ``--report-only`` and the cover points of simulator jobs of the CI list: those of a
-``make ci`` run that was ended before its end (12 of the 14 performance jobs, the default, mid
-and waywait jobs and 30 small jobs), the layout, narrow and wide jobs, and the two tests of that
-revision that hold the memory masters' responses. Of the 205 jobs under Verilator, 204 passed
-and ``PinOrderCaseUpdateRead`` failed as its known issue states. The figures are listed below.
+The code that the coverage jobs of the main list are known to leave unreached is listed below
+by file, with the stimulus at the top level that would reach it.
 
 .. list-table::
    :header-rows: 1
-   :widths: 30 35 35
-
-   * - Measure
-     - Covered
-     - Figure
-   * - RTL lines
-     - 4015 of 4035
-     - 99.50%
-   * - RTL branches
-     - 1573 of 1600
-     - 98.31%
-   * - Cover points with a missed bin
-     - none of 24, with the two bins of section 6.3 excluded
-     - pass
-
-The files below 90% of their lines or branches are ``iv_bank_decide_outcome`` (90.8% of lines,
-89.3% of branches) and ``iv_mem_rd_table`` (100%, 87.5%), as in the main-list run below.
-
-The last run of the main list used the small, mid and layout builds, 375 jobs in one call at
-three jobs in parallel, on commit ``d547552``, before the pin pass tests of section 8.2 were
-merged. Of the 375 jobs, 370 passed. ``PinOrderStress`` seed 181 on small and
-``PinOrderProbeAtomic`` on small and mid failed as their known issues then stated, and
-``StateFindersDouble`` on small and mid failed on the directory checker's
-``a_exclusive_single`` (section 6.6). The code coverage of all 375 jobs is merged, and the cover
-points of the 370 that passed. Its figures were 99.54% of lines (3935 of 3953) and 98.79% of
-branches (1545 of 1564), with 4 of 24 cover points missing a bin in the coverage jobs alone and
-2 of 24 with the cover points of the full lists in the simulator merged.
-
-In that run the files below 90% of their lines or branches were ``iv_bank_decide_outcome``
-(90.8% of lines, 89.3% of branches) and ``iv_mem_rd_table`` (100%, 87.5%). The missed points of
-every file below 100% are listed below by the function they serve, with the stimulus at the top
-level that reaches them. The line numbers and the analysis are those of the run before, on
-commit ``56b6229``, and the points that the main-list run missed and that one did not are marked
-as not analysed. The files not named reached 100%.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 24 12 64
+   :widths: 24 76
 
    * - File
-     - Lines, branches
      - Missed points and the stimulus that reaches them
    * - ``iv_bank_decide_outcome``
-     - 90.8%, 89.3%
-     - A request with an opcode the bank does not serve, answered ERROR (lines 173 to 175):
-       the ports answer an unknown opcode themselves, so no port stimulus is known to reach
-       it. A hit on a line with an uncorrectable state entry while no transaction entry is free
-       (line 209): ``RAS_INJECT`` of a double-bit state error, then ``NUM_MSHRS`` misses to one
-       bank, then a request to the injected line. An overflow allocation whose new bucket is
-       already cached, with no free entry or no room in the write-image queue (line 218): an
-       Insert or UpsertAdd into a full chain after the next bump line was read, while the bank
-       holds ``NUM_MSHRS`` misses or a burst of bucket and host writes. A miss with no
-       victim way and no entry owning one of the class's ways (lines 247 to 249): a
-       ``PART_MASK`` of few ways for the requester's class, all of them pinned. A dirty victim
-       while the eight-line write-back buffer is full, or an allocation without fetch while
-       the write-image queue is full (lines 250 to 252): many dirty evictions in one bank while
-       the memory holds its write responses.
-   * - ``iv_bank_issue``
-     - 94.9%, 97.9%
-     - Lines 142 to 160 and 177 to 178 are arms that end in ``return``, which Verilator does
-       not count (section 6.6). They are reached by every Atomic, hash operation, line request
-       and host write.
-   * - ``iv_csr_err``
-     - 100%, 90.0%
-     - Lines 59 to 61 end in ``return`` (section 6.6). Line 85 saturates an ``ERR_COUNT``
-       counter at 2^32 - 1 errors of one code, which no test reaches.
+     - A request with an opcode the bank does not serve, answered ERROR. The ports answer an
+       unknown opcode themselves, so no port stimulus is known to reach it. A hit on a line
+       with an uncorrectable state entry while no transaction entry is free: ``RAS_INJECT`` of
+       a double-bit state error, then ``NUM_MSHRS`` misses to one bank, then a request to the
+       injected line. An overflow allocation whose new bucket is already cached, with no free
+       entry or no room in the write-image queue: an Insert or UpsertAdd into a full chain
+       after the next bump line was read, while the bank holds ``NUM_MSHRS`` misses. A miss
+       with no victim way and no entry owning one of the class's ways: a ``PART_MASK`` of few
+       ways for the requester's class, all of them pinned. A dirty victim while the eight-line
+       write-back buffer is full: many dirty evictions in one bank while the memory holds its
+       write responses.
+   * - ``iv_bank_issue``, ``iv_csr_err``
+     - Arms that end in ``return``, which Verilator does not count (section 6.6). Every
+       atomic, hash operation, line request, host write and error event reaches them. The
+       saturation of an ``ERR_COUNT`` counter at 2^32 - 1 events of one code, which no test
+       reaches.
    * - ``iv_hash_alloc``
-     - 100%, 96.9%
-     - Line 229: an allocation of a table in the third cycle after a ``BUMP_LO`` or ``BUMP_HI``
-       write of that table, which the specification excludes, because software must quiesce a
-       table before it writes one of its pointers.
+     - An allocation of a table in the cycles after a ``BUMP_LO`` or ``BUMP_HI`` write of that
+       table, which the specification excludes, because software must quiesce a table before
+       it writes one of its pointers.
    * - ``iv_io_rd``, ``iv_io_wr``
-     - 100%, 98.1% and 97.6%
-     - A bank answer other than OK to a host read (``iv_io_rd`` line 325) or host write
-       (``iv_io_wr`` line 121). The bank gives one only for a request it does not serve
-       (``iv_bank_decide_outcome`` lines 173 to 175), so no port stimulus is known to reach
-       them.
-   * - ``iv_mem_err``
-     - 93.8%, 100%
-     - Line 60: the dropped-error count saturates after 65535 drops.
+     - A bank answer other than OK to a host read or host write. The bank gives one only for
+       a request it does not serve, so no port stimulus is known to reach them.
    * - ``iv_mem_prefetch``
-     - 100%, 98.5%
-     - Line 428: a confirmed stream that a demand miss moves past its prefetched lines, so
-       it restarts, in the cycle one of its prefetches is issued. A scan that runs ahead of a
-       short ``PF_CTRL`` distance on a build whose prefetch tests run reaches it.
+     - A confirmed stream that a demand miss moves past its prefetched lines, so it restarts,
+       in the cycle one of its prefetches is issued. A scan that runs ahead of a short
+       ``PF_CTRL`` distance reaches it.
    * - ``iv_mem_rd_table``
-     - 100%, 87.5%
-     - Line 147: a demand request joins a prefetch while the prefetch's fill is offered to
-       the bank and not yet taken. A second missed branch of this run is not analysed.
-   * - ``iv_mshr``, ``iv_mshr_pick``
-     - 100%, 98.9% and 100%, 92.3%
-     - One and two branches, missed in this run only, not analysed.
+     - A demand request that joins a prefetch while the prefetch's fill is offered to the bank
+       and not yet taken.
    * - ``iv_xbar_merge``
-     - 98.3%, 92.9%
-     - Lines 147, 157 and 161: the skid register of a bank's request merge, which fills when
-       the bank stops taking requests in the cycle after one was granted. Several ports that
-       send to one bank while its request buffer is full reach it.
+     - The skid register of a bank's request merge, which fills when the bank stops taking
+       requests in the cycle after one was granted. Several ports that send to one bank while
+       its request buffer is full reach it.
 
 6.3 Exclusions
 --------------
@@ -903,22 +838,14 @@ transaction table that never locks entry 1 fails ``a_lock_taken`` of entry 1 in
 6.6 Verilator Differences
 -------------------------
 
-``StateFindersDouble`` on small and mid failed on the directory checker's
-``a_exclusive_single`` (an exclusive next state with other than one sharer), at 8314 ns on small
-and 15162 ns on mid in bank 1. The failure was first listed here as a Verilator difference, but
-the simulator of the suite reports the same assertion at the same times. Its report is a
-deferred immediate assertion's ``$error``, which the top-level runner did not count, so the job
-passed there.
-
-The checker was bound to the coherence decision itself, which the decide stage forms from the
-hit way's state entry even when that entry has an uncorrectable error. The decide stage then
-discards the decision. It makes no response, commit or pin decision, rewrites the way with the
-recall state and recalls the line from every port with an Invalidate, so nothing is taken from
-the decision. The decision checkers are now bound in the decide stage, to the plain and the
-pinned decision, and ``a_exclusive_single`` skips a decision that is discarded for an
-uncorrectable state entry. The directory bench instantiates the checker with no discard.
-``StateFindersDouble`` passes on small and mid in both simulators with no assertion report
-(section 10).
+The directory's decision checkers are bound in the decide stage, to the plain and the pinned
+decision, rather than to the coherence decision itself. The decide stage forms that decision from
+the hit way's state entry even when the entry has an uncorrectable error, and then discards it:
+it makes no response, commit or pin decision, rewrites the way with the recall state and recalls
+the line from every port with an Invalidate. ``a_exclusive_single`` therefore skips a decision
+that is discarded for an uncorrectable state entry, and the directory bench instantiates the
+checker with no discard. ``StateFindersDouble`` on small and mid exercises the discard in both
+simulators.
 
 Verilator 5.052 does not count an ``if`` arm or a ``case`` item that ends in ``return``. The
 count stays zero although the function is entered and the arm is taken, so the missed points of
