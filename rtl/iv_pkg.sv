@@ -14,7 +14,12 @@ package iv_pkg;
   localparam int BEAT_W         = 256;
   localparam int BEAT_BYTES     = BEAT_W / 8;
   localparam int BEATS_PER_LINE = LINE_BYTES / BEAT_BYTES;
-  localparam int WORDS_PER_BEAT = BEAT_W / 64;
+
+  // SECDED data word and its check byte
+  localparam int WORD_W         = 64;
+  localparam int WORD_CHECK_W   = 8;
+  localparam int WORD_CODE_W    = WORD_W + WORD_CHECK_W;
+  localparam int WORDS_PER_BEAT = BEAT_W / WORD_W;
 
   localparam int MAX_PORTS      = 16;
   localparam int MAX_BANKS      = 8;

@@ -8,7 +8,7 @@ module iv_mshr_formal
 #(
     parameter int NUM_WAYS  = 8,
     parameter int NUM_MSHRS = 4,
-    parameter int RB_SLOTS  = NUM_MSHRS + 8,
+    parameter int RB_SLOTS  = rb_slots(NUM_MSHRS),
     // lines the environment may name, so that requests meet on one line
     parameter int NUM_LINES = 4,
     // 0: the decide stage keeps the lock rule; 1: it may break it, to show

@@ -16,7 +16,7 @@ module iv_sweep_pair
     parameter int NUM_WAYS   = 8,
     parameter int NUM_MSHRS  = 4,
     parameter int NUM_SETS   = 16,
-    parameter int RB_SLOTS   = NUM_MSHRS + 8,
+    parameter int RB_SLOTS   = rb_slots(NUM_MSHRS),
     parameter int TAG_W      = LINE_ADDR_W - $clog2(NUM_BANKS) - $clog2(NUM_SETS)
 ) (
     input logic clk,
@@ -70,7 +70,7 @@ module iv_sweep_pair
     output bank_flit_t             sweep_flit,
     input  logic                   sweep_take,
     input  logic                          scan_valid,
-    input  logic [NUM_WAYS*(TAG_W+2)-1:0] scan_tag_row,
+    input  logic [tag_row_w(NUM_WAYS, TAG_W)-1:0] scan_tag_row,
     input  logic [          NUM_WAYS-1:0] scan_tag_valid,
     input  logic                          result_valid,
     input  logic [            MSHR_W-1:0] result_entry,

@@ -28,10 +28,10 @@ module iv_bank
   localparam int BANK_BITS = $clog2(NUM_BANKS);
   localparam int SET_BITS = $clog2(NUM_SETS);
   localparam int TAG_W = LINE_ADDR_W - BANK_BITS - SET_BITS;
-  localparam int TAG_ROW_W = NUM_WAYS * (TAG_W + 2);
+  localparam int TAG_ROW_W = tag_row_w(NUM_WAYS, TAG_W);
   localparam int STATE_ROW_W = NUM_WAYS * STATE_CODE_W;
   localparam int PLRU_W = (1 << $clog2(NUM_WAYS)) - 1;
-  localparam int RB_SLOTS = NUM_MSHRS + 8;
+  localparam int RB_SLOTS = rb_slots(NUM_MSHRS);
   localparam int IN_DEPTH = 4;
   localparam int RSP_DEPTH = 8;
 

@@ -38,7 +38,6 @@ module iv_bank_atomic
     output logic [  MSHR_W-1:0] done_entry
 );
 
-  localparam int WORD_W = 64;
   localparam int HALF_W = WORD_W / 2;
 
   typedef struct packed {

@@ -307,7 +307,7 @@ module iv_bank_data
 
   iv_secded_beat_enc #(
       .WORDS (WORDS_PER_BEAT),
-      .WORD_W(64)
+      .WORD_W(WORD_W)
   ) u_beat_enc (
       .data  (write_beat),
       .poison({WORDS_PER_BEAT{write_poison}}),
@@ -369,11 +369,11 @@ module iv_bank_data
 
   for (genvar i = 0; i < WORDS_PER_BEAT; i++) begin : g_dec
     iv_secded_dec #(
-        .DATA_W(64)
+        .DATA_W(WORD_W)
     ) u_dec (
-        .data_in     (data_rdata[i*CODE_W+:64]),
-        .check_in    (data_rdata[i*CODE_W+64+:ECC8_W]),
-        .data_out    (read_beat[i*64+:64]),
+        .data_in     (data_rdata[i*WORD_CODE_W+:WORD_W]),
+        .check_in    (data_rdata[i*WORD_CODE_W+WORD_W+:WORD_CHECK_W]),
+        .data_out    (read_beat[i*WORD_W+:WORD_W]),
         .single_error(read_single[i]),
         .double_error(read_double[i])
     );

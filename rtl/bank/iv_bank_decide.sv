@@ -28,7 +28,7 @@ module iv_bank_decide
     // stage B3 from the lookup
     input logic                                     b3_valid,
     input bank_flit_t                               b3_flit,
-    input logic       [     NUM_WAYS*(TAG_W+2)-1:0] b3_tag_row,
+    input logic       [     tag_row_w(NUM_WAYS, TAG_W)-1:0] b3_tag_row,
     input logic       [NUM_WAYS*(STATE_CODE_W)-1:0] b3_state_code,
     input logic       [                 PLRU_W-1:0] b3_plru,
     input logic                                     b3_same_set,
@@ -84,7 +84,7 @@ module iv_bank_decide
     // array writes, the tag row at B3 and the state row at B4
     output logic                               tag_we,
     output logic [       $clog2(NUM_SETS)-1:0] tag_set,
-    output logic [     NUM_WAYS*(TAG_W+2)-1:0] tag_wrow,
+    output logic [     tag_row_w(NUM_WAYS, TAG_W)-1:0] tag_wrow,
     output logic                               b4_state_we,
     output logic [       $clog2(NUM_SETS)-1:0] b4_state_set,
     output logic [NUM_WAYS*(STATE_CODE_W)-1:0] b4_state_wrow,

@@ -41,7 +41,6 @@ module iv_bank_io
     output logic [ MSHR_W-1:0] done_entry
 );
 
-  localparam int WORD_W = 64;
   localparam int WORD_BYTES = WORD_W / 8;
 
   // ===========================================================================

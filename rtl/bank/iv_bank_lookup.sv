@@ -22,12 +22,12 @@ module iv_bank_lookup
     input logic       [                 PLRU_W-1:0] b1_plru_row,
 
     // stage B2, straight from the tag array
-    input logic [NUM_WAYS*(TAG_W+2)-1:0] b2_tag_row,
+    input logic [tag_row_w(NUM_WAYS, TAG_W)-1:0] b2_tag_row,
 
     // row writes, for the bypass
     input logic                               b3_tag_we,
     input logic [       $clog2(NUM_SETS)-1:0] b3_tag_set,
-    input logic [     NUM_WAYS*(TAG_W+2)-1:0] b3_tag_wrow,
+    input logic [     tag_row_w(NUM_WAYS, TAG_W)-1:0] b3_tag_wrow,
     input logic                               b4_state_we,
     input logic [       $clog2(NUM_SETS)-1:0] b4_state_set,
     input logic [NUM_WAYS*(STATE_CODE_W)-1:0] b4_state_wrow,
@@ -43,7 +43,7 @@ module iv_bank_lookup
     // stage B3
     output logic                                     b3_valid,
     output bank_flit_t                               b3_flit,
-    output logic       [     NUM_WAYS*(TAG_W+2)-1:0] b3_tag_row,
+    output logic       [     tag_row_w(NUM_WAYS, TAG_W)-1:0] b3_tag_row,
     output logic       [NUM_WAYS*(STATE_CODE_W)-1:0] b3_state_code,
     output logic       [                 PLRU_W-1:0] b3_plru,
     output logic                                     b3_same_set,
@@ -57,8 +57,8 @@ module iv_bank_lookup
 
   localparam int BANK_BITS = $clog2(NUM_BANKS);
   localparam int SET_BITS = $clog2(NUM_SETS);
-  localparam int TAG_E_W = TAG_W + 2;
-  localparam int TAG_ROW_W = NUM_WAYS * TAG_E_W;
+  localparam int TAG_E_W = tag_entry_w(TAG_W);
+  localparam int TAG_ROW_W = tag_row_w(NUM_WAYS, TAG_W);
   localparam int ST_ROW_W = NUM_WAYS * STATE_CODE_W;
 
   // ---------------------------------------------------------------------------

@@ -8,9 +8,25 @@ package iv_bank_pkg;
   localparam int RB_W = 5;  // replay slot index, up to 32 slots
   localparam int REQ_W = $bits(iv_req_beat_t);
   localparam int RSP_W = $bits(iv_rsp_beat_t);
-  localparam int CODE_W = 72;  // one 64-bit word and its SECDED byte
-  localparam int DCODE_W = WORDS_PER_BEAT * CODE_W;
-  localparam int ECC8_W = 8;
+  localparam int DCODE_W = WORDS_PER_BEAT * WORD_CODE_W;
+
+  // replay slots: one per transaction entry and a spare set for new flits
+  localparam int RB_SPARE_SLOTS = 8;
+
+  function automatic int rb_slots(int num_mshrs);
+    return num_mshrs + RB_SPARE_SLOTS;
+  endfunction
+
+  // tag array: each way holds its tag, a valid bit and a parity bit
+  localparam int TAG_META_W = 2;
+
+  function automatic int tag_entry_w(int tag_w);
+    return tag_w + TAG_META_W;
+  endfunction
+
+  function automatic int tag_row_w(int num_ways, int tag_w);
+    return num_ways * tag_entry_w(tag_w);
+  endfunction
 
   // ---------------------------------------------------------------------------
   // Fixed offsets from issue
@@ -105,12 +121,12 @@ package iv_bank_pkg;
   // ---------------------------------------------------------------------------
   // Chain walk state, carried by the flit and parked with it
   // ---------------------------------------------------------------------------
-  // steps of a walk: reading the chain, writing the free slot found earlier,
-  // installing a new overflow bucket and linking the tail to it
   // Pin turn tickets. At most one ticket per replay slot is waiting, and the
   // holder may be in flight besides.
   localparam int PIN_TICKET_W = RB_W + 1;
 
+  // steps of a walk: reading the chain, writing the free slot found earlier,
+  // installing a new overflow bucket and linking the tail to it
   typedef enum logic [1:0] {
     STEP_WALK    = 2'd0,
     STEP_REVISIT = 2'd1,

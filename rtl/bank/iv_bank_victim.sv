@@ -4,6 +4,7 @@
 
 module iv_bank_victim
   import iv_pkg::*;
+  import iv_bank_pkg::*;
 #(
     parameter int BANK_INDEX = 0,
     parameter int NUM_PORTS  = 16,
@@ -22,7 +23,7 @@ module iv_bank_victim
 
     // stage B3 set contents
     input logic           [      $clog2(NUM_SETS)-1:0] set,
-    input logic           [    NUM_WAYS*(TAG_W+2)-1:0] tag_row,
+    input logic           [    tag_row_w(NUM_WAYS, TAG_W)-1:0] tag_row,
     input logic           [              NUM_WAYS-1:0] tag_valid,
     input iv_line_state_t                              way_state   [NUM_WAYS],
     input logic           [              NUM_WAYS-1:0] double_error,
@@ -42,7 +43,7 @@ module iv_bank_victim
 );
 
   localparam int BANK_BITS = $clog2(NUM_BANKS);
-  localparam int TAG_E_W = TAG_W + 2;
+  localparam int TAG_E_W = tag_entry_w(TAG_W);
   localparam logic [MAX_PORTS-1:0] ALL_PORTS = MAX_PORTS'((1 << NUM_PORTS) - 1);
 
   logic [NUM_WAYS-1:0] pinned;

@@ -4,6 +4,7 @@
 
 module iv_bank_write
   import iv_pkg::*;
+  import iv_bank_pkg::*;
 #(
     parameter int NUM_BANKS = 8,
     parameter int NUM_WAYS  = 16,
@@ -44,7 +45,7 @@ module iv_bank_write
     // rows after the bypass
     input logic [              PLRU_W-1:0] plru_bits,
     input logic [NUM_WAYS*STATE_CODE_W-1:0] code_row,
-    input logic [   NUM_WAYS*(TAG_W+2)-1:0] tag_row,
+    input logic [   tag_row_w(NUM_WAYS, TAG_W)-1:0] tag_row,
 
     // writes decided at B3
     output logic                               way_write,
@@ -52,7 +53,7 @@ module iv_bank_write
     output logic                               state_we,
     output logic                               tag_we,
     output logic [         $clog2(NUM_SETS)-1:0] tag_set,
-    output logic [     NUM_WAYS*(TAG_W+2)-1:0] tag_wrow,
+    output logic [     tag_row_w(NUM_WAYS, TAG_W)-1:0] tag_wrow,
 
     // state row write, merged in B4
     output logic                               b4_state_we,
@@ -64,7 +65,7 @@ module iv_bank_write
   localparam int BANK_BITS = $clog2(NUM_BANKS);
   localparam int SET_BITS = $clog2(NUM_SETS);
   localparam int WAY_BITS = $clog2(NUM_WAYS);
-  localparam int TAG_E_W = TAG_W + 2;
+  localparam int TAG_E_W = tag_entry_w(TAG_W);
 
   // ===========================================================================
   // Pseudo-LRU

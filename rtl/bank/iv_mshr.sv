@@ -8,7 +8,7 @@ module iv_mshr
 #(
     parameter int NUM_WAYS  = 16,
     parameter int NUM_MSHRS = 16,
-    parameter int RB_SLOTS  = 24
+    parameter int RB_SLOTS  = rb_slots(NUM_MSHRS)
 ) (
     input logic clk,
     input logic rst_n,

@@ -15,7 +15,7 @@ package iv_hash_pkg;
   localparam int HASH_VALUE_W = 64;
   localparam int HASH_VER_W = 32;
   localparam int BUCKET_W = 8 * LINE_BYTES;
-  localparam int BUCKET_WORDS = BUCKET_W / 64;
+  localparam int BUCKET_WORDS = BUCKET_W / WORD_W;
 
   // bit positions inside the bucket image, byte 0 in bits 7:0
   localparam int BKT_NEXT_LSB = 8 * BKT_NEXT_OFF;

@@ -25,7 +25,7 @@ module iv_ras_inject
     input  logic [       WAY_W-1:0]       tag_way,
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic [    NUM_WAYS-1:0]       tag_valid,
-    output logic [NUM_WAYS*(TAG_W+2)-1:0] tag_flip,
+    output logic [tag_row_w(NUM_WAYS, TAG_W)-1:0] tag_flip,
 
     // state entry write at decide
     input  logic                            state_way_we,
@@ -38,7 +38,7 @@ module iv_ras_inject
 );
 
   localparam int WAY_BITS = $clog2(NUM_WAYS);
-  localparam int TAG_E_W = TAG_W + 2;
+  localparam int TAG_E_W = tag_entry_w(TAG_W);
 
   localparam logic [1:0] TARGET_DATA = 2'd0;
   localparam logic [1:0] TARGET_TAG = 2'd1;

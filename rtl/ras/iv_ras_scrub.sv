@@ -47,7 +47,6 @@ module iv_ras_scrub
 
   localparam int SLOT_W = $clog2(DEPTH);
   localparam int HOLD_W = $clog2(HOLD_STEPS + 1);
-  localparam int WORD_W = 64;
 
   // ===========================================================================
   // Queue

@@ -12,7 +12,7 @@ module iv_ras_sweep
     parameter int NUM_WAYS   = 16,
     parameter int NUM_MSHRS  = 16,
     parameter int NUM_SETS   = 256,
-    parameter int RB_SLOTS   = 24,
+    parameter int RB_SLOTS   = rb_slots(NUM_MSHRS),
     parameter int TAG_W      = 23
 ) (
     input logic clk,
@@ -37,7 +37,7 @@ module iv_ras_sweep
 
     // decide stage
     input logic                                   scan_valid,
-    input logic          [NUM_WAYS*(TAG_W+2)-1:0] scan_tag_row,
+    input logic          [tag_row_w(NUM_WAYS, TAG_W)-1:0] scan_tag_row,
     input logic          [          NUM_WAYS-1:0] scan_tag_valid,
     input logic                                   result_valid,
     input sweep_result_e                          result,
@@ -61,7 +61,7 @@ module iv_ras_sweep
   localparam int SET_BITS = $clog2(NUM_SETS);
   localparam int WAY_BITS = $clog2(NUM_WAYS);
   localparam int ENTRY_BITS = $clog2(NUM_MSHRS);
-  localparam int TAG_E_W = TAG_W + 2;
+  localparam int TAG_E_W = tag_entry_w(TAG_W);
   localparam int BACKOFF = 16;
   localparam int BACKOFF_W = $clog2(BACKOFF + 1);
   localparam int SETTLE = 3;

@@ -7,7 +7,7 @@ module iv_bank_hold_chk
   import iv_bank_pkg::*;
 #(
     parameter int NUM_MSHRS    = 16,
-    parameter int RB_SLOTS     = 24,
+    parameter int RB_SLOTS     = rb_slots(NUM_MSHRS),
     parameter int REPLAY_BOUND = 2048,
     parameter int NUM_LISTS    = 2 * NUM_MSHRS + 3,
     parameter int SLOT_BITS    = $clog2(RB_SLOTS),

@@ -6,7 +6,7 @@ module iv_bank_pin_turn_chk
   import iv_pkg::*;
   import iv_bank_pkg::*;
 #(
-    parameter int RB_SLOTS   = 24,
+    parameter int RB_SLOTS   = rb_slots(MAX_MSHRS),
     parameter int TURN_BOUND = 8192
 ) (
     input logic clk,

@@ -7,7 +7,7 @@ module iv_mshr_chk
   import iv_bank_pkg::*;
 #(
     parameter int NUM_MSHRS  = 16,
-    parameter int RB_SLOTS   = 24,
+    parameter int RB_SLOTS   = rb_slots(NUM_MSHRS),
     parameter int SLOT_DEPTH = 1 << $clog2(RB_SLOTS)
 ) (
     input logic clk,

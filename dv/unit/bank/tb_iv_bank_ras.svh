@@ -16,7 +16,7 @@
   // error invalidates its way and an uncorrectable state recalls the line.
   localparam int TAG_BITS = LINE_ADDR_W - BANK_BITS - SET_BITS;
   localparam int TAG_ENTRY_W = TAG_BITS + 2;
-  localparam int CODE_BITS = iv_bank_pkg::CODE_W;
+  localparam int CODE_BITS = iv_pkg::WORD_CODE_W;
   localparam logic [1:0] TARGET_DATA = 2'd0;
   localparam logic [1:0] TARGET_TAG = 2'd1;
   localparam logic [1:0] TARGET_STATE = 2'd2;
