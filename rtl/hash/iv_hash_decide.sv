@@ -17,9 +17,26 @@ module iv_hash_decide
   localparam int SLOT8_W = 8 * BKT_SLOT8_BYTES;
   localparam int SLOT16_W = 8 * BKT_SLOT16_BYTES;
   localparam int KEY8_W = 64;
+  localparam int KEY8_BYTES = KEY8_W / 8;
+  localparam int KEY16_BYTES = HASH_KEY_W / 8;
+  localparam int VALUE_BYTES = HASH_VALUE_W / 8;
   localparam int MAX_SLOTS = BKT_SLOTS8;
+  localparam int SLOT16_INDEX_W = $clog2(BKT_SLOTS16);
 
   typedef logic [MAX_SLOTS-1:0] slots_t;
+  typedef logic [BEATS_PER_LINE-1:0] beats_t;
+
+  // beats that hold any of the bucket bytes first to first + bytes - 1
+  function automatic beats_t span_beats(int first, int bytes);
+    beats_t beats;
+    for (int b = 0; b < BEATS_PER_LINE; b++) begin
+      beats[b] = (first < (b + 1) * BEAT_BYTES) && (first + bytes > b * BEAT_BYTES);
+    end
+    return beats;
+  endfunction
+
+  localparam beats_t HEADER_BEATS = span_beats(0, BKT_SLOT_OFF);
+  localparam beats_t ALL_BEATS = '1;
 
   // ---------------------------------------------------------------------------
   // Header fields
@@ -94,10 +111,14 @@ module iv_hash_decide
       if (free[i]) first_free = HASH_SLOT_W'(i);
     end
 
-    if (pass.key16) payload_old = payload16[hit_slot[0]];
-    else if (hit_slot == 2'd2) payload_old = payload8[2];
-    else if (hit_slot == 2'd1) payload_old = payload8[1];
-    else payload_old = payload8[0];
+    if (pass.key16) begin
+      payload_old = payload16[hit_slot[SLOT16_INDEX_W-1:0]];
+    end else begin
+      payload_old = payload8[0];
+      for (int i = 1; i < BKT_SLOTS8; i++) begin
+        if (hit_slot == HASH_SLOT_W'(i)) payload_old = payload8[i];
+      end
+    end
   end
 
   // ---------------------------------------------------------------------------
@@ -134,16 +155,17 @@ module iv_hash_decide
   logic [      BUCKET_W-1:0] deleted;
   logic [      BUCKET_W-1:0] linked;
   logic [      BUCKET_W-1:0] fresh;
-  logic [BEATS_PER_LINE-1:0] insert_beats;
-  logic [BEATS_PER_LINE-1:0] add_beats;
+  beats_t                    insert_beats;
+  beats_t                    add_beats;
 
   assign write_slot = (pass.mode == HASH_FILL) ? pass.free_slot : first_free;
 
   always_comb begin
     inserted = pass.data;
     if (pass.key16) begin
-      inserted[SLOT_LSB+int'(write_slot[0])*SLOT16_W+:HASH_KEY_W] = pass.key;
-      inserted[SLOT_LSB+int'(write_slot[0])*SLOT16_W+HASH_KEY_W+:HASH_VALUE_W] = pass.value;
+      inserted[SLOT_LSB+int'(write_slot[SLOT16_INDEX_W-1:0])*SLOT16_W+:HASH_KEY_W] = pass.key;
+      inserted[SLOT_LSB+int'(write_slot[SLOT16_INDEX_W-1:0])*SLOT16_W+HASH_KEY_W+:HASH_VALUE_W] =
+          pass.value;
     end else begin
       inserted[SLOT_LSB+int'(write_slot)*SLOT8_W+:KEY8_W] = pass.key[KEY8_W-1:0];
       inserted[SLOT_LSB+int'(write_slot)*SLOT8_W+KEY8_W+:HASH_VALUE_W] = pass.value;
@@ -172,13 +194,41 @@ module iv_hash_decide
   int add_byte;
 
   assign add_byte = pass.key16 ?
-      BKT_SLOT_OFF + int'(hit_slot[0]) * BKT_SLOT16_BYTES + HASH_KEY_W / 8 :
-      BKT_SLOT_OFF + int'(hit_slot) * BKT_SLOT8_BYTES + KEY8_W / 8;
+      BKT_SLOT_OFF + int'(hit_slot[SLOT16_INDEX_W-1:0]) * BKT_SLOT16_BYTES + KEY16_BYTES :
+      BKT_SLOT_OFF + int'(hit_slot) * BKT_SLOT8_BYTES + KEY8_BYTES;
 
-  // Beat 0 always changes because it holds the header. Beat 1 changes when
-  // the touched slot bytes reach byte 32.
-  assign insert_beats = {pass.key16 || (write_slot != 2'd0), 1'b1};
-  assign add_beats = {pass.key16 || (hit_slot != 2'd0), 1'b1};
+  // Beats written by an insert and an upsert-add, the header beats always.
+  // A slot number past the last slot takes the last slot's beats.
+  beats_t insert_slot_beats;
+  beats_t add_slot_beats;
+
+  always_comb begin
+    insert_slot_beats = '0;
+    add_slot_beats    = '0;
+    if (pass.key16) begin
+      for (int i = 0; i < BKT_SLOTS16; i++) begin
+        if (write_slot[SLOT16_INDEX_W-1:0] >= SLOT16_INDEX_W'(i)) begin
+          insert_slot_beats = span_beats(BKT_SLOT_OFF + i * BKT_SLOT16_BYTES, BKT_SLOT16_BYTES);
+        end
+        if (hit_slot[SLOT16_INDEX_W-1:0] >= SLOT16_INDEX_W'(i)) begin
+          add_slot_beats = span_beats(BKT_SLOT_OFF + i * BKT_SLOT16_BYTES + KEY16_BYTES,
+                                      VALUE_BYTES);
+        end
+      end
+    end else begin
+      for (int i = 0; i < BKT_SLOTS8; i++) begin
+        if (write_slot >= HASH_SLOT_W'(i)) begin
+          insert_slot_beats = span_beats(BKT_SLOT_OFF + i * BKT_SLOT8_BYTES, BKT_SLOT8_BYTES);
+        end
+        if (hit_slot >= HASH_SLOT_W'(i)) begin
+          add_slot_beats = span_beats(BKT_SLOT_OFF + i * BKT_SLOT8_BYTES + KEY8_BYTES, VALUE_BYTES);
+        end
+      end
+    end
+  end
+
+  assign insert_beats = HEADER_BEATS | insert_slot_beats;
+  assign add_beats    = HEADER_BEATS | add_slot_beats;
 
   // ---------------------------------------------------------------------------
   // Decision
@@ -220,7 +270,7 @@ module iv_hash_decide
       mid.payload        = pass.value;
       mid.version_select = HASH_VER_ONE;
       mid.bump_version   = 1'b1;
-      mid.write_beats    = 2'b01;
+      mid.write_beats    = HEADER_BEATS;
       mid.data           = linked;
 
     end else if (hit) begin
@@ -244,7 +294,7 @@ module iv_hash_decide
           mid.result         = RES_HIT;
           mid.version_select = HASH_VER_INCR;
           mid.bump_version   = 1'b1;
-          mid.write_beats    = 2'b01;
+          mid.write_beats    = HEADER_BEATS;
           mid.data           = deleted;
         end
         default: begin
@@ -279,7 +329,7 @@ module iv_hash_decide
     end else if (!at_limit) begin
       mid.kind        = HASH_NEW_BUCKET;
       mid.result      = RES_OK;
-      mid.write_beats = 2'b11;
+      mid.write_beats = ALL_BEATS;
       mid.data        = fresh;
 
     end else begin
