@@ -14,10 +14,10 @@ module iv_csr_chk
     input logic                  apb_penable,
     input logic                  apb_pwrite,
     input logic [APB_ADDR_W-1:0] apb_paddr,
-    input logic [          31:0] apb_pwdata,
+    input logic [ APB_DATA_W-1:0] apb_pwdata,
     input logic                  apb_pready,
     input logic                  apb_pslverr,
-    input logic [          31:0] apb_prdata,
+    input logic [ APB_DATA_W-1:0] apb_prdata,
 
     // error log
     input logic [LOG_COUNT_W-1:0] log_count,
@@ -45,31 +45,49 @@ module iv_csr_chk
   );
 
   // ===========================================================================
+  // Previous cycle
+  // ===========================================================================
+  // The checks that look one cycle back compare with registered copies, which
+  // the simulator and Verilator judge alike, instead of $past and |=>.
+  logic                   out_of_reset_q;
+  logic                   setup_q;
+  logic                   open_q;
+  logic [ APB_ADDR_W-1:0] paddr_q;
+  logic                   pwrite_q;
+  logic [  APB_DATA_W-1:0] pwdata_q;
+  logic [LOG_COUNT_W-1:0] log_next_q;
+  logic                   irq_next_q;
+
+  always_ff @(posedge clk) begin
+    out_of_reset_q <= rst_n;
+    setup_q        <= active && apb_psel && !apb_penable;
+    open_q         <= active && apb_psel && !(apb_penable && apb_pready);
+    paddr_q        <= apb_paddr;
+    pwrite_q       <= apb_pwrite;
+    pwdata_q       <= apb_pwdata;
+    log_next_q     <= log_count + num_written[LOG_COUNT_W-1:0] - LOG_COUNT_W'(pop_fire);
+    irq_next_q     <= |(irq_status & irq_enable);
+  end
+
+  // ===========================================================================
   // APB handshake
   // ===========================================================================
   a_ready_in_reset :
   assert property (@(posedge clk) !rst_n |=> !apb_pready);
 
   a_zero_wait :
-  assert property (@(posedge clk) active && $past(rst_n) |-> apb_pready);
+  assert property (@(posedge clk) active && out_of_reset_q |-> apb_pready);
 
   a_setup_then_access :
-  assert property (@(posedge clk) disable iff (!active)
-      apb_psel && !apb_penable |=> apb_psel && apb_penable);
+  assert property (@(posedge clk) disable iff (!active) setup_q |-> apb_psel && apb_penable);
 
   a_enable_needs_select :
   assert property (@(posedge clk) disable iff (!active) apb_penable |-> apb_psel);
 
   a_request_stable :
   assert property (@(posedge clk) disable iff (!active)
-      apb_psel && !(apb_penable && apb_pready) |=>
-      $stable(
-      apb_paddr
-  ) && $stable(
-      apb_pwrite
-  ) && (!apb_pwrite || $stable(
-      apb_pwdata
-  )));
+      open_q |-> (apb_paddr === paddr_q) && (apb_pwrite === pwrite_q) &&
+      (!apb_pwrite || (apb_pwdata === pwdata_q)));
 
   a_error_in_access :
   assert property (@(posedge clk) disable iff (!active)
@@ -100,25 +118,13 @@ module iv_csr_chk
   assert property (@(posedge clk) disable iff (!active) pop_fire |-> log_count != '0);
 
   a_log_step :
-  assert property (@(posedge clk) active && $past(
-      rst_n
-  ) |-> log_count == $past(
-      log_count
-  ) + $past(
-      num_written[LOG_COUNT_W-1:0]
-  ) - LOG_COUNT_W'($past(
-      pop_fire
-  )));
+  assert property (@(posedge clk) active && out_of_reset_q |-> log_count == log_next_q);
 
   // ===========================================================================
   // Interrupt
   // ===========================================================================
   a_irq_level :
-  assert property (@(posedge clk) active && $past(
-      rst_n
-  ) |-> irq == $past(
-      |(irq_status & irq_enable)
-  ));
+  assert property (@(posedge clk) active && out_of_reset_q |-> irq == irq_next_q);
 
   // ===========================================================================
   // Coverage

@@ -115,72 +115,106 @@ module iv_port_chk
   // ---------------------------------------------------------------------------
   // Handshake stability
   // ---------------------------------------------------------------------------
-  for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank
-    a_req_stable :
-    assert property (@(posedge clk) disable iff (!active)
-        req_valid[b] && !req_ready[b] |=> req_valid[b] && $stable(
-        req_beat[b]
-    ));
+  // Each check compares with a registered copy of the cycle before, taken only
+  // while the checker is active, so that the simulator and Verilator judge it
+  // alike. Verilator samples a $past argument or a |=> antecedent that names
+  // only generate-loop nets once for the whole loop.
+  logic               [NUM_BANKS-1:0] req_held_q;
+  logic               [NUM_BANKS-1:0] req_first_q;
+  iv_req_beat_t       [NUM_BANKS-1:0] req_beat_q;
+  logic                               rsp_held_q;
+  iv_rsp_beat_t                       rsp_beat_q;
+  logic                               eng_rsp_held_q;
+  logic                    [ID_W-1:0] eng_rsp_id_q;
+  logic                               eng_rsp_last_q;
+  logic                  [BEAT_W-1:0] eng_rsp_data_q;
+  logic                               snp_held_q;
+  iv_snp_msg_t                        snp_q;
+  logic                               eng_snp_held_q;
+  logic                               eng_snp_kind_q;
+  logic             [LINE_ADDR_W-1:0] eng_snp_line_q;
+  logic                               eng_snpr_held_q;
+  logic             [LINE_ADDR_W-1:0] eng_snpr_line_q;
+  logic                         [1:0] eng_snpr_state_q;
+  logic                               eng_snpr_last_q;
+  logic                               snpr_held_q;
+  logic                               snpr_first_q;
+  iv_snp_rsp_beat_t                   snpr_beat_q;
 
-    // the second WriteBack beat is offered right behind the first
-    a_req_second_beat :
-    assert property (@(posedge clk) disable iff (!active)
-        req_valid[b] && req_ready[b] && !req_beat[b].last
-        |=> req_valid[b] && req_beat[b].beat);
+  always_ff @(posedge clk) begin
+    req_held_q       <= {NUM_BANKS{active}} & req_valid & ~req_ready;
+    rsp_held_q       <= active && rsp_valid && !rsp_ready;
+    eng_rsp_held_q   <= active && eng_rsp_valid && !eng_rsp_ready;
+    snp_held_q       <= active && snp_valid && !snp_ready;
+    eng_snp_held_q   <= active && eng_snp_valid && !eng_snp_ready;
+    eng_snpr_held_q  <= active && eng_snpr_valid && !eng_snpr_ready;
+    snpr_held_q      <= active && snpr_valid && !snpr_ready;
+    snpr_first_q     <= active && snpr_valid && snpr_ready && !snpr_beat.last;
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      req_first_q[b] <= active && req_valid[b] && req_ready[b] && !req_beat[b].last;
+    end
+
+    req_beat_q       <= req_beat;
+    rsp_beat_q       <= rsp_beat;
+    eng_rsp_id_q     <= eng_rsp_id;
+    eng_rsp_last_q   <= eng_rsp_last;
+    eng_rsp_data_q   <= eng_rsp_data;
+    snp_q            <= snp;
+    eng_snp_kind_q   <= eng_snp_kind;
+    eng_snp_line_q   <= eng_snp_line;
+    eng_snpr_line_q  <= eng_snpr_line;
+    eng_snpr_state_q <= eng_snpr_state;
+    eng_snpr_last_q  <= eng_snpr_last;
+    snpr_beat_q      <= snpr_beat;
   end
+
+  // per bank: offer held, and the second WriteBack beat right behind the first
+  logic [NUM_BANKS-1:0] req_kept;
+  logic [NUM_BANKS-1:0] req_second;
+
+  always_comb begin
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      req_kept[b]   = req_valid[b] && (req_beat[b] === req_beat_q[b]);
+      req_second[b] = req_valid[b] && req_beat[b].beat;
+    end
+  end
+
+  a_req_stable :
+  assert property (@(posedge clk) disable iff (!active) (req_held_q & ~req_kept) == '0);
+
+  a_req_second_beat :
+  assert property (@(posedge clk) disable iff (!active) (req_first_q & ~req_second) == '0);
 
   a_rsp_stable :
   assert property (@(posedge clk) disable iff (!active)
-      rsp_valid && !rsp_ready |=> rsp_valid && $stable(
-      rsp_beat
-  ));
+      rsp_held_q |-> rsp_valid && (rsp_beat === rsp_beat_q));
 
   a_eng_rsp_stable :
   assert property (@(posedge clk) disable iff (!active)
-      eng_rsp_valid && !eng_rsp_ready
-      |=> eng_rsp_valid && $stable(
-      eng_rsp_id
-  ) && $stable(
-      eng_rsp_last
-  ) && $stable(
-      eng_rsp_data
-  ));
+      eng_rsp_held_q |-> eng_rsp_valid && (eng_rsp_id === eng_rsp_id_q) &&
+      (eng_rsp_last === eng_rsp_last_q) && (eng_rsp_data === eng_rsp_data_q));
 
   a_snp_stable :
   assert property (@(posedge clk) disable iff (!active)
-      snp_valid && !snp_ready |=> snp_valid && $stable(
-      snp
-  ));
+      snp_held_q |-> snp_valid && (snp === snp_q));
 
   a_eng_snp_stable :
   assert property (@(posedge clk) disable iff (!active)
-      eng_snp_valid && !eng_snp_ready
-      |=> eng_snp_valid && $stable(
-      eng_snp_kind
-  ) && $stable(
-      eng_snp_line
-  ));
+      eng_snp_held_q |-> eng_snp_valid && (eng_snp_kind === eng_snp_kind_q) &&
+      (eng_snp_line === eng_snp_line_q));
 
   a_eng_snpr_stable :
   assert property (@(posedge clk) disable iff (!active)
-      eng_snpr_valid && !eng_snpr_ready
-      |=> eng_snpr_valid && $stable(
-      eng_snpr_line
-  ) && $stable(
-      eng_snpr_state
-  ) && $stable(
-      eng_snpr_last
-  ));
+      eng_snpr_held_q |-> eng_snpr_valid && (eng_snpr_line === eng_snpr_line_q) &&
+      (eng_snpr_state === eng_snpr_state_q) && (eng_snpr_last === eng_snpr_last_q));
 
   a_snpr_stable :
   assert property (@(posedge clk) disable iff (!active)
-      snpr_valid && !snpr_ready |=> snpr_valid && $stable(
-      snpr_beat
-  ));
+      snpr_held_q |-> snpr_valid && (snpr_beat === snpr_beat_q));
 
   a_snpr_second_beat :
   assert property (@(posedge clk) disable iff (!active)
-      snpr_valid && snpr_ready && !snpr_beat.last |=> snpr_valid && snpr_beat.beat);
+      snpr_first_q |-> snpr_valid && snpr_beat.beat);
 
   // ---------------------------------------------------------------------------
   // Coverage
