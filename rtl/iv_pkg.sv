@@ -163,14 +163,17 @@ package iv_pkg;
   // ---------------------------------------------------------------------------
   // Configuration
   // ---------------------------------------------------------------------------
+  localparam int CHAIN_LIMIT_W  = 2;
+  localparam int LOG2_BUCKETS_W = 5;
+
   typedef struct packed {
-    logic                   enable;
-    logic                   key16;
-    logic [1:0]             chain_limit_m1;  // chain depth limit minus one
-    logic [4:0]             log2_buckets;
-    logic [LINE_ADDR_W-1:0] base_line;
-    logic [LINE_ADDR_W-1:0] ovf_base_line;
-    logic [LINE_ADDR_W-1:0] ovf_lines;
+    logic                      enable;
+    logic                      key16;
+    logic [CHAIN_LIMIT_W-1:0]  chain_limit_m1;  // chain depth limit minus one
+    logic [LOG2_BUCKETS_W-1:0] log2_buckets;
+    logic [LINE_ADDR_W-1:0]    base_line;
+    logic [LINE_ADDR_W-1:0]    ovf_base_line;
+    logic [LINE_ADDR_W-1:0]    ovf_lines;
   } iv_desc_t;
 
   // sweep operation, as in MAINT_CTRL.OP
@@ -192,7 +195,7 @@ package iv_pkg;
     iv_atomic_e             atomic_op;
     logic [TABLE_W-1:0]     table_id;
     logic                   key16;
-    logic [1:0]             chain_limit_m1;
+    logic [CHAIN_LIMIT_W-1:0] chain_limit_m1;
     logic                   pin;             // pin on hit
     logic [BEAT_BYTES-1:0]  strobe;          // host writes only
     logic                   beat;

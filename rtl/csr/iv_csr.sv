@@ -178,18 +178,18 @@ module iv_csr
   logic                      apb_penable;
   logic                      apb_pwrite;
   logic     [APB_ADDR_W-1:0] apb_paddr;
-  logic     [          31:0] apb_pwdata;
+  logic     [ APB_DATA_W-1:0] apb_pwdata;
   logic     [           3:0] apb_pstrb;
   logic                      apb_pready;
   logic                      apb_pslverr;
-  logic     [          31:0] apb_prdata;
+  logic     [ APB_DATA_W-1:0] apb_prdata;
 
   csr_sel_t                  sel;
   logic                      access_error;
   logic                      before_access;
   logic                      write_fire;
-  logic     [          31:0] read_value;
-  logic     [          31:0] bump_value;
+  logic     [ APB_DATA_W-1:0] read_value;
+  logic     [ APB_DATA_W-1:0] bump_value;
 
   assign apb_psel = apb.psel;
   assign apb_penable = apb.penable;
@@ -275,17 +275,22 @@ module iv_csr
     end else if (write_desc) begin
       unique case (sel.kind)
         REG_DESC_CTRL: begin
-          desc[table_index].enable         <= apb_pwdata[0];
-          desc[table_index].key16          <= apb_pwdata[1];
-          desc[table_index].chain_limit_m1 <= apb_pwdata[5:4];
-          desc[table_index].log2_buckets   <= apb_pwdata[12:8];
+          desc[table_index].enable         <= apb_pwdata[DESC_ENABLE_BIT];
+          desc[table_index].key16          <= apb_pwdata[DESC_KEY16_BIT];
+          desc[table_index].chain_limit_m1 <= apb_pwdata[DESC_CHAIN_LIMIT_LSB+:CHAIN_LIMIT_W];
+          desc[table_index].log2_buckets   <= apb_pwdata[DESC_LOG2_BUCKETS_LSB+:LOG2_BUCKETS_W];
         end
-        REG_BASE_LO:      desc[table_index].base_line[25:0] <= apb_pwdata[31:6];
-        REG_BASE_HI:      desc[table_index].base_line[33:26] <= apb_pwdata[7:0];
-        REG_OVF_BASE_LO:  desc[table_index].ovf_base_line[25:0] <= apb_pwdata[31:6];
-        REG_OVF_BASE_HI:  desc[table_index].ovf_base_line[33:26] <= apb_pwdata[7:0];
-        REG_OVF_LINES_LO: desc[table_index].ovf_lines[31:0] <= apb_pwdata;
-        REG_OVF_LINES_HI: desc[table_index].ovf_lines[33:32] <= apb_pwdata[1:0];
+        REG_BASE_LO:
+        desc[table_index].base_line[0+:ADDR_LO_LINE_W] <= apb_pwdata[ADDR_LO_LSB+:ADDR_LO_LINE_W];
+        REG_BASE_HI:
+        desc[table_index].base_line[ADDR_LO_LINE_W+:ADDR_HI_W] <= apb_pwdata[0+:ADDR_HI_W];
+        REG_OVF_BASE_LO:
+        desc[table_index].ovf_base_line[0+:ADDR_LO_LINE_W] <= apb_pwdata[ADDR_LO_LSB+:ADDR_LO_LINE_W];
+        REG_OVF_BASE_HI:
+        desc[table_index].ovf_base_line[ADDR_LO_LINE_W+:ADDR_HI_W] <= apb_pwdata[0+:ADDR_HI_W];
+        REG_OVF_LINES_LO: desc[table_index].ovf_lines[0+:APB_DATA_W] <= apb_pwdata;
+        REG_OVF_LINES_HI:
+        desc[table_index].ovf_lines[APB_DATA_W+:LINES_HI_W] <= apb_pwdata[0+:LINES_HI_W];
         // write_desc is set for the seven kinds above only.
         /* verilator coverage_off */
         default:          ;
@@ -303,7 +308,7 @@ module iv_csr
   logic [    CLASS_W-1:0]                  prefetch_class;
   logic [  NUM_PORTS-1:0][PIN_COUNT_W-1:0] quota;
   logic                                    pf_enable;
-  logic [            3:0]                  pf_distance;
+  logic [PF_DISTANCE_W-1:0]                pf_distance;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -318,11 +323,13 @@ module iv_csr
       unique case (sel.kind)
         REG_PART_MASK: part_mask[class_index] <= apb_pwdata[MAX_WAYS-1:0] & WAY_MASK;
         REG_REQ_CLASS0: begin
-          for (int p = 0; p < NUM_PORTS; p++) engine_class[p] <= apb_pwdata[2*p+:CLASS_W];
+          for (int p = 0; p < NUM_PORTS; p++) begin
+            engine_class[p] <= apb_pwdata[p*CLASS_ENGINE_STRIDE+:CLASS_W];
+          end
         end
         REG_REQ_CLASS1: begin
-          host_class     <= apb_pwdata[1:0];
-          prefetch_class <= apb_pwdata[3:2];
+          host_class     <= apb_pwdata[CLASS_HOST_LSB+:CLASS_W];
+          prefetch_class <= apb_pwdata[CLASS_PREFETCH_LSB+:CLASS_W];
         end
         REG_QUOTA: begin
           for (int p = 0; p < NUM_PORTS; p++) begin
@@ -330,8 +337,8 @@ module iv_csr
           end
         end
         REG_PF_CTRL: begin
-          pf_enable   <= apb_pwdata[0];
-          pf_distance <= apb_pwdata[7:4];
+          pf_enable   <= apb_pwdata[PF_ENABLE_BIT];
+          pf_distance <= apb_pwdata[PF_DISTANCE_LSB+:PF_DISTANCE_W];
         end
         default:       ;
       endcase
@@ -350,15 +357,15 @@ module iv_csr
   logic [  NUM_BANKS-1:0]                  bank_done;
   logic [  NUM_BANKS-1:0]                  bank_pinned;
   logic [  NUM_BANKS-1:0][LINE_ADDR_W-1:0] bank_pinned_line;
-  logic [           31:0]                  maint_ctrl_value;
-  logic [           31:0]                  maint_status_value;
-  logic [           31:0]                  maint_start_lo_value;
-  logic [           31:0]                  maint_start_hi_value;
-  logic [           31:0]                  maint_end_lo_value;
-  logic [           31:0]                  maint_end_hi_value;
-  logic [           31:0]                  maint_pinned_count_value;
-  logic [           31:0]                  maint_pinned_lo_value;
-  logic [           31:0]                  maint_pinned_hi_value;
+  logic [  APB_DATA_W-1:0]                  maint_ctrl_value;
+  logic [  APB_DATA_W-1:0]                  maint_status_value;
+  logic [  APB_DATA_W-1:0]                  maint_start_lo_value;
+  logic [  APB_DATA_W-1:0]                  maint_start_hi_value;
+  logic [  APB_DATA_W-1:0]                  maint_end_lo_value;
+  logic [  APB_DATA_W-1:0]                  maint_end_hi_value;
+  logic [  APB_DATA_W-1:0]                  maint_pinned_count_value;
+  logic [  APB_DATA_W-1:0]                  maint_pinned_lo_value;
+  logic [  APB_DATA_W-1:0]                  maint_pinned_hi_value;
   logic                                    maint_done;
 
   iv_csr_maint #(
@@ -414,10 +421,10 @@ module iv_csr
   // number beyond the build arms no bank. Every write drops the bank's arm
   // for a cycle, so a bank that has just corrupted a write is armed afresh
   // even when the write meets its done.
-  logic                 ras_arm;
-  logic [          1:0] ras_target;
-  logic                 ras_double;
-  logic [          2:0] ras_bank;
+  logic                    ras_arm;
+  logic [RAS_TARGET_W-1:0] ras_target;
+  logic                    ras_double;
+  logic [  RAS_BANK_W-1:0] ras_bank;
   logic [NUM_BANKS-1:0] inject_done;
   logic                 ras_write;
   logic [NUM_BANKS-1:0] inject_arm;
@@ -430,7 +437,7 @@ module iv_csr
   always_ff @(posedge clk) begin
     if (!rst_n) inject_arm <= '0;
     else if (ras_write || inject_done != '0) inject_arm <= '0;
-    else for (int b = 0; b < NUM_BANKS; b++) inject_arm[b] <= ras_arm && ras_bank == 3'(b);
+    else for (int b = 0; b < NUM_BANKS; b++) inject_arm[b] <= ras_arm && ras_bank == RAS_BANK_W'(b);
   end
 
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_inject
@@ -447,10 +454,10 @@ module iv_csr
       ras_double <= 1'b0;
       ras_bank   <= '0;
     end else if (ras_write) begin
-      ras_arm    <= apb_pwdata[0];
-      ras_target <= apb_pwdata[5:4];
-      ras_double <= apb_pwdata[8];
-      ras_bank   <= apb_pwdata[14:12];
+      ras_arm    <= apb_pwdata[RAS_ARM_BIT];
+      ras_target <= apb_pwdata[RAS_TARGET_LSB+:RAS_TARGET_W];
+      ras_double <= apb_pwdata[RAS_DOUBLE_BIT];
+      ras_bank   <= apb_pwdata[RAS_BANK_LSB+:RAS_BANK_W];
     end else if (inject_done != '0) begin
       ras_arm <= 1'b0;
     end
@@ -474,9 +481,9 @@ module iv_csr
   logic          [NUM_ERR_SRCS-1:0]       src_valid;
   iv_err_event_t [NUM_ERR_SRCS-1:0]       src_event;
   logic          [ NUM_ERR_CODES:1]       count_clear;
-  logic          [ NUM_ERR_CODES:1][31:0] err_count;
+  logic          [ NUM_ERR_CODES:1][APB_DATA_W-1:0] err_count;
   logic                                   overflow_clear;
-  logic          [            31:0]       overflow_count;
+  logic          [   APB_DATA_W-1:0]       overflow_count;
   logic                                   log_pop;
   logic          [ LOG_COUNT_W-1:0]       log_count;
   logic                                   log_valid;
@@ -547,14 +554,14 @@ module iv_csr
   logic     [  NUM_BANKS-1:0]                  bump_write_lo;
   logic     [  NUM_BANKS-1:0]                  bump_write_hi;
   logic     [    TABLE_W-1:0]                  bump_write_table;
-  logic     [           31:0]                  bump_write_data;
+  logic     [  APB_DATA_W-1:0]                  bump_write_data;
   logic     [  NUM_BANKS-1:0][LINE_ADDR_W-1:0] bank_line;
   logic     [  NUM_BANKS-1:0][LINE_ADDR_W-1:0] bank_line_q;
   csr_reg_e                                    bump_read_kind;
   logic     [     BANK_W-1:0]                  bump_read_bank;
   logic     [LINE_ADDR_W-1:0]                  bump_line;
-  logic     [           31:0]                  bump_lo;
-  logic     [           31:0]                  bump_hi;
+  logic     [  APB_DATA_W-1:0]                  bump_lo;
+  logic     [  APB_DATA_W-1:0]                  bump_hi;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -596,8 +603,8 @@ module iv_csr
     end
   end
 
-  assign bump_lo = {bump_line[25:0], 6'd0};
-  assign bump_hi = {24'd0, bump_line[33:26]};
+  assign bump_lo = addr_lo(bump_line);
+  assign bump_hi = addr_hi(bump_line);
 
   always_comb begin
     unique case (bump_read_kind)
@@ -611,9 +618,9 @@ module iv_csr
   // Read data
   // ===========================================================================
   iv_desc_t                   read_desc;
-  logic     [           31:0] class0;
+  logic     [  APB_DATA_W-1:0] class0;
   logic     [PIN_COUNT_W-1:0] read_quota;
-  logic     [           31:0] read_count;
+  logic     [  APB_DATA_W-1:0] read_count;
 
   assign read_desc = desc[table_index];
 
@@ -621,7 +628,7 @@ module iv_csr
     class0     = '0;
     read_quota = '0;
     for (int p = 0; p < NUM_PORTS; p++) begin
-      class0[2*p+:CLASS_W] = engine_class[p];
+      class0[p*CLASS_ENGINE_STRIDE+:CLASS_W] = engine_class[p];
       if (port_index == PORT_W'(p)) read_quota = quota[p];
     end
   end
@@ -638,33 +645,41 @@ module iv_csr
     unique case (sel.kind)
       REG_ID: read_value = CSR_ID;
       REG_VERSION: read_value = CSR_VERSION;
-      REG_BUILD0:
-      read_value = {
-        3'd0, 5'(NUM_MSHRS), 3'd0, 5'(NUM_WAYS), 4'd0, 4'(NUM_BANKS), 3'd0, 5'(NUM_PORTS)
-      };
-      REG_BUILD1: read_value = {3'd0, 5'(NUM_TABLES), 4'd0, 4'(REQ_CREDITS), 7'd0, 9'(NUM_SETS)};
-      REG_STATUS: read_value = {31'd0, status_ready};
-      REG_DESC_CTRL:
-      read_value = {
-        19'd0,
-        read_desc.log2_buckets,
-        2'd0,
-        read_desc.chain_limit_m1,
-        2'd0,
-        read_desc.key16,
-        read_desc.enable
-      };
-      REG_BASE_LO: read_value = {read_desc.base_line[25:0], 6'd0};
-      REG_BASE_HI: read_value = {24'd0, read_desc.base_line[33:26]};
-      REG_OVF_BASE_LO: read_value = {read_desc.ovf_base_line[25:0], 6'd0};
-      REG_OVF_BASE_HI: read_value = {24'd0, read_desc.ovf_base_line[33:26]};
-      REG_OVF_LINES_LO: read_value = read_desc.ovf_lines[31:0];
-      REG_OVF_LINES_HI: read_value = {30'd0, read_desc.ovf_lines[33:32]};
-      REG_PART_MASK: read_value = 32'(part_mask[class_index]);
+      REG_BUILD0: begin
+        read_value[BUILD_PORTS_LSB+:BUILD_PORTS_W] = BUILD_PORTS_W'(NUM_PORTS);
+        read_value[BUILD_BANKS_LSB+:BUILD_BANKS_W] = BUILD_BANKS_W'(NUM_BANKS);
+        read_value[BUILD_WAYS_LSB+:BUILD_WAYS_W]   = BUILD_WAYS_W'(NUM_WAYS);
+        read_value[BUILD_MSHRS_LSB+:BUILD_MSHRS_W] = BUILD_MSHRS_W'(NUM_MSHRS);
+      end
+      REG_BUILD1: begin
+        read_value[BUILD_SETS_LSB+:BUILD_SETS_W]       = BUILD_SETS_W'(NUM_SETS);
+        read_value[BUILD_CREDITS_LSB+:BUILD_CREDITS_W] = BUILD_CREDITS_W'(REQ_CREDITS);
+        read_value[BUILD_TABLES_LSB+:BUILD_TABLES_W]   = BUILD_TABLES_W'(NUM_TABLES);
+      end
+      REG_STATUS: read_value[STATUS_READY_BIT] = status_ready;
+      REG_DESC_CTRL: begin
+        read_value[DESC_ENABLE_BIT]                             = read_desc.enable;
+        read_value[DESC_KEY16_BIT]                              = read_desc.key16;
+        read_value[DESC_CHAIN_LIMIT_LSB+:CHAIN_LIMIT_W]         = read_desc.chain_limit_m1;
+        read_value[DESC_LOG2_BUCKETS_LSB+:LOG2_BUCKETS_W]       = read_desc.log2_buckets;
+      end
+      REG_BASE_LO: read_value = addr_lo(read_desc.base_line);
+      REG_BASE_HI: read_value = addr_hi(read_desc.base_line);
+      REG_OVF_BASE_LO: read_value = addr_lo(read_desc.ovf_base_line);
+      REG_OVF_BASE_HI: read_value = addr_hi(read_desc.ovf_base_line);
+      REG_OVF_LINES_LO: read_value = read_desc.ovf_lines[0+:APB_DATA_W];
+      REG_OVF_LINES_HI: read_value[0+:LINES_HI_W] = read_desc.ovf_lines[APB_DATA_W+:LINES_HI_W];
+      REG_PART_MASK: read_value = APB_DATA_W'(part_mask[class_index]);
       REG_REQ_CLASS0: read_value = class0;
-      REG_REQ_CLASS1: read_value = {28'd0, prefetch_class, host_class};
-      REG_QUOTA: read_value = 32'(read_quota);
-      REG_PF_CTRL: read_value = {24'd0, pf_distance, 3'd0, pf_enable};
+      REG_REQ_CLASS1: begin
+        read_value[CLASS_HOST_LSB+:CLASS_W]     = host_class;
+        read_value[CLASS_PREFETCH_LSB+:CLASS_W] = prefetch_class;
+      end
+      REG_QUOTA: read_value = APB_DATA_W'(read_quota);
+      REG_PF_CTRL: begin
+        read_value[PF_ENABLE_BIT]                   = pf_enable;
+        read_value[PF_DISTANCE_LSB+:PF_DISTANCE_W]  = pf_distance;
+      end
       REG_MAINT_CTRL: read_value = maint_ctrl_value;
       REG_MAINT_STATUS: read_value = maint_status_value;
       REG_MAINT_START_LO: read_value = maint_start_lo_value;
@@ -674,17 +689,25 @@ module iv_csr
       REG_MAINT_PINNED_COUNT: read_value = maint_pinned_count_value;
       REG_MAINT_PINNED_ADDR_LO: read_value = maint_pinned_lo_value;
       REG_MAINT_PINNED_ADDR_HI: read_value = maint_pinned_hi_value;
-      REG_RAS_INJECT:
-      read_value = {17'd0, ras_bank, 3'd0, ras_double, 2'd0, ras_target, 3'd0, ras_arm};
+      REG_RAS_INJECT: begin
+        read_value[RAS_ARM_BIT]                   = ras_arm;
+        read_value[RAS_TARGET_LSB+:RAS_TARGET_W]  = ras_target;
+        read_value[RAS_DOUBLE_BIT]                = ras_double;
+        read_value[RAS_BANK_LSB+:RAS_BANK_W]      = ras_bank;
+      end
       REG_ERR_COUNT: read_value = read_count;
-      REG_ERR_LOG_STATUS: read_value = 32'(log_count);
+      REG_ERR_LOG_STATUS: read_value = APB_DATA_W'(log_count);
       REG_ERR_LOG_OVERFLOW: read_value = overflow_count;
-      REG_ERR_LOG_CODE: read_value = {log_valid, 18'd0, log_unit, 3'd0, log_code};
-      REG_ERR_LOG_INFO: read_value = {16'd0, log_info};
-      REG_ERR_LOG_ADDR_LO: read_value = log_addr[31:0];
-      REG_ERR_LOG_ADDR_HI: read_value = {24'd0, log_addr[39:32]};
-      REG_IRQ_STATUS: read_value = {24'd0, irq_status};
-      REG_IRQ_ENABLE: read_value = {24'd0, irq_enable};
+      REG_ERR_LOG_CODE: begin
+        read_value[LOG_CODE_LSB+:ERR_CODE_W] = log_code;
+        read_value[LOG_UNIT_LSB+:ERR_UNIT_W] = log_unit;
+        read_value[LOG_VALID_BIT]            = log_valid;
+      end
+      REG_ERR_LOG_INFO: read_value = APB_DATA_W'(log_info);
+      REG_ERR_LOG_ADDR_LO: read_value = log_addr[0+:APB_DATA_W];
+      REG_ERR_LOG_ADDR_HI: read_value = APB_DATA_W'(log_addr[APB_DATA_W+:ADDR_HI_W]);
+      REG_IRQ_STATUS: read_value = APB_DATA_W'(irq_status);
+      REG_IRQ_ENABLE: read_value = APB_DATA_W'(irq_enable);
       default: read_value = '0;
     endcase
   end

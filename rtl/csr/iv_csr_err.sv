@@ -19,9 +19,9 @@ module iv_csr_err
 
     // counters
     input  logic [NUM_ERR_CODES:1]       count_clear,
-    output logic [NUM_ERR_CODES:1][31:0] count,
+    output logic [NUM_ERR_CODES:1][APB_DATA_W-1:0] count,
     input  logic                         overflow_clear,
-    output logic [           31:0]       overflow_count,
+    output logic [  APB_DATA_W-1:0]       overflow_count,
 
     // log head
     input  logic                   log_pop,
@@ -79,10 +79,11 @@ module iv_csr_err
     return bits;
   endfunction
 
-  function automatic logic [31:0] add_saturate(logic [31:0] value, logic [NUM_W-1:0] step);
-    logic [32:0] sum;
-    sum = {1'b0, value} + 33'(step);
-    return sum[32] ? '1 : sum[31:0];
+  function automatic logic [APB_DATA_W-1:0] add_saturate(logic [APB_DATA_W-1:0] value,
+                                                       logic [NUM_W-1:0] step);
+    logic [APB_DATA_W:0] sum;
+    sum = {1'b0, value} + (APB_DATA_W + 1)'(step);
+    return sum[APB_DATA_W] ? '1 : sum[APB_DATA_W-1:0];
   endfunction
 
   // ===========================================================================

@@ -4,6 +4,7 @@
 
 module iv_csr_maint
   import iv_pkg::*;
+  import iv_csr_pkg::*;
 #(
     parameter int NUM_BANKS = 8
 ) (
@@ -17,7 +18,7 @@ module iv_csr_maint
     input logic        start_hi_write,
     input logic        end_lo_write,
     input logic        end_hi_write,
-    input logic [31:0] wdata,
+    input logic [APB_DATA_W-1:0] wdata,
 
     // table scopes
     input iv_desc_t [NUM_TABLES-1:0] desc,
@@ -34,15 +35,15 @@ module iv_csr_maint
     input  logic [  NUM_BANKS-1:0][LINE_ADDR_W-1:0] bank_pinned_line,
 
     // read values and interrupt
-    output logic [31:0] ctrl_value,
-    output logic [31:0] status_value,
-    output logic [31:0] start_lo_value,
-    output logic [31:0] start_hi_value,
-    output logic [31:0] end_lo_value,
-    output logic [31:0] end_hi_value,
-    output logic [31:0] pinned_count_value,
-    output logic [31:0] pinned_lo_value,
-    output logic [31:0] pinned_hi_value,
+    output logic [APB_DATA_W-1:0] ctrl_value,
+    output logic [APB_DATA_W-1:0] status_value,
+    output logic [APB_DATA_W-1:0] start_lo_value,
+    output logic [APB_DATA_W-1:0] start_hi_value,
+    output logic [APB_DATA_W-1:0] end_lo_value,
+    output logic [APB_DATA_W-1:0] end_hi_value,
+    output logic [APB_DATA_W-1:0] pinned_count_value,
+    output logic [APB_DATA_W-1:0] pinned_lo_value,
+    output logic [APB_DATA_W-1:0] pinned_hi_value,
     output logic        maint_done
 );
 
@@ -66,14 +67,14 @@ module iv_csr_maint
       end_line   <= '0;
     end else begin
       if (ctrl_write) begin
-        op       <= wdata[5:4];
-        by_table <= wdata[8];
-        table_id <= wdata[15:12];
+        op       <= wdata[MAINT_OP_LSB+:MAINT_OP_W];
+        by_table <= wdata[MAINT_BY_TABLE_BIT];
+        table_id <= wdata[MAINT_TABLE_LSB+:TABLE_W];
       end
-      if (start_lo_write) start_line[25:0] <= wdata[31:6];
-      if (start_hi_write) start_line[33:26] <= wdata[7:0];
-      if (end_lo_write) end_line[25:0] <= wdata[31:6];
-      if (end_hi_write) end_line[33:26] <= wdata[7:0];
+      if (start_lo_write) start_line[0+:ADDR_LO_LINE_W] <= wdata[ADDR_LO_LSB+:ADDR_LO_LINE_W];
+      if (start_hi_write) start_line[ADDR_LO_LINE_W+:ADDR_HI_W] <= wdata[0+:ADDR_HI_W];
+      if (end_lo_write) end_line[0+:ADDR_LO_LINE_W] <= wdata[ADDR_LO_LSB+:ADDR_LO_LINE_W];
+      if (end_hi_write) end_line[ADDR_LO_LINE_W+:ADDR_HI_W] <= wdata[0+:ADDR_HI_W];
     end
   end
 
@@ -102,7 +103,7 @@ module iv_csr_maint
   iv_desc_t                   scope_desc;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign launch       = ctrl_write && wdata[0] && !busy;
+  assign launch       = ctrl_write && wdata[MAINT_START_BIT] && !busy;
   assign complete     = busy && watch && (&bank_done);
   assign scope_desc   = desc[table_id];
   assign maint_done   = complete;
@@ -139,7 +140,7 @@ module iv_csr_maint
         watch <= 1'b0;
       end
       if (complete) done <= 1'b1;
-      else if (status_write && wdata[1]) done <= 1'b0;
+      else if (status_write && wdata[MAINT_DONE_BIT]) done <= 1'b0;
 
       // Each range is taken modulo 2**34, with hi below lo running through
       // the top. Head addresses wrap there, while an overflow region stops
@@ -179,7 +180,7 @@ module iv_csr_maint
   // ===========================================================================
   // Banks reporting in one cycle are counted together, and the lowest bank
   // gives the first address.
-  logic [           31:0] pinned_count;
+  logic [  APB_DATA_W-1:0] pinned_count;
   logic                   pinned_valid;
   logic [LINE_ADDR_W-1:0] pinned_line;
   logic [    COUNT_W-1:0] reports;
@@ -214,14 +215,25 @@ module iv_csr_maint
   // ===========================================================================
   // Read values
   // ===========================================================================
-  assign ctrl_value         = {16'd0, table_id, 3'd0, by_table, 2'd0, op, 4'd0};
-  assign status_value       = {30'd0, done, busy};
-  assign start_lo_value     = {start_line[25:0], 6'd0};
-  assign start_hi_value     = {24'd0, start_line[33:26]};
-  assign end_lo_value       = {end_line[25:0], 6'd0};
-  assign end_hi_value       = {24'd0, end_line[33:26]};
+  always_comb begin
+    ctrl_value                                  = '0;
+    ctrl_value[MAINT_OP_LSB+:MAINT_OP_W]        = op;
+    ctrl_value[MAINT_BY_TABLE_BIT]              = by_table;
+    ctrl_value[MAINT_TABLE_LSB+:TABLE_W]        = table_id;
+
+    status_value                                = '0;
+    status_value[MAINT_BUSY_BIT]                = busy;
+    status_value[MAINT_DONE_BIT]                = done;
+
+    pinned_hi_value                             = addr_hi(pinned_line);
+    pinned_hi_value[MAINT_PINNED_VALID_BIT]     = pinned_valid;
+  end
+
+  assign start_lo_value     = addr_lo(start_line);
+  assign start_hi_value     = addr_hi(start_line);
+  assign end_lo_value       = addr_lo(end_line);
+  assign end_hi_value       = addr_hi(end_line);
   assign pinned_count_value = pinned_count;
-  assign pinned_lo_value    = {pinned_line[25:0], 6'd0};
-  assign pinned_hi_value    = {pinned_valid, 23'd0, pinned_line[33:26]};
+  assign pinned_lo_value    = addr_lo(pinned_line);
 
 endmodule

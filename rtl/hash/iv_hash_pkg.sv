@@ -49,7 +49,7 @@ package iv_hash_pkg;
     iv_opcode_e              opcode;
     iv_hash_mode_e           mode;
     logic                    key16;
-    logic [1:0]              chain_limit_m1;
+    logic [CHAIN_LIMIT_W-1:0] chain_limit_m1;
     logic [HASH_DEPTH_W-1:0] depth;
     logic [HASH_KEY_W-1:0]   key;
     logic [HASH_VALUE_W-1:0] value;

@@ -25,8 +25,8 @@ module iv_port_addr
     input logic [            127:0] take_key,
     input logic [$clog2(SLOTS)-1:0] take_slot,
     input logic                     desc_key16,
-    input logic [              1:0] desc_chain_limit_m1,
-    input logic [              4:0] desc_log2_buckets,
+    input logic [CHAIN_LIMIT_W-1:0] desc_chain_limit_m1,
+    input logic [LOG2_BUCKETS_W-1:0] desc_log2_buckets,
     input logic [  LINE_ADDR_W-1:0] desc_base_line,
 
     // header written into the request buffer at the end of cycle 2
@@ -117,8 +117,8 @@ module iv_port_addr
   logic [      SLOT_W-1:0] s1_slot;
   logic                    s1_hash;
   logic                    s1_key16;
-  logic [             1:0] s1_chain_limit_m1;
-  logic [             4:0] s1_log2_buckets;
+  logic [CHAIN_LIMIT_W-1:0] s1_chain_limit_m1;
+  logic [LOG2_BUCKETS_W-1:0] s1_log2_buckets;
   logic [ LINE_ADDR_W-1:0] s1_base_line;
   logic [           127:0] s1_key;
 
@@ -182,7 +182,7 @@ module iv_port_addr
   logic [      SLOT_W-1:0] s2_slot;
   logic                    s2_hash;
   logic                    s2_key16;
-  logic [             1:0] s2_chain_limit_m1;
+  logic [CHAIN_LIMIT_W-1:0] s2_chain_limit_m1;
   logic [ LINE_ADDR_W-1:0] s2_base_line;
   logic [     INDEX_W-1:0] s2_index;
 
