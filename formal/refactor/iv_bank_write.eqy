@@ -1,0 +1,24 @@
+[gold]
+read_slang --allow-toplevel-iface-ports gold/rtl/iv_pkg.sv gold/rtl/bank/iv_bank_pkg.sv gold/rtl/bank/iv_bank_write.sv -y gold/rtl/common -y gold/rtl/if -G NUM_BANKS=2 -G NUM_WAYS=8 -G NUM_SETS=16 -G TAG_W=29 -G PLRU_W=7 --top iv_bank_write --unroll-limit 100000
+prep -flatten -top iv_bank_write
+memory_map
+opt_clean
+select -set state t:$*dff* %x:+[Q] w:* %i
+rename -hide w:* i:* o:* @state %u %u %d
+
+[gate]
+read_slang --allow-toplevel-iface-ports gate/rtl/iv_pkg.sv gate/rtl/bank/iv_bank_pkg.sv gate/rtl/bank/iv_bank_write.sv -y gate/rtl/common -y gate/rtl/if -G NUM_BANKS=2 -G NUM_WAYS=8 -G NUM_SETS=16 -G TAG_W=29 -G PLRU_W=7 --top iv_bank_write --unroll-limit 100000
+prep -flatten -top iv_bank_write
+memory_map
+opt_clean
+select -set state t:$*dff* %x:+[Q] w:* %i
+rename -hide w:* i:* o:* @state %u %u %d
+
+[collect *]
+group *
+
+[strategy sby]
+use sby
+depth 1
+engine smtbmc bitwuzla
+timeout 600
