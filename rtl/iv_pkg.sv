@@ -20,6 +20,7 @@ package iv_pkg;
   localparam int WORD_CHECK_W   = 8;
   localparam int WORD_CODE_W    = WORD_W + WORD_CHECK_W;
   localparam int WORDS_PER_BEAT = BEAT_W / WORD_W;
+  localparam int WORD_INDEX_W   = $clog2(WORDS_PER_BEAT);
 
   localparam int MAX_PORTS      = 16;
   localparam int MAX_BANKS      = 8;
@@ -144,10 +145,15 @@ package iv_pkg;
   localparam int BKT_VERSION_OFF   = 8;   // 32-bit version
   localparam int BKT_OCC_OFF       = 12;  // occupancy bits, bit i is slot i
   localparam int BKT_SLOT_OFF      = 16;
-  localparam int BKT_SLOT8_BYTES   = 16;  // 8-byte key, 8-byte payload
-  localparam int BKT_SLOT16_BYTES  = 24;  // 16-byte key, 8-byte payload
+  localparam int BKT_VERSION_BYTES = 4;
+  localparam int BKT_KEY8_BYTES    = 8;
+  localparam int BKT_KEY16_BYTES   = 16;
+  localparam int BKT_VALUE_BYTES   = 8;
+  localparam int BKT_SLOT8_BYTES   = BKT_KEY8_BYTES + BKT_VALUE_BYTES;
+  localparam int BKT_SLOT16_BYTES  = BKT_KEY16_BYTES + BKT_VALUE_BYTES;
   localparam int BKT_SLOTS8        = 3;
   localparam int BKT_SLOTS16       = 2;
+  localparam int BKT_SLOT_W        = $clog2(BKT_SLOTS8);
 
   // request data field positions for hash operations and atomics
   localparam int HREQ_KEY_LSB      = 0;   // key bytes 0..15

@@ -59,8 +59,8 @@ module iv_bank
   logic         [ $clog2(IN_DEPTH+1)-1:0] in_count;
   logic                                   in_pop;
   logic         [$clog2(RSP_DEPTH+1)-1:0] rsp_credits;
-  logic         [                    1:0] rsp_reserve;
-  logic         [                    1:0] rsp_return;
+  logic         [         BEAT_COUNT_W-1:0] rsp_reserve;
+  logic         [         BEAT_COUNT_W-1:0] rsp_return;
   logic                                   rsp_push;
   iv_rsp_beat_t                           rsp_beat;
   logic                                   line_rsp_push;

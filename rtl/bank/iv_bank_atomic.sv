@@ -47,7 +47,7 @@ module iv_bank_atomic
     logic [WORD_W-1:0] operand;
     logic [WORD_W-1:0] compare;
     logic              beat;
-    logic [1:0]        word;
+    logic [WORD_INDEX_W-1:0] word;
     logic [SET_W-1:0]  set;
     logic [WAY_W-1:0]  way;
     logic [MSHR_W-1:0] entry;

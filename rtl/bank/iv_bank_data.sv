@@ -134,14 +134,16 @@ module iv_bank_data
 
   always_comb begin
     image = '0;
-    image[8*BKT_VERSION_OFF+:32] = 32'd1;
+    image[8*BKT_VERSION_OFF+:8*BKT_VERSION_BYTES] = (8 * BKT_VERSION_BYTES)'(1);
     image[8*BKT_OCC_OFF] = 1'b1;
     if (image_req.key16) begin
-      image[8*BKT_SLOT_OFF+:128]      = image_req.data[HREQ_KEY_LSB+:128];
-      image[8*(BKT_SLOT_OFF+16)+:64] = image_req.data[HREQ_VALUE_LSB+:64];
+      image[8*BKT_SLOT_OFF+:8*BKT_KEY16_BYTES] = image_req.data[HREQ_KEY_LSB+:8*BKT_KEY16_BYTES];
+      image[8*(BKT_SLOT_OFF+BKT_KEY16_BYTES)+:8*BKT_VALUE_BYTES] =
+          image_req.data[HREQ_VALUE_LSB+:8*BKT_VALUE_BYTES];
     end else begin
-      image[8*BKT_SLOT_OFF+:64]      = image_req.data[HREQ_KEY_LSB+:64];
-      image[8*(BKT_SLOT_OFF+8)+:64] = image_req.data[HREQ_VALUE_LSB+:64];
+      image[8*BKT_SLOT_OFF+:8*BKT_KEY8_BYTES] = image_req.data[HREQ_KEY_LSB+:8*BKT_KEY8_BYTES];
+      image[8*(BKT_SLOT_OFF+BKT_KEY8_BYTES)+:8*BKT_VALUE_BYTES] =
+          image_req.data[HREQ_VALUE_LSB+:8*BKT_VALUE_BYTES];
     end
   end
 

@@ -117,7 +117,7 @@ module iv_bank_decide
     output logic [TABLE_W-1:0] check_table,
     output logic             atomic_launch,
     output logic [WAY_W-1:0] launch_way,
-    output logic [       1:0] rsp_return,
+    output logic [BEAT_COUNT_W-1:0] rsp_return,
     // strobe merge of a partial host write
     output logic              io_launch,
     output logic              b3_new,

@@ -65,7 +65,7 @@ module iv_bank_issue
     // parking space and response queue
     input logic [RB_W:0] rb_free,
     input logic [$clog2(RSP_DEPTH+1)-1:0] rsp_credits,
-    output logic [1:0] rsp_reserve,
+    output logic [BEAT_COUNT_W-1:0] rsp_reserve,
 
     // lookup read
     output logic                        rd_en,
@@ -451,7 +451,7 @@ module iv_bank_issue
   assign writes_tag  = (flit.op == BOP_DRAIN || flit.op == BOP_TAGFIX || flit.op == BOP_SWEEP);
   assign reads_tag   = (flit.op == BOP_REQ && !flit.follower) || flit.op == BOP_SCRUB || writes_tag;
   // a walk's next pass keeps the credit its first pass reserved
-  assign rsp_reserve = (issue && !pick_recirc) ? flit.rsp_credits : 2'd0;
+  assign rsp_reserve = (issue && !pick_recirc) ? flit.rsp_credits : '0;
 
   assign rd_en       = issue && reads_tag;
   assign rd_set      = flit.set[SET_BITS-1:0];

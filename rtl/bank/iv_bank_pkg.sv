@@ -9,6 +9,7 @@ package iv_bank_pkg;
   localparam int REQ_W = $bits(iv_req_beat_t);
   localparam int RSP_W = $bits(iv_rsp_beat_t);
   localparam int DCODE_W = WORDS_PER_BEAT * WORD_CODE_W;
+  localparam int BEAT_COUNT_W = $clog2(BEATS_PER_LINE + 1);  // zero to a whole line of beats
 
   // replay slots: one per transaction entry and a spare set for new flits
   localparam int RB_SPARE_SLOTS = 8;
@@ -141,12 +142,12 @@ package iv_bank_pkg;
     logic                   hashing;     // holds a HASH entry and its chain lock
     logic [MSHR_W-1:0]      entry;
     logic [LINE_ADDR_W-1:0] head;
-    logic [1:0]             depth;       // buckets passed before this one
+    logic [CHAIN_LIMIT_W-1:0] depth;     // buckets passed before this one
     walk_step_e             step;
     logic [LINE_ADDR_W-1:0] other;       // tail line to link, or the new bucket
     logic                   free_valid;  // first free slot in walk order
     logic [LINE_ADDR_W-1:0] free_line;
-    logic [1:0]             free_slot;
+    logic [BKT_SLOT_W-1:0]  free_slot;
     logic                   rewrite;     // back at a bucket it must write, with write slots
     logic [MSHR_W-1:0]      alloc_ticket;    // counting order of the bank's inserts and upserts
     logic                   alloc_resolved;  // has taken its overflow line or TABLE_FULL
@@ -177,7 +178,7 @@ package iv_bank_pkg;
     logic                   pair;         // first flit of a two-beat message
     logic                   follower;     // second flit of a two-beat message
     logic                   last_flit;    // ends the replayed message
-    logic [1:0]             rsp_credits;  // response beats reserved at issue
+    logic [BEAT_COUNT_W-1:0] rsp_credits;  // response beats reserved at issue
     logic                   new_slot;     // replay slot reserved at issue
     logic [MSHR_W-1:0]      entry;        // drain, snoop data write, token
     logic [WAY_W-1:0]       way;          // drain and tag fix
@@ -246,7 +247,7 @@ package iv_bank_pkg;
     logic                   poison;     // write the poison pattern
     logic                   single;     // one beat only, an atomic
     logic                   beat;       // that beat
-    logic [1:0]             word;       // the atomic's word in the beat
+    logic [WORD_INDEX_W-1:0] word;      // the atomic's word in the beat
     logic [SET_W-1:0]       set;
     logic [WAY_W-1:0]       way;
     logic [MSHR_W-1:0]      entry;

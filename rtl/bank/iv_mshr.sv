@@ -162,7 +162,7 @@ module iv_mshr
 
   // fill
   logic           [  NUM_MSHRS-1:0] rd_pending;
-  logic           [            1:0] fill_beats    [NUM_MSHRS];
+  logic           [ BEAT_COUNT_W-1:0] fill_beats    [NUM_MSHRS];
   logic           [  NUM_MSHRS-1:0] fill_error;
   logic           [  NUM_MSHRS-1:0] has_wb;
   logic           [       WB_W-1:0] wb_index      [NUM_MSHRS];

@@ -18,7 +18,7 @@ module iv_mshr_offer
     output logic                          drain_valid,
     output logic        [      WAY_W-1:0] drain_way,
     input  logic                          drain_take,
-    input  logic        [            1:0] fill_beats   [NUM_MSHRS],
+    input  logic        [ BEAT_COUNT_W-1:0] fill_beats   [NUM_MSHRS],
     output logic        [  NUM_MSHRS-1:0] fill_busy,
     output logic        [LINE_ADDR_W-1:0] fill_line    [NUM_MSHRS],
     input  logic        [  NUM_MSHRS-1:0] job_active,
@@ -44,7 +44,7 @@ module iv_mshr_offer
 
   for (genvar e = 0; e < NUM_MSHRS; e++) begin : g_offer
     assign drain_ready[e] = valid[e] && busy[e] && (kind[e] == KIND_FILL || kind[e] == KIND_ALLOC) &&
-        fill_beats[e] == 2'd2 &&
+        fill_beats[e] == BEAT_COUNT_W'(BEATS_PER_LINE) &&
         job_armed[e] && !job_pending[e] && !job_active[e] && !drain_issued[e];
     assign snpwr_ready[e] = valid[e] && busy[e] &&
         (kind[e] == KIND_COHERENT || kind[e] == KIND_MAINT) &&

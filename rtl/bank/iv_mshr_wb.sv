@@ -69,7 +69,7 @@ module iv_mshr_wb
   logic [ WB_ENTRIES-1:0] dirty;
   logic [ WB_ENTRIES-1:0] is_moved;
   logic [ WB_ENTRIES-1:0] job_wait;
-  logic [            1:0] poison   [WB_ENTRIES];
+  logic [BEATS_PER_LINE-1:0] poison   [WB_ENTRIES];
   logic [ WB_ENTRIES-1:0] keep;
   logic [      SET_W-1:0] keep_set [WB_ENTRIES];
   logic [      WAY_W-1:0] keep_way [WB_ENTRIES];

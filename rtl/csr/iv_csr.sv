@@ -285,7 +285,8 @@ module iv_csr
         REG_BASE_HI:
         desc[table_index].base_line[ADDR_LO_LINE_W+:ADDR_HI_W] <= apb_pwdata[0+:ADDR_HI_W];
         REG_OVF_BASE_LO:
-        desc[table_index].ovf_base_line[0+:ADDR_LO_LINE_W] <= apb_pwdata[ADDR_LO_LSB+:ADDR_LO_LINE_W];
+        desc[table_index].ovf_base_line[0+:ADDR_LO_LINE_W] <=
+            apb_pwdata[ADDR_LO_LSB+:ADDR_LO_LINE_W];
         REG_OVF_BASE_HI:
         desc[table_index].ovf_base_line[ADDR_LO_LINE_W+:ADDR_HI_W] <= apb_pwdata[0+:ADDR_HI_W];
         REG_OVF_LINES_LO: desc[table_index].ovf_lines[0+:APB_DATA_W] <= apb_pwdata;

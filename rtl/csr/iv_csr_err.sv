@@ -40,7 +40,7 @@ module iv_csr_err
     output logic                irq
 );
 
-  localparam int NUM_W = 6;
+  localparam int NUM_W = ERR_NUM_W;
 
   typedef struct packed {
     logic [ERR_UNIT_W-1:0] unit;

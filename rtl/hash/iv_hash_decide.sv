@@ -16,10 +16,7 @@ module iv_hash_decide
   localparam int SLOT_LSB = 8 * BKT_SLOT_OFF;
   localparam int SLOT8_W = 8 * BKT_SLOT8_BYTES;
   localparam int SLOT16_W = 8 * BKT_SLOT16_BYTES;
-  localparam int KEY8_W = 64;
-  localparam int KEY8_BYTES = KEY8_W / 8;
-  localparam int KEY16_BYTES = HASH_KEY_W / 8;
-  localparam int VALUE_BYTES = HASH_VALUE_W / 8;
+  localparam int KEY8_W = 8 * BKT_KEY8_BYTES;
   localparam int MAX_SLOTS = BKT_SLOTS8;
   localparam int SLOT16_INDEX_W = $clog2(BKT_SLOTS16);
 
@@ -194,8 +191,8 @@ module iv_hash_decide
   int add_byte;
 
   assign add_byte = pass.key16 ?
-      BKT_SLOT_OFF + int'(hit_slot[SLOT16_INDEX_W-1:0]) * BKT_SLOT16_BYTES + KEY16_BYTES :
-      BKT_SLOT_OFF + int'(hit_slot) * BKT_SLOT8_BYTES + KEY8_BYTES;
+      BKT_SLOT_OFF + int'(hit_slot[SLOT16_INDEX_W-1:0]) * BKT_SLOT16_BYTES + BKT_KEY16_BYTES :
+      BKT_SLOT_OFF + int'(hit_slot) * BKT_SLOT8_BYTES + BKT_KEY8_BYTES;
 
   // Beats written by an insert and an upsert-add, the header beats always.
   // A slot number past the last slot takes the last slot's beats.
@@ -211,8 +208,8 @@ module iv_hash_decide
           insert_slot_beats = span_beats(BKT_SLOT_OFF + i * BKT_SLOT16_BYTES, BKT_SLOT16_BYTES);
         end
         if (hit_slot[SLOT16_INDEX_W-1:0] >= SLOT16_INDEX_W'(i)) begin
-          add_slot_beats = span_beats(BKT_SLOT_OFF + i * BKT_SLOT16_BYTES + KEY16_BYTES,
-                                      VALUE_BYTES);
+          add_slot_beats = span_beats(BKT_SLOT_OFF + i * BKT_SLOT16_BYTES + BKT_KEY16_BYTES,
+                                      BKT_VALUE_BYTES);
         end
       end
     end else begin
@@ -221,7 +218,8 @@ module iv_hash_decide
           insert_slot_beats = span_beats(BKT_SLOT_OFF + i * BKT_SLOT8_BYTES, BKT_SLOT8_BYTES);
         end
         if (hit_slot >= HASH_SLOT_W'(i)) begin
-          add_slot_beats = span_beats(BKT_SLOT_OFF + i * BKT_SLOT8_BYTES + KEY8_BYTES, VALUE_BYTES);
+          add_slot_beats = span_beats(BKT_SLOT_OFF + i * BKT_SLOT8_BYTES + BKT_KEY8_BYTES,
+                                      BKT_VALUE_BYTES);
         end
       end
     end

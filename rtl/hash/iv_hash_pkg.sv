@@ -9,11 +9,11 @@ package iv_hash_pkg;
   // Sizes
   // ---------------------------------------------------------------------------
   localparam int HASH_TAG_W = 8;
-  localparam int HASH_DEPTH_W = 2;
-  localparam int HASH_SLOT_W = 2;
-  localparam int HASH_KEY_W = 128;
-  localparam int HASH_VALUE_W = 64;
-  localparam int HASH_VER_W = 32;
+  localparam int HASH_DEPTH_W = CHAIN_LIMIT_W;
+  localparam int HASH_SLOT_W = BKT_SLOT_W;
+  localparam int HASH_KEY_W = 8 * BKT_KEY16_BYTES;
+  localparam int HASH_VALUE_W = 8 * BKT_VALUE_BYTES;
+  localparam int HASH_VER_W = 8 * BKT_VERSION_BYTES;
   localparam int BUCKET_W = 8 * LINE_BYTES;
   localparam int BUCKET_WORDS = BUCKET_W / WORD_W;
 

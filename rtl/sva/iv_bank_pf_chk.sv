@@ -13,7 +13,7 @@ module iv_bank_pf_chk
 
     // issue
     input logic       pick_prefetch,
-    input logic [1:0] rsp_reserve,
+    input logic [BEAT_COUNT_W-1:0] rsp_reserve,
 
     // decide stage
     input logic                       b3_valid,
@@ -67,7 +67,7 @@ module iv_bank_pf_chk
   // Prefetch at the decide stage
   // ---------------------------------------------------------------------------
   a_pf_no_credits :
-  assert property (@(posedge clk) disable iff (!active) pick_prefetch |-> rsp_reserve == 2'd0);
+  assert property (@(posedge clk) disable iff (!active) pick_prefetch |-> rsp_reserve == '0);
 
   // a dropped prefetch allocates nothing and waits on no list
   a_pf_drop :

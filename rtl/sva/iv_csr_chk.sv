@@ -24,10 +24,10 @@ module iv_csr_chk
     input logic [  LOG_PTR_W-1:0] wr_ptr,
     input logic [  LOG_PTR_W-1:0] rd_ptr,
     input logic                   pop_fire,
-    input logic [            5:0] num_loggable,
-    input logic [            5:0] num_written,
-    input logic [            5:0] num_overflow,
-    input logic [            5:0] space,
+    input logic [  ERR_NUM_W-1:0] num_loggable,
+    input logic [  ERR_NUM_W-1:0] num_written,
+    input logic [  ERR_NUM_W-1:0] num_overflow,
+    input logic [  ERR_NUM_W-1:0] space,
 
     // interrupt
     input logic [IRQ_BITS-1:0] irq_status,
@@ -134,7 +134,7 @@ module iv_csr_chk
   c_overflow :
   cover property (@(posedge clk) disable iff (!active) num_overflow != '0 && num_written != '0);
   c_many_events :
-  cover property (@(posedge clk) disable iff (!active) num_loggable > 6'd1);
+  cover property (@(posedge clk) disable iff (!active) num_loggable > ERR_NUM_W'(1));
   c_error :
   cover property (@(posedge clk) disable iff (!active) apb_pslverr);
 

@@ -50,7 +50,7 @@ module iv_port_chk
     input logic                               eng_snpr_valid,
     input logic                               eng_snpr_ready,
     input logic             [LINE_ADDR_W-1:0] eng_snpr_line,
-    input logic             [            1:0] eng_snpr_state,
+    input logic             [       MESI_W-1:0] eng_snpr_state,
     input logic                               eng_snpr_last,
     input logic                               snpr_valid,
     input iv_snp_rsp_beat_t                   snpr_beat,
@@ -135,7 +135,7 @@ module iv_port_chk
   logic             [LINE_ADDR_W-1:0] eng_snp_line_q;
   logic                               eng_snpr_held_q;
   logic             [LINE_ADDR_W-1:0] eng_snpr_line_q;
-  logic                         [1:0] eng_snpr_state_q;
+  logic                  [MESI_W-1:0] eng_snpr_state_q;
   logic                               eng_snpr_last_q;
   logic                               snpr_held_q;
   logic                               snpr_first_q;

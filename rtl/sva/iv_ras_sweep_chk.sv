@@ -14,7 +14,7 @@ module iv_ras_sweep_chk
 
     // register unit side
     input logic                   sweep_start,
-    input logic [            1:0] sweep_op,
+    input logic [     MAINT_OP_W-1:0] sweep_op,
     input logic [LINE_ADDR_W-1:0] range0_lo,
     input logic [LINE_ADDR_W-1:0] range0_hi,
     input logic [LINE_ADDR_W-1:0] range1_lo,
@@ -60,7 +60,7 @@ module iv_ras_sweep_chk
   // Write-backs and fills of lines in scope that were in flight at the start,
   // and every write-back that the sweep itself opened, must be gone when the
   // bank reports done.
-  logic [           1:0] op;
+  logic [MAINT_OP_W-1:0] op;
   logic                  running;
   logic [WB_ENTRIES-1:0] owed_wb;
   logic [ NUM_MSHRS-1:0] owed_fill;
