@@ -80,7 +80,7 @@ module iv_csr_err
   endfunction
 
   function automatic logic [APB_DATA_W-1:0] add_saturate(logic [APB_DATA_W-1:0] value,
-                                                       logic [NUM_W-1:0] step);
+                                                         logic [NUM_W-1:0] step);
     logic [APB_DATA_W:0] sum;
     sum = {1'b0, value} + (APB_DATA_W + 1)'(step);
     return sum[APB_DATA_W] ? '1 : sum[APB_DATA_W-1:0];

@@ -208,8 +208,8 @@ module iv_hash_decide
           insert_slot_beats = span_beats(BKT_SLOT_OFF + i * BKT_SLOT16_BYTES, BKT_SLOT16_BYTES);
         end
         if (hit_slot[SLOT16_INDEX_W-1:0] >= SLOT16_INDEX_W'(i)) begin
-          add_slot_beats = span_beats(BKT_SLOT_OFF + i * BKT_SLOT16_BYTES + BKT_KEY16_BYTES,
-                                      BKT_VALUE_BYTES);
+          add_slot_beats =
+              span_beats(BKT_SLOT_OFF + i * BKT_SLOT16_BYTES + BKT_KEY16_BYTES, BKT_VALUE_BYTES);
         end
       end
     end else begin
@@ -218,8 +218,8 @@ module iv_hash_decide
           insert_slot_beats = span_beats(BKT_SLOT_OFF + i * BKT_SLOT8_BYTES, BKT_SLOT8_BYTES);
         end
         if (hit_slot >= HASH_SLOT_W'(i)) begin
-          add_slot_beats = span_beats(BKT_SLOT_OFF + i * BKT_SLOT8_BYTES + BKT_KEY8_BYTES,
-                                      BKT_VALUE_BYTES);
+          add_slot_beats =
+              span_beats(BKT_SLOT_OFF + i * BKT_SLOT8_BYTES + BKT_KEY8_BYTES, BKT_VALUE_BYTES);
         end
       end
     end
