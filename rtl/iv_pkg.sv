@@ -193,20 +193,20 @@ package iv_pkg;
   // Internal request beat (port or host port to bank)
   // ---------------------------------------------------------------------------
   typedef struct packed {
-    logic [SRC_W-1:0]       src;
-    logic [ID_W-1:0]        id;
-    iv_opcode_e             opcode;
-    logic [LINE_ADDR_W-1:0] line;            // bucket line for hash operations
-    logic [LINE_OFF_W-1:0]  offset;          // byte offset, atomics only
-    iv_atomic_e             atomic_op;
-    logic [TABLE_W-1:0]     table_id;
-    logic                   key16;
+    logic [SRC_W-1:0]         src;
+    logic [ID_W-1:0]          id;
+    iv_opcode_e               opcode;
+    logic [LINE_ADDR_W-1:0]   line;    // bucket line for hash operations
+    logic [LINE_OFF_W-1:0]    offset;  // byte offset, atomics only
+    iv_atomic_e               atomic_op;
+    logic [TABLE_W-1:0]       table_id;
+    logic                     key16;
     logic [CHAIN_LIMIT_W-1:0] chain_limit_m1;
-    logic                   pin;             // pin on hit
-    logic [BEAT_BYTES-1:0]  strobe;          // host writes only
-    logic                   beat;
-    logic                   last;
-    logic [BEAT_W-1:0]      data;
+    logic                     pin;     // pin on hit
+    logic [BEAT_BYTES-1:0]    strobe;  // host writes only
+    logic                     beat;
+    logic                     last;
+    logic [BEAT_W-1:0]        data;
   } iv_req_beat_t;
 
   // ---------------------------------------------------------------------------

@@ -41,16 +41,16 @@ module iv_bank_atomic
   localparam int HALF_W = WORD_W / 2;
 
   typedef struct packed {
-    logic [SRC_W-1:0]  src;
-    logic [ID_W-1:0]   id;
-    iv_atomic_e        op;
-    logic [WORD_W-1:0] operand;
-    logic [WORD_W-1:0] compare;
-    logic              beat;
+    logic [SRC_W-1:0]        src;
+    logic [ID_W-1:0]         id;
+    iv_atomic_e              op;
+    logic [WORD_W-1:0]       operand;
+    logic [WORD_W-1:0]       compare;
+    logic                    beat;
     logic [WORD_INDEX_W-1:0] word;
-    logic [SET_W-1:0]  set;
-    logic [WAY_W-1:0]  way;
-    logic [MSHR_W-1:0] entry;
+    logic [SET_W-1:0]        set;
+    logic [WAY_W-1:0]        way;
+    logic [MSHR_W-1:0]       entry;
   } context_t;
 
   // ===========================================================================

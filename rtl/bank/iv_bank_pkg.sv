@@ -113,7 +113,8 @@ package iv_bank_pkg;
     cls = CLS_LINE;
     if (from_engine && opcode == OP_PROBE) cls = CLS_PROBE;
     if (from_engine && opcode == OP_ATOMIC) cls = CLS_ATOMIC;
-    if (from_engine && (opcode == OP_INSERT || opcode == OP_UPSERT_ADD || opcode == OP_DELETE)) begin
+    if (from_engine &&
+        (opcode == OP_INSERT || opcode == OP_UPSERT_ADD || opcode == OP_DELETE)) begin
       cls = CLS_UPDATE;
     end
     return cls;
@@ -136,24 +137,24 @@ package iv_bank_pkg;
   } walk_step_e;
 
   typedef struct packed {
-    logic                   counted;     // an insert or upsert counted as unfinished
-    logic                   waited;      // held at its arrival, not counted yet
-    logic                   pin_pass;    // a flagged probe back at the bucket it hit
-    logic                   hashing;     // holds a HASH entry and its chain lock
-    logic [MSHR_W-1:0]      entry;
-    logic [LINE_ADDR_W-1:0] head;
-    logic [CHAIN_LIMIT_W-1:0] depth;     // buckets passed before this one
-    walk_step_e             step;
-    logic [LINE_ADDR_W-1:0] other;       // tail line to link, or the new bucket
-    logic                   free_valid;  // first free slot in walk order
-    logic [LINE_ADDR_W-1:0] free_line;
-    logic [BKT_SLOT_W-1:0]  free_slot;
-    logic                   rewrite;     // back at a bucket it must write, with write slots
-    logic [MSHR_W-1:0]      alloc_ticket;    // counting order of the bank's inserts and upserts
-    logic                   alloc_resolved;  // has taken its overflow line or TABLE_FULL
-    logic                   alloc_wait;      // needs a line and waits for every older ticket
-    logic                   pin_ticketed;  // a pin request that holds a turn ticket
-    logic [PIN_TICKET_W-1:0] pin_ticket;
+    logic                     counted;         // an insert or upsert counted as unfinished
+    logic                     waited;          // held at its arrival, not counted yet
+    logic                     pin_pass;        // a flagged probe back at the bucket it hit
+    logic                     hashing;         // holds a HASH entry and its chain lock
+    logic [MSHR_W-1:0]        entry;
+    logic [LINE_ADDR_W-1:0]   head;
+    logic [CHAIN_LIMIT_W-1:0] depth;           // buckets passed before this one
+    walk_step_e               step;
+    logic [LINE_ADDR_W-1:0]   other;           // tail line to link, or the new bucket
+    logic                     free_valid;      // first free slot in walk order
+    logic [LINE_ADDR_W-1:0]   free_line;
+    logic [BKT_SLOT_W-1:0]    free_slot;
+    logic                     rewrite;         // back at a bucket it must write, with write slots
+    logic [MSHR_W-1:0]        alloc_ticket;    // counting order of the bank's inserts and upserts
+    logic                     alloc_resolved;  // has taken its overflow line or TABLE_FULL
+    logic                     alloc_wait;      // needs a line and waits for every older ticket
+    logic                     pin_ticketed;    // a pin request that holds a turn ticket
+    logic [PIN_TICKET_W-1:0]  pin_ticket;
   } walk_t;
 
   localparam int WALK_W = $bits(walk_t);
@@ -170,22 +171,22 @@ package iv_bank_pkg;
   // Pipeline flit
   // ---------------------------------------------------------------------------
   typedef struct packed {
-    bank_op_e               op;
-    logic                   replay;       // came from the replay buffer
-    logic [RB_W-1:0]        slot;         // its replay slot
-    list_id_t               list;         // the list it is the head of
-    logic                   token;        // head of its own entry's lock list
-    logic                   pair;         // first flit of a two-beat message
-    logic                   follower;     // second flit of a two-beat message
-    logic                   last_flit;    // ends the replayed message
+    bank_op_e                op;
+    logic                    replay;       // came from the replay buffer
+    logic [RB_W-1:0]         slot;         // its replay slot
+    list_id_t                list;         // the list it is the head of
+    logic                    token;        // head of its own entry's lock list
+    logic                    pair;         // first flit of a two-beat message
+    logic                    follower;     // second flit of a two-beat message
+    logic                    last_flit;    // ends the replayed message
     logic [BEAT_COUNT_W-1:0] rsp_credits;  // response beats reserved at issue
-    logic                   new_slot;     // replay slot reserved at issue
-    logic [MSHR_W-1:0]      entry;        // drain, snoop data write, token
-    logic [WAY_W-1:0]       way;          // drain and tag fix
-    logic [SET_W-1:0]       set;
-    logic [LINE_ADDR_W-1:0] line;
-    walk_t                  walk;
-    iv_req_beat_t           req;
+    logic                    new_slot;     // replay slot reserved at issue
+    logic [MSHR_W-1:0]       entry;        // drain, snoop data write, token
+    logic [WAY_W-1:0]        way;          // drain and tag fix
+    logic [SET_W-1:0]        set;
+    logic [LINE_ADDR_W-1:0]  line;
+    walk_t                   walk;
+    iv_req_beat_t            req;
   } bank_flit_t;
 
   // ---------------------------------------------------------------------------
@@ -241,20 +242,20 @@ package iv_bank_pkg;
   } data_dest_e;
 
   typedef struct packed {
-    logic                   valid;
-    logic                   write;
-    logic                   from_fill;  // write data comes from the fill buffer
-    logic                   poison;     // write the poison pattern
-    logic                   single;     // one beat only, an atomic
-    logic                   beat;       // that beat
-    logic [WORD_INDEX_W-1:0] word;      // the atomic's word in the beat
-    logic [SET_W-1:0]       set;
-    logic [WAY_W-1:0]       way;
-    logic [MSHR_W-1:0]      entry;
-    data_dest_e             dest;
-    logic [WB_W-1:0]        wb;
-    logic [MSHR_W-1:0]      wb_entry;   // entry whose victim is moved
-    logic [LINE_ADDR_W-1:0] line;       // line moved or answered, for error events
+    logic                    valid;
+    logic                    write;
+    logic                    from_fill;  // write data comes from the fill buffer
+    logic                    poison;     // write the poison pattern
+    logic                    single;     // one beat only, an atomic
+    logic                    beat;       // that beat
+    logic [WORD_INDEX_W-1:0] word;       // the atomic's word in the beat
+    logic [SET_W-1:0]        set;
+    logic [WAY_W-1:0]        way;
+    logic [MSHR_W-1:0]       entry;
+    data_dest_e              dest;
+    logic [WB_W-1:0]         wb;
+    logic [MSHR_W-1:0]       wb_entry;   // entry whose victim is moved
+    logic [LINE_ADDR_W-1:0]  line;       // line moved or answered, for error events
   } data_op_t;
 
   typedef struct packed {
