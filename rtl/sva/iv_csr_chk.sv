@@ -47,8 +47,12 @@ module iv_csr_chk
   // ===========================================================================
   // Previous cycle
   // ===========================================================================
-  // The checks that look one cycle back compare with registered copies, which
-  // the simulator and Verilator judge alike, instead of $past and |=>.
+  // The checks that look one cycle back compare with registered copies and
+  // read sampled values only, so the simulator and Verilator judge them alike.
+  // A broken request hold is judged one edge later, only while the checker is
+  // active at the hold's start, in the next cycle and on the judging edge,
+  // because Verilator reads a disable iff before the edge's updates and the
+  // simulator after them.
   logic                   out_of_reset_q;
   logic                   setup_q;
   logic                   open_q;
@@ -69,6 +73,20 @@ module iv_csr_chk
     irq_next_q     <= |(irq_status & irq_enable);
   end
 
+  logic setup_kept;
+  logic request_kept;
+  logic setup_broken_q;
+  logic request_broken_q;
+
+  assign setup_kept   = !setup_q || (apb_psel && apb_penable);
+  assign request_kept = !open_q || ((apb_paddr === paddr_q) && (apb_pwrite === pwrite_q) &&
+                        (!apb_pwrite || (apb_pwdata === pwdata_q)));
+
+  always_ff @(posedge clk) begin
+    setup_broken_q   <= active && !setup_kept;
+    request_broken_q <= active && !request_kept;
+  end
+
   // ===========================================================================
   // APB handshake
   // ===========================================================================
@@ -79,15 +97,13 @@ module iv_csr_chk
   assert property (@(posedge clk) active && out_of_reset_q |-> apb_pready);
 
   a_setup_then_access :
-  assert property (@(posedge clk) disable iff (!active) setup_q |-> apb_psel && apb_penable);
+  assert property (@(posedge clk) active |-> !setup_broken_q);
 
   a_enable_needs_select :
   assert property (@(posedge clk) disable iff (!active) apb_penable |-> apb_psel);
 
   a_request_stable :
-  assert property (@(posedge clk) disable iff (!active)
-      open_q |-> (apb_paddr === paddr_q) && (apb_pwrite === pwrite_q) &&
-      (!apb_pwrite || (apb_pwdata === pwdata_q)));
+  assert property (@(posedge clk) active |-> !request_broken_q);
 
   a_error_in_access :
   assert property (@(posedge clk) disable iff (!active)

@@ -115,10 +115,12 @@ module iv_port_chk
   // ---------------------------------------------------------------------------
   // Handshake stability
   // ---------------------------------------------------------------------------
-  // Each check compares with a registered copy of the cycle before, taken only
-  // while the checker is active, so that the simulator and Verilator judge it
-  // alike. Verilator samples a $past argument or a |=> antecedent that names
-  // only generate-loop nets once for the whole loop.
+  // Each hold is compared with a registered copy of the cycle before and
+  // judged one edge later, only while the checker is active at the hold's
+  // start, in the next cycle and on the judging edge. Both simulators then read
+  // sampled values only. Verilator samples a $past argument or a |=> antecedent
+  // that names only generate-loop nets once for the whole loop, and it reads a
+  // disable iff before the edge's updates where the simulator reads it after.
   logic               [NUM_BANKS-1:0] req_held_q;
   logic               [NUM_BANKS-1:0] req_first_q;
   iv_req_beat_t       [NUM_BANKS-1:0] req_beat_q;
@@ -168,53 +170,83 @@ module iv_port_chk
     snpr_beat_q      <= snpr_beat;
   end
 
-  // per bank: offer held, and the second WriteBack beat right behind the first
+  // holds kept in this cycle, the second WriteBack beat right behind the first
   logic [NUM_BANKS-1:0] req_kept;
   logic [NUM_BANKS-1:0] req_second;
+  logic                 rsp_kept;
+  logic                 eng_rsp_kept;
+  logic                 snp_kept;
+  logic                 eng_snp_kept;
+  logic                 eng_snpr_kept;
+  logic                 snpr_kept;
+  logic                 snpr_second;
 
   always_comb begin
     for (int b = 0; b < NUM_BANKS; b++) begin
-      req_kept[b]   = req_valid[b] && (req_beat[b] === req_beat_q[b]);
-      req_second[b] = req_valid[b] && req_beat[b].beat;
+      req_kept[b]   = !req_held_q[b] || (req_valid[b] && (req_beat[b] === req_beat_q[b]));
+      req_second[b] = !req_first_q[b] || (req_valid[b] && req_beat[b].beat);
     end
+    rsp_kept      = !rsp_held_q || (rsp_valid && (rsp_beat === rsp_beat_q));
+    eng_rsp_kept  = !eng_rsp_held_q || (eng_rsp_valid && (eng_rsp_id === eng_rsp_id_q) &&
+                    (eng_rsp_last === eng_rsp_last_q) && (eng_rsp_data === eng_rsp_data_q));
+    snp_kept      = !snp_held_q || (snp_valid && (snp === snp_q));
+    eng_snp_kept  = !eng_snp_held_q || (eng_snp_valid && (eng_snp_kind === eng_snp_kind_q) &&
+                    (eng_snp_line === eng_snp_line_q));
+    eng_snpr_kept = !eng_snpr_held_q || (eng_snpr_valid && (eng_snpr_line === eng_snpr_line_q) &&
+                    (eng_snpr_state === eng_snpr_state_q) && (eng_snpr_last === eng_snpr_last_q));
+    snpr_kept     = !snpr_held_q || (snpr_valid && (snpr_beat === snpr_beat_q));
+    snpr_second   = !snpr_first_q || (snpr_valid && snpr_beat.beat);
+  end
+
+  // broken holds, judged at the next edge
+  logic [NUM_BANKS-1:0] req_broken_q;
+  logic [NUM_BANKS-1:0] req_second_broken_q;
+  logic                 rsp_broken_q;
+  logic                 eng_rsp_broken_q;
+  logic                 snp_broken_q;
+  logic                 eng_snp_broken_q;
+  logic                 eng_snpr_broken_q;
+  logic                 snpr_broken_q;
+  logic                 snpr_second_broken_q;
+
+  always_ff @(posedge clk) begin
+    req_broken_q         <= {NUM_BANKS{active}} & ~req_kept;
+    req_second_broken_q  <= {NUM_BANKS{active}} & ~req_second;
+    rsp_broken_q         <= active && !rsp_kept;
+    eng_rsp_broken_q     <= active && !eng_rsp_kept;
+    snp_broken_q         <= active && !snp_kept;
+    eng_snp_broken_q     <= active && !eng_snp_kept;
+    eng_snpr_broken_q    <= active && !eng_snpr_kept;
+    snpr_broken_q        <= active && !snpr_kept;
+    snpr_second_broken_q <= active && !snpr_second;
   end
 
   a_req_stable :
-  assert property (@(posedge clk) disable iff (!active) (req_held_q & ~req_kept) == '0);
+  assert property (@(posedge clk) active |-> req_broken_q == '0);
 
   a_req_second_beat :
-  assert property (@(posedge clk) disable iff (!active) (req_first_q & ~req_second) == '0);
+  assert property (@(posedge clk) active |-> req_second_broken_q == '0);
 
   a_rsp_stable :
-  assert property (@(posedge clk) disable iff (!active)
-      rsp_held_q |-> rsp_valid && (rsp_beat === rsp_beat_q));
+  assert property (@(posedge clk) active |-> !rsp_broken_q);
 
   a_eng_rsp_stable :
-  assert property (@(posedge clk) disable iff (!active)
-      eng_rsp_held_q |-> eng_rsp_valid && (eng_rsp_id === eng_rsp_id_q) &&
-      (eng_rsp_last === eng_rsp_last_q) && (eng_rsp_data === eng_rsp_data_q));
+  assert property (@(posedge clk) active |-> !eng_rsp_broken_q);
 
   a_snp_stable :
-  assert property (@(posedge clk) disable iff (!active)
-      snp_held_q |-> snp_valid && (snp === snp_q));
+  assert property (@(posedge clk) active |-> !snp_broken_q);
 
   a_eng_snp_stable :
-  assert property (@(posedge clk) disable iff (!active)
-      eng_snp_held_q |-> eng_snp_valid && (eng_snp_kind === eng_snp_kind_q) &&
-      (eng_snp_line === eng_snp_line_q));
+  assert property (@(posedge clk) active |-> !eng_snp_broken_q);
 
   a_eng_snpr_stable :
-  assert property (@(posedge clk) disable iff (!active)
-      eng_snpr_held_q |-> eng_snpr_valid && (eng_snpr_line === eng_snpr_line_q) &&
-      (eng_snpr_state === eng_snpr_state_q) && (eng_snpr_last === eng_snpr_last_q));
+  assert property (@(posedge clk) active |-> !eng_snpr_broken_q);
 
   a_snpr_stable :
-  assert property (@(posedge clk) disable iff (!active)
-      snpr_held_q |-> snpr_valid && (snpr_beat === snpr_beat_q));
+  assert property (@(posedge clk) active |-> !snpr_broken_q);
 
   a_snpr_second_beat :
-  assert property (@(posedge clk) disable iff (!active)
-      snpr_first_q |-> snpr_valid && snpr_beat.beat);
+  assert property (@(posedge clk) active |-> !snpr_second_broken_q);
 
   // ---------------------------------------------------------------------------
   // Coverage
