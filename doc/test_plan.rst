@@ -870,6 +870,84 @@ With the new checks, ``HostResetMidDma`` on mid passes under Verilator in
 '^mid-HostResetMidDma-s' --jobs 1``, and on the simulator of the suite it passes on the small,
 mid and wide builds in ``python3 dv/run_top.py --list full --filter 'HostReset' --jobs 2``.
 
+The engine port checker and the register unit checker follow the same rule. Their hold checks
+compare with a registered copy of the previous cycle's value and valid, and a broken hold is
+judged one edge later in a single-cycle property without ``$past``, ``|=>`` or ``disable
+iff``. ``a_zero_wait``, ``a_log_step`` and ``a_irq_level`` compare with registered copies in
+the same cycle. Each check was run against one planted fault at a time, in a copy of the port
+or the register unit that changed only the checker's view of one signal, in both simulators.
+The table below lists the faults, the test on the small build and the first report.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Check
+     - Planted fault
+     - Test
+     - First report
+   * - ``a_req_stable``
+     - request payload inverted while stalled
+     - ``RandomMain``
+     - 86 ns
+   * - ``a_req_second_beat``
+     - second WriteBack beat hidden
+     - ``RandomMain``
+     - 1246 ns
+   * - ``a_rsp_stable``
+     - response payload inverted while stalled
+     - ``RandomMain``
+     - 504 ns
+   * - ``a_eng_rsp_stable``
+     - engine response data inverted while stalled
+     - ``RandomMain``
+     - 278 ns
+   * - ``a_snp_stable``
+     - snoop line inverted while stalled
+     - ``RandomMain``
+     - 3592 ns
+   * - ``a_eng_snp_stable``
+     - engine snoop line inverted while stalled
+     - ``RandomMain``
+     - 1136 ns
+   * - ``a_eng_snpr_stable``
+     - engine snoop answer line inverted while stalled
+     - ``RandomMain``
+     - 3298 ns
+   * - ``a_snpr_stable``
+     - snoop answer data inverted while stalled
+     - ``RandomMain``
+     - 356 ns
+   * - ``a_snpr_second_beat``
+     - second snoop answer beat hidden
+     - ``RandomMain``
+     - 766 ns
+   * - ``a_zero_wait``
+     - ``pready`` low in an access
+     - ``ErrorBurst``
+     - 672 ns
+   * - ``a_request_stable``
+     - ``paddr`` inverted in the setup cycle
+     - ``ErrorBurst``
+     - 674 ns
+   * - ``a_setup_then_access``
+     - ``penable`` held low
+     - ``ErrorBurst``
+     - 674 ns
+   * - ``a_log_step``
+     - log count off by one in a pop cycle
+     - ``ErrorBurst``
+     - 760 ns
+   * - ``a_irq_level``
+     - interrupt inverted while a status bit is set
+     - ``ErrorBurst``
+     - 98 ns
+
+Every fault failed its own check at the same time in both simulators, and no other check
+failed first. The fault in the log count also fails ``a_log_bound`` and ``a_log_pointers`` in
+the same cycle. Without a fault, ``RandomMain``, ``ErrorBurst``, ``ResetMidTraffic`` and
+``ResetMidHash`` pass on the small build in both simulators. The copy is not part of the
+repository.
+
 7 Model-Checking Counterexamples
 ================================
 
