@@ -14,7 +14,13 @@ package iv_pkg;
   localparam int BEAT_W = 256;
   localparam int BEAT_BYTES = BEAT_W / 8;
   localparam int BEATS_PER_LINE = LINE_BYTES / BEAT_BYTES;
-  localparam int WORDS_PER_BEAT = BEAT_W / 64;
+
+  // SECDED data word and its check byte
+  localparam int WORD_W = 64;
+  localparam int WORD_CHECK_W = 8;
+  localparam int WORD_CODE_W = WORD_W + WORD_CHECK_W;
+  localparam int WORDS_PER_BEAT = BEAT_W / WORD_W;
+  localparam int WORD_INDEX_W = $clog2(WORDS_PER_BEAT);
 
   localparam int MAX_PORTS = 16;
   localparam int MAX_BANKS = 8;
@@ -139,10 +145,15 @@ package iv_pkg;
   localparam int BKT_VERSION_OFF = 8;  // 32-bit version
   localparam int BKT_OCC_OFF = 12;  // occupancy bits, bit i is slot i
   localparam int BKT_SLOT_OFF = 16;
-  localparam int BKT_SLOT8_BYTES = 16;  // 8-byte key, 8-byte payload
-  localparam int BKT_SLOT16_BYTES = 24;  // 16-byte key, 8-byte payload
+  localparam int BKT_VERSION_BYTES = 4;
+  localparam int BKT_KEY8_BYTES = 8;
+  localparam int BKT_KEY16_BYTES = 16;
+  localparam int BKT_VALUE_BYTES = 8;
+  localparam int BKT_SLOT8_BYTES = BKT_KEY8_BYTES + BKT_VALUE_BYTES;
+  localparam int BKT_SLOT16_BYTES = BKT_KEY16_BYTES + BKT_VALUE_BYTES;
   localparam int BKT_SLOTS8 = 3;
   localparam int BKT_SLOTS16 = 2;
+  localparam int BKT_SLOT_W = $clog2(BKT_SLOTS8);
 
   // request data field positions for hash operations and atomics
   localparam int HREQ_KEY_LSB = 0;  // key bytes 0..15
@@ -158,14 +169,17 @@ package iv_pkg;
   // ---------------------------------------------------------------------------
   // Configuration
   // ---------------------------------------------------------------------------
+  localparam int CHAIN_LIMIT_W = 2;
+  localparam int LOG2_BUCKETS_W = 5;
+
   typedef struct packed {
-    logic                   enable;
-    logic                   key16;
-    logic [1:0]             chain_limit_m1;  // chain depth limit minus one
-    logic [4:0]             log2_buckets;
-    logic [LINE_ADDR_W-1:0] base_line;
-    logic [LINE_ADDR_W-1:0] ovf_base_line;
-    logic [LINE_ADDR_W-1:0] ovf_lines;
+    logic                      enable;
+    logic                      key16;
+    logic [CHAIN_LIMIT_W-1:0]  chain_limit_m1;  // chain depth limit minus one
+    logic [LOG2_BUCKETS_W-1:0] log2_buckets;
+    logic [LINE_ADDR_W-1:0]    base_line;
+    logic [LINE_ADDR_W-1:0]    ovf_base_line;
+    logic [LINE_ADDR_W-1:0]    ovf_lines;
   } iv_desc_t;
 
   // sweep operation, as in MAINT_CTRL.OP
@@ -179,20 +193,20 @@ package iv_pkg;
   // Internal request beat (port or host port to bank)
   // ---------------------------------------------------------------------------
   typedef struct packed {
-    logic [SRC_W-1:0]       src;
-    logic [ID_W-1:0]        id;
-    iv_opcode_e             opcode;
-    logic [LINE_ADDR_W-1:0] line;            // bucket line for hash operations
-    logic [LINE_OFF_W-1:0]  offset;          // byte offset, atomics only
-    iv_atomic_e             atomic_op;
-    logic [TABLE_W-1:0]     table_id;
-    logic                   key16;
-    logic [1:0]             chain_limit_m1;
-    logic                   pin;             // pin on hit
-    logic [BEAT_BYTES-1:0]  strobe;          // host writes only
-    logic                   beat;
-    logic                   last;
-    logic [BEAT_W-1:0]      data;
+    logic [SRC_W-1:0]         src;
+    logic [ID_W-1:0]          id;
+    iv_opcode_e               opcode;
+    logic [LINE_ADDR_W-1:0]   line;    // bucket line for hash operations
+    logic [LINE_OFF_W-1:0]    offset;  // byte offset, atomics only
+    iv_atomic_e               atomic_op;
+    logic [TABLE_W-1:0]       table_id;
+    logic                     key16;
+    logic [CHAIN_LIMIT_W-1:0] chain_limit_m1;
+    logic                     pin;     // pin on hit
+    logic [BEAT_BYTES-1:0]    strobe;  // host writes only
+    logic                     beat;
+    logic                     last;
+    logic [BEAT_W-1:0]        data;
   } iv_req_beat_t;
 
   // ---------------------------------------------------------------------------

@@ -38,20 +38,19 @@ module iv_bank_atomic
     output logic [  MSHR_W-1:0] done_entry
 );
 
-  localparam int WORD_W = 64;
   localparam int HALF_W = WORD_W / 2;
 
   typedef struct packed {
-    logic [SRC_W-1:0]  src;
-    logic [ID_W-1:0]   id;
-    iv_atomic_e        op;
-    logic [WORD_W-1:0] operand;
-    logic [WORD_W-1:0] compare;
-    logic              beat;
-    logic [1:0]        word;
-    logic [SET_W-1:0]  set;
-    logic [WAY_W-1:0]  way;
-    logic [MSHR_W-1:0] entry;
+    logic [SRC_W-1:0]        src;
+    logic [ID_W-1:0]         id;
+    iv_atomic_e              op;
+    logic [WORD_W-1:0]       operand;
+    logic [WORD_W-1:0]       compare;
+    logic                    beat;
+    logic [WORD_INDEX_W-1:0] word;
+    logic [SET_W-1:0]        set;
+    logic [WAY_W-1:0]        way;
+    logic [MSHR_W-1:0]       entry;
   } context_t;
 
   // ===========================================================================

@@ -134,14 +134,16 @@ module iv_bank_data
 
   always_comb begin
     image = '0;
-    image[8*BKT_VERSION_OFF+:32] = 32'd1;
+    image[8*BKT_VERSION_OFF+:8*BKT_VERSION_BYTES] = (8 * BKT_VERSION_BYTES)'(1);
     image[8*BKT_OCC_OFF] = 1'b1;
     if (image_req.key16) begin
-      image[8*BKT_SLOT_OFF+:128]      = image_req.data[HREQ_KEY_LSB+:128];
-      image[8*(BKT_SLOT_OFF+16)+:64] = image_req.data[HREQ_VALUE_LSB+:64];
+      image[8*BKT_SLOT_OFF+:8*BKT_KEY16_BYTES] = image_req.data[HREQ_KEY_LSB+:8*BKT_KEY16_BYTES];
+      image[8*(BKT_SLOT_OFF+BKT_KEY16_BYTES)+:8*BKT_VALUE_BYTES] =
+          image_req.data[HREQ_VALUE_LSB+:8*BKT_VALUE_BYTES];
     end else begin
-      image[8*BKT_SLOT_OFF+:64]      = image_req.data[HREQ_KEY_LSB+:64];
-      image[8*(BKT_SLOT_OFF+8)+:64] = image_req.data[HREQ_VALUE_LSB+:64];
+      image[8*BKT_SLOT_OFF+:8*BKT_KEY8_BYTES] = image_req.data[HREQ_KEY_LSB+:8*BKT_KEY8_BYTES];
+      image[8*(BKT_SLOT_OFF+BKT_KEY8_BYTES)+:8*BKT_VALUE_BYTES] =
+          image_req.data[HREQ_VALUE_LSB+:8*BKT_VALUE_BYTES];
     end
   end
 
@@ -307,7 +309,7 @@ module iv_bank_data
 
   iv_secded_beat_enc #(
       .WORDS (WORDS_PER_BEAT),
-      .WORD_W(64)
+      .WORD_W(WORD_W)
   ) u_beat_enc (
       .data  (write_beat),
       .poison({WORDS_PER_BEAT{write_poison}}),
@@ -369,11 +371,11 @@ module iv_bank_data
 
   for (genvar i = 0; i < WORDS_PER_BEAT; i++) begin : g_dec
     iv_secded_dec #(
-        .DATA_W(64)
+        .DATA_W(WORD_W)
     ) u_dec (
-        .data_in     (data_rdata[i*CODE_W+:64]),
-        .check_in    (data_rdata[i*CODE_W+64+:ECC8_W]),
-        .data_out    (read_beat[i*64+:64]),
+        .data_in     (data_rdata[i*WORD_CODE_W+:WORD_W]),
+        .check_in    (data_rdata[i*WORD_CODE_W+WORD_W+:WORD_CHECK_W]),
+        .data_out    (read_beat[i*WORD_W+:WORD_W]),
         .single_error(read_single[i]),
         .double_error(read_double[i])
     );

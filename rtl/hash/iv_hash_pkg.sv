@@ -9,13 +9,13 @@ package iv_hash_pkg;
   // Sizes
   // ---------------------------------------------------------------------------
   localparam int HASH_TAG_W = 8;
-  localparam int HASH_DEPTH_W = 2;
-  localparam int HASH_SLOT_W = 2;
-  localparam int HASH_KEY_W = 128;
-  localparam int HASH_VALUE_W = 64;
-  localparam int HASH_VER_W = 32;
+  localparam int HASH_DEPTH_W = CHAIN_LIMIT_W;
+  localparam int HASH_SLOT_W = BKT_SLOT_W;
+  localparam int HASH_KEY_W = 8 * BKT_KEY16_BYTES;
+  localparam int HASH_VALUE_W = 8 * BKT_VALUE_BYTES;
+  localparam int HASH_VER_W = 8 * BKT_VERSION_BYTES;
   localparam int BUCKET_W = 8 * LINE_BYTES;
-  localparam int BUCKET_WORDS = BUCKET_W / 64;
+  localparam int BUCKET_WORDS = BUCKET_W / WORD_W;
 
   // bit positions inside the bucket image, byte 0 in bits 7:0
   localparam int BKT_NEXT_LSB = 8 * BKT_NEXT_OFF;
@@ -49,7 +49,7 @@ package iv_hash_pkg;
     iv_opcode_e              opcode;
     iv_hash_mode_e           mode;
     logic                    key16;
-    logic [1:0]              chain_limit_m1;
+    logic [CHAIN_LIMIT_W-1:0] chain_limit_m1;
     logic [HASH_DEPTH_W-1:0] depth;
     logic [HASH_KEY_W-1:0]   key;
     logic [HASH_VALUE_W-1:0] value;

@@ -50,7 +50,7 @@ module iv_port_chk
     input logic                               eng_snpr_valid,
     input logic                               eng_snpr_ready,
     input logic             [LINE_ADDR_W-1:0] eng_snpr_line,
-    input logic             [            1:0] eng_snpr_state,
+    input logic             [       MESI_W-1:0] eng_snpr_state,
     input logic                               eng_snpr_last,
     input logic                               snpr_valid,
     input iv_snp_rsp_beat_t                   snpr_beat,
@@ -115,72 +115,138 @@ module iv_port_chk
   // ---------------------------------------------------------------------------
   // Handshake stability
   // ---------------------------------------------------------------------------
-  for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank
-    a_req_stable :
-    assert property (@(posedge clk) disable iff (!active)
-        req_valid[b] && !req_ready[b] |=> req_valid[b] && $stable(
-        req_beat[b]
-    ));
+  // Each hold is compared with a registered copy of the cycle before and
+  // judged one edge later, only while the checker is active at the hold's
+  // start, in the next cycle and on the judging edge. Both simulators then read
+  // sampled values only. Verilator samples a $past argument or a |=> antecedent
+  // that names only generate-loop nets once for the whole loop, and it reads a
+  // disable iff before the edge's updates where the simulator reads it after.
+  logic               [NUM_BANKS-1:0] req_held_q;
+  logic               [NUM_BANKS-1:0] req_first_q;
+  iv_req_beat_t       [NUM_BANKS-1:0] req_beat_q;
+  logic                               rsp_held_q;
+  iv_rsp_beat_t                       rsp_beat_q;
+  logic                               eng_rsp_held_q;
+  logic                    [ID_W-1:0] eng_rsp_id_q;
+  logic                               eng_rsp_last_q;
+  logic                  [BEAT_W-1:0] eng_rsp_data_q;
+  logic                               snp_held_q;
+  iv_snp_msg_t                        snp_q;
+  logic                               eng_snp_held_q;
+  logic                               eng_snp_kind_q;
+  logic             [LINE_ADDR_W-1:0] eng_snp_line_q;
+  logic                               eng_snpr_held_q;
+  logic             [LINE_ADDR_W-1:0] eng_snpr_line_q;
+  logic                  [MESI_W-1:0] eng_snpr_state_q;
+  logic                               eng_snpr_last_q;
+  logic                               snpr_held_q;
+  logic                               snpr_first_q;
+  iv_snp_rsp_beat_t                   snpr_beat_q;
 
-    // the second WriteBack beat is offered right behind the first
-    a_req_second_beat :
-    assert property (@(posedge clk) disable iff (!active)
-        req_valid[b] && req_ready[b] && !req_beat[b].last
-        |=> req_valid[b] && req_beat[b].beat);
+  always_ff @(posedge clk) begin
+    req_held_q       <= {NUM_BANKS{active}} & req_valid & ~req_ready;
+    rsp_held_q       <= active && rsp_valid && !rsp_ready;
+    eng_rsp_held_q   <= active && eng_rsp_valid && !eng_rsp_ready;
+    snp_held_q       <= active && snp_valid && !snp_ready;
+    eng_snp_held_q   <= active && eng_snp_valid && !eng_snp_ready;
+    eng_snpr_held_q  <= active && eng_snpr_valid && !eng_snpr_ready;
+    snpr_held_q      <= active && snpr_valid && !snpr_ready;
+    snpr_first_q     <= active && snpr_valid && snpr_ready && !snpr_beat.last;
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      req_first_q[b] <= active && req_valid[b] && req_ready[b] && !req_beat[b].last;
+    end
+
+    req_beat_q       <= req_beat;
+    rsp_beat_q       <= rsp_beat;
+    eng_rsp_id_q     <= eng_rsp_id;
+    eng_rsp_last_q   <= eng_rsp_last;
+    eng_rsp_data_q   <= eng_rsp_data;
+    snp_q            <= snp;
+    eng_snp_kind_q   <= eng_snp_kind;
+    eng_snp_line_q   <= eng_snp_line;
+    eng_snpr_line_q  <= eng_snpr_line;
+    eng_snpr_state_q <= eng_snpr_state;
+    eng_snpr_last_q  <= eng_snpr_last;
+    snpr_beat_q      <= snpr_beat;
   end
 
+  // holds kept in this cycle, the second WriteBack beat right behind the first
+  logic [NUM_BANKS-1:0] req_kept;
+  logic [NUM_BANKS-1:0] req_second;
+  logic                 rsp_kept;
+  logic                 eng_rsp_kept;
+  logic                 snp_kept;
+  logic                 eng_snp_kept;
+  logic                 eng_snpr_kept;
+  logic                 snpr_kept;
+  logic                 snpr_second;
+
+  always_comb begin
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      req_kept[b]   = !req_held_q[b] || (req_valid[b] && (req_beat[b] === req_beat_q[b]));
+      req_second[b] = !req_first_q[b] || (req_valid[b] && req_beat[b].beat);
+    end
+    rsp_kept      = !rsp_held_q || (rsp_valid && (rsp_beat === rsp_beat_q));
+    eng_rsp_kept  = !eng_rsp_held_q || (eng_rsp_valid && (eng_rsp_id === eng_rsp_id_q) &&
+                    (eng_rsp_last === eng_rsp_last_q) && (eng_rsp_data === eng_rsp_data_q));
+    snp_kept      = !snp_held_q || (snp_valid && (snp === snp_q));
+    eng_snp_kept  = !eng_snp_held_q || (eng_snp_valid && (eng_snp_kind === eng_snp_kind_q) &&
+                    (eng_snp_line === eng_snp_line_q));
+    eng_snpr_kept = !eng_snpr_held_q || (eng_snpr_valid && (eng_snpr_line === eng_snpr_line_q) &&
+                    (eng_snpr_state === eng_snpr_state_q) && (eng_snpr_last === eng_snpr_last_q));
+    snpr_kept     = !snpr_held_q || (snpr_valid && (snpr_beat === snpr_beat_q));
+    snpr_second   = !snpr_first_q || (snpr_valid && snpr_beat.beat);
+  end
+
+  // broken holds, judged at the next edge
+  logic [NUM_BANKS-1:0] req_broken_q;
+  logic [NUM_BANKS-1:0] req_second_broken_q;
+  logic                 rsp_broken_q;
+  logic                 eng_rsp_broken_q;
+  logic                 snp_broken_q;
+  logic                 eng_snp_broken_q;
+  logic                 eng_snpr_broken_q;
+  logic                 snpr_broken_q;
+  logic                 snpr_second_broken_q;
+
+  always_ff @(posedge clk) begin
+    req_broken_q         <= {NUM_BANKS{active}} & ~req_kept;
+    req_second_broken_q  <= {NUM_BANKS{active}} & ~req_second;
+    rsp_broken_q         <= active && !rsp_kept;
+    eng_rsp_broken_q     <= active && !eng_rsp_kept;
+    snp_broken_q         <= active && !snp_kept;
+    eng_snp_broken_q     <= active && !eng_snp_kept;
+    eng_snpr_broken_q    <= active && !eng_snpr_kept;
+    snpr_broken_q        <= active && !snpr_kept;
+    snpr_second_broken_q <= active && !snpr_second;
+  end
+
+  a_req_stable :
+  assert property (@(posedge clk) active |-> req_broken_q == '0);
+
+  a_req_second_beat :
+  assert property (@(posedge clk) active |-> req_second_broken_q == '0);
+
   a_rsp_stable :
-  assert property (@(posedge clk) disable iff (!active)
-      rsp_valid && !rsp_ready |=> rsp_valid && $stable(
-      rsp_beat
-  ));
+  assert property (@(posedge clk) active |-> !rsp_broken_q);
 
   a_eng_rsp_stable :
-  assert property (@(posedge clk) disable iff (!active)
-      eng_rsp_valid && !eng_rsp_ready
-      |=> eng_rsp_valid && $stable(
-      eng_rsp_id
-  ) && $stable(
-      eng_rsp_last
-  ) && $stable(
-      eng_rsp_data
-  ));
+  assert property (@(posedge clk) active |-> !eng_rsp_broken_q);
 
   a_snp_stable :
-  assert property (@(posedge clk) disable iff (!active)
-      snp_valid && !snp_ready |=> snp_valid && $stable(
-      snp
-  ));
+  assert property (@(posedge clk) active |-> !snp_broken_q);
 
   a_eng_snp_stable :
-  assert property (@(posedge clk) disable iff (!active)
-      eng_snp_valid && !eng_snp_ready
-      |=> eng_snp_valid && $stable(
-      eng_snp_kind
-  ) && $stable(
-      eng_snp_line
-  ));
+  assert property (@(posedge clk) active |-> !eng_snp_broken_q);
 
   a_eng_snpr_stable :
-  assert property (@(posedge clk) disable iff (!active)
-      eng_snpr_valid && !eng_snpr_ready
-      |=> eng_snpr_valid && $stable(
-      eng_snpr_line
-  ) && $stable(
-      eng_snpr_state
-  ) && $stable(
-      eng_snpr_last
-  ));
+  assert property (@(posedge clk) active |-> !eng_snpr_broken_q);
 
   a_snpr_stable :
-  assert property (@(posedge clk) disable iff (!active)
-      snpr_valid && !snpr_ready |=> snpr_valid && $stable(
-      snpr_beat
-  ));
+  assert property (@(posedge clk) active |-> !snpr_broken_q);
 
   a_snpr_second_beat :
-  assert property (@(posedge clk) disable iff (!active)
-      snpr_valid && snpr_ready && !snpr_beat.last |=> snpr_valid && snpr_beat.beat);
+  assert property (@(posedge clk) active |-> !snpr_second_broken_q);
 
   // ---------------------------------------------------------------------------
   // Coverage
