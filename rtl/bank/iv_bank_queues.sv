@@ -31,13 +31,8 @@ module iv_bank_queues
     input iv_rsp_beat_t rsp_beat
 );
 
-  localparam int IN_CNT_W = $clog2(IN_DEPTH + 1);
   localparam int RSP_CNT_W = $clog2(RSP_DEPTH + 1);
 
-  // the ready register keeps pushes within the queue
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic                 in_push_ready;
-  /* verilator lint_on UNUSEDSIGNAL */
   // the credit counter keeps pushes within the queue, the checker asserts it
   logic                 rsp_push_ready;
   logic                 rsp_pop;
@@ -49,31 +44,29 @@ module iv_bank_queues
   // ---------------------------------------------------------------------------
   // Input queue
   // ---------------------------------------------------------------------------
-  // Nothing is taken before the init sweep has finished. The ready is a
-  // register loaded from the queue's next count, so the crossbar's logic
-  // behind it starts at the bank port.
-  logic                req_ready_q;
-  logic                in_push;
-  logic [IN_CNT_W-1:0] in_count_next;
-
-  assign in_push       = xbar.req_valid && req_ready_q;
-  assign in_count_next = in_count + IN_CNT_W'(in_push) - IN_CNT_W'(in_valid && in_pop);
+  // Nothing is taken before the init sweep has finished. The queue's ready is
+  // registered, and init_next is registered beside it, so the crossbar's
+  // logic behind the ready starts at the bank port.
+  logic in_ready;
+  logic init_q;
 
   always_ff @(posedge clk) begin
-    if (!rst_n) req_ready_q <= 1'b0;
-    else req_ready_q <= init_next && (in_count_next != IN_CNT_W'(IN_DEPTH));
+    if (!rst_n) init_q <= 1'b0;
+    else init_q <= init_next;
   end
 
-  assign xbar.req_ready = req_ready_q;
+  assign xbar.req_ready = in_ready && init_q;
 
   iv_fifo #(
-      .WIDTH(REQ_W),
-      .DEPTH(IN_DEPTH)
+      .WIDTH         (REQ_W),
+      .DEPTH         (IN_DEPTH),
+      .REGISTER_READY(1'b1),
+      .READY_AT_RESET(1'b0)
   ) u_in_fifo (
       .clk       (clk),
       .rst_n     (rst_n),
-      .push_valid(in_push),
-      .push_ready(in_push_ready),
+      .push_valid(xbar.req_valid && xbar.req_ready),
+      .push_ready(in_ready),
       .push_data (xbar.req_beat),
       .pop_valid (in_valid),
       .pop_ready (in_pop),

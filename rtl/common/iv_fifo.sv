@@ -3,8 +3,10 @@
 // -----------------------------------------------------------------------------
 
 module iv_fifo #(
-    parameter int WIDTH = 8,
-    parameter int DEPTH = 2
+    parameter int WIDTH          = 8,
+    parameter int DEPTH          = 2,
+    parameter bit REGISTER_READY = 1'b0,
+    parameter bit READY_AT_RESET = 1'b0
 ) (
     input  logic                       clk,
     input  logic                       rst_n,
@@ -28,11 +30,32 @@ module iv_fifo #(
   logic             push;
   logic             pop;
 
-  assign push_ready = (count != FULL);
-  assign pop_valid  = (count != '0);
-  assign pop_data   = storage[read_ptr];
-  assign push       = push_valid && push_ready;
-  assign pop        = pop_valid && pop_ready;
+  assign pop_valid = (count != '0);
+  assign pop_data  = storage[read_ptr];
+  assign push      = push_valid && (count != FULL);
+  assign pop       = pop_valid && pop_ready;
+
+  // ---------------------------------------------------------------------------
+  // Push ready
+  // ---------------------------------------------------------------------------
+  // The registered ready is loaded from the next count, so the producer's
+  // logic behind it starts at a flop. The producer must push only while the
+  // ready is asserted, because the next count takes every push as accepted.
+  if (REGISTER_READY) begin : g_ready_reg
+    logic [CNT_W-1:0] count_next;
+    logic             ready_q;
+
+    assign count_next = count + CNT_W'(push_valid) - CNT_W'(pop);
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) ready_q <= READY_AT_RESET;
+      else ready_q <= (count_next != FULL);
+    end
+
+    assign push_ready = ready_q;
+  end else begin : g_ready_comb
+    assign push_ready = (count != FULL);
+  end
 
   // ---------------------------------------------------------------------------
   // Pointers and occupancy

@@ -92,14 +92,11 @@ module iv_dir
   iv_snoop_data_t                            pop_data;
   logic                                      data_push;
   logic                                      data_pop;
-  // The answer ready is formed from the count, the buffer's own ready is not
-  // needed.
+  logic                                      snpr_ready;
+  // the registered ready stands for the count
   /* verilator lint_off UNUSEDSIGNAL */
-  logic                                      data_push_ready;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic           [$clog2(DATA_DEPTH+1)-1:0] data_count;
-  logic           [$clog2(DATA_DEPTH+1)-1:0] data_count_next;
-  logic                                      snpr_ready_q;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // job outcome
   logic                                      done_valid_q;
@@ -169,8 +166,8 @@ module iv_dir
   // ---------------------------------------------------------------------------
   // Answer matching
   // ---------------------------------------------------------------------------
-  assign xbar.snpr_ready = snpr_ready_q;
-  assign answer_take     = xbar.snpr_valid && snpr_ready_q;
+  assign xbar.snpr_ready = snpr_ready;
+  assign answer_take     = xbar.snpr_valid && snpr_ready;
   assign answer_last     = xbar.snpr_beat.last;
   assign answer_port     = ports_t'(1) << xbar.snpr_beat.port;
   assign answer_m        = (xbar.snpr_beat.state == MESI_M);
@@ -192,20 +189,24 @@ module iv_dir
   // ---------------------------------------------------------------------------
   // The bank drains this buffer at its top issue priority and never waits on
   // a snoop answer or a new request to do so, so a full buffer always empties
-  // and snpr_ready, the only back-pressure on answers, always returns.
+  // and snpr_ready, the only back-pressure on answers, always returns. The
+  // ready is registered, so the crossbar's logic behind it starts at the bank
+  // port.
   assign data_push       = answer_take && answer_m && (|answer_match);
   assign push_data.entry = MSHR_W'(answer_entry);
   assign push_data.beat  = xbar.snpr_beat.beat;
   assign push_data.data  = xbar.snpr_beat.data;
 
   iv_fifo #(
-      .WIDTH(DATA_W),
-      .DEPTH(DATA_DEPTH)
+      .WIDTH         (DATA_W),
+      .DEPTH         (DATA_DEPTH),
+      .REGISTER_READY(1'b1),
+      .READY_AT_RESET(1'b1)
   ) u_data_fifo (
       .clk       (clk),
       .rst_n     (rst_n),
       .push_valid(data_push),
-      .push_ready(data_push_ready),
+      .push_ready(snpr_ready),
       .push_data (push_data),
       .pop_valid (dir.data_valid),
       .pop_ready (dir.data_ready),
@@ -215,16 +216,6 @@ module iv_dir
 
   assign dir.data = pop_data;
   assign data_pop = dir.data_valid && dir.data_ready;
-
-  // The answer ready is a register loaded from the buffer's next count, so
-  // the crossbar's logic behind it starts at the bank port. It equals the
-  // buffer's own ready in every cycle.
-  assign data_count_next = data_count + BEATS_W'(data_push) - BEATS_W'(data_pop);
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) snpr_ready_q <= 1'b1;
-    else snpr_ready_q <= (data_count_next != BEATS_W'(DATA_DEPTH));
-  end
 
   for (genvar e = 0; e < NUM_MSHRS; e++) begin : g_data_hit
     assign data_push_hit[e] = data_push && answer_match[e];

@@ -93,38 +93,28 @@ module iv_mem
     assign rd_valid[b]      = rd_valid_in[b] && ports_open;
     assign promote_valid[b] = promote_valid_in[b] && ports_open;
 
-    logic                   wb_in_ready;
-    logic                   wb_in_push;
-    logic [WB_IN_CNT_W-1:0] wb_in_count;
-    logic [WB_IN_CNT_W-1:0] wb_in_count_next;
-    // the registered ready keeps pushes within the queue
+    logic wb_in_ready;
+    // the registered ready stands for the count
     /* verilator lint_off UNUSEDSIGNAL */
-    logic                   wb_in_push_ready;
+    logic [WB_IN_CNT_W-1:0] wb_in_count;
     /* verilator lint_on UNUSEDSIGNAL */
 
-    assign wb_in_push       = bank[b].wb_valid && wb_in_ready;
-    assign wb_in_count_next = wb_in_count + WB_IN_CNT_W'(wb_in_push) -
-        WB_IN_CNT_W'(wb_valid[b] && wb_ready[b]);
-
     iv_fifo #(
-        .WIDTH($bits(iv_wb_beat_t)),
-        .DEPTH(WB_IN_DEPTH)
+        .WIDTH         ($bits(iv_wb_beat_t)),
+        .DEPTH         (WB_IN_DEPTH),
+        .REGISTER_READY(1'b1),
+        .READY_AT_RESET(1'b0)
     ) u_wb_in (
         .clk       (clk),
         .rst_n     (rst_n),
-        .push_valid(wb_in_push),
-        .push_ready(wb_in_push_ready),
+        .push_valid(bank[b].wb_valid && wb_in_ready),
+        .push_ready(wb_in_ready),
         .push_data (bank[b].wb_beat),
         .pop_valid (wb_valid[b]),
         .pop_ready (wb_ready[b]),
         .pop_data  (wb_beat[b]),
         .count     (wb_in_count)
     );
-
-    always_ff @(posedge clk) begin
-      if (!rst_n) wb_in_ready <= 1'b0;
-      else wb_in_ready <= (wb_in_count_next != WB_IN_CNT_W'(WB_IN_DEPTH));
-    end
 
     assign miss_line[b]          = rd_req[b].line;
     assign bank[b].rd_ready      = running;

@@ -3,9 +3,10 @@
 // -----------------------------------------------------------------------------
 
 bind iv_fifo iv_fifo_chk #(
-    .WIDTH(WIDTH),
-    .DEPTH(DEPTH),
-    .PTR_W(PTR_W)
+    .WIDTH         (WIDTH),
+    .DEPTH         (DEPTH),
+    .PTR_W         (PTR_W),
+    .REGISTER_READY(REGISTER_READY)
 ) u_fifo_chk (
     .clk       (clk),
     .rst_n     (rst_n),

@@ -3,9 +3,10 @@
 // -----------------------------------------------------------------------------
 
 module iv_fifo_chk #(
-    parameter int WIDTH = 8,
-    parameter int DEPTH = 2,
-    parameter int PTR_W = 1
+    parameter int WIDTH          = 8,
+    parameter int DEPTH          = 2,
+    parameter int PTR_W          = 1,
+    parameter bit REGISTER_READY = 1'b0
 ) (
     input logic                       clk,
     input logic                       rst_n,
@@ -64,6 +65,13 @@ module iv_fifo_chk #(
   )) - CNT_W'($past(
       pop
   )));
+
+  // A registered ready counts every push as accepted, so a push without it
+  // would leave the ready wrong for a cycle.
+  if (REGISTER_READY) begin : g_registered_ready
+    a_push_within_ready :
+    assert property (@(posedge clk) disable iff (!active) push_valid |-> push_ready);
+  end
 
   // ---------------------------------------------------------------------------
   // Pointer range
