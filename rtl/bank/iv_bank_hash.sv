@@ -387,13 +387,9 @@ module iv_bank_hash
   bank_flit_t                          next_flit;
   // the checker asserts the ready
   logic                                rc_push_ready;
-  logic                                rc_load;
-  logic                                rc_behind_valid;
-  bank_flit_t                          rc_behind_flit;
-  logic       [  $clog2(RC_DEPTH)-1:0] rc_behind_count;
   // occupancy is bounded by hash_live
   /* verilator lint_off UNUSEDSIGNAL */
-  logic                                rc_behind_ready;
+  logic       [          RC_CNT_W-1:0] rc_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign next_line = (dec_pin || dec_wait) ? dec_req.line :
@@ -411,36 +407,23 @@ module iv_bank_hash
     next_flit.walk      = dec_walk;
   end
 
-  // The head of the queue is a register, and the passes behind it wait in a
-  // FIFO. A pass pushed into an empty queue goes straight to the head, so it
-  // issues in the next cycle as before, and the issue select starts from a
-  // register instead of the FIFO's read multiplexer.
-  assign rc_load       = !rc_valid || rc_take;
-  assign rc_push_ready = RC_CNT_W'(rc_valid) + RC_CNT_W'(rc_behind_count) != RC_CNT_W'(RC_DEPTH);
-
-  iv_fifo #(
+  // The head of the queue is a register, so the issue select starts from a
+  // flop instead of the FIFO's read multiplexer.
+  iv_fifo_head #(
       .WIDTH($bits(bank_flit_t)),
-      .DEPTH(RC_DEPTH - 1)
+      .DEPTH(RC_DEPTH)
   ) u_recirc (
       .clk       (clk),
       .rst_n     (rst_n),
-      .push_valid(dec_next && !(rc_load && !rc_behind_valid)),
-      .push_ready(rc_behind_ready),
+      .push_valid(dec_next),
+      .push_ready(rc_push_ready),
       .push_data (next_flit),
-      .pop_valid (rc_behind_valid),
-      .pop_ready (rc_load && rc_behind_valid),
-      .pop_data  (rc_behind_flit),
-      .count     (rc_behind_count)
+      .flush     (1'b0),
+      .pop_valid (rc_valid),
+      .pop_ready (rc_take),
+      .pop_data  (rc_flit),
+      .count     (rc_count)
   );
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) rc_valid <= 1'b0;
-    else if (rc_load) rc_valid <= rc_behind_valid || dec_next;
-  end
-
-  always_ff @(posedge clk) begin
-    if (rc_load) rc_flit <= rc_behind_valid ? rc_behind_flit : next_flit;
-  end
 
   // passes from decide until decided or re-issued
   always_ff @(posedge clk) begin

@@ -34,11 +34,11 @@ module iv_bank_queues
   localparam int RSP_CNT_W = $clog2(RSP_DEPTH + 1);
 
   // the credit counter keeps pushes within the queue, the checker asserts it
-  logic                 rsp_push_ready;
-  logic                 rsp_pop;
+  logic rsp_push_ready;
+  logic rsp_pop;
   // occupancy is tracked by the credit counter instead
   /* verilator lint_off UNUSEDSIGNAL */
-  logic [RSP_CNT_W-1:0] rsp_count;
+  logic [$clog2(RSP_DEPTH+2)-1:0] rsp_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // ---------------------------------------------------------------------------
@@ -75,50 +75,27 @@ module iv_bank_queues
   );
 
   // ---------------------------------------------------------------------------
-  // Response queue and output register
+  // Response queue
   // ---------------------------------------------------------------------------
-  // The beat at the bank port sits in its own register. A beat pushed while
-  // the queue behind that register is empty goes straight into it, so it
-  // leaves in the next cycle as it did from the queue alone.
-  logic         rsp_out_valid;
-  iv_rsp_beat_t rsp_out_beat;
-  logic         rsp_load;
-  logic         rsp_bypass;
-  logic         rsp_queue_valid;
-  logic         rsp_queue_pop;
-  iv_rsp_beat_t rsp_queue_beat;
-
-  assign rsp_load      = !rsp_out_valid || xbar.rsp_ready;
-  assign rsp_bypass    = rsp_load && !rsp_queue_valid;
-  assign rsp_queue_pop = rsp_load && rsp_queue_valid;
-
-  iv_fifo #(
+  // The beat at the bank port sits in the queue's head register. The queue
+  // holds one entry more than the credits allow.
+  iv_fifo_head #(
       .WIDTH(RSP_W),
-      .DEPTH(RSP_DEPTH)
+      .DEPTH(RSP_DEPTH + 1)
   ) u_rsp_fifo (
       .clk       (clk),
       .rst_n     (rst_n),
-      .push_valid(rsp_push && !rsp_bypass),
+      .push_valid(rsp_push),
       .push_ready(rsp_push_ready),
       .push_data (rsp_beat),
-      .pop_valid (rsp_queue_valid),
-      .pop_ready (rsp_queue_pop),
-      .pop_data  (rsp_queue_beat),
+      .flush     (1'b0),
+      .pop_valid (xbar.rsp_valid),
+      .pop_ready (xbar.rsp_ready),
+      .pop_data  (xbar.rsp_beat),
       .count     (rsp_count)
   );
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) rsp_out_valid <= 1'b0;
-    else if (rsp_load) rsp_out_valid <= rsp_queue_valid || rsp_push;
-  end
-
-  always_ff @(posedge clk) begin
-    if (rsp_load) rsp_out_beat <= rsp_queue_valid ? rsp_queue_beat : rsp_beat;
-  end
-
-  assign xbar.rsp_valid = rsp_out_valid;
-  assign xbar.rsp_beat  = rsp_out_beat;
-  assign rsp_pop        = rsp_out_valid && xbar.rsp_ready;
+  assign rsp_pop = xbar.rsp_valid && xbar.rsp_ready;
 
   // ---------------------------------------------------------------------------
   // Response credits

@@ -1,5 +1,6 @@
 rtl/common/iv_reset_sync.sv
 rtl/common/iv_fifo.sv
+rtl/common/iv_fifo_head.sv
 rtl/common/iv_rr_arb.sv
 rtl/common/iv_age_matrix.sv
 rtl/common/iv_ram_1p.sv

@@ -437,61 +437,30 @@ module iv_mem_prefetch
   // Queues per bank
   // ===========================================================================
   // A prefetch for a bank whose queue is full is dropped, never waited for.
-  // The head of each queue is the offer register at the bank port, and the
-  // entries behind it sit in a FIFO. A push into an empty queue goes straight
-  // to the offer register, so it reaches the bank in the next cycle. The offer
-  // is loaded from the enable input, so it clears in the cycle enable_q falls.
-  localparam int BEHIND_DEPTH = (QUEUE_DEPTH > 1) ? QUEUE_DEPTH - 1 : 1;
-  localparam int BEHIND_CNT_W = $clog2(BEHIND_DEPTH + 1);
-
-  logic [NUM_BANKS-1:0]                      push_valid;
-  logic [NUM_BANKS-1:0]                      push_ready;
-  logic [NUM_BANKS-1:0][       QCOUNT_W-1:0] queue_count;
-  logic [NUM_BANKS-1:0]                      behind_valid;
-  logic [NUM_BANKS-1:0][LINE_ADDR_W-1:0]     behind_line;
-  logic [NUM_BANKS-1:0][BEHIND_CNT_W-1:0]    behind_count;
-  logic [NUM_BANKS-1:0]                      offer_load;
+  // The head of each queue is the offer register at the bank port. The offer
+  // is flushed by the enable input, so it clears in the cycle enable_q falls.
+  logic [NUM_BANKS-1:0]               push_valid;
+  logic [NUM_BANKS-1:0]               push_ready;
+  logic [NUM_BANKS-1:0][QCOUNT_W-1:0] queue_count;
 
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_queue
-    logic behind_push;
-    logic behind_pop;
-    logic push;
-    // the count above bounds the FIFO behind the offer
-    /* verilator lint_off UNUSEDSIGNAL */
-    logic behind_push_ready;
-    /* verilator lint_on UNUSEDSIGNAL */
+    assign push_valid[b] = out_valid && (out_line[BANK_BITS-1:0] == BANK_BITS'(b));
 
-    assign push_valid[b]  = out_valid && (out_line[BANK_BITS-1:0] == BANK_BITS'(b));
-    assign queue_count[b] = QCOUNT_W'(pf_valid[b]) + QCOUNT_W'(behind_count[b]);
-    assign push_ready[b]  = (queue_count[b] != QCOUNT_W'(QUEUE_DEPTH));
-    assign push           = push_valid[b] && push_ready[b];
-    assign offer_load[b]  = !pf_valid[b] || pf_ready[b] || !enable;
-    assign behind_pop     = (offer_load[b] || !enable_q) && behind_valid[b];
-    assign behind_push    = push && !(offer_load[b] && !behind_valid[b]);
-
-    iv_fifo #(
+    iv_fifo_head #(
         .WIDTH(LINE_ADDR_W),
-        .DEPTH(BEHIND_DEPTH)
+        .DEPTH(QUEUE_DEPTH)
     ) u_queue (
         .clk       (clk),
         .rst_n     (rst_n),
-        .push_valid(behind_push),
-        .push_ready(behind_push_ready),
+        .push_valid(push_valid[b]),
+        .push_ready(push_ready[b]),
         .push_data (out_line),
-        .pop_valid (behind_valid[b]),
-        .pop_ready (behind_pop),
-        .pop_data  (behind_line[b]),
-        .count     (behind_count[b])
+        .flush     (!enable),
+        .pop_valid (pf_valid[b]),
+        .pop_ready (pf_ready[b]),
+        .pop_data  (pf_line[b]),
+        .count     (queue_count[b])
     );
-
-    always_ff @(posedge clk) begin
-      if (!rst_n) pf_valid[b] <= 1'b0;
-      else if (offer_load[b]) pf_valid[b] <= (behind_valid[b] || push) && enable;
-    end
-
-    always_ff @(posedge clk) begin
-      if (offer_load[b]) pf_line[b] <= behind_valid[b] ? behind_line[b] : out_line;
-    end
   end
 
   // Prefetches lost to a full queue, read through the hierarchy by the

@@ -1,6 +1,8 @@
 rtl/sva/iv_chk_reset.sv
 rtl/sva/iv_fifo_chk.sv
 rtl/sva/iv_fifo_bind.sv
+rtl/sva/iv_fifo_head_chk.sv
+rtl/sva/iv_fifo_head_bind.sv
 rtl/sva/iv_ram_chk.sv
 rtl/sva/iv_ram_bind.sv
 rtl/sva/iv_port_chk.sv

@@ -15,6 +15,8 @@ rtl/if/iv_pin_if.sv
 -f rtl/hash/hash.f
 -f rtl/bank/bank.f
 rtl/sva/iv_chk_reset.sv
+rtl/sva/iv_fifo_head_chk.sv
+rtl/sva/iv_fifo_head_bind.sv
 rtl/sva/iv_dir_chk.sv
 rtl/sva/iv_dir_decide_chk.sv
 rtl/sva/iv_dir_bind.sv

@@ -8,6 +8,8 @@ rtl/if/iv_err_if.sv
 rtl/sva/iv_chk_reset.sv
 rtl/sva/iv_fifo_chk.sv
 rtl/sva/iv_fifo_bind.sv
+rtl/sva/iv_fifo_head_chk.sv
+rtl/sva/iv_fifo_head_bind.sv
 rtl/sva/iv_mem_chk.sv
 rtl/sva/iv_mem_bind.sv
 rtl/sva/iv_mem_prefetch_chk.sv
