@@ -79,8 +79,14 @@ package iv_pkg;
     OP_SCRUB        = 5'd22
   } iv_opcode_e;
 
+  localparam int OPCODE_W = $bits(iv_opcode_e);
   localparam int ENG_OPCODE_W = 4;
   localparam logic [ENG_OPCODE_W-1:0] ENG_OPCODE_MAX = 4'd11;
+
+  // bucket chain operations
+  function automatic logic is_hash_op(logic [OPCODE_W-1:0] opcode);
+    return opcode inside {OP_PROBE, OP_INSERT, OP_UPSERT_ADD, OP_DELETE};
+  endfunction
 
   typedef enum logic [3:0] {
     AOP_ADD  = 4'd0,

@@ -84,8 +84,7 @@ module iv_bank_decide_rsp
   assign rsp_return = is_req ? (b3_flit.rsp_credits - beats_used) : 2'd0;
 
   // hash answers are not counted for the snoop-after-response rule
-  assign hash_answer = (req.opcode == OP_PROBE) || (req.opcode == OP_INSERT) ||
-      (req.opcode == OP_UPSERT_ADD) || (req.opcode == OP_DELETE);
+  assign hash_answer = is_hash_op(req.opcode);
   assign commit_valid = (responds || atomic_go) && from_engine && !hash_answer;
   assign pass_launch = passes || update_go;
   assign launch_pin_status = pin_status;

@@ -94,11 +94,8 @@ package iv_bank_pkg;
   function automatic req_class_e req_class(logic from_engine, iv_opcode_e opcode);
     req_class_e cls;
     cls = CLS_LINE;
-    if (from_engine && opcode == OP_PROBE) cls = CLS_PROBE;
+    if (from_engine && is_hash_op(opcode)) cls = (opcode == OP_PROBE) ? CLS_PROBE : CLS_UPDATE;
     if (from_engine && opcode == OP_ATOMIC) cls = CLS_ATOMIC;
-    if (from_engine && (opcode == OP_INSERT || opcode == OP_UPSERT_ADD || opcode == OP_DELETE)) begin
-      cls = CLS_UPDATE;
-    end
     return cls;
   endfunction
 

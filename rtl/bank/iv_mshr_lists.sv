@@ -454,8 +454,7 @@ module iv_mshr_lists
   // hash operations among the parked flits
   logic store_hash;
 
-  assign store_hash = (b3_req.opcode == OP_PROBE) || (b3_req.opcode == OP_INSERT) ||
-      (b3_req.opcode == OP_UPSERT_ADD) || (b3_req.opcode == OP_DELETE);
+  assign store_hash = is_hash_op(b3_req.opcode);
 
   // A flit parked behind a pin request that waits for its turn, directly or
   // through other parked flits, is blocked. Only the plain Probe's pass of

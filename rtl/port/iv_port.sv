@@ -243,8 +243,7 @@ module iv_port
   // ---------------------------------------------------------------------------
   logic hash_issue;
 
-  assign hash_issue = take && ((take_opcode == 4'(OP_PROBE)) || (take_opcode == 4'(OP_INSERT)) ||
-      (take_opcode == 4'(OP_UPSERT_ADD)) || (take_opcode == 4'(OP_DELETE)));
+  assign hash_issue = take && is_hash_op(OPCODE_W'(take_opcode));
 
   iv_port_rsp #(
       .NUM_BANKS(NUM_BANKS),

@@ -75,8 +75,7 @@ module iv_port_accept
   iv_err_code_e local_code;
 
   assign opcode_unknown = eng_req_opcode > ENG_OPCODE_MAX;
-  assign opcode_hash       = eng_req_opcode inside {4'(OP_PROBE), 4'(OP_INSERT),
-                                                    4'(OP_UPSERT_ADD), 4'(OP_DELETE)};
+  assign opcode_hash = is_hash_op(OPCODE_W'(eng_req_opcode));
   assign opcode_atomic = eng_req_opcode == 4'(OP_ATOMIC);
   assign opcode_write_back = eng_req_opcode == 4'(OP_WRITE_BACK);
   assign table_off = opcode_hash && !table_enable;

@@ -99,8 +99,7 @@ module iv_port_addr
   // ---------------------------------------------------------------------------
   logic take_hash;
 
-  assign take_hash = take_opcode inside {4'(OP_PROBE), 4'(OP_INSERT), 4'(OP_UPSERT_ADD),
-                                         4'(OP_DELETE)};
+  assign take_hash = is_hash_op(OPCODE_W'(take_opcode));
 
   // ---------------------------------------------------------------------------
   // Stage 1 registers

@@ -128,8 +128,7 @@ module iv_port_rsp
   logic                    release_valid;
   logic                    hold_write;
 
-  assign rsp_hash = (rsp_beat.opcode == OP_PROBE) || (rsp_beat.opcode == OP_INSERT) ||
-      (rsp_beat.opcode == OP_UPSERT_ADD) || (rsp_beat.opcode == OP_DELETE);
+  assign rsp_hash = is_hash_op(rsp_beat.opcode);
   assign rsp_oldest = order_valid && (rsp_beat.id == order_id);
   assign release_valid = order_valid && held[order_id];
   assign release_rsp = held_rsp[order_id];
