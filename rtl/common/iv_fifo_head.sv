@@ -61,6 +61,8 @@ module iv_fifo_head #(
   // ---------------------------------------------------------------------------
   // Head register
   // ---------------------------------------------------------------------------
+  // A flush leaves the head empty for a cycle even when entries still wait
+  // behind it. A push in a flush cycle is kept only when it lands behind one.
   always_ff @(posedge clk) begin
     if (!rst_n) pop_valid <= 1'b0;
     else if (load) pop_valid <= (behind_valid || push) && !flush;

@@ -33,9 +33,11 @@ module iv_fifo_head_chk #(
   // ---------------------------------------------------------------------------
   // Head register
   // ---------------------------------------------------------------------------
-  // An entry never waits behind an empty head, or it would leave a cycle late.
+  // An entry never waits behind an empty head, or it would leave a cycle
+  // late. A flush leaves the head empty for one cycle.
   a_head_filled :
-  assert property (@(posedge clk) disable iff (!active) behind_count != '0 |-> pop_valid);
+  assert property (@(posedge clk) disable iff (!active)
+      behind_count != '0 && !$past(flush) |-> pop_valid);
 
   a_count_bound :
   assert property (@(posedge clk) disable iff (!active) count <= CNT_W'(DEPTH));
