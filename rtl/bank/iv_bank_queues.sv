@@ -44,18 +44,11 @@ module iv_bank_queues
   // ---------------------------------------------------------------------------
   // Input queue
   // ---------------------------------------------------------------------------
-  // Nothing is taken before the init sweep has finished. The queue's ready is
-  // registered, and init_next is registered beside it, so the crossbar's
-  // logic behind the ready starts at the bank port.
-  logic in_ready;
-  logic init_q;
+  // The queue is held in reset until the init sweep has finished, so its
+  // registered ready stays low until then and still comes from one flop.
+  logic in_rst_n;
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) init_q <= 1'b0;
-    else init_q <= init_next;
-  end
-
-  assign xbar.req_ready = in_ready && init_q;
+  assign in_rst_n = rst_n && init_next;
 
   iv_fifo #(
       .WIDTH         (REQ_W),
@@ -64,9 +57,9 @@ module iv_bank_queues
       .READY_AT_RESET(1'b0)
   ) u_in_fifo (
       .clk       (clk),
-      .rst_n     (rst_n),
+      .rst_n     (in_rst_n),
       .push_valid(xbar.req_valid && xbar.req_ready),
-      .push_ready(in_ready),
+      .push_ready(xbar.req_ready),
       .push_data (xbar.req_beat),
       .pop_valid (in_valid),
       .pop_ready (in_pop),
