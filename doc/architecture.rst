@@ -129,10 +129,12 @@ A bank is placed as its own region, with long wires to the crossbars, the memory
 register unit. No path therefore carries logic on both sides of a bank port: each port has a
 register on one side and only wire between that register and the port. The bank's request
 ready and snoop-answer ready are registers loaded from the next count of the queue behind
-them, and its response queue has a head register at the port that a push into an empty queue
-loads directly, so a hit loses no cycle. The memory unit registers read requests and
-promotions in one stage and takes write-back beats into a two-entry queue with a registered
-ready, which adds one cycle to each read and write-back. The prefetcher's offer, the
+them (the registered-ready option of ``iv_fifo``). Its response queue is an ``iv_fifo_head``,
+whose head register at the port is loaded directly by a push into an empty queue, so a hit
+loses no cycle. The hash recirculation buffer and the prefetcher's offer queues are built the
+same way. The memory unit registers read requests and promotions in one stage and takes
+write-back beats into a two-entry queue with a registered ready, which adds one cycle to each
+read and write-back. The prefetcher's offer, the
 injection arm, the sweep's done flag and the bump pointer writes leave their units from
 registers, and the register unit registers the banks' bump pointers at the end of a read's
 setup cycle. ``make synth-ports`` checks the rule on the layout build.
