@@ -352,6 +352,12 @@ unlocked, the set's waiters replay in arrival order. A fill whose victim is dirt
 write-back buffer is full parks until a write-back completes. It must not join the way-wait
 list, because only a way unlock wakes that list.
 
+Lock releases and pass ends settle late in the decide stage. The transaction table registers
+them and forms the way-list and resource-list wakes from those registers in the next cycle, with
+the sets as they stood at the event. The lists count such a wake as armed in the cycle it
+arrives, which is the cycle a registered armed flag would have shown, so replays keep their
+cycles.
+
 A pin request whose turn has not come waits on the bank's turn list (section 8.4). The list is
 in ticket order and replays its head once per turn advance. Only pin requests join it, so a
 request to the same line follows a waiter on the resource list instead, and every departure
@@ -413,6 +419,17 @@ insert, upsert, delete or flagged Probe waits on the list of an entry that holds
 a request that meets that victim lock parks on the resource list, which the drain wakes. The
 operation converts the entry to HASH when it replays, and a victim waiter behind it on the
 entry's list would otherwise wait there until the walk ends.
+
+A victim waiter that parked before the operation arrived stays ahead of it on the list and
+leaves before the walk starts. A later request to the victim line would still follow that
+waiter onto the list (section 4.3) and land behind the operation. The parked-request match
+therefore sends a request to the resource list instead when the youngest older request to its
+line waits on the list of an entry that is walking, or that a hash update or flagged Probe
+waits on, under a line other than the walk's head or the entry's line. Such a waiter wakes the
+resource list when it leaves its list, so the request behind it replays once the waiter has
+gone. A follower left behind the operation would wait for the whole walk, and it could
+deadlock: an insert or upsert counted ahead of the walk that follows such a waiter would wait
+for the walk while the walk waits for its allocation turn.
 
 A coherent request, atomic or host operation parked on the bucket takes effect after the walk
 has passed it. Keeping it ahead of the walk would need the entry to serve that request while it
@@ -656,6 +673,16 @@ order. The hand-back of section 5.3 (``yield``) happens only on walking passes, 
 allocation step, so a yielding walk is never a waiter. When the oldest resolves, the next
 ticket becomes the oldest within a cycle, and a walk held by the live-ticket bound is replayed
 from the hold list by the end of that walk.
+
+The allocation unit (``iv_hash_alloc``) keeps a pointer and a count of free lines per table, and
+each allocation is decided on the count alone. A write of a table's overflow base or size
+restarts the pointer in the cycle after the write completes, so a pointer read in the next APB
+transfer returns the starting line. The count is zeroed in that cycle and loaded one cycle later
+from the registered region, because the region arithmetic behind the wide restart select does
+not fit one cycle. The table therefore answers TABLE_FULL to an allocation in that one cycle.
+Only an operation already in flight when the descriptor was rewritten can meet it, and the
+interface specification requires the table to be quiesced first (section 8.1). A pointer written
+over APB rebuilds its table's count in three stages instead.
 
 A bound checker follows the tickets in simulation: tickets are handed out in order and resolved
 once, no ticket is live when no operation is counted, the window and the counted operations
@@ -1197,6 +1224,16 @@ after those write responses and fills are handled (section 10.2).
 Error events from ports, banks, the memory unit and the host port reach the register unit through
 a registered collector. ``irq`` is a register holding the OR of the enabled interrupt status
 bits.
+
+A bank raises events from five sources (the lookup's tag and state errors, its counted-only
+events, data, hash and pin), and the memory unit from four (a read and a write source per
+master). Each source has a two-entry queue, and the queues drain one event per cycle to the
+register unit. A lookup can raise a tag or state error and ``PART_WIDENED`` or
+``PINNED_IN_SWEEP`` in the same pass, one into each of its two sources. An event that finds its
+queue full keeps only its code, in a per-code pending count of 8 bits. The drop is registered
+before it reaches the count. Pending counts take a turn in the round robin with the queues and
+leave as count-only events, which the register unit counts under their code and, for a logged
+code, adds to ``ERR_LOG_OVERFLOW``. A checker asserts that no pending count reaches its maximum.
 
 10.1 Host Line Operations in the Bank
 -------------------------------------

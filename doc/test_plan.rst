@@ -300,6 +300,11 @@ the specification), the finding of the design review (DR) or the case of the sec
      - three times ``NUM_MSHRS`` misses to one bank against a slow memory all complete, and
        exactly ``NUM_MSHRS`` reads of the bank are outstanding at the peak
      - 7.2 transaction entries
+   * - ``ReadDataBurst``
+     - small, mid
+     - ``NUM_MSHRS`` misses to one bank, half behind each memory master, answered by both
+       masters at one edge: every request completes in E with one read of its line
+     - 11.1, 11.2
    * - ``ParkedOrder``
      - small, mid
      - with every entry busy, a ReadUnique parks and a younger ReadShared of the line does not
@@ -370,6 +375,17 @@ the specification), the finding of the design review (DR) or the case of the sec
      - reset twice in the middle of random traffic, then one read per port, and memory keeps
        what was written back
      - 15
+   * - ``MastersQuietInSweep``
+     - small, mid
+     - neither memory master raises ``rready`` or ``bready`` from the internal reset until the
+       first credit, after the first reset and after a reset in mid-traffic
+     - 15
+   * - ``IdReuseAtLastBeat``
+     - small, mid
+     - on three ports a request reuses an ID in the cycle in which the last beat of that ID's
+       response is taken and is dropped as ``DUP_ID`` with no response, while a reuse one cycle
+       later is answered
+     - 5.2, 5.6
    * - ``ReadHitLatency``
      - performance
      - unloaded read hits in every bank deliver the first data beat within 14 cycles of
@@ -432,6 +448,9 @@ the top-level suite. Every bench is SystemVerilog except the host port bench, wh
        ``tb_secded``
      - common library modules, the RAM wrappers with flops and with the PDK macro models,
        CRC-32 against zlib vectors, SECDED exhaustively
+   * - ``tb_err_queue``
+     - error event queue under bursts from five sources: every event counted under its code,
+       every dropped event leaves as a count-only event, queued events in source order
 
 4.1 Test Lists
 --------------
@@ -451,7 +470,9 @@ seed listed there. The builds are ranked by size: small, narrow, waywait, layout
 performance, default. A test added to the main list therefore joins CI on its smallest build,
 and every target measurement is in CI because each one is a test of its own. A test is moved to
 another build by one line in ``CI_BUILD``, and ``CI_EXTRA`` adds entries beside the one per
-test. The dearest builds start first, so the longest jobs do not end the run. The cocotb unit
+test. It holds one random job on each of the layout, narrow and wide builds, which are no
+test's smallest build, so that CI starts every build of the build table. The dearest builds
+start first, so the longest jobs do not end the run. The cocotb unit
 bench runs each of its tests once, with two banks, and every SystemVerilog unit bench runs.
 
 A failing job that stays in the lists is a known issue, listed with its reason in
@@ -480,9 +501,9 @@ The table below lists what each target runs. A test that leaves CI stays in the 
      - the test named in each row of the fault table (section 11)
      - the bench named in each row
 
-``make ci`` runs lint, elaboration, ``make test`` and the fast proofs of ``make formal-ci`` (the
-crossbar and the transaction table's line locks), and then the whole fault table of section 11
-(``make mutants``), each row one check. The full lists run outside CI, once before each
+``make ci`` runs lint, elaboration, ``make test``, the proofs of ``make formal-ci`` (section 10),
+``make coverage-ci`` (section 6) and the whole fault table of section 11 (``make mutants``),
+each row one check. The full lists run outside CI, once before each
 release, and their results are recorded in the README. The runners write the wall and processor
 time of every job to ``times.tsv`` in their build folder.
 
@@ -572,174 +593,146 @@ line coverage on, every job writes its own ``coverage.dat``, and the files are m
 covered when any instance in any build executes it. A branch is one arm of an ``if``, ``else``,
 ``case`` item or conditional operator, counted once per source position. Only the top module is
 public in the Verilator build, because the testbench reaches the top level's ports alone and a
-design that is public throughout runs four to ten times slower. The flow runs from the
-repository root as below.
+design that is public throughout runs four to ten times slower.
 
-``python3 dv/coverage_top.py --build-dir build/coverage [--list main] [--filter REGEX] [--jobs N]``
-
-It writes ``merged.dat``, an annotated source tree and ``report.txt`` with the figure of every
-file and the hits and misses of every cover point. It fails when a test fails, when no coverage
-data is found, when the RTL is below 90% of its lines or branches, or when a cover-point bin is
-missed. ``--report-only`` merges the jobs already in the build folder without running them.
-``IVTB_BUILD_JOBS`` sets the number of compile jobs of each Verilator build.
-
-6.1 Build and Job Cost
-----------------------
-
-Each build is compiled once, and its jobs then share the model. The table below gives the cost
-measured for the last run on the shared 8-core machine, with other jobs running beside it.
-Front end is Verilator's own step, which holds the peak memory of the build except where
-stated, and compile is the C++ compile of its output.
+The two coverage targets are listed below. Each merges the cover points of its Verilator jobs
+with those of a run of the simulator.
 
 .. list-table::
    :header-rows: 1
-   :widths: 14 22 16 24 24
+   :widths: 20 40 40
+
+   * - Target
+     - Jobs under Verilator
+     - Cover points also merged
+   * - ``make coverage-ci``
+     - the CI list's jobs on the small and waywait builds (``COVERAGE_CI_BUILDS``)
+     - the simulator's run of the whole CI list (``make test-top``), which must have run
+   * - ``make coverage``
+     - the main list's jobs on every build
+     - the top-level folder that ``COVER_POINTS_FROM`` names, such as that of
+       ``make test-full``
+
+``make ci`` runs ``make coverage-ci`` in two halves. The Verilator builds and jobs
+(``coverage-ci-run``) start beside the other checks, and the report (``coverage-ci-report``)
+merges the cover points once the top-level list has ended. The CI list's jobs on the other
+builds run in the simulator only, because their Verilator builds do not fit in CI's time
+(section 6.1). Each 16-port build (performance, default and wide) writes about 720 MB of C++,
+and the mid build needs about 2,600 s of processor time for five CI jobs. The layout and narrow
+builds carry one CI job each, there so that CI starts every build.
+
+Both targets call ``dv/coverage_top.py``. It runs the jobs of each build in a run of its own,
+all at once, so the jobs of a small build start while a larger one still compiles. It writes
+``merged.dat``, an annotated source tree and ``report.txt`` with the figure of every file, the
+hits and misses of every cover point, and the time and memory of each Verilator build. It prints
+one verdict line each for the jobs, the lines, the branches and the cover points
+(``coverage-ci-suite``, ``coverage-ci-lines``, ``coverage-ci-branches`` and
+``coverage-ci-points`` for the CI list). A verdict fails when a job fails, when no coverage data
+or no cover-point file is found, when the RTL is below 90% of its lines or of its branches, or
+when a cover-point bin is missed that section 6.3 does not exclude. ``--report-only`` merges the
+jobs already in the build folder. ``COVERAGE_JOBS`` (4) sets the parallel jobs of each build's
+run and ``COVERAGE_BUILD_JOBS`` (4) the compile jobs of each Verilator build.
+
+6.1 Builds under Verilator
+--------------------------
+
+Each build is compiled once, and its jobs then share the model. CI runs the CI list's jobs of the
+small and waywait builds under Verilator, and every other job of the CI list in the simulator
+only, because the larger builds cost far more to compile than their few jobs are worth. The
+compile cost of each build, taken on a shared 8-core machine, is listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 46 14 26
 
    * - Build
-     - Front end
-     - Front-end memory
-     - Compile
-     - Jobs of the main list
+     - Verilator and C++ compile
+     - Largest process
+     - CI jobs
    * - small
-     - 95 s (83 s of CPU)
-     - 709 MB
-     - 149 MB of C++, 8 min at 3 jobs, 881 s of CPU in all, 906 MB peak
-     - 151, mean 13.3 s, longest 52 s
+     - front end 101 s, then the C++ at two compile jobs, 790 s of processor time in all
+       (1,299 s of wall time)
+     - 908 MB
+     - 203 under Verilator, 1,991 s of processor time in all, longest 44 s
+   * - waywait
+     - 152 C++ files against the small build's 129. Its build was resumed once, so its
+       time was not recorded
+     - not recorded
+     - 2 under Verilator
    * - mid
-     - 238 s (219 s of CPU)
-     - 1,628 MB
-     - 338 MB of C++, about 2,400 s of CPU, 1,700 MB peak (a compile job)
-     - 149, mean 21.8 s, longest 149 s
+     - front end 219 s of processor time, C++ 338 MB and about 2,400 s
+     - 1,700 MB (a compile job)
+     - 5, in the simulator
    * - layout
-     - 127 s (117 s of CPU)
-     - 855 MB
-     - about 850 s of CPU, 939 MB peak
-     - 2, 8 s each
+     - front end 117 s, C++ about 850 s
+     - 939 MB
+     - 1, in the simulator
    * - performance
-     - 638 s (490 s of CPU)
+     - front end 490 s, then 721 MB of C++ in 519 files, of which 5% compiled in 15 minutes
      - 3,590 MB
-     - 721 MB of C++ in 519 files, stopped after 41 files (5% of the C++) in 15 minutes
-     - 14, not run
+     - 14, in the simulator
    * - default
-     - 575 s (522 s of CPU), front end only
+     - front end 522 s, the same C++ as performance, not compiled
      - 3,589 MB
-     - 721 MB of C++ in 519 files, not compiled
-     - 6, not run
+     - 1, in the simulator
 
-At the observed rate the performance build would have needed several hours of compile time, and
-the default build writes as much C++. The wide build (also 16 ports and 8 banks) was not
-measured. The whole main list could therefore not run in the time set for this run.
+A 16-port build (performance, default or wide) needs several hours of compile time, so
+``make coverage`` on the main list runs the small, mid and layout builds.
 
-6.2 Last Run
-------------
+6.2 Coverage Holes
+------------------
 
-The last run used the main list on the small, mid and layout builds, 375 jobs in one call at
-three jobs in parallel, on commit ``d547552``. Its RTL is that of this revision; the tests merged
-after it (the pin pass tests of section 8.2) were not part of it. The 29 main-list jobs of the
-performance, default, wide, narrow and waywait builds did not run (section 6.1). Of the 375
-jobs, 370 passed. ``PinOrderStress`` seed 181 on small and ``PinOrderProbeAtomic`` on small
-and mid failed as their known issues state. ``StateFindersDouble`` on small and mid failed on
-the directory checker's ``a_exclusive_single`` (section 6.6). The code coverage of all 375 jobs
-is merged, and the cover points of the 370 that passed.
-
-``python3 dv/coverage_top.py --build-dir build/coverage --list main --filter '^(small|mid|layout)-' --jobs 3``
-
-The figures are listed below.
+The code that the coverage jobs of the main list are known to leave unreached is listed below
+by file, with the stimulus at the top level that would reach it.
 
 .. list-table::
    :header-rows: 1
-   :widths: 30 35 35
-
-   * - Measure
-     - Covered
-     - Figure
-   * - RTL lines
-     - 3935 of 3953
-     - 99.54%
-   * - RTL branches
-     - 1545 of 1564
-     - 98.79%
-   * - Cover points with a missed bin
-     - 4 of 24 in the coverage jobs alone, 2 of 24 with the cover points of the full lists in
-       the simulator merged (section 6.4)
-     - see section 6.4
-
-The files below 90% of their lines or branches are ``iv_bank_decide_outcome`` (90.8% of
-lines, 89.3% of branches) and ``iv_mem_rd_table`` (100%, 87.5%). The missed points of every
-file below 100% are listed below by the function they serve, with the stimulus at the top level
-that reaches them. The line numbers and the analysis are those of the run before, on commit
-``56b6229``; the points that this run misses and that one did not are marked as not analysed.
-The files not named reached 100%.
-
-.. list-table::
-   :header-rows: 1
-   :widths: 24 12 64
+   :widths: 24 76
 
    * - File
-     - Lines, branches
      - Missed points and the stimulus that reaches them
    * - ``iv_bank_decide_outcome``
-     - 90.8%, 89.3%
-     - A request with an opcode the bank does not serve, answered ERROR (lines 173 to 175):
-       the ports answer an unknown opcode themselves, so no port stimulus is known to reach
-       it. A hit on a line with an uncorrectable state entry while no transaction entry is free
-       (line 209): ``RAS_INJECT`` of a double-bit state error, then ``NUM_MSHRS`` misses to one
-       bank, then a request to the injected line. An overflow allocation whose new bucket is
-       already cached, with no free entry or no room in the write-image queue (line 218): an
-       Insert or UpsertAdd into a full chain after the next bump line was read, while the bank
-       holds ``NUM_MSHRS`` misses or a burst of bucket and host writes. A miss with no
-       victim way and no entry owning one of the class's ways (lines 247 to 249): a
-       ``PART_MASK`` of few ways for the requester's class, all of them pinned. A dirty victim
-       while the eight-line write-back buffer is full, or an allocation without fetch while
-       the write-image queue is full (lines 250 to 252): many dirty evictions in one bank while
-       the memory holds its write responses.
-   * - ``iv_bank_issue``
-     - 94.9%, 97.9%
-     - Lines 142 to 160 and 177 to 178 are arms that end in ``return``, which Verilator does
-       not count (section 6.6). They are reached by every Atomic, hash operation, line request
-       and host write.
-   * - ``iv_csr_err``
-     - 100%, 90.0%
-     - Lines 59 to 61 end in ``return`` (section 6.6). Line 85 saturates an ``ERR_COUNT``
-       counter at 2^32 - 1 errors of one code, which no test reaches.
+     - A request with an opcode the bank does not serve, answered ERROR. The ports answer an
+       unknown opcode themselves, so no port stimulus is known to reach it. A hit on a line
+       with an uncorrectable state entry while no transaction entry is free: ``RAS_INJECT`` of
+       a double-bit state error, then ``NUM_MSHRS`` misses to one bank, then a request to the
+       injected line. An overflow allocation whose new bucket is already cached, with no free
+       entry or no room in the write-image queue: an Insert or UpsertAdd into a full chain
+       after the next bump line was read, while the bank holds ``NUM_MSHRS`` misses. A miss
+       with no victim way and no entry owning one of the class's ways: a ``PART_MASK`` of few
+       ways for the requester's class, all of them pinned. A dirty victim while the eight-line
+       write-back buffer is full: many dirty evictions in one bank while the memory holds its
+       write responses.
+   * - ``iv_bank_issue``, ``iv_csr_err``
+     - Arms that end in ``return``, which Verilator does not count (section 6.6). Every
+       atomic, hash operation, line request, host write and error event reaches them. The
+       saturation of an ``ERR_COUNT`` counter at 2^32 - 1 events of one code, which no test
+       reaches.
    * - ``iv_hash_alloc``
-     - 100%, 96.9%
-     - Line 229: an allocation of a table in the third cycle after a ``BUMP_LO`` or ``BUMP_HI``
-       write of that table, which the specification excludes, because software must quiesce a
-       table before it writes one of its pointers.
+     - An allocation of a table in the cycles after a ``BUMP_LO`` or ``BUMP_HI`` write of that
+       table, which the specification excludes, because software must quiesce a table before
+       it writes one of its pointers.
    * - ``iv_io_rd``, ``iv_io_wr``
-     - 100%, 98.1% and 97.6%
-     - A bank answer other than OK to a host read (``iv_io_rd`` line 325) or host write
-       (``iv_io_wr`` line 121). The bank gives one only for a request it does not serve
-       (``iv_bank_decide_outcome`` lines 173 to 175), so no port stimulus is known to reach
-       them.
-   * - ``iv_mem_err``
-     - 93.8%, 100%
-     - Line 60: the dropped-error count saturates after 65535 drops.
+     - A bank answer other than OK to a host read or host write. The bank gives one only for
+       a request it does not serve, so no port stimulus is known to reach them.
    * - ``iv_mem_prefetch``
-     - 100%, 98.5%
-     - Line 428: a confirmed stream that a demand miss moves past its prefetched lines, so
-       it restarts, in the cycle one of its prefetches is issued. A scan that runs ahead of a
-       short ``PF_CTRL`` distance on a build whose prefetch tests run reaches it.
+     - A confirmed stream that a demand miss moves past its prefetched lines, so it restarts,
+       in the cycle one of its prefetches is issued. A scan that runs ahead of a short
+       ``PF_CTRL`` distance reaches it.
    * - ``iv_mem_rd_table``
-     - 100%, 87.5%
-     - Line 147: a demand request joins a prefetch while the prefetch's fill is offered to
-       the bank and not yet taken. A second missed branch of this run is not analysed.
-   * - ``iv_mshr``, ``iv_mshr_pick``
-     - 100%, 98.9% and 100%, 92.3%
-     - One and two branches, missed in this run only, not analysed.
+     - A demand request that joins a prefetch while the prefetch's fill is offered to the bank
+       and not yet taken.
    * - ``iv_xbar_merge``
-     - 98.3%, 92.9%
-     - Lines 147, 157 and 161: the skid register of a bank's request merge, which fills when
-       the bank stops taking requests in the cycle after one was granted. Several ports that
-       send to one bank while its request buffer is full reach it.
+     - The skid register of a bank's request merge, which fills when the bank stops taking
+       requests in the cycle after one was granted. Several ports that send to one bank while
+       its request buffer is full reach it.
 
 6.3 Exclusions
 --------------
 
-The exclusions are listed below. Each code exclusion is marked in the source by Verilator's
-``coverage_off`` and ``coverage_on`` pragmas around exactly the excluded code, with a one-line
-reason.
+The code exclusions are listed below. Each exclusion inside the RTL is marked in the source by
+Verilator's ``coverage_off`` and ``coverage_on`` pragmas around exactly the excluded code, with a
+one-line reason.
 
 .. list-table::
    :header-rows: 1
@@ -767,36 +760,58 @@ only the top module is public, so their 34 lines and 12 branches (counted in an 
 that was public throughout) are not in the figures. They are not excluded on purpose, and they
 are reached by every request class and every host burst.
 
+The cover-point bins below are excluded, and are listed with their reasons in
+``EXCLUDED_BINS`` of ``dv/coverage_top.py``. The report still counts their hits.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 14 62
+
+   * - Bin
+     - Lists
+     - Reason
+   * - ``top.snoop.cross``: Downgrade answered S
+     - all
+     - A Downgrade is sent only to a port listed with the unique flag (interface
+       specification, section 6.1), and a port is listed unique only through a grant of E,
+       which is delivered before any later snoop of the line (section 7.3). An engine leaves E
+       only by a store, a drop or a snoop (section 5.7), so it holds E, M or no copy when a
+       Downgrade arrives, and the bin can be hit only by an engine that breaks those rules.
+   * - ``top.refusal``: PIN refused for a saturated count
+     - CI
+     - It needs 65,535 PINs of one line, which ``PinCountSaturated`` of the long list sends in
+       about 15 minutes. ``make coverage`` with the long list's cover points hits it, and the
+       pin table's proofs (section 10) show at 2-bit counts that a full count is refused and
+       never overflows.
+
 6.4 Missed Cover-Point Bins
 ---------------------------
 
-The coverage jobs of the last run missed the bins below. The cover points of the 491 jobs of
-the full lists that passed in the simulator on this revision's RTL (section 10) hit every build of
-the test matrix, the read-data stall and the saturated-count refusal. With them merged (861 jobs
-in all, ``make coverage COVER_POINTS_FROM=build/top-full`` after ``make test-full``, run here as
-``--report-only`` on the folders of both runs) only the write-response stall and the Downgrade
-answered S stay missed.
+The bins that the coverage jobs alone used to miss are reached as listed below. A bin that the
+coverage jobs miss and the simulator's run hits counts as hit.
 
 .. list-table::
    :header-rows: 1
    :widths: 30 70
 
-   * - Cover point
-     - Missed bins
-   * - ``top.build``
-     - default, performance, wide, narrow and waywait, whose jobs did not run under Verilator;
-       hit in the simulator
-   * - ``top.backpressure``
-     - read-data and write-response stalls of the memory masters (``rready`` or ``bready``
-       low while the memory offers a beat), which happen only while the memory unit's queue
-       toward the banks is full. The read-data stall is hit in the simulator by the full
-       lists, and the write-response stall by no job
-   * - ``top.refusal``
-     - PIN refused for a saturated count, run only by ``PinCountSaturated`` of the long list,
-       which hits it in the simulator
-   * - ``top.snoop.cross``
-     - Downgrade answered by an L1 that holds the line S, which an engine that follows the
-       specification cannot produce (section 10)
+   * - Bin
+     - How it is reached
+   * - ``top.build``: every build but small and waywait
+     - the CI list's jobs on the other builds, in the simulator (``CI_EXTRA`` holds one job on
+       each of the layout, narrow and wide builds)
+   * - ``top.backpressure``: write-response stall (``bready`` low while memory offers a
+       response)
+     - ``SweepWriteResponseBurst``, whose held write responses for one bank are let go on both
+       masters at one edge
+   * - ``top.backpressure``: read-data stall (``rready`` low while memory offers a beat)
+     - the CI list's ``RandomMain``, ``RandomHash``, ``ResetMidTraffic`` and
+       ``RandomInitialState`` on small, ``HostBackpressure`` and ``PrefetchRandom`` on mid and
+       ``PrefetchPromotion`` on performance, in the simulator
+   * - ``top.refusal``: PIN refused for a saturated count
+     - ``PinCountSaturated`` of the long list, so only ``make coverage`` with the long list's
+       cover points reaches it (section 6.3)
+   * - ``top.snoop.cross``: Downgrade answered S
+     - excluded for every list (section 6.3)
 
 6.5 Checkers under Verilator
 ----------------------------
@@ -823,22 +838,14 @@ transaction table that never locks entry 1 fails ``a_lock_taken`` of entry 1 in
 6.6 Verilator Differences
 -------------------------
 
-``StateFindersDouble`` on small and mid failed on the directory checker's
-``a_exclusive_single`` (an exclusive next state with other than one sharer), at 8314 ns on small
-and 15162 ns on mid in bank 1. The failure was first listed here as a Verilator difference, but
-the simulator of the suite reports the same assertion at the same times. Its report is a
-deferred immediate assertion's ``$error``, which the top-level runner did not count, so the job
-passed there.
-
-The checker was bound to the coherence decision itself, which the decide stage forms from the
-hit way's state entry even when that entry has an uncorrectable error. The decide stage then
-discards the decision. It makes no response, commit or pin decision, rewrites the way with the
-recall state and recalls the line from every port with an Invalidate, so nothing is taken from
-the decision. The decision checkers are now bound in the decide stage, to the plain and the
-pinned decision, and ``a_exclusive_single`` skips a decision that is discarded for an
-uncorrectable state entry. The directory bench instantiates the checker with no discard.
-``StateFindersDouble`` passes on small and mid in both simulators with no assertion report
-(section 10).
+The directory's decision checkers are bound in the decide stage, to the plain and the pinned
+decision, rather than to the coherence decision itself. The decide stage forms that decision from
+the hit way's state entry even when the entry has an uncorrectable error, and then discards it:
+it makes no response, commit or pin decision, rewrites the way with the recall state and recalls
+the line from every port with an Invalidate. ``a_exclusive_single`` therefore skips a decision
+that is discarded for an uncorrectable state entry, and the directory bench instantiates the
+checker with no discard. ``StateFindersDouble`` on small and mid exercises the discard in both
+simulators.
 
 Verilator 5.052 does not count an ``if`` arm or a ``case`` item that ends in ``return``. The
 count stays zero although the function is entered and the arm is taken, so the missed points of
@@ -911,6 +918,11 @@ of its own port, and rejects a Probe that sees a request accepted at or after it
 hash operations of one chain out of acceptance order, a request to a head out of order against
 its chain, a Probe that misses a store made before its acceptance, and a Probe that sees a
 store made after its port's next hash operation was answered.
+
+The issue order of one port's hash operations is kept only within a part. Operations of one
+port in two parts, such as two banks of a table or two chains of a table checked per chain, are
+not ordered against each other by the check. ``PinOrderCaseUpdateRead`` checks that order
+across two banks itself.
 
 8.1 Hash Operations
 -------------------
@@ -1220,9 +1232,7 @@ one of each line answers OK, one more answers ERROR, and the error counters equa
      - 7.2, 8.7, 9, 10.1, requirements (linearizability, pinned lines)
    * - ``PinOrderStressHash``
      - ``PinOrderStress`` without atomics and bucket reads and writes. Acceptance order must
-       also be a valid serial order of every chain. Known issue: seed 183 on small (long list)
-       fails the transaction table checker's ``a_walk_list_head``, because a request to a line
-       other than a walk's head joins that walk's lock list, while every answer is correct
+       also be a valid serial order of every chain
      - 7.2, 10.1
    * - ``PinOrderProbeAtomic``
      - the chains of ``PinOrderStress``, all missing. One port sends a plain Probe of a key in
@@ -1258,15 +1268,24 @@ one of each line answers OK, one more answers ERROR, and the error counters equa
      - 7.2, 10.1
    * - ``PinOrderCaseUpdateRead``
      - the chains of ``PinOrderStress`` (small build, steps in a case file). Port 3 probes a
-       key in chain X's second bucket, owned by port 1, and then deletes a key of chain Y.
-       Port 2 probes the deleted key and is answered MISS, port 1 then stores to the first
-       key, and the first Probe returns the store. No order that keeps port 3's issue order
-       fits that history. The test requires the case to be reached and then judges it as in
-       ``PinOrderStress``. Known issue: the case is not reached, because port 2's Probe is
-       answered only after the first Probe's recall has taken the line from port 1, so no
-       store is made. A reached case fails the order check, so the test cannot pass in this
-       form
+       key in chain X's second bucket, owned by port 1, and then deletes a key in the head of
+       chain Y in the other bank, whose two buckets are resident. Port 2 probes the deleted key,
+       and port 1 stores to the first key once port 2 is answered. The store must be made after
+       port 2's answer and before the first Probe's. Port 2 answered MISS together with a first
+       Probe that returns the store would mean that the Delete took effect before its port's
+       older Probe. The test checks that order itself, because the linearizability check judges
+       each bank on its own. Known issue: the design gives that history
      - 7.2
+   * - ``PinOrderCaseVictimFollower``
+     - ``PinOrderStressHash`` seed 183 reduced (small build, steps in a case file). Eight lines
+       of no table fill the set of a chain's head, a Probe of the missing head evicts the first
+       of them, a ReadShared of that line waits for the eviction, and a Delete of the chain
+       waits behind it on the same entry. A second ReadShared of the line follows the Delete,
+       and a third one is sent while the Delete walks. No request to a line other than the
+       walk's head may join the walk's list, nor the list of an entry that a walker waits to
+       take over (``a_walk_list_head``, ``a_walker_list_line``). Judged as in
+       ``PinOrderStress``
+     - 7.2, 8.7
    * - ``PartitionClasses``
      - class masks restrict victims, widening is counted as ``PART_WIDENED`` when no way
        qualifies
@@ -1464,6 +1483,11 @@ The RAS and maintenance tests are listed below.
        held response, and an invalidate racing a fill that waits for its victim: DONE only
        after the write or the fill is handled
      - 13.5, second review case 6
+   * - ``SweepWriteResponseBurst``
+     - a clean of six dirty lines of one bank, three behind each memory master, with every
+       write response held and then let go at one edge: DONE only after all six, memory holds
+       every line and every line stays cached
+     - 13.5
    * - ``CleanDirtyEvict``
      - a clean whose write response is held, the line written again and forced out: never two
        writes of the line outstanding, and memory ends with the second value
@@ -1574,6 +1598,16 @@ specification (``dv/model/test_reg_header.py``).
    * - ``ErrorBurst``
      - the same fault on every port in one cycle: log order, overflow count and refill
      - 14.7
+   * - ``MemWriteErrorBurst``
+     - sixteen write responses with SLVERR released together on both masters: every
+       ``MEM_WRITE`` counted, and each either logged with its line or counted in
+       ``ERR_LOG_OVERFLOW`` (small and mid, ``dv/tests/test_error_counts.py``)
+     - 11.3, 14.7
+   * - ``WidenedWithLookupErrors``
+     - a miss of a port whose class mask is empty meets a corrected state entry, then a damaged
+       tag, and ``PART_WIDENED`` is counted beside ``STATE_CORRECTED`` and ``TAG_UNCORR``
+       (small and mid)
+     - 10.2, 13.2, 14.7
    * - ``DescriptorEnable``
      - hash operations to a disabled table refused with ``TABLE_DISABLED``, the same table
        enabled and answered as the model gives, also after a key width change, a PIN refused
@@ -1685,9 +1719,12 @@ The proofs run in SymbiYosys on single units at small sizes. Each drives the uni
 free inputs under the rules of its neighbours, resets it in the first cycle and lets reset
 return in any later cycle. A proof is complete when k-induction or PDR shows the property in
 every reachable state. A task that fails, ends undecided or passes its time limit fails its
-make target. ``make formal-ci`` runs in CI and ``make formal`` runs every proof below. The bound
-checkers assert the same properties in every simulation (``iv_xbar_chk``, ``iv_mshr_chk`` and
-``iv_pin_chk``).
+make target. ``make formal-ci`` runs in CI and holds every complete proof at the smallest
+size at which it is made: the crossbar's integrity and head-of-line bound, its order and age
+bound at one message credit, the transaction table's locks with the check that fails without
+the lock rule, and the pin table's counts. ``make formal`` runs every proof below, adding the
+crossbar at two beat and two message credits and the covers. The bound checkers assert the
+same properties in every simulation (``iv_xbar_chk``, ``iv_mshr_chk`` and ``iv_pin_chk``).
 
 The crossbar is proved with two engine ports and the host port into two banks. Each requester
 holds up to two beats (two beat credits), one message of one or two beats (one message
@@ -1762,7 +1799,7 @@ the result each one must reach are listed below.
      - all 7 reached
    * - Pin table: no count underflow or overflow, engine counts equal entry counts, a line's
        count equals its pins minus unpins (``counts``)
-     - ``formal``
+     - ``formal-ci``
      - k-induction, depth 8
      - complete
    * - Pin table: each of the six refusal causes, and an UNPIN that writes its entry, are
@@ -1915,7 +1952,7 @@ The rows per unit are listed below.
      - Data
      - Lines drawn from
    * - bank
-     - 33
+     - 34
      - 28
      - the bank, transaction entries, write-back buffer, pin turns
    * - xbar
@@ -1955,9 +1992,9 @@ The rows per unit are listed below.
      - 2
      - registers, error log and sweep scope
    * - Total
-     - 60
+     - 61
      - 54
-     - 114 rows
+     - 115 rows
 
 11.1 Named Rows and Their Tests
 -------------------------------
@@ -2017,6 +2054,18 @@ Probe, accepted a cycle before its own port's UpsertAdd of the same key, waits b
 and answers with the UpsertAdd's version and payload, and no order fits. The random stress
 tests are not used for this row, because their traffic rarely parks an older operation of the
 same key on a walk's bucket.
+
+Row M156 was named rather than drawn, on the line added for a request that follows a victim
+waiter onto the list of an entry that a walker waits to take over. Its fault turns the line
+compare of that rule, so such a follower joins the list behind the walker again.
+``PinOrderCaseVictimFollower`` on small catches it through the transaction table checker's
+``a_walker_list_line``.
+
+Rows M157 to M159 were named rather than drawn, on the error event queue and the memory masters'
+ready in reset. M159 counts a dropped event under every code but its own, which ``tb_err_queue``
+catches. M157 raises ``bready`` whenever the response queue has room, so also during the
+initialization sweep, which ``MastersQuietInSweep`` on small catches. M158 subtracts the
+count-only events from the log overflow step, which ``MemWriteErrorBurst`` on small catches.
 
 Rows M95, M97 and M98 break the pass rules of the interface specification (section 10.1), and
 each is run against a pin pass test on the small build. M97 makes the bank treat a WriteBack

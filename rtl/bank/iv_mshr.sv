@@ -257,6 +257,29 @@ module iv_mshr
     assign way_ready[e]  = !locked[e];
   end
 
+  // A victim waiter that parked ahead of a walker leaves the entry's list
+  // before the walk starts. A request to its line that followed it there
+  // would sit behind the walker until the walk ends, so it waits on the
+  // resource list instead, which the waiter wakes as it leaves.
+  list_id_t             list_park;
+  logic [NUM_MSHRS-1:0] list_foreign;
+  logic                 foreign_leave;
+
+  for (genvar e = 0; e < NUM_MSHRS; e++) begin : g_foreign
+    assign list_foreign[e] = chain_valid[e] ? (chain_line[e] != b3_flit.line) :
+        (lock_walker[e] && line[e] != b3_flit.line);
+  end
+
+  always_comb begin
+    park_list = list_park;
+    if (list_park.kind == LIST_LOCK && list_foreign[list_park.index[ENTRY_BITS-1:0]]) begin
+      park_list = '{kind: LIST_RES, index: '0};
+    end
+  end
+
+  assign foreign_leave = cmd.valid && cmd.pop && cmd.from_list.kind == LIST_LOCK &&
+      list_foreign[cmd.from_list.index[ENTRY_BITS-1:0]];
+
   iv_mshr_lists #(
       .NUM_MSHRS(NUM_MSHRS),
       .RB_SLOTS (RB_SLOTS)
@@ -281,7 +304,7 @@ module iv_mshr
       .b3_writer (b3_flit.req.opcode == OP_WRITE_BACK || b3_flit.req.opcode == OP_ATOMIC ||
                   b3_flit.req.opcode == OP_IO_WRITE),
       .park_match(park_match),
-      .park_list(park_list),
+      .park_list(list_park),
       .res_hash_match(res_hash_match),
       .lock_walker(lock_walker),
       .res_event(res_event),
@@ -327,9 +350,11 @@ module iv_mshr
   // Requests that meet a walk's lock on a bucket other than its head wait on
   // the resource list too, so the end of a pass lock and of a victim lock
   // wake it as well, and so does a walk that leaves the front of its list.
-  assign res_event = (|release_entry) || wb_freed || walk_done || walk_done_late ||
+  logic res_other;
+
+  assign res_other = wb_freed || walk_done || walk_done_late ||
       (cmd.valid && cmd.push && cmd.to_list.kind == LIST_RES && b3_flit.walk.hashing) ||
-      (|pass_end) || drain_done || walk_front_leave;
+      drain_done || walk_front_leave || foreign_leave;
 
   // A walk that hands its bucket back lets go of its kept free slot a cycle
   // later, from registers, because the command settles late in decide. A
@@ -347,16 +372,52 @@ module iv_mshr
     yield_entry_q <= cmd.entry[ENTRY_BITS-1:0];
   end
 
+  // ===========================================================================
+  // List wakes
+  // ===========================================================================
+  // Releases and pass ends settle late in decide, so they are registered
+  // first and the wakes are formed from the registers a cycle later. The
+  // lists count a wake in the cycle it arrives, which is when a registered
+  // armed flag would first have shown it, so replays keep their cycles. The
+  // set compares are registered beside the events, so the wake meets only an
+  // AND and an OR on its way into the replay arbiter.
+  logic [NUM_MSHRS-1:0] release_lock_q;
+  logic [NUM_MSHRS-1:0] release_entry_q;
+  logic [NUM_MSHRS-1:0] pass_end_q;
+  logic                 res_other_q;
+  logic [NUM_MSHRS-1:0] same_set_q     [NUM_MSHRS];
+  logic [NUM_MSHRS-1:0] same_pass_set_q[NUM_MSHRS];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      release_lock_q  <= '0;
+      release_entry_q <= '0;
+      pass_end_q      <= '0;
+      res_other_q     <= 1'b0;
+    end else begin
+      release_lock_q  <= release_lock;
+      release_entry_q <= release_entry;
+      pass_end_q      <= pass_end;
+      res_other_q     <= res_other;
+    end
+  end
+
+  assign res_event = (|release_entry_q) || (|pass_end_q) || res_other_q;
+
   // Requests waiting for a way park on the list of one locked entry of their
   // set, but any lock released in that set may free the way they need.
-  for (genvar e = 0; e < NUM_MSHRS; e++) begin : g_wake
-    logic [NUM_MSHRS-1:0] same_set;
-    logic [NUM_MSHRS-1:0] same_pass_set;
-    for (genvar f = 0; f < NUM_MSHRS; f++) begin : g_set
-      assign same_set[f] = (set[f] == set[e]);
-      assign same_pass_set[f] = (pass_set[f] == set[e]) || (pass_set[f] == pass_set[e]);
+  always_ff @(posedge clk) begin
+    for (int e = 0; e < NUM_MSHRS; e++) begin
+      for (int f = 0; f < NUM_MSHRS; f++) begin
+        same_set_q[e][f]      <= (set[f] == set[e]);
+        same_pass_set_q[e][f] <= (pass_set[f] == set[e]) || (pass_set[f] == pass_set[e]);
+      end
     end
-    assign way_wake[e] = ((release_lock & same_set) != '0) || ((pass_end & same_pass_set) != '0);
+  end
+
+  for (genvar e = 0; e < NUM_MSHRS; e++) begin : g_wake
+    assign way_wake[e] = ((release_lock_q & same_set_q[e]) != '0) ||
+        ((pass_end_q & same_pass_set_q[e]) != '0);
   end
 
   for (genvar e = 0; e < NUM_MSHRS; e++) begin : g_pass_end
