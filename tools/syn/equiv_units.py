@@ -236,6 +236,312 @@ def check(folder):
 
 
 # -----------------------------------------------------------------------------
+# Box pins that the other side never reads
+# -----------------------------------------------------------------------------
+# A bank input that the bank's netlist never reads, and a bank output that the
+# top's netlist never reads, may have lost their drivers in the layout. Such a
+# bit is tied to 0 on both sides of the job that compares it, and the job of
+# the reading side still proves that its netlist equals its RTL with that pin
+# free, so the RTL cannot depend on the bit either. Every job must pass for
+# the cut to hold.
+EXPR_TOKEN = re.compile(r"\s*(\\\S+|[A-Za-z_][\w$]*|\d+\s*'\s*[sS]?[bBhHdDoO]\s*[0-9a-fA-FxXzZ_?]+"
+                        r"|\d+|[\[\]:{},])")
+DECLARATION = re.compile(r"^\s*(input|output|inout|wire|reg|tri|supply0|supply1)\b")
+RANGE = re.compile(r"^\s*(?:input|output|inout|wire|reg)\s*(?:signed\s*)?(?:\[\s*(-?\d+)\s*:\s*(-?\d+)\s*\])?"
+                   r"\s*(.*?)\s*$", re.S)
+
+
+def statements(module_text):
+    """The module's statements after its header, each without its ';'."""
+    header_end = module_text.index(";") + 1
+    body = module_text[header_end:module_text.rindex("endmodule")]
+    return module_text[:header_end], [part for part in body.split(";") if part.strip()]
+
+
+def declared_ranges(parts):
+    """Name to (direction or None, list of bit indices, MSB first; [None] for a scalar)."""
+    ranges = {}
+    for part in parts:
+        match = DECLARATION.match(part)
+        if not match:
+            continue
+        kind = match.group(1)
+        found = RANGE.match(part)
+        if not found:
+            raise Failure(f"declaration '{part.strip()[:80]}' cannot be read")
+        left, right, names = found.groups()
+        if left is None:
+            bits = [None]
+        else:
+            left, right = int(left), int(right)
+            step = -1 if left >= right else 1
+            bits = list(range(left, right + step, step))
+        for name in re.findall(r"\\\S+|[A-Za-z_][\w$]*", names):
+            direction = kind if kind in ("input", "output", "inout") else None
+            known = ranges.get(name)
+            if known and known[0] and not direction:
+                continue
+            ranges[name] = (direction, bits)
+    return ranges
+
+
+def expression_bits(text, ranges):
+    """Bits of a connection, MSB first: (name, index) or ('', constant bit)."""
+    tokens = EXPR_TOKEN.findall(text)
+    if "".join(token.strip() for token in tokens) != re.sub(r"\s+", "", text):
+        raise Failure(f"connection '{text.strip()[:80]}' cannot be read")
+    position = 0
+
+    def take():
+        nonlocal position
+        token = tokens[position].strip()
+        position += 1
+        return token
+
+    def peek():
+        return tokens[position].strip() if position < len(tokens) else ""
+
+    def constant(token):
+        width, _, rest = token.replace(" ", "").partition("'")
+        rest = rest.lstrip("sS")
+        radix, digits = rest[0].lower(), rest[1:].replace("_", "")
+        if any(char in "xXzZ?" for char in digits):
+            raise Failure(f"constant {token} holds x or z")
+        value = int(digits, {"b": 2, "h": 16, "d": 10, "o": 8}[radix])
+        return [("", (value >> bit) & 1) for bit in range(int(width) - 1, -1, -1)]
+
+    def item():
+        token = take()
+        if token == "{":
+            if re.match(r"^\d+$", peek()) and tokens[position + 1].strip() == "{":
+                count = int(take())
+                inner = item()
+                if take() != "}":
+                    raise Failure(f"replication in '{text.strip()[:80]}' has no end")
+                return inner * count
+            bits = item()
+            while peek() == ",":
+                take()
+                bits += item()
+            if take() != "}":
+                raise Failure(f"concatenation in '{text.strip()[:80]}' has no end")
+            return bits
+        if "'" in token:
+            return constant(token)
+        if re.match(r"^\d+$", token):
+            raise Failure(f"unsized constant {token} in a connection")
+        if peek() == "[":
+            take()
+            left = int(take())
+            right = left
+            if peek() == ":":
+                take()
+                right = int(take())
+            if take() != "]":
+                raise Failure(f"select of {token} has no end")
+            step = -1 if left >= right else 1
+            return [(token, index) for index in range(left, right + step, step)]
+        if token not in ranges:
+            raise Failure(f"net {token} is not declared")
+        return [(token, index) for index in ranges[token][1]]
+
+    bits = item() if tokens else []
+    if position != len(tokens):
+        raise Failure(f"connection '{text.strip()[:80]}' has more after its end")
+    return bits
+
+
+INSTANCE_HEAD = re.compile(r"^\s*(\\\S+|[A-Za-z_][\w$]*)\s+(\\\S+|[A-Za-z_][\w$.\[\]]*)\s*\(")
+
+
+PLAIN_NAME = re.compile(r"\\\S+|[A-Za-z_][\w$]*")
+EXPRESSION_BODY = re.compile(r"(?:\\\S+|[^()\\])*")
+
+
+def connections(part):
+    """Pin name to (start, end) of its expression in one instance statement,
+    read pin by pin from the end of the instance's name."""
+    head = INSTANCE_HEAD.match(part)
+    if not head:
+        raise Failure(f"statement '{part.strip()[:80]}' is no instance")
+    found = {}
+    index = head.end()
+    length = len(part)
+    while True:
+        while index < length and (part[index].isspace() or part[index] == ","):
+            index += 1
+        if index >= length:
+            raise Failure(f"pin list of {head.group(2)} has no end")
+        if part[index] == ")":
+            return found
+        if part[index] != ".":
+            raise Failure(f"pin list of {head.group(2)} is not by name")
+        name = PLAIN_NAME.match(part, index + 1)
+        if not name:
+            raise Failure(f"pin of {head.group(2)} has no name")
+        index = name.end()
+        while index < length and part[index].isspace():
+            index += 1
+        if index >= length or part[index] != "(":
+            raise Failure(f"pin {name.group(0)} of {head.group(2)} has no connection")
+        body = EXPRESSION_BODY.match(part, index + 1)
+        if body.end() >= length or part[body.end()] != ")":
+            raise Failure(f"connection of {name.group(0)} of {head.group(2)} cannot be read")
+        found[name.group(0)] = (index + 1, body.end())
+        index = body.end() + 1
+
+
+def instance_name(part):
+    match = INSTANCE_HEAD.match(part)
+    return (match.group(1), match.group(2).strip().lstrip("\\")) if match else (None, None)
+
+
+def used_bits(parts, ranges):
+    """How often each bit appears in the connections and assigns of a module."""
+    uses = {}
+    for part in parts:
+        if DECLARATION.match(part):
+            continue
+        stripped = part.strip()
+        if stripped.startswith("assign"):
+            sides = stripped[len("assign"):].split("=", 1)
+            if len(sides) != 2:
+                raise Failure(f"assign '{stripped[:80]}' cannot be read")
+            expressions = sides
+        else:
+            _, instance = instance_name(part)
+            if instance is None:
+                raise Failure(f"statement '{stripped[:80]}' cannot be read")
+            expressions = [part[start:end] for start, end in connections(part).values()]
+        for expression in expressions:
+            for bit in expression_bits(expression, ranges):
+                if bit[0]:
+                    uses[bit] = uses.get(bit, 0) + 1
+    return uses
+
+
+def unread_inputs(module_text):
+    """Input bits of a module that nothing inside it reads."""
+    _, parts = statements(module_text)
+    ranges = declared_ranges(parts)
+    uses = used_bits(parts, ranges)
+    return {(name, index) for name, (direction, bits) in ranges.items() if direction == "input"
+            for index in bits if (name, index) not in uses}
+
+
+def unread_box_outputs(top_text, placed, module_ports):
+    """Output bits of each kept instance that the top never reads: the net
+    at the pin has no other use and is no output of the top."""
+    _, parts = statements(top_text)
+    ranges = declared_ranges(parts)
+    uses = used_bits(parts, ranges)
+    top_outputs = {(name, index) for name, (direction, bits) in ranges.items()
+                   if direction == "output" for index in bits}
+    unread = {}
+    for part in parts:
+        _, instance = instance_name(part)
+        if instance not in placed:
+            continue
+        ports = module_ports[placed[instance]]
+        pins = connections(part)
+        left = set()
+        for name, (direction, bits) in ports.items():
+            if direction != "output":
+                continue
+            if name not in pins:
+                left |= {(name, index) for index in bits}
+                continue
+            start, end = pins[name]
+            nets = expression_bits(part[start:end], ranges)
+            if nets and len(nets) != len(bits):
+                raise Failure(f"pin {name} of {instance} has {len(nets)} bits for {len(bits)}")
+            for index, net in zip(bits, nets or [("", 0)] * len(bits)):
+                if not nets or (net[0] and uses.get(net, 0) < 2 and net not in top_outputs):
+                    left.add((name, index))
+        unread[instance] = left
+    return unread
+
+
+def bit_text(bit):
+    name, index = bit
+    if not name:
+        return f"1'b{index}"
+    return name + (" " if name.startswith("\\") else "") + ("" if index is None else f"[{index}]")
+
+
+def tie_box_inputs(module_text, instance_bits, instance_widths):
+    """The module with the given input bits of each instance tied to 0."""
+    header, parts = statements(module_text)
+    ranges = declared_ranges(parts)
+    changed = 0
+    for number, part in enumerate(parts):
+        _, instance = instance_name(part)
+        bits = instance_bits.get(instance)
+        if not bits:
+            continue
+        pins = connections(part)
+        edits = []
+        for name in sorted({name for name, _ in bits}):
+            if name not in pins:
+                raise Failure(f"pin {name} of {instance} is not connected")
+            start, end = pins[name]
+            nets = expression_bits(part[start:end], ranges)
+            order = instance_widths[instance][name][1]
+            if len(nets) != len(order):
+                raise Failure(f"pin {name} of {instance} has {len(nets)} bits for {len(order)}")
+            tied = [("", 0) if (name, index) in bits else net for index, net in zip(order, nets)]
+            edits.append((start, end, "{ " + ", ".join(bit_text(bit) for bit in tied) + " }"))
+            changed += sum(1 for index in order if (name, index) in bits)
+        for start, end, text in sorted(edits, reverse=True):
+            part = part[:start] + text + part[end:]
+        parts[number] = part
+    return header + ";".join(parts) + ";\nendmodule\n", changed
+
+
+def tie_outputs(module_text, bits):
+    """The module with the given output bits tied to 0: the port is driven
+    from a copy of its net with those bits left out."""
+    if not bits:
+        return module_text
+    header, parts = statements(module_text)
+    ranges = declared_ranges(parts)
+    names = sorted({name for name, _ in bits})
+    inner = {name: (name + "__cut " if name.startswith("\\") else name + "__cut") for name in names}
+    patterns = {name: re.compile((re.escape(name) + r"(?=\s)") if name.startswith("\\") else
+                                 (r"(?<![\w$\\.])" + re.escape(name) + r"(?![\w$])"))
+                for name in names}
+    declared = set()
+    for number, part in enumerate(parts):
+        match = DECLARATION.match(part)
+        if match and match.group(1) == "output":
+            continue
+        for name in names:
+            if name in part and patterns[name].search(part):
+                part = patterns[name].sub(lambda _, name=name: inner[name].rstrip(), part)
+                if match:
+                    declared.add(name)
+        parts[number] = part
+    extra = []
+    for name in names:
+        direction, order = ranges.get(name, (None, None))
+        if direction != "output":
+            raise Failure(f"{name} is not an output of the module")
+        width = "" if order == [None] else f"[{order[0]}:{order[-1]}] "
+        if name not in declared:
+            extra.append(f"\n  wire {width}{inner[name]}")
+        kept = [("", 0) if (name, index) in bits else (inner[name].rstrip(), index) for index in order]
+        extra.append(f"\n  assign {name}{' ' if name.startswith(chr(92)) else ''}= "
+                     "{ " + ", ".join(bit_text(bit) for bit in kept) + " }")
+    return header + ";".join(parts + extra) + ";\nendmodule\n"
+
+
+def write_bits(path, bits):
+    with open(path, "w", encoding="utf-8") as handle:
+        for bit in sorted(bits, key=lambda bit: (bit[0], -1 if bit[1] is None else bit[1])):
+            handle.write(bit_text(bit).strip() + "\n")
+
+
+# -----------------------------------------------------------------------------
 # Jobs
 # -----------------------------------------------------------------------------
 def prepare(folder, stages):
@@ -304,6 +610,18 @@ def main():
         if not placed:
             raise Failure(f"the top places no instance of {' '.join(keep)}")
 
+        # pins that the reading side never reads
+        module_ports = {}
+        cut_inputs = {}
+        for module in sorted(set(placed.values())):
+            ranges = declared_ranges(statements(modules[module])[1])
+            module_ports[module] = {name: entry for name, entry in ranges.items() if entry[0]}
+            cut_inputs[module] = unread_inputs(modules[module])
+        unread_outputs = unread_box_outputs(modules[top], placed, module_ports)
+        cut_outputs = {}
+        for instance, module in placed.items():
+            cut_outputs[module] = cut_outputs.get(module, unread_outputs[instance]) & unread_outputs[instance]
+
         # top with the kept modules as boxes
         top_folder = os.path.join(folder, "top")
         if stages and not os.path.isdir(stages):
@@ -335,12 +653,26 @@ def main():
         top_text = modules[top]
         for module, box in renamed.items():
             top_text = re.sub(r"(?m)^(\s*)%s(\s)" % re.escape(module), r"\g<1>%s\g<2>" % box, top_text)
+        tied = {instance: cut_inputs[module] for instance, module in placed.items()}
+        widths = {instance: module_ports[module] for instance, module in placed.items()}
+        top_text, cut_count = tie_box_inputs(top_text, tied, widths)
+        ref_path = os.path.join(top_folder, "in", "ref.v")
+        with open(ref_path, encoding="utf-8") as handle:
+            ref_text = handle.read()
+        ref_top, ref_count = tie_box_inputs(ref_modules[top], tied, widths)
+        if ref_count != cut_count:
+            raise Failure(f"{cut_count} box input bits tied in the netlist, {ref_count} in the reference")
+        with open(ref_path, "w", encoding="utf-8") as handle:
+            handle.write(ref_text.replace(ref_modules[top], ref_top))
+        write_bits(os.path.join(top_folder, "left_out.txt"),
+                   {(f"{instance} {name}", index) for instance, bits in tied.items() for name, index in bits})
+
         kept_text = "".join(top_text if module == top else modules[module]
                             for module in order if module not in renamed)
         with open(os.path.join(top_folder, "in", "netlist.v"), "w", encoding="utf-8") as handle:
             handle.write(kept_text)
         write_job(top_folder, top, top, "in/ref.v.boxes", hints, options)
-        jobs = [("top", top_folder, top, f"{len(placed)} boxes")]
+        jobs = [("top", top_folder, top, f"{len(placed)} boxes, {cut_count} box input bits that no bank reads tied")]
 
         # each kept module alone
         # The module alone, under the name of its RTL, as its own synthesis
@@ -359,14 +691,25 @@ def main():
                     raise Failure(f"stages {unit_stages} of {module} are missing")
             hints = prepare(job_folder, unit_stages)
             reference(job_folder, rtl_module, params, [], options)
+            ref_path = os.path.join(job_folder, "in", "ref.v")
+            with open(ref_path, encoding="utf-8") as handle:
+                ref_text = handle.read()
+            ref_modules, _ = split_modules(ref_text)
+            if rtl_module not in ref_modules:
+                raise Failure(f"reference of {module} has no module {rtl_module}")
+            with open(ref_path, "w", encoding="utf-8") as handle:
+                handle.write(ref_text.replace(ref_modules[rtl_module],
+                                              tie_outputs(ref_modules[rtl_module], cut_outputs[module])))
+            write_bits(os.path.join(job_folder, "left_out.txt"), cut_outputs[module])
             alone = re.sub(r"^module\s+\\?%s\b" % re.escape(module), f"module {rtl_module}",
-                           modules[module], count=1)
+                           tie_outputs(modules[module], cut_outputs[module]), count=1)
             with open(os.path.join(job_folder, "in", "netlist.v"), "w", encoding="utf-8") as handle:
                 handle.write(alone)
             write_job(job_folder, rtl_module, rtl_module, None, hints, options)
             instances = [instance for instance, placed_module in placed.items()
                          if placed_module == module]
-            jobs.append((module, job_folder, module, " ".join(params) + " at " + " ".join(instances)))
+            jobs.append((module, job_folder, module, " ".join(params) + " at " + " ".join(instances)
+                         + f", {len(cut_outputs[module])} output bits that the top does not read tied"))
     except Failure as error:
         print(f"ERROR {error}")
         print(f"FAIL equiv {name}")
