@@ -44,8 +44,9 @@ class PinOrderCase(PinOrderStress):
     some cycles after the step before it (+N), or once a named step has
     been answered (done:NAME). A target is a key in bucket D of a chain
     (X.D), the line of that bucket for a line request, the key's payload
-    word for an atomic add, a missing line of the chain's bank (far), or, for
-    a store, the payload word of the key that a named step used."""
+    word for an atomic add, a missing line of the chain's bank (far), line K
+    of no table in the set of the chain's head (X.sK), or, for a store, the
+    payload word of the key that a named step used."""
 
     random_traffic = False
     case = None
@@ -125,7 +126,14 @@ class PinOrderCase(PinOrderStress):
         else:
             name, depth = target.split(".")
             table, bank, depths = found[name]
-            key, line, slot = depths[int(depth)][0]
+            if depth.startswith("s"):
+                # a line of no table in the set of the chain's head, clear of the far lines
+                self.expect(request not in HASH_OPCODES and request != "ATOMIC",
+                            f"step {step}: {request} of a line of no table")
+                p, head = self.params, depths[0][0][1]
+                line = p.line_at(bank, p.set_of(head), 4 * p.ways + 64 + int(depth[1:]))
+            else:
+                key, line, slot = depths[int(depth)][0]
         if request in HASH_OPCODES:
             self.keys_used[step] = (table, key, line, slot)
             value = ADDED_VALUE if request == "UPSERT" else 0
@@ -201,26 +209,28 @@ class PinOrderCaseS185(PinOrderCase):
 
 @pyuvm.test()
 class PinOrderCaseUpdateRead(PinOrderCase):
-    """Port 3 probes a key in a later bucket of chain X and then deletes a key
-    of chain Y. Port 2 probes the deleted key and is answered MISS, and port
-    1 then stores to the first key, which the first Probe's recall returns.
-    The first Probe follows the store, the Delete follows the first Probe in
-    port 3's issue order, and port 2's Probe follows the Delete but was
-    answered before the store, so no order fits. Holding the Delete's answer
-    does not help, because the Delete has taken effect in its bank."""
+    """Port 3 probes a key in a later bucket of chain X in one bank and then
+    deletes a key of chain Y in the other, whose buckets are all resident.
+    Port 2 probes the deleted key, and port 1 stores to the first key once
+    port 2 is answered, while the first Probe is still in flight. If port 2
+    is answered MISS and the first Probe returns the store, the Delete took
+    effect before port 2's answer and the first Probe after the store, which
+    breaks port 3's issue order. The linearizability check judges each bank
+    on its own, so the test checks that order itself."""
 
     case = "pin_order_update_read.txt"
 
     def check_reached(self):
         first, read = self.ops["first"].request, self.ops["read"].request
         stored = self.store_cycles.get("store")
-        self.expect(read.response.result == RES_MISS,
-                    f"port 2's Probe answered {read.response}, not MISS")
         self.expect(stored is not None and read.done_cycle < stored < first.done_cycle,
                     f"port 2's Probe was answered at cycle {read.done_cycle}, the store made at "
                     f"{stored}, the first Probe answered at {first.done_cycle}")
-        self.expect(first.response.value == STORED_VALUE,
-                    f"the first Probe answered {first.response}, not the store")
+        self.expect(not (read.response.result == RES_MISS
+                         and first.response.value == STORED_VALUE),
+                    f"port 2's Probe answered MISS at cycle {read.done_cycle}, so port 3's "
+                    f"Delete took effect by then, and port 3's older Probe returned the store "
+                    f"made at cycle {stored}, so it took effect after the Delete")
 
 
 @pyuvm.test()
@@ -238,3 +248,25 @@ class PinOrderCaseHandBack(PinOrderCase):
         self.expect(update.accept_cycle < probe.done_cycle,
                     f"the UpsertAdd was accepted at cycle {update.accept_cycle}, after the "
                     f"Probe was answered at {probe.done_cycle}")
+
+
+@pyuvm.test()
+class PinOrderCaseVictimFollower(PinOrderCase):
+    """A Probe of a chain's missing head evicts a line of its set. A
+    ReadShared of that line waits for the eviction on the fill's entry, and a
+    Delete of the chain waits there behind it, to take the entry over for its
+    walk. A second ReadShared of the evicted line, accepted after the Delete,
+    must not wait behind the walk on the entry's list, and a third one,
+    accepted while the walk goes on, must not join that list either."""
+
+    case = "pin_order_victim_follower.txt"
+
+    def check_reached(self):
+        victim, walk, follow, late = (self.ops[name].request
+                                      for name in ("victim", "walk", "follow", "late"))
+        self.expect(victim.accept_cycle < walk.accept_cycle < follow.accept_cycle,
+                    f"the first read was accepted at cycle {victim.accept_cycle}, the Delete at "
+                    f"{walk.accept_cycle}, the second read at {follow.accept_cycle}")
+        self.expect(late.accept_cycle < walk.done_cycle,
+                    f"the third read was accepted at cycle {late.accept_cycle}, after the Delete "
+                    f"was answered at {walk.done_cycle}")
