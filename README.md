@@ -164,13 +164,13 @@ The results below were measured by the make target named in each row, on the per
 | Memory unit, prefetcher stream update           | `make synth-unit` | +5 ps by the layout estimate, +63.7 ps with ideal clocks | 2.5 ns |
 | Bank ports with logic on both sides, layout build with the banks kept | `make synth-ports` | 0 of 8,288 bank pins (801 in fourteen buses before the port registers); layout estimate +12 ps, -989.3 ps with ideal clocks; 700 s at a 6.1 GB peak | none, 2.5 ns |
 | Full-size synthesis, default build              | `make synth`    | completed with the banks kept, on the design before the bank port registers: 2,313,300 cells, 526,696 registers, 558 macros, 1,295,649 um2; -23 ps by the layout estimate, -545.9 ps with ideal clocks; 1,348 s at a 14.4 GB peak | 2.5 ns clock |
-| Layout build synthesis                          | `make synth-layout` | 570,917 cells, 139,048 registers, 184 macros, 118,227 um2 with the two banks kept; -81 ps by the layout estimate, -524.6 ps with ideal clocks; 661 s at a 5.3 GB peak, on the design before the bank port registers | 2.5 ns clock |
-| Layout build, routed and timed                  | `make pnr-flow` | every one of 696,041 signal nets routed, 0 DRC violations, no net over its slew, capacitance or fanout limit; setup +237.59 ps (WC) and +938.85 ps (BC), hold +15.09 ps (WC) and +0.95 ps (BC), no negative total; 712,680 cells and 184 macros at 43.6% of a 300,266 um2 core, 39,652 hold buffers; 2,550 s of stage time at an 8.3 GB peak; laid out on the design before the bank port registers and the in-order hash answers | 2.5 ns, both corners |
-| Routed layout netlist equal to the RTL          | `make pnr-equiv` | not proved: no answer (exit 2) within the budget, see Known issues | proved, exit 0 |
+| Layout build synthesis                          | `make synth-layout` | commit 7b36a8f: 630,323 cells, 155,942 registers, 184 macros, 127,703 um2 with the two banks kept; -17 ps by the layout estimate (two-cell paths into ports), -438.5 ps with ideal clocks; 269 s at a 7.2 GB peak | 2.5 ns clock |
+| Layout build, routed and timed                  | `make pnr-flow` | commit 7b36a8f: every one of 764,218 signal nets routed, 0 DRC violations, no net over its slew, capacitance or fanout limit; setup +209.50 ps (WC) and +965.30 ps (BC), hold +17.37 ps (WC) and -0.86 ps (BC, total -4.77 ps on 8 endpoints); 789,103 cells and 184 macros at 43.4% of a 324,035 um2 core, 44,998 hold buffers; 3,275 s of stage time, 9.1 GB peak in detailed routing | 2.5 ns, both corners |
+| Routed layout netlist equal to the RTL          | `make pnr-equiv`, `make pnr-equiv-units` | not proved: no answer (exit 2) on the earlier design, and no job run on this layout, see Known issues | proved, exit 0 |
 | Full lists                                      | `make test-full` | 498 top-level jobs on the revision whose runner first failed a job on every assertion report, before the order rule, the bank port registers and the in-order hash answers: 489 passed, 9 known issues (since settled), 0 failed; every unit bench, cocotb unit job and model self-test passed. On this revision, 94 full-list jobs of the pin-order, hash-order, walk, random hash and host mix tests: 92 passed, 2 known issues | none set |
 | Unit synthesis, every run of the unit list      | `make synth-units` | last full run, before the bank timing changes and the prefetcher fix: all 20 runs met 2.5 ns by the layout estimate, and by ideal clocks all but the three bank builds and the memory unit, whose later runs are given above; 1,117 s at two threads, no run above 2.9 GB | 2.5 ns |
-| Gate-level reset from unknown values, layout netlist | `make gate-sim` | every control output known for 256 cycles after an 8-cycle reset, first credit 37 cycles after release (at most 48); the test fails on a netlist copy whose `irq` register holds through reset (`make gate-reset-fault`); 8 s | every control output known after reset |
-| Gate-level top-level test, layout netlist       | `make gate-sim` | `FirstCredit` passed without the assertion checkers, 399 s; the whole target, synthesis included, 1,032 s at a 5.6 GB peak | passes |
+| Gate-level reset from unknown values, layout netlist | `make gate-reset` | commit 7b36a8f: all 17 control outputs known for 256 cycles after an 8-cycle reset, first credit 37 cycles after release (at most 48); the test fails on a netlist copy whose `irq` register holds through reset (`make gate-reset-fault`); 12 s at a 1.0 GB peak | every control output known after reset |
+| Gate-level top-level test, layout netlist       | `make gate-top` | commit 7b36a8f: `FirstCredit` passed without the assertion checkers, 364 s at an 8.5 GB peak | passes |
 | CI run time                                     | `.ci/run`       | 15 min 47 s for 388 checks (223 top-level jobs with 1 known issue, and the 114 rows of the fault table) on a clean clone with an empty HOME, package install included, on an 8-core machine | about half an hour |
 
 ## Known issues
@@ -249,28 +249,41 @@ The results below were measured by the make target named in each row, on the per
   read pointer, the full-size run's worst start point (-545.9 ps), no longer reaches the tag
   address. The list was taken by `make synth-paths` and `make synth-worst` on the layout build
   with the banks kept, without a wire estimate, because `make synth` could not be run.
-- `make pnr` stops after synthesis. On the design before the bank port registers, with the two
-  banks kept as modules of their own, the layout synthesis misses 2.5 ns by 81 ps by its layout
-  estimate, on the path from the overflow reset register of the registers unit across the
-  bank's port into the overflow allocator's free lines (-524.6 ps with ideal clocks, 50 cells).
-  The layout figures come from `make pnr-flow` on that netlist, which meets both corners after
-  repair. The current design, with the bank port registers and the in-order hash answers, has
-  not been laid out. The layout took two attempts: the first ended with hold missed at the fast
-  corner by up to 8.71 ps (total -145.21 ps) on paths from the memory read-data ports into the
-  read-data buffers, and hold repair now keeps 20 ps in hand.
+- `make pnr` stops after synthesis, because the layout synthesis misses 2.5 ns by 17 ps by its
+  layout estimate, on two-cell paths into ports: the response queue's beat and valid registers
+  into the crossbar port of a bank (-28.1 and -24.5 ps) and the overflow restart into a bank
+  port (-10.9 ps). The layout figures come from `make pnr-flow` on that netlist (commit
+  7b36a8f, the current design with the bank port registers and the in-order hash answers). It
+  routes every net with no DRC violation and meets setup at both corners and hold at WC, but
+  misses hold at BC by up to 0.86 ps (total -4.77 ps) on eight endpoints, all from the
+  crossbar's snoop-answer merge register (`u_xbar.g_snpr[0].u_merge.out_data`) across the port
+  of bank 0 into its directory data FIFO. Hold repair left these paths 20 ps in hand before
+  routing, and the extracted wires took more than that. This was the first layout of the
+  current design. No second one was run, because the flow takes about 55 minutes and could not
+  finish beside the full-size synthesis. The shared machine's out-of-memory killer ended the
+  flow twice in its clock-tree stage (at 5.8 GB), and it was resumed from placement each time.
+  On the design before the bank port registers the layout took two attempts, the first with
+  hold missed at BC by up to 8.71 ps on the memory read-data paths, which led to the 20 ps hold
+  margin.
 - The routed layout netlist is not proved equal to its RTL. `make pnr-equiv` checks the whole
-  netlist in one job, guided by the stages of the layout synthesis. With a 3,600 s wall budget,
-  three threads and 8 GB it ended without an answer (exit 2) after 1,646 s: the guide ran short
-  of its share of the time or memory budget while it was read (5.9 GB peak), and without it no
-  relation was found between the 150,154 registers of the reference and the 138,906 of the
-  netlist. A second run with 2,400 s, four threads and 12 GB ended the same way after 1,628 s at
-  a 9.3 GB peak, so the guide appears to need more memory than a shared machine leaves. The unit
-  route (`make pnr-equiv-units`) is refused on the routed netlist (exit 3), because the layout
+  netlist in one job, guided by the stages of the layout synthesis. On the design before the
+  bank port registers it ended without an answer (exit 2) twice: after 1,646 s of a 3,600 s
+  budget with three threads and 8 GB, and after 1,628 s of 2,400 s with four threads and 12 GB
+  (9.3 GB peak). The guide ran short of its share of the budget while it was read, and without
+  it no relation was found between the registers of the reference and of the netlist. The unit
+  route (`make pnr-equiv-units`) was refused on that routed netlist (exit 3), because the layout
   removed the drivers of bank outputs that the top does not read (such as `xbar.snp_req[9]`) and
-  of bank inputs that the bank does not read (such as `mem.wb_done[0]`), so these box pins are
-  compared with no source. On the synthesized netlist the top's unit job (`make
-  synth-equiv-units EQUIV_JOBS=top`, 4,000 s, one thread, 5 GB) ended the same way after 1,435 s
-  with 251,367 compare points of its guide undecided, and no bank job was completed (one was
+  of bank inputs that the bank does not read (such as `mem.wb_done[0]`). The unit route now
+  ties every such bit to 0 on both sides of the job that compares it, as found in the netlist.
+  This leaves nothing unproved, because the job of the reading side proves its netlist equal to
+  its RTL with that pin free, but it holds only when every job passes. On the routed netlist of
+  this design it ties 1,796 bank input bits at the top (per bank 688 descriptor, 192 quota, 5
+  prefetch configuration, 12 delivery and 1 write-back completion bits) and 18 output bits of
+  each bank (12 snoop request, 5 error event and 1 write-back beat bits), the same bits as in
+  the synthesized netlist. The jobs were prepared but not run on this layout. On the
+  synthesized netlist of the earlier design the top's unit job (`make synth-equiv-units
+  EQUIV_JOBS=top`, 4,000 s, one thread, 5 GB) ended without an answer after 1,435 s with
+  251,367 compare points of its guide undecided, and no bank job was completed (one was
   stopped after 1,500 s of an 1,800 s budget). Each job's budget is its own wall budget
   (`EQUIV_WALL` or `EQUIV_UNIT_WALL`), and only an exit 0 of every job passes.
 - Coverage was measured on the small, mid and layout builds only (375 main-list jobs, before the
