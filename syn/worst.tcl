@@ -97,7 +97,7 @@ proc wide_drivers {path} {
 # worst path can move to other logic after each step, so the step repeats
 # until the worst path has no wide net left unbuffered.
 proc buffered_slack {endpoint} {
-  for {set round 0} {$round < 6} {incr round} {
+  for {set round 0} {$round < 40} {incr round} {
     set path [lindex [find_timing_paths -path_delay max -to $endpoint] 0]
     set added 0
     set levels 0
