@@ -163,7 +163,8 @@ The results below were measured by the make target named in each row, on the per
 | Bank timing at 2.5 ns, slow corner              | `make synth-unit` | layout estimate met in every bank build (0, +3 and +12 ps for default, layout and small; small +5 ps on the pin-order change before its two later fixes); ideal clocks -386.8, -215.0 and -162.2 ps | 2.5 ns |
 | Memory unit, prefetcher stream update           | `make synth-unit` | +5 ps by the layout estimate, +63.7 ps with ideal clocks | 2.5 ns |
 | Bank ports with logic on both sides, layout build with the banks kept | `make synth-ports` | 0 of 8,288 bank pins (801 in fourteen buses before the port registers); layout estimate +12 ps, -989.3 ps with ideal clocks; 700 s at a 6.1 GB peak | none, 2.5 ns |
-| Full-size synthesis, default build              | `make synth`    | completed with the banks kept, on the design before the bank port registers: 2,313,300 cells, 526,696 registers, 558 macros, 1,295,649 um2; -23 ps by the layout estimate, -545.9 ps with ideal clocks; 1,348 s at a 14.4 GB peak | 2.5 ns clock |
+| Worst registers by ideal clocks, layout build   | `make synth-worst` | commit 7b36a8f, banks kept, no wire estimate: worst +178.4 ps (41 cells, fan-out 142; +224.6 ps with wide nets buffered), no path over the period; 238 s at a 3.3 GB peak | 2.5 ns |
+| Full-size synthesis, default build              | `make synth`    | completed with the banks kept, on the design before the bank port registers: 2,313,300 cells, 526,696 registers, 558 macros, 1,295,649 um2; -23 ps by the layout estimate, -545.9 ps with ideal clocks; 1,348 s at a 14.4 GB peak. On commit bdc7eee ended by the out-of-memory killer after 1,680 s at 15.6 GB, see Known issues | 2.5 ns clock |
 | Layout build synthesis                          | `make synth-layout` | commit 7b36a8f: 630,323 cells, 155,942 registers, 184 macros, 127,703 um2 with the two banks kept; -17 ps by the layout estimate (two-cell paths into ports), -438.5 ps with ideal clocks; 269 s at a 7.2 GB peak | 2.5 ns clock |
 | Layout build, routed and timed                  | `make pnr-flow` | commit 7b36a8f: every one of 764,218 signal nets routed, 0 DRC violations, no net over its slew, capacitance or fanout limit; setup +209.50 ps (WC) and +965.30 ps (BC), hold +17.37 ps (WC) and -0.86 ps (BC, total -4.77 ps on 8 endpoints); 789,103 cells and 184 macros at 43.4% of a 324,035 um2 core, 44,998 hold buffers; 3,275 s of stage time, 9.1 GB peak in detailed routing | 2.5 ns, both corners |
 | Routed layout netlist equal to the RTL          | `make pnr-equiv`, `make pnr-equiv-units` | not proved: no answer (exit 2) on the earlier design, and no job run on this layout, see Known issues | proved, exit 0 |
@@ -223,32 +224,36 @@ The results below were measured by the make target named in each row, on the per
   misses by 41.4 ps. In the layout and small builds the worst path is in the hash overflow
   allocator (-215.0 ps and -162.2 ps). These figures were taken before the overflow end rule
   was merged, and the other unit runs were not repeated on this design.
-- Full-size synthesis (`make synth`) completed on the design before the bank port registers,
-  with each bank kept as its own module, and missed 2.5 ns by 23 ps by the layout estimate on
-  two-cell paths that end at a bank port. Every bank port now has a register on one side and
-  no logic between that register and the port (`make synth-ports`, layout build), and the
-  layout build with the banks kept meets 2.5 ns by the estimate (+12 ps). Its summary still
-  lists the port segments of the overflow restart (`cfg.ovf_reset`, -3.3 ps) and of the
-  request ready (`xbar.req_ready`, -21.7 ps), whose logic on the far side is long. `make synth`
-  was started once on this design, with 17 GB free, and was stopped after 15 minutes in its
-  map step, at 10.8 GB, when the shared machine's free memory fell under 2 GB. The full-size
-  figures are therefore those of the earlier design. Its run peaks at 14.4 GB, and the
-  eight banks are built as eight variants, because each bank's index sets constants inside it.
+- Full-size synthesis (`make synth`) completed only on the design before the bank port
+  registers, with each bank kept as its own module, and missed 2.5 ns by 23 ps by the layout
+  estimate on two-cell paths that end at a bank port. Every bank port now has a register on
+  one side and no logic between that register and the port (`make synth-ports`, layout
+  build). On commit bdc7eee, started with 17 GB free and four threads, the shared machine's
+  out-of-memory killer ended the run after 1,680 s in the top level's map step, at a 15.6 GB
+  process size, above the 14.4 GB peak of the earlier design. The eight bank variants had
+  finished and stay in the run's cache, so a repeat resumes at the top level, but it needs
+  about 16 GB free and was not repeated. An earlier start on the design with the port
+  registers was stopped after 15 minutes at 10.8 GB when free memory fell under 2 GB. The
+  full-size figures are therefore those of the earlier design.
 - The port registers add one cycle to every read and write-back sent to the memory masters,
   and hit latency is unchanged. With the prefetcher on, streaming fell from 99.1% to 95.9% of
   the two ports' bandwidth, because 770 prefetch reads now reach memory in the test's 3,000
   cycles where 346 did before, and they take bandwidth from the demand reads. Why more
   prefetches pass the banks was not found. Streaming without the prefetcher is at 99.7%, and
   the streaming test with victims in the L1s rose from 95.8% to 99.8%.
-- Ideal-clock timing of the layout build with the banks kept: of the ten worst registers,
-  eight miss 2.5 ns only for unbuffered fan-out (the overflow restart select behind
-  `u_csr.ovf_reset` and the APB address decode). The overflow restart into each bank's
-  free-line count (-1101.4 ps, 44 cells, 146 loads on one inverter) and the replay lists'
-  arming (-255.6 ps, 48 cells) stay about 150 ps and 65 ps short of the period once their
-  wide nets are counted as buffered, and were not changed. The hash recirculation queue's
-  read pointer, the full-size run's worst start point (-545.9 ps), no longer reaches the tag
-  address. The list was taken by `make synth-paths` and `make synth-worst` on the layout build
-  with the banks kept, without a wire estimate, because `make synth` could not be run.
+- Deep paths: the ten worst endpoints of the full-size build could not be listed, because
+  `make synth` did not complete on this design. On the layout build's netlist (commit 7b36a8f,
+  banks kept), `make synth-worst` times every register and macro input with ideal clocks and no
+  wire estimate, and no path misses 2.5 ns. Its ten worst groups are the write enables of the
+  ten replay-list RAM macros of bank 1, all on one path from the lookup stage's same-set flag
+  (+178.4 ps, 41 cells, largest fan-out 142, +224.6 ps with wide nets buffered). The overflow
+  restart from the registers unit into a bank's free lines, the previous worst path, meets
+  with +335.8 ps on the same netlist (about 50 cells, 2,084 ps from clock to data). The
+  synthesis summary gives -438.5 ps for that path by its own ideal-clock timing, and the cause
+  of the difference was not traced. Routed, every path of the layout build meets setup at WC
+  by at least +209.50 ps. The full-size run of the earlier design had its worst ideal-clock start point at
+  the hash recirculation queue's read pointer (-545.9 ps, into the registered tag address),
+  which was not timed again.
 - `make pnr` stops after synthesis, because the layout synthesis misses 2.5 ns by 17 ps by its
   layout estimate, on two-cell paths into ports: the response queue's beat and valid registers
   into the crossbar port of a bank (-28.1 and -24.5 ps) and the overflow restart into a bank
