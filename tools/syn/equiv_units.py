@@ -521,6 +521,7 @@ def tie_outputs(module_text, bits):
                 if match:
                     declared.add(name)
         parts[number] = part
+    wires = []
     extra = []
     for name in names:
         direction, order = ranges.get(name, (None, None))
@@ -528,11 +529,12 @@ def tie_outputs(module_text, bits):
             raise Failure(f"{name} is not an output of the module")
         width = "" if order == [None] else f"[{order[0]}:{order[-1]}] "
         if name not in declared:
-            extra.append(f"\n  wire {width}{inner[name]}")
+            wires.append(f"\n  wire {width}{inner[name]}")
         kept = [("", 0) if (name, index) in bits else (inner[name].rstrip(), index) for index in order]
         extra.append(f"\n  assign {name}{' ' if name.startswith(chr(92)) else ''}= "
                      "{ " + ", ".join(bit_text(bit) for bit in kept) + " }")
-    return header + ";".join(parts + extra) + ";\nendmodule\n"
+    # the checker wants every name declared before its first use
+    return header + ";".join(wires + parts + extra) + ";\nendmodule\n"
 
 
 def write_bits(path, bits):
