@@ -167,7 +167,7 @@ The results below were measured by the make target named in each row, on the per
 | Full-size synthesis, default build              | `make synth`    | completed with the banks kept, on the design before the bank port registers: 2,313,300 cells, 526,696 registers, 558 macros, 1,295,649 um2; -23 ps by the layout estimate, -545.9 ps with ideal clocks; 1,348 s at a 14.4 GB peak. On commit bdc7eee ended by the out-of-memory killer after 1,680 s at 15.6 GB, see Known issues | 2.5 ns clock |
 | Layout build synthesis                          | `make synth-layout` | commit 7b36a8f: 630,323 cells, 155,942 registers, 184 macros, 127,703 um2 with the two banks kept; -17 ps by the layout estimate (two-cell paths into ports), -438.5 ps with ideal clocks; 269 s at a 7.2 GB peak | 2.5 ns clock |
 | Layout build, routed and timed                  | `make pnr-flow` | commit 7b36a8f: every one of 764,218 signal nets routed, 0 DRC violations, no net over its slew, capacitance or fanout limit; setup +209.50 ps (WC) and +965.30 ps (BC), hold +17.37 ps (WC) and -0.86 ps (BC, total -4.77 ps on 8 endpoints); 789,103 cells and 184 macros at 43.4% of a 324,035 um2 core, 44,998 hold buffers; 3,275 s of stage time, 9.1 GB peak in detailed routing | 2.5 ns, both corners |
-| Routed layout netlist equal to the RTL          | `make pnr-equiv`, `make pnr-equiv-units` | not proved: no answer (exit 2) on the earlier design, and no job run on this layout, see Known issues | proved, exit 0 |
+| Routed layout netlist equal to the RTL          | `make pnr-equiv-units` | commit 7b36a8f: not proved, every job accepted but ended without an answer (exit 2) within 900 to 1,200 s, see Known issues | proved, exit 0 |
 | Full lists                                      | `make test-full` | 498 top-level jobs on the revision whose runner first failed a job on every assertion report, before the order rule, the bank port registers and the in-order hash answers: 489 passed, 9 known issues (since settled), 0 failed; every unit bench, cocotb unit job and model self-test passed. On this revision, 94 full-list jobs of the pin-order, hash-order, walk, random hash and host mix tests: 92 passed, 2 known issues | none set |
 | Unit synthesis, every run of the unit list      | `make synth-units` | last full run, before the bank timing changes and the prefetcher fix: all 20 runs met 2.5 ns by the layout estimate, and by ideal clocks all but the three bank builds and the memory unit, whose later runs are given above; 1,117 s at two threads, no run above 2.9 GB | 2.5 ns |
 | Gate-level reset from unknown values, layout netlist | `make gate-reset` | commit 7b36a8f: all 17 control outputs known for 256 cycles after an 8-cycle reset, first credit 37 cycles after release (at most 48); the test fails on a netlist copy whose `irq` register holds through reset (`make gate-reset-fault`); 12 s at a 1.0 GB peak | every control output known after reset |
@@ -285,7 +285,11 @@ The results below were measured by the make target named in each row, on the per
   this design it ties 1,796 bank input bits at the top (per bank 688 descriptor, 192 quota, 5
   prefetch configuration, 12 delivery and 1 write-back completion bits) and 18 output bits of
   each bank (12 snoop request, 5 error event and 1 write-back beat bits), the same bits as in
-  the synthesized netlist. The jobs were prepared but not run on this layout. On the
+  the synthesized netlist. With the tie the checker accepts every job on this layout, but
+  none ended with an answer (exit 2), each run against the RTL of commit 7b36a8f with one
+  thread and 3 GB: the top (1,200 s budget) stopped after 1,118 s with no relation found
+  between the registers, bank 0 (900 s) after 887 s with 49,100 compare points undecided, and
+  bank 1 (900 s) after 893 s with no relation found between the registers. On the
   synthesized netlist of the earlier design the top's unit job (`make synth-equiv-units
   EQUIV_JOBS=top`, 4,000 s, one thread, 5 GB) ended without an answer after 1,435 s with
   251,367 compare points of its guide undecided, and no bank job was completed (one was
