@@ -165,9 +165,9 @@ The results below were measured by the make target named in each row, on the per
 | Overflow allocation order, unit proof           | `make formal-alloc` | proved by induction at 4 entries | complete proof |
 | Split of the decide stage and transaction table | `make formal-refactor` | 8,257 and 8,875 matches, all proved, at the small build's sizes | complete proof |
 | Split of the bank's result merges | `make formal-refactor` | proved at all eight builds from one script template (36,244 to 42,974 matches each), 9 min 9 s | complete proof |
-| Bank timing at 2.5 ns, slow corner              | `make synth-unit` | layout estimate met in every bank build (0, +3 and +12 ps for default, layout and small; small +5 ps on the pin-order change before its two later fixes); ideal clocks -386.8, -215.0 and -162.2 ps | 2.5 ns |
+| Bank timing at 2.5 ns, slow corner              | `make synth-unit` | on a revision before the bank port registers, layout estimate met in every bank build (0, +3 and +12 ps for default, layout and small; small +5 ps on the pin-order change before its two later fixes); ideal clocks -386.8, -215.0 and -162.2 ps | 2.5 ns |
 | Memory unit, prefetcher stream update           | `make synth-unit` | +5 ps by the layout estimate, +63.7 ps with ideal clocks | 2.5 ns |
-| Bank ports with logic on both sides, layout build with the banks kept | `make synth-ports` | 0 of 8,288 bank pins (801 in fourteen buses before the port registers); layout estimate +12 ps, -989.3 ps with ideal clocks; 700 s at a 6.1 GB peak | none, 2.5 ns |
+| Bank ports with logic on both sides, layout build with the banks kept | `make synth-ports`, `make synth-ports-check` | 0 of 8,288 bank pins (801 in fourteen buses before the port registers), by `make synth-ports-check` on the layout synthesis netlist of commit 7b36a8f; when the port registers were added, `make synth-ports` gave a layout estimate of +12 ps and -989.3 ps with ideal clocks, 700 s at a 6.1 GB peak | none, 2.5 ns |
 | Worst registers by ideal clocks, layout build   | `make synth-worst` | commit 7b36a8f, banks kept, no wire estimate: worst +178.4 ps (41 cells, fan-out 142; +224.6 ps with wide nets buffered), no path over the period; 238 s at a 3.3 GB peak | 2.5 ns |
 | Full-size synthesis, default build              | `make synth`    | completed with the banks kept, on the design before the bank port registers: 2,313,300 cells, 526,696 registers, 558 macros, 1,295,649 um2; -23 ps by the layout estimate, -545.9 ps with ideal clocks; 1,348 s at a 14.4 GB peak. On commit bdc7eee ended by the out-of-memory killer after 1,680 s at 15.6 GB, see Known issues | 2.5 ns clock |
 | Layout build synthesis                          | `make synth-layout` | commit 7b36a8f: 630,323 cells, 155,942 registers, 184 macros, 127,703 um2 with the two banks kept; -17 ps by the layout estimate (two-cell paths into ports), -438.5 ps with ideal clocks; 269 s at a 7.2 GB peak | 2.5 ns clock |
@@ -223,12 +223,6 @@ The results below were measured by the make target named in each row, on the per
   checked per line by the model and across two lines only in `HostSameIdOrder`.
 - Inserts and upserts: at most `NUM_MSHRS` - 1 are counted in a bank at once (three on the
   small build), and a walk that waits for its allocation turn keeps its chain lock.
-- Timing with ideal clocks at the slow corner still fails in the bank builds, while the layout
-  estimate meets 2.5 ns. In the default build the paths run from the B4 written-way register
-  through decide into the transaction-table entry writes (-386.8 ps), and the hit decision
-  misses by 41.4 ps. In the layout and small builds the worst path is in the hash overflow
-  allocator (-215.0 ps and -162.2 ps). These figures were taken before the overflow end rule
-  was merged, and the other unit runs were not repeated on this design.
 - Full-size synthesis (`make synth`) completed only on the design before the bank port
   registers, with each bank kept as its own module, and missed 2.5 ns by 23 ps by the layout
   estimate on two-cell paths that end at a bank port. Every bank port now has a register on
@@ -246,8 +240,8 @@ The results below were measured by the make target named in each row, on the per
   cycles where 346 did before, and they take bandwidth from the demand reads. Why more
   prefetches pass the banks was not found. Streaming without the prefetcher is at 99.7%, and
   the streaming test with victims in the L1s rose from 95.8% to 99.8%.
-- Ideal-clock timing of the layout build with the banks kept, taken by `make synth-ports` and
-  then `make synth-paths` on its netlist, with no wire estimate. Before the changes below, the
+- Deep paths, by synthesis's own timing: ideal-clock timing of the layout build with the banks
+  kept, taken by `make synth-ports` and then `make synth-paths` on its netlist, with no wire estimate. Before the changes below, the
   overflow restart into each bank's free-line count missed 2.5 ns by 513.3 ps (41 cells, 155
   loads on one inverter) and the way lists' arming by 290.7 ps (46 cells), and neither fitted
   with its wide nets buffered. A restart now loads the free-line count a cycle after it
@@ -270,30 +264,20 @@ The results below were measured by the make target named in each row, on the per
   `make synth-worst` times the same netlist with OpenSTA and finds no register short of 2.5 ns
   (the ten worst at +253.4 ps, and +178.4 ps before the changes), because it gives the wide nets
   far smaller delays than synthesis does. The hash recirculation queue's read pointer, the
-  full-size run's worst start point (-545.9 ps), no longer reaches the tag address. `make synth`
-  could not be run.
-- `make pnr` stops after synthesis. On the design before the bank port registers, with the two
-  banks kept as modules of their own, the layout synthesis misses 2.5 ns by 81 ps by its layout
-  estimate, on the path from the overflow reset register of the registers unit across the
-  bank's port into the overflow allocator's free lines (-524.6 ps with ideal clocks, 50 cells).
-  The layout figures come from `make pnr-flow` on that netlist, which meets both corners after
-  repair. The current design, with the bank port registers and the in-order hash answers, has
-  not been laid out. The layout took two attempts: the first ended with hold missed at the fast
-  corner by up to 8.71 ps (total -145.21 ps) on paths from the memory read-data ports into the
-  read-data buffers, and hold repair now keeps 20 ps in hand.
-- Deep paths: the ten worst endpoints of the full-size build could not be listed, because
-  `make synth` did not complete on this design. On the layout build's netlist (commit 7b36a8f,
-  banks kept), `make synth-worst` times every register and macro input with ideal clocks and no
-  wire estimate, and no path misses 2.5 ns. Its ten worst groups are the write enables of the
-  ten replay-list RAM macros of bank 1, all on one path from the lookup stage's same-set flag
-  (+178.4 ps, 41 cells, largest fan-out 142, +224.6 ps with wide nets buffered). The overflow
-  restart from the registers unit into a bank's free lines, the previous worst path, meets
-  with +335.8 ps on the same netlist (about 50 cells, 2,084 ps from clock to data). The
-  synthesis summary gives -438.5 ps for that path by its own ideal-clock timing, and the cause
-  of the difference was not traced. Routed, every path of the layout build meets setup at WC
-  by at least +209.50 ps. The full-size run of the earlier design had its worst ideal-clock start point at
-  the hash recirculation queue's read pointer (-545.9 ps, into the registered tag address),
-  which was not timed again.
+  full-size run's worst start point (-545.9 ps), no longer reaches the tag address.
+- Deep paths, by the open timer: the ten worst endpoints of the full-size build could not be
+  listed, because `make synth` did not complete on this design. On the layout build's netlist
+  (commit 7b36a8f, banks kept), `make synth-worst` times every register and macro input with
+  ideal clocks and no wire estimate, and no path misses 2.5 ns. Its ten worst groups are the
+  write enables of the ten replay-list RAM macros of bank 1, all on one path from the lookup
+  stage's same-set flag (+178.4 ps, 41 cells, largest fan-out 142, +224.6 ps with wide nets
+  buffered). The overflow restart from the registers unit into a bank's free lines, the previous
+  worst path, meets with +335.8 ps on the same netlist (about 50 cells, 2,084 ps from clock to
+  data). The synthesis summary gives -438.5 ps for that path by its own ideal-clock timing, and
+  the cause of the difference was not traced. Routed, every path of the layout build meets setup
+  at WC by at least +209.50 ps. The full-size run of the earlier design had its worst
+  ideal-clock start point at the hash recirculation queue's read pointer (-545.9 ps, into the
+  registered tag address), which was not timed again.
 - `make pnr` stops after synthesis, because the layout synthesis misses 2.5 ns by 17 ps by its
   layout estimate, on two-cell paths into ports: the response queue's beat and valid registers
   into the crossbar port of a bank (-28.1 and -24.5 ps) and the overflow restart into a bank
