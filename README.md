@@ -50,9 +50,11 @@ under Known issues.
 - A MESI directory per bank with snoop issue and collection, back-invalidation of victims, the
   write-back race, and snoops held until earlier grants to that port are delivered.
 - Two AXI4 memory masters with line interleave, demand-before-prefetch ordering, per-entry fill
-  buffers and the WUSER poison bit.
+  buffers and the WUSER poison bit, accepting no transfer until initialization is done.
 - APB registers: descriptors, partition masks, requester classes, quotas, the error log with
-  per-code counters and overflow count, and the interrupt.
+  per-code counters and overflow count, and the interrupt. Every error event is counted, also
+  when a unit raises them faster than one per cycle, and an event that misses the log counts
+  in the overflow count.
 - A hash engine in every bank: Probe, Insert, UpsertAdd and Delete on 8- and 16-byte-key
   tables, chain walks up to the table's depth limit recirculated at issue, parallel key compare
   on both bucket beats, POISON on uncorrectable words and corrupt chain pointers, updates under a
