@@ -158,9 +158,9 @@ The results below were measured by the make target named in each row, on the per
 | Flagged-Probe throughput, every hit unpinned    | `make test`     | 0.333 flagged Probes per cycle (0.587 requests per cycle with the UNPINs) | none set |
 | PIN and UNPIN throughput, one PIN in four missing | `make test`   | 0.437 PINs and UNPINs per cycle | none set |
 | UpsertAdd throughput, single-bucket chains      | `make test`     | 0.305 UpsertAdds per cycle | none set |
-| Line and branch coverage, CI list               | `make coverage-ci` | 99.50% lines, 98.31% branches on commit `3d963ee`, the 205 CI-list jobs of the small and waywait builds under Verilator (204 passed, 1 known issue); with the cover points of the CI list's simulator jobs merged, every bin hit but the two that the test plan excludes (section 6.3). The report was merged apart from `make ci`, because the run that measured it did not finish (test plan, section 6.2) | 90% each |
+| Line and branch coverage, CI list               | `make coverage-ci` | 99.52% of lines (4119 of 4139) and 98.27% of branches (1588 of 1616), run by `.ci/run` on commit f254a4a: the CI list's jobs of the small and waywait builds under Verilator (208 and 2 jobs, 1 known issue), with the cover points of the CI list's simulator jobs merged, 24 cover points and none with a missed bin beyond the two bins that the test plan excludes (section 6.3) | 90% each |
 | Line and branch coverage, main list             | `make coverage` | 99.54% lines, 98.79% branches on the 375 main-list jobs of the small, mid and layout builds on an earlier revision (the 29 jobs of the other builds not run under Verilator); with the full lists' cover points merged, 2 of 24 cover points miss a bin | 90% each |
-| Deliberate faults caught                        | `make mutants`  | 114 rows, run by `.ci/run` on this revision at 4 jobs: 108 caught, 4 proved equivalent with eqy (3 at reduced sizes), 2 waived with reasons, none survived, no build error and no line gone | at most 2 waived |
+| Deliberate faults caught                        | `make mutants`  | 118 rows, run by `.ci/run` on commit f254a4a at 4 jobs: 112 caught, 4 proved equivalent with eqy (3 at reduced sizes), 2 waived with reasons, none survived, no build error and no line gone | at most 2 waived |
 | Crossbar order and arbitration bound, unit proof | `make formal-ci`, `make formal` | complete by k-induction: acceptance order, first beat within 5, 6 and 11 ready cycles at one message, two beat and two message credits | complete proof |
 | Line-lock exclusivity and lock hold, unit proof | `make formal-ci` | complete by k-induction at 4 entries and 8 ways | complete proof |
 | Pin count underflow, unit proof                 | `make formal-ci` | complete by k-induction at depth 8, with 2 ports, 4 ways, 4 entries and 2-bit counts; 196 s on a shared machine | complete proof |
@@ -175,11 +175,11 @@ The results below were measured by the make target named in each row, on the per
 | Layout build synthesis                          | `make synth-layout` | commit 7b36a8f: 630,323 cells, 155,942 registers, 184 macros, 127,703 um2 with the two banks kept; -17 ps by the layout estimate (two-cell paths into ports), -438.5 ps with ideal clocks; 269 s at a 7.2 GB peak | 2.5 ns clock |
 | Layout build, routed and timed                  | `make pnr-flow` | commit 7b36a8f: every one of 764,218 signal nets routed, 0 DRC violations, no net over its slew, capacitance or fanout limit; setup +209.50 ps (WC) and +965.30 ps (BC), hold +17.37 ps (WC) and -0.86 ps (BC, total -4.77 ps on 8 endpoints); 789,103 cells and 184 macros at 43.4% of a 324,035 um2 core, 44,998 hold buffers; 3,275 s of stage time, 9.1 GB peak in detailed routing | 2.5 ns, both corners |
 | Routed layout netlist equal to the RTL          | `make pnr-equiv-units` | commit 7b36a8f: not proved, every job accepted but ended without an answer (exit 2) within 900 to 1,200 s, see Known issues | proved, exit 0 |
-| Full lists                                      | `make test-full` | 498 top-level jobs on the revision whose runner first failed a job on every assertion report, before the order rule, the bank port registers and the in-order hash answers: 489 passed, 9 known issues (since settled), 0 failed; every unit bench, cocotb unit job and model self-test passed. On this revision, 94 full-list jobs of the pin-order, hash-order, walk, random hash and host mix tests: 92 passed, 2 known issues | none set |
+| Full lists                                      | `make test-full` | 498 top-level jobs on the revision whose runner first failed a job on every assertion report, before the order rule, the bank port registers and the in-order hash answers: 489 passed, 9 known issues (since settled), 0 failed; every unit bench, cocotb unit job and model self-test passed. On commit 7b36a8f, 94 full-list jobs of the pin-order, hash-order, walk, random hash and host mix tests: 92 passed, 2 known issues (one since fixed). Not run whole on this revision | none set |
 | Unit synthesis, every run of the unit list      | `make synth-units` | last full run, before the bank timing changes and the prefetcher fix: all 20 runs met 2.5 ns by the layout estimate, and by ideal clocks all but the three bank builds and the memory unit, whose later runs are given above; 1,117 s at two threads, no run above 2.9 GB | 2.5 ns |
 | Gate-level reset from unknown values, layout netlist | `make gate-reset` | commit 7b36a8f: all 17 control outputs known for 256 cycles after an 8-cycle reset, first credit 37 cycles after release (at most 48); the test fails on a netlist copy whose `irq` register holds through reset (`make gate-reset-fault`); 12 s at a 1.0 GB peak | every control output known after reset |
 | Gate-level top-level test, layout netlist       | `make gate-top` | commit 7b36a8f: `FirstCredit` passed without the assertion checkers, 364 s at an 8.5 GB peak | passes |
-| CI run time                                     | `.ci/run`       | not measured on this revision: a clean-clone run on a shared 8-core machine loaded three to five times over was ended after 39 minutes, before its top-level list had finished. The run before coverage and the pin proof joined CI took 15 min 47 s for 388 checks, and the parts added need about 4,000 s of processor time, so about 24 minutes on 8 cores is an estimate, not a measurement | about half an hour |
+| CI run time                                     | `.ci/run`       | 28 min 39 s for 618 checks (lint with the format check, elaboration, 233 top-level jobs with 1 known issue, the unit benches and model self-tests, the CI proofs, coverage of 210 jobs under Verilator and the 118 rows of the fault table) on a clean clone of commit f254a4a with an empty HOME, package install included, on an 8-core machine that other work shared for its first 13 minutes; 10,071 s of user time, largest process 2.9 GB | about half an hour, at most 45 minutes |
 
 ## Known issues
 
@@ -346,8 +346,14 @@ The results below were measured by the make target named in each row, on the per
   as two cut-down configurations. Review finding DR-2 cannot occur at the pipeline model's size.
 - Under streaming the prefetcher drops most of its prefetches, because a bank takes at most one
   every two cycles behind new requests, and it trains on one demand read per bank per cycle.
-- The full lists (`make test-full`) were run whole on the revision whose runner first failed a
-  job on every assertion report, before the order rule, the bank port registers and the in-order
-  hash answers, with nine known issues that are settled since and no other failure. On this
-  revision the CI lists and 94 full-list jobs of the pin-order, hash-order, walk, random hash
-  and host mix tests were run; the rest of the full lists was not.
+- The full lists (`make test-full`) were last run whole on the revision whose runner first
+  failed a job on every assertion report, before the order rule, the bank port registers and
+  the in-order hash answers, with nine known issues that are settled since and no other failure.
+  This revision was checked by the CI list and by the full-list jobs of the tests that its
+  changes touch (the pin-order, walk, random hash, hash-order and host mix tests, the stress
+  seeds 181 to 188 and the long list's walk-list seeds); the rest of the full lists was not run.- Refactors without a finished proof: the recirculation queue of the hash unit moved onto the
+  common head FIFO, the one hash-opcode test in the port, and the request queue of the bank held
+  in reset until initialization ends (so its ready comes from one register). The first two
+  proofs did not finish within about 12 minutes, and the third fails because it also starts from
+  states that reset never reaches. These three rest on the unit benches and the CI list. The
+  other refactors of this revision are proved by `make formal-refactor`.
