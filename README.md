@@ -164,12 +164,14 @@ The results below were measured by the make target named in each row, on the per
 | Crossbar order and arbitration bound, unit proof | `make formal-ci`, `make formal` | complete by k-induction: acceptance order, first beat within 5, 6 and 11 ready cycles at one message, two beat and two message credits | complete proof |
 | Line-lock exclusivity and lock hold, unit proof | `make formal-ci` | complete by k-induction at 4 entries and 8 ways | complete proof |
 | Pin count underflow, unit proof                 | `make formal-ci` | complete by k-induction at depth 8, with 2 ports, 4 ways, 4 entries and 2-bit counts; 196 s on a shared machine | complete proof |
+| Every proof of `make formal`                   | `make formal`   | on commit 27a0cfd: the crossbar, transaction-table and pin-table proofs and their covers all passed, 3 min 59 s on 8 cores | complete proofs |
+| Protocol and pipeline models                   | `make model`    | on commit 27a0cfd: the one-line protocol model (9,732,698 states, 69 s), the two-line model (4,567,676 states, 39 s) and the pipeline model (293,216 states, 7 s) pass, and the three planted-fault variants each give their counterexample; 3 min 36 s | no invariant or liveness failure |
 | Overflow allocation order, unit proof           | `make formal-alloc` | proved by induction at 4 entries | complete proof |
 | Split of the decide stage and transaction table | `make formal-refactor` | 8,257 and 8,875 matches, all proved, at the small build's sizes | complete proof |
 | Split of the bank's result merges | `make formal-refactor` | proved at all eight builds from one script template (36,244 to 42,974 matches each), 9 min 9 s | complete proof |
 | Bank timing at 2.5 ns, slow corner              | `make synth-unit` | on a revision before the bank port registers, layout estimate met in every bank build (0, +3 and +12 ps for default, layout and small; small +5 ps on the pin-order change before its two later fixes); ideal clocks -386.8, -215.0 and -162.2 ps | 2.5 ns |
 | Memory unit, prefetcher stream update           | `make synth-unit` | +5 ps by the layout estimate, +63.7 ps with ideal clocks | 2.5 ns |
-| Bank ports with logic on both sides, layout build with the banks kept | `make synth-ports`, `make synth-ports-check` | 0 of 8,288 bank pins (801 in fourteen buses before the port registers), by `make synth-ports-check` on the layout synthesis netlist of commit 7b36a8f; when the port registers were added, `make synth-ports` gave a layout estimate of +12 ps and -989.3 ps with ideal clocks, 700 s at a 6.1 GB peak | none, 2.5 ns |
+| Bank ports with logic on both sides, layout build with the banks kept | `make synth-ports` | on the RTL of commit f254a4a: 0 of 8,290 bank pins (801 in fourteen buses before the port registers); layout estimate -31 ps, on three two-cell paths from a register to a bank port (the prefetch offer into a bank, a bank's response beat and request ready toward the crossbar, -19.8 to -22.4 ps); -308.1 ps with ideal clocks, from a bank's lookup valid to the replay-list RAM write enables (36 cells); 325 s at a 6.6 GB peak | none, 2.5 ns |
 | Worst registers by ideal clocks, layout build   | `make synth-worst` | commit 7b36a8f, banks kept, no wire estimate: worst +178.4 ps (41 cells, fan-out 142; +224.6 ps with wide nets buffered), no path over the period; 238 s at a 3.3 GB peak | 2.5 ns |
 | Full-size synthesis, default build              | `make synth`    | completed with the banks kept, on the design before the bank port registers: 2,313,300 cells, 526,696 registers, 558 macros, 1,295,649 um2; -23 ps by the layout estimate, -545.9 ps with ideal clocks; 1,348 s at a 14.4 GB peak. On commit bdc7eee ended by the out-of-memory killer after 1,680 s at 15.6 GB, see Known issues | 2.5 ns clock |
 | Layout build synthesis                          | `make synth-layout` | commit 7b36a8f: 630,323 cells, 155,942 registers, 184 macros, 127,703 um2 with the two banks kept; -17 ps by the layout estimate (two-cell paths into ports), -438.5 ps with ideal clocks; 269 s at a 7.2 GB peak | 2.5 ns clock |
@@ -335,13 +337,13 @@ The results below were measured by the make target named in each row, on the per
   needs 65,535 PINs of one line.
 - A failed CAS left its line to be written to memory with unchanged data on eviction in
   `StateFindersSingle`; the specification does not forbid this, and the test accepts it.
-- `make formal` takes about 21 minutes and runs outside CI. CI runs `make formal-ci`, which
-  proves the crossbar's order and age bound at one message credit only. The pin-table count
-  proof takes about 200 s and has a 15-minute limit. On a machine loaded about five times over it
-  reached that limit with its induction step proved and its base case not finished, and failed,
-  as a time-out must. The transaction-table
-  proof covers line, victim and chain locks under environment rules stated over the table's
-  state; bucket pass locks and kept bucket locks are checked in simulation only.
+- `make formal` runs outside CI (4 minutes on an idle 8-core machine). CI runs `make formal-ci`,
+  which proves the crossbar's order and age bound at one message credit only, the
+  transaction-table locks and the pin-table counts. The pin-table count proof has a 15-minute
+  limit; on a machine loaded about five times over it once reached that limit with its base case
+  not finished, and failed, as a time-out must. The transaction-table proof covers line, victim
+  and chain locks under environment rules stated over the table's state; bucket pass locks and
+  kept bucket locks are checked in simulation only.
 - The full three-L1, two-line protocol model does not finish within five minutes and is checked
   as two cut-down configurations. Review finding DR-2 cannot occur at the pipeline model's size.
 - Under streaming the prefetcher drops most of its prefetches, because a bank takes at most one
