@@ -237,7 +237,12 @@ The results below were measured by the make target named in each row, on the per
   finished and stay in the run's cache, so a repeat resumes at the top level, but it needs
   about 16 GB free and was not repeated. An earlier start on the design with the port
   registers was stopped after 15 minutes at 10.8 GB when free memory fell under 2 GB. The
-  full-size figures are therefore those of the earlier design.
+  full-size figures are therefore those of the earlier design. On the layout build the paths
+  from a port register to its bank port still miss 2.5 ns by the layout estimate, by up to 31 ps
+  on commit f254a4a (`make synth-ports`): each is a register whose inverted output drives the
+  port through one inverter, with no logic left to move, and the estimate charges it the wire
+  across the bank's boundary. The requirement that `make synth` meet 2.5 ns by the layout
+  estimate is therefore not met, after the port registers and this revision's attempt.
 - The port registers add one cycle to every read and write-back sent to the memory masters,
   and hit latency is unchanged. With the prefetcher on, streaming fell from 99.1% to 95.9% of
   the two ports' bandwidth, because 770 prefetch reads now reach memory in the test's 3,000
