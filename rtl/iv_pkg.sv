@@ -386,7 +386,7 @@ package iv_pkg;
     iv_err_code_e          code;
     logic [ADDR_W-1:0]     addr;
     logic [ERR_INFO_W-1:0] info;
-    // counted but not logged: a queue on the way was full
+    // a full queue on the way left only a count, not a log entry
     logic                  count_only;
   } iv_err_event_t;
 

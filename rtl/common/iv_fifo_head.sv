@@ -28,7 +28,7 @@ module iv_fifo_head #(
   logic                    behind_valid;
   logic [       WIDTH-1:0] behind_data;
   logic [BEHIND_CNT_W-1:0] behind_count;
-  // the head count above bounds the FIFO behind it
+  // the total count bounds the FIFO behind the head
   /* verilator lint_off UNUSEDSIGNAL */
   logic                    behind_ready;
   /* verilator lint_on UNUSEDSIGNAL */

@@ -19,9 +19,9 @@ module iv_ram_1p #(
 `ifdef IV_ASAP7_MACROS
   localparam bit USE_MACRO = (WIDTH * DEPTH > 4096);
 
-  // -------------------------------------------------------------------------
+  // ---------------------------------------------------------------------------
   // Macro choice
-  // -------------------------------------------------------------------------
+  // ---------------------------------------------------------------------------
   // Sizes are the macro outlines in units of 0.1 um. The tiling with the
   // smallest total outline, each macro grown by its 2 um placement halo,
   // is chosen.

@@ -20,9 +20,9 @@ module iv_ram_1r1w #(
 `ifdef IV_ASAP7_MACROS
   localparam bit USE_MACRO = (WIDTH * DEPTH > 4096);
 
-  // -------------------------------------------------------------------------
+  // ---------------------------------------------------------------------------
   // Macro choice
-  // -------------------------------------------------------------------------
+  // ---------------------------------------------------------------------------
   // Outlines in units of 0.1 um, grown by the 2 um halo. The write mask
   // pins are tied high because every write covers the whole word.
   localparam int NUM_KINDS = 3;

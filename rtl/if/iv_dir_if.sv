@@ -23,7 +23,7 @@ interface iv_dir_if;
   logic                 done_valid;
   iv_snoop_done_t       done;
 
-  // stale-writeback and snoop-race visibility: line of every job in flight
+  // one bit per entry with a snoop job in flight
   logic [MAX_MSHRS-1:0] busy;
 
   modport bank(

@@ -7,20 +7,20 @@ interface iv_hash_if;
   import iv_hash_pkg::*;
 
   // corrected bucket read at B6, one per pass
-  logic          pass_valid;
-  iv_hash_pass_t pass;
+  logic                  pass_valid;
+  iv_hash_pass_t         pass;
 
   // decision, a fixed number of cycles after its pass, never stalled
-  logic          dec_valid;
-  iv_hash_dec_t  dec;
+  logic                  dec_valid;
+  iv_hash_dec_t          dec;
 
   // a new overflow bucket will be needed by the decision of the next cycle
-  logic          early_new;
+  logic                  early_new;
   logic [HASH_TAG_W-1:0] early_tag;
 
   // corrupt NEXT pointer met, with the decision
-  logic          err_valid;
-  iv_err_event_t err;
+  logic                  err_valid;
+  iv_err_event_t         err;
 
   modport bank(
       output pass_valid,

@@ -129,8 +129,8 @@ module iv_bank_hold_chk
     assert property (@(posedge clk) disable iff (!active) waited[l] < BOUND_W'(REPLAY_BOUND));
   end
 
-  // A held head replays within the bound once its table is no longer held:
-  // the end of the walk that frees it must have woken the list.
+  // A held head replays within the bound once its table is no longer held,
+  // because the end of the walk that frees it must have woken the list.
   logic [TABLE_W-1:0] slot_table [1 << SLOT_BITS];
   logic [TABLE_W-1:0] head_table;
   logic               head_free;

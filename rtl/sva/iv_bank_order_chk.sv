@@ -49,7 +49,7 @@ module iv_bank_order_chk
   // Reference window
   // ===========================================================================
   // Tickets are stamped here in counting order and kept live until resolved,
-  // apart from the unit's oldest pointer and done bits.
+  // independently of the unit's oldest pointer and done bits.
   logic [ MSHR_W-1:0] next_ref;
   logic [ WINDOW-1:0] live;
   logic [COUNT_W-1:0] counted;

@@ -12,12 +12,12 @@ module iv_bank_pf_chk
     input logic rst_n,
 
     // issue
-    input logic       pick_prefetch,
+    input logic                    pick_prefetch,
     input logic [BEAT_COUNT_W-1:0] rsp_reserve,
 
     // decide stage
     input logic                       b3_valid,
-    // the opcode, source and list fields of the flit are looked at
+    // only a few fields of the flit and the command are read
     /* verilator lint_off UNUSEDSIGNAL */
     input bank_flit_t                 b3_flit,
     input b3_cmd_t                    cmd,
@@ -35,7 +35,7 @@ module iv_bank_pf_chk
     input logic        [NUM_MSHRS-1:0] entry_prefetch,
     input entry_kind_e                 entry_kind    [NUM_MSHRS],
 
-    // memory unit, entries at full width while small builds use fewer bits
+    // memory unit
     input logic                    rd_valid,
     input logic                    rd_ready,
     // the line of a read is not checked, and small builds use the low entry bits

@@ -127,7 +127,7 @@ module iv_bank_pin_chk
       pin_valid && pin_granted && opcode == OP_READ_SHARED |-> rsp_state == MESI_S)
   else $error("iv_bank_pin_chk: ReadShared that pins granted %0d", rsp_state);
 
-  // Both counts are written at B4, two cycles after the decision.
+  // The engine counts are written at B4, two cycles after the decision.
   // verilog_format: off
   assert property (@(posedge clk) disable iff (!active || !rst_n)
       $changed(engine_count) |-> $past(pin_valid && pin_granted, 2))

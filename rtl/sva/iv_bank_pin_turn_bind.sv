@@ -12,7 +12,7 @@ bind iv_bank iv_bank_pin_turn_chk #(
     .take           (u_decide.u_pin_turn.take),
     .advance        (u_decide.pin_turn_advance),
     .pin_turn_request(u_decide.pin_turn_request),
-    .pin_turn_wait   (u_decide.pin_turn_wait),
+    .pin_turn_wait  (u_decide.pin_turn_wait),
     .pin_commit     (pin_if.valid),
     .responds       (u_decide.responds),
     .pass_launch    (pass_launch),

@@ -26,7 +26,7 @@ module iv_bank_pin_turn_chk
     input logic                    pass_launch,
     input logic                    token,
     input logic                    own_walk,
-    // the checks read the list and entry fields of the command
+    // the checks read the list, allocation and lock fields of the command
     /* verilator lint_off UNUSEDSIGNAL */
     input b3_cmd_t                 cmd,
     /* verilator lint_on UNUSEDSIGNAL */

@@ -58,7 +58,7 @@ module iv_csr_chk
   logic                   open_q;
   logic [ APB_ADDR_W-1:0] paddr_q;
   logic                   pwrite_q;
-  logic [  APB_DATA_W-1:0] pwdata_q;
+  logic [ APB_DATA_W-1:0] pwdata_q;
   logic [LOG_COUNT_W-1:0] log_next_q;
   logic                   irq_next_q;
 

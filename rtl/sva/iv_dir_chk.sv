@@ -26,7 +26,7 @@ module iv_dir_chk
     input iv_snp_req_t                      snp_req,
     input logic                             snp_ready,
     input logic                             snpr_valid,
-    // Answer data is compared by the testbench, not here.
+    // the answer's data field is compared by the testbench
     /* verilator lint_off UNUSEDSIGNAL */
     input iv_snp_rsp_beat_t                 snpr_beat,
     /* verilator lint_on UNUSEDSIGNAL */

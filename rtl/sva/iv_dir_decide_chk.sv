@@ -18,8 +18,8 @@ module iv_dir_decide_chk
   assign others    = in.state.sharers & ~requester;
   assign known     = !$isunknown({in, out});
 
-  // The decision has no clock of its own, so these are deferred immediate
-  // assertions; they see the settled values of each time step.
+  // The decision has no clock of its own, so these are final deferred
+  // assertions, which see the settled values of each time step.
   always_comb begin
     if (known) begin
       a_unique_grant :

@@ -15,8 +15,7 @@ module iv_hash_alloc_chk
     input logic clk,
     input logic rst_n,
 
-    // descriptors and restarts
-    // Only the overflow fields are checked here.
+    // descriptors, of which only the overflow fields are read, and restarts
     input iv_desc_t [NUM_TABLES-1:0] desc,
     input logic     [NUM_TABLES-1:0] restart,
     input logic     [NUM_TABLES-1:0] reload,
@@ -76,11 +75,11 @@ module iv_hash_alloc_chk
   always_comb begin
     for (int t = 0; t < NUM_TABLES; t++) begin
       region_end[t] = SUM_W'(desc[t].ovf_base_line) + SUM_W'(desc[t].ovf_lines);
-      in_space[t] = region_end[t] + SUM_W'(NUM_BANKS) <= LINE_SPACE;
+      in_space[t]   = region_end[t] + SUM_W'(NUM_BANKS) <= LINE_SPACE;
       counting[t]   = (select_valid && select_table == TABLE_W'(t)) ||
           (sum_valid && sum_table == TABLE_W'(t)) ||
           (recount_valid && recount_table == TABLE_W'(t)) || reload[t];
-      settled[t] = in_space[t] && !counting[t] && !restart[t];
+      settled[t]    = in_space[t] && !counting[t] && !restart[t];
     end
   end
 

@@ -57,19 +57,19 @@ module iv_io_chk
     input logic         [NUM_BANKS-1:0] delivered,
 
     // internal state
-    input logic [        NUM_IDS-1:0] id_busy,
-    input logic [        NUM_IDS-1:0] id_write,
-    input logic                       take,
-    input logic [           ID_W-1:0] take_id,
-    input logic                       wr_take,
+    input logic [         NUM_IDS-1:0] id_busy,
+    input logic [         NUM_IDS-1:0] id_write,
+    input logic                        take,
+    input logic [            ID_W-1:0] take_id,
+    input logic                        wr_take,
     input logic [$clog2(W_BURSTS)-1:0] wr_burst,
-    input logic                       ack_valid,
+    input logic                        ack_valid,
     input logic [$clog2(W_BURSTS)-1:0] ack_burst,
-    input logic                       fill_valid,
+    input logic                        fill_valid,
     input logic [ $clog2(R_LINES)-1:0] fill_slot,
     input logic [         R_LINES-1:0] slot_busy,
     input logic [         R_LINES-1:0] slot_filled,
-    input logic                       out_overflow
+    input logic                        out_overflow
 );
 
   // properties are judged only after a first real reset
@@ -221,7 +221,7 @@ module iv_io_chk
   logic [SHADOW_W-1:0]                 read_head;
   logic [SHADOW_W-1:0]                 read_tail;
   logic [  SHADOW_W:0]                 read_count;
-  logic [           7:0]               read_beat;
+  logic [         7:0]                 read_beat;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -367,7 +367,7 @@ module iv_io_chk
   a_out_room :
   assert property (@(posedge clk) disable iff (!active) !out_overflow);
 
-  logic             done_last;
+  logic              done_last;
   logic [BANK_W-1:0] done_bank;
 
   always @(posedge clk) begin
@@ -398,7 +398,7 @@ module iv_io_chk
   c_fixed_write :
   cover property (@(posedge clk) disable iff (!active) aw_fire && (awburst == 2'd0));
 
-  // data and status fields are read by the stability checks only
+  // fields read only in part or only by the stability checks
   logic unused_fields;
   assign unused_fields = ^{rresp, rdata, bresp, rsp_beat};
 

@@ -51,7 +51,6 @@ module iv_mem_chk
 
   // Reset is part of each antecedent rather than a disable, so an attempt
   // that spans the edge of reset is not judged against the cleared state.
-
   for (genvar m = 0; m < 2; m++) begin : g_master
     // -------------------------------------------------------------------------
     // Channels driven by the master: held until accepted
@@ -162,6 +161,5 @@ module iv_mem_chk
     c_fill :
     cover property (@(posedge clk) active && fill_valid[b]);
   end
-
 
 endmodule

@@ -84,11 +84,11 @@ module iv_mshr_chk
 
   function automatic int list_number(list_id_t id);
     case (id.kind)
-      LIST_LOCK: return int'(id.index);
-      LIST_WAY:  return NUM_MSHRS + int'(id.index);
-      LIST_HOLD: return 2 * NUM_MSHRS + 1;
+      LIST_LOCK:     return int'(id.index);
+      LIST_WAY:      return NUM_MSHRS + int'(id.index);
+      LIST_HOLD:     return 2 * NUM_MSHRS + 1;
       LIST_PIN_TURN: return 2 * NUM_MSHRS + 2;
-      default:   return 2 * NUM_MSHRS;
+      default:       return 2 * NUM_MSHRS;
     endcase
   endfunction
 

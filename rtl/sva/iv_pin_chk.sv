@@ -66,10 +66,10 @@ module iv_pin_chk
   // Derived state
   // ---------------------------------------------------------------------------
   // A word not written since reset is never read, so it is not counted.
-  logic [NUM_ENTRIES-1:0] written;
-  logic [NUM_ENTRIES-1:0] allocated;
-  logic [NUM_ENTRIES-1:0] entry_ok;
-  logic [NUM_ENTRIES-1:0] flags_ok;
+  logic [NUM_ENTRIES-1:0]                written;
+  logic [NUM_ENTRIES-1:0]                allocated;
+  logic [NUM_ENTRIES-1:0]                entry_ok;
+  logic [NUM_ENTRIES-1:0]                flags_ok;
   logic [     PORT_W-1:0]                engine_index;
   logic [NUM_PORTS-1:0][PIN_COUNT_W-1:0] engine_refs;
   logic [PIN_COUNT_W-1:0]                engine_now;
@@ -185,10 +185,10 @@ module iv_pin_chk
       taken_last <= valid && granted;
       idle_last  <= !(valid && granted);
     end
-    engine_refs_last  <= engine_refs;
-    free_last         <= free;
-    held_valid_last   <= held_valid;
-    held_index_last   <= held_index;
+    engine_refs_last <= engine_refs;
+    free_last        <= free;
+    held_valid_last  <= held_valid;
+    held_index_last  <= held_index;
   end
 
   assert property (@(posedge clk) disable iff (!active)

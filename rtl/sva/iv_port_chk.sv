@@ -50,7 +50,7 @@ module iv_port_chk
     input logic                               eng_snpr_valid,
     input logic                               eng_snpr_ready,
     input logic             [LINE_ADDR_W-1:0] eng_snpr_line,
-    input logic             [       MESI_W-1:0] eng_snpr_state,
+    input logic             [     MESI_W-1:0] eng_snpr_state,
     input logic                               eng_snpr_last,
     input logic                               snpr_valid,
     input iv_snp_rsp_beat_t                   snpr_beat,

@@ -14,7 +14,7 @@ module iv_ras_sweep_chk
 
     // register unit side
     input logic                   sweep_start,
-    input logic [     MAINT_OP_W-1:0] sweep_op,
+    input logic [ MAINT_OP_W-1:0] sweep_op,
     input logic [LINE_ADDR_W-1:0] range0_lo,
     input logic [LINE_ADDR_W-1:0] range0_hi,
     input logic [LINE_ADDR_W-1:0] range1_lo,
@@ -23,7 +23,6 @@ module iv_ras_sweep_chk
 
     // flits to the issue stage and their outcome at decide
     input logic       sweep_valid,
-    // the op, set, token, entry and request fields are looked at
     input bank_flit_t sweep_flit,
     input logic       sweep_take,
     input logic       scan_back,

@@ -118,7 +118,7 @@ module iv_xbar_chk
       end
     end
 
-    // Scoreboard of enqueue order, lowest requester first within a cycle
+    // scoreboard of enqueue order, lowest requester first within a cycle
     always_ff @(posedge clk) begin
       if (!rst_n) begin
         expect_head  <= '0;
@@ -204,8 +204,8 @@ module iv_xbar_chk
     assert property (@(posedge clk) disable iff (!active)
         expect_count != '0 |-> (ready_cycles - expect_stamp[expect_head]) <= WAIT_BOUND);
 
-    // head of line: while the bank has work, a ready cycle without a beat is
-    // followed by a beat within the requester's lag
+    // While the bank has work, a ready cycle without a beat must be followed
+    // by a beat within the requester's lag, so no head of line can block.
     logic [31:0] idle_ready;
 
     always_ff @(posedge clk) begin
