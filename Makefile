@@ -172,7 +172,10 @@ mutants:
 # -----------------------------------------------------------------------------
 # COVER_POINTS_FROM names the top-level folder of a simulator run (make
 # test-full's) whose cover points are merged with those of the coverage jobs.
+# COVERAGE_BUILDS limits the Verilator jobs to those builds, and the list's
+# jobs on other builds then run in the simulator only.
 COVER_POINTS_FROM   ?=
+COVERAGE_BUILDS     ?=
 COVERAGE_JOBS       ?= 4
 COVERAGE_BUILD_JOBS ?= 4
 
@@ -187,7 +190,8 @@ COVERAGE_CI         := python3 dv/coverage_top.py --build-dir $(BUILD_DIR)/cover
 .PHONY: coverage-ci coverage-ci-run coverage-ci-report
 coverage:
 	@mkdir -p $(BUILD_DIR)/coverage
-	python3 dv/coverage_top.py --build-dir $(BUILD_DIR)/coverage --list main \
+	IVTB_BUILD_JOBS=$(COVERAGE_BUILD_JOBS) python3 dv/coverage_top.py --build-dir $(BUILD_DIR)/coverage \
+	  --list main --jobs $(COVERAGE_JOBS) $(if $(COVERAGE_BUILDS),--builds "$(COVERAGE_BUILDS)") \
 	  $(addprefix --points-from ,$(COVER_POINTS_FROM))
 
 # The CI list's cover points come from its Verilator jobs and from the
