@@ -202,7 +202,7 @@ module iv_csr
   assign access_error  = sel.kind == REG_NONE || apb_paddr[1:0] != 2'b00 ||
       (apb_pwrite && apb_pstrb != 4'hF);
   assign before_access = apb_psel && !(apb_penable && apb_pready);
-  assign write_fire = apb_psel && apb_penable && apb_pready && apb_pwrite && !apb_pslverr;
+  assign write_fire    = apb_psel && apb_penable && apb_pready && apb_pwrite && !apb_pslverr;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -240,12 +240,13 @@ module iv_csr
   // Register numbers are taken from the address bits directly, so the wide
   // read multiplexers start without waiting for the decode.
   assign table_index = {apb_paddr[9], apb_paddr[7:5]};
-  assign port_index = apb_paddr[5:2];
+  assign port_index  = apb_paddr[5:2];
   assign class_index = apb_paddr[3:2];
-  assign code_index = apb_paddr[6:2];
-  assign bump_bank = apb_paddr[10:8];
-  assign bump_table = apb_paddr[7:4];
-  assign write_desc  = write_fire && sel.kind inside {
+  assign code_index  = apb_paddr[6:2];
+  assign bump_bank   = apb_paddr[10:8];
+  assign bump_table  = apb_paddr[7:4];
+
+  assign write_desc = write_fire && sel.kind inside {
       REG_DESC_CTRL, REG_BASE_LO, REG_BASE_HI, REG_OVF_BASE_LO, REG_OVF_BASE_HI,
       REG_OVF_LINES_LO, REG_OVF_LINES_HI};
 
@@ -358,15 +359,15 @@ module iv_csr
   logic [  NUM_BANKS-1:0]                  bank_done;
   logic [  NUM_BANKS-1:0]                  bank_pinned;
   logic [  NUM_BANKS-1:0][LINE_ADDR_W-1:0] bank_pinned_line;
-  logic [  APB_DATA_W-1:0]                  maint_ctrl_value;
-  logic [  APB_DATA_W-1:0]                  maint_status_value;
-  logic [  APB_DATA_W-1:0]                  maint_start_lo_value;
-  logic [  APB_DATA_W-1:0]                  maint_start_hi_value;
-  logic [  APB_DATA_W-1:0]                  maint_end_lo_value;
-  logic [  APB_DATA_W-1:0]                  maint_end_hi_value;
-  logic [  APB_DATA_W-1:0]                  maint_pinned_count_value;
-  logic [  APB_DATA_W-1:0]                  maint_pinned_lo_value;
-  logic [  APB_DATA_W-1:0]                  maint_pinned_hi_value;
+  logic [ APB_DATA_W-1:0]                  maint_ctrl_value;
+  logic [ APB_DATA_W-1:0]                  maint_status_value;
+  logic [ APB_DATA_W-1:0]                  maint_start_lo_value;
+  logic [ APB_DATA_W-1:0]                  maint_start_hi_value;
+  logic [ APB_DATA_W-1:0]                  maint_end_lo_value;
+  logic [ APB_DATA_W-1:0]                  maint_end_hi_value;
+  logic [ APB_DATA_W-1:0]                  maint_pinned_count_value;
+  logic [ APB_DATA_W-1:0]                  maint_pinned_lo_value;
+  logic [ APB_DATA_W-1:0]                  maint_pinned_hi_value;
   logic                                    maint_done;
 
   iv_csr_maint #(
@@ -426,6 +427,7 @@ module iv_csr
   logic [RAS_TARGET_W-1:0] ras_target;
   logic                    ras_double;
   logic [  RAS_BANK_W-1:0] ras_bank;
+
   logic [NUM_BANKS-1:0] inject_done;
   logic                 ras_write;
   logic [NUM_BANKS-1:0] inject_arm;
@@ -479,22 +481,22 @@ module iv_csr
   // ===========================================================================
   // Error log and interrupt
   // ===========================================================================
-  logic          [NUM_ERR_SRCS-1:0]       src_valid;
-  iv_err_event_t [NUM_ERR_SRCS-1:0]       src_event;
-  logic          [ NUM_ERR_CODES:1]       count_clear;
+  logic          [NUM_ERR_SRCS-1:0]                 src_valid;
+  iv_err_event_t [NUM_ERR_SRCS-1:0]                 src_event;
+  logic          [ NUM_ERR_CODES:1]                 count_clear;
   logic          [ NUM_ERR_CODES:1][APB_DATA_W-1:0] err_count;
-  logic                                   overflow_clear;
-  logic          [   APB_DATA_W-1:0]       overflow_count;
-  logic                                   log_pop;
-  logic          [ LOG_COUNT_W-1:0]       log_count;
-  logic                                   log_valid;
-  logic          [  ERR_UNIT_W-1:0]       log_unit;
-  logic          [  ERR_CODE_W-1:0]       log_code;
-  logic          [      ADDR_W-1:0]       log_addr;
-  logic          [  ERR_INFO_W-1:0]       log_info;
-  logic          [    IRQ_BITS-1:0]       irq_clear;
-  logic          [    IRQ_BITS-1:0]       irq_enable;
-  logic          [    IRQ_BITS-1:0]       irq_status;
+  logic                                             overflow_clear;
+  logic          [  APB_DATA_W-1:0]                 overflow_count;
+  logic                                             log_pop;
+  logic          [ LOG_COUNT_W-1:0]                 log_count;
+  logic                                             log_valid;
+  logic          [  ERR_UNIT_W-1:0]                 log_unit;
+  logic          [  ERR_CODE_W-1:0]                 log_code;
+  logic          [      ADDR_W-1:0]                 log_addr;
+  logic          [  ERR_INFO_W-1:0]                 log_info;
+  logic          [    IRQ_BITS-1:0]                 irq_clear;
+  logic          [    IRQ_BITS-1:0]                 irq_enable;
+  logic          [    IRQ_BITS-1:0]                 irq_status;
 
   for (genvar s = 0; s < NUM_ERR_SRCS; s++) begin : g_src
     assign src_valid[s] = err[s].valid;
@@ -555,14 +557,14 @@ module iv_csr
   logic     [  NUM_BANKS-1:0]                  bump_write_lo;
   logic     [  NUM_BANKS-1:0]                  bump_write_hi;
   logic     [    TABLE_W-1:0]                  bump_write_table;
-  logic     [  APB_DATA_W-1:0]                  bump_write_data;
+  logic     [ APB_DATA_W-1:0]                  bump_write_data;
   logic     [  NUM_BANKS-1:0][LINE_ADDR_W-1:0] bank_line;
   logic     [  NUM_BANKS-1:0][LINE_ADDR_W-1:0] bank_line_q;
   csr_reg_e                                    bump_read_kind;
   logic     [     BANK_W-1:0]                  bump_read_bank;
   logic     [LINE_ADDR_W-1:0]                  bump_line;
-  logic     [  APB_DATA_W-1:0]                  bump_lo;
-  logic     [  APB_DATA_W-1:0]                  bump_hi;
+  logic     [ APB_DATA_W-1:0]                  bump_lo;
+  logic     [ APB_DATA_W-1:0]                  bump_hi;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -619,9 +621,9 @@ module iv_csr
   // Read data
   // ===========================================================================
   iv_desc_t                   read_desc;
-  logic     [  APB_DATA_W-1:0] class0;
+  logic     [ APB_DATA_W-1:0] class0;
   logic     [PIN_COUNT_W-1:0] read_quota;
-  logic     [  APB_DATA_W-1:0] read_count;
+  logic     [ APB_DATA_W-1:0] read_count;
 
   assign read_desc = desc[table_index];
 

@@ -18,10 +18,10 @@ module iv_csr_err
     input iv_err_event_t [NUM_SRCS-1:0] src_event,
 
     // counters
-    input  logic [NUM_ERR_CODES:1]       count_clear,
+    input  logic [NUM_ERR_CODES:1]                 count_clear,
     output logic [NUM_ERR_CODES:1][APB_DATA_W-1:0] count,
-    input  logic                         overflow_clear,
-    output logic [  APB_DATA_W-1:0]       overflow_count,
+    input  logic                                   overflow_clear,
+    output logic [ APB_DATA_W-1:0]                 overflow_count,
 
     // log head
     input  logic                   log_pop,

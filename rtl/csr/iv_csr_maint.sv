@@ -12,12 +12,12 @@ module iv_csr_maint
     input logic rst_n,
 
     // register writes
-    input logic        ctrl_write,
-    input logic        status_write,
-    input logic        start_lo_write,
-    input logic        start_hi_write,
-    input logic        end_lo_write,
-    input logic        end_hi_write,
+    input logic                  ctrl_write,
+    input logic                  status_write,
+    input logic                  start_lo_write,
+    input logic                  start_hi_write,
+    input logic                  end_lo_write,
+    input logic                  end_hi_write,
     input logic [APB_DATA_W-1:0] wdata,
 
     // table scopes
@@ -44,7 +44,7 @@ module iv_csr_maint
     output logic [APB_DATA_W-1:0] pinned_count_value,
     output logic [APB_DATA_W-1:0] pinned_lo_value,
     output logic [APB_DATA_W-1:0] pinned_hi_value,
-    output logic        maint_done
+    output logic                  maint_done
 );
 
   localparam int COUNT_W = $clog2(NUM_BANKS + 1);
@@ -180,7 +180,7 @@ module iv_csr_maint
   // ===========================================================================
   // Banks reporting in one cycle are counted together, and the lowest bank
   // gives the first address.
-  logic [  APB_DATA_W-1:0] pinned_count;
+  logic [ APB_DATA_W-1:0] pinned_count;
   logic                   pinned_valid;
   logic [LINE_ADDR_W-1:0] pinned_line;
   logic [    COUNT_W-1:0] reports;

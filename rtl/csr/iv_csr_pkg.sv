@@ -10,7 +10,7 @@ package iv_csr_pkg;
   localparam int LOG_DEPTH = 16;
   localparam int LOG_PTR_W = 4;
   localparam int LOG_COUNT_W = 5;
-  localparam int ERR_NUM_W = 6;  // error events of one cycle, counted
+  localparam int ERR_NUM_W = 6;  // count of one cycle's error events
 
   // ---------------------------------------------------------------------------
   // Interrupt status bits

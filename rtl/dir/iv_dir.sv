@@ -160,8 +160,8 @@ module iv_dir
     end
   end
 
-  assign xbar.snp_valid  = snp_valid_q;
-  assign xbar.snp_req    = snp_req_q;
+  assign xbar.snp_valid = snp_valid_q;
+  assign xbar.snp_req   = snp_req_q;
 
   // ---------------------------------------------------------------------------
   // Answer matching

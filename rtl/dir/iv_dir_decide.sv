@@ -39,25 +39,25 @@ module iv_dir_decide
   // requester, "owner" means exclusive is set with a sharer other than the
   // requester. A miss returns nothing: the bank fills and runs the request again.
   //
-  //   Request                        Snoop              Response       Next state
-  //   ReadShared, owner elsewhere    Downgrade owner    none           unchanged
-  //   ReadShared, no others, unpinned none              E + line       {req}, excl
-  //   ReadShared, otherwise          none               S + line       +req, not excl
-  //   ReadUnique, others             Invalidate others  none           unchanged
-  //   ReadUnique, no others          none               E + line       {req}, excl
-  //   Upgrade, requester a sharer    as ReadUnique      E, no line     {req}, excl
-  //   Upgrade, requester not sharer  as ReadUnique      E + line       {req}, excl
-  //   WriteBack from the owner       none               ack, take data -req, dirty
-  //   WriteBack from anyone else     none               ack, drop data -req
-  //   Evict                          none               ack            -req
-  //   Host read, owner present       Downgrade owner    none           unchanged
-  //   Host read, no owner            none               I + line       unchanged
-  //   Host write, any L1 copy        Invalidate all     none           unchanged
-  //   Host write, no L1 copy         none               ack, take data dirty
-  //   Probe, Clean, owner present    Downgrade owner    none           unchanged
+  //   Request                          Snoop              Response        Next state
+  //   ReadShared, owner elsewhere      Downgrade owner    none            unchanged
+  //   ReadShared, no others, unpinned  none               E + line        {req}, excl
+  //   ReadShared, otherwise            none               S + line        +req, not excl
+  //   ReadUnique, others               Invalidate others  none            unchanged
+  //   ReadUnique, no others            none               E + line        {req}, excl
+  //   Upgrade, requester a sharer      as ReadUnique      E, no line      {req}, excl
+  //   Upgrade, requester not sharer    as ReadUnique      E + line        {req}, excl
+  //   WriteBack from the owner         none               ack, take data  -req, dirty
+  //   WriteBack from anyone else       none               ack, drop data  -req
+  //   Evict                            none               ack             -req
+  //   Host read, owner present         Downgrade owner    none            unchanged
+  //   Host read, no owner              none               I + line        unchanged
+  //   Host write, any L1 copy          Invalidate all     none            unchanged
+  //   Host write, no L1 copy           none               ack, take data  dirty
+  //   Probe, Clean, owner present      Downgrade owner    none            unchanged
   //   Hash update, atomic,
-  //   Invalidate, CleanInv, copies   Invalidate all     none           unchanged
-  //   Any other request              none               proceed        unchanged
+  //   Invalidate, CleanInv, copies     Invalidate all     none            unchanged
+  //   Any other request                none               proceed         unchanged
   //
   // "proceed" (respond with grant I, no line, no state write) hands the request
   // to the unit that owns the operation, which writes its own state changes.

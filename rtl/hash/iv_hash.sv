@@ -81,11 +81,11 @@ module iv_hash
 
   always_ff @(posedge clk) begin
     if (mid_valid_q) begin
-      hash.dec      <= dec;
-      hash.err.unit <= ERR_UNIT_BANK + ERR_UNIT_W'(BANK_INDEX);
-      hash.err.code <= ERR_CORRUPT_CHAIN;
-      hash.err.addr <= {mid_q.bucket_line, {LINE_OFF_W{1'b0}}};
-      hash.err.info <= ERR_INFO_W'(dec.depth);
+      hash.dec            <= dec;
+      hash.err.unit       <= ERR_UNIT_BANK + ERR_UNIT_W'(BANK_INDEX);
+      hash.err.code       <= ERR_CORRUPT_CHAIN;
+      hash.err.addr       <= {mid_q.bucket_line, {LINE_OFF_W{1'b0}}};
+      hash.err.info       <= ERR_INFO_W'(dec.depth);
       hash.err.count_only <= 1'b0;
     end
   end

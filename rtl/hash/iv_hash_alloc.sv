@@ -68,11 +68,11 @@ module iv_hash_alloc
   // ===========================================================================
   // The register unit writes one descriptor per cycle, so one adder set
   // serves every table.
-  logic [ NUM_TABLES-1:0]              restart;
-  logic [LINE_ADDR_W-1:0]              restart_base;
-  logic [LINE_ADDR_W-1:0]              restart_lines;
-  logic [      SUM_W-1:0]              start_sum;
-  logic [      PTR_W-1:0]              start_pointer;
+  logic [ NUM_TABLES-1:0] restart;
+  logic [LINE_ADDR_W-1:0] restart_base;
+  logic [LINE_ADDR_W-1:0] restart_lines;
+  logic [      SUM_W-1:0] start_sum;
+  logic [      PTR_W-1:0] start_pointer;
 
   assign restart = cfg.ovf_reset;
 

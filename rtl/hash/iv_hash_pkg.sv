@@ -45,23 +45,23 @@ package iv_hash_pkg;
   // Bucket pass, bank to engine
   // ---------------------------------------------------------------------------
   typedef struct packed {
-    logic [HASH_TAG_W-1:0]   tag;
-    iv_opcode_e              opcode;
-    iv_hash_mode_e           mode;
-    logic                    key16;
+    logic [HASH_TAG_W-1:0]    tag;
+    iv_opcode_e               opcode;
+    iv_hash_mode_e            mode;
+    logic                     key16;
     logic [CHAIN_LIMIT_W-1:0] chain_limit_m1;
-    logic [HASH_DEPTH_W-1:0] depth;
-    logic [HASH_KEY_W-1:0]   key;
-    logic [HASH_VALUE_W-1:0] value;
-    logic                    free_valid;
-    logic [LINE_ADDR_W-1:0]  free_line;
-    logic [HASH_SLOT_W-1:0]  free_slot;
-    logic [LINE_ADDR_W-1:0]  link_line;
-    logic [LINE_ADDR_W-1:0]  ovf_base_line;
-    logic [LINE_ADDR_W-1:0]  ovf_lines;
-    logic [LINE_ADDR_W-1:0]  line;
-    logic [BUCKET_W-1:0]     data;
-    logic [BUCKET_WORDS-1:0] poison;
+    logic [HASH_DEPTH_W-1:0]  depth;
+    logic [HASH_KEY_W-1:0]    key;
+    logic [HASH_VALUE_W-1:0]  value;
+    logic                     free_valid;
+    logic [LINE_ADDR_W-1:0]   free_line;
+    logic [HASH_SLOT_W-1:0]   free_slot;
+    logic [LINE_ADDR_W-1:0]   link_line;
+    logic [LINE_ADDR_W-1:0]   ovf_base_line;
+    logic [LINE_ADDR_W-1:0]   ovf_lines;
+    logic [LINE_ADDR_W-1:0]   line;
+    logic [BUCKET_W-1:0]      data;
+    logic [BUCKET_WORDS-1:0]  poison;
   } iv_hash_pass_t;
 
   // ---------------------------------------------------------------------------

@@ -44,7 +44,7 @@ module iv_io
   logic                   wr_op_valid;
   logic                   wr_op_ready;
   logic [LINE_ADDR_W-1:0] wr_op_line;
-  logic [ 2*BEAT_W-1:0]   wr_op_data;
+  logic [   2*BEAT_W-1:0] wr_op_data;
   logic [ LINE_BYTES-1:0] wr_op_strobe;
   logic [  W_INDEX_W-1:0] wr_op_burst;
   logic                   ack_valid;
@@ -254,15 +254,15 @@ module iv_io
       ar_error_id   <= ar_fixed_id;
     end
     if (send_aw || send_ar) begin
-      err.event_data.unit <= ERR_UNIT_IO;
-      err.event_data.code <= ERR_IO_FIXED_BURST;
-      err.event_data.addr <= send_aw ? aw_error_addr : ar_error_addr;
-      err.event_data.info <= {7'd0, send_ar, send_aw ? aw_error_id : ar_error_id};
+      err.event_data.unit       <= ERR_UNIT_IO;
+      err.event_data.code       <= ERR_IO_FIXED_BURST;
+      err.event_data.addr       <= send_aw ? aw_error_addr : ar_error_addr;
+      err.event_data.info       <= {7'd0, send_ar, send_aw ? aw_error_id : ar_error_id};
       err.event_data.count_only <= 1'b0;
     end
   end
 
-  // configuration is not used by the host port
+  // inputs the host port does not use
   logic unused_cfg;
   assign unused_cfg = ^{cfg.desc, axi.awcache, axi.awprot, axi.arcache, axi.arprot, axi.wlast,
                         axi.wuser, xbar.snp_valid, xbar.snp, xbar.snpr_ready};

@@ -5,8 +5,8 @@
 package iv_io_pkg;
   import iv_pkg::*;
 
-  // offsets are kept below 16 KiB, enough for any INCR burst that starts
-  // inside a 4 KiB page, so beat and line walks need no full address add
+  // Offsets are kept below 16 KiB, which covers any INCR burst that starts
+  // inside a 4 KiB page, so the beat and line walks need no full address add.
   localparam int OFF_W = 14;
   localparam int LEN_W = 8;
   localparam int COUNT_W = 8;

@@ -332,16 +332,16 @@ module iv_io_rd
   // ===========================================================================
   // Beats are read one cycle ahead into a four-entry queue. The walk counts
   // the queue and the read in flight, so RREADY reaches no RAM control.
-  logic [   RAM_W-1:0] ram_rdata;
-  logic                flight_valid;
-  logic [S_AXI_ID_W-1:0] flight_id;
-  logic                flight_last;
-  logic                flight_error;
-  logic [WORDS_PER_BEAT-1:0] flight_words;
+  logic [   RAM_W-1:0]            ram_rdata;
+  logic                           flight_valid;
+  logic [S_AXI_ID_W-1:0]          flight_id;
+  logic                           flight_last;
+  logic                           flight_error;
+  logic [WORDS_PER_BEAT-1:0]      flight_words;
   logic [$clog2(OUT_DEPTH+1)-1:0] out_count;
-  logic                out_push_ready;
-  logic [WORDS_PER_BEAT-1:0] beat_words;
-  logic [BEAT_BYTES-1:0] beat_lanes;
+  logic                           out_push_ready;
+  logic [WORDS_PER_BEAT-1:0]      beat_words;
+  logic [BEAT_BYTES-1:0]          beat_lanes;
 
   assign room = (OCC_W'(out_count) + OCC_W'(flight_valid)) < OCC_W'(OUT_DEPTH);
 
@@ -378,8 +378,8 @@ module iv_io_rd
     end
   end
 
-  logic [1:0]        flight_resp;
-  logic [BEAT_W-1:0] flight_data;
+  logic [1:0]                flight_resp;
+  logic [BEAT_W-1:0]         flight_data;
   logic [WORDS_PER_BEAT-1:0] flight_poison;
 
   assign flight_poison = ram_rdata[BEAT_W+:WORDS_PER_BEAT];

@@ -123,7 +123,7 @@ module iv_io_req
   // Operation slots
   // ===========================================================================
   logic [LINE_ADDR_W-1:0] take_line;
-  logic [ BANK_BITS-1:0] take_bank;
+  logic [  BANK_BITS-1:0] take_bank;
 
   assign take_line    = wr_take ? wr_line : rd_line;
   assign take_bank    = take_line[BANK_BITS-1:0];

@@ -65,7 +65,6 @@ module iv_io_wr
   // ===========================================================================
   // Entries are allocated in write-address order and retired in the same
   // order when their response leaves, so the table is a ring.
-  // the walk parameters of a stored burst are read by the walk only
   io_burst_t [ BURSTS-1:0]             info;
   logic      [ BURSTS-1:0]             data_done;
   logic      [ BURSTS-1:0]             error;
@@ -103,8 +102,8 @@ module iv_io_wr
   // ---------------------------------------------------------------------------
   // Allocation, counts and retirement
   // ---------------------------------------------------------------------------
-  logic                 w_last_fire;
-  logic [INDEX_W-1:0]   w_ptr;
+  logic               w_last_fire;
+  logic [INDEX_W-1:0] w_ptr;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -156,9 +155,9 @@ module iv_io_wr
   logic [      LEN_W-1:0] w_left;
   logic [LINE_ADDR_W-1:0] w_line;
   logic                   w_first_segment;
-  logic [ 2*BEAT_W-1:0]   merge_data;
+  logic [   2*BEAT_W-1:0] merge_data;
   logic [ LINE_BYTES-1:0] merge_strobe;
-  logic [ 2*BEAT_W-1:0]   hold_data;
+  logic [   2*BEAT_W-1:0] hold_data;
   logic [ LINE_BYTES-1:0] hold_strobe;
 
   logic [      OFF_W-1:0] w_next_offset;
@@ -197,8 +196,8 @@ module iv_io_wr
                         || (w_load_offset[OFF_W-1:LINE_OFF_W]
                             != w_load_info.offset[OFF_W-1:LINE_OFF_W]);
   assign w_segment_end  = w_segment_end_q;
-  assign w_park        = w_info.revisit && w_first_segment && !w_burst_end;
-  assign w_send        = w_segment_end && !w_park && !w_info.fixed;
+  assign w_park         = w_info.revisit && w_first_segment && !w_burst_end;
+  assign w_send         = w_segment_end && !w_park && !w_info.fixed;
 
   assign wready   = w_open && w_loaded && (!w_send || (op_ready && !burst_blocked[w_ptr]));
   assign w_fire   = wvalid && wready;
@@ -218,7 +217,7 @@ module iv_io_wr
   // Bytes without a strobe are sent as zero, so no stale data reaches a bank.
   logic [ BEAT_BYTES-1:0] lanes;
   logic [ BEAT_BYTES-1:0] beat_strobe;
-  logic [ 2*BEAT_W-1:0]   line_data;
+  logic [   2*BEAT_W-1:0] line_data;
   logic [ LINE_BYTES-1:0] line_strobe;
 
   assign lanes       = lane_mask(w_info.size, w_offset[4:0]);
