@@ -427,16 +427,14 @@ module iv_csr
   logic [RAS_TARGET_W-1:0] ras_target;
   logic                    ras_double;
   logic [  RAS_BANK_W-1:0] ras_bank;
-
   logic [NUM_BANKS-1:0] inject_done;
   logic                 ras_write;
   logic [NUM_BANKS-1:0] inject_arm;
 
   assign ras_write = write_fire && sel.kind == REG_RAS_INJECT;
 
-  // Each bank's arm is a register, low in the cycle after a write or a done
-  // and otherwise ras_arm for the selected bank, so it leaves this unit
-  // straight from a flop.
+  // The arm is registered per bank, so it leaves this unit straight from a
+  // flop.
   always_ff @(posedge clk) begin
     if (!rst_n) inject_arm <= '0;
     else if (ras_write || inject_done != '0) inject_arm <= '0;
@@ -549,11 +547,11 @@ module iv_csr
   // Bump pointers
   // ===========================================================================
   // The pointers live in the banks. A write reaches the addressed bank only,
-  // and every bank returns its pointer of the addressed table. Both sides of
-  // the bank ports are registers here: a write is decided in its setup cycle
-  // and reaches the bank from registers in its access cycle, as write_fire
-  // would give it, and the banks' pointers are taken into registers at the
-  // end of a read's setup cycle, when prdata is loaded for other registers.
+  // and every bank returns its pointer of the addressed table. Both
+  // directions are registered at the bank ports. A write is decided in its
+  // setup cycle and reaches the bank in its access cycle, and the pointers
+  // are sampled at the end of a read's setup cycle, when prdata is loaded
+  // for the other registers.
   logic     [  NUM_BANKS-1:0]                  bump_write_lo;
   logic     [  NUM_BANKS-1:0]                  bump_write_hi;
   logic     [    TABLE_W-1:0]                  bump_write_table;

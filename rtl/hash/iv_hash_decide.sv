@@ -233,24 +233,24 @@ module iv_hash_decide
   // ---------------------------------------------------------------------------
   always_comb begin
     mid = '0;
-    mid.tag             = pass.tag;
-    mid.kind            = HASH_DONE;
-    mid.result          = RES_POISON;
-    mid.delta           = pass.value;
-    mid.version_select  = HASH_VER_ZERO;
-    mid.version_old     = version_old;
-    mid.bucket_line     = pass.line;
-    mid.line            = pass.line;
-    mid.depth           = pass.depth;
-    mid.free_valid      = free_valid_out;
-    mid.free_line       = free_line_out;
-    mid.free_slot       = free_slot_out;
-    mid.data            = pass.data;
+    mid.tag = pass.tag;
+    mid.kind = HASH_DONE;
+    mid.result = RES_POISON;
+    mid.delta = pass.value;
+    mid.version_select = HASH_VER_ZERO;
+    mid.version_old = version_old;
+    mid.bucket_line = pass.line;
+    mid.line = pass.line;
+    mid.depth = pass.depth;
+    mid.free_valid = free_valid_out;
+    mid.free_line = free_line_out;
+    mid.free_slot = free_slot_out;
+    mid.data = pass.data;
     mid.next_misplaced  = (next_addr[LINE_OFF_W-1:0] != '0) ||
                           (next_line[BANK_BITS-1:0] != pass.line[BANK_BITS-1:0]);
     mid.next_below_base = next_offset[LINE_ADDR_W];
-    mid.next_offset     = next_offset[LINE_ADDR_W-1:0];
-    mid.ovf_lines       = pass.ovf_lines;
+    mid.next_offset = next_offset[LINE_ADDR_W-1:0];
+    mid.ovf_lines = pass.ovf_lines;
 
     if (poisoned) begin
       // result stays POISON with nothing written

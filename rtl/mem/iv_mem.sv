@@ -308,9 +308,9 @@ module iv_mem
   // ---------------------------------------------------------------------------
   // Read through the hierarchy by the testbench, which measures the cycles
   // lost when both masters deliver to one bank.
-  // verilator lint_off UNUSEDSIGNAL
+  /* verilator lint_off UNUSEDSIGNAL */
   logic [31:0]             read_stall_count;
-  // verilator lint_on UNUSEDSIGNAL
+  /* verilator lint_on UNUSEDSIGNAL */
   logic [ 1:0]             rd_error_valid;
   logic [ 1:0][BANK_W-1:0] rd_error_bank;
   logic [ 1:0][MSHR_W-1:0] rd_error_entry;
@@ -377,9 +377,9 @@ module iv_mem
   logic          [ERR_SOURCES-1:0] err_in_valid;
   // Events lost to a full queue, read by the memory bench through the
   // hierarchy.
-  // verilator lint_off UNUSEDSIGNAL
+  /* verilator lint_off UNUSEDSIGNAL */
   logic          [           15:0] err_drop_count;
-  // verilator lint_on UNUSEDSIGNAL
+  /* verilator lint_on UNUSEDSIGNAL */
 
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_lookup
     assign lookup_entry[b][0] = rd_error_entry[0];

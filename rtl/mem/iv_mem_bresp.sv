@@ -44,8 +44,8 @@ module iv_mem_bresp
   logic     [1:0] head_known;
 
   for (genvar m = 0; m < 2; m++) begin : g_in
-    b_entry_t in_entry;
-    logic [1:0] unused_count;
+    b_entry_t                          in_entry;
+    logic [1:0]                        unused_count;
     logic [M_AXI_ID_W-WB_W-BANK_W-1:0] unused_id;
 
     assign in_entry.bank  = bid[m][WB_W+:BANK_W];

@@ -181,7 +181,7 @@ module iv_mem_prefetch
     assign updated = update_valid && update_onehot[s];
     assign rewrites[s] = updated && (update_alloc || update_moves);
 
-    assign near_valid[s] = valid[s] || (updated && update_alloc);
+    assign near_valid[s]      = valid[s] || (updated && update_alloc);
     assign near_confirmed[s]  = updated ? (!update_alloc && (confirmed[s] || update_moves)) :
         confirmed[s];
     assign near_descending[s] = (updated && !confirmed[s]) ?
@@ -302,7 +302,7 @@ module iv_mem_prefetch
     if (update_descending) forward = -forward;
   end
 
-  assign ahead_wide = $signed(STEP_W'(ahead[update_stream]));
+  assign ahead_wide     = $signed(STEP_W'(ahead[update_stream]));
   assign update_confirm = update_valid && !update_alloc && !confirmed[update_stream] &&
       update_moves;
   assign update_advance = update_valid && !update_alloc && confirmed[update_stream] && update_moves;
@@ -332,7 +332,7 @@ module iv_mem_prefetch
   for (genvar s = 0; s < STREAMS; s++) begin : g_ready
     assign issue_ready[s] = valid[s] && confirmed[s] && (ahead[s] < distance_q) &&
         !(update_valid && update_onehot[s] && update_alloc);
-    assign next_up[s] = next[s] + 1'b1;
+    assign next_up[s]   = next[s] + 1'b1;
     assign next_down[s] = next[s] - 1'b1;
     assign next_step[s] = descending[s] ? next_down[s] : next_up[s];
   end

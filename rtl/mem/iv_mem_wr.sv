@@ -125,10 +125,10 @@ module iv_mem_wr
     w_push.data   = taken.data;
   end
 
-  aw_entry_t aw_head;
-  w_entry_t w_head;
+  aw_entry_t                     aw_head;
+  w_entry_t                      w_head;
   logic [$clog2(AW_DEPTH+1)-1:0] unused_aw_count;
-  logic [$clog2(W_DEPTH+1)-1:0] unused_w_count;
+  logic [$clog2(W_DEPTH+1)-1:0]  unused_w_count;
 
   iv_fifo #(
       .WIDTH($bits(aw_entry_t)),

@@ -74,14 +74,14 @@ module iv_port_accept
   logic answer_locally;
   iv_err_code_e local_code;
 
-  assign opcode_unknown = eng_req_opcode > ENG_OPCODE_MAX;
-  assign opcode_hash = is_hash_op(OPCODE_W'(eng_req_opcode));
-  assign opcode_atomic = eng_req_opcode == 4'(OP_ATOMIC);
+  assign opcode_unknown    = eng_req_opcode > ENG_OPCODE_MAX;
+  assign opcode_hash       = is_hash_op(OPCODE_W'(eng_req_opcode));
+  assign opcode_atomic     = eng_req_opcode == 4'(OP_ATOMIC);
   assign opcode_write_back = eng_req_opcode == 4'(OP_WRITE_BACK);
-  assign table_off = opcode_hash && !table_enable;
-  assign atomic_op_bad = opcode_atomic && (eng_req_atomic_op > ATOMIC_OP_MAX);
+  assign table_off         = opcode_hash && !table_enable;
+  assign atomic_op_bad     = opcode_atomic && (eng_req_atomic_op > ATOMIC_OP_MAX);
   assign atomic_misaligned = opcode_atomic && (eng_req_addr[2:0] != 3'b000);
-  assign answer_locally = opcode_unknown || table_off || atomic_op_bad || atomic_misaligned;
+  assign answer_locally    = opcode_unknown || table_off || atomic_op_bad || atomic_misaligned;
 
   always_comb begin
     if (opcode_unknown || atomic_op_bad) local_code = ERR_BAD_OPCODE;
@@ -223,11 +223,11 @@ module iv_port_accept
   end
 
   always_ff @(posedge clk) begin
-    local_id       <= eng_req_id;
-    local_opcode   <= eng_req_opcode;
-    err_event.unit <= 5'(PORT_INDEX);
-    err_event.addr <= eng_req_addr;
-    err_event.info <= {eng_req_atomic_op, eng_req_opcode, 3'b000, eng_req_id};
+    local_id             <= eng_req_id;
+    local_opcode         <= eng_req_opcode;
+    err_event.unit       <= 5'(PORT_INDEX);
+    err_event.addr       <= eng_req_addr;
+    err_event.info       <= {eng_req_atomic_op, eng_req_opcode, 3'b000, eng_req_id};
     err_event.count_only <= 1'b0;
     if (no_credit) err_event.code <= ERR_NO_CREDIT;
     else if (duplicate) err_event.code <= ERR_DUP_ID;

@@ -128,10 +128,10 @@ module iv_port_rsp
   logic                    release_valid;
   logic                    hold_write;
 
-  assign rsp_hash = is_hash_op(rsp_beat.opcode);
-  assign rsp_oldest = order_valid && (rsp_beat.id == order_id);
+  assign rsp_hash      = is_hash_op(rsp_beat.opcode);
+  assign rsp_oldest    = order_valid && (rsp_beat.id == order_id);
   assign release_valid = order_valid && held[order_id];
-  assign release_rsp = held_rsp[order_id];
+  assign release_rsp   = held_rsp[order_id];
 
   // ---------------------------------------------------------------------------
   // Source select
@@ -159,20 +159,20 @@ module iv_port_rsp
   out_entry_t local_entry;
   out_entry_t release_entry;
 
-  assign xbar_direct = rsp_valid && (!rsp_hash || rsp_oldest);
+  assign xbar_direct  = rsp_valid && (!rsp_hash || rsp_oldest);
   assign pick_local   = queue_valid && !mid_response &&
       (local_turn || !(release_valid || xbar_direct));
   assign pick_release = release_valid && !mid_response && !pick_local;
-  assign pick_xbar = xbar_direct && !pick_local && !pick_release;
+  assign pick_xbar    = xbar_direct && !pick_local && !pick_release;
 
-  assign queue_pop = in_ready && pick_local;
+  assign queue_pop    = in_ready && pick_local;
   assign release_fire = in_ready && pick_release;
-  assign xbar_fire = in_ready && pick_xbar;
-  assign in_fire = queue_pop || release_fire || xbar_fire;
+  assign xbar_fire    = in_ready && pick_xbar;
+  assign in_fire      = queue_pop || release_fire || xbar_fire;
 
   assign hold_write = rsp_valid && rsp_hash && !xbar_fire;
-  assign rsp_ready = xbar_fire || hold_write;
-  assign order_pop = release_fire || (xbar_fire && rsp_hash);
+  assign rsp_ready  = xbar_fire || hold_write;
+  assign order_pop  = release_fire || (xbar_fire && rsp_hash);
 
   always_comb begin
     local_entry                 = '0;
@@ -290,8 +290,8 @@ module iv_port_rsp
   // ---------------------------------------------------------------------------
   // The notice is registered, so a bank sees a delivery one cycle late and
   // can only hold a snoop back longer.
-  assign id_free_valid      = out_fire && out_entry.beat.last;
-  assign id_free            = out_entry.beat.id;
+  assign id_free_valid = out_fire && out_entry.beat.last;
+  assign id_free       = out_entry.beat.id;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

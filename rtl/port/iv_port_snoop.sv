@@ -109,9 +109,9 @@ module iv_port_snoop
 
   // no answer is taken in reset or during initialization
   assign eng_snpr_ready = answer_room && block_ready;
-  assign push_fire = eng_snpr_valid && eng_snpr_ready;
-  assign snpr_valid = answer_head_valid && (whole_answers != '0);
-  assign pop_fire = snpr_valid && snpr_ready;
+  assign push_fire      = eng_snpr_valid && eng_snpr_ready;
+  assign snpr_valid     = answer_head_valid && (whole_answers != '0);
+  assign pop_fire       = snpr_valid && snpr_ready;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

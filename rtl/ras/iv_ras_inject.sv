@@ -28,8 +28,8 @@ module iv_ras_inject
     output logic [tag_row_w(NUM_WAYS, TAG_W)-1:0] tag_flip,
 
     // state entry write at decide
-    input  logic                            state_way_we,
-    input  logic [    $clog2(NUM_WAYS)-1:0] state_way,
+    input  logic                             state_way_we,
+    input  logic [     $clog2(NUM_WAYS)-1:0] state_way,
     output logic [NUM_WAYS*STATE_CODE_W-1:0] state_flip,
 
     // data array write, at the array

@@ -13,10 +13,10 @@ module iv_ras_scrub
     input logic rst_n,
 
     // data-array read that corrected a single-bit error
-    input logic                   corrected_valid,
-    input logic [LINE_ADDR_W-1:0] corrected_line,
-    input logic [      WAY_W-1:0] corrected_way,
-    output logic                  dropped,
+    input  logic                   corrected_valid,
+    input  logic [LINE_ADDR_W-1:0] corrected_line,
+    input  logic [      WAY_W-1:0] corrected_way,
+    output logic                   dropped,
 
     // scrub step to the issue stage
     output logic                   step_valid,

@@ -49,8 +49,8 @@ module iv_ras_sweep
     input logic          [       LINE_ADDR_W-1:0] result_line,
 
     // transaction table and write-back buffer
-    input logic [ NUM_MSHRS-1:0] maint_ready,
-    input logic [ NUM_MSHRS-1:0] fill_busy,
+    input logic [  NUM_MSHRS-1:0] maint_ready,
+    input logic [  NUM_MSHRS-1:0] fill_busy,
     input logic [LINE_ADDR_W-1:0] fill_line [NUM_MSHRS],
     input logic [   RB_SLOTS-1:0] parked,
     input logic [LINE_ADDR_W-1:0] parked_line [RB_SLOTS],
@@ -396,19 +396,19 @@ module iv_ras_sweep
   assign sweep_valid = init_done && (state == ST_SCAN || state == ST_STEP);
 
   always_comb begin
-    sweep_flit = '0;
-    sweep_flit.op = BOP_SWEEP;
-    sweep_flit.last_flit = 1'b1;
-    sweep_flit.set = SET_W'(set);
-    sweep_flit.way = WAY_W'(way);
-    sweep_flit.token = second;
-    sweep_flit.entry = MSHR_W'(entry);
-    sweep_flit.req.src = SRC_SWEEP;
+    sweep_flit            = '0;
+    sweep_flit.op         = BOP_SWEEP;
+    sweep_flit.last_flit  = 1'b1;
+    sweep_flit.set        = SET_W'(set);
+    sweep_flit.way        = WAY_W'(way);
+    sweep_flit.token      = second;
+    sweep_flit.entry      = MSHR_W'(entry);
+    sweep_flit.req.src    = SRC_SWEEP;
     sweep_flit.req.opcode = step_opcode;
-    sweep_flit.req.last = (state == ST_STEP);
-    sweep_flit.line = (state != ST_STEP) ?
+    sweep_flit.req.last   = (state == ST_STEP);
+    sweep_flit.line       = (state != ST_STEP) ?
         line_of('0, set) : (revisiting ? step_line : way_line[way]);
-    sweep_flit.req.line = sweep_flit.line;
+    sweep_flit.req.line   = sweep_flit.line;
   end
 
 endmodule

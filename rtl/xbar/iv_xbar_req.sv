@@ -81,10 +81,10 @@ module iv_xbar_req
   // head and queue together hold every requester's full share, so a push is
   // never refused. An enqueue goes straight to the head when the head empties
   // in that cycle and the queue is empty.
-  assign head_single   = (head & (head - NUM_SRCS'(1))) == '0;
-  assign head_clear    = (head == '0) || (done && head_single);
-  assign queue_pop     = head_clear && queue_valid;
-  assign queue_push    = (|enq) && !(head_clear && !queue_valid);
+  assign head_single = (head & (head - NUM_SRCS'(1))) == '0;
+  assign head_clear  = (head == '0) || (done && head_single);
+  assign queue_pop   = head_clear && queue_valid;
+  assign queue_push  = (|enq) && !(head_clear && !queue_valid);
 
   always_ff @(posedge clk) begin
     if (!rst_n) head <= '0;
