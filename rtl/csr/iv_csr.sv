@@ -74,87 +74,91 @@ module iv_csr
   // ===========================================================================
   // Address decode
   // ===========================================================================
+  // tables 8 to 15 take the page after the first descriptor page
+  localparam logic [APB_ADDR_W-1:0] OFF_DESC_CTRL_HIGH =
+      APB_ADDR_W'(OFF_DESC_CTRL + DESC_STRIDE * NUM_TABLES / 2);
+
   function automatic csr_sel_t decode(logic [APB_ADDR_W-1:0] addr);
     csr_sel_t sel;
     sel.kind = REG_NONE;
-    if (addr[15:12] == 4'h1) begin
+    if (addr[15:12] == OFF_BUMP_LO[15:12]) begin
       if (!addr[11] && !addr[3] && 32'(addr[10:8]) < NUM_BANKS) begin
-        sel.kind = addr[2] ? REG_BUMP_HI : REG_BUMP_LO;
+        sel.kind = addr[2] == OFF_BUMP_HI[2] ? REG_BUMP_HI : REG_BUMP_LO;
       end
     end else if (addr[15:11] == 5'd0) begin
       unique case (addr[10:8])
-        3'h0: begin
+        OFF_ID[10:8]: begin
           unique case (addr[7:0])
-            8'h00:   sel.kind = REG_ID;
-            8'h04:   sel.kind = REG_VERSION;
-            8'h08:   sel.kind = REG_BUILD0;
-            8'h0C:   sel.kind = REG_BUILD1;
-            8'h10:   sel.kind = REG_STATUS;
-            default: sel.kind = REG_NONE;
+            OFF_ID[7:0]:      sel.kind = REG_ID;
+            OFF_VERSION[7:0]: sel.kind = REG_VERSION;
+            OFF_BUILD0[7:0]:  sel.kind = REG_BUILD0;
+            OFF_BUILD1[7:0]:  sel.kind = REG_BUILD1;
+            OFF_STATUS[7:0]:  sel.kind = REG_STATUS;
+            default:          sel.kind = REG_NONE;
           endcase
         end
-        3'h1, 3'h2: begin
+        OFF_DESC_CTRL[10:8], OFF_DESC_CTRL_HIGH[10:8]: begin
           unique case (addr[4:2])
-            3'd0:    sel.kind = REG_DESC_CTRL;
-            3'd1:    sel.kind = REG_BASE_LO;
-            3'd2:    sel.kind = REG_BASE_HI;
-            3'd3:    sel.kind = REG_OVF_BASE_LO;
-            3'd4:    sel.kind = REG_OVF_BASE_HI;
-            3'd5:    sel.kind = REG_OVF_LINES_LO;
-            3'd6:    sel.kind = REG_OVF_LINES_HI;
-            default: sel.kind = REG_NONE;
+            OFF_DESC_CTRL[4:2]:    sel.kind = REG_DESC_CTRL;
+            OFF_BASE_LO[4:2]:      sel.kind = REG_BASE_LO;
+            OFF_BASE_HI[4:2]:      sel.kind = REG_BASE_HI;
+            OFF_OVF_BASE_LO[4:2]:  sel.kind = REG_OVF_BASE_LO;
+            OFF_OVF_BASE_HI[4:2]:  sel.kind = REG_OVF_BASE_HI;
+            OFF_OVF_LINES_LO[4:2]: sel.kind = REG_OVF_LINES_LO;
+            OFF_OVF_LINES_HI[4:2]: sel.kind = REG_OVF_LINES_HI;
+            default:               sel.kind = REG_NONE;
           endcase
         end
-        3'h3: begin
-          if (addr[7:4] == 4'h0) begin
+        OFF_PART_MASK[10:8]: begin
+          if (addr[7:4] == OFF_PART_MASK[7:4]) begin
             sel.kind = REG_PART_MASK;
-          end else if (addr[7:0] == 8'h10) begin
+          end else if (addr[7:0] == OFF_REQ_CLASS0[7:0]) begin
             sel.kind = REG_REQ_CLASS0;
-          end else if (addr[7:0] == 8'h14) begin
+          end else if (addr[7:0] == OFF_REQ_CLASS1[7:0]) begin
             sel.kind = REG_REQ_CLASS1;
-          end else if (addr[7:6] == 2'b01 && 32'(addr[5:2]) < NUM_PORTS) begin
+          end else if (addr[7:6] == OFF_QUOTA[7:6] && 32'(addr[5:2]) < NUM_PORTS) begin
             sel.kind = REG_QUOTA;
-          end else if (addr[7:0] == 8'h80) begin
+          end else if (addr[7:0] == OFF_PF_CTRL[7:0]) begin
             sel.kind = REG_PF_CTRL;
           end
         end
-        3'h4: begin
+        OFF_MAINT_CTRL[10:8]: begin
           unique case (addr[7:0])
-            8'h00:   sel.kind = REG_MAINT_CTRL;
-            8'h04:   sel.kind = REG_MAINT_STATUS;
-            8'h08:   sel.kind = REG_MAINT_START_LO;
-            8'h0C:   sel.kind = REG_MAINT_START_HI;
-            8'h10:   sel.kind = REG_MAINT_END_LO;
-            8'h14:   sel.kind = REG_MAINT_END_HI;
-            8'h18:   sel.kind = REG_MAINT_PINNED_COUNT;
-            8'h1C:   sel.kind = REG_MAINT_PINNED_ADDR_LO;
-            8'h20:   sel.kind = REG_MAINT_PINNED_ADDR_HI;
-            8'h30:   sel.kind = REG_RAS_INJECT;
-            default: sel.kind = REG_NONE;
+            OFF_MAINT_CTRL[7:0]:           sel.kind = REG_MAINT_CTRL;
+            OFF_MAINT_STATUS[7:0]:         sel.kind = REG_MAINT_STATUS;
+            OFF_MAINT_START_LO[7:0]:       sel.kind = REG_MAINT_START_LO;
+            OFF_MAINT_START_HI[7:0]:       sel.kind = REG_MAINT_START_HI;
+            OFF_MAINT_END_LO[7:0]:         sel.kind = REG_MAINT_END_LO;
+            OFF_MAINT_END_HI[7:0]:         sel.kind = REG_MAINT_END_HI;
+            OFF_MAINT_PINNED_COUNT[7:0]:   sel.kind = REG_MAINT_PINNED_COUNT;
+            OFF_MAINT_PINNED_ADDR_LO[7:0]: sel.kind = REG_MAINT_PINNED_ADDR_LO;
+            OFF_MAINT_PINNED_ADDR_HI[7:0]: sel.kind = REG_MAINT_PINNED_ADDR_HI;
+            OFF_RAS_INJECT[7:0]:           sel.kind = REG_RAS_INJECT;
+            default:                       sel.kind = REG_NONE;
           endcase
         end
-        3'h5: begin
+        OFF_ERR_COUNT[10:8]: begin
           if (addr[7:2] != 6'd0 && 32'(addr[7:2]) <= NUM_ERR_CODES) begin
             sel.kind = REG_ERR_COUNT;
           end
         end
-        3'h6: begin
+        OFF_ERR_LOG_STATUS[10:8]: begin
           unique case (addr[7:0])
-            8'h00:   sel.kind = REG_ERR_LOG_STATUS;
-            8'h04:   sel.kind = REG_ERR_LOG_OVERFLOW;
-            8'h08:   sel.kind = REG_ERR_LOG_CODE;
-            8'h0C:   sel.kind = REG_ERR_LOG_INFO;
-            8'h10:   sel.kind = REG_ERR_LOG_ADDR_LO;
-            8'h14:   sel.kind = REG_ERR_LOG_ADDR_HI;
-            8'h18:   sel.kind = REG_ERR_LOG_POP;
-            default: sel.kind = REG_NONE;
+            OFF_ERR_LOG_STATUS[7:0]:   sel.kind = REG_ERR_LOG_STATUS;
+            OFF_ERR_LOG_OVERFLOW[7:0]: sel.kind = REG_ERR_LOG_OVERFLOW;
+            OFF_ERR_LOG_CODE[7:0]:     sel.kind = REG_ERR_LOG_CODE;
+            OFF_ERR_LOG_INFO[7:0]:     sel.kind = REG_ERR_LOG_INFO;
+            OFF_ERR_LOG_ADDR_LO[7:0]:  sel.kind = REG_ERR_LOG_ADDR_LO;
+            OFF_ERR_LOG_ADDR_HI[7:0]:  sel.kind = REG_ERR_LOG_ADDR_HI;
+            OFF_ERR_LOG_POP[7:0]:      sel.kind = REG_ERR_LOG_POP;
+            default:                   sel.kind = REG_NONE;
           endcase
         end
-        3'h7: begin
+        OFF_IRQ_STATUS[10:8]: begin
           unique case (addr[7:0])
-            8'h00:   sel.kind = REG_IRQ_STATUS;
-            8'h04:   sel.kind = REG_IRQ_ENABLE;
-            default: sel.kind = REG_NONE;
+            OFF_IRQ_STATUS[7:0]: sel.kind = REG_IRQ_STATUS;
+            OFF_IRQ_ENABLE[7:0]: sel.kind = REG_IRQ_ENABLE;
+            default:             sel.kind = REG_NONE;
           endcase
         end
         // Every value of the three bits is listed above.

@@ -219,7 +219,7 @@ module iv_csr_err
       for (int n = 1; n <= NUM_ERR_CODES; n++) begin
         logic [NUM_SRCS-1:0] hit;
         for (int s = 0; s < NUM_SRCS; s++) begin
-          hit[s] = col_valid[s] && col_event[s].code == 5'(n);
+          hit[s] = col_valid[s] && col_event[s].code == ERR_CODE_W'(n);
         end
         code_step[n] <= NUM_W'($countones(hit));
       end
@@ -233,10 +233,10 @@ module iv_csr_err
       overflow_count <= '0;
     end else begin
       for (int n = 1; n <= NUM_ERR_CODES; n++) begin
-        if (count_clear[n]) count[n] <= 32'(code_step[n]);
+        if (count_clear[n]) count[n] <= APB_DATA_W'(code_step[n]);
         else count[n] <= add_saturate(count[n], code_step[n]);
       end
-      if (overflow_clear) overflow_count <= 32'(overflow_step);
+      if (overflow_clear) overflow_count <= APB_DATA_W'(overflow_step);
       else overflow_count <= add_saturate(overflow_count, overflow_step);
     end
   end

@@ -204,7 +204,7 @@ module iv_csr_maint
       pinned_count <= '0;
       pinned_valid <= 1'b0;
     end else if (bank_pinned != '0) begin
-      pinned_count <= pinned_count + 32'(reports);
+      pinned_count <= pinned_count + APB_DATA_W'(reports);
       if (!pinned_valid) begin
         pinned_valid <= 1'b1;
         pinned_line  <= first_line;

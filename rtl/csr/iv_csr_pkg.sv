@@ -104,6 +104,53 @@ package iv_csr_pkg;
   localparam int LOG_VALID_BIT = 31;
 
   // ---------------------------------------------------------------------------
+  // Register offsets
+  // ---------------------------------------------------------------------------
+  // A register that repeats per table, class, port, bank or error code is
+  // given at index 0.
+  localparam int DESC_STRIDE = 'h20;
+
+  localparam logic [APB_ADDR_W-1:0] OFF_ID = 16'h0000;
+  localparam logic [APB_ADDR_W-1:0] OFF_VERSION = 16'h0004;
+  localparam logic [APB_ADDR_W-1:0] OFF_BUILD0 = 16'h0008;
+  localparam logic [APB_ADDR_W-1:0] OFF_BUILD1 = 16'h000C;
+  localparam logic [APB_ADDR_W-1:0] OFF_STATUS = 16'h0010;
+  localparam logic [APB_ADDR_W-1:0] OFF_DESC_CTRL = 16'h0100;
+  localparam logic [APB_ADDR_W-1:0] OFF_BASE_LO = 16'h0104;
+  localparam logic [APB_ADDR_W-1:0] OFF_BASE_HI = 16'h0108;
+  localparam logic [APB_ADDR_W-1:0] OFF_OVF_BASE_LO = 16'h010C;
+  localparam logic [APB_ADDR_W-1:0] OFF_OVF_BASE_HI = 16'h0110;
+  localparam logic [APB_ADDR_W-1:0] OFF_OVF_LINES_LO = 16'h0114;
+  localparam logic [APB_ADDR_W-1:0] OFF_OVF_LINES_HI = 16'h0118;
+  localparam logic [APB_ADDR_W-1:0] OFF_PART_MASK = 16'h0300;
+  localparam logic [APB_ADDR_W-1:0] OFF_REQ_CLASS0 = 16'h0310;
+  localparam logic [APB_ADDR_W-1:0] OFF_REQ_CLASS1 = 16'h0314;
+  localparam logic [APB_ADDR_W-1:0] OFF_QUOTA = 16'h0340;
+  localparam logic [APB_ADDR_W-1:0] OFF_PF_CTRL = 16'h0380;
+  localparam logic [APB_ADDR_W-1:0] OFF_MAINT_CTRL = 16'h0400;
+  localparam logic [APB_ADDR_W-1:0] OFF_MAINT_STATUS = 16'h0404;
+  localparam logic [APB_ADDR_W-1:0] OFF_MAINT_START_LO = 16'h0408;
+  localparam logic [APB_ADDR_W-1:0] OFF_MAINT_START_HI = 16'h040C;
+  localparam logic [APB_ADDR_W-1:0] OFF_MAINT_END_LO = 16'h0410;
+  localparam logic [APB_ADDR_W-1:0] OFF_MAINT_END_HI = 16'h0414;
+  localparam logic [APB_ADDR_W-1:0] OFF_MAINT_PINNED_COUNT = 16'h0418;
+  localparam logic [APB_ADDR_W-1:0] OFF_MAINT_PINNED_ADDR_LO = 16'h041C;
+  localparam logic [APB_ADDR_W-1:0] OFF_MAINT_PINNED_ADDR_HI = 16'h0420;
+  localparam logic [APB_ADDR_W-1:0] OFF_RAS_INJECT = 16'h0430;
+  localparam logic [APB_ADDR_W-1:0] OFF_ERR_COUNT = 16'h0500;
+  localparam logic [APB_ADDR_W-1:0] OFF_ERR_LOG_STATUS = 16'h0600;
+  localparam logic [APB_ADDR_W-1:0] OFF_ERR_LOG_OVERFLOW = 16'h0604;
+  localparam logic [APB_ADDR_W-1:0] OFF_ERR_LOG_CODE = 16'h0608;
+  localparam logic [APB_ADDR_W-1:0] OFF_ERR_LOG_INFO = 16'h060C;
+  localparam logic [APB_ADDR_W-1:0] OFF_ERR_LOG_ADDR_LO = 16'h0610;
+  localparam logic [APB_ADDR_W-1:0] OFF_ERR_LOG_ADDR_HI = 16'h0614;
+  localparam logic [APB_ADDR_W-1:0] OFF_ERR_LOG_POP = 16'h0618;
+  localparam logic [APB_ADDR_W-1:0] OFF_IRQ_STATUS = 16'h0700;
+  localparam logic [APB_ADDR_W-1:0] OFF_IRQ_ENABLE = 16'h0704;
+  localparam logic [APB_ADDR_W-1:0] OFF_BUMP_LO = 16'h1000;
+  localparam logic [APB_ADDR_W-1:0] OFF_BUMP_HI = 16'h1004;
+
+  // ---------------------------------------------------------------------------
   // Identification
   // ---------------------------------------------------------------------------
   localparam logic [APB_DATA_W-1:0] CSR_ID = 32'h4956_4C32;
