@@ -163,6 +163,7 @@ package iv_pkg;
 
   // request data field positions for hash operations and atomics
   localparam int HREQ_KEY_LSB = 0;  // key bytes 0..15
+  localparam int HREQ_KEY_W = 8 * BKT_KEY16_BYTES;
   localparam int HREQ_VALUE_LSB = 128;  // payload or delta, 64 bits
   localparam int AREQ_OPERAND_LSB = 0;  // atomic operand, 64 bits
   localparam int AREQ_COMPARE_LSB = 64;  // CAS compare value, 64 bits
@@ -353,6 +354,7 @@ package iv_pkg;
   localparam int ERR_UNIT_W = 5;
   localparam int ERR_CODE_W = 5;
   localparam int ERR_INFO_W = 16;
+  localparam int ERR_INFO_OPCODE_LSB = 8;  // engine port events, ID below
 
   typedef enum logic [ERR_CODE_W-1:0] {
     ERR_DUP_ID          = 5'd1,

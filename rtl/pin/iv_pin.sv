@@ -191,10 +191,10 @@ module iv_pin
   always_comb begin
     pin.err_valid = !is_pin && !granted;
     pin.err       = '0;
-    pin.err.unit  = ERR_UNIT_BANK + 5'(BANK_INDEX);
+    pin.err.unit  = ERR_UNIT_BANK + ERR_UNIT_W'(BANK_INDEX);
     pin.err.code  = (cause == PIN_CAUSE_UNDERFLOW) ? ERR_QUOTA_UNDERFLOW : ERR_UNPIN_UNPINNED;
     pin.err.addr  = {pin.line, LINE_OFF_W'(0)};
-    pin.err.info  = 16'(pin.engine);
+    pin.err.info  = ERR_INFO_W'(pin.engine);
   end
 
   // ===========================================================================

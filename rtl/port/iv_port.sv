@@ -108,27 +108,27 @@ module iv_port
   // ---------------------------------------------------------------------------
   // Acceptance
   // ---------------------------------------------------------------------------
-  logic                    desc_enable;
-  logic                    desc_key16;
-  logic [             1:0] desc_chain_limit_m1;
-  logic [             4:0] desc_log2_buckets;
-  logic [ LINE_ADDR_W-1:0] desc_base_line;
-  logic                    take;
-  logic                    take_beat;
-  logic                    take_last;
-  logic [        ID_W-1:0] take_id;
-  logic [ENG_OPCODE_W-1:0] take_opcode;
-  logic [      ADDR_W-1:0] take_addr;
-  logic [     TABLE_W-1:0] take_table;
-  logic [ ATOMIC_OP_W-1:0] take_atomic_op;
-  logic                    take_pin;
-  logic                    local_valid;
-  logic [        ID_W-1:0] local_id;
-  logic [ENG_OPCODE_W-1:0] local_opcode;
-  logic [     COUNT_W-1:0] slots_freed;
-  logic                    local_freed;
-  logic                    id_free_valid;
-  logic [        ID_W-1:0] id_free;
+  logic                      desc_enable;
+  logic                      desc_key16;
+  logic [ CHAIN_LIMIT_W-1:0] desc_chain_limit_m1;
+  logic [LOG2_BUCKETS_W-1:0] desc_log2_buckets;
+  logic [   LINE_ADDR_W-1:0] desc_base_line;
+  logic                      take;
+  logic                      take_beat;
+  logic                      take_last;
+  logic [          ID_W-1:0] take_id;
+  logic [  ENG_OPCODE_W-1:0] take_opcode;
+  logic [        ADDR_W-1:0] take_addr;
+  logic [       TABLE_W-1:0] take_table;
+  logic [   ATOMIC_OP_W-1:0] take_atomic_op;
+  logic                      take_pin;
+  logic                      local_valid;
+  logic [          ID_W-1:0] local_id;
+  logic [  ENG_OPCODE_W-1:0] local_opcode;
+  logic [       COUNT_W-1:0] slots_freed;
+  logic                      local_freed;
+  logic                      id_free_valid;
+  logic [          ID_W-1:0] id_free;
 
   assign desc_enable         = cfg.desc[eng_req_table].enable;
   assign desc_key16          = cfg.desc[eng_req_table].key16;
@@ -200,7 +200,7 @@ module iv_port
       .take_table         (take_table),
       .take_atomic_op     (take_atomic_op),
       .take_pin           (take_pin),
-      .take_key           (eng_req_data[127:0]),
+      .take_key           (eng_req_data[HREQ_KEY_LSB+:HREQ_KEY_W]),
       .take_slot          (alloc_slot),
       .desc_key16         (desc_key16),
       .desc_chain_limit_m1(desc_chain_limit_m1),

@@ -60,6 +60,7 @@ module iv_port_accept
   localparam int CREDIT_W = $clog2(SLOTS + 1);
   localparam int SUM_W = CREDIT_W + 2;
   localparam logic [ATOMIC_OP_W-1:0] ATOMIC_OP_MAX = AOP_UMAX;
+  localparam int INFO_PAD_W = ERR_INFO_OPCODE_LSB - ID_W;
 
   // ---------------------------------------------------------------------------
   // Opcode checks
@@ -76,8 +77,8 @@ module iv_port_accept
 
   assign opcode_unknown    = eng_req_opcode > ENG_OPCODE_MAX;
   assign opcode_hash       = is_hash_op(OPCODE_W'(eng_req_opcode));
-  assign opcode_atomic     = eng_req_opcode == 4'(OP_ATOMIC);
-  assign opcode_write_back = eng_req_opcode == 4'(OP_WRITE_BACK);
+  assign opcode_atomic     = eng_req_opcode == ENG_OPCODE_W'(OP_ATOMIC);
+  assign opcode_write_back = eng_req_opcode == ENG_OPCODE_W'(OP_WRITE_BACK);
   assign table_off         = opcode_hash && !table_enable;
   assign atomic_op_bad     = opcode_atomic && (eng_req_atomic_op > ATOMIC_OP_MAX);
   assign atomic_misaligned = opcode_atomic && (eng_req_addr[2:0] != 3'b000);
@@ -132,7 +133,7 @@ module iv_port_accept
   always_comb begin
     if (second_take) begin
       take_id        = wb_id;
-      take_opcode    = 4'(OP_WRITE_BACK);
+      take_opcode    = ENG_OPCODE_W'(OP_WRITE_BACK);
       take_addr      = wb_addr;
       take_table     = wb_table;
       take_atomic_op = '0;
@@ -225,9 +226,9 @@ module iv_port_accept
   always_ff @(posedge clk) begin
     local_id             <= eng_req_id;
     local_opcode         <= eng_req_opcode;
-    err_event.unit       <= 5'(PORT_INDEX);
+    err_event.unit       <= ERR_UNIT_W'(PORT_INDEX);
     err_event.addr       <= eng_req_addr;
-    err_event.info       <= {eng_req_atomic_op, eng_req_opcode, 3'b000, eng_req_id};
+    err_event.info       <= {eng_req_atomic_op, eng_req_opcode, INFO_PAD_W'(0), eng_req_id};
     err_event.count_only <= 1'b0;
     if (no_credit) err_event.code <= ERR_NO_CREDIT;
     else if (duplicate) err_event.code <= ERR_DUP_ID;

@@ -22,7 +22,7 @@ module iv_port_addr
     input logic [      TABLE_W-1:0] take_table,
     input logic [  ATOMIC_OP_W-1:0] take_atomic_op,
     input logic                     take_pin,
-    input logic [            127:0] take_key,
+    input logic [   HREQ_KEY_W-1:0] take_key,
     input logic [$clog2(SLOTS)-1:0] take_slot,
     input logic                     desc_key16,
     input logic [CHAIN_LIMIT_W-1:0] desc_chain_limit_m1,
@@ -104,22 +104,22 @@ module iv_port_addr
   // ---------------------------------------------------------------------------
   // Stage 1 registers
   // ---------------------------------------------------------------------------
-  logic                    s1_valid;
-  logic                    s1_beat;
-  logic                    s1_last;
-  logic [        ID_W-1:0] s1_id;
-  logic [ENG_OPCODE_W-1:0] s1_opcode;
-  logic [      ADDR_W-1:0] s1_addr;
-  logic [     TABLE_W-1:0] s1_table;
-  logic [ ATOMIC_OP_W-1:0] s1_atomic_op;
-  logic                    s1_pin;
-  logic [      SLOT_W-1:0] s1_slot;
-  logic                    s1_hash;
-  logic                    s1_key16;
-  logic [CHAIN_LIMIT_W-1:0] s1_chain_limit_m1;
+  logic                      s1_valid;
+  logic                      s1_beat;
+  logic                      s1_last;
+  logic [          ID_W-1:0] s1_id;
+  logic [  ENG_OPCODE_W-1:0] s1_opcode;
+  logic [        ADDR_W-1:0] s1_addr;
+  logic [       TABLE_W-1:0] s1_table;
+  logic [   ATOMIC_OP_W-1:0] s1_atomic_op;
+  logic                      s1_pin;
+  logic [        SLOT_W-1:0] s1_slot;
+  logic                      s1_hash;
+  logic                      s1_key16;
+  logic [ CHAIN_LIMIT_W-1:0] s1_chain_limit_m1;
   logic [LOG2_BUCKETS_W-1:0] s1_log2_buckets;
-  logic [ LINE_ADDR_W-1:0] s1_base_line;
-  logic [           127:0] s1_key;
+  logic [   LINE_ADDR_W-1:0] s1_base_line;
+  logic [    HREQ_KEY_W-1:0] s1_key;
 
   always_ff @(posedge clk) begin
     if (!rst_n) s1_valid <= 1'b0;
