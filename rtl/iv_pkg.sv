@@ -48,7 +48,9 @@ package iv_pkg;
   localparam int WB_ENTRIES = 8;
   localparam int WB_W = 3;
   localparam int PF_STREAMS = 8;
+  localparam int PF_DISTANCE_W = 4;
 
+  localparam int NUM_MEM_MASTERS = 2;
   localparam int M_AXI_ID_W = 8;
   localparam int S_AXI_ID_W = 8;
   localparam int APB_ADDR_W = 16;

@@ -79,7 +79,6 @@ package iv_csr_pkg;
   // PF_CTRL
   localparam int PF_ENABLE_BIT = 0;
   localparam int PF_DISTANCE_LSB = 4;
-  localparam int PF_DISTANCE_W = 4;
 
   // MAINT_CTRL, MAINT_STATUS and MAINT_PINNED_ADDR_HI
   localparam int MAINT_START_BIT = 0;

@@ -10,7 +10,7 @@ interface iv_cfg_if;
   logic     [NUM_REQUESTERS-1:0][   CLASS_W-1:0]  req_class;
   logic     [MAX_PORTS-1:0][     PIN_COUNT_W-1:0] quota;
   logic                                           pf_enable;
-  logic     [3:0]                                 pf_distance;
+  logic     [PF_DISTANCE_W-1:0]                   pf_distance;
 
   // a write of a table's overflow base or size, one cycle
   logic     [NUM_TABLES-1:0]                      ovf_reset;

@@ -12,8 +12,8 @@ module iv_mem
     input logic block_ready,
 
     iv_cfg_if.user     cfg,
-    iv_bank_mem_if.mem bank[NUM_BANKS],
-    iv_axi_if.master   axi [        2],
+    iv_bank_mem_if.mem bank[      NUM_BANKS],
+    iv_axi_if.master   axi [NUM_MEM_MASTERS],
     iv_err_if.src      err
 );
 
@@ -25,7 +25,7 @@ module iv_mem
   localparam logic [1:0] AXI_BURST_INCR = 2'b01;
   localparam logic [3:0] AXI_CACHE_NORMAL = 4'b0011;
   localparam logic [2:0] AXI_PROT_DATA = 3'b000;
-  localparam int ERR_SOURCES = 4;
+  localparam int ERR_SOURCES = 2 * NUM_MEM_MASTERS;
 
   // ---------------------------------------------------------------------------
   // Reset
@@ -151,13 +151,13 @@ module iv_mem
   // ---------------------------------------------------------------------------
   // Read requests
   // ---------------------------------------------------------------------------
-  logic [NUM_BANKS-1:0][1:0]                  offer_valid;
-  logic [NUM_BANKS-1:0][1:0]                  offer_demand;
-  logic [NUM_BANKS-1:0][1:0][     MSHR_W-1:0] offer_entry;
-  logic [NUM_BANKS-1:0][1:0][LINE_ADDR_W-1:0] offer_line;
-  logic [NUM_BANKS-1:0][1:0]                  take;
-  logic [NUM_BANKS-1:0][1:0][     MSHR_W-1:0] lookup_entry;
-  logic [NUM_BANKS-1:0][1:0][LINE_ADDR_W-1:0] lookup_line;
+  logic [NUM_BANKS-1:0][NUM_MEM_MASTERS-1:0]                  offer_valid;
+  logic [NUM_BANKS-1:0][NUM_MEM_MASTERS-1:0]                  offer_demand;
+  logic [NUM_BANKS-1:0][NUM_MEM_MASTERS-1:0][     MSHR_W-1:0] offer_entry;
+  logic [NUM_BANKS-1:0][NUM_MEM_MASTERS-1:0][LINE_ADDR_W-1:0] offer_line;
+  logic [NUM_BANKS-1:0][NUM_MEM_MASTERS-1:0]                  take;
+  logic [NUM_BANKS-1:0][NUM_MEM_MASTERS-1:0][     MSHR_W-1:0] lookup_entry;
+  logic [NUM_BANKS-1:0][NUM_MEM_MASTERS-1:0][LINE_ADDR_W-1:0] lookup_line;
 
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_rd_table
     iv_mem_rd_table #(
@@ -182,32 +182,32 @@ module iv_mem
   // ---------------------------------------------------------------------------
   // Per-master channels
   // ---------------------------------------------------------------------------
-  logic [1:0]                 rvalid;
-  logic [1:0]                 rready;
-  logic [1:0][M_AXI_ID_W-1:0] rid;
-  logic [1:0][    BEAT_W-1:0] rdata;
-  logic [1:0][           1:0] rresp;
-  logic [1:0]                 rlast;
-  logic [1:0]                 bvalid;
-  logic [1:0]                 bready;
-  logic [1:0][M_AXI_ID_W-1:0] bid;
-  logic [1:0][           1:0] bresp;
-  logic [1:0][ NUM_BANKS-1:0] wb_take;
-  logic [1:0]                 arvalid;
-  logic [1:0]                 arready;
-  logic [1:0][M_AXI_ID_W-1:0] arid;
-  logic [1:0][    ADDR_W-1:0] araddr;
-  logic [1:0]                 awvalid;
-  logic [1:0]                 awready;
-  logic [1:0][M_AXI_ID_W-1:0] awid;
-  logic [1:0][    ADDR_W-1:0] awaddr;
-  logic [1:0]                 wvalid;
-  logic [1:0]                 wready;
-  logic [1:0][    BEAT_W-1:0] wdata;
-  logic [1:0]                 wlast;
-  logic [1:0]                 wuser;
+  logic [NUM_MEM_MASTERS-1:0]                 rvalid;
+  logic [NUM_MEM_MASTERS-1:0]                 rready;
+  logic [NUM_MEM_MASTERS-1:0][M_AXI_ID_W-1:0] rid;
+  logic [NUM_MEM_MASTERS-1:0][    BEAT_W-1:0] rdata;
+  logic [NUM_MEM_MASTERS-1:0][           1:0] rresp;
+  logic [NUM_MEM_MASTERS-1:0]                 rlast;
+  logic [NUM_MEM_MASTERS-1:0]                 bvalid;
+  logic [NUM_MEM_MASTERS-1:0]                 bready;
+  logic [NUM_MEM_MASTERS-1:0][M_AXI_ID_W-1:0] bid;
+  logic [NUM_MEM_MASTERS-1:0][           1:0] bresp;
+  logic [NUM_MEM_MASTERS-1:0][ NUM_BANKS-1:0] wb_take;
+  logic [NUM_MEM_MASTERS-1:0]                 arvalid;
+  logic [NUM_MEM_MASTERS-1:0]                 arready;
+  logic [NUM_MEM_MASTERS-1:0][M_AXI_ID_W-1:0] arid;
+  logic [NUM_MEM_MASTERS-1:0][    ADDR_W-1:0] araddr;
+  logic [NUM_MEM_MASTERS-1:0]                 awvalid;
+  logic [NUM_MEM_MASTERS-1:0]                 awready;
+  logic [NUM_MEM_MASTERS-1:0][M_AXI_ID_W-1:0] awid;
+  logic [NUM_MEM_MASTERS-1:0][    ADDR_W-1:0] awaddr;
+  logic [NUM_MEM_MASTERS-1:0]                 wvalid;
+  logic [NUM_MEM_MASTERS-1:0]                 wready;
+  logic [NUM_MEM_MASTERS-1:0][    BEAT_W-1:0] wdata;
+  logic [NUM_MEM_MASTERS-1:0]                 wlast;
+  logic [NUM_MEM_MASTERS-1:0]                 wuser;
 
-  for (genvar m = 0; m < 2; m++) begin : g_master
+  for (genvar m = 0; m < NUM_MEM_MASTERS; m++) begin : g_master
     logic [NUM_BANKS-1:0]                  master_offer_valid;
     logic [NUM_BANKS-1:0]                  master_offer_demand;
     logic [NUM_BANKS-1:0][     MSHR_W-1:0] master_offer_entry;
@@ -338,9 +338,9 @@ module iv_mem
   // ---------------------------------------------------------------------------
   // Write responses
   // ---------------------------------------------------------------------------
-  logic [1:0]             wr_error_valid;
-  logic [1:0][BANK_W-1:0] wr_error_bank;
-  logic [1:0][  WB_W-1:0] wr_error_wb;
+  logic [NUM_MEM_MASTERS-1:0]             wr_error_valid;
+  logic [NUM_MEM_MASTERS-1:0][BANK_W-1:0] wr_error_bank;
+  logic [NUM_MEM_MASTERS-1:0][  WB_W-1:0] wr_error_wb;
 
   iv_mem_bresp #(
       .NUM_BANKS(NUM_BANKS)
@@ -387,7 +387,7 @@ module iv_mem
   end
 
   always_comb begin
-    for (int m = 0; m < 2; m++) begin
+    for (int m = 0; m < NUM_MEM_MASTERS; m++) begin
       logic [LINE_ADDR_W-1:0] rd_line;
       logic [LINE_ADDR_W-1:0] wr_line;
       rd_line = '0;
@@ -397,17 +397,18 @@ module iv_mem
         if (wr_error_bank[m] == BANK_W'(b)) wr_line = wb_line[b][wr_error_wb[m]];
       end
 
-      err_in[m].unit    = ERR_UNIT_MEM;
-      err_in[m].code    = ERR_MEM_READ;
-      err_in[m].addr    = {rd_line, LINE_OFF_W'(0)};
-      err_in[m].info    = {7'b0, 1'(m), 1'b0, rd_error_bank[m], rd_error_entry[m]};
-      err_in_valid[m]   = rd_error_valid[m];
+      err_in[m].unit  = ERR_UNIT_MEM;
+      err_in[m].code  = ERR_MEM_READ;
+      err_in[m].addr  = {rd_line, LINE_OFF_W'(0)};
+      err_in[m].info  = ERR_INFO_W'({1'(m), 1'b0, rd_error_bank[m], rd_error_entry[m]});
+      err_in_valid[m] = rd_error_valid[m];
 
-      err_in[2+m].unit  = ERR_UNIT_MEM;
-      err_in[2+m].code  = ERR_MEM_WRITE;
-      err_in[2+m].addr  = {wr_line, LINE_OFF_W'(0)};
-      err_in[2+m].info  = {7'b0, 1'(m), 2'b0, wr_error_bank[m], wr_error_wb[m]};
-      err_in_valid[2+m] = wr_error_valid[m];
+      err_in[NUM_MEM_MASTERS+m].unit  = ERR_UNIT_MEM;
+      err_in[NUM_MEM_MASTERS+m].code  = ERR_MEM_WRITE;
+      err_in[NUM_MEM_MASTERS+m].addr  = {wr_line, LINE_OFF_W'(0)};
+      err_in[NUM_MEM_MASTERS+m].info  =
+          ERR_INFO_W'({1'(m), 2'b0, wr_error_bank[m], wr_error_wb[m]});
+      err_in_valid[NUM_MEM_MASTERS+m] = wr_error_valid[m];
     end
   end
 

@@ -52,7 +52,7 @@ module iv_mem_ar
     grant_line = '0;
     for (int b = 0; b < NUM_BANKS; b++) begin
       if (grant[b]) begin
-        grant_id   = grant_id | {1'b0, BANK_W'(b), offer_entry[b]};
+        grant_id   = grant_id | M_AXI_ID_W'({BANK_W'(b), offer_entry[b]});
         grant_line = grant_line | offer_line[b];
       end
     end

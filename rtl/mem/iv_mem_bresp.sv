@@ -12,19 +12,19 @@ module iv_mem_bresp
     input logic running,
 
     // AXI write responses of both masters
-    input  logic [1:0]                 bvalid,
-    output logic [1:0]                 bready,
-    input  logic [1:0][M_AXI_ID_W-1:0] bid,
-    input  logic [1:0][           1:0] bresp,
+    input  logic [NUM_MEM_MASTERS-1:0]                 bvalid,
+    output logic [NUM_MEM_MASTERS-1:0]                 bready,
+    input  logic [NUM_MEM_MASTERS-1:0][M_AXI_ID_W-1:0] bid,
+    input  logic [NUM_MEM_MASTERS-1:0][           1:0] bresp,
 
     // write-back completions, never back-pressured
     output logic        [NUM_BANKS-1:0] wb_done_valid,
     output iv_wb_done_t [NUM_BANKS-1:0] wb_done,
 
     // failed writes
-    output logic [1:0]             error_valid,
-    output logic [1:0][BANK_W-1:0] error_bank,
-    output logic [1:0][  WB_W-1:0] error_wb
+    output logic [NUM_MEM_MASTERS-1:0]             error_valid,
+    output logic [NUM_MEM_MASTERS-1:0][BANK_W-1:0] error_bank,
+    output logic [NUM_MEM_MASTERS-1:0][  WB_W-1:0] error_wb
 );
 
   typedef struct packed {
@@ -37,13 +37,13 @@ module iv_mem_bresp
   // Input FIFOs
   // ---------------------------------------------------------------------------
   // When both heads name one bank, master 1 waits a cycle.
-  b_entry_t [1:0] head;
-  logic     [1:0] head_valid;
-  logic     [1:0] head_pop;
-  logic     [1:0] push_ready;
-  logic     [1:0] head_known;
+  b_entry_t [NUM_MEM_MASTERS-1:0] head;
+  logic     [NUM_MEM_MASTERS-1:0] head_valid;
+  logic     [NUM_MEM_MASTERS-1:0] head_pop;
+  logic     [NUM_MEM_MASTERS-1:0] push_ready;
+  logic     [NUM_MEM_MASTERS-1:0] head_known;
 
-  for (genvar m = 0; m < 2; m++) begin : g_in
+  for (genvar m = 0; m < NUM_MEM_MASTERS; m++) begin : g_in
     b_entry_t                          in_entry;
     logic [1:0]                        unused_count;
     logic [M_AXI_ID_W-WB_W-BANK_W-1:0] unused_id;
@@ -107,14 +107,14 @@ module iv_mem_bresp
     if (!rst_n) begin
       error_valid <= '0;
     end else begin
-      for (int m = 0; m < 2; m++) begin
+      for (int m = 0; m < NUM_MEM_MASTERS; m++) begin
         error_valid[m] <= head_pop[m] && head[m].error && head_known[m];
       end
     end
   end
 
   always_ff @(posedge clk) begin
-    for (int m = 0; m < 2; m++) begin
+    for (int m = 0; m < NUM_MEM_MASTERS; m++) begin
       error_bank[m] <= head[m].bank;
       error_wb[m]   <= head[m].wb;
     end

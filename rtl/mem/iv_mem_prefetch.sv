@@ -12,8 +12,8 @@ module iv_mem_prefetch
     input logic rst_n,
 
     // PF_CTRL
-    input logic       enable,
-    input logic [3:0] distance,
+    input logic                     enable,
+    input logic [PF_DISTANCE_W-1:0] distance,
 
     // demand reads sent by the banks
     input logic [NUM_BANKS-1:0]                  miss_valid,
@@ -48,8 +48,8 @@ module iv_mem_prefetch
   // Control
   // ===========================================================================
   // PF_CTRL is registered here, away from the register unit.
-  logic       enable_q;
-  logic [3:0] distance_q;
+  logic                     enable_q;
+  logic [PF_DISTANCE_W-1:0] distance_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

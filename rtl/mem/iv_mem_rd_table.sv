@@ -17,15 +17,15 @@ module iv_mem_rd_table
     input logic       [MSHR_W-1:0] promote_entry,
 
     // one offer per memory master
-    output logic [1:0]                  offer_valid,
-    output logic [1:0]                  offer_demand,
-    output logic [1:0][     MSHR_W-1:0] offer_entry,
-    output logic [1:0][LINE_ADDR_W-1:0] offer_line,
-    input  logic [1:0]                  take,
+    output logic [NUM_MEM_MASTERS-1:0]                  offer_valid,
+    output logic [NUM_MEM_MASTERS-1:0]                  offer_demand,
+    output logic [NUM_MEM_MASTERS-1:0][     MSHR_W-1:0] offer_entry,
+    output logic [NUM_MEM_MASTERS-1:0][LINE_ADDR_W-1:0] offer_line,
+    input  logic [NUM_MEM_MASTERS-1:0]                  take,
 
     // line of an outstanding read, for error reports
-    input  logic [1:0][     MSHR_W-1:0] lookup_entry,
-    output logic [1:0][LINE_ADDR_W-1:0] lookup_line
+    input  logic [NUM_MEM_MASTERS-1:0][     MSHR_W-1:0] lookup_entry,
+    output logic [NUM_MEM_MASTERS-1:0][LINE_ADDR_W-1:0] lookup_line
 );
 
   localparam int ENTRIES = MAX_MSHRS;
@@ -50,7 +50,7 @@ module iv_mem_rd_table
       request_hit[e] = rd_valid && (rd_req.entry == MSHR_W'(e));
       promote_hit[e] = promote_valid && (promote_entry == MSHR_W'(e));
       take_hit[e]    = 1'b0;
-      for (int m = 0; m < 2; m++) begin
+      for (int m = 0; m < NUM_MEM_MASTERS; m++) begin
         take_hit[e] = take_hit[e] || (take[m] && offer_valid[m] && offer_entry[m] == MSHR_W'(e));
       end
     end
@@ -82,7 +82,7 @@ module iv_mem_rd_table
     end
   end
 
-  for (genvar m = 0; m < 2; m++) begin : g_lookup
+  for (genvar m = 0; m < NUM_MEM_MASTERS; m++) begin : g_lookup
     assign lookup_line[m] = line[lookup_entry[m]];
   end
 
@@ -92,7 +92,7 @@ module iv_mem_rd_table
   // The offer is a copy of one pending slot. It is refilled when empty or
   // taken, and replaced when it holds a prefetch while a demand read waits.
   // The next pick never depends on the take, which only enables the load.
-  for (genvar m = 0; m < 2; m++) begin : g_offer
+  for (genvar m = 0; m < NUM_MEM_MASTERS; m++) begin : g_offer
     logic [    ENTRIES-1:0] offered;
     logic [    ENTRIES-1:0] candidates;
     logic [    ENTRIES-1:0] demand;

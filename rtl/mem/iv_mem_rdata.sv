@@ -12,21 +12,21 @@ module iv_mem_rdata
     input logic running,
 
     // AXI read data of both masters
-    input  logic [1:0]                 rvalid,
-    output logic [1:0]                 rready,
-    input  logic [1:0][M_AXI_ID_W-1:0] rid,
-    input  logic [1:0][    BEAT_W-1:0] rdata,
-    input  logic [1:0][           1:0] rresp,
-    input  logic [1:0]                 rlast,
+    input  logic [NUM_MEM_MASTERS-1:0]                 rvalid,
+    output logic [NUM_MEM_MASTERS-1:0]                 rready,
+    input  logic [NUM_MEM_MASTERS-1:0][M_AXI_ID_W-1:0] rid,
+    input  logic [NUM_MEM_MASTERS-1:0][    BEAT_W-1:0] rdata,
+    input  logic [NUM_MEM_MASTERS-1:0][           1:0] rresp,
+    input  logic [NUM_MEM_MASTERS-1:0]                 rlast,
 
     // fill beats, never back-pressured
     output logic          [NUM_BANKS-1:0] fill_valid,
     output iv_fill_beat_t [NUM_BANKS-1:0] fill,
 
     // one report per failed line read
-    output logic [1:0]             error_valid,
-    output logic [1:0][BANK_W-1:0] error_bank,
-    output logic [1:0][MSHR_W-1:0] error_entry,
+    output logic [NUM_MEM_MASTERS-1:0]             error_valid,
+    output logic [NUM_MEM_MASTERS-1:0][BANK_W-1:0] error_bank,
+    output logic [NUM_MEM_MASTERS-1:0][MSHR_W-1:0] error_entry,
 
     output logic [31:0] stall_count
 );
@@ -40,6 +40,7 @@ module iv_mem_rdata
 
   localparam int R_BEAT_W = $bits(r_beat_t);
   localparam int FILL_W = $bits(iv_fill_beat_t);
+  localparam int IN_DEPTH = 2;
   localparam int HOLD_DEPTH = 2;
   localparam int IDS = MAX_BANKS * MAX_MSHRS;
 
@@ -49,15 +50,15 @@ module iv_mem_rdata
   // Each master lands in a two-entry FIFO, so rready is a flop output.
   // Master 0 drains every cycle and never stalls. Master 1 stalls only when
   // the bank it targets has both hold slots busy.
-  r_beat_t [1:0] head;
-  logic    [1:0] head_valid;
-  logic    [1:0] head_pop;
-  logic    [1:0] push_ready;
-  logic    [1:0][BANK_W-1:0] head_bank;
+  r_beat_t [NUM_MEM_MASTERS-1:0]             head;
+  logic    [NUM_MEM_MASTERS-1:0]             head_valid;
+  logic    [NUM_MEM_MASTERS-1:0]             head_pop;
+  logic    [NUM_MEM_MASTERS-1:0]             push_ready;
+  logic    [NUM_MEM_MASTERS-1:0][BANK_W-1:0] head_bank;
 
-  for (genvar m = 0; m < 2; m++) begin : g_in
-    r_beat_t in_beat;
-    logic [$clog2(3)-1:0] unused_count;
+  for (genvar m = 0; m < NUM_MEM_MASTERS; m++) begin : g_in
+    r_beat_t                          in_beat;
+    logic    [$clog2(IN_DEPTH+1)-1:0] unused_count;
 
     assign in_beat.id    = rid[m];
     assign in_beat.error = rresp[m][1];
@@ -68,7 +69,7 @@ module iv_mem_rdata
 
     iv_fifo #(
         .WIDTH(R_BEAT_W),
-        .DEPTH(2)
+        .DEPTH(IN_DEPTH)
     ) u_in (
         .clk       (clk),
         .rst_n     (rst_n),
@@ -96,14 +97,14 @@ module iv_mem_rdata
   // A bank takes master 0 first, then its hold FIFO, then master 1 directly.
   // Master 1 goes through the hold FIFO whenever it is not empty, so the two
   // beats of a burst never swap.
-  iv_fill_beat_t [1:0] head_fill;
+  iv_fill_beat_t [NUM_MEM_MASTERS-1:0] head_fill;
   logic [NUM_BANKS-1:0] m0_hit;
   logic [NUM_BANKS-1:0] m1_hit;
   logic [NUM_BANKS-1:0] m1_direct;
   logic [NUM_BANKS-1:0] hold_push;
   logic [NUM_BANKS-1:0] hold_push_ready;
 
-  for (genvar m = 0; m < 2; m++) begin : g_head
+  for (genvar m = 0; m < NUM_MEM_MASTERS; m++) begin : g_head
     assign head_fill[m].entry = head[m].id[MSHR_W-1:0];
     assign head_fill[m].beat  = head[m].last;
     assign head_fill[m].error = head[m].error;
@@ -161,9 +162,9 @@ module iv_mem_rdata
   // A failed first beat is reported and marks its ID, so a failed second
   // beat of the same burst adds no second report.
   logic [IDS-1:0] first_failed;
-  logic [1:0][$clog2(IDS)-1:0] head_id;
+  logic [NUM_MEM_MASTERS-1:0][$clog2(IDS)-1:0] head_id;
 
-  for (genvar m = 0; m < 2; m++) begin : g_id
+  for (genvar m = 0; m < NUM_MEM_MASTERS; m++) begin : g_id
     assign head_id[m] = head[m].id[$clog2(IDS)-1:0];
   end
 
@@ -171,7 +172,7 @@ module iv_mem_rdata
     if (!rst_n) begin
       first_failed <= '0;
     end else begin
-      for (int m = 0; m < 2; m++) begin
+      for (int m = 0; m < NUM_MEM_MASTERS; m++) begin
         if (head_pop[m]) begin
           if (!head[m].last) first_failed[head_id[m]] <= head[m].error;
           else first_failed[head_id[m]] <= 1'b0;
@@ -184,14 +185,14 @@ module iv_mem_rdata
     if (!rst_n) begin
       error_valid <= '0;
     end else begin
-      for (int m = 0; m < 2; m++) begin
+      for (int m = 0; m < NUM_MEM_MASTERS; m++) begin
         error_valid[m] <= head_pop[m] && head[m].error && !(head[m].last && first_failed[head_id[m]]);
       end
     end
   end
 
   always_ff @(posedge clk) begin
-    for (int m = 0; m < 2; m++) begin
+    for (int m = 0; m < NUM_MEM_MASTERS; m++) begin
       error_bank[m]  <= head_bank[m];
       error_entry[m] <= head[m].id[MSHR_W-1:0];
     end

@@ -115,7 +115,7 @@ module iv_mem_wr
   // Address and data queues
   // ---------------------------------------------------------------------------
   always_comb begin
-    aw_push.id   = {2'b00, BANK_W'(0), taken.wb};
+    aw_push.id   = M_AXI_ID_W'({BANK_W'(0), taken.wb});
     aw_push.line = taken.line;
     for (int b = 0; b < NUM_BANKS; b++) begin
       if (grant[b]) aw_push.id[WB_W+:BANK_W] = BANK_W'(b);
