@@ -95,7 +95,7 @@ module iv_dir
   logic                                      snpr_ready;
   // the registered ready stands for the count
   /* verilator lint_off UNUSEDSIGNAL */
-  logic           [$clog2(DATA_DEPTH+1)-1:0] data_count;
+  logic           [             BEATS_W-1:0] data_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // job outcome
