@@ -257,7 +257,7 @@ module iv_io
       err.event_data.unit       <= ERR_UNIT_IO;
       err.event_data.code       <= ERR_IO_FIXED_BURST;
       err.event_data.addr       <= send_aw ? aw_error_addr : ar_error_addr;
-      err.event_data.info       <= {7'd0, send_ar, send_aw ? aw_error_id : ar_error_id};
+      err.event_data.info       <= ERR_INFO_W'({send_ar, send_aw ? aw_error_id : ar_error_id});
       err.event_data.count_only <= 1'b0;
     end
   end

@@ -35,11 +35,11 @@ module iv_io_burst
   // Sizes above the bus width are outside AXI4 and are walked as 32 bytes.
   assign size_used = (size > MAX_SIZE) ? MAX_SIZE : size;
   assign total     = (SPAN_W'(len) + SPAN_W'(1)) << size_used;
-  assign aligned   = SPAN_W'(addr[11:0]) & ~((SPAN_W'(1) << size_used) - SPAN_W'(1));
+  assign aligned   = SPAN_W'(addr[PAGE_OFF_W-1:0]) & ~((SPAN_W'(1) << size_used) - SPAN_W'(1));
   assign last_byte = aligned + total - SPAN_W'(1);
 
-  assign incr_lines = COUNT_W'(last_byte[SPAN_W-1:LINE_OFF_W] - (SPAN_W - LINE_OFF_W)'(addr[11:6]))
-                    + COUNT_W'(1);
+  assign incr_lines = COUNT_W'(last_byte[SPAN_W-1:LINE_OFF_W]
+                    - (SPAN_W - LINE_OFF_W)'(addr[PAGE_OFF_W-1:LINE_OFF_W])) + COUNT_W'(1);
   assign wrap_lines = (total > SPAN_W'(LINE_BYTES)) ? COUNT_W'(total[SPAN_W-1:LINE_OFF_W])
                                                     : COUNT_W'(1);
 
@@ -54,7 +54,7 @@ module iv_io_burst
     info.id        = id;
     info.addr      = addr;
     info.line      = addr[ADDR_W-1:LINE_OFF_W];
-    info.offset    = OFF_W'(addr[11:0]);
+    info.offset    = OFF_W'(addr[PAGE_OFF_W-1:0]);
     info.size      = size_used;
     info.len       = len;
     info.fixed     = refused;

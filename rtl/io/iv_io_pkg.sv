@@ -12,12 +12,15 @@ package iv_io_pkg;
   localparam int COUNT_W = 8;
   localparam int CMASK_W = 9;
   localparam int WRAP_LINE_W = 3;
+  localparam int PAGE_OFF_W = 12;  // byte offset in a 4 KiB page
+  localparam int LANE_W = $clog2(BEAT_BYTES);
+  localparam int AXI_RESP_W = 2;
 
   localparam logic [1:0] AXI_FIXED = 2'd0;
   localparam logic [1:0] AXI_WRAP = 2'd2;
   localparam logic [1:0] AXI_RESERVED = 2'd3;
-  localparam logic [1:0] AXI_OKAY = 2'd0;
-  localparam logic [1:0] AXI_SLVERR = 2'd2;
+  localparam logic [AXI_RESP_W-1:0] AXI_OKAY = 2'd0;
+  localparam logic [AXI_RESP_W-1:0] AXI_SLVERR = 2'd2;
 
   typedef struct packed {
     logic [S_AXI_ID_W-1:0]  id;
@@ -59,13 +62,15 @@ package iv_io_pkg;
   endfunction
 
   // byte lanes of one beat, from its address up to the end of its size
-  function automatic logic [BEAT_BYTES-1:0] lane_mask(logic [2:0] size, logic [4:0] lane);
-    logic [4:0] low_mask;
-    logic [4:0] last_lane;
+  function automatic logic [BEAT_BYTES-1:0] lane_mask(logic [2:0] size, logic [LANE_W-1:0] lane);
+    logic [LANE_W-1:0] low_mask;
+    logic [LANE_W-1:0] last_lane;
     logic [BEAT_BYTES-1:0] mask;
-    low_mask  = 5'((6'd1 << size) - 6'd1);
+    low_mask  = LANE_W'((6'd1 << size) - 6'd1);
     last_lane = lane | low_mask;
-    for (int i = 0; i < BEAT_BYTES; i++) mask[i] = (5'(i) >= lane) && (5'(i) <= last_lane);
+    for (int i = 0; i < BEAT_BYTES; i++) begin
+      mask[i] = (LANE_W'(i) >= lane) && (LANE_W'(i) <= last_lane);
+    end
     return mask;
   endfunction
 

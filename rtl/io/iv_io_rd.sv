@@ -63,7 +63,7 @@ module iv_io_rd
   logic [BURSTS-1:0] burst_valid;
   localparam int RAM_W = BEAT_W + WORDS_PER_BEAT;
   localparam int OUT_DEPTH = 4;
-  localparam int OUT_W = S_AXI_ID_W + 2 + 1 + BEAT_W;
+  localparam int OUT_W = S_AXI_ID_W + AXI_RESP_W + 1 + BEAT_W;
   localparam int OCC_W = $clog2(OUT_DEPTH + 1) + 1;
 
   // ===========================================================================
@@ -345,7 +345,7 @@ module iv_io_rd
 
   assign room = (OCC_W'(out_count) + OCC_W'(flight_valid)) < OCC_W'(OUT_DEPTH);
 
-  assign beat_lanes = lane_mask(ret_info.size, ret_offset[4:0]);
+  assign beat_lanes = lane_mask(ret_info.size, ret_offset[LANE_W-1:0]);
   for (genvar w = 0; w < WORDS_PER_BEAT; w++) begin : g_words
     assign beat_words[w] = |beat_lanes[w*8+:8];
   end
@@ -357,7 +357,7 @@ module iv_io_rd
       .clk  (clk),
       .rst_n(rst_n),
       .re   (beat_go && !ret_info.fixed),
-      .raddr({beat_slot, ret_offset[5]}),
+      .raddr({beat_slot, ret_offset[LANE_W]}),
       .rdata(ram_rdata),
       .we   (fill_valid),
       .waddr({fill_slot, fill_beat}),
@@ -378,7 +378,7 @@ module iv_io_rd
     end
   end
 
-  logic [1:0]                flight_resp;
+  logic [AXI_RESP_W-1:0]     flight_resp;
   logic [BEAT_W-1:0]         flight_data;
   logic [WORDS_PER_BEAT-1:0] flight_poison;
 

@@ -220,13 +220,13 @@ module iv_io_wr
   logic [   2*BEAT_W-1:0] line_data;
   logic [ LINE_BYTES-1:0] line_strobe;
 
-  assign lanes       = lane_mask(w_info.size, w_offset[4:0]);
+  assign lanes       = lane_mask(w_info.size, w_offset[LANE_W-1:0]);
   assign beat_strobe = wstrb & lanes;
 
   always_comb begin
     for (int i = 0; i < LINE_BYTES; i++) begin
       logic take_byte;
-      take_byte = (w_offset[5] == 1'(i / BEAT_BYTES)) && beat_strobe[i%BEAT_BYTES];
+      take_byte = (w_offset[LANE_W] == 1'(i / BEAT_BYTES)) && beat_strobe[i%BEAT_BYTES];
       if (take_byte) line_data[i*8+:8] = wdata[(i%BEAT_BYTES)*8+:8];
       else if (merge_strobe[i]) line_data[i*8+:8] = merge_data[i*8+:8];
       else line_data[i*8+:8] = '0;
@@ -307,9 +307,9 @@ module iv_io_wr
   // ===========================================================================
   // The oldest burst answers once its data is in and every line operation is
   // acknowledged. The response queue decouples BREADY from the table.
-  logic       b_push_ready;
-  logic [1:0] b_count;
-  logic [1:0] b_resp;
+  logic                  b_push_ready;
+  logic [           1:0] b_count;
+  logic [AXI_RESP_W-1:0] b_resp;
 
   assign retire = burst_complete[resp_ptr] && b_push_ready;
   assign b_resp = (info[resp_ptr].fixed || error[resp_ptr]) ? AXI_SLVERR : AXI_OKAY;
@@ -320,7 +320,7 @@ module iv_io_wr
   end
 
   iv_fifo #(
-      .WIDTH(S_AXI_ID_W + 2),
+      .WIDTH(S_AXI_ID_W + AXI_RESP_W),
       .DEPTH(2)
   ) u_resp (
       .clk       (clk),
