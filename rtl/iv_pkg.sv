@@ -198,6 +198,12 @@ package iv_pkg;
   localparam logic [MAINT_OP_W-1:0] MAINT_OP_INVALIDATE = 2'd2;
   localparam logic [MAINT_OP_W-1:0] MAINT_OP_CLEAN_INV = 2'd3;
 
+  // error injection target, as in RAS_INJECT.TARGET
+  localparam int INJECT_TARGET_W = 2;
+  localparam logic [INJECT_TARGET_W-1:0] INJECT_DATA = 2'd0;
+  localparam logic [INJECT_TARGET_W-1:0] INJECT_TAG = 2'd1;
+  localparam logic [INJECT_TARGET_W-1:0] INJECT_STATE = 2'd2;
+
   // ---------------------------------------------------------------------------
   // Internal request beat (port or host port to bank)
   // ---------------------------------------------------------------------------

@@ -33,10 +33,10 @@ interface iv_maint_if;
   // ---------------------------------------------------------------------------
   // Error injection
   // ---------------------------------------------------------------------------
-  logic                   inject_arm;      // RAS_INJECT.ARM for this bank
-  logic [            1:0] inject_target;   // 0 data array, 1 tag, 2 state
-  logic                   inject_double;   // flip two bits instead of one
-  logic                   inject_done;     // one cycle: the corrupted write took place
+  logic                       inject_arm;     // RAS_INJECT.ARM for this bank
+  logic [INJECT_TARGET_W-1:0] inject_target;  // INJECT_DATA, INJECT_TAG or INJECT_STATE
+  logic                       inject_double;  // flip two bits instead of one
+  logic                       inject_done;    // one cycle: the corrupted write took place
 
   modport csr(
       output sweep_start,

@@ -13,10 +13,10 @@ module iv_ras_inject
     input logic rst_n,
 
     // RAS_INJECT, held by the register unit until done
-    input  logic       arm,
-    input  logic [1:0] target,
-    input  logic       double_flip,
-    output logic       done,
+    input  logic                       arm,
+    input  logic [INJECT_TARGET_W-1:0] target,
+    input  logic                       double_flip,
+    output logic                       done,
 
     // tag row write at decide, with the stored valid bits of its set
     input  logic                          tag_we,
@@ -40,10 +40,6 @@ module iv_ras_inject
   localparam int WAY_BITS = $clog2(NUM_WAYS);
   localparam int TAG_E_W = tag_entry_w(TAG_W);
 
-  localparam logic [1:0] TARGET_DATA = 2'd0;
-  localparam logic [1:0] TARGET_TAG = 2'd1;
-  localparam logic [1:0] TARGET_STATE = 2'd2;
-
   // state bits flipped: pinned, then exclusive as well for a double flip
   localparam int STATE_BIT_PINNED = PIN_INDEX_W;
   localparam int STATE_BIT_EXCLUSIVE = STATE_W - 2;
@@ -61,9 +57,9 @@ module iv_ras_inject
   logic corrupt;
 
   assign armed     = arm && !spent;
-  assign hit_data  = armed && (target == TARGET_DATA) && data_we;
-  assign hit_tag   = armed && (target == TARGET_TAG) && tag_we;
-  assign hit_state = armed && (target == TARGET_STATE) && state_way_we;
+  assign hit_data  = armed && (target == INJECT_DATA) && data_we;
+  assign hit_tag   = armed && (target == INJECT_TAG) && tag_we;
+  assign hit_state = armed && (target == INJECT_STATE) && state_way_we;
   assign corrupt   = hit_data || hit_tag || hit_state;
 
   always_ff @(posedge clk) begin
@@ -82,7 +78,7 @@ module iv_ras_inject
   // ===========================================================================
   always_comb begin
     data_flip = '0;
-    if (armed && target == TARGET_DATA) begin
+    if (armed && target == INJECT_DATA) begin
       data_flip[0] = 1'b1;
       data_flip[1] = double_flip;
     end
@@ -105,7 +101,7 @@ module iv_ras_inject
 
   always_comb begin
     tag_flip = '0;
-    if (armed && target == TARGET_TAG) tag_flip[tag_pick*TAG_E_W] = 1'b1;
+    if (armed && target == INJECT_TAG) tag_flip[tag_pick*TAG_E_W] = 1'b1;
   end
 
   // ===========================================================================
@@ -113,7 +109,7 @@ module iv_ras_inject
   // ===========================================================================
   always_comb begin
     state_flip = '0;
-    if (armed && target == TARGET_STATE) begin
+    if (armed && target == INJECT_STATE) begin
       state_flip[state_way*STATE_CODE_W+STATE_BIT_PINNED]    = 1'b1;
       state_flip[state_way*STATE_CODE_W+STATE_BIT_EXCLUSIVE] = double_flip;
     end
