@@ -18,7 +18,8 @@ module iv_ram_1r1w #(
 );
 
 `ifdef IV_ASAP7_MACROS
-  localparam bit USE_MACRO = (WIDTH * DEPTH > 4096);
+  localparam int FLOP_MAX_BITS = 4096;
+  localparam bit USE_MACRO = (WIDTH * DEPTH > FLOP_MAX_BITS);
 
   // ---------------------------------------------------------------------------
   // Macro choice
