@@ -14,9 +14,9 @@ module iv_bank
     parameter int NUM_MSHRS  = 16,
     parameter int NUM_SETS   = 256
 ) (
-    input  logic               clk,
-    input  logic               rst_n,
-    output logic               init_done,
+    input  logic        clk,
+    input  logic        rst_n,
+    output logic        init_done,
     iv_cfg_if.user      cfg,
     iv_bank_xbar_if     xbar,
     iv_bank_mem_if.bank mem,
@@ -59,8 +59,8 @@ module iv_bank
   logic         [ $clog2(IN_DEPTH+1)-1:0] in_count;
   logic                                   in_pop;
   logic         [$clog2(RSP_DEPTH+1)-1:0] rsp_credits;
-  logic         [         BEAT_COUNT_W-1:0] rsp_reserve;
-  logic         [         BEAT_COUNT_W-1:0] rsp_return;
+  logic         [       BEAT_COUNT_W-1:0] rsp_reserve;
+  logic         [       BEAT_COUNT_W-1:0] rsp_return;
   logic                                   rsp_push;
   iv_rsp_beat_t                           rsp_beat;
   logic                                   line_rsp_push;
@@ -347,7 +347,7 @@ module iv_bank
   logic           [   MSHR_W-1:0] image_entry;
   iv_req_beat_t                   park_req;
   walk_t                          park_walk;
-  logic           [LINE_ADDR_W-1:0] park_line;
+  logic         [LINE_ADDR_W-1:0] park_line;
   logic                           finish_valid;
   logic           [  TABLE_W-1:0] finish_table;
   logic                           pin_turn_walk_end;
@@ -365,7 +365,7 @@ module iv_bank
   logic                           scrub_drop;
   logic                           scrub_retry;
   logic                           state_way_we;
-  logic           [ $clog2(NUM_WAYS)-1:0] state_way;
+  logic   [ $clog2(NUM_WAYS)-1:0] state_way;
   logic                           sweep_scan;
   logic                           sweep_result_valid;
   sweep_result_e                  sweep_result;
@@ -855,12 +855,12 @@ module iv_bank
   // ===========================================================================
   // Transaction table
   // ===========================================================================
-  logic [ NUM_MSHRS-1:0] maint_ready;
-  logic [ NUM_MSHRS-1:0] fill_busy;
+  logic [  NUM_MSHRS-1:0] maint_ready;
+  logic [  NUM_MSHRS-1:0] fill_busy;
   logic [LINE_ADDR_W-1:0] fill_line [NUM_MSHRS];
   logic [   RB_SLOTS-1:0] parked;
   logic [LINE_ADDR_W-1:0] parked_line [RB_SLOTS];
-  logic [WB_ENTRIES-1:0] wb_busy;
+  logic  [WB_ENTRIES-1:0] wb_busy;
 
   iv_mshr #(
       .NUM_WAYS (NUM_WAYS),

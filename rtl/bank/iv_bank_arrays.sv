@@ -5,10 +5,10 @@
 module iv_bank_arrays
   import iv_pkg::*;
 #(
-    parameter int NUM_SETS = 256,
-    parameter int TAG_ROW_W = 400,
+    parameter int NUM_SETS    = 256,
+    parameter int TAG_ROW_W   = 400,
     parameter int STATE_ROW_W = 544,
-    parameter int PLRU_W = 15
+    parameter int PLRU_W      = 15
 ) (
     input  logic clk,
     input  logic rst_n,

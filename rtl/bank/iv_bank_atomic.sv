@@ -143,11 +143,12 @@ module iv_bank_atomic
 
   assign high_less_u = a1_old[WORD_W-1:HALF_W] < a1_ctx.operand[WORD_W-1:HALF_W];
   assign high_less_s = $signed(a1_old[WORD_W-1:HALF_W]) < $signed(a1_ctx.operand[WORD_W-1:HALF_W]);
-  assign high_equal = a1_old[WORD_W-1:HALF_W] == a1_ctx.operand[WORD_W-1:HALF_W];
-  assign low_less = a1_old[HALF_W-1:0] < a1_ctx.operand[HALF_W-1:0];
-  assign signed_less = high_less_s || (high_equal && low_less);
+  assign high_equal  = a1_old[WORD_W-1:HALF_W] == a1_ctx.operand[WORD_W-1:HALF_W];
+  assign low_less    = a1_old[HALF_W-1:0] < a1_ctx.operand[HALF_W-1:0];
+
+  assign signed_less   = high_less_s || (high_equal && low_less);
   assign unsigned_less = high_less_u || (high_equal && low_less);
-  assign equal = (a1_old == a1_ctx.compare);
+  assign equal         = (a1_old == a1_ctx.compare);
 
   always_comb begin
     unique case (a1_ctx.op)

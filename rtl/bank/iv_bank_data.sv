@@ -166,11 +166,11 @@ module iv_bank_data
     end
   end
 
-  assign image_push = image_valid || image_second_q;
+  assign image_push      = image_valid || image_second_q;
   assign image_push_data = image_second_q ?
       {image_entry_q, 1'b1, (image_io_q ? image_req.data : image_high_q)} :
       {image_entry, 1'b0, (image_io ? image_req.data : image[0+:BEAT_W])};
-  assign image_room = (32'(image_count) + 32'(image_second_q)) <= IMAGE_DEPTH - 2;
+  assign image_room      = (32'(image_count) + 32'(image_second_q)) <= IMAGE_DEPTH - 2;
 
   iv_fifo #(
       .WIDTH(IMAGE_W),
@@ -189,11 +189,12 @@ module iv_bank_data
 
   // Memory read data is never back-pressured, so snoop data waits for it,
   // and new bucket images wait for both.
-  assign snoop_ready = !fill_valid;
-  assign image_pop = image_pop_valid && !fill_valid && !snoop_valid;
-  assign image_we = image_pop;
+  assign snoop_ready    = !fill_valid;
+  assign image_pop      = image_pop_valid && !fill_valid && !snoop_valid;
+  assign image_we       = image_pop;
   assign image_we_entry = image_pop_data[IMAGE_W-1-:MSHR_W];
-  assign fb_we = fill_valid || snoop_valid || image_pop;
+  assign fb_we          = fill_valid || snoop_valid || image_pop;
+
   always_comb begin
     if (fill_valid) begin
       fb_waddr = {fill.entry[ENTRY_BITS-1:0], fill.beat};
@@ -210,8 +211,8 @@ module iv_bank_data
   // Each beat is read a stage before its array write, so that it can be
   // encoded and registered. Data operations are at least two cycles apart,
   // so the two reads never meet.
-  assign fb_re = b2_fill_read || b3_fill_read;
-  assign fb_raddr    = b2_fill_read ? {b2_fill_entry[ENTRY_BITS-1:0], 1'b0} :
+  assign fb_re    = b2_fill_read || b3_fill_read;
+  assign fb_raddr = b2_fill_read ? {b2_fill_entry[ENTRY_BITS-1:0], 1'b0} :
       {b3_fill_entry[ENTRY_BITS-1:0], 1'b1};
 
   iv_ram_1r1w #(
@@ -257,11 +258,10 @@ module iv_bank_data
 
   // The array serves beat 0 of the operation in B4, beat 1 of the one in B5,
   // or the late rewrite of a bucket or an atomic beat, one at a time. The
-  // choice of the second beat is made by local copies of its valid bit, one
-  // per group of address and control pins, instead of by the decide stage's
-  // B4 valid register, which drove every pin of the array. The copies are kept
-  // apart in synthesis, which would otherwise join equal registers. A one-beat
-  // access (an atomic) has no second beat.
+  // second beat is chosen by local copies of its valid bit, one per group of
+  // address and control pins, so that no single register drives every pin of
+  // the array. The copies are kept apart in synthesis, which would otherwise
+  // join equal registers. A one-beat access (an atomic) has no second beat.
   localparam int ACCESS_BEAT = 0;
   localparam int ACCESS_WRITE = 1;
   localparam int ACCESS_WAY = 2;
@@ -282,6 +282,7 @@ module iv_bank_data
   end
 
   assign second_access = b5_data_op.valid && !b5_data_op.single;
+
   assign access_beat  = access_b5[ACCESS_BEAT] ||
       (late_we ? late_beat : (b4_data_op.single && b4_data_op.beat));
   assign access_write = access_b5[ACCESS_WRITE] ? b5_data_op.write :
@@ -302,8 +303,8 @@ module iv_bank_data
   logic               fill_next;
   logic               write_poison;
 
-  assign fill_next = b3_fill_read || (b4_data_op.valid && b4_data_op.from_fill);
-  assign write_beat = fill_next ? fb_rdata[BEAT_W-1:0] : b3_write_data;
+  assign fill_next    = b3_fill_read || (b4_data_op.valid && b4_data_op.from_fill);
+  assign write_beat   = fill_next ? fb_rdata[BEAT_W-1:0] : b3_write_data;
   assign write_poison = fill_next &&
       (fb_rdata[BEAT_W] || (b3_fill_read ? b3_fill_poison : b4_data_op.poison));
 
@@ -352,6 +353,7 @@ module iv_bank_data
 
   // ===========================================================================
   // Read return and decode
+  // ===========================================================================
   // a read return decodes a few fields of its op
   /* verilator lint_off UNUSEDSIGNAL */
   data_op_t                      return_op;

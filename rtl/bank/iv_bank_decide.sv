@@ -28,7 +28,7 @@ module iv_bank_decide
     // stage B3 from the lookup
     input logic                                     b3_valid,
     input bank_flit_t                               b3_flit,
-    input logic       [     tag_row_w(NUM_WAYS, TAG_W)-1:0] b3_tag_row,
+    input logic   [ tag_row_w(NUM_WAYS, TAG_W)-1:0] b3_tag_row,
     input logic       [NUM_WAYS*(STATE_CODE_W)-1:0] b3_state_code,
     input logic       [                 PLRU_W-1:0] b3_plru,
     input logic                                     b3_same_set,
@@ -82,13 +82,13 @@ module iv_bank_decide
     output logic    [MSHR_W-1:0] arm_entry,
 
     // array writes, the tag row at B3 and the state row at B4
-    output logic                               tag_we,
-    output logic [       $clog2(NUM_SETS)-1:0] tag_set,
-    output logic [     tag_row_w(NUM_WAYS, TAG_W)-1:0] tag_wrow,
-    output logic                               b4_state_we,
-    output logic [       $clog2(NUM_SETS)-1:0] b4_state_set,
-    output logic [NUM_WAYS*(STATE_CODE_W)-1:0] b4_state_wrow,
-    output logic [                 PLRU_W-1:0] b4_plru_wrow,
+    output logic                                   tag_we,
+    output logic [           $clog2(NUM_SETS)-1:0] tag_set,
+    output logic [ tag_row_w(NUM_WAYS, TAG_W)-1:0] tag_wrow,
+    output logic                                   b4_state_we,
+    output logic [           $clog2(NUM_SETS)-1:0] b4_state_set,
+    output logic     [NUM_WAYS*(STATE_CODE_W)-1:0] b4_state_wrow,
+    output logic [                     PLRU_W-1:0] b4_plru_wrow,
 
     // data stage
     output data_op_t b4_data_op,
@@ -98,7 +98,7 @@ module iv_bank_decide
     output logic              commit_valid,
     output logic [PORT_W-1:0] commit_port,
 
-    // bucket pass and atomic launch, with the way they read
+    // bucket pass launch
     output logic             pass_launch,
     output walk_t            launch_walk,
     output iv_pin_status_e   launch_pin_status,
@@ -115,12 +115,19 @@ module iv_bank_decide
     output logic               start_valid,
     output logic [TABLE_W-1:0] start_table,
     output logic [TABLE_W-1:0] check_table,
+
+    // atomic launch, and the way that a launch reads
     output logic             atomic_launch,
     output logic [WAY_W-1:0] launch_way,
+
+    // response credits returned unused
     output logic [BEAT_COUNT_W-1:0] rsp_return,
+
     // strobe merge of a partial host write
-    output logic              io_launch,
-    output logic              b3_new,
+    output logic io_launch,
+
+    // new flit in B3, for the parking-space count
+    output logic b3_new,
 
     // tag repair
     output logic                   tagfix_req,
@@ -129,10 +136,10 @@ module iv_bank_decide
     output logic                   tagfix_done,
 
     // scrub step outcome, and the state entry written for error injection
-    output logic                   scrub_go,
-    output logic                   scrub_drop,
-    output logic                   scrub_retry,
-    output logic                   state_way_we,
+    output logic                        scrub_go,
+    output logic                        scrub_drop,
+    output logic                        scrub_retry,
+    output logic                        state_way_we,
     output logic [$clog2(NUM_WAYS)-1:0] state_way,
 
     // sweep steps
@@ -187,27 +194,25 @@ module iv_bank_decide
   // ===========================================================================
   // Pin table requests
   // ===========================================================================
-  // A request reaches the table on the pass that commits its response. The
-  // plain hit_pinned of the hit way is for operations that must keep a
-  // pinned line in place.
-  logic                   pin_op;
-  logic                   unpin;
-  logic                   no_fetch;
-  logic                   flag_granted;
+  // A request reaches the table on the pass that commits its response.
+  logic                    pin_op;
+  logic                    unpin;
+  logic                    no_fetch;
+  logic                    flag_granted;
   // the pinned flag of the hit way is formed but not read
   /* verilator lint_off UNUSEDSIGNAL */
-  logic                   hit_pinned;
+  logic                    hit_pinned;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                   pin_answers;
-  logic                   pin_write;
-  logic                   pin_answers_any;
-  logic                   pin_new_pinned;
-  logic [PIN_INDEX_W-1:0] pin_new_index;
-  iv_result_e             pin_result;
-  iv_pin_status_e         pin_status;
-  iv_line_state_t         pin_next;
-  logic [   NUM_WAYS-1:0] way_pinned;
-  logic                   pin_pass;
+  logic                    pin_answers;
+  logic                    pin_write;
+  logic                    pin_answers_any;
+  logic                    pin_new_pinned;
+  logic  [PIN_INDEX_W-1:0] pin_new_index;
+  iv_result_e              pin_result;
+  iv_pin_status_e          pin_status;
+  iv_line_state_t          pin_next;
+  logic [    NUM_WAYS-1:0] way_pinned;
+  logic                    pin_pass;
   // read by the turn checker
   logic                    pin_turn_request;
   logic                    pin_turn_wait;
@@ -236,23 +241,24 @@ module iv_bank_decide
   logic         from_host;
   logic         is_io_write;
 
-  assign req = b3_flit.req;
-  assign is_req = b3_valid && (b3_flit.op == BOP_REQ);
-  assign is_scrub = b3_valid && (b3_flit.op == BOP_SCRUB);
-  assign is_lead = is_req && !b3_flit.follower;
+  assign req         = b3_flit.req;
+  assign is_req      = b3_valid && (b3_flit.op == BOP_REQ);
+  assign is_scrub    = b3_valid && (b3_flit.op == BOP_SCRUB);
+  assign is_lead     = is_req && !b3_flit.follower;
   assign from_engine = (req.src < SRC_W'(NUM_PORTS));
   assign is_read     = (req.opcode == OP_READ_SHARED) || (req.opcode == OP_READ_UNIQUE) ||
       (req.opcode == OP_UPGRADE);
-  assign is_release = (req.opcode == OP_WRITE_BACK) || (req.opcode == OP_EVICT);
-  assign is_probe = (req.opcode == OP_PROBE);
-  assign is_atomic = (req.opcode == OP_ATOMIC);
-  assign is_update = (req.opcode == OP_INSERT) || (req.opcode == OP_UPSERT_ADD) ||
+  assign is_release  = (req.opcode == OP_WRITE_BACK) || (req.opcode == OP_EVICT);
+  assign is_probe    = (req.opcode == OP_PROBE);
+  assign is_atomic   = (req.opcode == OP_ATOMIC);
+  assign is_update   = (req.opcode == OP_INSERT) || (req.opcode == OP_UPSERT_ADD) ||
       (req.opcode == OP_DELETE);
-  assign own_walk = b3_flit.walk.hashing;
-  assign alloc_step = own_walk && (b3_flit.walk.step == STEP_ALLOC);
-  assign line_op = !is_probe && !is_atomic && !is_update;
-  assign from_host = (req.src == SRC_IO);
+  assign own_walk    = b3_flit.walk.hashing;
+  assign alloc_step  = own_walk && (b3_flit.walk.step == STEP_ALLOC);
+  assign line_op     = !is_probe && !is_atomic && !is_update;
+  assign from_host   = (req.src == SRC_IO);
   assign is_io_write = from_host && (req.opcode == OP_IO_WRITE);
+
   assign supported = (from_engine && (is_read || is_release || is_probe || is_atomic || is_update ||
       pin_op)) || (from_host && (req.opcode == OP_IO_READ || req.opcode == OP_IO_WRITE));
 
@@ -449,6 +455,7 @@ module iv_bank_decide
   logic     prev_push;
   list_id_t prev_list;
   logic     prev_stay;
+
   action_e                 action;
   list_id_t                park_to;
   iv_result_e              result;
@@ -476,8 +483,9 @@ module iv_bank_decide
   // counts at most MAX_MSHRS - 1 unfinished operations of a table, so one
   // more arrival is held until one of them finishes.
   localparam int COUNT_W = $clog2(MAX_MSHRS + 1);
+
   logic [NUM_TABLES-1:0][MSHR_W+RB_W:0] held_count;
-  logic [NUM_TABLES-1:0][   COUNT_W-1:0] counted_now;
+  logic [NUM_TABLES-1:0][  COUNT_W-1:0] counted_now;
 
   iv_bank_decide_outcome u_outcome (
       .action         (action),
@@ -709,15 +717,15 @@ module iv_bank_decide
   logic is_tagfix;
   logic fix_now;
 
-  assign is_drain = b3_valid && (b3_flit.op == BOP_DRAIN);
-  assign is_snpwr = b3_valid && (b3_flit.op == BOP_SNPWR);
+  assign is_drain  = b3_valid && (b3_flit.op == BOP_DRAIN);
+  assign is_snpwr  = b3_valid && (b3_flit.op == BOP_SNPWR);
   assign is_tagfix = b3_valid && (b3_flit.op == BOP_TAGFIX);
-  assign fix_now    = is_tagfix && b3_tag_error[b3_flit.way[WAY_BITS-1:0]] &&
+  assign fix_now   = is_tagfix && b3_tag_error[b3_flit.way[WAY_BITS-1:0]] &&
       !way_locked[b3_flit.way[WAY_BITS-1:0]];
 
-  assign drain_done = is_drain;
-  assign snpwr_done = is_snpwr;
-  assign done_entry = b3_flit.entry;
+  assign drain_done  = is_drain;
+  assign snpwr_done  = is_snpwr;
+  assign done_entry  = b3_flit.entry;
   assign tagfix_done = is_tagfix;
 
   // A scrub rewrites its line under a MAINT entry, and only while the line is

@@ -87,33 +87,37 @@ module iv_bank_decide_cmd
 
   assign requeue = (action == ACT_PARK) && park_match && b3_flit.replay && !held &&
       !pin_turn_wait && (park_list == b3_flit.list);
-  // a follower repeats exactly what its first flit did
-  // The resource list is served from its head, so a head that must wait
-  // again goes to the tail, behind requests that the freed resource may suit.
-  assign stays   = b3_flit.follower ? prev_stay :
+
+  // A follower repeats what its first flit did. The resource list is served
+  // from its head, so a head that must wait again goes to the tail, behind
+  // requests that the freed resource may suit.
+  assign stays = b3_flit.follower ? prev_stay :
       (waits && b3_flit.replay && (wait_list == b3_flit.list) && !requeue &&
       (wait_list.kind != LIST_RES));
 
   always_comb begin
     cmd = '0;
-    // a scrub step that does not go ahead leaves every command field clear
-    cmd.valid = is_req || is_scrub;
-    cmd.from_list = b3_flit.list;
-    cmd.to_list = wait_list;
-    cmd.slot = b3_flit.slot;
-    cmd.new_slot = !b3_flit.replay;
-    cmd.slot_valid_replay = b3_flit.replay;
-    cmd.stay = is_req && stays;
-    cmd.pop = is_req && b3_flit.replay && !stays;
-    cmd.push = is_req && waits && !stays;
-    cmd.push_new = is_req && waits && !b3_flit.replay;
-    cmd.push_front = own_walk && (action == ACT_COHERENT || action == ACT_FILL ||
-        action == ACT_ALLOC || alloc_turn_park);
-    cmd.release_list = is_req && b3_flit.replay && b3_flit.last_flit;
 
+    // list actions
+    // a scrub step is valid, but takes an entry only when it goes ahead
+    cmd.valid             = is_req || is_scrub;
+    cmd.from_list         = b3_flit.list;
+    cmd.to_list           = wait_list;
+    cmd.slot              = b3_flit.slot;
+    cmd.new_slot          = !b3_flit.replay;
+    cmd.slot_valid_replay = b3_flit.replay;
+    cmd.stay              = is_req && stays;
+    cmd.pop               = is_req && b3_flit.replay && !stays;
+    cmd.push              = is_req && waits && !stays;
+    cmd.push_new          = is_req && waits && !b3_flit.replay;
+    cmd.push_front        = own_walk && (action == ACT_COHERENT || action == ACT_FILL ||
+        action == ACT_ALLOC || alloc_turn_park);
+    cmd.release_list      = is_req && b3_flit.replay && b3_flit.last_flit;
+
+    // entry
     cmd.alloc = (action == ACT_COHERENT) || (action == ACT_FILL) || (action == ACT_ATOMIC) ||
         update_go || bucket_alloc || (action == ACT_MERGE) || yield || scrub_go;
-    cmd.own = own_walk;
+    cmd.own   = own_walk;
     cmd.entry = alloc_entry;
     if (action == ACT_FILL) cmd.kind = KIND_FILL;
     else if (action == ACT_ATOMIC) cmd.kind = KIND_ATOMIC;
@@ -122,6 +126,8 @@ module iv_bank_decide_cmd
     else if (action == ACT_MERGE) cmd.kind = KIND_IO;
     else if (scrub_go) cmd.kind = KIND_MAINT;
     else cmd.kind = KIND_COHERENT;
+
+    // line, victim and snoop job
     cmd.line = b3_flit.line;
     cmd.set = b3_flit.set;
     cmd.way = (action == ACT_FILL || alloc_miss) ? victim_way : b3_hit_way;
@@ -130,19 +136,23 @@ module iv_bank_decide_cmd
     cmd.job = (action == ACT_COHERENT) || ((action == ACT_FILL || alloc_miss) && victim_snoop);
     cmd.job_kind = (action == ACT_FILL || alloc_miss || recall) ? SNP_INVALIDATE :
         dir_out.snoop_kind;
-    cmd.job_targets  = (action == ACT_FILL || alloc_miss) ? victim_targets :
+    cmd.job_targets = (action == ACT_FILL || alloc_miss) ? victim_targets :
         (recall ? ALL_PORTS : dir_out.targets);
     cmd.wb_alloc = (action == ACT_FILL || alloc_miss) && victim_wb;
     cmd.arm_later = (action == ACT_FILL) || alloc_miss;
     cmd.wb = wb_free;
     cmd.wb_dirty = victim_dirty;
+
+    // job outcome and bucket pass lock
     cmd.consume_done = applied && (action == ACT_RESPOND || action == ACT_COHERENT ||
         action == ACT_PASS || action == ACT_ATOMIC || action == ACT_UPDATE ||
         action == ACT_ALLOC || action == ACT_MERGE || yield);
-    cmd.pass_lock = update_go;
-    cmd.pass_entry = update_alloc ? alloc_entry : b3_flit.walk.entry;
-    cmd.pass_way = b3_hit_way;
-    cmd.prefetch = is_prefetch;
+    cmd.pass_lock    = update_go;
+    cmd.pass_entry   = update_alloc ? alloc_entry : b3_flit.walk.entry;
+    cmd.pass_way     = b3_hit_way;
+    cmd.prefetch     = is_prefetch;
+
+    // a sweep step brings its own command
     if (sweep_active) cmd = sweep_cmd;
   end
 

@@ -71,9 +71,9 @@ module iv_bank_decide_err
   assign state_fix = (is_lead || is_drain || is_tagfix) && (single_error != '0) &&
       (any_tag_error == '0) && !(is_lead && double_error != '0);
 
-  assign tagfix_req = (any_tag_error != '0);
+  assign tagfix_req  = (any_tag_error != '0);
   assign tagfix_line = b3_flit.line;
-  assign tagfix_way = error_way;
+  assign tagfix_way  = error_way;
 
   always_comb begin
     err_valid      = 1'b0;

@@ -87,7 +87,6 @@ module iv_bank_decide_outcome
   // ===========================================================================
   // Outcome
   // ===========================================================================
-
   // Whether the flit responds, and whether a hit rewrites its way, are formed
   // apart from the victim choice so that the response, the state write and
   // the list push do not wait for it.
@@ -100,13 +99,13 @@ module iv_bank_decide_outcome
   logic counted;
   logic io_alloc;
   logic io_merge;
-
   logic handover;
 
-  assign handover = own_walk && b3_flit.token && (b3_flit.entry != b3_flit.walk.entry);
+  assign handover   = own_walk && b3_flit.token && (b3_flit.entry != b3_flit.walk.entry);
   assign lead_clear = is_lead && supported && !park_match && !locked && !held &&
       !alloc_turn_park && !pin_turn_wait;
-  assign recall = lead_clear && b3_hit && hit_double;
+  assign recall     = lead_clear && b3_hit && hit_double;
+
   // A walk serves every bucket, and every fill, recall or new bucket on the
   // way, with its own HASH entry, which keeps the chain lock meanwhile.
   // A walk that replays at the head of another entry's lock list may pass
@@ -115,18 +114,21 @@ module iv_bank_decide_outcome
   assign hit_entry = own_walk ? !handover :
       (reuse || (free_valid && (entry_spare || !is_update)));
   assign clean_hit = lead_clear && b3_hit && !hit_double && dir_out.respond;
+
   // A Probe with the pin flag walks under a HASH entry like an update, so
   // each bucket it reads stays locked until it is rejected or pinned.
   assign pin_probe = is_probe && req.pin && from_engine;
-  assign pin_pass = own_walk && b3_flit.walk.pin_pass;
-  assign passes = clean_hit && is_probe && !pin_probe;
+  assign pin_pass  = own_walk && b3_flit.walk.pin_pass;
+  assign passes    = clean_hit && is_probe && !pin_probe;
   assign atomic_go = clean_hit && is_atomic && hit_entry;
+
   // An update takes a HASH entry at its first bucket and keeps it to the end.
   // An insert or upsert is counted as unfinished at its first decide, whatever
   // it then waits for, unless it is held there because the free overflow
   // lines do not exceed the older unfinished ones. Allocation and TABLE_FULL
   // then follow acceptance order.
   assign counted = (req.opcode == OP_INSERT) || (req.opcode == OP_UPSERT_ADD);
+
   // Once one is held, later ones of the table are held behind it, so none is
   // counted ahead of an older one.
   assign table_waits = held_count[req.table_id] != '0;
@@ -134,29 +136,34 @@ module iv_bank_decide_outcome
   assign arrival = is_lead && supported && counted && !b3_flit.walk.counted;
   assign held = arrival && (alloc_hold || count_full || (table_waits && !b3_flit.walk.waited));
   assign update_alloc = clean_hit && (is_update || pin_probe) && !own_walk && hit_entry && !held;
+
   // A walk that finds an older hash operation parked on its bucket for lack
   // of an entry, once its own entry has filled or recalled the bucket, hands
   // the line back: the entry serves the head again and the walk parks on the
   // resource list behind it, so the parked operation reads the bucket first.
   // The pass that pins a flagged probe's bucket never hands it back, because
   // the bucket must not change between its read and the pin.
-  assign yield = clean_hit && (is_update || pin_probe) && own_walk && res_hash_match &&
+  assign yield        = clean_hit && (is_update || pin_probe) && own_walk && res_hash_match &&
       (b3_flit.walk.step == STEP_WALK) && !pin_pass;
-  assign update_go = update_alloc || (clean_hit && (is_update || pin_probe) && own_walk &&
+  assign update_go    = update_alloc || (clean_hit && (is_update || pin_probe) && own_walk &&
       !alloc_step && !yield);
   assign bucket_alloc = (action == ACT_ALLOC);
+
   // A host write that covers the line is allocated without a fetch. A partial
   // one is merged under its own entry, which it waits for if none is free.
-  assign io_alloc = is_io_write && io_full;
-  assign io_merge = clean_hit && is_io_write && !io_full;
+  assign io_alloc      = is_io_write && io_full;
+  assign io_merge      = clean_hit && is_io_write && !io_full;
   assign io_merge_wait = io_merge && !hit_entry;
-  assign io_launch = (action == ACT_MERGE);
+  assign io_launch     = (action == ACT_MERGE);
+
   assign alloc_miss = bucket_alloc && !b3_hit;
   assign responds   = is_lead && !is_prefetch && (!supported ||
       (lead_clear && (b3_hit ? (!hit_double && dir_out.respond && line_op && !io_merge_wait) :
       no_fetch)));
-  // An atomic leaves its line dirty with no copy in any L1.
-  assign hit_write  = lead_clear && b3_hit && (hit_double ? hit_entry :
+
+  // An atomic or bucket update rewrites the hit way, which leaves the line
+  // dirty with no copy in any L1.
+  assign hit_write = lead_clear && b3_hit && (hit_double ? hit_entry :
       (dir_out.respond ? ((is_atomic || is_update) ? (atomic_go || update_go || (yield && applied)) :
       ((dir_out.state_write || applied || pin_write) && !io_merge_wait)) :
       (hit_entry && applied)));

@@ -79,14 +79,18 @@ module iv_bank_decide_rsp
   logic       hash_answer;
 
   // a bucket pass or an atomic keeps one credit for its later answer
-  assign beats_used   = (passes || atomic_go || update_go) ? 2'd1 :
+  assign beats_used = (passes || atomic_go || update_go) ? 2'd1 :
       (!responds ? 2'd0 : (respond_data ? 2'd2 : 2'd1));
   assign rsp_return = is_req ? (b3_flit.rsp_credits - beats_used) : 2'd0;
 
   // hash answers are not counted for the snoop-after-response rule
-  assign hash_answer = is_hash_op(req.opcode);
+  assign hash_answer  = is_hash_op(req.opcode);
   assign commit_valid = (responds || atomic_go) && from_engine && !hash_answer;
-  assign pass_launch = passes || update_go;
+
+  // ===========================================================================
+  // Launches and parked walks
+  // ===========================================================================
+  assign pass_launch       = passes || update_go;
   assign launch_pin_status = pin_status;
 
   always_comb begin
@@ -143,7 +147,9 @@ module iv_bank_decide_rsp
   assign launch_way    = b3_hit_way;
   assign commit_port   = req.src[PORT_W-1:0];
 
-
+  // ===========================================================================
+  // Response header and data array operation
+  // ===========================================================================
   always_comb begin
     rsp_op                 = '0;
     rsp_op.valid           = responds;

@@ -202,13 +202,13 @@ module iv_bank_hash
   walk_t                    held_walk;
   req_class_e               held_class;
 
-  assign dec_tag = hash_if.dec.tag[CTX_W-1:0];
-  assign held_walk = ctx_walk[dec_tag];
-  assign held_class = pass_class(CLS_UPDATE, held_walk.hashing, held_walk.step, held_walk.rewrite);
-  assign dec_req = ctx_req[dec_tag];
-  assign dec_update = held_walk.hashing;
+  assign dec_tag     = hash_if.dec.tag[CTX_W-1:0];
+  assign held_walk   = ctx_walk[dec_tag];
+  assign held_class  = pass_class(CLS_UPDATE, held_walk.hashing, held_walk.step, held_walk.rewrite);
+  assign dec_req     = ctx_req[dec_tag];
+  assign dec_update  = held_walk.hashing;
   assign dec_revisit = hash_if.dec_valid && (hash_if.dec.kind == HASH_REVISIT);
-  assign dec_new = hash_if.dec_valid && (hash_if.dec.kind == HASH_NEW_BUCKET);
+  assign dec_new     = hash_if.dec_valid && (hash_if.dec.kind == HASH_NEW_BUCKET);
   // A pass that needs a line before its turn takes none. It parks on its own
   // entry and reads its tail again once every older ticket is resolved.
   assign dec_wait = dec_new && !turn_q;
@@ -222,9 +222,9 @@ module iv_bank_hash
   // the same bucket, this time with them.
   assign dec_retry = hash_if.dec_valid && (hash_if.dec.kind == HASH_DONE) &&
       (hash_if.dec.write_beats != '0) && dec_update && (held_class != CLS_UPDATE);
-  assign dec_next = (hash_if.dec_valid && (hash_if.dec.kind == HASH_NEXT)) || dec_revisit ||
+  assign dec_next  = (hash_if.dec_valid && (hash_if.dec.kind == HASH_NEXT)) || dec_revisit ||
       (dec_new && alloc_ok) || dec_pin || dec_retry || dec_wait;
-  assign dec_done = hash_if.dec_valid && !dec_next;
+  assign dec_done  = hash_if.dec_valid && !dec_next;
   assign dec_write = dec_done && dec_update && (hash_if.dec.kind == HASH_DONE) &&
       (hash_if.dec.write_beats != '0);
 
@@ -286,6 +286,7 @@ module iv_bank_hash
 
   // the answer arrives with the decision
   logic unused_alloc_done;
+
   assign unused_alloc_done = alloc_done;
 
   // ---------------------------------------------------------------------------
@@ -351,9 +352,9 @@ module iv_bank_hash
     end
   end
 
-  assign late_we = write0_q || write1_q;
-  assign late_set = write_set_q;
-  assign late_way = write_way_q;
+  assign late_we   = write0_q || write1_q;
+  assign late_set  = write_set_q;
+  assign late_way  = write_way_q;
   assign late_beat = write1_q;
   assign late_code = write1_q ? code_q[DCODE_W+:DCODE_W] : code_q[0+:DCODE_W];
 
@@ -362,7 +363,7 @@ module iv_bank_hash
   // ---------------------------------------------------------------------------
   // The pass lock ends when the pass is decided, or with the rewrite, which
   // also ends the walk.
-  assign pass_clear = dec_next && dec_update && !dec_pin;
+  assign pass_clear       = dec_next && dec_update && !dec_pin;
   assign pass_clear_entry = held_walk.entry;
 
   // The bucket that holds the first free slot, and a tail that a new bucket
@@ -372,13 +373,13 @@ module iv_bank_hash
       (hash_if.dec.free_valid && !held_walk.free_valid));
   assign keep_line = dec_new ? hash_if.dec.line : hash_if.dec.free_line;
 
-  assign walk_done = dec_done && dec_update && !dec_write;
-  assign walk_done_entry = held_walk.entry;
-  assign walk_done_late = write1_q;
+  assign walk_done            = dec_done && dec_update && !dec_write;
+  assign walk_done_entry      = held_walk.entry;
+  assign walk_done_late       = write1_q;
   assign walk_done_late_entry = write_entry_q;
+
   // A flagged probe that hits hands the turn on when its pin pass commits.
   assign pin_turn_walk_end = dec_done && held_walk.pin_ticketed && !held_walk.pin_pass;
-
 
   // ---------------------------------------------------------------------------
   // Next bucket

@@ -41,6 +41,7 @@ module iv_bank_issue
     input  logic [LINE_ADDR_W-1:0] scrub_line,
     input  logic [      WAY_W-1:0] scrub_way,
     output logic                   scrub_take,
+
     // sweep steps
     input  logic       sweep_valid,
     input  bank_flit_t sweep_flit,
@@ -63,9 +64,9 @@ module iv_bank_issue
     input  logic [RC_CNT_W-1:0] hash_live,
 
     // parking space and response queue
-    input logic [RB_W:0] rb_free,
-    input logic [$clog2(RSP_DEPTH+1)-1:0] rsp_credits,
-    output logic [BEAT_COUNT_W-1:0] rsp_reserve,
+    input  logic                  [RB_W:0] rb_free,
+    input  logic [$clog2(RSP_DEPTH+1)-1:0] rsp_credits,
+    output logic        [BEAT_COUNT_W-1:0] rsp_reserve,
 
     // lookup read
     output logic                        rd_en,
@@ -180,21 +181,21 @@ module iv_bank_issue
     return '0;
   endfunction
 
-  req_class_e new_class;
-  req_class_e replay_class;
-  req_class_e recirc_class;
-  req_class_e flit_class;
-  logic       new_free;
-  logic       replay_free;
-  logic       recirc_free;
-  logic       prefetch_free;
+  req_class_e        new_class;
+  req_class_e        replay_class;
+  req_class_e        recirc_class;
+  req_class_e        flit_class;
+  logic              new_free;
+  logic              replay_free;
+  logic              recirc_free;
+  logic              prefetch_free;
   logic [RC_CNT_W:0] hash_pipe;
-  logic [2:0] hash_stage_q;
-  logic       hash_room;
-  logic       is_hash_flit;
-  logic       replay_room;
-  logic       new_room;
-  logic       scrub_free;
+  logic        [2:0] hash_stage_q;
+  logic              hash_room;
+  logic              is_hash_flit;
+  logic              replay_room;
+  logic              new_room;
+  logic              scrub_free;
 
   assign new_class    = req_class(in_head.src < SRC_W'(NUM_PORTS), in_head.opcode);
   assign replay_class = pass_class(req_class(rp_flit.req.src < SRC_W'(NUM_PORTS),
@@ -387,12 +388,12 @@ module iv_bank_issue
     end
   end
 
-  assign issue       = pick_follow_queue || pick_follow_replay || pick_drain || pick_tagfix ||
+  assign issue      = pick_follow_queue || pick_follow_replay || pick_drain || pick_tagfix ||
       pick_scrub || pick_replay || pick_recirc || pick_new || pick_prefetch || pick_sweep;
-  assign in_pop = pick_new || pick_follow_queue;
-  assign rp_take = pick_replay || pick_follow_replay;
+  assign in_pop     = pick_new || pick_follow_queue;
+  assign rp_take    = pick_replay || pick_follow_replay;
   assign drain_take = pick_drain;
-  assign rc_take = pick_recirc;
+  assign rc_take    = pick_recirc;
   assign scrub_take = pick_scrub;
   assign sweep_take = pick_sweep;
 
@@ -441,7 +442,7 @@ module iv_bank_issue
     end
     flit.set = SET_W'(flit.line[BANK_BITS+:SET_BITS]);
 
-    // a request may answer with a line; the write-back ack needs one beat
+    // a one-flit request may answer with a line, a two-flit one with one beat
     flit.rsp_credits = 2'd0;
     if (flit.op == BOP_REQ && !flit.follower && !pick_prefetch) begin
       flit.rsp_credits = flit.pair ? 2'd1 : 2'd2;

@@ -25,13 +25,13 @@ module iv_bank_lookup
     input logic [tag_row_w(NUM_WAYS, TAG_W)-1:0] b2_tag_row,
 
     // row writes, for the bypass
-    input logic                               b3_tag_we,
-    input logic [       $clog2(NUM_SETS)-1:0] b3_tag_set,
-    input logic [     tag_row_w(NUM_WAYS, TAG_W)-1:0] b3_tag_wrow,
-    input logic                               b4_state_we,
-    input logic [       $clog2(NUM_SETS)-1:0] b4_state_set,
-    input logic [NUM_WAYS*(STATE_CODE_W)-1:0] b4_state_wrow,
-    input logic [                 PLRU_W-1:0] b4_plru_wrow,
+    input logic                                   b3_tag_we,
+    input logic [           $clog2(NUM_SETS)-1:0] b3_tag_set,
+    input logic [ tag_row_w(NUM_WAYS, TAG_W)-1:0] b3_tag_wrow,
+    input logic                                   b4_state_we,
+    input logic [           $clog2(NUM_SETS)-1:0] b4_state_set,
+    input logic     [NUM_WAYS*(STATE_CODE_W)-1:0] b4_state_wrow,
+    input logic [                     PLRU_W-1:0] b4_plru_wrow,
 
     // stage B2, for parking-space accounting and the class mask
     output logic              b2_new,
@@ -43,7 +43,7 @@ module iv_bank_lookup
     // stage B3
     output logic                                     b3_valid,
     output bank_flit_t                               b3_flit,
-    output logic       [     tag_row_w(NUM_WAYS, TAG_W)-1:0] b3_tag_row,
+    output logic   [ tag_row_w(NUM_WAYS, TAG_W)-1:0] b3_tag_row,
     output logic       [NUM_WAYS*(STATE_CODE_W)-1:0] b3_state_code,
     output logic       [                 PLRU_W-1:0] b3_plru,
     output logic                                     b3_same_set,
@@ -84,10 +84,10 @@ module iv_bank_lookup
     b2_plru_raw  <= b1_plru_row;
   end
 
-  assign b2_new = b2_valid && b2_flit.new_slot;
-  assign b2_flit_set = b2_flit.set;
-  assign b2_src = b2_flit.req.src;
-  assign b2_fill_read = b2_valid && (b2_flit.op == BOP_DRAIN || b2_flit.op == BOP_SNPWR);
+  assign b2_new        = b2_valid && b2_flit.new_slot;
+  assign b2_flit_set   = b2_flit.set;
+  assign b2_src        = b2_flit.req.src;
+  assign b2_fill_read  = b2_valid && (b2_flit.op == BOP_DRAIN || b2_flit.op == BOP_SNPWR);
   assign b2_fill_entry = b2_flit.entry;
 
   // ---------------------------------------------------------------------------

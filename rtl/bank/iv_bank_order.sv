@@ -86,8 +86,8 @@ module iv_bank_order
   // ===========================================================================
   // Turns
   // ===========================================================================
-  assign early_turn = (early_ticket == oldest);
-  assign alloc_turn_park  = b3_lead && b3_walk.hashing && b3_walk.alloc_wait &&
+  assign early_turn      = (early_ticket == oldest);
+  assign alloc_turn_park = b3_lead && b3_walk.hashing && b3_walk.alloc_wait &&
       (b3_walk.alloc_ticket != oldest);
 
   // ===========================================================================

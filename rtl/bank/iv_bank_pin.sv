@@ -53,6 +53,7 @@ module iv_bank_pin
   assign asks        = lead && from_engine && (pin_op || flag_read);
   assign hit_pinned  = hit && hit_pinned_in;
 
+  // pinned ways in the set
   logic [WAY_COUNT_W-1:0] set_count;
 
   always_comb begin

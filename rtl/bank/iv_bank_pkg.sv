@@ -72,11 +72,11 @@ package iv_bank_pkg;
   // Wait lists, linked through the replay buffer
   // ---------------------------------------------------------------------------
   typedef enum logic [2:0] {
-    LIST_LOCK = 3'd0,  // waiters on an entry's line lock
-    LIST_WAY  = 3'd1,  // waiters for a free way in the entry's set
-    LIST_RES  = 3'd2,  // waiters for a free entry or write-back slot
-    LIST_HOLD = 3'd3,  // updates waiting for older ones to finish, in arrival order
-    LIST_PIN_TURN = 3'd4  // pin requests waiting for their turn, in ticket order
+    LIST_LOCK     = 3'd0,  // waiters on an entry's line lock
+    LIST_WAY      = 3'd1,  // waiters for a free way in the entry's set
+    LIST_RES      = 3'd2,  // waiters for a free entry or write-back slot
+    LIST_HOLD     = 3'd3,  // updates waiting for older ones to finish, in arrival order
+    LIST_PIN_TURN = 3'd4   // pin requests waiting for their turn, in ticket order
   } list_kind_e;
 
   typedef struct packed {

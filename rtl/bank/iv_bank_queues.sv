@@ -33,7 +33,7 @@ module iv_bank_queues
 
   localparam int RSP_CNT_W = $clog2(RSP_DEPTH + 1);
 
-  // the credit counter keeps pushes within the queue, the checker asserts it
+  // the credits keep every push within the queue, as the checker asserts
   logic rsp_push_ready;
   logic rsp_pop;
   // occupancy is tracked by the credit counter instead

@@ -23,7 +23,7 @@ module iv_bank_victim
 
     // stage B3 set contents
     input logic           [      $clog2(NUM_SETS)-1:0] set,
-    input logic           [    tag_row_w(NUM_WAYS, TAG_W)-1:0] tag_row,
+    input logic      [ tag_row_w(NUM_WAYS, TAG_W)-1:0] tag_row,
     input logic           [              NUM_WAYS-1:0] tag_valid,
     input iv_line_state_t                              way_state   [NUM_WAYS],
     input logic           [              NUM_WAYS-1:0] double_error,
@@ -67,9 +67,9 @@ module iv_bank_victim
     class_mask <= cfg.part_mask[b2_class][NUM_WAYS-1:0];
   end
 
-  assign open_ways = ~pinned & ~way_locked;
-  assign in_class = open_ways & class_mask;
-  assign widened = (in_class == '0) && (open_ways != '0);
+  assign open_ways  = ~pinned & ~way_locked;
+  assign in_class   = open_ways & class_mask;
+  assign widened    = (in_class == '0) && (open_ways != '0);
   assign candidates = widened ? open_ways : in_class;
   assign pick_from  = ((candidates & ~tag_valid) != '0) ? (candidates & ~tag_valid) :
       candidates;

@@ -43,21 +43,21 @@ module iv_bank_write
     input logic           sweep_drop,
 
     // rows after the bypass
-    input logic [              PLRU_W-1:0] plru_bits,
-    input logic [NUM_WAYS*STATE_CODE_W-1:0] code_row,
-    input logic [   tag_row_w(NUM_WAYS, TAG_W)-1:0] tag_row,
+    input logic [                     PLRU_W-1:0] plru_bits,
+    input logic       [NUM_WAYS*STATE_CODE_W-1:0] code_row,
+    input logic [ tag_row_w(NUM_WAYS, TAG_W)-1:0] tag_row,
 
     // writes decided at B3
-    output logic                               way_write,
-    output logic [         $clog2(NUM_WAYS)-1:0] write_way,
-    output logic                               state_we,
-    output logic                               tag_we,
-    output logic [         $clog2(NUM_SETS)-1:0] tag_set,
-    output logic [     tag_row_w(NUM_WAYS, TAG_W)-1:0] tag_wrow,
+    output logic                                   way_write,
+    output logic [           $clog2(NUM_WAYS)-1:0] write_way,
+    output logic                                   state_we,
+    output logic                                   tag_we,
+    output logic [           $clog2(NUM_SETS)-1:0] tag_set,
+    output logic [ tag_row_w(NUM_WAYS, TAG_W)-1:0] tag_wrow,
 
     // state row write, merged in B4
     output logic                               b4_state_we,
-    output logic [         $clog2(NUM_SETS)-1:0] b4_state_set,
+    output logic [       $clog2(NUM_SETS)-1:0] b4_state_set,
     output logic [  NUM_WAYS*STATE_CODE_W-1:0] b4_state_wrow,
     output logic [                 PLRU_W-1:0] b4_plru_wrow
 );
@@ -86,8 +86,8 @@ module iv_bank_write
   // ===========================================================================
   // State row
   // ===========================================================================
-  // A recalled line restarts clean with no sharers and is treated as dirty,
-  // so its data reaches memory on eviction. An atomic or a bucket update
+  // A recalled line restarts with no sharers and is marked dirty, so its
+  // data reaches memory on eviction. An atomic or a bucket update
   // leaves its line dirty with no copy in any L1.
   iv_line_state_t                   write_state;
   iv_line_state_t                   recall_state;
@@ -97,6 +97,7 @@ module iv_bank_write
   always_comb begin
     recall_state       = '0;
     recall_state.dirty = 1'b1;
+
     atomic_state           = dir_state;
     atomic_state.sharers   = '0;
     atomic_state.exclusive = 1'b0;
@@ -168,7 +169,7 @@ module iv_bank_write
   // ===========================================================================
   assign tag_entry = is_drain ?
       {^{1'b1, line[BANK_BITS+SET_BITS+:TAG_W]}, 1'b1, line[BANK_BITS+SET_BITS+:TAG_W]} : '0;
-  assign tag_we = is_drain || fix_now || sweep_drop;
+  assign tag_we  = is_drain || fix_now || sweep_drop;
   assign tag_set = set;
 
   always_comb begin
