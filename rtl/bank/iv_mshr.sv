@@ -17,7 +17,7 @@ module iv_mshr
     input  b3_cmd_t                        cmd,
     input  bank_flit_t                     b3_flit,
     // set of the flit in B2, for the set checks of the next cycle
-    input  logic           [      SET_W-1:0] b2_set,
+    input  logic           [    SET_W-1:0] b2_set,
     output logic           [NUM_MSHRS-1:0] lock_match,
     output logic           [NUM_MSHRS-1:0] chain_match,
     output logic           [ NUM_WAYS-1:0] way_locked,
@@ -43,7 +43,7 @@ module iv_mshr
     // what a parking flit leaves in the replay buffer
     input  iv_req_beat_t                   park_req,
     input  walk_t                          park_walk,
-    input  logic           [LINE_ADDR_W-1:0] park_line,
+    input  logic         [LINE_ADDR_W-1:0] park_line,
 
     // new overflow bucket beats written into an entry's fill buffer
     input  logic                           image_we,
@@ -66,7 +66,7 @@ module iv_mshr
     input  logic                           pass_clear,
     input  logic           [   MSHR_W-1:0] pass_clear_entry,
     input  logic                           keep_set,
-    input  logic           [LINE_ADDR_W-1:0] keep_line_in,
+    input  logic         [LINE_ADDR_W-1:0] keep_line_in,
     input  logic                           walk_done,
     input  logic           [   MSHR_W-1:0] walk_done_entry,
     input  logic                           walk_done_late,
@@ -162,7 +162,7 @@ module iv_mshr
 
   // fill
   logic           [  NUM_MSHRS-1:0] rd_pending;
-  logic           [ BEAT_COUNT_W-1:0] fill_beats    [NUM_MSHRS];
+  logic         [ BEAT_COUNT_W-1:0] fill_beats    [NUM_MSHRS];
   logic           [  NUM_MSHRS-1:0] fill_error;
   logic           [  NUM_MSHRS-1:0] has_wb;
   logic           [       WB_W-1:0] wb_index      [NUM_MSHRS];
@@ -244,6 +244,7 @@ module iv_mshr
       .way_owner_valid(way_owner_valid),
       .wb_way_held    (wb_way_held)
   );
+
   // ===========================================================================
   // Wait lists and replay buffer
   // ===========================================================================
@@ -498,6 +499,7 @@ module iv_mshr
       .valid        (valid),
       .victim_line  (victim_line)
   );
+
   // ===========================================================================
   // Write-back buffer
   // ===========================================================================

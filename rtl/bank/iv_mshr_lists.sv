@@ -61,7 +61,7 @@ module iv_mshr_lists
     output logic [       RB_W:0] rb_free,
 
     // parked requests, for sweeps
-    output logic [    RB_SLOTS-1:0] parked,
+    output logic [   RB_SLOTS-1:0] parked,
     output logic [LINE_ADDR_W-1:0] parked_line [RB_SLOTS],
 
     // replays into the issue stage
@@ -112,7 +112,7 @@ module iv_mshr_lists
   // ===========================================================================
   // Slot and list state
   // ===========================================================================
-  // Slot arrays have a power-of-two depth; slots from RB_SLOTS up are never
+  // Slot arrays have a power-of-two depth. Slots from RB_SLOTS up are never
   // written and stay empty.
   logic      [ SLOT_DEPTH-1:0] slot_valid;
   logic      [ SLOT_DEPTH-1:0] slot_tail;
@@ -129,7 +129,7 @@ module iv_mshr_lists
   logic                        res_wake_q;
   logic                        rb_taken_q;
   logic                        rb_given_q;
-  logic      [        RB_W:0] rb_count;
+  logic      [         RB_W:0] rb_count;
   logic                        hold_armed;
   logic                        pin_turn_armed;
   logic      [  NUM_MSHRS-1:0] way_armed;
@@ -253,10 +253,10 @@ module iv_mshr_lists
   // write can change a parked request.
   for (genvar i = 0; i < SLOT_DEPTH; i++) begin : g_push
     if (i < RB_SLOTS) begin : g_used
-      assign push_onehot[i] = do_push && (push_slot == slot_t'(i));
-      assign new_onehot[i] = !slot_valid[i] && (free_slot == slot_t'(i));
+      assign push_onehot[i]    = do_push && (push_slot == slot_t'(i));
+      assign new_onehot[i]     = !slot_valid[i] && (free_slot == slot_t'(i));
       assign restore_onehot[i] = cmd.valid && cmd.slot_valid_replay && (own_slot == slot_t'(i));
-      assign tail_hit[i]    = link_valid_q && slot_valid[i] && slot_tail[i] &&
+      assign tail_hit[i]       = link_valid_q && slot_valid[i] && slot_tail[i] &&
           (slot_list[i] == link_list_q) && (link_slot_q != slot_t'(i));
     end else begin : g_unused
       assign push_onehot[i] = 1'b0;
@@ -265,10 +265,10 @@ module iv_mshr_lists
     end
   end
 
-  assign lock_push = push_select[NUM_MSHRS-1:0];
-  assign way_push  = push_select[2*NUM_MSHRS-1:NUM_MSHRS];
-  assign res_pop   = do_pop && pop_select[RES_LIST];
-  assign hold_leave = do_pop && pop_select[HOLD_LIST];
+  assign lock_push      = push_select[NUM_MSHRS-1:0];
+  assign way_push       = push_select[2*NUM_MSHRS-1:NUM_MSHRS];
+  assign res_pop        = do_pop && pop_select[RES_LIST];
+  assign hold_leave     = do_pop && pop_select[HOLD_LIST];
   assign pin_turn_leave = do_pop && pop_select[PIN_TURN_LIST];
 
   // ---------------------------------------------------------------------------
@@ -346,19 +346,19 @@ module iv_mshr_lists
   // ===========================================================================
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      slot_valid <= '0;
-      slot_tail  <= '0;
-      link_valid_q <= 1'b0;
-      filled     <= '0;
-      inflight   <= '0;
-      res_armed  <= 1'b0;
-      res_wake_q <= 1'b0;
-      hold_armed <= 1'b0;
+      slot_valid     <= '0;
+      slot_tail      <= '0;
+      link_valid_q   <= 1'b0;
+      filled         <= '0;
+      inflight       <= '0;
+      res_armed      <= 1'b0;
+      res_wake_q     <= 1'b0;
+      hold_armed     <= 1'b0;
       pin_turn_armed <= 1'b0;
-      way_armed  <= '0;
-      rb_count   <= (RB_W + 1)'(RB_SLOTS);
-      rb_taken_q <= 1'b0;
-      rb_given_q <= 1'b0;
+      way_armed      <= '0;
+      rb_count       <= (RB_W + 1)'(RB_SLOTS);
+      rb_taken_q     <= 1'b0;
+      rb_given_q     <= 1'b0;
       for (int l = 0; l < NUM_LISTS; l++) head[l] <= '0;
       for (int i = 0; i < SLOT_DEPTH; i++) begin
         slot_next[i] <= '0;
@@ -413,12 +413,13 @@ module iv_mshr_lists
       inflight <= (inflight & ~((cmd.valid && cmd.release_list) ? pop_select : '0)) |
           (launch ? grant : '0);
 
-      // the resource list replays once per freed resource or departure
-      // A head that parks again goes to the tail and lets the next one try.
-      // Requests that follow a held update wait there too, so a departure
-      // from the hold list also wakes it. Events and departures are known
-      // late in decide, so a wake is registered first and counts as armed a
-      // cycle later, which is when the armed flag would have shown it.
+      // The resource list replays once per freed resource or departure. A head
+      // that parks again goes to the tail and lets the next one try. Requests
+      // that follow a held update or a waiting pin request wait there too, so a
+      // departure from the hold or turn list also wakes it. Events and
+      // departures are known late in decide, so a wake is registered first and
+      // counts as armed a cycle later, which is when the armed flag would have
+      // shown it.
       res_wake_q <= (res_pop && !(own_tail && push_select[RES_LIST])) || hold_leave ||
           pin_turn_leave;
       if (launch && grant[RES_LIST]) res_armed <= 1'b0;

@@ -18,7 +18,7 @@ module iv_mshr_offer
     output logic                          drain_valid,
     output logic        [      WAY_W-1:0] drain_way,
     input  logic                          drain_take,
-    input  logic        [ BEAT_COUNT_W-1:0] fill_beats   [NUM_MSHRS],
+    input  logic      [ BEAT_COUNT_W-1:0] fill_beats   [NUM_MSHRS],
     output logic        [  NUM_MSHRS-1:0] fill_busy,
     output logic        [LINE_ADDR_W-1:0] fill_line    [NUM_MSHRS],
     input  logic        [  NUM_MSHRS-1:0] job_active,
@@ -94,6 +94,7 @@ module iv_mshr_offer
 
   assign drain_valid = (offer_hot_q & (drain_ready | snpwr_ready)) != '0;
   assign drain_entry = MSHR_W'(offer_entry_q);
+
   // ===========================================================================
   // Sweep progress
   // ===========================================================================
@@ -103,6 +104,5 @@ module iv_mshr_offer
     assign fill_busy[e] = valid[e] && busy[e] && (kind[e] == KIND_FILL || kind[e] == KIND_ALLOC);
     assign fill_line[e] = line[e];
   end
-
 
 endmodule

@@ -11,7 +11,7 @@ module iv_mshr_pick
 ) (
     input  logic                                 clk,
     input  logic                                 rst_n,
-    iv_bank_mem_if.bank                   mem,
+    iv_bank_mem_if.bank                          mem,
     // only the entry fields of the command and the snoop completion are read
     /* verilator lint_off UNUSEDSIGNAL */
     input  b3_cmd_t                              cmd,
@@ -65,15 +65,15 @@ module iv_mshr_pick
     end
   end
 
-  assign job_valid = job_pick_valid;
-  assign job.entry = MSHR_W'(job_pick);
+  assign job_valid   = job_pick_valid;
+  assign job.entry   = MSHR_W'(job_pick);
   assign job.line    = (kind[job_pick] == KIND_FILL || kind[job_pick] == KIND_ALLOC) ?
       victim_line[job_pick] : line[job_pick];
-  assign job.kind = job_kind[job_pick];
+  assign job.kind    = job_kind[job_pick];
   assign job.targets = job_targets[job_pick];
 
-
-  assign done_index = done.entry[ENTRY_BITS-1:0];
+  // completions and snoop data
+  assign done_index  = done.entry[ENTRY_BITS-1:0];
   assign snoop_index = snoop_data.entry[ENTRY_BITS-1:0];
   assign snoop_to_wb = (kind[snoop_index] == KIND_FILL) || (kind[snoop_index] == KIND_ALLOC);
 

@@ -64,18 +64,21 @@ module iv_mshr_wb
 
   localparam int BEAT_ADDR_W = WB_W + 1;
 
-  logic [ WB_ENTRIES-1:0] valid;
-  logic [LINE_ADDR_W-1:0] line     [WB_ENTRIES];
-  logic [ WB_ENTRIES-1:0] dirty;
-  logic [ WB_ENTRIES-1:0] is_moved;
-  logic [ WB_ENTRIES-1:0] job_wait;
+  logic [    WB_ENTRIES-1:0] valid;
+  logic    [LINE_ADDR_W-1:0] line     [WB_ENTRIES];
+  logic [    WB_ENTRIES-1:0] dirty;
+  logic [    WB_ENTRIES-1:0] is_moved;
+  logic [    WB_ENTRIES-1:0] job_wait;
   logic [BEATS_PER_LINE-1:0] poison   [WB_ENTRIES];
-  logic [ WB_ENTRIES-1:0] keep;
-  logic [      SET_W-1:0] keep_set [WB_ENTRIES];
-  logic [      WAY_W-1:0] keep_way [WB_ENTRIES];
+  logic [    WB_ENTRIES-1:0] keep;
+  logic [         SET_W-1:0] keep_set [WB_ENTRIES];
+  logic [         WAY_W-1:0] keep_way [WB_ENTRIES];
 
   assign busy = valid;
 
+  // ---------------------------------------------------------------------------
+  // Kept ways
+  // ---------------------------------------------------------------------------
   // The kept sets are compared with the set of the flit in B2 and the results
   // registered, and an entry allocated at the end of that cycle uses the
   // registered compare of its allocation set instead.
