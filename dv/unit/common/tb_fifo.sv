@@ -3,115 +3,10 @@
 // -----------------------------------------------------------------------------
 
 module tb_fifo_lane #(
+    parameter bit HEAD           = 1'b0,
     parameter int DEPTH          = 3,
     parameter bit REGISTER_READY = 1'b0,
     parameter bit READY_AT_RESET = 1'b0
-) (
-    input  logic clk,
-    input  logic rst_n,
-    output int   errors,
-    output int   transfers
-);
-
-  localparam int WIDTH = 16;
-  localparam int CNT_W = $clog2(DEPTH + 1);
-
-  logic             push_valid;
-  logic             push_ready;
-  logic [WIDTH-1:0] push_data;
-  logic             pop_valid;
-  logic             pop_ready;
-  logic [WIDTH-1:0] pop_data;
-  logic [CNT_W-1:0] count;
-
-  logic [WIDTH-1:0] model      [$];
-  int               push_bias;
-  logic             first_cycle;
-
-  iv_fifo #(
-      .WIDTH         (WIDTH),
-      .DEPTH         (DEPTH),
-      .REGISTER_READY(REGISTER_READY),
-      .READY_AT_RESET(READY_AT_RESET)
-  ) u_dut (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .push_valid(push_valid),
-      .push_ready(push_ready),
-      .push_data (push_data),
-      .pop_valid (pop_valid),
-      .pop_ready (pop_ready),
-      .pop_data  (pop_data),
-      .count     (count)
-  );
-
-  initial begin
-    errors     = 0;
-    transfers  = 0;
-    push_valid = 1'b0;
-    pop_ready  = 1'b0;
-    push_data  = '0;
-    push_bias  = 50;
-  end
-
-  // ---------------------------------------------------------------------------
-  // Stimulus, phases of filling and draining
-  // ---------------------------------------------------------------------------
-  // A producer behind a registered ready pushes only while it is asserted.
-  always @(negedge clk) begin
-    if (rst_n) begin
-      if ($urandom_range(0, 99) == 0) push_bias = $urandom_range(10, 90);
-      push_valid = ($urandom_range(0, 99) < push_bias);
-      if (REGISTER_READY) push_valid = push_valid && push_ready;
-      pop_ready = ($urandom_range(0, 99) >= push_bias);
-      push_data = WIDTH'($urandom);
-    end else begin
-      push_valid = 1'b0;
-    end
-  end
-
-  // ---------------------------------------------------------------------------
-  // Checks
-  // ---------------------------------------------------------------------------
-  // The registered ready shows its reset value in the first cycle after reset.
-  always @(posedge clk) begin
-    first_cycle <= !rst_n;
-    if (rst_n) begin
-      if (int'(count) != model.size()) begin
-        $error("DEPTH %0d: count %0d, model holds %0d", DEPTH, count, model.size());
-        errors++;
-      end
-      if (REGISTER_READY && first_cycle) begin
-        if (push_ready != READY_AT_RESET) begin
-          $error("DEPTH %0d: push_ready %0b after reset", DEPTH, push_ready);
-          errors++;
-        end
-      end else if (push_ready != (model.size() < DEPTH)) begin
-        $error("DEPTH %0d: push_ready %0b with %0d held", DEPTH, push_ready, model.size());
-        errors++;
-      end
-      if (pop_valid != (model.size() > 0)) begin
-        $error("DEPTH %0d: pop_valid %0b with %0d held", DEPTH, pop_valid, model.size());
-        errors++;
-      end
-      if (pop_valid && pop_ready) begin
-        if (pop_data !== model[0]) begin
-          $error("DEPTH %0d: popped %h, expected %h", DEPTH, pop_data, model[0]);
-          errors++;
-        end
-        void'(model.pop_front());
-        transfers++;
-      end
-      if (push_valid && push_ready) model.push_back(push_data);
-    end else begin
-      model.delete();
-    end
-  end
-
-endmodule
-
-module tb_fifo_head_lane #(
-    parameter int DEPTH = 3
 ) (
     input  logic clk,
     input  logic rst_n,
@@ -131,25 +26,51 @@ module tb_fifo_head_lane #(
   logic [WIDTH-1:0] pop_data;
   logic [CNT_W-1:0] count;
 
-  logic [WIDTH-1:0] model      [$];
+  logic [WIDTH-1:0] model       [$];
   int               push_bias;
   int               flush_left;
+  int               held;
+  int               behind;
+  logic             first_cycle;
+  logic             head_empty;
 
-  iv_fifo_head #(
-      .WIDTH(WIDTH),
-      .DEPTH(DEPTH)
-  ) u_dut (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .push_valid(push_valid),
-      .push_ready(push_ready),
-      .push_data (push_data),
-      .flush     (flush),
-      .pop_valid (pop_valid),
-      .pop_ready (pop_ready),
-      .pop_data  (pop_data),
-      .count     (count)
-  );
+  // ---------------------------------------------------------------------------
+  // Design under test
+  // ---------------------------------------------------------------------------
+  if (HEAD) begin : g_head
+    iv_fifo_head #(
+        .WIDTH(WIDTH),
+        .DEPTH(DEPTH)
+    ) u_dut (
+        .clk       (clk),
+        .rst_n     (rst_n),
+        .push_valid(push_valid),
+        .push_ready(push_ready),
+        .push_data (push_data),
+        .flush     (flush),
+        .pop_valid (pop_valid),
+        .pop_ready (pop_ready),
+        .pop_data  (pop_data),
+        .count     (count)
+    );
+  end else begin : g_plain
+    iv_fifo #(
+        .WIDTH         (WIDTH),
+        .DEPTH         (DEPTH),
+        .REGISTER_READY(REGISTER_READY),
+        .READY_AT_RESET(READY_AT_RESET)
+    ) u_dut (
+        .clk       (clk),
+        .rst_n     (rst_n),
+        .push_valid(push_valid),
+        .push_ready(push_ready),
+        .push_data (push_data),
+        .pop_valid (pop_valid),
+        .pop_ready (pop_ready),
+        .pop_data  (pop_data),
+        .count     (count)
+    );
+  end
 
   initial begin
     errors     = 0;
@@ -163,49 +84,62 @@ module tb_fifo_head_lane #(
   end
 
   // ---------------------------------------------------------------------------
-  // Stimulus, with short flush bursts
+  // Stimulus, phases of filling and draining
   // ---------------------------------------------------------------------------
+  // Inputs hold their last values through reset, so a push offered in reset
+  // must be dropped. A producer behind a registered ready pushes only while
+  // it is asserted, in reset too, because the checker already judges the
+  // edge at which reset is released. Only the head FIFO gets flush bursts.
   always @(negedge clk) begin
     if (rst_n) begin
       if ($urandom_range(0, 99) == 0) push_bias = $urandom_range(10, 90);
-      if (flush_left == 0 && $urandom_range(0, 99) < 2) flush_left = $urandom_range(1, 3);
+      if (HEAD && flush_left == 0 && $urandom_range(0, 99) < 2) flush_left = $urandom_range(1, 3);
       flush = (flush_left != 0);
       if (flush_left != 0) flush_left--;
       push_valid = ($urandom_range(0, 99) < push_bias);
       pop_ready  = ($urandom_range(0, 99) >= push_bias);
       push_data  = WIDTH'($urandom);
     end
+    if (REGISTER_READY) push_valid = push_valid && push_ready;
   end
 
   // ---------------------------------------------------------------------------
   // Checks
   // ---------------------------------------------------------------------------
+  // The registered ready shows its reset value in the first cycle after reset.
+  //
   // A flush cycle empties the head and drops the first entry waiting behind
   // it. The entries left wait one cycle with the head empty. A push in a
   // flush cycle is kept only when an entry was waiting behind the head.
-  logic head_empty;
-
   always @(posedge clk) begin
+    first_cycle <= !rst_n;
     if (rst_n) begin
-      int held;
-      int behind;
       held = model.size();
+
       if (int'(count) != held) begin
-        $error("head DEPTH %0d: count %0d, model holds %0d", DEPTH, count, held);
+        $error("count %0d, model holds %0d", count, held);
         errors++;
       end
-      if (push_ready != (held < DEPTH)) begin
-        $error("head DEPTH %0d: push_ready %0b with %0d held", DEPTH, push_ready, held);
+
+      if (REGISTER_READY && first_cycle) begin
+        if (push_ready != READY_AT_RESET) begin
+          $error("push_ready %0b after reset", push_ready);
+          errors++;
+        end
+      end else if (push_ready != (held < DEPTH)) begin
+        $error("push_ready %0b with %0d held", push_ready, held);
         errors++;
       end
+
       if (pop_valid != (held > 0 && !head_empty)) begin
-        $error("head DEPTH %0d: pop_valid %0b with %0d held", DEPTH, pop_valid, held);
+        $error("pop_valid %0b with %0d held", pop_valid, held);
         errors++;
       end
       if (pop_valid && pop_data !== model[0]) begin
-        $error("head DEPTH %0d: head %h, expected %h", DEPTH, pop_data, model[0]);
+        $error("pop_data %h, model head %h", pop_data, model[0]);
         errors++;
       end
+
       if (flush) begin
         behind = head_empty ? held : ((held > 0) ? held - 1 : 0);
         if (pop_valid && pop_ready) transfers++;
@@ -231,104 +165,52 @@ endmodule
 
 module tb_fifo;
 
+  typedef struct packed {
+    bit head;
+    int depth;
+    bit register_ready;
+    bit ready_at_reset;
+  } lane_t;
+
+  localparam int LANES = 10;
+  localparam int MIN_TRANSFERS = 1000;
+
+  // ---------------------------------------------------------------------------
+  // Lanes
+  // ---------------------------------------------------------------------------
+  // verilog_format: off
+  localparam lane_t LANE[LANES] = '{
+      '{head: 1'b0, depth: 1, register_ready: 1'b0, ready_at_reset: 1'b0},
+      '{head: 1'b0, depth: 2, register_ready: 1'b0, ready_at_reset: 1'b0},
+      '{head: 1'b0, depth: 3, register_ready: 1'b0, ready_at_reset: 1'b0},
+      '{head: 1'b0, depth: 8, register_ready: 1'b0, ready_at_reset: 1'b0},
+      '{head: 1'b0, depth: 2, register_ready: 1'b1, ready_at_reset: 1'b0},
+      '{head: 1'b0, depth: 4, register_ready: 1'b1, ready_at_reset: 1'b1},
+      '{head: 1'b1, depth: 1, register_ready: 1'b0, ready_at_reset: 1'b0},
+      '{head: 1'b1, depth: 2, register_ready: 1'b0, ready_at_reset: 1'b0},
+      '{head: 1'b1, depth: 6, register_ready: 1'b0, ready_at_reset: 1'b0},
+      '{head: 1'b1, depth: 9, register_ready: 1'b0, ready_at_reset: 1'b0}
+  };
+  // verilog_format: on
+
   logic clk;
   logic rst_n;
-  int   errors   [10];
-  int   transfers[10];
+  int   errors   [LANES];
+  int   transfers[LANES];
 
-  tb_fifo_lane #(
-      .DEPTH(1)
-  ) u_depth1 (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .errors   (errors[0]),
-      .transfers(transfers[0])
-  );
-
-  tb_fifo_lane #(
-      .DEPTH(2)
-  ) u_depth2 (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .errors   (errors[1]),
-      .transfers(transfers[1])
-  );
-
-  tb_fifo_lane #(
-      .DEPTH(3)
-  ) u_depth3 (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .errors   (errors[2]),
-      .transfers(transfers[2])
-  );
-
-  tb_fifo_lane #(
-      .DEPTH(8)
-  ) u_depth8 (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .errors   (errors[3]),
-      .transfers(transfers[3])
-  );
-
-  tb_fifo_lane #(
-      .DEPTH         (2),
-      .REGISTER_READY(1'b1),
-      .READY_AT_RESET(1'b0)
-  ) u_ready2 (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .errors   (errors[4]),
-      .transfers(transfers[4])
-  );
-
-  tb_fifo_lane #(
-      .DEPTH         (4),
-      .REGISTER_READY(1'b1),
-      .READY_AT_RESET(1'b1)
-  ) u_ready4 (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .errors   (errors[5]),
-      .transfers(transfers[5])
-  );
-
-  tb_fifo_head_lane #(
-      .DEPTH(1)
-  ) u_head1 (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .errors   (errors[6]),
-      .transfers(transfers[6])
-  );
-
-  tb_fifo_head_lane #(
-      .DEPTH(2)
-  ) u_head2 (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .errors   (errors[7]),
-      .transfers(transfers[7])
-  );
-
-  tb_fifo_head_lane #(
-      .DEPTH(6)
-  ) u_head6 (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .errors   (errors[8]),
-      .transfers(transfers[8])
-  );
-
-  tb_fifo_head_lane #(
-      .DEPTH(9)
-  ) u_head9 (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .errors   (errors[9]),
-      .transfers(transfers[9])
-  );
+  for (genvar i = 0; i < LANES; i++) begin : g_lane
+    tb_fifo_lane #(
+        .HEAD          (LANE[i].head),
+        .DEPTH         (LANE[i].depth),
+        .REGISTER_READY(LANE[i].register_ready),
+        .READY_AT_RESET(LANE[i].ready_at_reset)
+    ) u_lane (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .errors   (errors[i]),
+        .transfers(transfers[i])
+    );
+  end
 
   initial begin
     clk = 1'b0;
@@ -347,9 +229,9 @@ module tb_fifo;
     rst_n <= 1'b1;
     repeat (4000) @(posedge clk);
     total_errors = 0;
-    for (int i = 0; i < 10; i++) begin
+    for (int i = 0; i < LANES; i++) begin
       total_errors += errors[i];
-      if (transfers[i] < 1000) $error("lane %0d moved only %0d words", i, transfers[i]);
+      if (transfers[i] < MIN_TRANSFERS) $error("lane %0d moved only %0d words", i, transfers[i]);
     end
     $display("tb_fifo: %0d errors, transfers %p", total_errors, transfers);
     if (total_errors != 0) $error("tb_fifo failed");
