@@ -70,7 +70,7 @@ module iv_bank_atomic
     launch_ctx.operand = launch_req.data[AREQ_OPERAND_LSB+:WORD_W];
     launch_ctx.compare = launch_req.data[AREQ_COMPARE_LSB+:WORD_W];
     launch_ctx.beat    = launch_req.offset[LINE_OFF_W-1];
-    launch_ctx.word    = launch_req.offset[LINE_OFF_W-2:3];
+    launch_ctx.word    = launch_req.offset[WORD_OFF_W+:WORD_INDEX_W];
     launch_ctx.set     = launch_set;
     launch_ctx.way     = launch_way;
     launch_ctx.entry   = launch_entry;

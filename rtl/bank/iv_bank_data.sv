@@ -453,12 +453,12 @@ module iv_bank_data
     err_valid      = return_read && !(bucket_read && !return_index) &&
         (((any_single | any_double) & err_words) != '0);
     err_event      = '0;
-    err_event.unit = ERR_UNIT_BANK + 5'(BANK_INDEX);
+    err_event.unit = ERR_UNIT_BANK + ERR_UNIT_W'(BANK_INDEX);
     err_event.code = ((any_double & err_words) != '0) ? ERR_DATA_UNCORR : ERR_DATA_CORRECTED;
     err_event.addr = {return_op.line, LINE_OFF_W'(0)} + (bucket_read ? '0 :
-        (ADDR_W'({return_index, 5'd0}) +
-        (return_op.single ? ADDR_W'({return_op.word, 3'd0}) : '0)));
-    err_event.info = 16'({any_double, any_single});
+        (ADDR_W'({return_index, BEAT_OFF_W'(0)}) +
+        (return_op.single ? ADDR_W'({return_op.word, WORD_OFF_W'(0)}) : '0)));
+    err_event.info = ERR_INFO_W'({any_double, any_single});
   end
 
   // A scrub reads with no destination, so it neither logs nor queues itself.

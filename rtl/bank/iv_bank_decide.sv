@@ -163,6 +163,7 @@ module iv_bank_decide
 
   localparam int SET_BITS = $clog2(NUM_SETS);
   localparam int WAY_BITS = $clog2(NUM_WAYS);
+  localparam int ENTRY_BITS = $clog2(NUM_MSHRS);
   localparam int ST_ROW_W = NUM_WAYS * STATE_CODE_W;
 
   // ===========================================================================
@@ -275,12 +276,12 @@ module iv_bank_decide
 
   always_comb begin
     lock_other = lock_match;
-    if (b3_flit.token) lock_other[b3_flit.entry[$clog2(NUM_MSHRS)-1:0]] = 1'b0;
+    if (b3_flit.token) lock_other[b3_flit.entry[ENTRY_BITS-1:0]] = 1'b0;
     // a walk passes its own chain and bucket locks, and no other request
     // passes a chain lock
-    if (own_walk) lock_other[b3_flit.walk.entry[$clog2(NUM_MSHRS)-1:0]] = 1'b0;
+    if (own_walk) lock_other[b3_flit.walk.entry[ENTRY_BITS-1:0]] = 1'b0;
     chain_other = chain_match;
-    if (own_walk) chain_other[b3_flit.walk.entry[$clog2(NUM_MSHRS)-1:0]] = 1'b0;
+    if (own_walk) chain_other[b3_flit.walk.entry[ENTRY_BITS-1:0]] = 1'b0;
     lock_other = lock_other | chain_other;
     lock_entry = '0;
     for (int e = NUM_MSHRS - 1; e >= 0; e--) begin

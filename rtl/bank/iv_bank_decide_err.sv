@@ -78,13 +78,13 @@ module iv_bank_decide_err
   always_comb begin
     err_valid      = 1'b0;
     err_event      = '0;
-    err_event.unit = ERR_UNIT_BANK + 5'(BANK_INDEX);
+    err_event.unit = ERR_UNIT_BANK + ERR_UNIT_W'(BANK_INDEX);
     err_event.addr = {b3_flit.line, LINE_OFF_W'(0)};
     err_event.code = ERR_TAG_PARITY;
     if (any_tag_error != '0) begin
       err_valid      = 1'b1;
       err_event.code = error_held ? ERR_TAG_UNCORR : ERR_TAG_PARITY;
-      err_event.info = 16'(error_way);
+      err_event.info = ERR_INFO_W'(error_way);
     end else if (is_lead && double_error != '0) begin
       err_valid      = 1'b1;
       err_event.code = ERR_STATE_UNCORR;
@@ -99,12 +99,12 @@ module iv_bank_decide_err
   always_comb begin
     count_valid      = 1'b0;
     count_event      = '0;
-    count_event.unit = ERR_UNIT_BANK + 5'(BANK_INDEX);
+    count_event.unit = ERR_UNIT_BANK + ERR_UNIT_W'(BANK_INDEX);
     count_event.addr = {b3_flit.line, LINE_OFF_W'(0)};
     count_event.code = ERR_PART_WIDENED;
     if ((action == ACT_FILL || alloc_miss) && widened) begin
       count_valid      = 1'b1;
-      count_event.info = 16'(req.src);
+      count_event.info = ERR_INFO_W'(req.src);
     end else if (sweep_pinned) begin
       count_valid      = 1'b1;
       count_event.code = ERR_PINNED_IN_SWEEP;

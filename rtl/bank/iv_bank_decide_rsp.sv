@@ -58,7 +58,7 @@ module iv_bank_decide_rsp
     input  logic                              responds,
     input  iv_result_e                        result,
     output rsp_op_t                           rsp_op,
-    output logic           [             1:0] rsp_return,
+    output logic           [BEAT_COUNT_W-1:0] rsp_return,
     input  logic                              scrub_go,
     output logic           [     TABLE_W-1:0] start_table,
     output logic                              start_valid,
@@ -75,13 +75,13 @@ module iv_bank_decide_rsp
   // ===========================================================================
   // Responses and directory commit
   // ===========================================================================
-  logic [1:0] beats_used;
-  logic       hash_answer;
+  logic [BEAT_COUNT_W-1:0] beats_used;
+  logic                    hash_answer;
 
   // a bucket pass or an atomic keeps one credit for its later answer
-  assign beats_used = (passes || atomic_go || update_go) ? 2'd1 :
-      (!responds ? 2'd0 : (respond_data ? 2'd2 : 2'd1));
-  assign rsp_return = is_req ? (b3_flit.rsp_credits - beats_used) : 2'd0;
+  assign beats_used = (passes || atomic_go || update_go) ? RSP_BEATS_ONE :
+      (!responds ? RSP_BEATS_NONE : (respond_data ? RSP_BEATS_LINE : RSP_BEATS_ONE));
+  assign rsp_return = is_req ? (b3_flit.rsp_credits - beats_used) : RSP_BEATS_NONE;
 
   // hash answers are not counted for the snoop-after-response rule
   assign hash_answer  = is_hash_op(req.opcode);
@@ -182,7 +182,7 @@ module iv_bank_decide_rsp
       data_op.dest   = DEST_RMW;
       data_op.single = atomic_go;
       data_op.beat   = req.offset[LINE_OFF_W-1];
-      data_op.word   = req.offset[LINE_OFF_W-2:3];
+      data_op.word   = req.offset[WORD_OFF_W+:WORD_INDEX_W];
     end else if (action == ACT_MERGE) begin
       data_op.valid = 1'b1;
       data_op.way   = b3_hit_way;

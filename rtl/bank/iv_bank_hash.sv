@@ -89,14 +89,14 @@ module iv_bank_hash
   // ===========================================================================
   // The request and walk state of each pass in flight are kept by tag from
   // decide until the pass is decided. At most RC_DEPTH passes are in flight.
-  iv_req_beat_t               ctx_req     [CTX_TAGS];
-  walk_t                      ctx_walk    [CTX_TAGS];
-  logic           [SET_W-1:0] ctx_set     [CTX_TAGS];
-  logic           [WAY_W-1:0] ctx_way     [CTX_TAGS];
-  iv_pin_status_e             ctx_pin     [CTX_TAGS];
-  logic           [CTX_W-1:0] next_tag;
-  logic           [      2:0] stage_valid;
-  logic           [CTX_W-1:0] stage_tag   [       3];
+  iv_req_beat_t                          ctx_req     [        CTX_TAGS];
+  walk_t                                 ctx_walk    [        CTX_TAGS];
+  logic           [           SET_W-1:0] ctx_set     [        CTX_TAGS];
+  logic           [           WAY_W-1:0] ctx_way     [        CTX_TAGS];
+  iv_pin_status_e                        ctx_pin     [        CTX_TAGS];
+  logic           [           CTX_W-1:0] next_tag;
+  logic           [HASH_READ_STAGES-1:0] stage_valid;
+  logic           [           CTX_W-1:0] stage_tag   [HASH_READ_STAGES];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -104,7 +104,7 @@ module iv_bank_hash
       stage_valid <= '0;
     end else begin
       if (launch) next_tag <= next_tag + 1'b1;
-      stage_valid <= {stage_valid[1:0], launch};
+      stage_valid <= {stage_valid[HASH_READ_STAGES-2:0], launch};
     end
   end
 
@@ -319,7 +319,7 @@ module iv_bank_hash
 
   iv_secded_beat_enc #(
       .WORDS (BEATS_PER_LINE * WORDS_PER_BEAT),
-      .WORD_W(64)
+      .WORD_W(WORD_W)
   ) u_beat_enc (
       .data  (hash_if.dec.data),
       .poison('0),

@@ -181,21 +181,21 @@ module iv_bank_issue
     return '0;
   endfunction
 
-  req_class_e        new_class;
-  req_class_e        replay_class;
-  req_class_e        recirc_class;
-  req_class_e        flit_class;
-  logic              new_free;
-  logic              replay_free;
-  logic              recirc_free;
-  logic              prefetch_free;
-  logic [RC_CNT_W:0] hash_pipe;
-  logic        [2:0] hash_stage_q;
-  logic              hash_room;
-  logic              is_hash_flit;
-  logic              replay_room;
-  logic              new_room;
-  logic              scrub_free;
+  req_class_e                         new_class;
+  req_class_e                         replay_class;
+  req_class_e                         recirc_class;
+  req_class_e                         flit_class;
+  logic                               new_free;
+  logic                               replay_free;
+  logic                               recirc_free;
+  logic                               prefetch_free;
+  logic       [           RC_CNT_W:0] hash_pipe;
+  logic       [HASH_ISSUE_STAGES-1:0] hash_stage_q;
+  logic                               hash_room;
+  logic                               is_hash_flit;
+  logic                               replay_room;
+  logic                               new_room;
+  logic                               scrub_free;
 
   assign new_class    = req_class(in_head.src < SRC_W'(NUM_PORTS), in_head.opcode);
   assign replay_class = pass_class(req_class(rp_flit.req.src < SRC_W'(NUM_PORTS),
@@ -257,7 +257,7 @@ module iv_bank_issue
       tagw_busy_q   <= (tagw_busy_q | tagw_claim) >> 1;
       rsp_busy_q    <= (rsp_busy_q | rsp_claim) >> 1;
       commit_busy_q <= (commit_busy_q | commit_claim) >> 1;
-      hash_stage_q  <= {hash_stage_q[1:0], issue && is_hash_flit};
+      hash_stage_q  <= {hash_stage_q[HASH_ISSUE_STAGES-2:0], issue && is_hash_flit};
     end
   end
 
@@ -348,8 +348,8 @@ module iv_bank_issue
     end
 
     // transaction replays and completions
-    if (!blocked && rp_valid && data_free && tag_read_free && rsp_credits >= RSP_CNT_W'(2) &&
-        replay_free && replay_room) begin
+    if (!blocked && rp_valid && data_free && tag_read_free &&
+        rsp_credits >= RSP_CNT_W'(RSP_BEATS_LINE) && replay_free && replay_room) begin
       pick_replay = 1'b1;
       blocked     = 1'b1;
     end
@@ -376,7 +376,7 @@ module iv_bank_issue
 
     // new requests
     if (!blocked && init_done && in_valid && data_free && tag_read_free &&
-        rsp_credits >= RSP_CNT_W'(2) && (rb_free >= rb_reserved + new_need) &&
+        rsp_credits >= RSP_CNT_W'(RSP_BEATS_LINE) && (rb_free >= rb_reserved + new_need) &&
         (!new_pair || in_count >= 2) && new_free && new_room) begin
       pick_new = 1'b1;
       blocked  = 1'b1;
@@ -443,11 +443,11 @@ module iv_bank_issue
     flit.set = SET_W'(flit.line[BANK_BITS+:SET_BITS]);
 
     // a one-flit request may answer with a line, a two-flit one with one beat
-    flit.rsp_credits = 2'd0;
+    flit.rsp_credits = RSP_BEATS_NONE;
     if (flit.op == BOP_REQ && !flit.follower && !pick_prefetch) begin
-      flit.rsp_credits = flit.pair ? 2'd1 : 2'd2;
+      flit.rsp_credits = flit.pair ? RSP_BEATS_ONE : RSP_BEATS_LINE;
     end
-    if (pick_recirc) flit.rsp_credits = 2'd1;
+    if (pick_recirc) flit.rsp_credits = RSP_BEATS_ONE;
   end
 
   assign flit_class   = pass_class(req_class(flit.req.src < SRC_W'(NUM_PORTS), flit.req.opcode),

@@ -11,6 +11,15 @@ package iv_bank_pkg;
   localparam int DCODE_W = WORDS_PER_BEAT * WORD_CODE_W;
   localparam int BEAT_COUNT_W = $clog2(BEATS_PER_LINE + 1);  // zero to a whole line of beats
 
+  // byte offset within a word and within a beat
+  localparam int WORD_OFF_W = $clog2(WORD_W / 8);
+  localparam int BEAT_OFF_W = WORD_INDEX_W + WORD_OFF_W;
+
+  // response beats reserved at issue and returned at decide
+  localparam logic [BEAT_COUNT_W-1:0] RSP_BEATS_NONE = '0;
+  localparam logic [BEAT_COUNT_W-1:0] RSP_BEATS_ONE = BEAT_COUNT_W'(1);
+  localparam logic [BEAT_COUNT_W-1:0] RSP_BEATS_LINE = BEAT_COUNT_W'(BEATS_PER_LINE);
+
   // replay slots: one per transaction entry and a spare set for new flits
   localparam int RB_SPARE_SLOTS = 8;
 
@@ -48,6 +57,11 @@ package iv_bank_pkg;
   // a partial host write reads its line at 4 and 5 and writes it back at 8 and 9
   localparam int IO_WRITE_OFFSET = 8;
   localparam int HORIZON = HASH_WRITE_OFFSET + 2;
+
+  // bucket pass stages from issue to decide, and from decide to the hash
+  // engine once both beats of the bucket are read
+  localparam int HASH_ISSUE_STAGES = COMMIT_OFFSET;
+  localparam int HASH_READ_STAGES = DATA_OFFSET + BEATS_PER_LINE - COMMIT_OFFSET;
 
   // bucket passes in flight beyond decide, and recirculation buffer depth
   localparam int RC_DEPTH = 6;

@@ -24,8 +24,8 @@ module iv_bank_queues
 
     // response credits: reserved at issue, unused ones returned at decide
     output logic [$clog2(RSP_DEPTH+1)-1:0] rsp_credits,
-    input  logic [                    1:0] rsp_reserve,
-    input  logic [                    1:0] rsp_return,
+    input  logic [         BEAT_COUNT_W-1:0] rsp_reserve,
+    input  logic [         BEAT_COUNT_W-1:0] rsp_return,
 
     input logic         rsp_push,
     input iv_rsp_beat_t rsp_beat

@@ -160,6 +160,9 @@ module iv_mshr_wb
   // Beats are read one cycle ahead into a two-beat output queue, so a line's
   // beats and the next line follow back to back while memory takes them. A
   // read is started only when its beat has room even if nothing leaves.
+  localparam int OUT_DEPTH = 2;
+  localparam int HELD_W = $clog2(OUT_DEPTH + 2);  // queued beats and a read in flight
+
   logic        [WB_ENTRIES-1:0] ready_send;
   logic        [WB_ENTRIES-1:0] ready_drop;
   logic        [WB_ENTRIES-1:0] started;
@@ -176,7 +179,7 @@ module iv_mshr_wb
   iv_wb_beat_t                  skid_beat;
   iv_wb_beat_t                  read_out;
   logic                         out_pop;
-  logic        [           1:0] held;
+  logic        [    HELD_W-1:0] held;
   logic                         room;
 
   for (genvar i = 0; i < WB_ENTRIES; i++) begin : g_ready
@@ -196,8 +199,8 @@ module iv_mshr_wb
   end
 
   assign out_pop   = out_valid && wb_ready;
-  assign held      = 2'(out_valid) + 2'(skid_valid) + 2'(read_pending);
-  assign room      = (held - 2'(out_pop)) < 2'd2;
+  assign held      = HELD_W'(out_valid) + HELD_W'(skid_valid) + HELD_W'(read_pending);
+  assign room      = (held - HELD_W'(out_pop)) < HELD_W'(OUT_DEPTH);
   assign ram_re    = room && (second_due || pick_valid);
   assign ram_raddr = second_due ? {second_index, 1'b1} : {pick, 1'b0};
 
