@@ -1000,7 +1000,8 @@ store made after its port's next hash operation was answered.
 The issue order of one port's hash operations is kept only within a part. Operations of one
 port in two parts, such as two banks of a table or two chains of a table checked per chain, are
 not ordered against each other by the check. ``PinOrderCaseUpdateRead`` checks that order
-across two banks itself.
+across two banks itself, and the litmus tests of section 8.1 check it on the heads of two chains
+in two banks.
 
 8.1 Hash Operations
 -------------------
@@ -1092,6 +1093,13 @@ stated, and check every response and the final bucket contents against the model
      - opposite probe orders in two banks against two inserting ports, and every operation
        type from every port on one chain whose second bucket an engine holds Modified
      - 7.2, DR-9
+   * - ``LitmusStoreBufferingFetch``, ``LitmusStoreBufferingRecall``,
+       ``LitmusStoreBufferingLock`` (small build)
+     - port 0 updates the head of chain X and then probes the head of chain Y in the other
+       bank, and port 1 updates Y and then probes X. Both Probes must not miss both updates.
+       Each head is missing, Modified in the L1 of port 2 or 3, or behind a walk of port 2 or 3
+       whose second bucket misses, and the head updated first is held longer
+     - 7.2
    * - ``HashTableDisabled``, ``DescriptorEnable``
      - a disabled table is refused by the port, an enabled one answered as the model gives
        (``DescriptorEnable`` on the small build, section 8.6)
@@ -1146,6 +1154,17 @@ stated, and check every response and the final bucket contents against the model
      - unloaded resident probe hit within 18 cycles, and at least 3.0 probes per cycle from
        every port on a resident table of single-bucket chains
      - 16
+
+The litmus tests run six rounds, each on fresh chains, and every update in them is an
+UpsertAdd, Insert or Delete of a key in the head. The gaps between the ports and the delays vary
+with the seed. Memory holds back the read of a missing line, or the owning L1 its snoop answer,
+for 90 to 239 cycles on the chain held longer and for up to 29 cycles on the other. The answers
+of a round must equal those of a serial order on the reference model that keeps each port's
+issue order and places every request within its request-to-response interval. At least one
+round must show a younger operation of a port in effect before the port's older one was
+answered: a Probe that missed an update answered before the older operation, or an update that
+another port's Probe saw and that Probe answered before the older operation. Each round is then
+judged in acceptance order like every other directed hash test.
 
 8.2 Pins and Partitions
 -----------------------

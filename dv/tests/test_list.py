@@ -631,3 +631,10 @@ CI_EXTRA += [
     entry("narrow", "RandomMain", seed=4, env={"IVTB_OPS": "200"}),
     entry("wide", "RandomMain", seed=3, env={"IVTB_OPS": "120"}),
 ]
+
+# one port's issue order across chain heads in two banks
+LITMUS = [f"Litmus{pattern}{slowing}"
+          for pattern in ("StoreBuffering",)
+          for slowing in ("Fetch", "Recall", "Lock")]
+TEST_MODULES.append("tests.test_hash_litmus")
+MAIN += [entry("small", test) for test in LITMUS]
