@@ -1100,6 +1100,13 @@ stated, and check every response and the final bucket contents against the model
        Each head is missing, Modified in the L1 of port 2 or 3, or behind a walk of port 2 or 3
        whose second bucket misses, and the head updated first is held longer
      - 7.2
+   * - ``LitmusMessagePassingFetch``, ``LitmusMessagePassingRecall``,
+       ``LitmusMessagePassingLock`` (small build)
+     - port 0 updates the head of chain X and then the head of chain Y in the other bank, and
+       port 1 probes Y and then X. Port 1 must not see Y's update and miss X's. X's head is
+       missing, Modified in the L1 of port 2, or behind a walk of port 2 whose second bucket
+       misses
+     - 7.2
    * - ``HashTableDisabled``, ``DescriptorEnable``
      - a disabled table is refused by the port, an enabled one answered as the model gives
        (``DescriptorEnable`` on the small build, section 8.6)

@@ -68,6 +68,24 @@ class StoreBuffering(Pattern):
         return not saw[(0, 1)] and not saw[(1, 1)]
 
 
+class MessagePassing(Pattern):
+    """Port 0 updates X then Y, port 1 probes Y then X. Port 1 must not see
+    Y's update and miss X's."""
+
+    name = "message passing"
+    programs = {0: (("update", "X"), ("update", "Y")), 1: (("probe", "Y"), ("probe", "X"))}
+    slowed = ("X",)
+    owners = {"X": 2}
+    walkers = {"X": 2}
+    shifts = (2, 3, 5, 8, 13, 21)
+
+    def schedule(self, rng, index):
+        return {0: 0, 1: self.shifts[index % len(self.shifts)] + rng.randrange(3)}, ("X",)
+
+    def forbidden(self, saw):
+        return saw[(1, 0)] and not saw[(1, 1)]
+
+
 class LitmusOp:
     def __init__(self, port, index, kind, chain, at):
         self.port = port
@@ -374,4 +392,32 @@ class LitmusStoreBufferingLock(LitmusTest):
     longer."""
 
     pattern = StoreBuffering()
+    slowing = "lock"
+
+
+# =============================================================================
+# Message passing
+# =============================================================================
+@pyuvm.test()
+class LitmusMessagePassingFetch(LitmusTest):
+    """Message passing with X's head missing."""
+
+    pattern = MessagePassing()
+    slowing = "fetch"
+
+
+@pyuvm.test()
+class LitmusMessagePassingRecall(LitmusTest):
+    """Message passing with X's head Modified in another port's L1."""
+
+    pattern = MessagePassing()
+    slowing = "recall"
+
+
+@pyuvm.test()
+class LitmusMessagePassingLock(LitmusTest):
+    """Message passing with X's head behind another port's walk whose second
+    bucket misses."""
+
+    pattern = MessagePassing()
     slowing = "lock"
