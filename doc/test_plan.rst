@@ -1107,6 +1107,14 @@ stated, and check every response and the final bucket contents against the model
        missing, Modified in the L1 of port 2, or behind a walk of port 2 whose second bucket
        misses
      - 7.2
+   * - ``LitmusReadReadFetch``, ``LitmusReadReadRecall``, ``LitmusReadReadLock`` (small
+       build)
+     - ports 0 and 1 update the heads of chains X and Y in two banks, port 2 probes X and then
+       Y, and port 3 probes Y and then X. Ports 2 and 3 must not see the two updates in
+       opposite orders. Both heads are missing, Modified in the L1 of the other chain's
+       updater, or behind a walk that their own updater sends ahead of its update, and one
+       is held longer than the other
+     - 7.2
    * - ``HashTableDisabled``, ``DescriptorEnable``
      - a disabled table is refused by the port, an enabled one answered as the model gives
        (``DescriptorEnable`` on the small build, section 8.6)

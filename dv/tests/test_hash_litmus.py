@@ -86,6 +86,29 @@ class MessagePassing(Pattern):
         return saw[(1, 0)] and not saw[(1, 1)]
 
 
+class ReadRead(Pattern):
+    """Port 0 updates X and port 1 updates Y. Port 2 probes X then Y, port 3
+    probes Y then X. Ports 2 and 3 must not see the two updates in opposite
+    orders."""
+
+    name = "independent reads of independent writes"
+    programs = {0: (("update", "X"),), 1: (("update", "Y"),),
+                2: (("probe", "X"), ("probe", "Y")), 3: (("probe", "Y"), ("probe", "X"))}
+    slowed = ("X", "Y")
+    owners = {"X": 1, "Y": 0}
+    walkers = {"X": 0, "Y": 1}
+    shifts = (1, 2, 4, 8, 0, 16)
+
+    def schedule(self, rng, index):
+        shift = self.shifts[index % len(self.shifts)] + rng.randrange(2)
+        if index % 2 == 0:
+            return {0: 0, 2: 1, 1: 2 + shift, 3: 3 + shift}, ("X", "Y")
+        return {1: 0, 3: 1, 0: 2 + shift, 2: 3 + shift}, ("Y", "X")
+
+    def forbidden(self, saw):
+        return (saw[(2, 0)] and not saw[(2, 1)] and saw[(3, 0)] and not saw[(3, 1)])
+
+
 class LitmusOp:
     def __init__(self, port, index, kind, chain, at):
         self.port = port
@@ -420,4 +443,33 @@ class LitmusMessagePassingLock(LitmusTest):
     bucket misses."""
 
     pattern = MessagePassing()
+    slowing = "lock"
+
+
+# =============================================================================
+# Independent reads of independent writes
+# =============================================================================
+@pyuvm.test()
+class LitmusReadReadFetch(LitmusTest):
+    """Two readers of two updates with both heads missing."""
+
+    pattern = ReadRead()
+    slowing = "fetch"
+
+
+@pyuvm.test()
+class LitmusReadReadRecall(LitmusTest):
+    """Two readers of two updates with both heads Modified in the L1 of the
+    other chain's updater."""
+
+    pattern = ReadRead()
+    slowing = "recall"
+
+
+@pyuvm.test()
+class LitmusReadReadLock(LitmusTest):
+    """Two readers of two updates with each head behind a walk of its own
+    updater, sent ahead of the update."""
+
+    pattern = ReadRead()
     slowing = "lock"

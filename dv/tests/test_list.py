@@ -634,7 +634,7 @@ CI_EXTRA += [
 
 # one port's issue order across chain heads in two banks
 LITMUS = [f"Litmus{pattern}{slowing}"
-          for pattern in ("StoreBuffering", "MessagePassing")
+          for pattern in ("StoreBuffering", "MessagePassing", "ReadRead")
           for slowing in ("Fetch", "Recall", "Lock")]
 TEST_MODULES.append("tests.test_hash_litmus")
 MAIN += [entry("small", test) for test in LITMUS]
