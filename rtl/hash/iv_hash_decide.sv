@@ -147,11 +147,11 @@ module iv_hash_decide
   // ---------------------------------------------------------------------------
   // Insert writes the key, value and occupancy bit of one slot. The version
   // field is bumped in the add stage.
-  logic [   HASH_SLOT_W-1:0] write_slot;
-  logic [      BUCKET_W-1:0] inserted;
-  logic [      BUCKET_W-1:0] deleted;
-  logic [      BUCKET_W-1:0] linked;
-  logic [      BUCKET_W-1:0] fresh;
+  logic   [ HASH_SLOT_W-1:0] write_slot;
+  logic   [    BUCKET_W-1:0] inserted;
+  logic   [    BUCKET_W-1:0] deleted;
+  logic   [    BUCKET_W-1:0] linked;
+  logic   [    BUCKET_W-1:0] fresh;
   beats_t                    insert_beats;
   beats_t                    add_beats;
 
