@@ -465,17 +465,15 @@ and pin tests that reach the walk-list rules of the transaction table (``PinWalk
 and the gate list the one test that ``make gate-sim`` runs on the synthesized netlist.
 
 CI runs the CI list, which the runner forms from the main list when it starts. It holds every
-test of the main list once, except those named in ``CI_LEAVE``, on the smallest build that the
-main list runs it on, with the first seed listed there. The builds are ranked by size: small,
-narrow, waywait, layout, mid, wide, performance, default. A test added to the main list
-therefore joins CI on its smallest build, and every target measurement is in CI because each one
-is a test of its own. A test is moved to another build by one line in ``CI_BUILD``, and
-``CI_EXTRA`` adds entries beside the one per test. It holds one random job on each of the
-layout, narrow and wide builds, which are no test's smallest build, so that CI starts every
-build of the build table. ``CI_LEAVE`` names the litmus tests of section 8.1 other than the two
-quickest (``LitmusMessagePassingFetch`` and ``LitmusReadReadFetch``), and these run in the full
-lists only. The dearest builds start first, so the longest jobs do not end the run. The cocotb
-unit bench runs each of its tests once, with two banks, and every SystemVerilog unit bench runs.
+test of the main list once, on the smallest build that the main list runs it on, with the first
+seed listed there. The builds are ranked by size: small, narrow, waywait, layout, mid, wide,
+performance, default. A test added to the main list therefore joins CI on its smallest build,
+and every target measurement is in CI because each one is a test of its own. A test is moved to
+another build by one line in ``CI_BUILD``, and ``CI_EXTRA`` adds entries beside the one per
+test. It holds one random job on each of the layout, narrow and wide builds, which are no
+test's smallest build, so that CI starts every build of the build table. The dearest builds
+start first, so the longest jobs do not end the run. The cocotb unit
+bench runs each of its tests once, with two banks, and every SystemVerilog unit bench runs.
 
 A failing job that stays in the lists is a known issue, listed with its reason in
 ``dv/tests/test_list.py``: by test in ``KNOWN_ISSUES``, by job name in ``KNOWN_JOBS``, by build,
@@ -494,7 +492,7 @@ The table below lists what each target runs. A test that leaves CI stays in the 
      - Top-level jobs
      - Unit benches
    * - ``make test``
-     - CI list, one job for each test of the main list outside ``CI_LEAVE``
+     - CI list, one job for each test of the main list
      - every SystemVerilog bench, every cocotb unit test once with two banks
    * - ``make test-full``
      - main and long lists

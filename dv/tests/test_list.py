@@ -209,21 +209,15 @@ CI_BUILD = {}
 # entries that CI runs beside the one of every test
 CI_EXTRA = []
 
-# tests of MAIN that CI leaves to the full lists
-CI_LEAVE = set()
-
 
 def ci_list():
-    """Every test of MAIN once, except those of CI_LEAVE, on the smallest
-    build that MAIN runs it on (or its CI_BUILD) with the first seed listed
-    there, then CI_EXTRA. The dearest builds come first so that the longest
-    jobs start first. It is formed when a runner asks, so tests appended to
-    MAIN below are in it."""
+    """Every test of MAIN once, on the smallest build that MAIN runs it on
+    (or its CI_BUILD) with the first seed listed there, then CI_EXTRA. The
+    dearest builds come first so that the longest jobs start first. It is
+    formed when a runner asks, so tests appended to MAIN below are in it."""
     chosen = {}
     for item in MAIN:
         test, build = item["test"], item["build"]
-        if test in CI_LEAVE:
-            continue
         wanted = CI_BUILD.get(test)
         if wanted is not None and build != wanted:
             continue
@@ -644,4 +638,3 @@ LITMUS = [f"Litmus{pattern}{slowing}"
           for slowing in ("Fetch", "Recall", "Lock")]
 TEST_MODULES.append("tests.test_hash_litmus")
 MAIN += [entry("small", test) for test in LITMUS]
-CI_LEAVE.update(set(LITMUS) - {"LitmusMessagePassingFetch", "LitmusReadReadFetch"})
