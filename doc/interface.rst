@@ -1209,7 +1209,9 @@ delivered.
      - take effect in the port's issue order, also on different chains
    * - The head of a chain, and a hash operation of the chain
      - every request to the head's line takes effect in acceptance order against the chain's
-       hash operations
+       hash operations. A store that an L1 makes to the head while it owns it takes effect
+       before every hash operation that recalls the line from that L1, also one accepted
+       before the store, because the operation reads the line only after the recall.
    * - A bucket other than the head, and a hash operation of its chain
      - a plain request to the bucket's line that is accepted after the hash operation's
        response takes effect after the hash operation. While both are in flight their order
