@@ -211,6 +211,11 @@ The results below were measured by the make target named in each row, on the per
   Probe held behind the pin turn reads its chain again at every wake of the resource list until
   the turn moves. The resource list re-arms itself while it holds two or more waiters that
   cannot proceed, so they replay about every 13 cycles.
+- Error counting: each bank and the memory unit keep an 8-bit pending count per error code for
+  events that find their source's queue full, and a count saturates at 255. Events beyond that
+  are not counted, which takes a storm of more than one event per cycle from one unit for
+  several hundred cycles. The bound checker of the error queue fails a run in which a count
+  reaches the limit, and no test drives one there.
 - A tag error on a line that L1s hold loses that line's coherence: it is logged as
   uncorrectable with the interrupt, but the damaged address is unknown, so the copies cannot
   be recalled (section 13.2).
@@ -358,7 +363,8 @@ The results below were measured by the make target named in each row, on the per
   the in-order hash answers, with nine known issues that are settled since and no other failure.
   This revision was checked by the CI list and by the full-list jobs of the tests that its
   changes touch (the pin-order, walk, random hash, hash-order and host mix tests, the stress
-  seeds 181 to 188 and the long list's walk-list seeds); the rest of the full lists was not run.- Refactors without a finished proof: the recirculation queue of the hash unit moved onto the
+  seeds 181 to 188 and the long list's walk-list seeds); the rest of the full lists was not run.
+- Refactors without a finished proof: the recirculation queue of the hash unit moved onto the
   common head FIFO, the one hash-opcode test in the port, and the request queue of the bank held
   in reset until initialization ends (so its ready comes from one register). The first two
   proofs did not finish within about 12 minutes, and the third fails because it also starts from
