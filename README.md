@@ -174,13 +174,13 @@ The results below were measured by the make target named in each row, on the per
 | Bank ports with logic on both sides, layout build with the banks kept | `make synth-ports` | on the RTL of commit f254a4a: 0 of 8,290 bank pins (801 in fourteen buses before the port registers); layout estimate -31 ps, on three two-cell paths from a register to a bank port (the prefetch offer into a bank, a bank's response beat and request ready toward the crossbar, -19.8 to -22.4 ps); -308.1 ps with ideal clocks, from a bank's lookup valid to the replay-list RAM write enables (36 cells); 325 s at a 6.6 GB peak | none, 2.5 ns |
 | Worst registers by ideal clocks, layout build   | `make synth-worst` | commit 7b36a8f, banks kept, no wire estimate: worst +178.4 ps (41 cells, fan-out 142; +224.6 ps with wide nets buffered), no path over the period; 238 s at a 3.3 GB peak | 2.5 ns |
 | Full-size synthesis, default build              | `make synth`    | completed with the banks kept, on the design before the bank port registers: 2,313,300 cells, 526,696 registers, 558 macros, 1,295,649 um2; -23 ps by the layout estimate, -545.9 ps with ideal clocks; 1,348 s at a 14.4 GB peak. On commit bdc7eee ended by the out-of-memory killer after 1,680 s at 15.6 GB, see Known issues | 2.5 ns clock |
-| Layout build synthesis                          | `make synth-layout` | commit 7b36a8f: 630,323 cells, 155,942 registers, 184 macros, 127,703 um2 with the two banks kept; -17 ps by the layout estimate (two-cell paths into ports), -438.5 ps with ideal clocks; 269 s at a 7.2 GB peak | 2.5 ns clock |
-| Layout build, routed and timed                  | `make pnr-flow` | commit 7b36a8f: every one of 764,218 signal nets routed, 0 DRC violations, no net over its slew, capacitance or fanout limit; setup +209.50 ps (WC) and +965.30 ps (BC), hold +17.37 ps (WC) and -0.86 ps (BC, total -4.77 ps on 8 endpoints); 789,103 cells and 184 macros at 43.4% of a 324,035 um2 core, 44,998 hold buffers; 3,275 s of stage time, 9.1 GB peak in detailed routing | 2.5 ns, both corners |
-| Routed layout netlist equal to the RTL          | `make pnr-equiv-units` | commit 7b36a8f: not proved, every job accepted but ended without an answer (exit 2) within 900 to 1,200 s, see Known issues | proved, exit 0 |
+| Layout build synthesis                          | `make synth-layout` | commit 8edf83e: 630,280 cells, 157,361 registers, 184 macros, 127,972 um2 with the two banks kept; -31 ps by the layout estimate (two-cell paths into bank ports), -308.1 ps with ideal clocks (a bank's lookup valid to the replay-list RAM write enables, 36 cells); 645 s at a 6.7 GB peak with four threads on a loaded machine | 2.5 ns clock |
+| Layout build, routed and timed                  | `make pnr-flow` | commit 8edf83e: every one of 761,615 signal nets routed, 0 DRC violations, no net over its slew, capacitance or fanout limit; setup +223.06 ps (WC) and +948.98 ps (BC), hold +9.90 ps (WC) and +0.24 ps (BC), no failing endpoint; 787,559 cells and 184 macros at 43.5% of a 324,681 um2 core, 47,825 hold buffers; 3,890 s of stage time (4,099 s wall with six threads on a loaded machine), 9.2 GB peak | 2.5 ns, both corners |
+| Routed layout netlist equal to the RTL          | `make pnr-equiv-units` | commit 7b36a8f: not proved, every job accepted but ended without an answer (exit 2) within 900 to 1,200 s, see Known issues. Not run on the layout of commit 8edf83e | proved, exit 0 |
 | Full lists                                      | `make test-full` | 498 top-level jobs on the revision whose runner first failed a job on every assertion report, before the order rule, the bank port registers and the in-order hash answers: 489 passed, 9 known issues (since settled), 0 failed; every unit bench, cocotb unit job and model self-test passed. On commit 7b36a8f, 94 full-list jobs of the pin-order, hash-order, walk, random hash and host mix tests: 92 passed, 2 known issues (one since fixed). Not run whole on this revision | none set |
 | Unit synthesis, every run of the unit list      | `make synth-units` | last full run, before the bank timing changes and the prefetcher fix: all 20 runs met 2.5 ns by the layout estimate, and by ideal clocks all but the three bank builds and the memory unit, whose later runs are given above; 1,117 s at two threads, no run above 2.9 GB | 2.5 ns |
-| Gate-level reset from unknown values, layout netlist | `make gate-reset` | commit 7b36a8f: all 17 control outputs known for 256 cycles after an 8-cycle reset, first credit 37 cycles after release (at most 48); the test fails on a netlist copy whose `irq` register holds through reset (`make gate-reset-fault`); 12 s at a 1.0 GB peak | every control output known after reset |
-| Gate-level top-level test, layout netlist       | `make gate-top` | commit 7b36a8f: `FirstCredit` passed without the assertion checkers, 364 s at an 8.5 GB peak | passes |
+| Gate-level reset from unknown values, layout netlist | `make gate-reset` | commit 8edf83e: all 17 control outputs known for 256 cycles after an 8-cycle reset, first credit 37 cycles after release (at most 48); the test fails on a netlist copy whose `irq` register holds through reset (`make gate-reset-fault`); 14 s at a 1.0 GB peak | every control output known after reset |
+| Gate-level top-level test, layout netlist       | `make gate-top` | commit 8edf83e: `FirstCredit` passed without the assertion checkers, 905 s on a loaded machine at an 8.6 GB peak | passes |
 | CI run time                                     | `.ci/run`       | 28 min 39 s for 618 checks (lint with the format check, elaboration, 233 top-level jobs with 1 known issue, the unit benches and model self-tests, the CI proofs, coverage of 210 jobs under Verilator and the 118 rows of the fault table) on a clean clone of commit f254a4a with an empty HOME, package install included, on an 8-core machine that other work shared for its first 13 minutes; 10,071 s of user time, largest process 2.9 GB | about half an hour, at most 45 minutes |
 
 ## Known issues
@@ -292,22 +292,14 @@ The results below were measured by the make target named in each row, on the per
   at WC by at least +209.50 ps. The full-size run of the earlier design had its worst
   ideal-clock start point at the hash recirculation queue's read pointer (-545.9 ps, into the
   registered tag address), which was not timed again.
-- `make pnr` stops after synthesis, because the layout synthesis misses 2.5 ns by 17 ps by its
-  layout estimate, on two-cell paths into ports: the response queue's beat and valid registers
-  into the crossbar port of a bank (-28.1 and -24.5 ps) and the overflow restart into a bank
-  port (-10.9 ps). The layout figures come from `make pnr-flow` on that netlist (commit
-  7b36a8f, the current design with the bank port registers and the in-order hash answers). It
-  routes every net with no DRC violation and meets setup at both corners and hold at WC, but
-  misses hold at BC by up to 0.86 ps (total -4.77 ps) on eight endpoints, all from the
-  crossbar's snoop-answer merge register (`u_xbar.g_snpr[0].u_merge.out_data`) across the port
-  of bank 0 into its directory data FIFO. Hold repair left these paths 20 ps in hand before
-  routing, and the extracted wires took more than that. This was the first layout of the
-  current design. No second one was run, because the flow takes about 55 minutes and could not
-  finish beside the full-size synthesis. The shared machine's out-of-memory killer ended the
-  flow twice in its clock-tree stage (at 5.8 GB), and it was resumed from placement each time.
-  On the design before the bank port registers the layout took two attempts, the first with
-  hold missed at BC by up to 8.71 ps on the memory read-data paths, which led to the 20 ps hold
-  margin.
+- `make pnr` stops after synthesis, because the layout synthesis misses 2.5 ns by 31 ps by its
+  layout estimate on the two-cell paths into bank ports described above. The layout figures
+  come from `make pnr-flow` on that netlist (commit 8edf83e). It routes every net with no DRC
+  violation and meets setup and hold at both corners, with +0.24 ps of hold at BC on a path from
+  an engine port's address input into the port's error-event register. The earlier layout of
+  commit 7b36a8f missed hold at BC by up to 0.86 ps on eight endpoints behind the crossbar's
+  snoop-answer merge register, so the hold margin at BC is small on both, and this layout's
+  result depends on placement as much as on the design.
 - The routed layout netlist is not proved equal to its RTL. `make pnr-equiv` checks the whole
   netlist in one job, guided by the stages of the layout synthesis. On the design before the
   bank port registers it ended without an answer (exit 2) twice: after 1,646 s of a 3,600 s
