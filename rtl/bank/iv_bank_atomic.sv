@@ -70,7 +70,7 @@ module iv_bank_atomic
     launch_ctx.operand = launch_req.data[AREQ_OPERAND_LSB+:WORD_W];
     launch_ctx.compare = launch_req.data[AREQ_COMPARE_LSB+:WORD_W];
     launch_ctx.beat    = launch_req.offset[LINE_OFF_W-1];
-    launch_ctx.word    = launch_req.offset[LINE_OFF_W-2:3];
+    launch_ctx.word    = launch_req.offset[WORD_OFF_W+:WORD_INDEX_W];
     launch_ctx.set     = launch_set;
     launch_ctx.way     = launch_way;
     launch_ctx.entry   = launch_entry;
@@ -143,11 +143,12 @@ module iv_bank_atomic
 
   assign high_less_u = a1_old[WORD_W-1:HALF_W] < a1_ctx.operand[WORD_W-1:HALF_W];
   assign high_less_s = $signed(a1_old[WORD_W-1:HALF_W]) < $signed(a1_ctx.operand[WORD_W-1:HALF_W]);
-  assign high_equal = a1_old[WORD_W-1:HALF_W] == a1_ctx.operand[WORD_W-1:HALF_W];
-  assign low_less = a1_old[HALF_W-1:0] < a1_ctx.operand[HALF_W-1:0];
-  assign signed_less = high_less_s || (high_equal && low_less);
+  assign high_equal  = a1_old[WORD_W-1:HALF_W] == a1_ctx.operand[WORD_W-1:HALF_W];
+  assign low_less    = a1_old[HALF_W-1:0] < a1_ctx.operand[HALF_W-1:0];
+
+  assign signed_less   = high_less_s || (high_equal && low_less);
   assign unsigned_less = high_less_u || (high_equal && low_less);
-  assign equal = (a1_old == a1_ctx.compare);
+  assign equal         = (a1_old == a1_ctx.compare);
 
   always_comb begin
     unique case (a1_ctx.op)
