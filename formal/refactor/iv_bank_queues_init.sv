@@ -7,7 +7,7 @@ module iv_bank_queues_init
 #(
     parameter int IN_DEPTH  = 4,
     parameter int RSP_DEPTH = 8,
-    parameter int NUM_SETS  = 4
+    parameter int NUM_SETS  = 256
 ) (
     input  logic clk,
     input  logic rst_n,
