@@ -11,6 +11,15 @@ package iv_bank_pkg;
   localparam int DCODE_W = WORDS_PER_BEAT * WORD_CODE_W;
   localparam int BEAT_COUNT_W = $clog2(BEATS_PER_LINE + 1);  // zero to a whole line of beats
 
+  // byte offset within a word and within a beat
+  localparam int WORD_OFF_W = $clog2(WORD_W / 8);
+  localparam int BEAT_OFF_W = WORD_INDEX_W + WORD_OFF_W;
+
+  // response beats reserved at issue and returned at decide
+  localparam logic [BEAT_COUNT_W-1:0] RSP_BEATS_NONE = '0;
+  localparam logic [BEAT_COUNT_W-1:0] RSP_BEATS_ONE = BEAT_COUNT_W'(1);
+  localparam logic [BEAT_COUNT_W-1:0] RSP_BEATS_LINE = BEAT_COUNT_W'(BEATS_PER_LINE);
+
   // replay slots: one per transaction entry and a spare set for new flits
   localparam int RB_SPARE_SLOTS = 8;
 
@@ -49,6 +58,11 @@ package iv_bank_pkg;
   localparam int IO_WRITE_OFFSET = 8;
   localparam int HORIZON = HASH_WRITE_OFFSET + 2;
 
+  // bucket pass stages from issue to decide, and from decide to the hash
+  // engine once both beats of the bucket are read
+  localparam int HASH_ISSUE_STAGES = COMMIT_OFFSET;
+  localparam int HASH_READ_STAGES = DATA_OFFSET + BEATS_PER_LINE - COMMIT_OFFSET;
+
   // bucket passes in flight beyond decide, and recirculation buffer depth
   localparam int RC_DEPTH = 6;
   localparam int RC_CNT_W = $clog2(RC_DEPTH + 1);
@@ -72,11 +86,11 @@ package iv_bank_pkg;
   // Wait lists, linked through the replay buffer
   // ---------------------------------------------------------------------------
   typedef enum logic [2:0] {
-    LIST_LOCK = 3'd0,  // waiters on an entry's line lock
-    LIST_WAY  = 3'd1,  // waiters for a free way in the entry's set
-    LIST_RES  = 3'd2,  // waiters for a free entry or write-back slot
-    LIST_HOLD = 3'd3,  // updates waiting for older ones to finish, in arrival order
-    LIST_PIN_TURN = 3'd4  // pin requests waiting for their turn, in ticket order
+    LIST_LOCK     = 3'd0,  // waiters on an entry's line lock
+    LIST_WAY      = 3'd1,  // waiters for a free way in the entry's set
+    LIST_RES      = 3'd2,  // waiters for a free entry or write-back slot
+    LIST_HOLD     = 3'd3,  // updates waiting for older ones to finish, in arrival order
+    LIST_PIN_TURN = 3'd4   // pin requests waiting for their turn, in ticket order
   } list_kind_e;
 
   typedef struct packed {
