@@ -159,7 +159,7 @@ The results below were measured by the make target named in each row, on the per
 | PIN and UNPIN throughput, one PIN in four missing | `make test`   | 0.437 PINs and UNPINs per cycle | none set |
 | UpsertAdd throughput, single-bucket chains      | `make test`     | 0.305 UpsertAdds per cycle | none set |
 | Line and branch coverage, CI list               | `make coverage-ci` | 99.52% of lines (4119 of 4139) and 98.27% of branches (1588 of 1616), run by `.ci/run` on commit f254a4a: the CI list's jobs of the small and waywait builds under Verilator (208 and 2 jobs, 1 known issue), with the cover points of the CI list's simulator jobs merged, 24 cover points and none with a missed bin beyond the two bins that the test plan excludes (section 6.3) | 90% each |
-| Line and branch coverage, main list             | `make coverage` | 99.54% lines, 98.79% branches on the 375 main-list jobs of the small, mid and layout builds on an earlier revision (the 29 jobs of the other builds not run under Verilator); with the full lists' cover points merged, 2 of 24 cover points miss a bin | 90% each |
+| Line and branch coverage, main list             | `make coverage` | commit 8edf83e: 99.52% of lines (4119 of 4139) and 98.76% of branches (1596 of 1616) from 410 main-list jobs under Verilator on the small, mid and layout builds (`COVERAGE_BUILDS="small mid layout"`; the 29 jobs of the other builds run in the simulator only); with the cover points of that revision's `make test-full` run merged, 24 cover points and none with a missed bin; 3,621 s at three jobs per build | 90% each |
 | Deliberate faults caught                        | `make mutants`  | 118 rows, run by `.ci/run` on commit f254a4a at 4 jobs: 112 caught, 4 proved equivalent with eqy (3 at reduced sizes), 2 waived with reasons, none survived, no build error and no line gone | at most 2 waived |
 | Crossbar order and arbitration bound, unit proof | `make formal-ci`, `make formal` | complete by k-induction: acceptance order, first beat within 5, 6 and 11 ready cycles at one message, two beat and two message credits | complete proof |
 | Line-lock exclusivity and lock hold, unit proof | `make formal-ci` | complete by k-induction at 4 entries and 8 ways | complete proof |
@@ -200,7 +200,10 @@ The results below were measured by the make target named in each row, on the per
   Delete takes effect in its bank, another port reads it, and the port's older Probe in the other
   bank then returns a store made after that read. It is listed as a known issue. The
   linearizability check judges each bank, or each chain, on its own, so the random tests do not
-  check one port's issue order across banks or chains, and that case tests it alone.
+  check one port's issue order across banks or chains. That case and the nine litmus tests
+  (store buffering, message passing and independent reads on the heads of two chains in two
+  banks, each with the older operation slowed by a fetch, a recall or a walk's lock) test it
+  alone, and the litmus tests pass.
 - Pins: a PIN that misses, and a flagged Probe while it walks, holds back every later pin
   request of its bank until it is decided, and the next waiter replays about five cycles after
   each decision. Flagged Probes, PIN and UNPIN traffic and UpsertAdds run at 0.33, 0.44 and 0.31
@@ -356,9 +359,3 @@ The results below were measured by the make target named in each row, on the per
   This revision was checked by the CI list and by the full-list jobs of the tests that its
   changes touch (the pin-order, walk, random hash, hash-order and host mix tests, the stress
   seeds 181 to 188 and the long list's walk-list seeds); the rest of the full lists was not run.
-- Refactors without a finished proof: the recirculation queue of the hash unit moved onto the
-  common head FIFO, the one hash-opcode test in the port, and the request queue of the bank held
-  in reset until initialization ends (so its ready comes from one register). The first two
-  proofs did not finish within about 12 minutes, and the third fails because it also starts from
-  states that reset never reaches. These three rest on the unit benches and the CI list. The
-  other refactors of this revision are proved by `make formal-refactor`.
