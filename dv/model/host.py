@@ -360,11 +360,15 @@ class HostCoherentModel(CoherentModel):
             worlds.pending.remove(op)
 
     def memory_fill(self, line):
-        """A fill from a failing memory read poisons every word."""
+        """A fill from a failing memory read poisons every word. A write in
+        flight may already have taken effect and been written back before
+        the read, so the fill starts from every world of the closure and
+        keeps the writes each has applied."""
         worlds = self.host_lines.get(line)
         if worlds is None or not self.memory.read_fails(line):
             return
-        worlds.worlds = {(0, ALL_WORDS, applied) for _, _, applied in worlds.worlds}
+        worlds.worlds = {(0, ALL_WORDS, applied)
+                         for _, _, applied in worlds.closure(self.frozen(line))}
         worlds.record(self.now, self.frozen(line))
 
     def host_read_possible(self, line, since, until):

@@ -145,3 +145,19 @@ def test_partial_write_keeps_poison_whole_word_clears_it():
     ((value, poison),) = model.host_read_possible(line, 3, 3)
     assert poison == 0xFF & ~(1 << 2)
     assert value == set_word(0, 2, (1 << 64) - 1)
+
+
+def test_failing_fill_after_write_took_effect():
+    memory = CardMemory()
+    memory.error_lines.add(0x1C0)
+    model = HostCoherentModel(4, memory)
+    line = 0x1C0
+    _, (op,) = write_burst(0, 5, line * 64, [0x77, 0x88])
+    model.host_write_arrived(op, 1)
+    # the write lands, the line is evicted and fetched again before the response
+    model.memory_fill(line)
+    model.host_write_done(op, 3)
+    assert model.host_read_possible(line, 4, 4) == {(0, 0xFF), (op.data, 0)}
+    model.set_state(1, line, E)
+    model.check_read(1, line, op.data, 0xFF, cycle=5, exclusive=True)
+    assert model.poison_of(line) == 0xFF
