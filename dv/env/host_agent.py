@@ -251,6 +251,8 @@ class HostMonitor:
         if last != int(k == burst.length - 1):
             self.fail(f"bench drove wlast {last} on beat {k} of {burst}")
         for op in burst.add_write_beat(data, strobe):
+            self.bench.trace(op.line, f"host {burst} arrived, words {op.words:#04x}, "
+                                      f"mask {op.mask:#018x}")
             self.model.host_write_arrived(op, cycle)
         if burst.complete():
             burst.last_beat_cycle = cycle
@@ -273,6 +275,7 @@ class HostMonitor:
             self.fail(f"{burst} answered {self._resp(bresp)} at cycle {cycle}, expected "
                       f"{self._resp(expected)}")
         for op in burst.ops.values():
+            self.bench.trace(op.line, f"host {burst} done, words {op.words:#04x}")
             self.model.host_write_done(op, cycle)
             if op.mask:
                 self._check_no_copy(op.line, burst, cycle, exclusive_only=False)
@@ -330,6 +333,8 @@ class HostMonitor:
             reason = self._group_matches(burst, beats, value, poison)
             self.fail(f"{burst} line {line:#x}: {reason} ({len(candidates)} possible "
                       f"line value(s) between cycles {burst.cycle} and {first_cycle})")
+        self.bench.trace(line, f"host {burst} read, resp "
+                               f"{[burst.transfers[k][1] for k in beats]}")
         self._check_no_copy(line, burst, first_cycle, exclusive_only=True)
 
     def _group_matches(self, burst, beats, value, poison):
