@@ -117,7 +117,7 @@ set). The targets run from the repository root.
 | `make formal-refactor` | proofs that the modules a refactor changed equal their earlier revision (not in CI) |
 | `make mutants`  | the deliberate faults of `dv/mutants/mutants.tsv` (deliberate test bugs), each on a copy, caught by its test (which must pass on an unmodified copy) or proved equivalent with eqy; `MUTANT_JOBS` rows at a time, 4 unless set; ends with a line of counts |
 | `make coverage-ci` | line and branch coverage of the CI list's jobs under Verilator on the small and waywait builds, failing under 90% of lines or branches, and the test plan's cover points merged with those of `make test-top`'s run, failing on a missed bin that the test plan does not exclude |
-| `make coverage` | the same for the main list on every build, with the cover points of a `make test-full` run merged when `COVER_POINTS_FROM` names its folder (not in CI) |
+| `make coverage` | the same for the main list on every build, or on the builds that `COVERAGE_BUILDS` names with the other builds' jobs in the simulator only, with the cover points of a `make test-full` run merged when `COVER_POINTS_FROM` names its folder (not in CI) |
 | `make model`    | the protocol and pipeline models in rumur (not in CI)                      |
 | `make synth`, `make pnr` | synthesis of the default build, layout of the layout build (not in CI) |
 | `make gate-sim` | the layout build's synthesized netlist in the simulator: one top-level test, and the reset test from unknown values (not in CI) |
