@@ -173,7 +173,7 @@ The results below were measured by the make target named in each row, on the per
 | Bank timing at 2.5 ns, slow corner              | `make synth-unit` | on a revision before the bank port registers, layout estimate met in every bank build (0, +3 and +12 ps for default, layout and small; small +5 ps on the pin-order change before its two later fixes); ideal clocks -386.8, -215.0 and -162.2 ps | 2.5 ns |
 | Memory unit, prefetcher stream update           | `make synth-unit` | +5 ps by the layout estimate, +63.7 ps with ideal clocks | 2.5 ns |
 | Bank ports with logic on both sides, layout build with the banks kept | `make synth-ports` | on the RTL of commit f254a4a: 0 of 8,290 bank pins (801 in fourteen buses before the port registers); layout estimate -31 ps, on three two-cell paths from a register to a bank port (the prefetch offer into a bank, a bank's response beat and request ready toward the crossbar, -19.8 to -22.4 ps); -308.1 ps with ideal clocks, from a bank's lookup valid to the replay-list RAM write enables (36 cells); 325 s at a 6.6 GB peak | none, 2.5 ns |
-| Worst registers by ideal clocks, layout build   | `make synth-worst` | commit 7b36a8f, banks kept, no wire estimate: worst +178.4 ps (41 cells, fan-out 142; +224.6 ps with wide nets buffered), no path over the period; 238 s at a 3.3 GB peak | 2.5 ns |
+| Worst registers by ideal clocks, layout build   | `make synth-worst` | commit 8edf83e, banks kept, no wire estimate: worst +240.3 ps (41 cells, fan-out 51, the same with wide nets buffered), from a write-back buffer valid of bank 1 to its replay-list RAM write enables, no path over the period; 418 s at a 3.2 GB peak on a loaded machine | 2.5 ns |
 | Full-size synthesis, default build              | `make synth`    | completed with the banks kept, on the design before the bank port registers: 2,313,300 cells, 526,696 registers, 558 macros, 1,295,649 um2; -23 ps by the layout estimate, -545.9 ps with ideal clocks; 1,348 s at a 14.4 GB peak. On commit bdc7eee ended by the out-of-memory killer after 1,680 s at 15.6 GB, see Known issues | 2.5 ns clock |
 | Layout build synthesis                          | `make synth-layout` | commit 8edf83e: 630,280 cells, 157,361 registers, 184 macros, 127,972 um2 with the two banks kept; -31 ps by the layout estimate (two-cell paths into bank ports), -308.1 ps with ideal clocks (a bank's lookup valid to the replay-list RAM write enables, 36 cells); 645 s at a 6.7 GB peak with four threads on a loaded machine | 2.5 ns clock |
 | Layout build, routed and timed                  | `make pnr-flow` | commit 8edf83e: every one of 761,615 signal nets routed, 0 DRC violations, no net over its slew, capacitance or fanout limit; setup +223.06 ps (WC) and +948.98 ps (BC), hold +9.90 ps (WC) and +0.24 ps (BC), no failing endpoint; 787,559 cells and 184 macros at 43.5% of a 324,681 um2 core, 47,825 hold buffers; 3,890 s of stage time (4,099 s wall with six threads on a loaded machine), 9.2 GB peak | 2.5 ns, both corners |
@@ -296,6 +296,9 @@ The results below were measured by the make target named in each row, on the per
   at WC by at least +209.50 ps. The full-size run of the earlier design had its worst
   ideal-clock start point at the hash recirculation queue's read pointer (-545.9 ps, into the
   registered tag address), which was not timed again.
+  On the layout netlist of commit 8edf83e the same target finds its worst path at +240.3 ps,
+  from a write-back buffer valid of bank 1 into the same write enables (41 cells), and
+  synthesis's own ideal-clock timing gives -308.1 ps on a path into them from the lookup valid.
 - `make pnr` stops after synthesis, because the layout synthesis misses 2.5 ns by 31 ps by its
   layout estimate on the two-cell paths into bank ports described above. The layout figures
   come from `make pnr-flow` on that netlist (commit 8edf83e). It routes every net with no DRC
