@@ -174,7 +174,7 @@ The results below were measured by the make target named in each row, on the per
 | Memory unit, prefetcher stream update           | `make synth-unit` | +5 ps by the layout estimate, +63.7 ps with ideal clocks | 2.5 ns |
 | Bank ports with logic on both sides, layout build with the banks kept | `make synth-ports` | on the RTL of commit f254a4a: 0 of 8,290 bank pins (801 in fourteen buses before the port registers); layout estimate -31 ps, on three two-cell paths from a register to a bank port (the prefetch offer into a bank, a bank's response beat and request ready toward the crossbar, -19.8 to -22.4 ps); -308.1 ps with ideal clocks, from a bank's lookup valid to the replay-list RAM write enables (36 cells); 325 s at a 6.6 GB peak | none, 2.5 ns |
 | Worst registers by ideal clocks, layout build   | `make synth-worst` | commit 8edf83e, banks kept, no wire estimate: worst +240.3 ps (41 cells, fan-out 51, the same with wide nets buffered), from a write-back buffer valid of bank 1 to its replay-list RAM write enables, no path over the period; 418 s at a 3.2 GB peak on a loaded machine | 2.5 ns |
-| Full-size synthesis, default build              | `make synth`    | completed with the banks kept, on the design before the bank port registers: 2,313,300 cells, 526,696 registers, 558 macros, 1,295,649 um2; -23 ps by the layout estimate, -545.9 ps with ideal clocks; 1,348 s at a 14.4 GB peak. On commit bdc7eee ended by the out-of-memory killer after 1,680 s at 15.6 GB, see Known issues | 2.5 ns clock |
+| Full-size synthesis, default build              | `make synth`    | commit 9487a83, banks kept: 2,569,807 cells, 600,097 registers, 558 macros, 1,336,937 um2; -81 ps by the layout estimate (a bank's lookup same-set flag into its replay-list links), -556.5 ps with ideal clocks (the APB address input into the register unit's read data, 19 cells); 909 s at a 17.0 GB peak with four threads on an otherwise idle machine | 2.5 ns clock |
 | Layout build synthesis                          | `make synth-layout` | commit 8edf83e: 630,280 cells, 157,361 registers, 184 macros, 127,972 um2 with the two banks kept; -31 ps by the layout estimate (two-cell paths into bank ports), -308.1 ps with ideal clocks (a bank's lookup valid to the replay-list RAM write enables, 36 cells); 645 s at a 6.7 GB peak with four threads on a loaded machine | 2.5 ns clock |
 | Layout build, routed and timed                  | `make pnr-flow` | commit 8edf83e: every one of 761,615 signal nets routed, 0 DRC violations, no net over its slew, capacitance or fanout limit; setup +223.06 ps (WC) and +948.98 ps (BC), hold +9.90 ps (WC) and +0.24 ps (BC), no failing endpoint; 787,559 cells and 184 macros at 43.5% of a 324,681 um2 core, 47,825 hold buffers; 3,890 s of stage time (4,099 s wall with six threads on a loaded machine), 9.2 GB peak | 2.5 ns, both corners |
 | Routed layout netlist equal to the RTL          | `make pnr-equiv-units` | commit 7b36a8f: not proved, every job accepted but ended without an answer (exit 2) within 900 to 1,200 s, see Known issues. Not run on the layout of commit 8edf83e | proved, exit 0 |
@@ -236,22 +236,18 @@ The results below were measured by the make target named in each row, on the per
   checked per line by the model and across two lines only in `HostSameIdOrder`.
 - Inserts and upserts: at most `NUM_MSHRS` - 1 are counted in a bank at once (three on the
   small build), and a walk that waits for its allocation turn keeps its chain lock.
-- Full-size synthesis (`make synth`) completed only on the design before the bank port
-  registers, with each bank kept as its own module, and missed 2.5 ns by 23 ps by the layout
-  estimate on two-cell paths that end at a bank port. Every bank port now has a register on
-  one side and no logic between that register and the port (`make synth-ports`, layout
-  build). On commit bdc7eee, started with 17 GB free and four threads, the shared machine's
-  out-of-memory killer ended the run after 1,680 s in the top level's map step, at a 15.6 GB
-  process size, above the 14.4 GB peak of the earlier design. The eight bank variants had
-  finished and stay in the run's cache, so a repeat resumes at the top level, but it needs
-  about 16 GB free and was not repeated. An earlier start on the design with the port
-  registers was stopped after 15 minutes at 10.8 GB when free memory fell under 2 GB. The
-  full-size figures are therefore those of the earlier design. On the layout build the paths
-  from a port register to its bank port still miss 2.5 ns by the layout estimate, by up to 31 ps
-  on commit f254a4a (`make synth-ports`): each is a register whose inverted output drives the
-  port through one inverter, with no logic left to move, and the estimate charges it the wire
-  across the bank's boundary. The requirement that `make synth` meet 2.5 ns by the layout
-  estimate is therefore not met, after the port registers and this revision's attempt.
+- Full-size synthesis (`make synth`, commit 9487a83) misses 2.5 ns by 81 ps by its layout
+  estimate. The estimate's latest path runs in bank 6 from the lookup stage's same-set flag into
+  a link of the replay list (the deep-path family below), and its other misses are the two-cell
+  paths from a port register to a bank port (up to 40.6 ps, a register whose inverted output
+  drives the port through one inverter, charged the wire across the bank's boundary) and three
+  paths of 26 to 41 cells inside a bank (up to 34.4 ps). By ideal clocks the worst endpoints are
+  the register unit's read-data register, loaded from the APB address input through the read
+  decode and multiplexer (-556.5 ps, 19 cells, after the constraints' input delay of 750 ps).
+  Registering the address for one cycle, with one APB wait state on reads, would remove that
+  path and was not done. The run needs about 17 GB of memory and the whole machine, so it was
+  made once on this revision. The requirement that `make synth` meet 2.5 ns by the layout
+  estimate is not met.
 - The port registers add one cycle to every read and write-back sent to the memory masters,
   and hit latency is unchanged. With the prefetcher on, streaming fell from 99.1% to 95.9% of
   the two ports' bandwidth, because 770 prefetch reads now reach memory in the test's 3,000
