@@ -279,22 +279,15 @@ The results below were measured by the make target named in each row, on the per
   (the ten worst at +253.4 ps, and +178.4 ps before the changes), because it gives the wide nets
   far smaller delays than synthesis does. The hash recirculation queue's read pointer, the
   full-size run's worst start point (-545.9 ps), no longer reaches the tag address.
-- Deep paths, by the open timer: the ten worst endpoints of the full-size build could not be
-  listed, because `make synth` did not complete on this design. On the layout build's netlist
-  (commit 7b36a8f, banks kept), `make synth-worst` times every register and macro input with
-  ideal clocks and no wire estimate, and no path misses 2.5 ns. Its ten worst groups are the
-  write enables of the ten replay-list RAM macros of bank 1, all on one path from the lookup
-  stage's same-set flag (+178.4 ps, 41 cells, largest fan-out 142, +224.6 ps with wide nets
-  buffered). The overflow restart from the registers unit into a bank's free lines, the previous
-  worst path, meets with +335.8 ps on the same netlist (about 50 cells, 2,084 ps from clock to
-  data). The synthesis summary gives -438.5 ps for that path by its own ideal-clock timing, and
-  the cause of the difference was not traced. Routed, every path of the layout build meets setup
-  at WC by at least +209.50 ps. The full-size run of the earlier design had its worst
-  ideal-clock start point at the hash recirculation queue's read pointer (-545.9 ps, into the
-  registered tag address), which was not timed again.
-  On the layout netlist of commit 8edf83e the same target finds its worst path at +240.3 ps,
-  from a write-back buffer valid of bank 1 into the same write enables (41 cells), and
-  synthesis's own ideal-clock timing gives -308.1 ps on a path into them from the lookup valid.
+- Deep paths, by the open timer: `make synth-worst` times every register and macro input of
+  the layout build's netlist (banks kept) with ideal clocks and no wire estimate. On commit
+  8edf83e no path misses 2.5 ns, and the worst is +240.3 ps, from a write-back buffer valid of
+  bank 1 into the write enables of its replay-list RAM macros (41 cells). Synthesis's own
+  ideal-clock timing gives -308.1 ps on a path into the same enables from the lookup valid. The
+  cause of the difference between the two timers was not traced (on commit 7b36a8f they
+  differed in the same way on the overflow restart, +335.8 ps against -438.5 ps). Routed, every
+  path of the layout build meets setup at WC by at least +223.06 ps. The full-size netlist was
+  not timed by the open timer.
 - `make pnr` stops after synthesis, because the layout synthesis misses 2.5 ns by 31 ps by its
   layout estimate on the two-cell paths into bank ports described above. The layout figures
   come from `make pnr-flow` on that netlist (commit 8edf83e). It routes every net with no DRC
