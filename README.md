@@ -165,7 +165,7 @@ The results below were measured by the make target named in each row, on the per
 | Line-lock exclusivity and lock hold, unit proof | `make formal-ci` | complete by k-induction at 4 entries and 8 ways | complete proof |
 | Pin count underflow, unit proof                 | `make formal-ci` | complete by k-induction at depth 8, with 2 ports, 4 ways, 4 entries and 2-bit counts; 196 s on a shared machine | complete proof |
 | Every proof of `make formal`                   | `make formal`   | on commit 9487a83: the crossbar, transaction-table and pin-table proofs and their covers all passed, 194 s beside a full-size synthesis | complete proofs |
-| Protocol and pipeline models                   | `make model`    | on commit 27a0cfd: the one-line protocol model (9,732,698 states, 69 s), the two-line model (4,567,676 states, 39 s) and the pipeline model (293,216 states, 7 s) pass, and the three planted-fault variants each give their counterexample; 3 min 36 s | no invariant or liveness failure |
+| Protocol and pipeline models                   | `make model`    | on commit 58acbad: the one-line protocol model (9,732,698 states, 36 s), the two-line model (4,567,676 states, 19 s) and the pipeline model (293,216 states, 5 s) pass, and the three planted-fault variants each give their counterexample; 135 s | no invariant or liveness failure |
 | Overflow allocation order, unit proof           | `make formal-alloc` | proved by induction at 4 entries | complete proof |
 | Split of the decide stage and transaction table | `make formal-refactor` | 8,257 and 8,875 matches, all proved, at the small build's sizes | complete proof |
 | Split of the bank's result merges | `make formal-refactor` | proved at all eight builds from one script template (36,244 to 42,974 matches each), 9 min 9 s | complete proof |
