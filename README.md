@@ -4,10 +4,10 @@ Ivrea-L2 is an inclusive, directory-based coherent L2 cache for up to sixteen qu
 caches, written in SystemVerilog. The default build holds 2 MiB in eight banks of 256 sets by
 16 ways, with 16 transaction entries per bank and two 256-bit AXI4 memory masters. The full
 design also walks hash-table buckets inside the cache, pins lines with reference counts,
-performs 64-bit atomics and serves host DMA. This release builds every unit: the coherent
-main path, the hash engine with atomics, the pin table, the host DMA port, scrubbing, error
-injection and sweeps, the prefetcher and the registers. What it does not yet meet is listed
-under Known issues.
+performs 64-bit atomics and serves host DMA. This is release 1.0 (the `VERSION` register
+reads 0x00010000), and it builds every unit: the coherent main path, the hash engine with
+atomics, the pin table, the host DMA port, scrubbing, error injection and sweeps, the
+prefetcher and the registers. What it does not yet meet is listed under Known issues.
 
 ```
    engine ports 0..15                          host AXI4 slave     APB
