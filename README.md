@@ -158,9 +158,9 @@ The results below were measured by the make target named in each row, on the per
 | Flagged-Probe throughput, every hit unpinned    | `make test`     | 0.333 flagged Probes per cycle (0.587 requests per cycle with the UNPINs) | none set |
 | PIN and UNPIN throughput, one PIN in four missing | `make test`   | 0.437 PINs and UNPINs per cycle | none set |
 | UpsertAdd throughput, single-bucket chains      | `make test`     | 0.305 UpsertAdds per cycle | none set |
-| Line and branch coverage, CI list               | `make coverage-ci` | 99.52% of lines (4120 of 4140) and 98.27% of branches (1588 of 1616), run by `.ci/run` on commit ace1b3a: the CI list's jobs of the small and waywait builds under Verilator (217 and 2 jobs, 1 known issue), with the cover points of the CI list's simulator jobs merged, 24 cover points and none with a missed bin beyond the two bins that the test plan excludes (section 6.3) | 90% each |
+| Line and branch coverage, CI list               | `make coverage-ci` | 99.52% of lines (4120 of 4140) and 98.27% of branches (1588 of 1616), run by `.ci/run` on commit 5094e0d (the same figures as on commit ace1b3a): the CI list's jobs of the small and waywait builds under Verilator (217 and 2 jobs, 1 known issue), with the cover points of the CI list's simulator jobs merged, 24 cover points and none with a missed bin beyond the two bins that the test plan excludes (section 6.3) | 90% each |
 | Line and branch coverage, main list             | `make coverage` | commit 8edf83e: 99.52% of lines (4119 of 4139) and 98.76% of branches (1596 of 1616) from 410 main-list jobs under Verilator on the small, mid and layout builds (`COVERAGE_BUILDS="small mid layout"`; the 29 jobs of the other builds run in the simulator only); with the cover points of that revision's `make test-full` run merged, 24 cover points and none with a missed bin; 3,621 s at three jobs per build | 90% each |
-| Deliberate faults caught                        | `make mutants`  | 118 rows, run by `.ci/run` on commit ace1b3a at 4 jobs: 112 caught, 4 proved equivalent with eqy (3 at reduced sizes), 2 waived with reasons, none survived, no build error and no line gone | at most 2 waived |
+| Deliberate faults caught                        | `make mutants`  | 118 rows, run by `.ci/run` on commit 5094e0d at 4 jobs (the same counts as on commit ace1b3a): 112 caught, 4 proved equivalent with eqy (3 at reduced sizes), 2 waived with reasons, none survived, no build error and no line gone | at most 2 waived |
 | Crossbar order and arbitration bound, unit proof | `make formal-ci`, `make formal` | complete by k-induction: acceptance order, first beat within 5, 6 and 11 ready cycles at one message, two beat and two message credits | complete proof |
 | Line-lock exclusivity and lock hold, unit proof | `make formal-ci` | complete by k-induction at 4 entries and 8 ways | complete proof |
 | Pin count underflow, unit proof                 | `make formal-ci` | complete by k-induction at depth 8, with 2 ports, 4 ways, 4 entries and 2-bit counts; 196 s on a shared machine | complete proof |
@@ -182,7 +182,7 @@ The results below were measured by the make target named in each row, on the per
 | Unit synthesis, every run of the unit list      | `make synth-units` | last full run, before the bank timing changes and the prefetcher fix: all 20 runs met 2.5 ns by the layout estimate, and by ideal clocks all but the three bank builds and the memory unit, whose later runs are given above; 1,117 s at two threads, no run above 2.9 GB | 2.5 ns |
 | Gate-level reset from unknown values, layout netlist | `make gate-reset` | commit 8edf83e: all 17 control outputs known for 256 cycles after an 8-cycle reset, first credit 37 cycles after release (at most 48); the test fails on a netlist copy whose `irq` register holds through reset (`make gate-reset-fault`); 14 s at a 1.0 GB peak | every control output known after reset |
 | Gate-level top-level test, layout netlist       | `make gate-top` | commit 8edf83e: `FirstCredit` passed without the assertion checkers, 905 s on a loaded machine at an 8.6 GB peak | passes |
-| CI run time                                     | `.ci/run`       | 20 min 28 s for 636 checks (lint with the format check, elaboration, 242 top-level jobs with 1 known issue, the unit benches and model self-tests, the CI proofs, coverage of 219 jobs under Verilator and the 118 rows of the fault table) on a clean clone of commit ace1b3a with an empty HOME, package install included, on an 8-core machine that one timing run shared for its first 7 minutes | about half an hour, at most 45 minutes |
+| CI run time                                     | `.ci/run`       | 30 min 50 s for 636 checks, all passed (lint with the format check, elaboration, 242 top-level jobs with 1 known issue, the unit benches and model self-tests, the CI proofs, coverage of 219 jobs under Verilator and the 118 rows of the fault table) on a clean clone of commit 5094e0d with an empty HOME, package install included, on an otherwise idle 8-core machine (222 min of processor time); an earlier run on commit ace1b3a took 20 min 28 s | about half an hour, at most 45 minutes |
 
 ## Known issues
 
