@@ -178,7 +178,7 @@ The results below were measured by the make target named in each row, on the per
 | Layout build synthesis                          | `make synth-layout` | commit 8edf83e: 630,280 cells, 157,361 registers, 184 macros, 127,972 um2 with the two banks kept; -31 ps by the layout estimate (two-cell paths into bank ports), -308.1 ps with ideal clocks (a bank's lookup valid to the replay-list RAM write enables, 36 cells); 645 s at a 6.7 GB peak with four threads on a loaded machine | 2.5 ns clock |
 | Layout build, routed and timed                  | `make pnr-flow` | commit 8edf83e: every one of 761,615 signal nets routed, 0 DRC violations, no net over its slew, capacitance or fanout limit; setup +223.06 ps (WC) and +948.98 ps (BC), hold +9.90 ps (WC) and +0.24 ps (BC), no failing endpoint; 787,559 cells and 184 macros at 43.5% of a 324,681 um2 core, 47,825 hold buffers; 3,890 s of stage time (4,099 s wall with six threads on a loaded machine), 9.2 GB peak | 2.5 ns, both corners |
 | Routed layout netlist equal to the RTL          | `make pnr-equiv-units` | commit 7b36a8f: not proved, every job accepted but ended without an answer (exit 2) within 900 to 1,200 s, see Known issues. Not run on the layout of commit 8edf83e | proved, exit 0 |
-| Full lists                                      | `make test-full` | commit 8edf83e: 517 top-level jobs, six at a time: 515 passed, 1 known issue (`PinOrderCaseUpdateRead`) and 1 failed, `small-HostRandom-s96`, whose failure was the reference model's (a failing refetch after a host write had already been written back), fixed in the model since and passing alone with the fix; every unit bench (28), cocotb unit job (17) and model self-test passed; 6,314 s on a machine shared with a layout and a coverage run. The nine litmus tests were added after this run and are in the CI list | none set |
+| Full lists                                      | `make test-full` | commit 5094e0d, on a clean clone with an empty HOME: 526 top-level jobs, six at a time: 525 passed and 1 known issue (`PinOrderCaseUpdateRead`), none failed; every unit bench (28), cocotb unit job (17) and model self-test passed; 49 min 57 s on an otherwise idle 8-core machine. The run before it, on commit 8edf83e, failed one job, `small-HostRandom-s96`, on a fault of the reference model (a failing refetch after a host write had already been written back), since fixed in the model | none set |
 | Unit synthesis, every run of the unit list      | `make synth-units` | last full run, before the bank timing changes and the prefetcher fix: all 20 runs met 2.5 ns by the layout estimate, and by ideal clocks all but the three bank builds and the memory unit, whose later runs are given above; 1,117 s at two threads, no run above 2.9 GB | 2.5 ns |
 | Gate-level reset from unknown values, layout netlist | `make gate-reset` | commit 8edf83e: all 17 control outputs known for 256 cycles after an 8-cycle reset, first credit 37 cycles after release (at most 48); the test fails on a netlist copy whose `irq` register holds through reset (`make gate-reset-fault`); 14 s at a 1.0 GB peak | every control output known after reset |
 | Gate-level top-level test, layout netlist       | `make gate-top` | commit 8edf83e: `FirstCredit` passed without the assertion checkers, 905 s on a loaded machine at an 8.6 GB peak | passes |
@@ -346,8 +346,3 @@ The results below were measured by the make target named in each row, on the per
   as two cut-down configurations. Review finding DR-2 cannot occur at the pipeline model's size.
 - Under streaming the prefetcher drops most of its prefetches, because a bank takes at most one
   every two cycles behind new requests, and it trains on one demand read per bank per cycle.
-- The full lists (`make test-full`) were run whole on commit 8edf83e, whose RTL differs from
-  this release only in comments, whitespace and literals written as named constants (each
-  changed module proved equal by `make formal-refactor`, rows `literals` and `bank-literals`).
-  The release's reference model differs from that run in one fix, so the full lists were not run
-  whole on the release itself.
