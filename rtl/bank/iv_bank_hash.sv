@@ -89,6 +89,11 @@ module iv_bank_hash
   // ===========================================================================
   // The request and walk state of each pass in flight are kept by tag from
   // decide until the pass is decided. At most RC_DEPTH passes are in flight.
+  // A pass reaches the hash unit in the stage that reads its last beat, and
+  // its first beat is kept from the stage that reads it.
+  localparam int PASS_STAGE = HASH_READ_STAGES - 1;
+  localparam int LOW_BEAT_STAGE = HASH_READ_STAGES - BEATS_PER_LINE;
+
   iv_req_beat_t                          ctx_req     [        CTX_TAGS];
   walk_t                                 ctx_walk    [        CTX_TAGS];
   logic           [           SET_W-1:0] ctx_set     [        CTX_TAGS];
@@ -110,8 +115,7 @@ module iv_bank_hash
 
   always_ff @(posedge clk) begin
     stage_tag[0] <= next_tag;
-    stage_tag[1] <= stage_tag[0];
-    stage_tag[2] <= stage_tag[1];
+    for (int s = 1; s < HASH_READ_STAGES; s++) stage_tag[s] <= stage_tag[s-1];
     if (launch) begin
       ctx_req[next_tag]  <= launch_flit.req;
       ctx_walk[next_tag] <= launch_walk;
@@ -128,7 +132,7 @@ module iv_bank_hash
   logic [WORDS_PER_BEAT-1:0] low_double;
 
   always_ff @(posedge clk) begin
-    if (stage_valid[1] && rmw_valid && !rmw_beat) begin
+    if (stage_valid[LOW_BEAT_STAGE] && rmw_valid && !rmw_beat) begin
       low_data   <= rmw_data;
       low_double <= rmw_double;
     end
@@ -143,14 +147,14 @@ module iv_bank_hash
   walk_t        pass_walk;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign pass_req  = ctx_req[stage_tag[2]];
-  assign pass_walk = ctx_walk[stage_tag[2]];
+  assign pass_req  = ctx_req[stage_tag[PASS_STAGE]];
+  assign pass_walk = ctx_walk[stage_tag[PASS_STAGE]];
   assign pass_desc = cfg.desc[pass_req.table_id];
 
   always_comb begin
-    hash_if.pass_valid  = stage_valid[2];
+    hash_if.pass_valid  = stage_valid[PASS_STAGE];
     hash_if.pass        = '0;
-    hash_if.pass.tag    = HASH_TAG_W'(stage_tag[2]);
+    hash_if.pass.tag    = HASH_TAG_W'(stage_tag[PASS_STAGE]);
     hash_if.pass.opcode = pass_req.opcode;
     unique case (pass_walk.step)
       STEP_REVISIT: hash_if.pass.mode = HASH_FILL;

@@ -218,8 +218,7 @@ module iv_bank_issue
 
   // A bucket pass holds a recirculation slot from issue until it is decided
   // or its next pass issues, so the buffer can never overflow.
-  assign hash_pipe = (RC_CNT_W + 1)'(hash_live) + (RC_CNT_W + 1)'(hash_stage_q[0]) +
-      (RC_CNT_W + 1)'(hash_stage_q[1]) + (RC_CNT_W + 1)'(hash_stage_q[2]);
+  assign hash_pipe = (RC_CNT_W + 1)'(hash_live) + (RC_CNT_W + 1)'($countones(hash_stage_q));
   assign hash_room = hash_pipe < (RC_CNT_W + 1)'(RC_DEPTH);
 
   assign replay_room = !is_hash_class(replay_class) || rp_flit.follower || hash_room;
