@@ -169,7 +169,7 @@ The results below were measured by the make target named in each row, on the per
 | Overflow allocation order, unit proof           | `make formal-alloc` | proved by induction at 4 entries | complete proof |
 | Split of the decide stage and transaction table | `make formal-refactor` | 8,257 and 8,875 matches, all proved, at the small build's sizes | complete proof |
 | Split of the bank's result merges | `make formal-refactor` | proved at all eight builds from one script template (36,244 to 42,974 matches each), 9 min 9 s | complete proof |
-| Refactors of this release, one row at a time   | `make formal-refactor REFACTOR=NAME` | every proof passed, at the small build's sizes unless its file sets others: `fifo-head` with the hash unit's recirculation queue (3 proofs, 8 min 31 s), `hash-opcode` (4 proofs, 3 min 0 s), `init-reset` (k-induction from a harness that holds reset in the first cycle and sweeps the bank's 256 sets, 2 min 3 s), `bank-literals` (7 proofs, 20 min 50 s) and `literals` (13 proofs, 25 min); a planted change in a scratch copy made the new proofs of `fifo-head`, `hash-opcode` and `init-reset` and two proof forms of `literals` fail. The whole target was not run on this revision | complete proof |
+| Refactors of this release, one row at a time   | `make formal-refactor REFACTOR=NAME` | every proof passed, at the small build's sizes unless its file sets others: `fifo-head` with the hash unit's recirculation queue (3 proofs, 8 min 31 s), `hash-opcode` (4 proofs, 3 min 0 s), `init-reset` (k-induction from a harness that holds reset in the first cycle and sweeps the bank's 256 sets, 2 min 3 s), `bank-literals` (7 proofs, 20 min 50 s), `literals` (13 proofs, 25 min) and `stage-counts`, the hash unit's read stages and the issue stage's pass count written from their named stage counts (2 proofs, 10 min 24 s); a planted change in a scratch copy made the new proofs of `fifo-head`, `hash-opcode` and `init-reset` and two proof forms of `literals` fail. The whole target was not run on this revision | complete proof |
 | Bank timing at 2.5 ns, slow corner              | `make synth-unit` | on a revision before the bank port registers, layout estimate met in every bank build (0, +3 and +12 ps for default, layout and small; small +5 ps on the pin-order change before its two later fixes); ideal clocks -386.8, -215.0 and -162.2 ps | 2.5 ns |
 | Memory unit, prefetcher stream update           | `make synth-unit` | +5 ps by the layout estimate, +63.7 ps with ideal clocks | 2.5 ns |
 | Bank ports with logic on both sides, layout build with the banks kept | `make synth-ports` | on the RTL of commit f254a4a: 0 of 8,290 bank pins (801 in fourteen buses before the port registers); layout estimate -31 ps, on three two-cell paths from a register to a bank port (the prefetch offer into a bank, a bank's response beat and request ready toward the crossbar, -19.8 to -22.4 ps); -308.1 ps with ideal clocks, from a bank's lookup valid to the replay-list RAM write enables (36 cells); 325 s at a 6.6 GB peak | none, 2.5 ns |
