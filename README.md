@@ -158,9 +158,9 @@ The results below were measured by the make target named in each row, on the per
 | Flagged-Probe throughput, every hit unpinned    | `make test`     | 0.333 flagged Probes per cycle (0.587 requests per cycle with the UNPINs) | none set |
 | PIN and UNPIN throughput, one PIN in four missing | `make test`   | 0.437 PINs and UNPINs per cycle | none set |
 | UpsertAdd throughput, single-bucket chains      | `make test`     | 0.305 UpsertAdds per cycle | none set |
-| Line and branch coverage, CI list               | `make coverage-ci` | 99.52% of lines (4120 of 4140) and 98.27% of branches (1588 of 1616), run by `.ci/run` on commit 5094e0d (the same figures as on commit ace1b3a): the CI list's jobs of the small and waywait builds under Verilator (217 and 2 jobs, 1 known issue), with the cover points of the CI list's simulator jobs merged, 24 cover points and none with a missed bin beyond the two bins that the test plan excludes (section 6.3) | 90% each |
+| Line and branch coverage, CI list               | `make coverage-ci` | 99.52% of lines (4119 of 4139) and 98.27% of branches (1588 of 1616), run by `.ci/run` on commit d2d1cb1 (4120 of 4140 lines and the same branches on commits 5094e0d and ace1b3a): the CI list's jobs of the small and waywait builds under Verilator (217 and 2 jobs, 1 known issue), with the cover points of the CI list's simulator jobs merged, 24 cover points and none with a missed bin beyond the two bins that the test plan excludes (section 6.3) | 90% each |
 | Line and branch coverage, main list             | `make coverage` | commit 8edf83e: 99.52% of lines (4119 of 4139) and 98.76% of branches (1596 of 1616) from 410 main-list jobs under Verilator on the small, mid and layout builds (`COVERAGE_BUILDS="small mid layout"`; the 29 jobs of the other builds run in the simulator only); with the cover points of that revision's `make test-full` run merged, 24 cover points and none with a missed bin; 3,621 s at three jobs per build | 90% each |
-| Deliberate faults caught                        | `make mutants`  | 118 rows, run by `.ci/run` on commit 5094e0d at 4 jobs (the same counts as on commit ace1b3a): 112 caught, 4 proved equivalent with eqy (3 at reduced sizes), 2 waived with reasons, none survived, no build error and no line gone | at most 2 waived |
+| Deliberate faults caught                        | `make mutants`  | 118 rows, run by `.ci/run` on commit d2d1cb1 at 4 jobs (the same counts on commits 5094e0d and ace1b3a): 112 caught, 4 proved equivalent with eqy (3 at reduced sizes), 2 waived with reasons, none survived, no build error and no line gone | at most 2 waived |
 | Crossbar order and arbitration bound, unit proof | `make formal-ci`, `make formal` | complete by k-induction: acceptance order, first beat within 5, 6 and 11 ready cycles at one message, two beat and two message credits | complete proof |
 | Line-lock exclusivity and lock hold, unit proof | `make formal-ci` | complete by k-induction at 4 entries and 8 ways | complete proof |
 | Pin count underflow, unit proof                 | `make formal-ci` | complete by k-induction at depth 8, with 2 ports, 4 ways, 4 entries and 2-bit counts; 196 s on a shared machine | complete proof |
@@ -178,11 +178,11 @@ The results below were measured by the make target named in each row, on the per
 | Layout build synthesis                          | `make synth-layout` | commit 8edf83e: 630,280 cells, 157,361 registers, 184 macros, 127,972 um2 with the two banks kept; -31 ps by the layout estimate (two-cell paths into bank ports), -308.1 ps with ideal clocks (a bank's lookup valid to the replay-list RAM write enables, 36 cells); 645 s at a 6.7 GB peak with four threads on a loaded machine | 2.5 ns clock |
 | Layout build, routed and timed                  | `make pnr-flow` | commit 8edf83e: every one of 761,615 signal nets routed, 0 DRC violations, no net over its slew, capacitance or fanout limit; setup +223.06 ps (WC) and +948.98 ps (BC), hold +9.90 ps (WC) and +0.24 ps (BC), no failing endpoint; 787,559 cells and 184 macros at 43.5% of a 324,681 um2 core, 47,825 hold buffers; 3,890 s of stage time (4,099 s wall with six threads on a loaded machine), 9.2 GB peak | 2.5 ns, both corners |
 | Routed layout netlist equal to the RTL          | `make pnr-equiv-units` | commit 7b36a8f: not proved, every job accepted but ended without an answer (exit 2) within 900 to 1,200 s, see Known issues. Not run on the layout of commit 8edf83e | proved, exit 0 |
-| Full lists                                      | `make test-full` | commit 5094e0d, on a clean clone with an empty HOME: 526 top-level jobs, six at a time: 525 passed and 1 known issue (`PinOrderCaseUpdateRead`), none failed; every unit bench (28), cocotb unit job (17) and model self-test passed; 49 min 57 s on an otherwise idle 8-core machine. The run before it, on commit 8edf83e, failed one job, `small-HostRandom-s96`, on a fault of the reference model (a failing refetch after a host write had already been written back), since fixed in the model | none set |
+| Full lists                                      | `make test-full` | commit 5094e0d, on a clean clone with an empty HOME: 526 top-level jobs, six at a time: 525 passed and 1 known issue (`PinOrderCaseUpdateRead`), none failed; every unit bench (28), cocotb unit job (17) and model self-test passed; 49 min 57 s on an otherwise idle 8-core machine. The run before it, on commit 8edf83e, failed one job, `small-HostRandom-s96`, on a fault of the reference model (a failing refetch after a host write had already been written back), since fixed in the model. The RTL after commit 5094e0d differs in the bank's hash and issue stages written from their named stage counts, proved equal by `make formal-refactor REFACTOR=stage-counts`, and the full lists were not run again on it | none set |
 | Unit synthesis, every run of the unit list      | `make synth-units` | last full run, before the bank timing changes and the prefetcher fix: all 20 runs met 2.5 ns by the layout estimate, and by ideal clocks all but the three bank builds and the memory unit, whose later runs are given above; 1,117 s at two threads, no run above 2.9 GB | 2.5 ns |
 | Gate-level reset from unknown values, layout netlist | `make gate-reset` | commit 8edf83e: all 17 control outputs known for 256 cycles after an 8-cycle reset, first credit 37 cycles after release (at most 48); the test fails on a netlist copy whose `irq` register holds through reset (`make gate-reset-fault`); 14 s at a 1.0 GB peak | every control output known after reset |
 | Gate-level top-level test, layout netlist       | `make gate-top` | commit 8edf83e: `FirstCredit` passed without the assertion checkers, 905 s on a loaded machine at an 8.6 GB peak | passes |
-| CI run time                                     | `.ci/run`       | 30 min 50 s for 636 checks, all passed (lint with the format check, elaboration, 242 top-level jobs with 1 known issue, the unit benches and model self-tests, the CI proofs, coverage of 219 jobs under Verilator and the 118 rows of the fault table) on a clean clone of commit 5094e0d with an empty HOME, package install included, on an otherwise idle 8-core machine (222 min of processor time); an earlier run on commit ace1b3a took 20 min 28 s | about half an hour, at most 45 minutes |
+| CI run time                                     | `.ci/run`       | 27 min 10 s for 636 checks, all passed (lint with the format check, elaboration, 242 top-level jobs with 1 known issue, the unit benches and model self-tests, the CI proofs, coverage of 219 jobs under Verilator and the 118 rows of the fault table) on a clean clone of commit d2d1cb1 with an empty HOME, package install included, on an otherwise idle 8-core machine (197 min of processor time); earlier runs took 30 min 50 s on commit 5094e0d and 20 min 28 s on commit ace1b3a | about half an hour, at most 45 minutes |
 
 ## Known issues
 
