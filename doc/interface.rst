@@ -378,6 +378,9 @@ signals are listed below.
      - 256
      - line data, answers of state M only
 
+On every valid and ready channel of an engine port, in either direction, a beat stays valid
+and unchanged until it is taken.
+
 3.3 Memory Masters
 ------------------
 
@@ -902,7 +905,7 @@ any order, and is never held until a hash operation has been answered.
 A data response carries the line in two beats, bytes 0 to 31 in beat 0 and bytes 32 to 63 in
 beat 1. Its result is OK. A poisoned 64-bit word is flagged in ``eng_rsp_poison`` and its
 data has no meaning. The response data fields of the one-beat responses are listed below.
-Bits not listed are zero.
+Bits not listed are zero, and ``eng_rsp_poison`` is zero on a one-beat response.
 
 .. list-table::
    :header-rows: 1
@@ -946,7 +949,7 @@ engine no longer holds the line.
 
 A request that breaks the port protocol or cannot be served is handled as below. Each case is
 logged with the error code shown (section 14.7), and the log entry carries the port number as
-its unit.
+its unit. A request that meets several cases is handled by the first of them in the table.
 
 .. list-table::
    :header-rows: 1
@@ -1275,8 +1278,9 @@ is made, not when it is queued for delivery. A snoop created later by a bank to 
 until the engine has accepted the last beat of every response that the same bank committed to
 that port before the snoop was created. Responses from other banks concern other lines and
 are not waited for. Hash-operation responses grant no line and are not counted, so a snoop
-never waits for one. An engine therefore never sees an Invalidate or a Downgrade before the
-grant that it takes back.
+never waits for one. The snoop is offered only after the cycle in which that last beat is
+taken. An engine therefore never sees an Invalidate or a Downgrade before the grant that it
+takes back.
 
 7.4 Memory Ordering
 -------------------
@@ -1785,6 +1789,11 @@ dropped from the queue unscrubbed, because it has been evicted or written since.
 finds the line locked tries again later. The read of a scrub is not logged. A poisoned word in a
 scrubbed line is written back poisoned.
 
+A read raises one event per 32-byte beat read that holds an error, ``DATA_UNCORR`` when a word
+of the beat is uncorrectable and ``DATA_CORRECTED`` otherwise. A hash operation's read of a
+bucket raises one event for the whole bucket, and an atomic raises one only for an error in its
+own word.
+
 An uncorrectable error is logged as ``DATA_UNCORR`` and the word is poisoned. Poison is stored as
 a reserved check pattern that always decodes as uncorrectable, so it stays in the array until the
 word is overwritten whole, and every later read of it is logged as ``DATA_UNCORR`` again. Poison
@@ -1942,9 +1951,9 @@ in the next table.
 A transfer completes in its first access cycle (no wait states) once the internal reset has
 ended, and ``apb_pready`` is low while it is in reset. A transfer is answered with
 ``apb_pslverr`` high, reads zero and writes nothing when its address is not in the map, when
-``apb_paddr[1:0]`` is not zero, when a write's ``apb_pstrb`` is not 4'b1111, or when it names a
-port, bank or class that the build does not have. Reserved bits read zero and ignore writes.
-``apb_pprot`` is ignored.
+``apb_paddr[1:0]`` is not zero, when a write's ``apb_pstrb`` is not 4'b1111, or when its offset
+names a port, bank or class that the build does not have. Reserved bits read zero and ignore
+writes. ``apb_pprot`` is ignored.
 
 Registers that hold the 40-bit byte address of a line are split in two. The ``_LO`` register
 holds address bits 31 to 6 in its bits 31 to 6, and its bits 5 to 0 read zero. The ``_HI``
@@ -2547,7 +2556,7 @@ The log registers are listed below. They read the oldest entry, and reading does
    * - ``ERR_LOG_ADDR_LO``
      - 31:0
      - ``ADDR[31:0]``
-     - byte address of the request or line, all 32 bits held
+     - byte address listed below, all 32 bits held
    * - ``ERR_LOG_ADDR_HI``
      - 7:0
      - ``ADDR[39:32]``
@@ -2557,9 +2566,37 @@ The log registers are listed below. They read the oldest entry, and reading does
      - none
      - a write removes the oldest entry, ignored when the log is empty
 
-``ERR_LOG_INFO`` holds these fields for events of an engine port. For the UNPIN errors it holds
-the sending port number (section 10.1), and for every other event its bits 15 to 0 are
-diagnostic only.
+The address and info field of an entry depend on its event, as listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 40 30
+
+   * - Event
+     - Address
+     - Info
+   * - events of an engine port (units 0 to 15)
+     - ``eng_req_addr`` as sent, whatever the opcode uses (also for ``TABLE_DISABLED``)
+     - ``eng_req_id``, ``eng_req_opcode`` and ``eng_req_atomic_op`` as sent
+   * - ``UNPIN_UNPINNED``, ``QUOTA_UNDERFLOW``
+     - byte address of the line
+     - sending port in bits 4 to 0
+   * - ``DATA_CORRECTED``, ``DATA_UNCORR``
+     - byte address of the 32-byte beat read, of the word for an atomic, or of the line for a
+       bucket read
+     - diagnostic only
+   * - ``CORRUPT_CHAIN``
+     - byte address of the bucket that holds the corrupt ``NEXT``
+     - diagnostic only
+   * - ``IO_FIXED_BURST``
+     - address of the burst
+     - diagnostic only
+   * - every other event
+     - byte address of the line
+     - diagnostic only
+
+For the UNPIN errors, bits 4 to 0 of ``ERR_LOG_INFO`` hold the sending port number (section
+10.1), and its other bits are diagnostic only.
 
 14.8 Bump Pointers
 ------------------
@@ -2577,7 +2614,9 @@ later.
 
 ``IRQ_STATUS`` bits are set by the events below whatever ``IRQ_ENABLE`` holds, and cleared by
 writing 1. ``IRQ_ENABLE`` has the same layout. ``irq`` is a registered output, high in the cycle
-after any bit of ``IRQ_STATUS & IRQ_ENABLE`` is set and low in the cycle after none is.
+after any bit of ``IRQ_STATUS & IRQ_ENABLE`` is set and low in the cycle after none is. After an
+APB write to ``IRQ_STATUS`` or ``IRQ_ENABLE``, ``irq`` follows in the second cycle after the
+write's access cycle.
 
 .. list-table::
    :header-rows: 1
@@ -2628,8 +2667,8 @@ memory masters hold ``awvalid``, ``wvalid`` and ``arvalid`` low. The APB slave h
 ``apb_pready`` low until the internal reset ends, which is at most 4 cycles after ``rst_n``
 rises. The sweep then writes every tag and state entry invalid, one set per cycle in every bank.
 It ends, and the engine ports return their first credits, within ``NUM_SETS`` + 16 cycles after
-``rst_n`` rises. ``STATUS.READY`` is 1 from then on. The host port starts accepting transfers at
-the same time.
+``rst_n`` rises. ``STATUS.READY`` is 1 from then on. The host slave starts accepting transfers
+when the sweep ends, which can be one cycle before the first credit pulse.
 
 A reset in mid-traffic loses every L2 line, directory entry, pin, lock, queued request and
 outstanding response. Dirty lines not yet written to memory are lost, and memory keeps what was

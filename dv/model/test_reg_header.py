@@ -163,6 +163,9 @@ def parse_spec(text):
         elif header == ["Bit", "Name", "Set by"]:
             for bit, name, _ in rows:
                 spec["irq"].append((int(bit), names(name)[0]))
+        elif header == ["Event", "Address", "Info"]:
+            # contents of a log entry, no register layout
+            continue
         else:
             raise ParseError(f"table not understood, header {header}")
 
