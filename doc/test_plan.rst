@@ -1034,6 +1034,15 @@ stated, and check every response and the final bucket contents against the model
        TABLE_FULL and the last lines in acceptance order (``TableFullOrder`` on the small and
        wide builds)
      - 8.6, second review case 5, requirement corner case
+   * - ``AllocTurnPinHold``
+     - a single chain of table 1 in bank 0 with no free line of the region left, at a memory
+       latency of 40 cycles (small and mid builds). An UpsertAdd of a stored key, an Insert of
+       a new key and a flagged Probe of a key in the first overflow bucket are sent in one
+       cycle, then an UNPIN of a line that is not pinned and an Insert into table 7, whose head
+       is in bank 0. Every one must be answered as the model gives in acceptance order (HIT,
+       TABLE_FULL, HIT with PINNED, ERROR with UNPIN_UNPINNED, INSERTED), and later operations
+       of the three ports must still be answered
+     - 5.2, 8.6, 10.1
    * - ``HashTableFullTop``
      - an overflow region whose end passes the top of the line address space, filled in every
        bank to TABLE_FULL, with no line taken at line 0 and the pointers read back

@@ -638,3 +638,7 @@ LITMUS = [f"Litmus{pattern}{slowing}"
           for slowing in ("Fetch", "Recall", "Lock")]
 TEST_MODULES.append("tests.test_hash_litmus")
 MAIN += [entry("small", test) for test in LITMUS]
+
+# allocation turns of inserts of two tables against a hold and the pin turn
+TEST_MODULES.append("tests.test_alloc_turn")
+MAIN += [entry(build, "AllocTurnPinHold") for build in ("small", "mid")]
