@@ -452,7 +452,9 @@ the walk then rewrites the tail's ``NEXT`` under a new pass lock. While a table'
 lines in a bank do not exceed its unfinished inserts and upserts there, a new insert or upsert
 is held. An insert or upsert counts as unfinished from its first decide stage, whatever it then
 waits for, until it answers. A held one is not counted, waits on the hold list, and every later
-one of its table is held behind it, so none is counted ahead of an older one. The hold list
+one of the bank, of any table, is held behind it, so the bank counts them in acceptance order.
+A counted operation therefore never waits for the allocation turn of a younger one, which could
+wait behind a pin request whose turn holder waits for the counted one's chain. The hold list
 replays its head, in arrival order, when a walk ends or its previous head leaves. Only held
 operations wait on it. A head that is still held keeps its place. A request that follows a held
 operation on its line waits on the resource list, which every departure from the hold list also
@@ -668,7 +670,7 @@ entries stay outside the waiters. Every other holder of an entry (fills, recalls
 host operations, sweeps and walks past their allocation) finishes without waiting for a
 waiter, so the oldest operation, which may still need an entry, its head's fill or a victim
 way, always gets them. Its chain lock never blocks an older operation, because the ticket
-order of one table is its acceptance order, and chain locks of one head are taken in that
+order of the bank is its acceptance order, and chain locks of one head are taken in that
 order. The hand-back of section 5.3 (``yield``) happens only on walking passes, before the
 allocation step, so a yielding walk is never a waiter. When the oldest resolves, the next
 ticket becomes the oldest within a cycle, and a walk held by the live-ticket bound is replayed

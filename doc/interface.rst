@@ -1522,14 +1522,15 @@ a transaction entry until every older one has finished. The operations that rece
 lines, and those that get TABLE_FULL, are therefore exactly those of the serial execution in
 acceptance order.
 
-An Insert or UpsertAdd that needs a new line waits until every older Insert and UpsertAdd of
-its table in the bank has taken its line, got TABLE_FULL or been answered. The bank keeps one
-such order for all its tables, which can lengthen a wait but changes no outcome. An older insert
-whose head must first be fetched therefore takes the lower line even when a younger one on a
-resident chain finds its full tail first, and the final table is that of the serial execution
-in acceptance order. At most ``NUM_MSHRS`` - 1 Insert and UpsertAdd operations of a bank are
-counted at once, and a further one is held as above until an older one has taken its line or
-been answered.
+An Insert or UpsertAdd that needs a new line waits until every older Insert and UpsertAdd of its
+table in the bank has taken its line, got TABLE_FULL or been answered. The bank keeps one such
+order for all its tables, which can lengthen a wait but changes no outcome. That order is
+acceptance order, because while an Insert or UpsertAdd of a bank is held, every later one of the
+bank is held behind it, whatever its table. An older insert whose head must first be fetched
+therefore takes the lower line even when a younger one on a resident chain finds its full tail
+first, and the final table is that of the serial execution in acceptance order. At most
+``NUM_MSHRS`` - 1 Insert and UpsertAdd operations of a bank are counted at once, and a further
+one is held as above until an older one has taken its line or been answered.
 
 8.7 Waiting Requests and Pinning Probes
 ---------------------------------------

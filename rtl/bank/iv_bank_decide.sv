@@ -480,12 +480,12 @@ module iv_bank_decide
   /* verilator lint_on UNUSEDSIGNAL */
   logic                    yield;
 
-  // Held and counted inserts and upserts of each table. The allocation unit
-  // counts at most MAX_MSHRS - 1 unfinished operations of a table, so one
-  // more arrival is held until one of them finishes.
+  // Held inserts and upserts of the bank, and counted ones of each table. The
+  // allocation unit counts at most MAX_MSHRS - 1 unfinished operations of a
+  // table, so one more arrival is held until one of them finishes.
   localparam int COUNT_W = $clog2(MAX_MSHRS + 1);
 
-  logic [NUM_TABLES-1:0][MSHR_W+RB_W:0] held_count;
+  logic [                MSHR_W+RB_W:0] held_count;
   logic [NUM_TABLES-1:0][  COUNT_W-1:0] counted_now;
 
   iv_bank_decide_outcome u_outcome (
@@ -575,9 +575,9 @@ module iv_bank_decide
     if (!rst_n) begin
       held_count <= '0;
     end else if (held && !b3_flit.walk.waited) begin
-      held_count[req.table_id] <= held_count[req.table_id] + 1'b1;
+      held_count <= held_count + 1'b1;
     end else if (arrival && !held && b3_flit.walk.waited) begin
-      held_count[req.table_id] <= held_count[req.table_id] - 1'b1;
+      held_count <= held_count - 1'b1;
     end
   end
 

@@ -34,7 +34,7 @@ module iv_bank_decide_outcome
     input  logic                                         free_valid,
     input  logic                                         from_engine,
     output logic                                         held,
-    input  logic         [NUM_TABLES-1:0][MSHR_W+RB_W:0] held_count,
+    input  logic         [   MSHR_W+RB_W:0]                held_count,
     input  logic                                         hit_double,
     output logic                                         hit_write,
     input  logic                                         image_room,
@@ -92,7 +92,7 @@ module iv_bank_decide_outcome
   // the list push do not wait for it.
   logic lead_clear;
   logic pin_probe;
-  logic table_waits;
+  logic order_waits;
   logic count_full;
   logic hit_entry;
   logic clean_hit;
@@ -129,12 +129,12 @@ module iv_bank_decide_outcome
   // then follow acceptance order.
   assign counted = (req.opcode == OP_INSERT) || (req.opcode == OP_UPSERT_ADD);
 
-  // Once one is held, later ones of the table are held behind it, so none is
-  // counted ahead of an older one.
-  assign table_waits = held_count[req.table_id] != '0;
+  // Once one is held, later ones of every table are held behind it, so the
+  // allocation tickets follow acceptance order across tables.
+  assign order_waits = held_count != '0;
   assign count_full = counted_now[req.table_id] >= COUNT_W'(MAX_MSHRS - 1);
   assign arrival = is_lead && supported && counted && !b3_flit.walk.counted;
-  assign held = arrival && (alloc_hold || count_full || (table_waits && !b3_flit.walk.waited));
+  assign held = arrival && (alloc_hold || count_full || (order_waits && !b3_flit.walk.waited));
   assign update_alloc = clean_hit && (is_update || pin_probe) && !own_walk && hit_entry && !held;
 
   // A walk that finds an older hash operation parked on its bucket for lack

@@ -39,7 +39,7 @@ bind iv_bank iv_bank_chk #(
     .hash_late_we       (hash_late_we),
     .b5_second_access   (u_data.second_access),
     .held_release       (u_decide.arrival && !u_decide.held && b3_flit.walk.waited),
-    .held_none          (u_decide.held_count[b3_flit.req.table_id] == '0),
+    .held_none          (u_decide.held_count == '0),
     .start_valid        (start_valid),
     .start_again        (b3_flit.walk.counted),
     .bucket_we          (hash_late_we),

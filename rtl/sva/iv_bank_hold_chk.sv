@@ -30,7 +30,7 @@ module iv_bank_hold_chk
     input logic [TABLE_W-1:0] finish_table,
 
     // counts of held and unfinished inserts and upserts
-    input logic [NUM_TABLES-1:0][MSHR_W+RB_W:0] held_count,
+    input logic [                MSHR_W+RB_W:0] held_count,
     input logic [NUM_TABLES-1:0][  COUNT_W-1:0] counted_now,
     input logic [NUM_TABLES-1:0][  COUNT_W-1:0] unfinished,
     input logic [NUM_TABLES-1:0]                few_free,
@@ -75,24 +75,24 @@ module iv_bank_hold_chk
   assert property (@(posedge clk) disable iff (!active)
       (to_hold || stays_on_hold) |-> park_walk.waited && !park_walk.counted);
 
-  // Members per table, counted from the list moves, against the decide
-  // stage's count that holds later arrivals of the table.
-  logic [NUM_TABLES-1:0][MSHR_W+RB_W:0] members;
+  // Members, counted from the list moves, against the decide stage's count
+  // that holds later arrivals of every table.
+  logic [MSHR_W+RB_W:0] members;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       members <= '0;
     end else if (to_hold && !from_hold) begin
-      members[park_req.table_id] <= members[park_req.table_id] + 1'b1;
+      members <= members + 1'b1;
     end else if (from_hold && !to_hold) begin
-      members[b3_req.table_id] <= members[b3_req.table_id] - 1'b1;
+      members <= members - 1'b1;
     end
   end
 
-  for (genvar t = 0; t < NUM_TABLES; t++) begin : g_table
-    a_held_count :
-    assert property (@(posedge clk) disable iff (!active) held_count[t] == members[t]);
+  a_held_count :
+  assert property (@(posedge clk) disable iff (!active) held_count == members);
 
+  for (genvar t = 0; t < NUM_TABLES; t++) begin : g_table
     a_unfinished_copies :
     assert property (@(posedge clk) disable iff (!active) counted_now[t] == unfinished[t]);
 
@@ -102,6 +102,11 @@ module iv_bank_hold_chk
 
   a_counted_once :
   assert property (@(posedge clk) disable iff (!active) start_valid |-> !b3_walk.counted);
+
+  // only the hold list's head is counted while any operation is held
+  a_counted_in_order :
+  assert property (@(posedge clk) disable iff (!active)
+      start_valid |-> held_count == '0 || b3_walk.waited);
 
   a_finish_counted :
   assert property (@(posedge clk) disable iff (!active)
