@@ -638,3 +638,13 @@ LITMUS = [f"Litmus{pattern}{slowing}"
           for slowing in ("Fetch", "Recall", "Lock")]
 TEST_MODULES.append("tests.test_hash_litmus")
 MAIN += [entry("small", test) for test in LITMUS]
+
+# bank progress: allocation holds against the pin turn, walks onto buckets held by atomics
+BANK_HANGS = ["AllocTurnTables"]
+TEST_MODULES.append("tests.test_bank_hangs")
+MAIN += [entry(build, test) for test in BANK_HANGS for build in ("small", "default")]
+KNOWN_ISSUES.update({
+    "AllocTurnTables": "a table-1 Insert held for the overflow order, a flagged Probe waiting "
+                       "for its pin turn, an UNPIN and a table-7 Insert of one bank are never "
+                       "answered (sections 5.2, 8.6 and 10.1)",
+})
