@@ -2,20 +2,23 @@
 # test_bank_hangs.py : bank progress under allocation holds and walks
 # -----------------------------------------------------------------------------
 
+import os
 import random
 
 import pyuvm
 
 from env.l1_bfm import HashOp, L1Op, PinOp
 from model import registers as regs
+from model.coherent import I
 from model.hash_table import (ATOMIC_OR, OP_ATOMIC, OP_DELETE, OP_INSERT, OP_PROBE,
-                              OP_UPSERT_ADD, RES_ERROR, RES_HIT, RES_INSERTED, RES_TABLE_FULL,
+                              OP_UPSERT_ADD, RES_ERROR, RES_HIT, RES_INSERTED, RES_OK,
+                              RES_TABLE_FULL,
                               RESULT_NAMES, CardLines, Descriptor, HashTableModel, Response)
 from model.linearize import History, Linearizer
 from model.pin_table import PIN_PINNED
 from tests.test_hash import Tracker
 from tests.test_pin import PinTest
-from tests.test_pin_walk import SerialTable
+from tests.test_pin_walk import BucketReads, SerialTable
 from tests.test_top import env_int
 
 WORD_MASK = (1 << 64) - 1
@@ -209,3 +212,285 @@ class AllocTurnTables(BankHangTest):
         self.expect(info & 0xFFFF == 0, f"ERR_LOG_INFO {info:#x}, expected port 0")
         await self.apb.write(regs.ERR_LOG_POP, 0)
         await self.apb.write(regs.IRQ_STATUS, 0xFF)
+
+
+# =============================================================================
+# Hash update walking onto an overflow bucket held by atomics
+# =============================================================================
+@pyuvm.test()
+class WalkAtomicLivelock(BankHangTest):
+    """A chain of three buckets in bank 0 with keys in every bucket. Port 0
+    updates a key of the second bucket B while port 1 sends an atomic OR 0
+    to word 0 of B. Then, after 0 to 5 idle cycles, port 0 reads B, which it
+    does not hold, and port 1 sends an atomic OR 0 to word 1 of B. Each
+    spacing runs on a chain of its own. The read and the atomics meet the
+    update on a bucket other than the head while in flight together, so each
+    may see B before or after it, and all four must be answered."""
+
+    read_latency = 30
+    update = OP_UPSERT_ADD
+    read_kind = "RS"
+
+    async def pin_body(self):
+        p = self.params
+        # IVTB_WALK_SPACINGS picks spacings, so each can be run alone
+        self.spacings = [int(text) for text in
+                         os.environ.get("IVTB_WALK_SPACINGS", "0,1,2,3,4,5").split(",")]
+        self.reads = BucketReads(self.bench.bfms, [])
+        chains = []
+        for spacing in self.spacings:
+            table = 2 + spacing
+            head = p.line_at(0, 1 + spacing, 3)
+            ovf_base = p.line_at(0, 8 + spacing, 16 + 4 * spacing)
+            chains.append((table, Descriptor(True, False, 4, 0, head, ovf_base, 64 * p.banks)))
+        await self.start_serial(dict(chains))
+
+        for spacing, (table, desc) in zip(self.spacings, chains):
+            await self.walk_case(spacing, table, desc)
+
+        # final chains against the model
+        lines = [line for table, desc in chains
+                 for line in self.serial.model.chain_lines(table, desc.base)]
+        for line in lines:
+            value, poison = await self.read_line(line)
+            self.expect(poison == 0 and value == self.serial.value(line),
+                        f"line {line:#x} reads back {value:#x} poison {poison:#x}, the model "
+                        f"holds {self.serial.value(line):#x}")
+
+    async def walk_case(self, spacing, table, desc):
+        p = self.params
+        keys = self.keys(8)
+        for index, key in enumerate(keys[:7]):
+            op = await self.run_hash(2 % p.ports, OP_INSERT, table, key, 0x2200 + index)
+            self.expect_result(op, RES_INSERTED, f"set-up insert {index} of table {table}")
+        bucket = desc.ovf_base
+        self.expect(all(self.serial.key_line(table, key) == bucket for key in keys[3:6]),
+                    f"keys 3 to 5 of table {table} are not in overflow bucket {bucket:#x}")
+        self.reads.lines.update(self.serial.model.chain_lines(table, desc.base))
+        before = self.serial.value(bucket)
+
+        update = self.hash_request(self.update, table, keys[4], 1)
+        first = HashOp(OP_ATOMIC, addr=bucket << 6, atomic_op=ATOMIC_OR, value=0)
+        read = L1Op(self.read_kind, bucket)
+        second = HashOp(OP_ATOMIC, addr=(bucket << 6) + 8, atomic_op=ATOMIC_OR, value=0)
+        gap = 1 + spacing
+        plan = [(0, 0, update), (0, 1, first), (gap, 0, read), (gap, 1, second)]
+        await self.at_offsets(plan, wait=False)
+        await self.answered([update, first, read, second])
+        after = self.serial.value(bucket)
+        for op in (update, first, read, second):
+            self.logger.info(f"spacing {spacing}: {op} accepted at cycle "
+                             f"{op.request.accept_cycle}, answered at cycle "
+                             f"{op.request.done_cycle}, {op.request.response}")
+
+        # the case is the one meant
+        self.expect_result(update, RES_HIT, f"{update} of a key in B")
+        self.expect(before != after, f"{update} leaves bucket {bucket:#x} unchanged")
+        accepted = [op.request.accept_cycle for op in (update, first, read, second)]
+        self.expect(accepted[0] == accepted[1] and accepted[2] == accepted[3] == accepted[0] + gap,
+                    f"requests accepted in cycles {accepted}")
+        self.expect(read.request.done_cycle > accepted[0] + gap
+                    and update.request.done_cycle > accepted[2],
+                    f"{update} answered at cycle {update.request.done_cycle} and the read at "
+                    f"{read.request.done_cycle}, so the two were not in flight together")
+
+        # either side of the update
+        self.expect_word(first, {word_of(before, 0)}, "atomic of word 0")
+        self.expect_word(second, {word_of(before, 1), word_of(after, 1)}, "atomic of word 1")
+        seen = self.reads.value_of(read.request)
+        self.expect(seen in (before, after),
+                    f"spacing {spacing}: {read} answered {seen:#x}, neither B before the update "
+                    f"({before:#x}) nor after it ({after:#x})")
+        if self.state(0, bucket) != I:
+            await self.send(0, "EV", bucket)
+
+    def expect_word(self, op, allowed, what):
+        response = op.request.response
+        self.expect(response.result == RES_OK and response.value in allowed,
+                    f"{what}: {op} answered {response}, expected OK with "
+                    f"{' or '.join(f'{v:#x}' for v in sorted(allowed))}")
+
+
+@pyuvm.test()
+class WalkAtomicLivelockDelete(WalkAtomicLivelock):
+    """WalkAtomicLivelock with a Delete of the key in B."""
+
+    update = OP_DELETE
+
+
+@pyuvm.test()
+class WalkAtomicLivelockUnique(WalkAtomicLivelock):
+    """WalkAtomicLivelock with a ReadUnique of B."""
+
+    read_kind = "RU"
+
+
+def word_of(value, index):
+    return value >> (64 * index) & WORD_MASK
+
+
+# =============================================================================
+# Random: allocation holds of three tables against the pin turn
+# =============================================================================
+class TurnTraffic:
+    """Probes (a fifth of them flagged), Inserts, UpsertAdds, Deletes and
+    UNPINs of three tables from one port, at most one request every two
+    cycles. An UNPIN mostly names a line the port holds a reference on."""
+
+    WEIGHTS = [("probe", 28), ("flag", 7), (OP_INSERT, 22), (OP_UPSERT_ADD, 20),
+               (OP_DELETE, 13), ("UNPIN", 10)]
+
+    def __init__(self, rng, keys, lines, model, ops, on_done, rate=0.6):
+        self.rng = rng
+        self.keys = keys
+        self.lines = lines
+        self.model = model
+        self.remaining = ops
+        self.on_done = on_done
+        self.rate = rate
+        self.last_issue = -2
+        self.total = sum(weight for _, weight in self.WEIGHTS)
+
+    def done(self):
+        return self.remaining <= 0
+
+    def pick(self):
+        choice = self.rng.randrange(self.total)
+        for kind, weight in self.WEIGHTS:
+            if choice < weight:
+                return kind
+            choice -= weight
+        return self.WEIGHTS[-1][0]
+
+    def make(self, bfm):
+        rng, kind = self.rng, self.pick()
+        done = (lambda op, port=bfm.port: self.on_done(port, op))
+        if kind == "UNPIN":
+            held = [line for line in self.model.pinned_lines()
+                    if self.model.engine_count(self.model.bank_of(line), bfm.port)]
+            return PinOp("UNPIN", rng.choice(held if held and rng.random() < 0.85
+                                             else self.lines))
+        table, key = rng.choice(self.keys)
+        if kind in ("probe", "flag"):
+            return HashOp(OP_PROBE, table=table, key=key, pin=int(kind == "flag"),
+                          on_done=done)
+        value = 1 if rng.random() < 0.5 else rng.getrandbits(64)
+        return HashOp(kind, table=table, key=key, value=value, on_done=done)
+
+    def step(self, bfm, cycle):
+        if self.remaining <= 0 or bfm.queue or cycle - self.last_issue < 2:
+            return
+        if self.rng.random() < self.rate:
+            self.remaining -= 1
+            self.last_issue = cycle
+            bfm.enqueue(self.make(bfm))
+
+
+@pyuvm.test()
+class AllocTurnRandom(BankHangTest):
+    """Random traffic from every port on three tables whose chains of up to
+    three buckets start in both banks and whose overflow regions run out, so
+    inserts of the three tables are held for the overflow order while
+    flagged Probes wait for the pin turn. Quotas are 0 to 5, memory latency
+    5 to 80 cycles and responses are taken in 70% of cycles. Every answer
+    must equal the serial model's in acceptance order, the pin checker
+    judges every pin outcome, the final tables must be linearizable, and
+    every request must be answered."""
+
+    max_cycles = 600_000
+    stall_limit = 5_000
+    drain_limit = 10_000
+    table_numbers = (4, 7, 9)
+    heads_log2 = 2
+    keys_per_head = 11
+
+    def configure(self, bench):
+        super().configure(bench)
+        bench.configure_bfms(rsp_stall=0.3)
+        bench.configure_memory(read_latency=5, latency_jitter=75)
+
+    async def pin_body(self):
+        p, bench = self.params, self.bench
+        rng = random.Random(self.seed * 7919 + 3)
+        ops_per_port = env_int("IVTB_OPS", 3000)
+
+        # heads in both banks, three overflow lines per bank for four chains of three buckets
+        tables = {}
+        for index, table in enumerate(self.table_numbers):
+            base = p.line_at(0, 1 + 4 * index, 5)
+            ovf_base = p.line_at(0, 2 + 4 * index, 12 + 2 * index)
+            tables[table] = Descriptor(True, False, 3, self.heads_log2, base, ovf_base,
+                                       3 * p.banks)
+        await self.start_serial(tables)
+        for port in range(p.ports):
+            await self.quota(port, rng.randrange(6))
+
+        keys, lines = [], []
+        for table, desc in tables.items():
+            by_head = {}
+            while min((len(v) for v in by_head.values()), default=0) < self.keys_per_head \
+                    or len(by_head) < desc.buckets:
+                key = rng.getrandbits(64)
+                by_head.setdefault(desc.head(key), [])
+                if len(by_head[desc.head(key)]) < self.keys_per_head:
+                    by_head[desc.head(key)].append(key)
+            keys += [(table, key) for head in sorted(by_head) for key in by_head[head]]
+            lines += [desc.head_of_index(i) for i in range(desc.buckets)]
+            lines += list(range(desc.ovf_base, desc.ovf_base + desc.ovf_lines))
+        BucketReads(bench.bfms, lines)
+
+        history = History()
+
+        def done(port, op):
+            request = op.request
+            self.expect_response(op, request.expected, f"port {port} ")
+            history.add_hash(port, request.accept_cycle, request.done_cycle, op.table,
+                             op.opcode, op.key, op.value, request.response)
+
+        traffic = []
+        for bfm in bench.bfms:
+            generator = TurnTraffic(random.Random(rng.getrandbits(32)), keys, lines,
+                                    self.checker.model, ops_per_port, done)
+            bfm.traffic = generator
+            traffic.append(generator)
+        await bench.wait_until(lambda: all(t.done() for t in traffic), None)
+        for bfm in bench.bfms:
+            bfm.traffic = None
+        await bench.drain(self.drain_limit)
+        self.logger.info(f"traffic issued by cycle {bench.cycle}")
+        await self.judge_tables(history, lines)
+
+    async def judge_tables(self, history, lines):
+        p, bench = self.params, self.bench
+        final = {}
+        for line in lines:
+            final[line] = await self.read_line(line)
+
+        def final_read(line):
+            if line not in final:
+                bench.fail(f"the check asked for line {line:#x}, which was not read back")
+            return final[line]
+
+        counts = {}
+        for op in history.ops:
+            name = RESULT_NAMES[op.observed.result]
+            counts[name] = counts.get(name, 0) + 1
+        checker = Linearizer([self.card.descriptors[t] for t in range(16)], p.banks,
+                             self.serial.initial, coupled_tables=self.table_numbers,
+                             bump=dict(self.card.bump))
+        failures = checker.check(history, final_read)
+        model = self.checker.model
+        self.logger.info(f"results {counts}; {model.pins} pins, {model.unpins} unpins, "
+                         f"refusals {model.refusals}; linearizability: "
+                         f"{len(checker.partitions(history))} partitions, "
+                         f"{checker.explored} states searched")
+        for failure in failures:
+            self.logger.error(f"not linearizable, {failure}")
+        self.expect(counts.get("TABLE_FULL", 0) > 0 and model.pins > 0,
+                    f"traffic reached no TABLE_FULL or no pin: {counts}, {model.pins} pins")
+        self.expect(not failures, f"{len(failures)} partitions not linearizable; first: "
+                                  f"{failures[0] if failures else ''}")
+        self.expect(not checker.order_mismatches,
+                    f"{len(checker.order_mismatches)} partitions that no order of section 7.2 "
+                    f"fits; first: "
+                    f"{checker.order_mismatches[0] if checker.order_mismatches else ''}")

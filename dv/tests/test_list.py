@@ -640,11 +640,18 @@ TEST_MODULES.append("tests.test_hash_litmus")
 MAIN += [entry("small", test) for test in LITMUS]
 
 # bank progress: allocation holds against the pin turn, walks onto buckets held by atomics
-BANK_HANGS = ["AllocTurnTables"]
+BANK_HANGS = ["AllocTurnTables", "WalkAtomicLivelock", "WalkAtomicLivelockDelete",
+              "WalkAtomicLivelockUnique"]
 TEST_MODULES.append("tests.test_bank_hangs")
 MAIN += [entry(build, test) for test in BANK_HANGS for build in ("small", "default")]
 KNOWN_ISSUES.update({
     "AllocTurnTables": "a table-1 Insert held for the overflow order, a flagged Probe waiting "
                        "for its pin turn, an UNPIN and a table-7 Insert of one bank are never "
                        "answered (sections 5.2, 8.6 and 10.1)",
+    "WalkAtomicLivelock": "an UpsertAdd that walks onto an overflow bucket held by atomics, "
+                          "with a read of the bucket in flight, and the second atomic are never "
+                          "answered (sections 5.2, 7.2 and 8.7)",
+    "WalkAtomicLivelockDelete": "as WalkAtomicLivelock, with a Delete in place of the UpsertAdd",
+    "WalkAtomicLivelockUnique": "as WalkAtomicLivelock, with a ReadUnique in place of the "
+                                "ReadShared",
 })
