@@ -12,11 +12,10 @@ from model import registers as regs
 from model.coherent import I
 from model.hash_table import (ATOMIC_OR, OP_ATOMIC, OP_DELETE, OP_INSERT, OP_PROBE,
                               OP_UPSERT_ADD, RES_ERROR, RES_HIT, RES_INSERTED, RES_OK,
-                              RES_TABLE_FULL,
-                              RESULT_NAMES, CardLines, Descriptor, HashTableModel, Response)
+                              RES_TABLE_FULL, RESULT_NAMES, CardLines, Descriptor,
+                              HashTableModel)
 from model.linearize import History, Linearizer
 from model.pin_table import PIN_PINNED
-from tests.test_hash import Tracker
 from tests.test_pin import PinTest
 from tests.test_pin_walk import BucketReads, SerialTable
 from tests.test_top import env_int
@@ -50,9 +49,10 @@ class SerialAtAcceptance:
 
 
 class BankHangTest(PinTest):
-    """Directed bank test with the serial model moved in acceptance order.
-    Every hash operation and atomic is judged against it as it is answered,
-    and a request still open after ANSWER_LIMIT cycles fails the test."""
+    """Bank test with the serial model moved in acceptance order. Every hash
+    answer is judged against it, and a request still open ANSWER_LIMIT
+    cycles after it was sent fails the test, as does a bank that answers
+    nothing for stall_limit cycles."""
 
     read_latency = 40
     stall_limit = 2_000
@@ -116,11 +116,8 @@ class BankHangTest(PinTest):
         return f"{op} accepted at cycle {request.accept_cycle}"
 
     def judge(self, op):
-        """Hash answers and atomics that took effect in acceptance order
-        against the serial model."""
-        request = op.request
         if op.kind == "HASH":
-            self.expect_response(op, request.expected)
+            self.expect_response(op, op.request.expected)
 
     def expect_result(self, op, result, what):
         expected = op.request.expected
@@ -165,9 +162,9 @@ class AllocTurnTables(BankHangTest):
             self.expect_result(op, RES_INSERTED, f"set-up insert {index}")
         self.expect(self.serial.key_line(1, keys[3]) == overflow,
                     f"key 3 is not in the first overflow bucket {overflow:#x}")
-        self.expect(self.card.allocate(1, 0) == overflow
-                    and self.card.allocate(1, 0) == overflow + p.banks
-                    and self.card.allocate(1, 0) is None,
+        region = tables[1]
+        self.expect(region.bump_start(0, p.banks) == overflow
+                    and region.region_end() == overflow + 2 * p.banks,
                     "the region does not hold exactly two lines of bank 0")
 
         update = self.hash_request(OP_UPSERT_ADD, 1, keys[4], 1)
@@ -238,10 +235,10 @@ class WalkAtomicLivelock(BankHangTest):
                          os.environ.get("IVTB_WALK_SPACINGS", "0,1,2,3,4,5").split(",")]
         self.reads = BucketReads(self.bench.bfms, [])
         chains = []
-        for spacing in self.spacings:
-            table = 2 + spacing
-            head = p.line_at(0, 1 + spacing, 3)
-            ovf_base = p.line_at(0, 8 + spacing, 16 + 4 * spacing)
+        for index, spacing in enumerate(self.spacings):
+            table = 2 + index
+            head = p.line_at(0, 1 + index, 3)
+            ovf_base = p.line_at(0, 8 + index, 16 + 4 * index)
             chains.append((table, Descriptor(True, False, 4, 0, head, ovf_base, 64 * p.banks)))
         await self.start_serial(dict(chains))
 
@@ -337,8 +334,8 @@ class TurnTraffic:
     UNPINs of three tables from one port, at most one request every two
     cycles. An UNPIN mostly names a line the port holds a reference on."""
 
-    WEIGHTS = [("probe", 28), ("flag", 7), (OP_INSERT, 22), (OP_UPSERT_ADD, 20),
-               (OP_DELETE, 13), ("UNPIN", 10)]
+    WEIGHTS = [("probe", 30), ("flag", 8), (OP_INSERT, 25), (OP_UPSERT_ADD, 17),
+               (OP_DELETE, 12), ("UNPIN", 8)]
 
     def __init__(self, rng, keys, lines, model, ops, on_done, rate=0.6):
         self.rng = rng
@@ -400,8 +397,8 @@ class AllocTurnRandom(BankHangTest):
     max_cycles = 600_000
     stall_limit = 5_000
     drain_limit = 10_000
-    table_numbers = (4, 7, 9)
-    heads_log2 = 2
+    regions = {4: 1, 7: 64, 9: 2}
+    heads_log2 = 1
     keys_per_head = 11
 
     def configure(self, bench):
@@ -414,13 +411,14 @@ class AllocTurnRandom(BankHangTest):
         rng = random.Random(self.seed * 7919 + 3)
         ops_per_port = env_int("IVTB_OPS", 3000)
 
-        # heads in both banks, three overflow lines per bank for four chains of three buckets
+        # one head per bank; table 4 runs out of overflow lines, table 9 has just room
+        # for its chains and table 7 plenty, so its inserts are counted beside held ones
         tables = {}
-        for index, table in enumerate(self.table_numbers):
+        for index, (table, lines_per_bank) in enumerate(self.regions.items()):
             base = p.line_at(0, 1 + 4 * index, 5)
-            ovf_base = p.line_at(0, 2 + 4 * index, 12 + 2 * index)
+            ovf_base = p.line_at(0, 2 + 4 * index, 12 + 8 * index)
             tables[table] = Descriptor(True, False, 3, self.heads_log2, base, ovf_base,
-                                       3 * p.banks)
+                                       lines_per_bank * p.banks)
         await self.start_serial(tables)
         for port in range(p.ports):
             await self.quota(port, rng.randrange(6))
@@ -436,7 +434,8 @@ class AllocTurnRandom(BankHangTest):
                     by_head[desc.head(key)].append(key)
             keys += [(table, key) for head in sorted(by_head) for key in by_head[head]]
             lines += [desc.head_of_index(i) for i in range(desc.buckets)]
-            lines += list(range(desc.ovf_base, desc.ovf_base + desc.ovf_lines))
+            # a chain takes at most two overflow lines
+            lines += list(range(desc.ovf_base, desc.ovf_base + min(desc.ovf_lines, 2 * p.banks)))
         BucketReads(bench.bfms, lines)
 
         history = History()
@@ -476,7 +475,7 @@ class AllocTurnRandom(BankHangTest):
             name = RESULT_NAMES[op.observed.result]
             counts[name] = counts.get(name, 0) + 1
         checker = Linearizer([self.card.descriptors[t] for t in range(16)], p.banks,
-                             self.serial.initial, coupled_tables=self.table_numbers,
+                             self.serial.initial, coupled_tables=tuple(self.regions),
                              bump=dict(self.card.bump))
         failures = checker.check(history, final_read)
         model = self.checker.model
