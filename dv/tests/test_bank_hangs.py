@@ -78,6 +78,35 @@ class BankHangTest(PinTest):
         self.serial = SerialTable(bench.memory, card, p.banks)
         self.checker.probe_line = lambda op: op.request.serial_line
         bench.observers.insert(0, SerialAtAcceptance(self.serial))
+        bench.cycle_hooks.append(self.watch_progress)
+
+    def bank_of(self, request):
+        op = request.op
+        if op.kind == "HASH":
+            desc = self.serial.model.descriptors[op.table]
+            return self.params.bank_of(desc.head(op.key & desc.key_mask()))
+        return self.params.bank_of(request.line)
+
+    def watch_progress(self, cycle):
+        """Runs ahead of the bench's own watchdog and lists every open
+        request with its bank, oldest first."""
+        bench = self.bench
+        if cycle - bench.last_progress <= bench.stall_limit:
+            return
+        rows = sorted((request.accept_cycle, bfm.port, request) for bfm in bench.bfms
+                      for request in bfm.outstanding.values())
+        if not rows:
+            return
+        lines = []
+        for accept, port, request in rows:
+            flag = " flagged" if request.op.kind == "HASH" and request.op.pin else ""
+            lines.append(f"bank {self.bank_of(request)} port {port} {request.op}{flag} "
+                         f"accepted at cycle {accept}")
+        for line in lines:
+            self.logger.error(f"open: {line}")
+        banks = sorted({self.bank_of(request) for _, _, request in rows})
+        bench.fail(f"watchdog: no response for {bench.stall_limit} cycles, {len(rows)} "
+                   f"requests open in banks {banks}; oldest: {'; '.join(lines[:5])}")
 
     def keys(self, count):
         return [self.rng.getrandbits(64) | 1 << 63 for _ in range(count)]
@@ -284,12 +313,11 @@ class WalkAtomicLivelock(BankHangTest):
         self.expect_result(update, RES_HIT, f"{update} of a key in B")
         self.expect(before != after, f"{update} leaves bucket {bucket:#x} unchanged")
         accepted = [op.request.accept_cycle for op in (update, first, read, second)]
-        self.expect(accepted[0] == accepted[1] and accepted[2] == accepted[3] == accepted[0] + gap,
-                    f"requests accepted in cycles {accepted}")
-        self.expect(read.request.done_cycle > accepted[0] + gap
-                    and update.request.done_cycle > accepted[2],
-                    f"{update} answered at cycle {update.request.done_cycle} and the read at "
-                    f"{read.request.done_cycle}, so the two were not in flight together")
+        self.expect(accepted[0] == accepted[1] and accepted[2] == accepted[3] == accepted[0]
+                    + gap, f"requests accepted in cycles {accepted}")
+        self.expect(update.request.done_cycle > accepted[2],
+                    f"{update} answered at cycle {update.request.done_cycle}, before the read "
+                    f"was accepted at {accepted[2]}, so the two were not in flight together")
 
         # either side of the update
         self.expect_word(first, {word_of(before, 0)}, "atomic of word 0")
@@ -386,16 +414,16 @@ class TurnTraffic:
 @pyuvm.test()
 class AllocTurnRandom(BankHangTest):
     """Random traffic from every port on three tables whose chains of up to
-    three buckets start in both banks and whose overflow regions run out, so
-    inserts of the three tables are held for the overflow order while
-    flagged Probes wait for the pin turn. Quotas are 0 to 5, memory latency
+    three buckets start in both banks. One table runs out of overflow lines,
+    so its inserts are held for the overflow order while those of the other
+    tables are counted and flagged Probes wait for the pin turn. Quotas are 0 to 5, memory latency
     5 to 80 cycles and responses are taken in 70% of cycles. Every answer
     must equal the serial model's in acceptance order, the pin checker
     judges every pin outcome, the final tables must be linearizable, and
     every request must be answered."""
 
     max_cycles = 600_000
-    stall_limit = 5_000
+    stall_limit = 3_000
     drain_limit = 10_000
     regions = {4: 1, 7: 64, 9: 2}
     heads_log2 = 1

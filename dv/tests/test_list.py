@@ -644,6 +644,9 @@ BANK_HANGS = ["AllocTurnTables", "WalkAtomicLivelock", "WalkAtomicLivelockDelete
               "WalkAtomicLivelockUnique"]
 TEST_MODULES.append("tests.test_bank_hangs")
 MAIN += [entry(build, test) for test in BANK_HANGS for build in ("small", "default")]
+MAIN.append(entry("small", "AllocTurnRandom", seed=5, env={"IVTB_OPS": "400"}))
+LONG += [entry("small", "AllocTurnRandom", seed=seed, env={"IVTB_OPS": "1500"})
+         for seed in (2, 3, 4)]
 KNOWN_ISSUES.update({
     "AllocTurnTables": "a table-1 Insert held for the overflow order, a flagged Probe waiting "
                        "for its pin turn, an UNPIN and a table-7 Insert of one bank are never "
@@ -654,4 +657,6 @@ KNOWN_ISSUES.update({
     "WalkAtomicLivelockDelete": "as WalkAtomicLivelock, with a Delete in place of the UpsertAdd",
     "WalkAtomicLivelockUnique": "as WalkAtomicLivelock, with a ReadUnique in place of the "
                                 "ReadShared",
+    "AllocTurnRandom": "a bank stops answering under inserts of three tables held for the "
+                       "overflow order beside flagged Probes (sections 5.2, 8.6 and 10.1)",
 })
