@@ -642,3 +642,20 @@ MAIN += [entry("small", test) for test in LITMUS]
 # allocation turns of inserts of two tables against a hold and the pin turn
 TEST_MODULES.append("tests.test_alloc_turn")
 MAIN += [entry(build, "AllocTurnPinHold") for build in ("small", "mid")]
+
+# bank progress: allocation holds against the pin turn, walks onto buckets held by atomics
+BANK_HANGS = ["AllocTurnTables", "WalkAtomicLivelock", "WalkAtomicLivelockDelete",
+              "WalkAtomicLivelockUnique"]
+TEST_MODULES.append("tests.test_bank_hangs")
+MAIN += [entry(build, test) for test in BANK_HANGS for build in ("small", "default")]
+MAIN.append(entry("small", "AllocTurnRandom", seed=5, env={"IVTB_OPS": "400"}))
+LONG += [entry("small", "AllocTurnRandom", seed=seed, env={"IVTB_OPS": "1500"})
+         for seed in (2, 3, 4)]
+KNOWN_ISSUES.update({
+    "WalkAtomicLivelock": "an UpsertAdd that walks onto an overflow bucket held by atomics, "
+                          "with a read of the bucket in flight, and the second atomic are never "
+                          "answered (sections 5.2, 7.2 and 8.7)",
+    "WalkAtomicLivelockDelete": "as WalkAtomicLivelock, with a Delete in place of the UpsertAdd",
+    "WalkAtomicLivelockUnique": "as WalkAtomicLivelock, with a ReadUnique in place of the "
+                                "ReadShared",
+})
