@@ -638,3 +638,9 @@ LITMUS = [f"Litmus{pattern}{slowing}"
           for slowing in ("Fetch", "Recall", "Lock")]
 TEST_MODULES.append("tests.test_hash_litmus")
 MAIN += [entry("small", test) for test in LITMUS]
+
+# hash walks onto overflow buckets that atomics hold, with reads of them in flight
+TEST_MODULES.append("tests.test_walk_atomic")
+MAIN += [entry(build, test) for test in ("WalkAtomicUpsert", "WalkAtomicDelete",
+                                         "WalkAtomicReadUnique", "WalkAtomicStream")
+         for build in ("small", "mid")]
