@@ -441,7 +441,12 @@ bucket that misses takes its own entry and can finish before the walk arrives.
 
 A walk that replays at the head of another entry's lock list may pass that lock for its bucket
 pass, but its own entry takes the line for a fill or recall only once the other entry has
-released it, so meanwhile the walk waits on the resource list.
+released it, so meanwhile the walk waits on the resource list. A walk replayed from the resource
+list that meets another entry's lock on a bucket other than its head parks on the resource list
+again, not on that entry's list. Requests to the line that arrive after the walk follow it there,
+so the entry's list drains and its release wakes the walk. If the walk joined the list instead, a
+younger atomic or line request on it would follow the walk back onto the list each time the walk
+left, and the lock would never be released.
 
 A new overflow bucket is asked of the bank's allocation unit one cycle before the pass that
 needs it is decided. When the unit has no line left the operation answers TABLE_FULL. Otherwise

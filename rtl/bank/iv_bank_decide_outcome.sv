@@ -100,6 +100,7 @@ module iv_bank_decide_outcome
   logic io_alloc;
   logic io_merge;
   logic handover;
+  logic walk_retry;
 
   assign handover   = own_walk && b3_flit.token && (b3_flit.entry != b3_flit.walk.entry);
   assign lead_clear = is_lead && supported && !park_match && !locked && !held &&
@@ -114,6 +115,14 @@ module iv_bank_decide_outcome
   assign hit_entry = own_walk ? !handover :
       (reuse || (free_valid && (entry_spare || !is_update)));
   assign clean_hit = lead_clear && b3_hit && !hit_double && dir_out.respond;
+
+  // A walk back from the resource list waits there again for another entry's
+  // lock on a later bucket. Requests to the line that arrive after it follow
+  // it there, so the entry's list drains. On the list, a younger request
+  // could follow the walk back each time it left, and the lock would never
+  // be released.
+  assign walk_retry = own_walk && b3_flit.replay && (b3_flit.list.kind == LIST_RES) &&
+      (b3_flit.line != b3_flit.walk.head);
 
   // A Probe with the pin flag walks under a HASH entry like an update, so
   // each bucket it reads stays locked until it is rejected or pinned.
@@ -209,7 +218,7 @@ module iv_bank_decide_outcome
         // replays only at the end of the walk. A Probe of the chain there
         // also has the bucket handed back to it.
         action = ACT_PARK;
-        park_to = walk_lock ?
+        park_to = (walk_lock || walk_retry) ?
         '{kind: LIST_RES, index: '0}
         :
         '{kind: LIST_LOCK, index: lock_entry};
