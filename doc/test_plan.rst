@@ -1085,6 +1085,14 @@ stated, and check every response and the final bucket contents against the model
      - every entry holds a walk while misses to the walks' second buckets park for lack of an
        entry, and each walk fills its bucket with its own entry
      - 8.7, second review case 2
+   * - ``WalkAtomicUpsert``, ``WalkAtomicDelete``, ``WalkAtomicReadUnique``,
+       ``WalkAtomicStream``
+     - an UpsertAdd or Delete walks onto the first overflow bucket of a three-bucket chain while
+       an atomic holds it. A ReadShared or ReadUnique of the bucket from the walking port and a
+       second atomic follow 1 to 6 cycles later, or every other port streams atomics on the
+       bucket. Every request is answered, the walk as the model gives, and each plain request
+       sees the bucket on one side of the walk, in their own acceptance order
+     - 7.2, 8.7, 9
    * - ``HashRewriteLimit``
      - the chain limit is rewritten between inserts and the pointers stay, pointers saved and
        restored over APB
