@@ -1092,6 +1092,7 @@ stated, and check every response and the final bucket contents against the model
        second atomic follow 1 to 6 cycles later, or every other port streams atomics on the
        bucket. Every request is answered, the walk as the model gives, and each plain request
        sees the bucket on one side of the walk, in their own acceptance order
+       (``WalkAtomicUpsert`` also on the default build)
      - 7.2, 8.7, 9
    * - ``HashRewriteLimit``
      - the chain limit is rewritten between inserts and the pointers stay, pointers saved and

@@ -643,4 +643,4 @@ MAIN += [entry("small", test) for test in LITMUS]
 TEST_MODULES.append("tests.test_walk_atomic")
 MAIN += [entry(build, test) for test in ("WalkAtomicUpsert", "WalkAtomicDelete",
                                          "WalkAtomicReadUnique", "WalkAtomicStream")
-         for build in ("small", "mid")]
+         for build in ("small", "mid")] + [entry("default", "WalkAtomicUpsert")]
