@@ -651,11 +651,9 @@ MAIN += [entry(build, test) for test in BANK_HANGS for build in ("small", "defau
 MAIN.append(entry("small", "AllocTurnRandom", seed=5, env={"IVTB_OPS": "400"}))
 LONG += [entry("small", "AllocTurnRandom", seed=seed, env={"IVTB_OPS": "1500"})
          for seed in (2, 3, 4)]
-KNOWN_ISSUES.update({
-    "WalkAtomicLivelock": "an UpsertAdd that walks onto an overflow bucket held by atomics, "
-                          "with a read of the bucket in flight, and the second atomic are never "
-                          "answered (sections 5.2, 7.2 and 8.7)",
-    "WalkAtomicLivelockDelete": "as WalkAtomicLivelock, with a Delete in place of the UpsertAdd",
-    "WalkAtomicLivelockUnique": "as WalkAtomicLivelock, with a ReadUnique in place of the "
-                                "ReadShared",
-})
+
+# hash walks onto overflow buckets that atomics hold, with reads of them in flight
+TEST_MODULES.append("tests.test_walk_atomic")
+MAIN += [entry(build, test) for test in ("WalkAtomicUpsert", "WalkAtomicDelete",
+                                         "WalkAtomicReadUnique", "WalkAtomicStream")
+         for build in ("small", "mid")] + [entry("default", "WalkAtomicUpsert")]
