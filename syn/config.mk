@@ -72,8 +72,10 @@ export HOLD_SLACK_MARGIN    = 20
 # Hooks
 # -----------------------------------------------------------------------------
 # The reset paths are cut in the constraints until the reset net is buffered.
-# From the timing repair after placement on, they are timed. From the clock
-# tree on, the input delays count from a register on the tree.
+# The flow's finish target does not run the timing repair after placement, so
+# its hook acts only when that step is run on its own. In the full flow the
+# reset paths are timed from the clock tree on, and from there the input and
+# output delays count from a register on the tree (pre_cts.tcl).
 export PRE_REPAIR_TIMING_POST_PLACE_TCL = $(DESIGN_DIR)/time_reset.tcl
 export PRE_CTS_TCL                      = $(DESIGN_DIR)/pre_cts.tcl
 
