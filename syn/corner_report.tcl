@@ -59,3 +59,23 @@ foreach name $unrouted {
 puts $channel "\nlimits"
 close $channel
 report_check_types -max_slew -max_capacitance -max_fanout -violators >> $checks_file
+
+# -----------------------------------------------------------------------------
+# Port paths
+# -----------------------------------------------------------------------------
+# Worst paths to the outputs and from the inputs at each corner, to
+# 6_ports.rpt. The port delays count from a leaf of the tree, and the worst
+# over the block would hide how close the ports come to their limits.
+set ports_file [file join $::env(REPORTS_DIR) 6_ports.rpt]
+close [open $ports_file w]
+foreach corner $::env(CORNERS) {
+  foreach path_delay {max min} {
+    foreach {side direction ports} [list outputs -to [all_outputs] inputs -from [all_inputs -no_clocks]] {
+      set channel [open $ports_file a]
+      puts $channel "\n$side $corner $path_delay"
+      close $channel
+      report_checks -scenes $corner -path_delay $path_delay $direction $ports -format summary \
+        -group_path_count $path_count >> $ports_file
+    }
+  }
+}
