@@ -81,5 +81,6 @@ export PRE_CTS_TCL                      = $(DESIGN_DIR)/pre_cts.tcl
 
 # The final report gives the worst over both corners, so each corner's slacks
 # and worst paths are written again to 6_corners.rpt. The same hook writes the
-# unrouted nets and the nets over their limits to 6_checks.rpt.
+# unrouted nets and the nets over their limits to 6_checks.rpt, and the worst
+# paths to the outputs and from the inputs of each corner to 6_ports.rpt.
 export POST_FINAL_REPORT_TCL            = $(DESIGN_DIR)/corner_report.tcl

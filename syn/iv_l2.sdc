@@ -90,6 +90,8 @@ if {[llength $reset_ports] > 0} {
 # Max 750 (30 % of the period): the receiver keeps 30 % of its cycle for its
 # own input logic and register setup.
 # Min -20: the receiving register needs its data held about 20 ps past the edge.
+# The receivers are on the block's own clock tree, so once the layout has built
+# the tree these delays count from the same register as the input delays.
 set output_delay_max  750.0
 set output_delay_min  -20.0
 
