@@ -72,12 +72,15 @@ export HOLD_SLACK_MARGIN    = 20
 # Hooks
 # -----------------------------------------------------------------------------
 # The reset paths are cut in the constraints until the reset net is buffered.
-# From the timing repair after placement on, they are timed. From the clock
-# tree on, the input delays count from a register on the tree.
+# The flow's finish target does not run the timing repair after placement, so
+# its hook acts only when that step is run on its own. In the full flow the
+# reset paths are timed from the clock tree on, and from there the input and
+# output delays count from a register on the tree (pre_cts.tcl).
 export PRE_REPAIR_TIMING_POST_PLACE_TCL = $(DESIGN_DIR)/time_reset.tcl
 export PRE_CTS_TCL                      = $(DESIGN_DIR)/pre_cts.tcl
 
 # The final report gives the worst over both corners, so each corner's slacks
 # and worst paths are written again to 6_corners.rpt. The same hook writes the
-# unrouted nets and the nets over their limits to 6_checks.rpt.
+# unrouted nets and the nets over their limits to 6_checks.rpt, and the worst
+# paths to the outputs and from the inputs of each corner to 6_ports.rpt.
 export POST_FINAL_REPORT_TCL            = $(DESIGN_DIR)/corner_report.tcl
