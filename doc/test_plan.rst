@@ -1638,6 +1638,12 @@ The RAS and maintenance tests are listed below.
        an overflow region in every bank, a table with no overflow region, and ``OP`` 0 by
        table, each judged by the sweep model
      - 13.4, 14.6
+   * - ``SweepCleanWriteBackFull``
+     - a clean of a line that a slow port holds Modified while misses fill the bank's
+       write-back buffer with dirty victims: memory holds the port's store at DONE, the port
+       holds the line Shared, a later ReadShared snoops no port, and the line's eviction keeps
+       the store
+     - 6.1, 13.4, 13.5
    * - ``ScrubReaders``
      - a single-bit error in word 0 found by an atomic, a Probe, an eviction and a clean
        sweep, each logged once and answered corrected, atomics on other words logging

@@ -542,6 +542,10 @@ MAIN += [entry(build, test) for test in SCRUB for build in ("small", "mid")]
 TEST_MODULES.append("tests.test_sweep_scope")
 MAIN += [entry(build, "SweepScopes") for build in ("small", "mid")]
 
+# a clean of an owned line while the write-back buffer is full
+TEST_MODULES.append("tests.test_sweep_wb_full")
+MAIN += [entry(build, "SweepCleanWriteBackFull") for build in ("small", "mid")]
+
 # bucket index widths and bump pointers written over APB
 TEST_MODULES.append("tests.test_hash_index")
 MAIN += [entry(build, test) for test in ("HashIndexWidths", "BumpPointerWrite",
