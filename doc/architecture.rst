@@ -1329,7 +1329,9 @@ lookup. The outcomes of a step are listed below.
    * - held by an L1 (clean with an owner, invalidate with any copy)
      - a MAINT entry is opened with the snoop job and keeps its lock. M data is written into the
        line as for a COHERENT entry. The entry stays busy after the job, so no waiter passes the
-       lock, and a second step flit applies the job's outcome and finishes the line
+       lock, and a second step flit applies the job's outcome and finishes the line. The
+       outcome stays with the entry until a step writes it into the state row, so a second step
+       that is tried again applies it again
    * - no L1 copy left to recall
      - the state row is rewritten at B3. A clean of a dirty line takes a MAINT entry and a
        write-back buffer entry and moves the line in the two data cycles, as for a dirty

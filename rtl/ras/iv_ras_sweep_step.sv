@@ -121,7 +121,7 @@ module iv_ras_sweep_step
   // ===========================================================================
   always_comb begin
     cmd              = '0;
-    cmd.valid        = open_job || move || (second && applied);
+    cmd.valid        = open_job || move || (second && applied && (result == SWEEP_DONE));
     cmd.alloc        = open_job || move;
     cmd.entry        = entry;
     cmd.kind         = KIND_MAINT;
@@ -136,7 +136,9 @@ module iv_ras_sweep_step
     cmd.wb           = wb_free;
     cmd.wb_dirty     = 1'b1;
     cmd.arm_later    = move;
-    cmd.consume_done = second && applied;
+    // A retried second step leaves the recall outcome with its entry, because
+    // the state row does not yet hold the snoop's answer.
+    cmd.consume_done = second && applied && (result == SWEEP_DONE);
     // the second step owns its entry's lock, as the head of that lock's list does
     cmd.from_list    = '{kind: LIST_LOCK, index: b3_flit.entry};
   end
