@@ -49,6 +49,10 @@ bind iv_bank iv_bank_chk #(
     .pass_valid         (u_mshr.pass_valid),
     .pass_set           (u_mshr.pass_set),
     .pass_way           (u_mshr.pass_way),
+    .outcome_taken      (u_mshr.cmd.valid && u_mshr.cmd.consume_done &&
+                         !(u_mshr.cmd.alloc && u_mshr.cmd.entry == b3_flit.entry)),
+    .outcome_line_live  (b3_valid && b3_hit && !u_decide.hit_double),
+    .outcome_written    (u_decide.state_way_we && WAY_W'(u_decide.state_way) == b3_hit_way),
     .rsp_push           (rsp_push),
     .rsp_push_beat      (rsp_beat.beat),
     .rsp_push_last      (rsp_beat.last),

@@ -63,6 +63,11 @@ module iv_bank_chk
     input logic [    SET_W-1:0]   pass_set     [NUM_MSHRS],
     input logic [    WAY_W-1:0]   pass_way     [NUM_MSHRS],
 
+    // snoop job outcomes taken at decide
+    input logic outcome_taken,
+    input logic outcome_line_live,
+    input logic outcome_written,
+
     // response queue
     input logic                           rsp_push,
     input logic                           rsp_push_beat,
@@ -161,6 +166,16 @@ module iv_bank_chk
   assert property (@(posedge clk) disable iff (!active)
       (atomic_late_we || hash_late_we) |-> !(atomic_late_we && hash_late_we) &&
       !b4_data_valid && !b5_second_access);
+
+  // ---------------------------------------------------------------------------
+  // Job outcomes
+  // ---------------------------------------------------------------------------
+  // An outcome taken from an entry on a pass that leaves the hit line's state
+  // unwritten is lost, and the line keeps the sharers from before the snoop.
+  a_outcome_taken_written :
+  assert property (@(posedge clk) disable iff (!active)
+      outcome_taken && outcome_line_live |-> outcome_written)
+  else $error("job outcome taken on a pass that does not write the line state");
 
   // ---------------------------------------------------------------------------
   // Response queue
