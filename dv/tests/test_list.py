@@ -638,3 +638,15 @@ LITMUS = [f"Litmus{pattern}{slowing}"
           for slowing in ("Fetch", "Recall", "Lock")]
 TEST_MODULES.append("tests.test_hash_litmus")
 MAIN += [entry("small", test) for test in LITMUS]
+
+# clean sweeps that recall Modified owners while the write-back buffer is busy
+TEST_MODULES.append("tests.test_sweep_owner")
+MAIN += [entry(build, "SweepCleanWbFull") for build in ("small", "default")] + [
+    entry("small", "SweepCleanRandom", seed=211, env={"IVTB_OPS": "150"}),
+]
+LONG += [
+    entry("small", "SweepCleanRandom", seed=seed, env={"IVTB_OPS": "600"}) for seed in (212, 213)
+]
+KNOWN_ISSUES["SweepCleanWbFull"] = (
+    "a clean that recalls M data while the bank's write-back buffer is full sets DONE with "
+    "the old data in memory and leaves the owner unique with the line clean (13.4, 13.5, 6.1)")
