@@ -642,10 +642,10 @@ MAIN += [entry("small", test) for test in LITMUS]
 # clean sweeps that recall Modified owners while the write-back buffer is busy
 TEST_MODULES.append("tests.test_sweep_owner")
 MAIN += [entry(build, "SweepCleanWbFull") for build in ("small", "default")] + [
-    entry("small", "SweepCleanRandom", seed=211, env={"IVTB_OPS": "150"}),
+    entry("small", "SweepCleanRandom", seed=211, env={"IVTB_OPS": "60"}),
 ]
 LONG += [
-    entry("small", "SweepCleanRandom", seed=seed, env={"IVTB_OPS": "600"}) for seed in (212, 213)
+    entry("small", "SweepCleanRandom", seed=seed, env={"IVTB_OPS": "300"}) for seed in (212, 213)
 ]
 KNOWN_ISSUES["SweepCleanWbFull"] = (
     "a clean that recalls M data while the bank's write-back buffer is full sets DONE with "

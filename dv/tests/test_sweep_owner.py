@@ -5,12 +5,16 @@
 import os
 import random
 
+import cocotb
 import pyuvm
 
+from env.l1_bfm import L1Op
 from env.maint import MaintDriver
+from env.raw_port import OP_ATOMIC, RawBeat
 from env.traffic import RandomTraffic
 from model import registers as regs
-from model.coherent import E, I, S, STATE_NAMES
+from model.coherent import E, I, M, S, STATE_NAMES, set_word
+from model.hash_table import ATOMIC_ADD, RES_OK
 from model.registers import OP_CLEAN
 from model.sweep import SweepScope
 from tests import hash_expect as hx
@@ -23,6 +27,7 @@ SNP_DOWNGRADE = 1
 SNP_NAMES = ("Invalidate", "Downgrade")
 GRANTING_OPCODES = (0, 1, 2)
 WB_SLOTS = 8
+FLOOD_SET = 11
 OWNER_WORD = 3
 OWNER_VALUE = 0x0B0B_0000_0000_0003
 OWNER_SNOOP_DELAY = 300
@@ -49,6 +54,7 @@ class SnoopLedger:
         self.entries = {}
         self.snoops = []
         self.faults = []
+        self.full_answers = 0
         bench.observers.append(self)
         answered = bench.snoop_answered
 
@@ -80,6 +86,9 @@ class SnoopLedger:
                               f"grant since")
 
     def answered(self, port, kind, line, held, from_wb, cycle):
+        if kind == SNP_DOWNGRADE and held == M:
+            busy = bank_writes_outstanding(self.bench, self.bench.params.bank_of(line))
+            self.full_answers += int(busy >= WB_SLOTS)
         if kind == SNP_INVALIDATE or held == I:
             self.entries[(port, line)] = ("removed", cycle)
         else:
@@ -273,30 +282,56 @@ class SweepCleanRandom(RasTest):
     def configure(self, bench):
         super().configure(bench)
         bench.configure_bfms(rsp_stall=0.1, snp_stall=0.1, snoop_delay=(0, 300), wb_gap=0.2)
-        bench.configure_memory(read_latency=20, write_latency=300, latency_jitter=300,
+        bench.configure_memory(read_latency=20, write_latency=400, latency_jitter=200,
                                b_gap=0.2, w_stall=0.2)
         self.ops_per_port = int(os.environ.get("IVTB_OPS", self.ops_per_port))
         self.ledger = SnoopLedger(bench, bench.fail)
+        self.full_cycles = 0
+        bench.cycle_hooks.append(self.count_full)
+
+    def count_full(self, cycle):
+        self.full_cycles += int(bank_writes_outstanding(self.bench, 0) >= WB_SLOTS)
 
     async def ras_body(self):
         bench, p = self.bench, self.params
         rng = random.Random(self.seed * 7349 + 5)
         base = p.line_at(0, 2, 0x30)
         run = list(range(base, base + 12))
-        crowd = [p.line_at(0, 6, 0x50 + tag) for tag in range(p.ways + 4)]
+        crowd = [p.line_at(0, 6, 0x50 + tag) for tag in range(2 * p.ways)]
         pool = run + crowd
         for bfm in bench.bfms:
             bfm.traffic = RandomTraffic(random.Random(rng.getrandbits(32)), pool,
-                                        self.ops_per_port, issue_rate=0.1, store_rate=0.2)
+                                        10 * self.ops_per_port, issue_rate=0.15,
+                                        store_rate=0.3)
 
-        count = 0
-        while not all(b.traffic.done() for b in bench.bfms):
-            lines = rng.choice((run, crowd))
+        floods = 0
+        flood_tag = 0x100
+        sweeps = max(8, self.ops_per_port // 5)
+        for _ in range(sweeps):
+            lines = rng.choice((run, run, crowd))
             first = rng.randrange(len(lines))
             last = min(len(lines), first + rng.randint(1, 4)) - 1
-            await self.sweep(OP_CLEAN, SweepScope.by_range(lines[first], lines[last] + 1),
-                             limit=40_000)
-            count += 1
+            scope = SweepScope.by_range(lines[first], lines[last] + 1)
+
+            # a set made dirty by atomics, whose misses follow the START
+            fresh = None
+            if rng.random() < 0.7:
+                port = rng.randrange(p.ports)
+                await self.dirty_lines(port, [p.line_at(0, FLOOD_SET, tag) for tag in
+                                              range(flood_tag, flood_tag + p.ways)], rng)
+                fresh = [p.line_at(0, FLOOD_SET, tag)
+                         for tag in range(flood_tag + p.ways, flood_tag + 2 * p.ways + 2)]
+                flood_tag += 2 * p.ways + 2
+                floods += 1
+
+            sweep = await self.maint.start(OP_CLEAN, scope)
+            flood = None
+            if fresh is not None:
+                flood = cocotb.start_soon(self.flood(port, fresh))
+            await self.maint.wait_done(sweep, 40_000)
+            self.irq_status |= regs.IRQ_MAINT_DONE
+            if flood is not None:
+                await flood
             await bench.cycles(rng.randrange(0, 60))
         for bfm in bench.bfms:
             bfm.traffic = None
@@ -305,10 +340,43 @@ class SweepCleanRandom(RasTest):
         # everything written reaches memory
         await self.sweep(OP_CLEAN, SweepScope.by_range(base, base + len(run)))
         await self.sweep(OP_CLEAN, SweepScope.by_range(crowd[0], crowd[-1] + 1))
+        await self.sweep(OP_CLEAN, SweepScope.by_range(p.line_at(0, FLOOD_SET, 0x100),
+                                                       p.line_at(0, FLOOD_SET, flood_tag)))
         downgrades = sum(1 for snoop in self.ledger.snoops if snoop[2] == SNP_DOWNGRADE)
-        bench.info(f"{count} clean sweeps, stores {bench.model.stores}, snoops "
-                   f"{len(self.ledger.snoops)} ({downgrades} Downgrades), back-invalidations "
-                   f"{bench.back_invalidations}")
-        self.expect(downgrades > 0, "no sweep or read met a line held unique")
+        bench.info(f"{sweeps} clean sweeps, {floods} with a flood of dirty victims, "
+                   f"write-back buffer of bank 0 full for {self.full_cycles} cycles, stores "
+                   f"{bench.model.stores}, snoops {len(self.ledger.snoops)} "
+                   f"({downgrades} Downgrades, "
+                   f"{self.ledger.full_answers} answered M with the write-back buffer of the "
+                   f"line's bank full), back-invalidations {bench.back_invalidations}")
+        self.expect(downgrades > 0 and floods > 0,
+                    f"{downgrades} Downgrades and {floods} floods of the write-back buffer")
         await self.expect_no_events("random clean sweeps")
         await self.clear_irq()
+
+    async def dirty_lines(self, port, lines, rng):
+        """Atomic adds to word 0, one per line, all in flight together."""
+        model, beats = self.bench.model, []
+
+        # the port's own traffic would keep the raw beats waiting
+        bfm = self.raw(port)
+        traffic, bfm.traffic = bfm.traffic, None
+        for line in lines:
+            operand = rng.getrandbits(64)
+            value = model.value(line)
+            old = word_of(value, 0)
+            model.values[line] = set_word(value, 0, old + operand)
+            beat = RawBeat(OP_ATOMIC, self.fresh_id(port), addr=line << 6,
+                           atomic_op=ATOMIC_ADD, data=operand, expect_result=RES_OK,
+                           expect_data=old)
+            beats.append(bfm.send_raw(beat))
+        await self.wait_raw(beats)
+        bfm.traffic = traffic
+
+    async def flood(self, port, lines):
+        items = [await self.send(port, "RS", line, wait=False) for line in lines]
+        for item in items:
+            await item.done.wait()
+        # later misses of the set may have taken some of them back already
+        for line in lines:
+            self.bench.bfms[port].enqueue(L1Op("EV", line, optional=True))
