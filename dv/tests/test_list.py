@@ -650,3 +650,16 @@ LONG += [
 KNOWN_ISSUES["SweepCleanWbFull"] = (
     "a clean that recalls M data while the bank's write-back buffer is full sets DONE with "
     "the old data in memory and leaves the owner unique with the line clean (13.4, 13.5, 6.1)")
+
+# one port's hash operations across banks against stores of owning L1s
+TEST_MODULES.append("tests.test_port_order")
+MAIN += [entry(build, "PortOrderAcrossBanks") for build in ("small", "default")] + [
+    entry("small", "PortOrderRandom", seed=221, env={"IVTB_OPS": "12"}),
+]
+LONG += [
+    entry("small", "PortOrderRandom", seed=seed, env={"IVTB_OPS": "40"}) for seed in (222, 223)
+]
+KNOWN_ISSUES["PortOrderAcrossBanks"] = (
+    "a port's Delete in one bank takes effect before its older Probe in another bank, which "
+    "then returns a store made after a third port saw the Delete (7.2, hash operations of "
+    "one port)")
