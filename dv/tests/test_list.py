@@ -663,3 +663,6 @@ KNOWN_ISSUES["PortOrderAcrossBanks"] = (
     "a port's Delete in one bank takes effect before its older Probe in another bank, which "
     "then returns a store made after a third port saw the Delete (7.2, hash operations of "
     "one port)")
+KNOWN_ISSUES["PortOrderRandom"] = (
+    "rounds in the shape of PortOrderAcrossBanks need an order that breaks port 0's issue "
+    "order of hash operations across banks (7.2, hash operations of one port)")

@@ -242,8 +242,9 @@ class PortOrderRandom(PortOrderTest):
     them and hold back their snoops, then write again once a chosen
     operation has been answered and take their snoops. Ports 0 and 1 send
     Probes, Deletes, UpsertAdds and Inserts to the three chains a few cycles
-    apart. Each round must be explained by a serial order that keeps every
-    port's issue order and every request-to-response interval."""
+    apart, in some rounds in the shape of PortOrderAcrossBanks. Each round
+    must be explained by a serial order that keeps every port's issue order
+    and every request-to-response interval."""
 
     rounds = 12
 
@@ -298,20 +299,38 @@ class PortOrderRandom(PortOrderTest):
         for owner in (2, 3):
             if rng.random() < 0.7:
                 line, keys = chains[rng.randrange(len(chains))]
-                if any(line == taken for _, taken, _ in owned):
+                if any(line == taken for _, taken, _, _ in owned):
                     continue
-                word = self.bucket_words(RANDOM_TABLE, False, rng.randrange(2))
+                slot = rng.randrange(2)
+                word = self.bucket_words(RANDOM_TABLE, False, slot)
                 await self.send(owner, "RU", line, expect=E)
                 await self.store(owner, line, word, rng.getrandbits(16))
-                owned.append((owner, line, word))
-        for owner, _, _ in owned:
+                owned.append((owner, line, word, slot))
+        for owner, _, _, _ in owned:
             bench.bfms[owner].config.snp_stall = 1.0
         self.snapshot = {line: bench.model.value(line) for line, _ in chains}
 
-        # two to three operations of ports 0 and 1, a few cycles apart
+        # Half the rounds with an owner take the shape of the failure: port 0
+        # probes the owned key, then updates a chain in the other bank, which
+        # port 1 then probes, and the owner's second store waits for port 1.
         start = bench.cycle + 5
         requests = []
-        for port in (0, 1):
+        triggers = {}
+        if owned and rng.random() < 0.5:
+            owner, line, word, slot = owned[0]
+            keys = next(keys for head, keys in chains if head == line)
+            other, other_keys = next((head, keys) for head, keys in chains
+                                     if p.bank_of(head) != p.bank_of(line))
+            key = rng.choice(other_keys)
+            at = start + rng.randrange(1, 40)
+            requests.append(self.send_op(0, hx.PROBE, RANDOM_TABLE, keys[slot], at_cycle=start))
+            requests.append(self.send_op(0, rng.choice((hx.DELETE, hx.UPSERT_ADD)),
+                                         RANDOM_TABLE, key, rng.getrandbits(8) + 1,
+                                         at_cycle=at))
+            requests.append(self.send_op(1, hx.PROBE, RANDOM_TABLE, key,
+                                         at_cycle=at + rng.randrange(10, 60)))
+            triggers[owner] = requests[-1]
+        for port in (0, 1) if not requests else ():
             at = start + rng.randrange(20)
             for _ in range(rng.randint(2, 3)):
                 line, keys = rng.choice(chains)
@@ -322,8 +341,8 @@ class PortOrderRandom(PortOrderTest):
 
         # second stores once a chosen operation is answered, then the snoops
         events = []
-        for owner, line, word in owned:
-            trigger = rng.choice(requests)
+        for owner, line, word, _ in owned:
+            trigger = triggers.get(owner) or rng.choice(requests)
             await self.until_answered(trigger, requests)
             if bench.bfms[owner].state(line) in (E, M):
                 events.append(await self.store_at(owner, line, word, rng.getrandbits(16)))
