@@ -666,3 +666,6 @@ KNOWN_ISSUES["PortOrderAcrossBanks"] = (
 KNOWN_ISSUES["PortOrderRandom"] = (
     "rounds in the shape of PortOrderAcrossBanks need an order that breaks port 0's issue "
     "order of hash operations across banks (7.2, hash operations of one port)")
+KNOWN_ISSUES["SweepCleanRandom"] = (
+    "a clean sets DONE before the Modified data it recalled while the write-back buffer of "
+    "the line's bank was full has reached memory (13.5)")

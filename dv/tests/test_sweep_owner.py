@@ -310,6 +310,10 @@ class SweepCleanRandom(RasTest):
         for _ in range(sweeps):
             lines = rng.choice((run, run, crowd))
             first = rng.randrange(len(lines))
+            held = [index for index, line in enumerate(lines) if p.bank_of(line) == 0
+                    and any(b.state(line) == M for b in bench.bfms)]
+            if held and rng.random() < 0.7:
+                first = rng.choice(held)
             last = min(len(lines), first + rng.randint(1, 4)) - 1
             scope = SweepScope.by_range(lines[first], lines[last] + 1)
 
@@ -320,14 +324,14 @@ class SweepCleanRandom(RasTest):
                 await self.dirty_lines(port, [p.line_at(0, FLOOD_SET, tag) for tag in
                                               range(flood_tag, flood_tag + p.ways)], rng)
                 fresh = [p.line_at(0, FLOOD_SET, tag)
-                         for tag in range(flood_tag + p.ways, flood_tag + 2 * p.ways + 2)]
-                flood_tag += 2 * p.ways + 2
+                         for tag in range(flood_tag + p.ways, flood_tag + 3 * p.ways)]
+                flood_tag += 3 * p.ways
                 floods += 1
 
             sweep = await self.maint.start(OP_CLEAN, scope)
             flood = None
             if fresh is not None:
-                flood = cocotb.start_soon(self.flood(port, fresh))
+                flood = cocotb.start_soon(self.flood(port, fresh[:p.ways], fresh[p.ways:]))
             await self.maint.wait_done(sweep, 40_000)
             self.irq_status |= regs.IRQ_MAINT_DONE
             if flood is not None:
@@ -355,8 +359,8 @@ class SweepCleanRandom(RasTest):
         await self.clear_irq()
 
     async def dirty_lines(self, port, lines, rng):
-        """Atomic adds to word 0, one per line, all in flight together."""
-        model, beats = self.bench.model, []
+        """Atomic adds to word 0, one per line."""
+        model = self.bench.model
 
         # the port's own traffic would keep the raw beats waiting
         bfm = self.raw(port)
@@ -369,14 +373,20 @@ class SweepCleanRandom(RasTest):
             beat = RawBeat(OP_ATOMIC, self.fresh_id(port), addr=line << 6,
                            atomic_op=ATOMIC_ADD, data=operand, expect_result=RES_OK,
                            expect_data=old)
-            beats.append(bfm.send_raw(beat))
-        await self.wait_raw(beats)
+            # one at a time, so that replacement takes every way in turn
+            bfm.send_raw(beat)
+            await self.wait_raw([beat])
         bfm.traffic = traffic
 
-    async def flood(self, port, lines):
+    async def flood(self, port, lines, extra):
+        bench = self.bench
         items = [await self.send(port, "RS", line, wait=False) for line in lines]
         for item in items:
             await item.done.wait()
+        while extra and bank_writes_outstanding(bench, 0) < WB_SLOTS:
+            line = extra.pop(0)
+            lines.append(line)
+            await self.send(port, "RS", line)
         # later misses of the set may have taken some of them back already
         for line in lines:
             self.bench.bfms[port].enqueue(L1Op("EV", line, optional=True))
