@@ -661,3 +661,28 @@ TEST_MODULES.append("tests.test_walk_atomic")
 MAIN += [entry(build, test) for test in ("WalkAtomicUpsert", "WalkAtomicDelete",
                                          "WalkAtomicReadUnique", "WalkAtomicStream")
          for build in ("small", "mid")] + [entry("default", "WalkAtomicUpsert")]
+
+# clean sweeps that recall Modified owners while the write-back buffer is busy
+TEST_MODULES.append("tests.test_sweep_owner")
+MAIN += [entry(build, "SweepCleanWbFull") for build in ("small", "default")] + [
+    entry("small", "SweepCleanRandom", seed=211, env={"IVTB_OPS": "60"}),
+]
+LONG += [
+    entry("small", "SweepCleanRandom", seed=seed, env={"IVTB_OPS": "300"}) for seed in (212, 213)
+]
+
+# one port's hash operations across banks against stores of owning L1s
+TEST_MODULES.append("tests.test_port_order")
+MAIN += [entry(build, "PortOrderAcrossBanks") for build in ("small", "default")] + [
+    entry("small", "PortOrderRandom", seed=221, env={"IVTB_OPS": "12"}),
+]
+LONG += [
+    entry("small", "PortOrderRandom", seed=seed, env={"IVTB_OPS": "40"}) for seed in (222, 223)
+]
+KNOWN_ISSUES["PortOrderAcrossBanks"] = (
+    "a port's Delete in one bank takes effect before its older Probe in another bank, which "
+    "then returns a store made after a third port saw the Delete (7.2, hash operations of "
+    "one port)")
+KNOWN_ISSUES["PortOrderRandom"] = (
+    "rounds in the shape of PortOrderAcrossBanks need an order that breaks port 0's issue "
+    "order of hash operations across banks (7.2, hash operations of one port)")
