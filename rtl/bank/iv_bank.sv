@@ -352,6 +352,9 @@ module iv_bank
   logic           [  TABLE_W-1:0] finish_table;
   logic                           pin_turn_walk_end;
   logic                           pin_turn_advance;
+  logic                           settle_valid;
+  logic [             PORT_W-1:0] settle_port;
+  logic [               ID_W-1:0] settle_id;
   logic                           start_valid;
   logic           [  TABLE_W-1:0] start_table;
   logic           [  TABLE_W-1:0] check_table;
@@ -431,6 +434,11 @@ module iv_bank
       .io_full           (io_full),
       .pin_turn_walk_end (pin_turn_walk_end),
       .pin_turn_advance  (pin_turn_advance),
+      .turn_valid        (xbar.turn_valid),
+      .turn_id           (xbar.turn_id),
+      .settle_valid      (settle_valid),
+      .settle_port       (settle_port),
+      .settle_id         (settle_id),
       .cmd               (cmd),
       .drain_done        (drain_done),
       .snpwr_done        (snpwr_done),
@@ -485,6 +493,23 @@ module iv_bank
       .count_valid       (lookup_count_valid),
       .count_event       (lookup_count_event)
   );
+
+  // ===========================================================================
+  // Settle notices
+  // ===========================================================================
+  // The notice leaves from a register, because the crossbar decodes it into
+  // the port's settled flags.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      xbar.settle_valid <= 1'b0;
+      xbar.settle_port  <= '0;
+      xbar.settle_id    <= '0;
+    end else begin
+      xbar.settle_valid <= settle_valid;
+      xbar.settle_port  <= settle_port;
+      xbar.settle_id    <= settle_id;
+    end
+  end
 
   // ===========================================================================
   // B4 to B6 data
@@ -914,6 +939,8 @@ module iv_bank
       .walk_done_late      (walk_done_late),
       .walk_done_late_entry(walk_done_late_entry),
       .pin_turn_advance    (pin_turn_advance),
+      .turn_valid          (xbar.turn_valid),
+      .turn_id             (xbar.turn_id),
       .maint_finish        (sweep_finish),
       .maint_finish_entry  (sweep_entry),
       .wb_keep             (sweep_keep),

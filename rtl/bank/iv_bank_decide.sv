@@ -72,6 +72,9 @@ module iv_bank_decide
     input logic                           io_full,
     // a flagged probe's walk ended without a pin pass
     input logic                           pin_turn_walk_end,
+    // every port's hash turn
+    input logic [MAX_PORTS-1:0]           turn_valid,
+    input logic [MAX_PORTS-1:0][ID_W-1:0] turn_id,
 
     // transaction table commands
     output b3_cmd_t              cmd,
@@ -158,7 +161,12 @@ module iv_bank_decide
     output iv_err_event_t count_event,
 
     // the pin turn moved on
-    output logic pin_turn_advance
+    output logic pin_turn_advance,
+
+    // a hash operation's effect is fixed
+    output logic              settle_valid,
+    output logic [PORT_W-1:0] settle_port,
+    output logic [  ID_W-1:0] settle_id
 );
 
   localparam int SET_BITS = $clog2(NUM_SETS);
@@ -262,6 +270,24 @@ module iv_bank_decide
 
   assign supported = (from_engine && (is_read || is_release || is_probe || is_atomic || is_update ||
       pin_op)) || (from_host && (req.opcode == OP_IO_READ || req.opcode == OP_IO_WRITE));
+
+  // ===========================================================================
+  // Hash order
+  // ===========================================================================
+  // A hash operation takes effect only while it is its port's turn, the
+  // oldest hash operation of the port whose effect is not yet fixed. Until
+  // then it parks on the order list before any lock, entry or fill, so it
+  // holds nothing that an older operation may need. Its later bucket passes
+  // hold the turn and are not checked.
+  logic              order_check;
+  logic              order_turn;
+  logic              order_wait;
+  logic [PORT_W-1:0] order_port;
+
+  assign order_port  = req.src[PORT_W-1:0];
+  assign order_check = is_lead && from_engine && is_hash_op(req.opcode) && !own_walk;
+  assign order_turn  = turn_valid[order_port] && (turn_id[order_port] == req.id);
+  assign order_wait  = order_check && !order_turn;
 
   // ===========================================================================
   // Locks and parked requests
@@ -459,6 +485,7 @@ module iv_bank_decide
 
   action_e                 action;
   list_id_t                park_to;
+  list_id_t                park_to_base;
   iv_result_e              result;
   logic                    respond_data;
   logic                    respond_write;
@@ -487,6 +514,23 @@ module iv_bank_decide
 
   logic [NUM_TABLES-1:0][MSHR_W+RB_W:0] held_count;
   logic [NUM_TABLES-1:0][  COUNT_W-1:0] counted_now;
+
+  // Order waits share the outcome's pin turn branch and move to their own
+  // list. A request behind an order waiter on its line waits on the resource
+  // list, which every departure from the order list wakes.
+  logic     turn_park;
+  list_id_t park_list_seen;
+
+  assign turn_park      = pin_turn_wait || order_wait;
+  assign park_list_seen = (park_list.kind == LIST_ORDER) ? '{kind: LIST_RES, index: '0} :
+      park_list;
+
+  always_comb begin
+    park_to = park_to_base;
+    if (order_wait && !pin_turn_wait && park_to_base.kind == LIST_PIN_TURN) begin
+      park_to = '{kind: LIST_ORDER, index: '0};
+    end
+  end
 
   iv_bank_decide_outcome u_outcome (
       .action         (action),
@@ -526,12 +570,12 @@ module iv_bank_decide
       .locked         (locked),
       .no_fetch       (no_fetch),
       .own_walk       (own_walk),
-      .park_list      (park_list),
+      .park_list      (park_list_seen),
       .park_match     (park_match),
-      .park_to        (park_to),
+      .park_to        (park_to_base),
       .passes         (passes),
       .pin_pass       (pin_pass),
-      .pin_turn_wait  (pin_turn_wait),
+      .pin_turn_wait  (turn_park),
       .pin_write      (pin_write),
       .prefetch_fill  (prefetch_fill),
       .recall         (recall),
@@ -645,6 +689,18 @@ module iv_bank_decide
   // holds a walk that waits for a request behind the turn.
   assign entry_spare = free_spare || !pin_turn_pending;
 
+  // ---------------------------------------------------------------------------
+  // Settle notices
+  // ---------------------------------------------------------------------------
+  // A hash operation's effect is fixed when it reads the last bucket its
+  // chain limit allows with nothing to wait for. Any other one is settled by
+  // its answer at the port.
+  assign settle_valid = is_lead && from_engine && is_hash_op(req.opcode) && (passes || update_go) &&
+      (b3_flit.walk.step == STEP_WALK) && !b3_flit.walk.rewrite && !b3_flit.walk.pin_pass &&
+      (b3_flit.walk.depth == req.chain_limit_m1);
+  assign settle_port = order_port;
+  assign settle_id = req.id;
+
   assign no_fetch    = is_release || unpin;
   assign pin_answers = pin_answers_any && pin_op;
 
@@ -683,11 +739,11 @@ module iv_bank_decide
       .is_req         (is_req),
       .is_scrub       (is_scrub),
       .own_walk       (own_walk),
-      .park_list      (park_list),
+      .park_list      (park_list_seen),
       .park_match     (park_match),
       .park_to        (park_to),
       .passes         (passes),
-      .pin_turn_wait  (pin_turn_wait),
+      .pin_turn_wait  (turn_park),
       .prev_list      (prev_list),
       .prev_push      (prev_push),
       .prev_stay      (prev_stay),

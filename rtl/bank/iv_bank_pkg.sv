@@ -90,7 +90,8 @@ package iv_bank_pkg;
     LIST_WAY      = 3'd1,  // waiters for a free way in the entry's set
     LIST_RES      = 3'd2,  // waiters for a free entry or write-back slot
     LIST_HOLD     = 3'd3,  // updates waiting for older ones to finish, in arrival order
-    LIST_PIN_TURN = 3'd4   // pin requests waiting for their turn, in ticket order
+    LIST_PIN_TURN = 3'd4,  // pin requests waiting for their turn, in ticket order
+    LIST_ORDER    = 3'd5   // hash operations waiting for their port's turn, unlinked
   } list_kind_e;
 
   typedef struct packed {

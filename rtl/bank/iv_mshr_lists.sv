@@ -49,6 +49,9 @@ module iv_mshr_lists
     input  logic                 res_event,
     input  logic                 hold_event,
     input  logic                 pin_turn_event,
+    // every port's hash turn
+    input  logic [MAX_PORTS-1:0]           turn_valid,
+    input  logic [MAX_PORTS-1:0][ID_W-1:0] turn_id,
     input  logic [NUM_MSHRS-1:0] lock_ready,
     input  logic [NUM_MSHRS-1:0] way_ready,
     input  logic [NUM_MSHRS-1:0] way_wake,
@@ -70,10 +73,11 @@ module iv_mshr_lists
     input  logic       rp_take
 );
 
-  localparam int NUM_LISTS = 2 * NUM_MSHRS + 3;
+  localparam int NUM_LISTS = 2 * NUM_MSHRS + 4;
   localparam int RES_LIST = 2 * NUM_MSHRS;
   localparam int HOLD_LIST = 2 * NUM_MSHRS + 1;
   localparam int PIN_TURN_LIST = 2 * NUM_MSHRS + 2;
+  localparam int ORDER_LIST = 2 * NUM_MSHRS + 3;
   localparam int SLOT_BITS = $clog2(RB_SLOTS);
   localparam int SLOT_DEPTH = 1 << SLOT_BITS;
 
@@ -91,6 +95,7 @@ module iv_mshr_lists
       LIST_WAY:  for (int owner = 0; owner < NUM_MSHRS; owner++) select[NUM_MSHRS+owner] = (id.index == MSHR_W'(owner));
       LIST_HOLD: select[HOLD_LIST] = 1'b1;
       LIST_PIN_TURN: select[PIN_TURN_LIST] = 1'b1;
+      LIST_ORDER: select[ORDER_LIST] = 1'b1;
       default:   select[RES_LIST] = 1'b1;
     endcase
     return select;
@@ -106,6 +111,7 @@ module iv_mshr_lists
     if (select[RES_LIST]) id = '{kind: LIST_RES, index: '0};
     if (select[HOLD_LIST]) id = '{kind: LIST_HOLD, index: '0};
     if (select[PIN_TURN_LIST]) id = '{kind: LIST_PIN_TURN, index: '0};
+    if (select[ORDER_LIST]) id = '{kind: LIST_ORDER, index: '0};
     return id;
   endfunction
 
@@ -179,7 +185,8 @@ module iv_mshr_lists
     assign ahead[i]     = same_line[i] && (!b3_replay || older[i][own_slot]) &&
         !(b3_skip && slot_list[i] == b3_skip_list) && !b3_skip_all &&
         !(b3_skip_res && (slot_list[i].kind == LIST_RES ||
-        slot_list[i].kind == LIST_PIN_TURN)) && !probe_pass[i] && !writer_pass[i];
+        slot_list[i].kind == LIST_PIN_TURN || slot_list[i].kind == LIST_ORDER)) &&
+        !probe_pass[i] && !writer_pass[i];
     assign youngest[i]  = ahead[i] && ((ahead & older[i]) == '0);
     assign res_hash[i]  = same_line[i] && (!b3_replay || older[i][own_slot]) && !b3_skip_all &&
         slot_hash[i] && slot_list[i].kind == LIST_RES && !(b3_turn_walk && slot_blocked[i]);
@@ -231,10 +238,19 @@ module iv_mshr_lists
     end
   end
 
+  // The order list is a set, not a linked list, so it takes no part in the
+  // head and tail updates below.
+  localparam list_set_t LINKED = ~(list_set_t'(1) << ORDER_LIST);
+
+  logic order_push;
+  logic order_leave;
+
   assign do_pop      = cmd.valid && cmd.pop;
   assign do_push     = cmd.valid && cmd.push;
-  assign pop_select  = list_select(cmd.from_list);
-  assign push_select = do_push ? list_select(cmd.to_list) : '0;
+  assign pop_select  = list_select(cmd.from_list) & LINKED;
+  assign push_select = do_push ? (list_select(cmd.to_list) & LINKED) : '0;
+  assign order_push  = do_push && (cmd.to_list.kind == LIST_ORDER);
+  assign order_leave = do_pop && (cmd.from_list.kind == LIST_ORDER);
   assign push_slot   = cmd.new_slot ? free_slot : own_slot;
   assign rb_write    = cmd.valid && cmd.push_new;
   // A replayed flit that parks again rewrites its slot, because its walk
@@ -276,6 +292,8 @@ module iv_mshr_lists
   // ---------------------------------------------------------------------------
   list_set_t    eligible;
   list_set_t    grant;
+  logic [RB_SLOTS-1:0] order_ready;
+  slot_t        order_pick;
   logic         launch;
   logic         launch_follower;
   logic         rp_from_ram;
@@ -301,6 +319,7 @@ module iv_mshr_lists
     eligible[HOLD_LIST] = filled[HOLD_LIST] && !inflight[HOLD_LIST] && hold_armed;
     eligible[PIN_TURN_LIST] = filled[PIN_TURN_LIST] && !inflight[PIN_TURN_LIST] &&
         pin_turn_armed;
+    eligible[ORDER_LIST] = |order_ready;
   end
 
   iv_rr_arb #(
@@ -316,8 +335,9 @@ module iv_mshr_lists
   always_comb begin
     grant_head = '0;
     for (int l = 0; l < NUM_LISTS; l++) begin
-      if (grant[l]) grant_head = grant_head | head[l];
+      if (grant[l] && l != ORDER_LIST) grant_head = grant_head | head[l];
     end
+    if (grant[ORDER_LIST]) grant_head = order_pick;
   end
 
   // the current head of the list a walk parks in front of
@@ -387,7 +407,7 @@ module iv_mshr_lists
           filled[l] <= 1'b1;
         end
       end
-      link_valid_q <= do_push && !cmd.push_front;
+      link_valid_q <= do_push && !cmd.push_front && !order_push;
       link_list_q  <= cmd.to_list;
       link_slot_q  <= push_slot;
       for (int i = 0; i < RB_SLOTS; i++) begin
@@ -397,7 +417,7 @@ module iv_mshr_lists
         end
         if (push_onehot[i]) begin
           slot_valid[i] <= 1'b1;
-          slot_tail[i]  <= !(cmd.push_front && (push_select & filled) != '0);
+          slot_tail[i]  <= !(cmd.push_front && (push_select & filled) != '0) && !order_push;
           slot_list[i]  <= cmd.to_list;
           if (cmd.push_front) slot_next[i] <= grant_front;
         end
@@ -411,7 +431,7 @@ module iv_mshr_lists
 
       // replay in flight from launch until its last flit passes decide
       inflight <= (inflight & ~((cmd.valid && cmd.release_list) ? pop_select : '0)) |
-          (launch ? grant : '0);
+          (launch ? (grant & LINKED) : '0);
 
       // The resource list replays once per freed resource or departure. A head
       // that parks again goes to the tail and lets the next one try. Requests
@@ -421,7 +441,7 @@ module iv_mshr_lists
       // counts as armed a cycle later, which is when the armed flag would have
       // shown it.
       res_wake_q <= (res_pop && !(own_tail && push_select[RES_LIST])) || hold_leave ||
-          pin_turn_leave;
+          pin_turn_leave || order_leave;
       if (launch && grant[RES_LIST]) res_armed <= 1'b0;
       else if (res_wake_q || res_event) res_armed <= 1'b1;
       // the hold list replays its head once per finished walk or departure
@@ -520,6 +540,48 @@ module iv_mshr_lists
           lock_walker[e] = 1'b1;
         end
       end
+    end
+  end
+
+  // ===========================================================================
+  // Order list
+  // ===========================================================================
+  // A hash operation that is not its port's turn waits here, holding nothing.
+  // It is launched once the turn shows its ID, which stays so until it
+  // settles, so it never waits here twice and waiters of different ports
+  // never wait for each other.
+  logic [RB_SLOTS-1:0] order_launched;
+  logic [RB_SLOTS-1:0] order_member;
+  logic [  PORT_W-1:0] order_port     [RB_SLOTS];
+  logic [    ID_W-1:0] order_id       [RB_SLOTS];
+
+  for (genvar i = 0; i < RB_SLOTS; i++) begin : g_order
+    always_ff @(posedge clk) begin
+      if (new_onehot[i] || restore_onehot[i]) begin
+        order_port[i] <= b3_req.src[PORT_W-1:0];
+        order_id[i]   <= b3_req.id;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        order_launched[i] <= 1'b0;
+      end else if (push_onehot[i] || restore_onehot[i]) begin
+        order_launched[i] <= 1'b0;
+      end else if (launch && grant[ORDER_LIST] && order_pick == slot_t'(i)) begin
+        order_launched[i] <= 1'b1;
+      end
+    end
+
+    assign order_member[i] = slot_valid[i] && (slot_list[i].kind == LIST_ORDER);
+    assign order_ready[i]  = order_member[i] && !order_launched[i] &&
+        turn_valid[order_port[i]] && (turn_id[order_port[i]] == order_id[i]);
+  end
+
+  always_comb begin
+    order_pick = '0;
+    for (int i = RB_SLOTS - 1; i >= 0; i--) begin
+      if (order_ready[i]) order_pick = slot_t'(i);
     end
   end
 

@@ -18,6 +18,13 @@ interface iv_bank_xbar_if;
   // delivery notices per engine port
   logic [MAX_PORTS-1:0] delivered;
 
+  // settle notices of hash operations, and every port's hash turn
+  logic                 settle_valid;
+  logic [   PORT_W-1:0] settle_port;
+  logic [     ID_W-1:0] settle_id;
+  logic [MAX_PORTS-1:0] turn_valid;
+  logic [MAX_PORTS-1:0][ID_W-1:0] turn_id;
+
   // snoop multicast and answers
   logic                 snp_valid;
   iv_snp_req_t          snp_req;
@@ -34,6 +41,11 @@ interface iv_bank_xbar_if;
       output rsp_beat,
       input rsp_ready,
       input delivered,
+      output settle_valid,
+      output settle_port,
+      output settle_id,
+      input turn_valid,
+      input turn_id,
       output snp_valid,
       output snp_req,
       input snp_ready,
@@ -71,6 +83,11 @@ interface iv_bank_xbar_if;
       input rsp_beat,
       output rsp_ready,
       output delivered,
+      input settle_valid,
+      input settle_port,
+      input settle_id,
+      output turn_valid,
+      output turn_id,
       input snp_valid,
       input snp_req,
       output snp_ready,

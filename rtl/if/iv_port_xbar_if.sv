@@ -24,6 +24,11 @@ interface iv_port_xbar_if #(
   // delivery notice: the requester accepted the last beat of a bank's response
   logic         [NUM_BANKS-1:0] delivered;
 
+  // hash turn: the oldest unsettled hash operation, and the settle notices
+  logic                         turn_valid;
+  logic         [     ID_W-1:0] turn_id;
+  logic         [  NUM_IDS-1:0] settled;
+
   // snoops and their answers
   logic                         snp_valid;
   iv_snp_msg_t                  snp;
@@ -42,6 +47,9 @@ interface iv_port_xbar_if #(
       input rsp_beat,
       output rsp_ready,
       output delivered,
+      output turn_valid,
+      output turn_id,
+      input settled,
       input snp_valid,
       input snp,
       output snp_ready,
@@ -60,6 +68,9 @@ interface iv_port_xbar_if #(
       output rsp_beat,
       input rsp_ready,
       input delivered,
+      input turn_valid,
+      input turn_id,
+      output settled,
       output snp_valid,
       output snp,
       input snp_ready,

@@ -217,6 +217,10 @@ module iv_io
   assign xbar.snpr_valid = 1'b0;
   assign xbar.snpr_beat  = '0;
 
+  // no hash operations, so no turn
+  assign xbar.turn_valid = 1'b0;
+  assign xbar.turn_id    = '0;
+
   // ===========================================================================
   // FIXED burst events
   // ===========================================================================

@@ -278,6 +278,25 @@ module iv_port
   );
 
   // ---------------------------------------------------------------------------
+  // Hash turn
+  // ---------------------------------------------------------------------------
+  logic hash_answer;
+
+  assign hash_answer = rsp_valid && rsp_ready && is_hash_op(rsp_beat.opcode);
+
+  iv_port_turn u_turn (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .hash_issue   (hash_issue),
+      .hash_issue_id(take_id),
+      .notice       (xbar.settled),
+      .answer       (hash_answer),
+      .answer_id    (rsp_beat.id),
+      .turn_valid   (xbar.turn_valid),
+      .turn_id      (xbar.turn_id)
+  );
+
+  // ---------------------------------------------------------------------------
   // Snoops
   // ---------------------------------------------------------------------------
   iv_port_snoop #(

@@ -9,7 +9,7 @@ module iv_bank_hold_chk
     parameter int NUM_MSHRS    = 16,
     parameter int RB_SLOTS     = rb_slots(NUM_MSHRS),
     parameter int REPLAY_BOUND = 2048,
-    parameter int NUM_LISTS    = 2 * NUM_MSHRS + 3,
+    parameter int NUM_LISTS    = 2 * NUM_MSHRS + 4,
     parameter int SLOT_BITS    = $clog2(RB_SLOTS),
     parameter int COUNT_W      = $clog2(MAX_MSHRS + 1)
 ) (

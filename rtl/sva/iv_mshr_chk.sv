@@ -49,8 +49,8 @@ module iv_mshr_chk
     // wait lists
     input logic     [      SLOT_DEPTH-1:0] slot_valid,
     input list_id_t                        slot_list [   SLOT_DEPTH],
-    input logic     [$clog2(RB_SLOTS)-1:0] head      [2*NUM_MSHRS+3],
-    input logic     [     2*NUM_MSHRS+2:0] filled,
+    input logic     [$clog2(RB_SLOTS)-1:0] head      [2*NUM_MSHRS+4],
+    input logic     [     2*NUM_MSHRS+3:0] filled,
     input logic     [              RB_W:0] rb_free,
 
     // replay offer
@@ -88,6 +88,7 @@ module iv_mshr_chk
       LIST_WAY:      return NUM_MSHRS + int'(id.index);
       LIST_HOLD:     return 2 * NUM_MSHRS + 1;
       LIST_PIN_TURN: return 2 * NUM_MSHRS + 2;
+      LIST_ORDER:    return 2 * NUM_MSHRS + 3;
       default:       return 2 * NUM_MSHRS;
     endcase
   endfunction
@@ -290,7 +291,8 @@ module iv_mshr_chk
     for (int i = 0; i < SLOT_DEPTH; i++) begin
       if (slot_valid[i]) begin
         parked++;
-        if (!filled[list_number(slot_list[i])]) orphan = 1'b1;
+        // the order list is a set with no head
+        if (slot_list[i].kind != LIST_ORDER && !filled[list_number(slot_list[i])]) orphan = 1'b1;
       end
     end
   end
@@ -307,7 +309,7 @@ module iv_mshr_chk
   // a replayed flit leaves its list only from the head
   a_pop_from_head :
   assert property (@(posedge clk) disable iff (!active)
-      cmd.valid && cmd.pop |-> 32'(head[list_number(
+      cmd.valid && cmd.pop && cmd.from_list.kind != LIST_ORDER |-> 32'(head[list_number(
       cmd.from_list
   )]) == 32'(cmd.slot));
 

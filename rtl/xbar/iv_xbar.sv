@@ -71,6 +71,11 @@ module iv_xbar
   logic             [NUM_BANKS-1:0]                out_snpr_ready;
 
   logic             [NUM_PORTS-1:0][NUM_BANKS-1:0] delivered;
+  logic             [NUM_PORTS-1:0]                turn_valid;
+  logic             [NUM_PORTS-1:0][     ID_W-1:0] turn_id;
+  logic             [NUM_BANKS-1:0]                bank_settle_valid;
+  logic             [NUM_BANKS-1:0][   PORT_W-1:0] bank_settle_port;
+  logic             [NUM_BANKS-1:0][     ID_W-1:0] bank_settle_id;
   logic             [NUM_BANKS-1:0][MAX_PORTS-1:0] bank_delivered;
 
   for (genvar s = 0; s < NUM_SRCS; s++) begin : g_src_io
@@ -93,6 +98,9 @@ module iv_xbar
     assign src[p].snpr_ready = snpr_ready[p];
     assign delivered[p]      = src[p].delivered;
   end
+
+  // The host port sends no hash operations and has no turn.
+  assign src[IO_INDEX].settled = '0;
 
   // The host port caches nothing, so it gets no snoops, sends no answers and
   // its delivery notices are not needed.
@@ -233,6 +241,45 @@ module iv_xbar
       end
     end
     assign bank[b].delivered = bank_delivered[b];
+  end
+
+  // ---------------------------------------------------------------------------
+  // Hash turns and settle notices
+  // ---------------------------------------------------------------------------
+  // Each bank sends at most one notice per cycle from a register, and a port
+  // takes the notices of every bank in the same cycle.
+  logic [NUM_PORTS-1:0][NUM_IDS-1:0] port_settled;
+
+  always_comb begin
+    port_settled = '0;
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        if (bank_settle_valid[b] && bank_settle_port[b] == PORT_W'(p)) begin
+          port_settled[p][bank_settle_id[b]] = 1'b1;
+        end
+      end
+    end
+  end
+
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_turn_src
+    assign src[p].settled = port_settled[p];
+    assign turn_valid[p]  = src[p].turn_valid;
+    assign turn_id[p]     = src[p].turn_id;
+  end
+
+  for (genvar b = 0; b < NUM_BANKS; b++) begin : g_turn
+    assign bank_settle_valid[b] = bank[b].settle_valid;
+    assign bank_settle_port[b]  = bank[b].settle_port;
+    assign bank_settle_id[b]    = bank[b].settle_id;
+    for (genvar p = 0; p < MAX_PORTS; p++) begin : g_port
+      if (p < NUM_PORTS) begin : g_used
+        assign bank[b].turn_valid[p] = turn_valid[p];
+        assign bank[b].turn_id[p]    = turn_id[p];
+      end else begin : g_unused
+        assign bank[b].turn_valid[p] = 1'b0;
+        assign bank[b].turn_id[p]    = '0;
+      end
+    end
   end
 
   // ---------------------------------------------------------------------------
