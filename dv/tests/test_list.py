@@ -573,12 +573,7 @@ MAIN += [entry(build, test) for test in SWEEP_TOP for build in ("small", "mid")]
 # walks, pins, atomics and bucket writes on chains of two to four buckets
 PIN_STRESS = ["PinOrderStress", "PinOrderStressHash"]
 STRESS_KNOWN = {}
-STRESS_KNOWN_CASE = {
-    "PinOrderCaseUpdateRead": "port 3's Delete takes effect in its bank before port 3's older "
-                              "Probe in the other bank, which returns a store made after port "
-                              "2's Probe saw the Delete (7.2, hash operations of one port, an "
-                              "update read by another port)",
-}
+STRESS_KNOWN_CASE = {}
 
 
 def stress_entry(build, test, seed, ops):
@@ -638,3 +633,7 @@ LITMUS = [f"Litmus{pattern}{slowing}"
           for slowing in ("Fetch", "Recall", "Lock")]
 TEST_MODULES.append("tests.test_hash_litmus")
 MAIN += [entry("small", test) for test in LITMUS]
+
+# one port's Probe recalling a head in one bank, its Delete in the other
+TEST_MODULES.append("tests.test_hash_port_order")
+MAIN += [entry(build, "HashPortOrderRecall") for build in ("small", "default")]

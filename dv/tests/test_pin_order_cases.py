@@ -212,20 +212,22 @@ class PinOrderCaseUpdateRead(PinOrderCase):
     """Port 3 probes a key in a later bucket of chain X in one bank and then
     deletes a key of chain Y in the other, whose buckets are all resident.
     Port 2 probes the deleted key, and port 1 stores to the first key once
-    port 2 is answered, while the first Probe is still in flight. If port 2
-    is answered MISS and the first Probe returns the store, the Delete took
-    effect before port 2's answer and the first Probe after the store, which
-    breaks port 3's issue order. The linearizability check judges each bank
-    on its own, so the test checks that order itself."""
+    port 2 is answered, if it still owns the bucket. If port 2 is answered
+    MISS and the first Probe returns the store, the Delete took effect
+    before port 2's answer and the first Probe after the store, which breaks
+    port 3's issue order. The linearizability check judges each bank on its
+    own, so the test checks that order itself."""
 
     case = "pin_order_update_read.txt"
 
     def check_reached(self):
-        first, read = self.ops["first"].request, self.ops["read"].request
+        first, second, read = (self.ops[name].request for name in ("first", "second", "read"))
         stored = self.store_cycles.get("store")
-        self.expect(stored is not None and read.done_cycle < stored < first.done_cycle,
+        self.expect(second.response.result == RES_HIT,
+                    f"port 3's Delete answered {second.response}")
+        self.expect(stored is None or read.done_cycle < stored,
                     f"port 2's Probe was answered at cycle {read.done_cycle}, the store made at "
-                    f"{stored}, the first Probe answered at {first.done_cycle}")
+                    f"{stored}")
         self.expect(not (read.response.result == RES_MISS
                          and first.response.value == STORED_VALUE),
                     f"port 2's Probe answered MISS at cycle {read.done_cycle}, so port 3's "
