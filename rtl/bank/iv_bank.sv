@@ -355,6 +355,7 @@ module iv_bank
   logic                           settle_valid;
   logic [             PORT_W-1:0] settle_port;
   logic [               ID_W-1:0] settle_id;
+  logic [        STATE_ROW_W-1:0] b3_state_row;
   logic                           start_valid;
   logic           [  TABLE_W-1:0] start_table;
   logic           [  TABLE_W-1:0] check_table;
@@ -436,6 +437,9 @@ module iv_bank
       .pin_turn_advance  (pin_turn_advance),
       .turn_valid        (xbar.turn_valid),
       .turn_id           (xbar.turn_id),
+      .quiet             (xbar.quiet),
+      .deep              (xbar.deep),
+      .b3_state_row      (b3_state_row),
       .settle_valid      (settle_valid),
       .settle_port       (settle_port),
       .settle_id         (settle_id),
@@ -492,6 +496,21 @@ module iv_bank
       .err_event         (lookup_err_event),
       .count_valid       (lookup_count_valid),
       .count_event       (lookup_count_event)
+  );
+
+  // ===========================================================================
+  // Lines an L1 may own
+  // ===========================================================================
+  iv_bank_owners #(
+      .NUM_WAYS(NUM_WAYS),
+      .NUM_SETS(NUM_SETS)
+  ) u_owners (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .b3_row       (b3_state_row),
+      .b4_state_we  (b4_state_we),
+      .b4_state_wrow(b4_state_wrow),
+      .owners       (xbar.owners)
   );
 
   // ===========================================================================

@@ -75,6 +75,9 @@ module iv_bank_decide
     // every port's hash turn
     input logic [MAX_PORTS-1:0]           turn_valid,
     input logic [MAX_PORTS-1:0][ID_W-1:0] turn_id,
+    // no L1 owns a line, and ports with a deep chain in flight
+    input logic                           quiet,
+    input logic [MAX_PORTS-1:0]           deep,
 
     // transaction table commands
     output b3_cmd_t              cmd,
@@ -166,7 +169,10 @@ module iv_bank_decide
     // a hash operation's effect is fixed
     output logic              settle_valid,
     output logic [PORT_W-1:0] settle_port,
-    output logic [  ID_W-1:0] settle_id
+    output logic [  ID_W-1:0] settle_id,
+
+    // the state row as this flit reads it, for the owner count
+    output logic [NUM_WAYS*(STATE_CODE_W)-1:0] b3_state_row
 );
 
   localparam int SET_BITS = $clog2(NUM_SETS);
@@ -190,6 +196,7 @@ module iv_bank_decide
   logic           [NUM_WAYS-1:0] double_error;
 
   assign set          = b3_flit.set[SET_BITS-1:0];
+  assign b3_state_row = code_row;
   assign row_bypassed = b4_state_we && b3_same_set;
   assign code_row     = row_bypassed ? b4_state_wrow : b3_state_code;
   assign plru_bits    = row_bypassed ? b4_plru_wrow : b3_plru;
@@ -287,7 +294,10 @@ module iv_bank_decide
   assign order_port  = req.src[PORT_W-1:0];
   assign order_check = is_lead && from_engine && is_hash_op(req.opcode) && !own_walk;
   assign order_turn  = turn_valid[order_port] && (turn_id[order_port] == req.id);
-  assign order_wait  = order_check && !order_turn;
+  // While no L1 owns a line and no read that may grant E is in flight, no
+  // older operation of a port whose chains are all one bucket long can take
+  // effect late, so the turn is not needed.
+  assign order_wait  = order_check && !order_turn && !(quiet && !deep[order_port]);
 
   // ===========================================================================
   // Locks and parked requests

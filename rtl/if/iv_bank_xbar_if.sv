@@ -24,6 +24,10 @@ interface iv_bank_xbar_if;
   logic [     ID_W-1:0] settle_id;
   logic [MAX_PORTS-1:0] turn_valid;
   logic [MAX_PORTS-1:0][ID_W-1:0] turn_id;
+  logic [MAX_PORTS-1:0] deep;
+  // an L1 may own a line of the bank, and no L1 may own any line
+  logic                 owners;
+  logic                 quiet;
 
   // snoop multicast and answers
   logic                 snp_valid;
@@ -46,6 +50,9 @@ interface iv_bank_xbar_if;
       output settle_id,
       input turn_valid,
       input turn_id,
+      input deep,
+      output owners,
+      input quiet,
       output snp_valid,
       output snp_req,
       input snp_ready,
@@ -88,6 +95,9 @@ interface iv_bank_xbar_if;
       input settle_id,
       output turn_valid,
       output turn_id,
+      output deep,
+      input owners,
+      output quiet,
       input snp_valid,
       input snp_req,
       output snp_ready,

@@ -28,6 +28,8 @@ interface iv_port_xbar_if #(
   logic                         turn_valid;
   logic         [     ID_W-1:0] turn_id;
   logic         [  NUM_IDS-1:0] settled;
+  logic                         reading;
+  logic                         deep;
 
   // snoops and their answers
   logic                         snp_valid;
@@ -50,6 +52,8 @@ interface iv_port_xbar_if #(
       output turn_valid,
       output turn_id,
       input settled,
+      output reading,
+      output deep,
       input snp_valid,
       input snp,
       output snp_ready,
@@ -71,6 +75,8 @@ interface iv_port_xbar_if #(
       input turn_valid,
       input turn_id,
       output settled,
+      input reading,
+      input deep,
       output snp_valid,
       output snp,
       input snp_ready,

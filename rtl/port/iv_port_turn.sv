@@ -12,14 +12,25 @@ module iv_port_turn
     input logic            hash_issue,
     input logic [ID_W-1:0] hash_issue_id,
 
+    // a hash operation whose chain limit is more than one bucket
+    input logic hash_issue_deep,
+
     // settle notices from the banks, and hash answers taken from the crossbar
     input logic [NUM_IDS-1:0] notice,
     input logic               answer,
     input logic [   ID_W-1:0] answer_id,
 
+    // ReadShared, ReadUnique and Upgrade accepted, and their last response beats
+    input logic read_issue,
+    input logic read_answer,
+
     // oldest unsettled hash operation, to every bank
     output logic            turn_valid,
-    output logic [ID_W-1:0] turn_id
+    output logic [ID_W-1:0] turn_id,
+
+    // a read that may grant E is in flight, or a hash operation with a deep chain
+    output logic reading,
+    output logic deep
 );
 
   localparam int ORDER_CNT_W = $clog2(NUM_IDS + 1);
@@ -75,6 +86,31 @@ module iv_port_turn
         if (hash_issue && hash_issue_id == ID_W'(i)) settled[i] <= 1'b0;
         else if (settle_now[i]) settled[i] <= 1'b1;
       end
+    end
+  end
+
+  // ---------------------------------------------------------------------------
+  // Reads and deep chains in flight
+  // ---------------------------------------------------------------------------
+  // Both flags leave from registers. A read is counted until its response
+  // reaches the port, which is after its bank has recorded any E it grants.
+  logic [   ID_W:0] reads;
+  logic [NUM_IDS-1:0] deep_ids;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      reads    <= '0;
+      deep_ids <= '0;
+      reading  <= 1'b0;
+      deep     <= 1'b0;
+    end else begin
+      reads <= reads + (ID_W + 1)'(read_issue) - (ID_W + 1)'(read_answer);
+      for (int i = 0; i < NUM_IDS; i++) begin
+        if (hash_issue && hash_issue_id == ID_W'(i)) deep_ids[i] <= hash_issue_deep;
+        else if (answer && answer_id == ID_W'(i)) deep_ids[i] <= 1'b0;
+      end
+      reading <= (reads != '0) || read_issue;
+      deep    <= (deep_ids != '0) || (hash_issue && hash_issue_deep);
     end
   end
 

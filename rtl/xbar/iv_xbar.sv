@@ -76,6 +76,9 @@ module iv_xbar
   logic             [NUM_BANKS-1:0]                bank_settle_valid;
   logic             [NUM_BANKS-1:0][   PORT_W-1:0] bank_settle_port;
   logic             [NUM_BANKS-1:0][     ID_W-1:0] bank_settle_id;
+  logic             [NUM_BANKS-1:0]                bank_owners;
+  logic             [NUM_PORTS-1:0]                port_deep;
+  logic             [NUM_PORTS-1:0]                port_reading;
   logic             [NUM_BANKS-1:0][MAX_PORTS-1:0] bank_delivered;
 
   for (genvar s = 0; s < NUM_SRCS; s++) begin : g_src_io
@@ -265,19 +268,35 @@ module iv_xbar
     assign src[p].settled = port_settled[p];
     assign turn_valid[p]  = src[p].turn_valid;
     assign turn_id[p]     = src[p].turn_id;
+    assign port_deep[p]   = src[p].deep;
+    assign port_reading[p] = src[p].reading;
+  end
+
+  // No L1 owns a line and no read that may grant E is in flight. The flag is
+  // formed from registers at both ends and registered here, so it arrives at
+  // a bank two cycles after the events it reflects.
+  logic quiet;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) quiet <= 1'b0;
+    else quiet <= (bank_owners == '0) && (port_reading == '0);
   end
 
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_turn
     assign bank_settle_valid[b] = bank[b].settle_valid;
     assign bank_settle_port[b]  = bank[b].settle_port;
     assign bank_settle_id[b]    = bank[b].settle_id;
+    assign bank_owners[b]       = bank[b].owners;
+    assign bank[b].quiet        = quiet;
     for (genvar p = 0; p < MAX_PORTS; p++) begin : g_port
       if (p < NUM_PORTS) begin : g_used
         assign bank[b].turn_valid[p] = turn_valid[p];
         assign bank[b].turn_id[p]    = turn_id[p];
+        assign bank[b].deep[p]       = port_deep[p];
       end else begin : g_unused
         assign bank[b].turn_valid[p] = 1'b0;
         assign bank[b].turn_id[p]    = '0;
+        assign bank[b].deep[p]       = 1'b0;
       end
     end
   end
