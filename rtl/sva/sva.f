@@ -11,6 +11,8 @@ rtl/sva/iv_port_chk.sv
 rtl/sva/iv_port_bind.sv
 rtl/sva/iv_port_rsp_chk.sv
 rtl/sva/iv_port_rsp_bind.sv
+rtl/sva/iv_port_turn_chk.sv
+rtl/sva/iv_port_turn_bind.sv
 rtl/sva/iv_xbar_chk.sv
 rtl/sva/iv_xbar_bind.sv
 rtl/sva/iv_dir_chk.sv
@@ -52,5 +54,7 @@ rtl/sva/iv_bank_order_chk.sv
 rtl/sva/iv_bank_order_bind.sv
 rtl/sva/iv_bank_pin_turn_chk.sv
 rtl/sva/iv_bank_pin_turn_bind.sv
+rtl/sva/iv_bank_hash_order_chk.sv
+rtl/sva/iv_bank_hash_order_bind.sv
 rtl/sva/iv_mshr_probe_pass_chk.sv
 rtl/sva/iv_mshr_probe_pass_bind.sv

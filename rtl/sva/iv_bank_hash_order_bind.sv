@@ -1,0 +1,26 @@
+// -----------------------------------------------------------------------------
+// iv_bank_hash_order_bind.sv : attaches the hash order checker
+// -----------------------------------------------------------------------------
+
+bind iv_bank iv_bank_hash_order_chk #(
+    .RB_SLOTS(RB_SLOTS)
+) u_hash_order_chk (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .order_check  (u_decide.order_check),
+    .order_turn   (u_decide.order_turn),
+    .order_wait   (u_decide.order_wait),
+    .order_port   (u_decide.order_port),
+    .quiet        (xbar.quiet),
+    .deep         (xbar.deep),
+    .pin_turn_wait(u_decide.pin_turn_wait),
+    .responds     (u_decide.responds),
+    .pass_launch  (pass_launch),
+    .settle_valid (settle_valid),
+    .token        (b3_flit.token),
+    .own_walk     (b3_flit.walk.hashing),
+    .cmd          (cmd),
+    .order_launch (u_mshr.u_lists.launch && u_mshr.u_lists.grant[2*NUM_MSHRS+3]),
+    .order_ready  (u_mshr.u_lists.order_ready),
+    .order_pick   (u_mshr.u_lists.order_pick)
+);
