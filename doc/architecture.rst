@@ -86,7 +86,8 @@ The units are built from the sub-modules listed below.
      - ``iv_port_accept`` (acceptance, credits, request IDs, local ERROR answers),
        ``iv_port_addr`` (CRC-32, bucket address, bank select), ``iv_port_req_buf`` (request
        beats, per-bank oldest offer), ``iv_port_rsp`` (response merge, hash answer order,
-       output register), ``iv_port_snoop`` (snoop and snoop-answer buffers)
+       output register), ``iv_port_turn`` (hash turn), ``iv_port_snoop`` (snoop and
+       snoop-answer buffers)
    * - ``iv_xbar``
      - ``iv_xbar_req`` (acceptance-ordered select per bank), ``iv_xbar_snp`` (snoop
        multicast), ``iv_xbar_merge`` (response and snoop-answer merges)
@@ -100,7 +101,8 @@ The units are built from the sub-modules listed below.
        B6, fill buffer), ``iv_bank_hash`` (bucket passes, recirculation buffer and ``iv_hash``),
        ``iv_bank_atomic``, ``iv_bank_io`` (host write strobes and merge), ``iv_bank_late``
        (late rewrites), ``iv_bank_merge`` (response, commit and snoop data merge),
-       ``iv_bank_order`` (allocation order), ``iv_bank_err`` (error event merge)
+       ``iv_bank_order`` (allocation order), ``iv_bank_owners`` (count of exclusive ways),
+       ``iv_bank_err`` (error event merge)
    * - ``iv_mshr``
      - ``iv_mshr_lookup`` (lookups for decide), ``iv_mshr_lists`` (replay buffer and wait
        lists), ``iv_mshr_offer`` (drain, snoop data and sweep offers), ``iv_mshr_pick`` (snoop
@@ -155,13 +157,40 @@ arrives and waits in its slot until its ID reaches the head, and the held answer
 per cycle. Line, atomic and pin answers pass the held ones. The queue, the slots and the release
 are checked by ``iv_port_rsp_chk``.
 
-Holding a younger answer only moves its response later, so its request-to-response interval then
-covers the older operation's effect, and the serial order can place it behind the older one as
-the interface specification's row on hash operations of one port requires (section 7.2). This
-covers every younger operation whose effect is seen only through its own answer, as for a
-Probe. A younger update that another port reads, with that read answered before the older
-operation of the first port takes effect, is not covered, because the update itself has already
-taken effect in its bank.
+The effects of a port's hash operations are ordered by the port's hash turn. ``iv_port_turn``
+keeps the IDs of the port's hash operations in a second queue in issue order, with a settled
+flag per ID. An operation is settled once its effect is fixed. The bank reports this with a
+settle notice (port, ID) when the operation reads the last bucket its chain limit allows at
+decide with nothing to wait for, and any other operation is settled when its answer reaches the
+port. The queue pops its head while it is settled, and the ID at its head, the turn, is sent
+from a register to every bank. A bank sends at most one notice per cycle from a register, and
+the crossbar decodes the notices of all banks into each port's settled flags. A notice reaches
+the turn register two cycles after decide, so the turn shows the next operation three cycles
+after its predecessor settled.
+
+At decide, a hash operation that has not yet taken a HASH entry and is not its port's turn parks
+on the bank's order list before it takes any lock, entry, fill or recall. The list is a set:
+every waiter records its port and ID and is launched once the turn shows that ID, whatever the
+other waiters wait for. The turn moves past an operation only once it is settled, so a waiter
+never parks there twice, and its later bucket passes are not checked. Every wait is for an
+older operation of the same port, and nothing that holds an entry or a lock waits for a turn,
+so the turn adds no deadlock. A request that meets an order waiter on its line waits on the
+resource list, which every departure from the order list wakes, and a walk does not wait for
+order waiters parked on its later buckets.
+
+The only event outside acceptance order that a hash operation can see is a store that an L1
+makes to a line it owns before the recall reaches it. Without an L1 owner no operation can
+take effect late, so the turn is skipped while the block is quiet. Each bank counts the ways
+whose state has the exclusive flag, from the row that every state write replaces, and reports
+from a register whether any is set. Each port reports whether a ReadShared, ReadUnique or
+Upgrade is in flight and whether any hash operation with a chain limit above one is in flight.
+The crossbar registers the AND of the inverted bank and read flags as ``quiet``. While
+``quiet`` is set, an operation whose port has no deep chain in flight passes decide without
+its turn, because every older operation of its port reads only its head, which no L1 owns and
+no request older than it can grant. A read accepted before such an older operation is seen
+in ``quiet`` within two cycles, well inside the seven-cycle path from acceptance to decide.
+Resident probe traffic therefore keeps the rate of section 12, and traffic with L1 owners pays
+the turn.
 
 A held answer holds no crossbar, queue or credit resource, and hash answers are left out of the
 snoop-after-response count (section 6), so a held answer never delays the snoop that an older
@@ -358,6 +387,9 @@ the sets as they stood at the event. The lists count such a wake as armed in the
 arrives, which is the cycle a registered armed flag would have shown, so replays keep their
 cycles.
 
+A hash operation that is not its port's turn waits on the order list (section 3). It holds
+nothing, and it is launched when the turn names it, not in list order.
+
 A pin request whose turn has not come waits on the bank's turn list (section 8.4). The list is
 in ticket order and replays its head once per turn advance. Only pin requests join it, so a
 request to the same line follows a waiter on the resource list instead, and every departure
@@ -502,11 +534,13 @@ free.
 
 The request crossbar delivers to each bank in acceptance order, and within a bank requests to one
 line and operations on one chain take effect in arrival order. Lines and chains of different
-banks are disjoint. Acceptance order is therefore a valid serial order, with the one exception
-that the interface specification (section 7.2) allows. A plain request to a bucket other than a
-chain's head can take effect before a hash operation of that chain, a plain Probe included,
-that was accepted earlier and is still walking, because the bank learns which lines a chain
-holds only as the walk reads them.
+banks are disjoint. Acceptance order is therefore a valid serial order, with two departures. A
+hash operation that recalls an L1 owner takes effect after the owner's last store, and the
+port's hash turn (section 3) holds every younger hash operation of its port until then. A plain
+request to a bucket other than a chain's head can take effect before a hash operation of that
+chain, a plain Probe included, that was accepted earlier and is still walking, because the bank
+learns which lines a chain holds only as the walk reads them. The interface specification
+(section 7.2) allows the second.
 
 Deadlock freedom rests on four rules. Snoop answers, AXI read data, AXI write responses and
 delivery notices are always consumed without waiting on new requests. Every transaction completes
@@ -514,7 +548,8 @@ with only these, data-array slots, victim ways freed by other transactions, its 
 buffer entry and its recirculation slot. New requests are admitted only with their parking space
 reserved. The engines follow the rules of the interface specification. A walk that waits for its
 allocation turn also needs every older insert and upsert of its bank to take its line or be
-answered, and section 7.4 shows that the oldest one always can.
+answered, and section 7.4 shows that the oldest one always can. An operation that waits for its
+port's turn holds nothing and waits only for older operations of its port.
 
 6 Coherence
 ===========
@@ -1389,6 +1424,12 @@ under the rules below.
    * - ``delivered[b]``
      - one-cycle pulse when the engine accepts the last beat of a response from bank ``b``,
        except a hash answer
+   * - ``turn_valid``, ``turn_id``, ``reading``, ``deep``
+     - from registers: the port's oldest unsettled hash operation, a ReadShared, ReadUnique or
+       Upgrade in flight, a hash operation with a chain limit above one in flight
+   * - ``settled``
+     - one bit per request ID, decoded by the crossbar from the banks' registered settle
+       notices
    * - ``snp``, ``snpr``
      - snoop to the port (bank, line, kind), and answers (port, line, state, two contiguous
        data beats for M)
@@ -1396,7 +1437,9 @@ under the rules below.
 11.2 Crossbar to Bank
 ---------------------
 
-The bank receives beats in exact acceptance order and a ``delivered`` bit per engine port. A snoop
+The bank receives beats in exact acceptance order and a ``delivered`` bit per engine port. It
+receives every port's turn and deep flag as wires from the ports' registers and ``quiet`` from
+a crossbar register, and sends its settle notice and exclusive-way flag from registers. A snoop
 request is a multicast with a target mask, held stable until ``snp_ready``, which means that
 the crossbar has taken it into its own hold register. The beats of one snoop answer are
 contiguous.

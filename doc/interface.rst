@@ -1206,12 +1206,16 @@ delivered.
    * - One hash chain
      - every hash operation on the chain takes effect in acceptance order, with no exception
    * - Hash operations of one port
-     - take effect in the port's issue order, also on different chains
+     - take effect in the port's issue order, also on different chains and in different banks.
+       A hash operation that recalls a bucket from an L1 takes effect after the recall, and
+       every younger hash operation of its port takes effect after it.
    * - The head of a chain, and a hash operation of the chain
      - every request to the head's line takes effect in acceptance order against the chain's
        hash operations. A store that an L1 makes to the head while it owns it takes effect
        before every hash operation that recalls the line from that L1, also one accepted
-       before the store, because the operation reads the line only after the recall.
+       before the store, because the operation reads the line only after the recall. Such an
+       operation, and with it the younger hash operations of its port, then takes effect after
+       the store.
    * - A bucket other than the head, and a hash operation of its chain
      - a plain request to the bucket's line that is accepted after the hash operation's
        response takes effect after the hash operation. While both are in flight their order
@@ -1257,15 +1261,21 @@ delivered.
        its fill can evict a victim like any miss (section 11.4)
 
 Hash operations are therefore linearizable. Every response and the final table equal those
-of applying the requests serially in an order that keeps acceptance order for every pair that
-the table orders and places every request within its request-to-response interval.
-Acceptance order is such an order unless a plain request to a bucket other than the head and
-a hash operation of its chain were in flight together, and such an order keeps each port's
-issue order between every two requests that the table orders, except for such a pair. The
-exception exists because a walk learns a chain's later buckets only as it reads them, so
-ordering plain requests to those lines behind every walk would hold every request to an
-overflow line of a bank behind that bank's walks. An engine that needs its plain request
-ordered after its own hash operation waits for that operation's response (section 5.7).
+of applying the requests serially in an order that keeps each port's issue order between its
+hash operations, keeps acceptance order for every other pair that the table orders, and
+places every request within its request-to-response interval. Acceptance order is such an
+order when no L1 store is recalled by a hash operation and no plain request to a bucket other
+than the head was in flight together with a hash operation of its chain. A recalled store is
+placed at the cycle it was made, and the operation that recalls it, with the younger hash
+operations of its port, after it.
+
+A plain request to a bucket other than the head and a hash operation of its chain are the one
+pair that such an order may place against acceptance order, and against the port's issue order
+when both come from one port. The exception exists because a walk learns a chain's later
+buckets only as it reads them, so ordering plain requests to those lines behind every walk
+would hold every request to an overflow line of a bank behind that bank's walks. An engine that
+needs its plain request ordered after its own hash operation waits for that operation's
+response (section 5.7).
 
 7.3 Snoop After Response
 ------------------------

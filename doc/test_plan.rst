@@ -999,9 +999,9 @@ store made after its port's next hash operation was answered.
 
 The issue order of one port's hash operations is kept only within a part. Operations of one
 port in two parts, such as two banks of a table or two chains of a table checked per chain, are
-not ordered against each other by the check. ``PinOrderCaseUpdateRead`` checks that order
-across two banks itself, and the litmus tests of section 8.1 check it on the heads of two chains
-in two banks.
+not ordered against each other by the check. ``PinOrderCaseUpdateRead`` and
+``HashPortOrderRecall`` check that order across two banks themselves, and the litmus tests of
+section 8.1 check it on the heads of two chains in two banks.
 
 8.1 Hash Operations
 -------------------
@@ -1114,6 +1114,13 @@ stated, and check every response and the final bucket contents against the model
        opposite orders. Both heads are missing, Modified in the L1 of the other chain's
        updater, or behind a walk that their own updater sends ahead of its update, and one
        is held longer than the other
+     - 7.2
+   * - ``HashPortOrderRecall`` (small and default builds)
+     - two tables of chain limit 1, key A in a head of bank 0 and key B in a head of bank 1.
+       Port 2 holds A's bucket Modified and answers snoops 300 cycles late. Port 0 probes A and
+       deletes B 30 cycles later, port 1 probes B 40 cycles after that, and port 2 stores a new
+       payload for A once port 1 is answered, if it still owns the bucket. Port 1 answered MISS
+       together with port 0's Probe returning that payload fails the test
      - 7.2
    * - ``HashTableDisabled``, ``DescriptorEnable``
      - a disabled table is refused by the port, an enabled one answered as the model gives
@@ -1382,11 +1389,10 @@ one of each line answers OK, one more answers ERROR, and the error counters equa
      - the chains of ``PinOrderStress`` (small build, steps in a case file). Port 3 probes a
        key in chain X's second bucket, owned by port 1, and then deletes a key in the head of
        chain Y in the other bank, whose two buckets are resident. Port 2 probes the deleted key,
-       and port 1 stores to the first key once port 2 is answered. The store must be made after
-       port 2's answer and before the first Probe's. Port 2 answered MISS together with a first
-       Probe that returns the store would mean that the Delete took effect before its port's
-       older Probe. The test checks that order itself, because the linearizability check judges
-       each bank on its own. Known issue: the design gives that history
+       and port 1 stores to the first key once port 2 is answered, if it still owns the bucket.
+       The Delete must answer HIT. Port 2 answered MISS together with a first Probe that returns
+       the store would mean that the Delete took effect before its port's older Probe. The test
+       checks that order itself, because the linearizability check judges each bank on its own
      - 7.2
    * - ``PinOrderCaseVictimFollower``
      - ``PinOrderStressHash`` seed 183 reduced (small build, steps in a case file). Eight lines
