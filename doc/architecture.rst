@@ -164,9 +164,8 @@ settle notice (port, ID) when the operation reads the last bucket its chain limi
 decide with nothing to wait for, and any other operation is settled when its answer reaches the
 port. The queue pops its head while it is settled, and the ID at its head, the turn, is sent
 from a register to every bank. A bank sends at most one notice per cycle from a register, and
-the crossbar decodes the notices of all banks into each port's settled flags. A notice reaches
-the turn register two cycles after decide, so the turn shows the next operation three cycles
-after its predecessor settled.
+the crossbar decodes the notices of all banks into each port's settled flags. The turn shows
+the next operation three cycles after the decide that settled its predecessor.
 
 At decide, a hash operation that has not yet taken a HASH entry and is not its port's turn parks
 on the bank's order list before it takes any lock, entry, fill or recall. The list is a set:
@@ -188,7 +187,9 @@ The crossbar registers the AND of the inverted bank and read flags as ``quiet``.
 ``quiet`` is set, an operation whose port has no deep chain in flight passes decide without
 its turn, because every older operation of its port reads only its head, which no L1 owns and
 no request older than it can grant. A read accepted before such an older operation is seen
-in ``quiet`` within two cycles, well inside the seven-cycle path from acceptance to decide.
+in ``quiet`` two cycles after its acceptance, well inside the eight cycles from acceptance to
+decide (section 12). A bank's flag rises three cycles after the decide that grants E, before
+the read's response reaches its port and clears the port's flag.
 Resident probe traffic therefore keeps the rate of section 12, and traffic with L1 owners pays
 the turn.
 
