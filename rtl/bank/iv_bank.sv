@@ -438,6 +438,7 @@ module iv_bank
       .turn_valid        (xbar.turn_valid),
       .turn_id           (xbar.turn_id),
       .quiet             (xbar.quiet),
+      .hash_banks        (xbar.hash_banks),
       .deep              (xbar.deep),
       .b3_state_row      (b3_state_row),
       .settle_valid      (settle_valid),

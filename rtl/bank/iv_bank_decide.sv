@@ -75,9 +75,11 @@ module iv_bank_decide
     // every port's hash turn
     input logic [MAX_PORTS-1:0]           turn_valid,
     input logic [MAX_PORTS-1:0][ID_W-1:0] turn_id,
-    // no L1 owns a line, and ports with a deep chain in flight
-    input logic                           quiet,
-    input logic [MAX_PORTS-1:0]           deep,
+    // banks where no L1 may own a line, the banks of each port's unsettled
+    // hash operations, and ports with a deep chain in flight
+    input logic [MAX_BANKS-1:0]                quiet,
+    input logic [MAX_PORTS-1:0][MAX_BANKS-1:0] hash_banks,
+    input logic [MAX_PORTS-1:0]                deep,
 
     // transaction table commands
     output b3_cmd_t              cmd,
@@ -294,10 +296,14 @@ module iv_bank_decide
   assign order_port  = req.src[PORT_W-1:0];
   assign order_check = is_lead && from_engine && is_hash_op(req.opcode) && !own_walk;
   assign order_turn  = turn_valid[order_port] && (turn_id[order_port] == req.id);
-  // While no L1 owns a line and no read that may grant E is in flight, no
-  // older operation of a port whose chains are all one bucket long can take
-  // effect late, so the turn is not needed.
-  assign order_wait  = order_check && !order_turn && !(quiet && !deep[order_port]);
+  // An older operation of a port whose chains are all one bucket long can
+  // take effect late only in a bank where an L1 owns a line or a read may
+  // still grant E. While no bank of the port's unsettled operations is such
+  // a bank, the turn is not needed.
+  logic free_run;
+
+  assign free_run    = !deep[order_port] && ((hash_banks[order_port] & ~quiet) == '0);
+  assign order_wait  = order_check && !order_turn && !free_run;
 
   // ===========================================================================
   // Locks and parked requests
@@ -704,10 +710,16 @@ module iv_bank_decide
   // ---------------------------------------------------------------------------
   // A hash operation's effect is fixed when it reads the last bucket its
   // chain limit allows with nothing to wait for. Any other one is settled by
-  // its answer at the port.
-  assign settle_valid = is_lead && from_engine && is_hash_op(req.opcode) && (passes || update_go) &&
+  // its answer at the port. The same notice tells the port that a read has
+  // been granted, after which any E it took counts among the bank's owners.
+  logic hash_settle;
+  logic read_commit;
+
+  assign hash_settle = is_lead && from_engine && is_hash_op(req.opcode) && (passes || update_go) &&
       (b3_flit.walk.step == STEP_WALK) && !b3_flit.walk.rewrite && !b3_flit.walk.pin_pass &&
       (b3_flit.walk.depth == req.chain_limit_m1);
+  assign read_commit = responds && from_engine && is_read;
+  assign settle_valid = hash_settle || read_commit;
   assign settle_port = order_port;
   assign settle_id = req.id;
 

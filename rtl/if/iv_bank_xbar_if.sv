@@ -25,9 +25,10 @@ interface iv_bank_xbar_if;
   logic [MAX_PORTS-1:0] turn_valid;
   logic [MAX_PORTS-1:0][ID_W-1:0] turn_id;
   logic [MAX_PORTS-1:0] deep;
-  // an L1 may own a line of the bank, and no L1 may own any line
+  logic [MAX_PORTS-1:0][MAX_BANKS-1:0] hash_banks;
+  // an L1 may own a line of the bank, and per bank, no L1 may own a line
   logic                 owners;
-  logic                 quiet;
+  logic [MAX_BANKS-1:0] quiet;
 
   // snoop multicast and answers
   logic                 snp_valid;
@@ -51,6 +52,7 @@ interface iv_bank_xbar_if;
       input turn_valid,
       input turn_id,
       input deep,
+      input hash_banks,
       output owners,
       input quiet,
       output snp_valid,
@@ -96,6 +98,7 @@ interface iv_bank_xbar_if;
       output turn_valid,
       output turn_id,
       output deep,
+      output hash_banks,
       input owners,
       output quiet,
       input snp_valid,

@@ -28,7 +28,8 @@ interface iv_port_xbar_if #(
   logic                         turn_valid;
   logic         [     ID_W-1:0] turn_id;
   logic         [  NUM_IDS-1:0] settled;
-  logic                         reading;
+  logic         [NUM_BANKS-1:0] hash_banks;
+  logic         [NUM_BANKS-1:0] read_banks;
   logic                         deep;
 
   // snoops and their answers
@@ -52,7 +53,8 @@ interface iv_port_xbar_if #(
       output turn_valid,
       output turn_id,
       input settled,
-      output reading,
+      output hash_banks,
+      output read_banks,
       output deep,
       input snp_valid,
       input snp,
@@ -75,7 +77,8 @@ interface iv_port_xbar_if #(
       input turn_valid,
       input turn_id,
       output settled,
-      input reading,
+      input hash_banks,
+      input read_banks,
       input deep,
       output snp_valid,
       output snp,

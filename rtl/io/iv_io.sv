@@ -220,7 +220,8 @@ module iv_io
   // no hash operations, so no turn
   assign xbar.turn_valid = 1'b0;
   assign xbar.turn_id    = '0;
-  assign xbar.reading    = 1'b0;
+  assign xbar.hash_banks = '0;
+  assign xbar.read_banks = '0;
   assign xbar.deep       = 1'b0;
 
   // ===========================================================================

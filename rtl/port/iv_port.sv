@@ -281,17 +281,16 @@ module iv_port
   // Hash turn
   // ---------------------------------------------------------------------------
   logic hash_answer;
-  logic read_issue;
   logic read_answer;
 
   assign hash_answer = rsp_valid && rsp_ready && is_hash_op(rsp_beat.opcode);
-  assign read_issue  = take && ((take_opcode == ENG_OPCODE_W'(OP_READ_SHARED)) ||
-      (take_opcode == ENG_OPCODE_W'(OP_READ_UNIQUE)) || (take_opcode == ENG_OPCODE_W'(OP_UPGRADE)));
   assign read_answer = rsp_valid && rsp_ready && rsp_beat.last &&
       ((rsp_beat.opcode == OP_READ_SHARED) || (rsp_beat.opcode == OP_READ_UNIQUE) ||
       (rsp_beat.opcode == OP_UPGRADE));
 
-  iv_port_turn u_turn (
+  iv_port_turn #(
+      .NUM_BANKS(NUM_BANKS)
+  ) u_turn (
       .clk          (clk),
       .rst_n        (rst_n),
       .hash_issue   (hash_issue),
@@ -300,11 +299,16 @@ module iv_port
       .notice       (xbar.settled),
       .answer       (hash_answer),
       .answer_id    (rsp_beat.id),
-      .read_issue   (read_issue),
+      .commit_valid (commit_valid),
+      .commit_id    (commit_header.id),
+      .commit_opcode(commit_header.opcode),
+      .commit_bank  (commit_bank),
       .read_answer  (read_answer),
+      .read_answer_id(rsp_beat.id),
       .turn_valid   (xbar.turn_valid),
       .turn_id      (xbar.turn_id),
-      .reading      (xbar.reading),
+      .hash_banks   (xbar.hash_banks),
+      .read_banks   (xbar.read_banks),
       .deep         (xbar.deep)
   );
 

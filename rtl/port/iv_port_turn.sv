@@ -4,33 +4,42 @@
 
 module iv_port_turn
   import iv_pkg::*;
-(
+#(
+    parameter int NUM_BANKS = 8
+) (
     input logic clk,
     input logic rst_n,
 
     // hash operations taken into the request path, in issue order
     input logic            hash_issue,
     input logic [ID_W-1:0] hash_issue_id,
-
     // a hash operation whose chain limit is more than one bucket
-    input logic hash_issue_deep,
+    input logic            hash_issue_deep,
+
+    // requests written into the request buffer with their bank
+    input logic                     commit_valid,
+    input logic [         ID_W-1:0] commit_id,
+    input iv_opcode_e               commit_opcode,
+    input logic [       BANK_W-1:0] commit_bank,
 
     // settle notices from the banks, and hash answers taken from the crossbar
     input logic [NUM_IDS-1:0] notice,
     input logic               answer,
     input logic [   ID_W-1:0] answer_id,
 
-    // ReadShared, ReadUnique and Upgrade accepted, and their last response beats
-    input logic read_issue,
-    input logic read_answer,
+    // last response beats of ReadShared, ReadUnique and Upgrade
+    input logic            read_answer,
+    input logic [ID_W-1:0] read_answer_id,
 
     // oldest unsettled hash operation, to every bank
     output logic            turn_valid,
     output logic [ID_W-1:0] turn_id,
 
-    // a read that may grant E is in flight, or a hash operation with a deep chain
-    output logic reading,
-    output logic deep
+    // banks of unsettled hash operations and of reads that may still grant E,
+    // and a hash operation with a deep chain in flight
+    output logic [NUM_BANKS-1:0] hash_banks,
+    output logic [NUM_BANKS-1:0] read_banks,
+    output logic                 deep
 );
 
   localparam int ORDER_CNT_W = $clog2(NUM_IDS + 1);
@@ -90,27 +99,66 @@ module iv_port_turn
   end
 
   // ---------------------------------------------------------------------------
-  // Reads and deep chains in flight
+  // Banks of unsettled operations and open reads
   // ---------------------------------------------------------------------------
-  // Both flags leave from registers. A read is counted until its response
-  // reaches the port, which is after its bank has recorded any E it grants.
-  logic [   ID_W:0] reads;
+  // An operation's bank is known two cycles after acceptance, well before a
+  // younger operation of the port can reach decide. A read counts until its
+  // bank's notice that it was granted, which comes two cycles before the
+  // bank's owner flag can show an E it granted. Its answer also ends it.
+  logic [NUM_IDS-1:0] hash_open;
+  logic [NUM_IDS-1:0] read_open;
   logic [NUM_IDS-1:0] deep_ids;
+  logic [   BANK_W-1:0] id_bank  [NUM_IDS];
+  logic [NUM_BANKS-1:0] hash_banks_next;
+  logic [NUM_BANKS-1:0] read_banks_next;
+  logic                 commit_hash;
+  logic                 commit_read;
+
+  assign commit_hash = commit_valid && is_hash_op(commit_opcode);
+  assign commit_read = commit_valid && ((commit_opcode == OP_READ_SHARED) ||
+      (commit_opcode == OP_READ_UNIQUE) || (commit_opcode == OP_UPGRADE));
+
+  always_ff @(posedge clk) begin
+    if (commit_valid) id_bank[commit_id] <= commit_bank;
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      reads    <= '0;
-      deep_ids <= '0;
-      reading  <= 1'b0;
-      deep     <= 1'b0;
+      hash_open <= '0;
+      read_open <= '0;
+      deep_ids  <= '0;
     end else begin
-      reads <= reads + (ID_W + 1)'(read_issue) - (ID_W + 1)'(read_answer);
       for (int i = 0; i < NUM_IDS; i++) begin
+        if (commit_hash && commit_id == ID_W'(i)) hash_open[i] <= 1'b1;
+        else if (settle_now[i]) hash_open[i] <= 1'b0;
+        if (commit_read && commit_id == ID_W'(i)) read_open[i] <= 1'b1;
+        else if (notice[i] || (read_answer && read_answer_id == ID_W'(i))) read_open[i] <= 1'b0;
         if (hash_issue && hash_issue_id == ID_W'(i)) deep_ids[i] <= hash_issue_deep;
         else if (answer && answer_id == ID_W'(i)) deep_ids[i] <= 1'b0;
       end
-      reading <= (reads != '0) || read_issue;
-      deep    <= (deep_ids != '0) || (hash_issue && hash_issue_deep);
+    end
+  end
+
+  always_comb begin
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      hash_banks_next[b] = commit_hash && commit_bank == BANK_W'(b);
+      read_banks_next[b] = commit_read && commit_bank == BANK_W'(b);
+      for (int i = 0; i < NUM_IDS; i++) begin
+        if (hash_open[i] && id_bank[i] == BANK_W'(b)) hash_banks_next[b] = 1'b1;
+        if (read_open[i] && id_bank[i] == BANK_W'(b)) read_banks_next[b] = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      hash_banks <= '0;
+      read_banks <= '0;
+      deep       <= 1'b0;
+    end else begin
+      hash_banks <= hash_banks_next;
+      read_banks <= read_banks_next;
+      deep       <= (deep_ids != '0) || (hash_issue && hash_issue_deep);
     end
   end
 

@@ -15,9 +15,7 @@ module iv_bank_hash_order_chk
     input logic              order_check,
     input logic              order_turn,
     input logic              order_wait,
-    input logic [PORT_W-1:0] order_port,
-    input logic              quiet,
-    input logic [MAX_PORTS-1:0] deep,
+    input logic              free_run,
     input logic              pin_turn_wait,
     input logic              responds,
     input logic              pass_launch,
@@ -47,10 +45,6 @@ module iv_bank_hash_order_chk
   // ===========================================================================
   // Effects in turn
   // ===========================================================================
-  logic free_run;
-
-  assign free_run = quiet && !deep[order_port];
-
   // An operation that reads, takes an entry or a lock, or answers is its
   // port's turn, unless no older one of its port can take effect late.
   a_effect_in_turn :

@@ -11,6 +11,7 @@ bind iv_port_turn iv_port_turn_chk u_port_turn_chk (
     .order_pop       (order_pop),
     .order_id        (order_id),
     .notice          (notice),
+    .read_ids        (read_open),
     .turn_valid      (turn_valid),
     .turn_id         (turn_id)
 );

@@ -14,6 +14,7 @@ module iv_port_turn_chk
     input logic               order_pop,
     input logic [   ID_W-1:0] order_id,
     input logic [NUM_IDS-1:0] notice,
+    input logic [NUM_IDS-1:0] read_ids,
     input logic               turn_valid,
     input logic [   ID_W-1:0] turn_id
 );
@@ -50,10 +51,11 @@ module iv_port_turn_chk
   a_issue_once :
   assert property (@(posedge clk) disable iff (!active) hash_issue |-> !queued[hash_issue_id]);
 
-  // a bank reports only an operation that the port still orders
+  // a bank reports only an operation that the port still orders, or a read
+  // still counted
   for (genvar i = 0; i < NUM_IDS; i++) begin : g_notice
     a_notice_queued :
-    assert property (@(posedge clk) disable iff (!active) notice[i] |-> queued[i]);
+    assert property (@(posedge clk) disable iff (!active) notice[i] |-> queued[i] || read_ids[i]);
   end
 
   // the turn names an operation still in the queue

@@ -78,7 +78,8 @@ module iv_xbar
   logic             [NUM_BANKS-1:0][     ID_W-1:0] bank_settle_id;
   logic             [NUM_BANKS-1:0]                bank_owners;
   logic             [NUM_PORTS-1:0]                port_deep;
-  logic             [NUM_PORTS-1:0]                port_reading;
+  logic             [NUM_PORTS-1:0][NUM_BANKS-1:0] port_hash_banks;
+  logic             [NUM_PORTS-1:0][NUM_BANKS-1:0] port_read_banks;
   logic             [NUM_BANKS-1:0][MAX_PORTS-1:0] bank_delivered;
 
   for (genvar s = 0; s < NUM_SRCS; s++) begin : g_src_io
@@ -269,17 +270,27 @@ module iv_xbar
     assign turn_valid[p]  = src[p].turn_valid;
     assign turn_id[p]     = src[p].turn_id;
     assign port_deep[p]   = src[p].deep;
-    assign port_reading[p] = src[p].reading;
+    assign port_hash_banks[p] = src[p].hash_banks;
+    assign port_read_banks[p] = src[p].read_banks;
   end
 
-  // No L1 owns a line and no read that may grant E is in flight. The flag is
-  // formed from registers at both ends and registered here, so it arrives at
-  // a bank two cycles after the events it reflects.
-  logic quiet;
+  // Per bank, no L1 owns a line and no read that may grant E is open. The
+  // flags are formed from registers at both ends and registered here, so a
+  // bank sees them two cycles after the events they reflect.
+  logic [NUM_BANKS-1:0] read_open;
+  logic [NUM_BANKS-1:0] bank_quiet;
+  logic [MAX_BANKS-1:0] quiet;
+
+  always_comb begin
+    read_open = '0;
+    for (int p = 0; p < NUM_PORTS; p++) read_open = read_open | port_read_banks[p];
+  end
+
+  assign bank_quiet = ~bank_owners & ~read_open;
 
   always_ff @(posedge clk) begin
-    if (!rst_n) quiet <= 1'b0;
-    else quiet <= (bank_owners == '0) && (port_reading == '0);
+    if (!rst_n) quiet <= '0;
+    else quiet <= MAX_BANKS'(bank_quiet);
   end
 
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_turn
@@ -293,10 +304,12 @@ module iv_xbar
         assign bank[b].turn_valid[p] = turn_valid[p];
         assign bank[b].turn_id[p]    = turn_id[p];
         assign bank[b].deep[p]       = port_deep[p];
+        assign bank[b].hash_banks[p] = MAX_BANKS'(port_hash_banks[p]);
       end else begin : g_unused
         assign bank[b].turn_valid[p] = 1'b0;
         assign bank[b].turn_id[p]    = '0;
         assign bank[b].deep[p]       = 1'b0;
+        assign bank[b].hash_banks[p] = '0;
       end
     end
   end
