@@ -72,14 +72,8 @@ module iv_bank_decide
     input logic                           io_full,
     // a flagged probe's walk ended without a pin pass
     input logic                           pin_turn_walk_end,
-    // every port's hash turn
-    input logic [MAX_PORTS-1:0]           turn_valid,
-    input logic [MAX_PORTS-1:0][ID_W-1:0] turn_id,
-    // banks where no L1 may own a line, the banks of each port's unsettled
-    // hash operations, and ports with a deep chain in flight
-    input logic [MAX_BANKS-1:0]                quiet,
-    input logic [MAX_PORTS-1:0][MAX_BANKS-1:0] hash_banks,
-    input logic [MAX_PORTS-1:0]                deep,
+    // every port's hash operations clear to take effect
+    input logic [MAX_PORTS-1:0][NUM_IDS-1:0] clear,
 
     // transaction table commands
     output b3_cmd_t              cmd,
@@ -283,11 +277,11 @@ module iv_bank_decide
   // ===========================================================================
   // Hash order
   // ===========================================================================
-  // A hash operation takes effect only while it is its port's turn, the
-  // oldest hash operation of the port whose effect is not yet fixed. Until
-  // then it parks on the order list before any lock, entry or fill, so it
-  // holds nothing that an older operation may need. Its later bucket passes
-  // hold the turn and are not checked.
+  // A hash operation takes effect only while its port shows it clear: every
+  // older hash operation of the port is settled or can no longer take effect
+  // late. Until then it parks on the order list before any lock, entry or
+  // fill, so it holds nothing that an older operation may need. Its later
+  // bucket passes stay clear and are not checked.
   logic              order_check;
   logic              order_turn;
   logic              order_wait;
@@ -295,15 +289,8 @@ module iv_bank_decide
 
   assign order_port  = req.src[PORT_W-1:0];
   assign order_check = is_lead && from_engine && is_hash_op(req.opcode) && !own_walk;
-  assign order_turn  = turn_valid[order_port] && (turn_id[order_port] == req.id);
-  // An older operation of a port whose chains are all one bucket long can
-  // take effect late only in a bank where an L1 owns a line or a read may
-  // still grant E. While no bank of the port's unsettled operations is such
-  // a bank, the turn is not needed.
-  logic free_run;
-
-  assign free_run    = !deep[order_port] && ((hash_banks[order_port] & ~quiet) == '0);
-  assign order_wait  = order_check && !order_turn && !free_run;
+  assign order_turn  = clear[order_port][req.id];
+  assign order_wait  = order_check && !order_turn;
 
   // ===========================================================================
   // Locks and parked requests

@@ -72,9 +72,8 @@ module iv_mshr
     input  logic                           walk_done_late,
     input  logic           [   MSHR_W-1:0] walk_done_late_entry,
     input  logic                           pin_turn_advance,
-    // every port's hash turn
-    input  logic           [MAX_PORTS-1:0]           turn_valid,
-    input  logic           [MAX_PORTS-1:0][ID_W-1:0] turn_id,
+    // every port's hash operations clear to take effect
+    input  logic           [MAX_PORTS-1:0][NUM_IDS-1:0] clear,
     input  logic                           maint_finish,
     // entry numbers are carried at full width, small builds use fewer bits
     /* verilator lint_off UNUSEDSIGNAL */
@@ -314,8 +313,7 @@ module iv_mshr
       .res_event(res_event),
       .hold_event(walk_done || walk_done_late),
       .pin_turn_event(pin_turn_advance),
-      .turn_valid(turn_valid),
-      .turn_id(turn_id),
+      .clear(clear),
       .lock_ready(lock_ready),
       .way_ready(way_ready),
       .way_wake(way_wake),

@@ -49,9 +49,8 @@ module iv_mshr_lists
     input  logic                 res_event,
     input  logic                 hold_event,
     input  logic                 pin_turn_event,
-    // every port's hash turn
-    input  logic [MAX_PORTS-1:0]           turn_valid,
-    input  logic [MAX_PORTS-1:0][ID_W-1:0] turn_id,
+    // every port's hash operations clear to take effect
+    input  logic [MAX_PORTS-1:0][NUM_IDS-1:0] clear,
     input  logic [NUM_MSHRS-1:0] lock_ready,
     input  logic [NUM_MSHRS-1:0] way_ready,
     input  logic [NUM_MSHRS-1:0] way_wake,
@@ -546,10 +545,10 @@ module iv_mshr_lists
   // ===========================================================================
   // Order list
   // ===========================================================================
-  // A hash operation that is not its port's turn waits here, holding nothing.
-  // It is launched once the turn shows its ID, which stays so until it
-  // settles, so it never waits here twice and waiters of different ports
-  // never wait for each other.
+  // A hash operation that is not clear to take effect waits here, holding
+  // nothing. It is launched once its port shows it clear, which stays so
+  // until it settles, so it never waits here twice and waiters of different
+  // ports never wait for each other.
   logic [RB_SLOTS-1:0] order_launched;
   logic [RB_SLOTS-1:0] order_member;
   logic [  PORT_W-1:0] order_port     [RB_SLOTS];
@@ -575,7 +574,7 @@ module iv_mshr_lists
 
     assign order_member[i] = slot_valid[i] && (slot_list[i].kind == LIST_ORDER);
     assign order_ready[i]  = order_member[i] && !order_launched[i] &&
-        turn_valid[order_port[i]] && (turn_id[order_port[i]] == order_id[i]);
+        clear[order_port[i]][order_id[i]];
   end
 
   always_comb begin

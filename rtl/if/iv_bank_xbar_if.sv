@@ -18,17 +18,13 @@ interface iv_bank_xbar_if;
   // delivery notices per engine port
   logic [MAX_PORTS-1:0] delivered;
 
-  // settle notices of hash operations, and every port's hash turn
+  // settle notices, every port's hash operations clear to take effect, and
+  // whether an L1 may own a line of the bank
   logic                 settle_valid;
   logic [   PORT_W-1:0] settle_port;
   logic [     ID_W-1:0] settle_id;
-  logic [MAX_PORTS-1:0] turn_valid;
-  logic [MAX_PORTS-1:0][ID_W-1:0] turn_id;
-  logic [MAX_PORTS-1:0] deep;
-  logic [MAX_PORTS-1:0][MAX_BANKS-1:0] hash_banks;
-  // an L1 may own a line of the bank, and per bank, no L1 may own a line
+  logic [MAX_PORTS-1:0][NUM_IDS-1:0] clear;
   logic                 owners;
-  logic [MAX_BANKS-1:0] quiet;
 
   // snoop multicast and answers
   logic                 snp_valid;
@@ -49,12 +45,8 @@ interface iv_bank_xbar_if;
       output settle_valid,
       output settle_port,
       output settle_id,
-      input turn_valid,
-      input turn_id,
-      input deep,
-      input hash_banks,
+      input clear,
       output owners,
-      input quiet,
       output snp_valid,
       output snp_req,
       input snp_ready,
@@ -95,12 +87,8 @@ interface iv_bank_xbar_if;
       input settle_valid,
       input settle_port,
       input settle_id,
-      output turn_valid,
-      output turn_id,
-      output deep,
-      output hash_banks,
+      output clear,
       input owners,
-      output quiet,
       input snp_valid,
       input snp_req,
       output snp_ready,

@@ -24,13 +24,12 @@ interface iv_port_xbar_if #(
   // delivery notice: the requester accepted the last beat of a bank's response
   logic         [NUM_BANKS-1:0] delivered;
 
-  // hash turn: the oldest unsettled hash operation, and the settle notices
-  logic                         turn_valid;
-  logic         [     ID_W-1:0] turn_id;
+  // hash order: operations clear to take effect, settle notices, banks of
+  // open reads, and banks where no L1 may own a line
+  logic         [  NUM_IDS-1:0] clear;
   logic         [  NUM_IDS-1:0] settled;
-  logic         [NUM_BANKS-1:0] hash_banks;
   logic         [NUM_BANKS-1:0] read_banks;
-  logic                         deep;
+  logic         [NUM_BANKS-1:0] quiet;
 
   // snoops and their answers
   logic                         snp_valid;
@@ -50,12 +49,10 @@ interface iv_port_xbar_if #(
       input rsp_beat,
       output rsp_ready,
       output delivered,
-      output turn_valid,
-      output turn_id,
+      output clear,
       input settled,
-      output hash_banks,
       output read_banks,
-      output deep,
+      input quiet,
       input snp_valid,
       input snp,
       output snp_ready,
@@ -74,12 +71,10 @@ interface iv_port_xbar_if #(
       output rsp_beat,
       input rsp_ready,
       input delivered,
-      input turn_valid,
-      input turn_id,
+      input clear,
       output settled,
-      input hash_banks,
       input read_banks,
-      input deep,
+      output quiet,
       output snp_valid,
       output snp,
       input snp_ready,

@@ -217,12 +217,9 @@ module iv_io
   assign xbar.snpr_valid = 1'b0;
   assign xbar.snpr_beat  = '0;
 
-  // no hash operations, so no turn
-  assign xbar.turn_valid = 1'b0;
-  assign xbar.turn_id    = '0;
-  assign xbar.hash_banks = '0;
+  // no hash operations and no reads that grant E
+  assign xbar.clear      = '0;
   assign xbar.read_banks = '0;
-  assign xbar.deep       = 1'b0;
 
   // ===========================================================================
   // FIXED burst events

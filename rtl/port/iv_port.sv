@@ -305,11 +305,9 @@ module iv_port
       .commit_bank  (commit_bank),
       .read_answer  (read_answer),
       .read_answer_id(rsp_beat.id),
-      .turn_valid   (xbar.turn_valid),
-      .turn_id      (xbar.turn_id),
-      .hash_banks   (xbar.hash_banks),
-      .read_banks   (xbar.read_banks),
-      .deep         (xbar.deep)
+      .quiet        (xbar.quiet),
+      .clear        (xbar.clear),
+      .read_banks   (xbar.read_banks)
   );
 
   // ---------------------------------------------------------------------------

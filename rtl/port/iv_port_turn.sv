@@ -17,10 +17,10 @@ module iv_port_turn
     input logic            hash_issue_deep,
 
     // requests written into the request buffer with their bank
-    input logic                     commit_valid,
-    input logic [         ID_W-1:0] commit_id,
-    input iv_opcode_e               commit_opcode,
-    input logic [       BANK_W-1:0] commit_bank,
+    input logic                commit_valid,
+    input logic [    ID_W-1:0] commit_id,
+    input iv_opcode_e          commit_opcode,
+    input logic [  BANK_W-1:0] commit_bank,
 
     // settle notices from the banks, and hash answers taken from the crossbar
     input logic [NUM_IDS-1:0] notice,
@@ -31,151 +31,195 @@ module iv_port_turn
     input logic            read_answer,
     input logic [ID_W-1:0] read_answer_id,
 
-    // oldest unsettled hash operation, to every bank
-    output logic            turn_valid,
-    output logic [ID_W-1:0] turn_id,
+    // banks where no L1 may own a line
+    input logic [NUM_BANKS-1:0] quiet,
 
-    // banks of unsettled hash operations and of reads that may still grant E,
-    // and a hash operation with a deep chain in flight
-    output logic [NUM_BANKS-1:0] hash_banks,
-    output logic [NUM_BANKS-1:0] read_banks,
-    output logic                 deep
+    // hash operations that may take effect, and banks of reads that may
+    // still grant E
+    output logic [  NUM_IDS-1:0] clear,
+    output logic [NUM_BANKS-1:0] read_banks
 );
 
-  localparam int ORDER_CNT_W = $clog2(NUM_IDS + 1);
+  localparam int SEQ_W = ID_W + 1;
+  localparam int KEY_W = SEQ_W + 1;
+  localparam int SAMPLE_DELAY = 3;
 
-  // ---------------------------------------------------------------------------
-  // Issue order
-  // ---------------------------------------------------------------------------
-  // An ID is used again only after its answer has left the port, which is
-  // after every older answer, so its old entry has been popped by then and
-  // the queue never holds an ID twice.
-  logic                   order_valid;
-  logic [       ID_W-1:0] order_id;
-  logic                   order_pop;
-  // Room and occupancy are read only by the checker.
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic                   order_push_ready;
-  logic [ORDER_CNT_W-1:0] order_count;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  iv_fifo #(
-      .WIDTH(ID_W),
-      .DEPTH(NUM_IDS)
-  ) u_order_queue (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .push_valid(hash_issue),
-      .push_ready(order_push_ready),
-      .push_data (hash_issue_id),
-      .pop_valid (order_valid),
-      .pop_ready (order_pop),
-      .pop_data  (order_id),
-      .count     (order_count)
-  );
-
-  // ---------------------------------------------------------------------------
-  // Settled flags
-  // ---------------------------------------------------------------------------
-  logic [NUM_IDS-1:0] settled;
-  logic [NUM_IDS-1:0] settle_now;
+  // ===========================================================================
+  // Hash operations in flight
+  // ===========================================================================
+  // An operation is open from issue until it is settled by a bank's notice or
+  // by its answer. Issue numbers order the open ones, at most NUM_IDS apart.
+  logic [  NUM_IDS-1:0] open;
+  logic [  NUM_IDS-1:0] settle_now;
+  logic [    SEQ_W-1:0] next_seq;
+  logic [    SEQ_W-1:0] seq       [NUM_IDS];
+  logic [   BANK_W-1:0] id_bank   [NUM_IDS];
+  logic [  NUM_IDS-1:0] risky;
+  logic [  NUM_IDS-1:0] sampled;
+  logic [  NUM_IDS-1:0] deep_ids;
+  logic [  NUM_IDS-1:0] bank_quiet;
 
   always_comb begin
     settle_now = notice;
     if (answer) settle_now[answer_id] = 1'b1;
   end
 
-  assign order_pop = order_valid && (settled[order_id] || settle_now[order_id]);
-
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      settled <= '0;
-    end else begin
-      for (int i = 0; i < NUM_IDS; i++) begin
-        if (hash_issue && hash_issue_id == ID_W'(i)) settled[i] <= 1'b0;
-        else if (settle_now[i]) settled[i] <= 1'b1;
+    if (hash_issue) seq[hash_issue_id] <= next_seq;
+    if (commit_valid) id_bank[commit_id] <= commit_bank;
+  end
+
+  // ===========================================================================
+  // Risk
+  // ===========================================================================
+  // An operation may take effect late only if its chain is deeper than its
+  // head or its bank has an owner or an open read when the operation enters
+  // the bank's order. That is sampled three cycles after the request buffer
+  // write, when the bank flags show every read accepted before it. Until
+  // then the operation counts as risky. A head-only operation becomes safe
+  // for good once its bank is seen quiet after that, because every read
+  // older than it has then been granted without leaving an owner.
+  logic [SAMPLE_DELAY-1:0] sample_valid;
+  logic [    ID_W-1:0]     sample_id    [SAMPLE_DELAY];
+  logic                    commit_hash;
+  logic [    ID_W-1:0]     sample_at;
+  logic                    sample_now;
+
+  logic              sample_quiet;
+  logic [BANK_W-1:0] sample_bank;
+
+  assign commit_hash = commit_valid && is_hash_op(commit_opcode);
+  assign sample_now  = sample_valid[SAMPLE_DELAY-1];
+  assign sample_at   = sample_id[SAMPLE_DELAY-1];
+  assign sample_bank = id_bank[sample_at];
+
+  always_comb begin
+    for (int i = 0; i < NUM_IDS; i++) begin
+      bank_quiet[i] = 1'b0;
+      for (int b = 0; b < NUM_BANKS; b++) begin
+        if (id_bank[i] == BANK_W'(b)) bank_quiet[i] = quiet[b];
       end
     end
   end
 
-  // ---------------------------------------------------------------------------
-  // Banks of unsettled operations and open reads
-  // ---------------------------------------------------------------------------
-  // An operation's bank is known two cycles after acceptance, well before a
-  // younger operation of the port can reach decide. A read counts until its
-  // bank's notice that it was granted, which comes two cycles before the
-  // bank's owner flag can show an E it granted. Its answer also ends it.
-  logic [NUM_IDS-1:0] hash_open;
-  logic [NUM_IDS-1:0] read_open;
-  logic [NUM_IDS-1:0] deep_ids;
-  logic [   BANK_W-1:0] id_bank  [NUM_IDS];
-  logic [NUM_BANKS-1:0] hash_banks_next;
-  logic [NUM_BANKS-1:0] read_banks_next;
-  logic                 commit_hash;
-  logic                 commit_read;
-
-  assign commit_hash = commit_valid && is_hash_op(commit_opcode);
-  assign commit_read = commit_valid && ((commit_opcode == OP_READ_SHARED) ||
-      (commit_opcode == OP_READ_UNIQUE) || (commit_opcode == OP_UPGRADE));
-
-  always_ff @(posedge clk) begin
-    if (commit_valid) id_bank[commit_id] <= commit_bank;
+  always_comb begin
+    sample_quiet = 1'b0;
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      if (sample_bank == BANK_W'(b)) sample_quiet = quiet[b];
+    end
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      hash_open <= '0;
+      sample_valid <= '0;
+    end else begin
+      sample_valid <= {sample_valid[SAMPLE_DELAY-2:0], commit_hash};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    sample_id[0] <= commit_id;
+    for (int d = 1; d < SAMPLE_DELAY; d++) sample_id[d] <= sample_id[d-1];
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      next_seq <= '0;
+      open     <= '0;
+      risky    <= '0;
+      sampled  <= '0;
+      deep_ids <= '0;
+    end else begin
+      if (hash_issue) next_seq <= next_seq + 1'b1;
+      for (int i = 0; i < NUM_IDS; i++) begin
+        if (hash_issue && hash_issue_id == ID_W'(i)) begin
+          open[i]     <= 1'b1;
+          risky[i]    <= hash_issue_deep;
+          sampled[i]  <= 1'b0;
+          deep_ids[i] <= hash_issue_deep;
+        end else begin
+          if (settle_now[i]) open[i] <= 1'b0;
+          if (sample_now && sample_at == ID_W'(i)) begin
+            sampled[i] <= 1'b1;
+            if (!sample_quiet) risky[i] <= 1'b1;
+          end else if (sampled[i] && !deep_ids[i] && bank_quiet[i]) begin
+            risky[i] <= 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Operations clear to take effect
+  // ===========================================================================
+  // The gate is the oldest open operation that is risky or not yet sampled.
+  // It and every older open operation may take effect, so an operation waits
+  // only for older ones that may still take effect late.
+  logic [KEY_W-1:0] key      [NUM_IDS];
+  logic [SEQ_W-1:0] age      [NUM_IDS];
+  logic [KEY_W-1:0] gate;
+  logic [NUM_IDS-1:0] clear_next;
+
+  for (genvar i = 0; i < NUM_IDS; i++) begin : g_key
+    assign age[i] = seq[i] - next_seq;
+    assign key[i] = (open[i] && (risky[i] || !sampled[i])) ? {1'b0, age[i]} : '1;
+  end
+
+  iv_port_turn_min #(
+      .WIDTH(KEY_W),
+      .COUNT(NUM_IDS)
+  ) u_gate (
+      .keys   (key),
+      .minimum(gate)
+  );
+
+  for (genvar i = 0; i < NUM_IDS; i++) begin : g_clear
+    assign clear_next[i] = open[i] && !settle_now[i] &&
+        (gate[KEY_W-1] || age[i] <= gate[SEQ_W-1:0]);
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) clear <= '0;
+    else clear <= clear_next;
+  end
+
+  // ===========================================================================
+  // Open reads
+  // ===========================================================================
+  // A read counts from the request buffer write until its bank's notice that
+  // it was granted, which comes two cycles before the bank's owner flag can
+  // show an E it granted. Its answer also ends it.
+  logic [  NUM_IDS-1:0] read_open;
+  logic [NUM_BANKS-1:0] read_banks_next;
+  logic                 commit_read;
+
+  assign commit_read = commit_valid && ((commit_opcode == OP_READ_SHARED) ||
+      (commit_opcode == OP_READ_UNIQUE) || (commit_opcode == OP_UPGRADE));
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
       read_open <= '0;
-      deep_ids  <= '0;
     end else begin
       for (int i = 0; i < NUM_IDS; i++) begin
-        if (commit_hash && commit_id == ID_W'(i)) hash_open[i] <= 1'b1;
-        else if (settle_now[i]) hash_open[i] <= 1'b0;
         if (commit_read && commit_id == ID_W'(i)) read_open[i] <= 1'b1;
         else if (notice[i] || (read_answer && read_answer_id == ID_W'(i))) read_open[i] <= 1'b0;
-        if (hash_issue && hash_issue_id == ID_W'(i)) deep_ids[i] <= hash_issue_deep;
-        else if (answer && answer_id == ID_W'(i)) deep_ids[i] <= 1'b0;
       end
     end
   end
 
   always_comb begin
     for (int b = 0; b < NUM_BANKS; b++) begin
-      hash_banks_next[b] = commit_hash && commit_bank == BANK_W'(b);
       read_banks_next[b] = commit_read && commit_bank == BANK_W'(b);
       for (int i = 0; i < NUM_IDS; i++) begin
-        if (hash_open[i] && id_bank[i] == BANK_W'(b)) hash_banks_next[b] = 1'b1;
         if (read_open[i] && id_bank[i] == BANK_W'(b)) read_banks_next[b] = 1'b1;
       end
     end
   end
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      hash_banks <= '0;
-      read_banks <= '0;
-      deep       <= 1'b0;
-    end else begin
-      hash_banks <= hash_banks_next;
-      read_banks <= read_banks_next;
-      deep       <= (deep_ids != '0) || (hash_issue && hash_issue_deep);
-    end
-  end
-
-  // ---------------------------------------------------------------------------
-  // Turn register
-  // ---------------------------------------------------------------------------
-  // The banks compare against this register with no logic before it. A head
-  // that settles this cycle is not shown, so a bank never sees a turn that
-  // has already moved on.
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      turn_valid <= 1'b0;
-      turn_id    <= '0;
-    end else begin
-      turn_valid <= order_valid && !order_pop;
-      turn_id    <= order_id;
-    end
+    if (!rst_n) read_banks <= '0;
+    else read_banks <= read_banks_next;
   end
 
 endmodule

@@ -10,7 +10,6 @@ bind iv_bank iv_bank_hash_order_chk #(
     .order_check  (u_decide.order_check),
     .order_turn   (u_decide.order_turn),
     .order_wait   (u_decide.order_wait),
-    .free_run     (u_decide.free_run),
     .pin_turn_wait(u_decide.pin_turn_wait),
     .responds     (u_decide.responds),
     .pass_launch  (pass_launch),

@@ -15,7 +15,6 @@ module iv_bank_hash_order_chk
     input logic              order_check,
     input logic              order_turn,
     input logic              order_wait,
-    input logic              free_run,
     input logic              pin_turn_wait,
     input logic              responds,
     input logic              pass_launch,
@@ -45,12 +44,11 @@ module iv_bank_hash_order_chk
   // ===========================================================================
   // Effects in turn
   // ===========================================================================
-  // An operation that reads, takes an entry or a lock, or answers is its
-  // port's turn, unless no older one of its port can take effect late.
+  // An operation that reads, takes an entry or a lock, or answers is clear
   a_effect_in_turn :
   assert property (@(posedge clk) disable iff (!active)
       order_check && (cmd.alloc || cmd.pass_lock || pass_launch || responds || settle_valid) |->
-      order_turn || free_run);
+      order_turn);
 
   // ===========================================================================
   // Waiters

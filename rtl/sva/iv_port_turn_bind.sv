@@ -3,15 +3,17 @@
 // -----------------------------------------------------------------------------
 
 bind iv_port_turn iv_port_turn_chk u_port_turn_chk (
-    .clk             (clk),
-    .rst_n           (rst_n),
-    .hash_issue      (hash_issue),
-    .hash_issue_id   (hash_issue_id),
-    .order_push_ready(order_push_ready),
-    .order_pop       (order_pop),
-    .order_id        (order_id),
-    .notice          (notice),
-    .read_ids        (read_open),
-    .turn_valid      (turn_valid),
-    .turn_id         (turn_id)
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .hash_issue   (hash_issue),
+    .hash_issue_id(hash_issue_id),
+    .notice       (notice),
+    .settle_now   (settle_now),
+    .open         (open),
+    .read_open    (read_open),
+    .risky        (risky),
+    .sampled      (sampled),
+    .seq          (seq),
+    .next_seq     (next_seq),
+    .clear_next   (clear_next)
 );

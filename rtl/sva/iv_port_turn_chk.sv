@@ -1,5 +1,5 @@
 // -----------------------------------------------------------------------------
-// iv_port_turn_chk.sv : hash turn of one port
+// iv_port_turn_chk.sv : hash operations of one port cleared in order
 // -----------------------------------------------------------------------------
 
 module iv_port_turn_chk
@@ -10,13 +10,15 @@ module iv_port_turn_chk
 
     input logic               hash_issue,
     input logic [   ID_W-1:0] hash_issue_id,
-    input logic               order_push_ready,
-    input logic               order_pop,
-    input logic [   ID_W-1:0] order_id,
     input logic [NUM_IDS-1:0] notice,
-    input logic [NUM_IDS-1:0] read_ids,
-    input logic               turn_valid,
-    input logic [   ID_W-1:0] turn_id
+    input logic [NUM_IDS-1:0] settle_now,
+    input logic [NUM_IDS-1:0] open,
+    input logic [NUM_IDS-1:0] read_open,
+    input logic [NUM_IDS-1:0] risky,
+    input logic [NUM_IDS-1:0] sampled,
+    input logic [   ID_W:0]   seq        [NUM_IDS],
+    input logic [   ID_W:0]   next_seq,
+    input logic [NUM_IDS-1:0] clear_next
 );
 
   // properties are judged only after a first real reset
@@ -29,37 +31,62 @@ module iv_port_turn_chk
   );
 
   // ===========================================================================
-  // IDs in the order queue
+  // Open operations
   // ===========================================================================
-  logic [NUM_IDS-1:0] queued;
+  // an ID is used again only after its operation has settled
+  a_issue_once :
+  assert property (@(posedge clk) disable iff (!active) hash_issue |-> !open[hash_issue_id]);
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      queued <= '0;
-    end else begin
-      for (int i = 0; i < NUM_IDS; i++) begin
-        if (hash_issue && hash_issue_id == ID_W'(i)) queued[i] <= 1'b1;
-        else if (order_pop && order_id == ID_W'(i)) queued[i] <= 1'b0;
+  // a bank reports only an open operation or an open read
+  for (genvar i = 0; i < NUM_IDS; i++) begin : g_notice
+    a_notice_open :
+    assert property (@(posedge clk) disable iff (!active) notice[i] |-> open[i] || read_open[i]);
+  end
+
+  // ===========================================================================
+  // Clear operations
+  // ===========================================================================
+  // No open operation that may still take effect late is older than one
+  // that is cleared, judged pair by pair.
+  logic [NUM_IDS-1:0] passed;
+
+  always_comb begin
+    passed = '0;
+    for (int i = 0; i < NUM_IDS; i++) begin
+      for (int j = 0; j < NUM_IDS; j++) begin
+        if (open[i] && open[j] && (risky[j] || !sampled[j]) &&
+            (ID_W + 1)'(seq[j] - next_seq) < (ID_W + 1)'(seq[i] - next_seq)) begin
+          passed[i] = 1'b1;
+        end
       end
     end
   end
 
-  a_order_room :
-  assert property (@(posedge clk) disable iff (!active) hash_issue |-> order_push_ready);
+  for (genvar i = 0; i < NUM_IDS; i++) begin : g_clear
+    a_clear_in_order :
+    assert property (@(posedge clk) disable iff (!active) clear_next[i] |-> !passed[i]);
 
-  // an ID is used again only after its old entry has left
-  a_issue_once :
-  assert property (@(posedge clk) disable iff (!active) hash_issue |-> !queued[hash_issue_id]);
-
-  // a bank reports only an operation that the port still orders, or a read
-  // still counted
-  for (genvar i = 0; i < NUM_IDS; i++) begin : g_notice
-    a_notice_queued :
-    assert property (@(posedge clk) disable iff (!active) notice[i] |-> queued[i] || read_ids[i]);
+    a_clear_open :
+    assert property (@(posedge clk) disable iff (!active) clear_next[i] |-> open[i]);
   end
 
-  // the turn names an operation still in the queue
-  a_turn_queued :
-  assert property (@(posedge clk) disable iff (!active) turn_valid |-> queued[turn_id]);
+  // the oldest open operation is always clear
+  logic [NUM_IDS-1:0] oldest;
+
+  always_comb begin
+    oldest = open;
+    for (int i = 0; i < NUM_IDS; i++) begin
+      for (int j = 0; j < NUM_IDS; j++) begin
+        if (open[i] && open[j] &&
+            (ID_W + 1)'(seq[j] - next_seq) < (ID_W + 1)'(seq[i] - next_seq)) begin
+          oldest[i] = 1'b0;
+        end
+      end
+    end
+  end
+
+  a_oldest_clear :
+  assert property (@(posedge clk) disable iff (!active)
+      ((oldest & ~settle_now) != '0) |-> (clear_next & oldest) != '0);
 
 endmodule

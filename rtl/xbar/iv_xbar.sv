@@ -71,14 +71,11 @@ module iv_xbar
   logic             [NUM_BANKS-1:0]                out_snpr_ready;
 
   logic             [NUM_PORTS-1:0][NUM_BANKS-1:0] delivered;
-  logic             [NUM_PORTS-1:0]                turn_valid;
-  logic             [NUM_PORTS-1:0][     ID_W-1:0] turn_id;
+  logic             [NUM_PORTS-1:0][  NUM_IDS-1:0] port_clear;
   logic             [NUM_BANKS-1:0]                bank_settle_valid;
   logic             [NUM_BANKS-1:0][   PORT_W-1:0] bank_settle_port;
   logic             [NUM_BANKS-1:0][     ID_W-1:0] bank_settle_id;
   logic             [NUM_BANKS-1:0]                bank_owners;
-  logic             [NUM_PORTS-1:0]                port_deep;
-  logic             [NUM_PORTS-1:0][NUM_BANKS-1:0] port_hash_banks;
   logic             [NUM_PORTS-1:0][NUM_BANKS-1:0] port_read_banks;
   logic             [NUM_BANKS-1:0][MAX_PORTS-1:0] bank_delivered;
 
@@ -265,21 +262,12 @@ module iv_xbar
     end
   end
 
-  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_turn_src
-    assign src[p].settled = port_settled[p];
-    assign turn_valid[p]  = src[p].turn_valid;
-    assign turn_id[p]     = src[p].turn_id;
-    assign port_deep[p]   = src[p].deep;
-    assign port_hash_banks[p] = src[p].hash_banks;
-    assign port_read_banks[p] = src[p].read_banks;
-  end
-
   // Per bank, no L1 owns a line and no read that may grant E is open. The
   // flags are formed from registers at both ends and registered here, so a
-  // bank sees them two cycles after the events they reflect.
+  // port sees them two cycles after the events they reflect.
   logic [NUM_BANKS-1:0] read_open;
   logic [NUM_BANKS-1:0] bank_quiet;
-  logic [MAX_BANKS-1:0] quiet;
+  logic [NUM_BANKS-1:0] quiet;
 
   always_comb begin
     read_open = '0;
@@ -290,7 +278,14 @@ module iv_xbar
 
   always_ff @(posedge clk) begin
     if (!rst_n) quiet <= '0;
-    else quiet <= MAX_BANKS'(bank_quiet);
+    else quiet <= bank_quiet;
+  end
+
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_turn_src
+    assign src[p].settled     = port_settled[p];
+    assign src[p].quiet       = quiet;
+    assign port_clear[p]      = src[p].clear;
+    assign port_read_banks[p] = src[p].read_banks;
   end
 
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_turn
@@ -298,18 +293,11 @@ module iv_xbar
     assign bank_settle_port[b]  = bank[b].settle_port;
     assign bank_settle_id[b]    = bank[b].settle_id;
     assign bank_owners[b]       = bank[b].owners;
-    assign bank[b].quiet        = quiet;
     for (genvar p = 0; p < MAX_PORTS; p++) begin : g_port
       if (p < NUM_PORTS) begin : g_used
-        assign bank[b].turn_valid[p] = turn_valid[p];
-        assign bank[b].turn_id[p]    = turn_id[p];
-        assign bank[b].deep[p]       = port_deep[p];
-        assign bank[b].hash_banks[p] = MAX_BANKS'(port_hash_banks[p]);
+        assign bank[b].clear[p] = port_clear[p];
       end else begin : g_unused
-        assign bank[b].turn_valid[p] = 1'b0;
-        assign bank[b].turn_id[p]    = '0;
-        assign bank[b].deep[p]       = 1'b0;
-        assign bank[b].hash_banks[p] = '0;
+        assign bank[b].clear[p] = '0;
       end
     end
   end
