@@ -353,6 +353,9 @@ module tb_iv_bank
 
   assign xbar.delivered = delivered_q;
   assign xbar.snp_ready = 1'b1;
+  // Every hash operation is clear to take effect. The order between the
+  // banks is the ports' and is exercised at the top level.
+  assign xbar.clear     = '1;
 
   // Queue heads are driven on the falling edge, so the bench and the bank
   // see the same values at the rising edge.

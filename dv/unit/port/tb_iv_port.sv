@@ -718,6 +718,8 @@ module tb_iv_port;
     xbar.snp_valid  = 1'b0;
     xbar.snp        = '0;
     xbar.snpr_ready = 1'b1;
+    xbar.settled    = '0;
+    xbar.quiet      = '1;
     step(4);
     rst_n = 1'b1;
 

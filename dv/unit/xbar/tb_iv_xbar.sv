@@ -102,6 +102,9 @@ module tb_iv_xbar;
     assign src[s].snpr_valid   = snpr_valid[s];
     assign src[s].snpr_beat    = snpr_beat[s];
     assign snpr_ready[s]       = src[s].snpr_ready;
+    // the hash order paths are exercised at the top level
+    assign src[s].clear        = '0;
+    assign src[s].read_banks   = '0;
   end
 
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank
@@ -118,6 +121,10 @@ module tb_iv_xbar;
     assign bank_snpr_valid[b] = bank[b].snpr_valid;
     assign bank_snpr_beat[b]  = bank[b].snpr_beat;
     assign bank[b].snpr_ready = bank_snpr_ready[b];
+    assign bank[b].settle_valid = 1'b0;
+    assign bank[b].settle_port  = '0;
+    assign bank[b].settle_id    = '0;
+    assign bank[b].owners       = 1'b0;
   end
 
   // ===========================================================================
