@@ -86,7 +86,7 @@ The units are built from the sub-modules listed below.
      - ``iv_port_accept`` (acceptance, credits, request IDs, local ERROR answers),
        ``iv_port_addr`` (CRC-32, bucket address, bank select), ``iv_port_req_buf`` (request
        beats, per-bank oldest offer), ``iv_port_rsp`` (response merge, hash answer order,
-       output register), ``iv_port_turn`` (hash turn), ``iv_port_snoop`` (snoop and
+       output register), ``iv_port_turn`` (hash order, with ``iv_port_turn_min``), ``iv_port_snoop`` (snoop and
        snoop-answer buffers)
    * - ``iv_xbar``
      - ``iv_xbar_req`` (acceptance-ordered select per bank), ``iv_xbar_snp`` (snoop
@@ -157,41 +157,61 @@ arrives and waits in its slot until its ID reaches the head, and the held answer
 per cycle. Line, atomic and pin answers pass the held ones. The queue, the slots and the release
 are checked by ``iv_port_rsp_chk``.
 
-The effects of a port's hash operations are ordered by the port's hash turn. ``iv_port_turn``
-keeps the IDs of the port's hash operations in a second queue in issue order, with a settled
-flag per ID. An operation is settled once its effect is fixed. The bank reports this with a
-settle notice (port, ID) when the operation reads the last bucket its chain limit allows at
-decide with nothing to wait for, and any other operation is settled when its answer reaches the
-port. The queue pops its head while it is settled, and the ID at its head, the turn, is sent
-from a register to every bank. A bank sends at most one notice per cycle from a register, and
-the crossbar decodes the notices of all banks into each port's settled flags. The turn shows
-the next operation three cycles after the decide that settled its predecessor.
+The effects of a port's hash operations are ordered by ``iv_port_turn``. The only event outside
+acceptance order that a hash operation can see is a store that an L1 makes to a line it owns
+before the recall reaches it, so an operation can take effect late only when it recalls an L1
+owner or waits behind one that does. The port therefore holds a younger operation only behind
+an older one that may still take effect late.
 
-At decide, a hash operation that has not yet taken a HASH entry and is not its port's turn parks
-on the bank's order list before it takes any lock, entry, fill or recall. The list is a set:
-every waiter records its port and ID and is launched once the turn shows that ID, whatever the
-other waiters wait for. The turn moves past an operation only once it is settled, so a waiter
-never parks there twice, and its later bucket passes are not checked. Every wait is for an
-older operation of the same port, and nothing that holds an entry or a lock waits for a turn,
-so the turn adds no deadlock. A request that meets an order waiter on its line waits on the
-resource list, which every departure from the order list wakes, and a walk does not wait for
-order waiters parked on its later buckets.
+Every open hash operation of the port (from issue until it is settled) has an issue number and
+a risky flag, and the port sends a clear bit per request ID, from a register, to every bank.
+An operation is clear when no open operation older than it is risky. The oldest open operation
+is always clear. The flags and events are listed below.
 
-The only event outside acceptance order that a hash operation can see is a store that an L1
-makes to a line it owns before the recall reaches it. Without an L1 owner no operation can
-take effect late, so the turn is skipped while the block is quiet. Each bank counts the ways
-whose state has the exclusive flag, from the row that every state write replaces, and reports
-from a register whether any is set. Each port reports whether a ReadShared, ReadUnique or
-Upgrade is in flight and whether any hash operation with a chain limit above one is in flight.
-The crossbar registers the AND of the inverted bank and read flags as ``quiet``. While
-``quiet`` is set, an operation whose port has no deep chain in flight passes decide without
-its turn, because every older operation of its port reads only its head, which no L1 owns and
-no request older than it can grant. A read accepted before such an older operation is seen
-in ``quiet`` two cycles after its acceptance, well inside the eight cycles from acceptance to
-decide (section 12). A bank's flag rises three cycles after the decide that grants E, before
-the read's response reaches its port and clears the port's flag.
-Resident probe traffic therefore keeps the rate of section 12, and traffic with L1 owners pays
-the turn.
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Item
+     - Rule
+   * - Settled
+     - by the bank's settle notice (port, ID) when the operation reads the last bucket its chain
+       limit allows at decide with nothing to wait for, or by its answer reaching the port
+   * - Risky at issue
+     - when the table's chain limit is above one bucket, for the operation's whole life
+   * - Risky at the sample
+     - three cycles after the request buffer write, when the operation's bank has a way with the
+       exclusive flag or an open read. Until the sample the operation counts as risky
+   * - Safe again
+     - a head-only operation, once its bank is seen quiet after the sample
+   * - Open read
+     - a ReadShared, ReadUnique or Upgrade, from the request buffer write until its bank's
+       notice that it was granted, or its answer
+   * - ``quiet`` per bank
+     - no exclusive way and no open read, registered in the crossbar from the banks' owner
+       flags and the ports' open-read banks
+
+Each bank counts the ways whose state has the exclusive flag, from the row that every state
+write replaces (``iv_bank_owners``). A read accepted before an operation is visible in
+``quiet`` by the sample, because the port's request buffer write, the open-read register and
+the crossbar register take three cycles. A grant of E raises the bank's owner flag in
+``quiet`` a cycle before the read's notice takes the read out of it. A bank seen quiet after
+the sample has granted every older read without leaving an owner, and a later read of the
+operation's line is ordered behind it, so a head-only operation can no longer take effect
+late. The clear mask is formed from the oldest risky operation, found by a minimum tree over
+the issue numbers.
+
+At decide, a hash operation that has not yet taken a HASH entry and is not clear parks on the
+bank's order list before it takes any lock, entry, fill or recall. The list is a set: every
+waiter records its port and ID and is launched once its clear bit is set, whatever the other
+waiters wait for. An operation stays clear until it is settled, so a waiter never parks there
+twice, and its later bucket passes are not checked. Every wait is for an older operation of
+the same port, and nothing that holds an entry or a lock waits on the order list, so the list
+adds no deadlock. A request that meets an order waiter on its line waits on the resource
+list, which every departure from the order list wakes, and a walk does not wait for order
+waiters parked on its later buckets. Resident probe traffic with no L1 owner is never held,
+and traffic with owners or deep chains is held per port behind the operations that may be
+late.
 
 A held answer holds no crossbar, queue or credit resource, and hash answers are left out of the
 snoop-after-response count (section 6), so a held answer never delays the snoop that an older
@@ -388,8 +408,8 @@ the sets as they stood at the event. The lists count such a wake as armed in the
 arrives, which is the cycle a registered armed flag would have shown, so replays keep their
 cycles.
 
-A hash operation that is not its port's turn waits on the order list (section 3). It holds
-nothing, and it is launched when the turn names it, not in list order.
+A hash operation that its port has not cleared waits on the order list (section 3). It holds
+nothing, and it is launched when its port clears it, not in list order.
 
 A pin request whose turn has not come waits on the bank's turn list (section 8.4). The list is
 in ticket order and replays its head once per turn advance. Only pin requests join it, so a
@@ -536,8 +556,8 @@ free.
 The request crossbar delivers to each bank in acceptance order, and within a bank requests to one
 line and operations on one chain take effect in arrival order. Lines and chains of different
 banks are disjoint. Acceptance order is therefore a valid serial order, with two departures. A
-hash operation that recalls an L1 owner takes effect after the owner's last store, and the
-port's hash turn (section 3) holds every younger hash operation of its port until then. A plain
+hash operation that recalls an L1 owner takes effect after the owner's last store, and its
+port (section 3) holds every younger hash operation of the port until then. A plain
 request to a bucket other than a chain's head can take effect before a hash operation of that
 chain, a plain Probe included, that was accepted earlier and is still walking, because the bank
 learns which lines a chain holds only as the walk reads them. The interface specification
@@ -549,8 +569,8 @@ with only these, data-array slots, victim ways freed by other transactions, its 
 buffer entry and its recirculation slot. New requests are admitted only with their parking space
 reserved. The engines follow the rules of the interface specification. A walk that waits for its
 allocation turn also needs every older insert and upsert of its bank to take its line or be
-answered, and section 7.4 shows that the oldest one always can. An operation that waits for its
-port's turn holds nothing and waits only for older operations of its port.
+answered, and section 7.4 shows that the oldest one always can. An operation on the order list
+holds nothing and waits only for older operations of its port.
 
 6 Coherence
 ===========
@@ -1425,12 +1445,12 @@ under the rules below.
    * - ``delivered[b]``
      - one-cycle pulse when the engine accepts the last beat of a response from bank ``b``,
        except a hash answer
-   * - ``turn_valid``, ``turn_id``, ``reading``, ``deep``
-     - from registers: the port's oldest unsettled hash operation, a ReadShared, ReadUnique or
-       Upgrade in flight, a hash operation with a chain limit above one in flight
-   * - ``settled``
+   * - ``clear``, ``read_banks``
+     - from registers: the hash operations clear to take effect, one bit per request ID, and
+       the banks of the port's open reads
+   * - ``settled``, ``quiet``
      - one bit per request ID, decoded by the crossbar from the banks' registered settle
-       notices
+       notices, and one bit per bank from a crossbar register
    * - ``snp``, ``snpr``
      - snoop to the port (bank, line, kind), and answers (port, line, state, two contiguous
        data beats for M)
@@ -1439,8 +1459,8 @@ under the rules below.
 ---------------------
 
 The bank receives beats in exact acceptance order and a ``delivered`` bit per engine port. It
-receives every port's turn and deep flag as wires from the ports' registers and ``quiet`` from
-a crossbar register, and sends its settle notice and exclusive-way flag from registers. A snoop
+receives every port's clear mask as wires from the ports' registers, and sends its settle
+notice and exclusive-way flag from registers. A snoop
 request is a multicast with a target mask, held stable until ``snp_ready``, which means that
 the crossbar has taken it into its own hold register. The beats of one snoop answer are
 contiguous.
