@@ -86,8 +86,8 @@ The units are built from the sub-modules listed below.
      - ``iv_port_accept`` (acceptance, credits, request IDs, local ERROR answers),
        ``iv_port_addr`` (CRC-32, bucket address, bank select), ``iv_port_req_buf`` (request
        beats, per-bank oldest offer), ``iv_port_rsp`` (response merge, hash answer order,
-       output register), ``iv_port_turn`` (hash order, with ``iv_port_turn_min``), ``iv_port_snoop`` (snoop and
-       snoop-answer buffers)
+       output register), ``iv_port_turn`` (hash order, with ``iv_port_turn_min``),
+       ``iv_port_snoop`` (snoop and snoop-answer buffers)
    * - ``iv_xbar``
      - ``iv_xbar_req`` (acceptance-ordered select per bank), ``iv_xbar_snp`` (snoop
        multicast), ``iv_xbar_merge`` (response and snoop-answer merges)
