@@ -292,6 +292,10 @@ module iv_bank_decide
   assign order_turn  = clear[order_port][req.id];
   assign order_wait  = order_check && !order_turn;
 
+  // An insert or upsert that is not clear is held uncounted on the hold list,
+  // like one held for its allocation, so no walk that keeps an entry waits
+  // for its allocation ticket while it waits for its port.
+
   // ===========================================================================
   // Locks and parked requests
   // ===========================================================================
@@ -538,7 +542,7 @@ module iv_bank_decide
   iv_bank_decide_outcome u_outcome (
       .action         (action),
       .alloc_entry    (alloc_entry),
-      .alloc_hold     (alloc_hold),
+      .alloc_hold     (alloc_hold || order_wait),
       .alloc_miss     (alloc_miss),
       .alloc_step     (alloc_step),
       .alloc_turn_park(alloc_turn_park),

@@ -211,6 +211,7 @@ module iv_mshr_lists
   // ===========================================================================
   logic                       res_pop;
   logic                       hold_leave;
+  logic                       hold_clear_rise;
   logic                       pin_turn_leave;
   logic                       do_pop;
   logic                       do_push;
@@ -443,8 +444,9 @@ module iv_mshr_lists
           pin_turn_leave || order_leave;
       if (launch && grant[RES_LIST]) res_armed <= 1'b0;
       else if (res_wake_q || res_event) res_armed <= 1'b1;
-      // the hold list replays its head once per finished walk or departure
-      if (hold_event || hold_leave) hold_armed <= 1'b1;
+      // the hold list replays its head once per finished walk or departure,
+      // and once when its port clears it
+      if (hold_event || hold_leave || hold_clear_rise) hold_armed <= 1'b1;
       else if (launch && grant[HOLD_LIST]) hold_armed <= 1'b0;
       // the turn list replays its head, the next ticket, once per advance
       if (pin_turn_event) pin_turn_armed <= 1'b1;
@@ -553,6 +555,25 @@ module iv_mshr_lists
   logic [RB_SLOTS-1:0] order_member;
   logic [  PORT_W-1:0] order_port     [RB_SLOTS];
   logic [    ID_W-1:0] order_id       [RB_SLOTS];
+
+  // the head of the hold list, cleared by its port
+  logic hold_head_clear;
+  logic hold_head_clear_q;
+
+  always_comb begin
+    hold_head_clear = 1'b0;
+    for (int i = 0; i < RB_SLOTS; i++) begin
+      if (head[HOLD_LIST] == slot_t'(i)) hold_head_clear = clear[order_port[i]][order_id[i]];
+    end
+    hold_head_clear = hold_head_clear && filled[HOLD_LIST];
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) hold_head_clear_q <= 1'b0;
+    else hold_head_clear_q <= hold_head_clear;
+  end
+
+  assign hold_clear_rise = hold_head_clear && !hold_head_clear_q;
 
   for (genvar i = 0; i < RB_SLOTS; i++) begin : g_order
     always_ff @(posedge clk) begin

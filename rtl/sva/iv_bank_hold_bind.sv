@@ -21,6 +21,7 @@ bind iv_bank iv_bank_hold_chk #(
     .unfinished  (u_alloc.unfinished),
     .few_free    (u_alloc.few_free),
     .order_hold  (u_order.hold),
+    .head_clear  (u_mshr.u_lists.hold_head_clear),
     .eligible    (u_mshr.u_lists.eligible),
     .grant       (u_mshr.u_lists.grant),
     .launch      (u_mshr.u_lists.launch),

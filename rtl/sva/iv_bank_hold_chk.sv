@@ -35,6 +35,8 @@ module iv_bank_hold_chk
     input logic [NUM_TABLES-1:0][  COUNT_W-1:0] unfinished,
     input logic [NUM_TABLES-1:0]                few_free,
     input logic                                 order_hold,
+    // the hold list's head is clear to take effect for its port
+    input logic                                 head_clear,
 
     // replay lists
     input logic [NUM_LISTS-1:0] eligible,
@@ -142,7 +144,7 @@ module iv_bank_hold_chk
 
   assign head_table = slot_table[hold_head];
   assign head_free  = !few_free[head_table] && counted_now[head_table] < COUNT_W'(MAX_MSHRS - 1) &&
-      !order_hold;
+      !order_hold && head_clear;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
