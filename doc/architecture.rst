@@ -209,7 +209,11 @@ twice, and its later bucket passes are not checked. Every wait is for an older o
 the same port, and nothing that holds an entry or a lock waits on the order list, so the list
 adds no deadlock. A request that meets an order waiter on its line waits on the resource
 list, which every departure from the order list wakes, and a walk does not wait for order
-waiters parked on its later buckets. Resident probe traffic with no L1 owner is never held,
+waiters parked on its later buckets. An insert or upsert that is not clear is held uncounted
+on the hold list instead (section 5.3), which also replays its head when the port clears it.
+Counted, it would hold back the allocation of younger walks that keep their entries, while the
+older operation it waits for might need one of them. Resident probe traffic with no L1 owner is
+never held,
 and traffic with owners or deep chains is held per port behind the operations that may be
 late.
 
