@@ -295,7 +295,6 @@ module iv_port
       .rst_n        (rst_n),
       .hash_issue   (hash_issue),
       .hash_issue_id(take_id),
-      .hash_issue_deep(desc_chain_limit_m1 != '0),
       .notice       (xbar.settled),
       .answer       (hash_answer),
       .answer_id    (rsp_beat.id),

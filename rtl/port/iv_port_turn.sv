@@ -13,8 +13,6 @@ module iv_port_turn
     // hash operations taken into the request path, in issue order
     input logic            hash_issue,
     input logic [ID_W-1:0] hash_issue_id,
-    // a hash operation whose chain limit is more than one bucket
-    input logic            hash_issue_deep,
 
     // requests written into the request buffer with their bank
     input logic                commit_valid,
@@ -56,7 +54,6 @@ module iv_port_turn
   logic [   BANK_W-1:0] id_bank   [NUM_IDS];
   logic [  NUM_IDS-1:0] risky;
   logic [  NUM_IDS-1:0] sampled;
-  logic [  NUM_IDS-1:0] deep_ids;
   logic [  NUM_IDS-1:0] bank_quiet;
 
   always_comb begin
@@ -72,13 +69,15 @@ module iv_port_turn
   // ===========================================================================
   // Risk
   // ===========================================================================
-  // An operation may take effect late only if its chain is deeper than its
-  // head or its bank has an owner or an open read when the operation enters
-  // the bank's order. That is sampled three cycles after the request buffer
-  // write, when the bank flags show every read accepted before it. Until
-  // then the operation counts as risky. A head-only operation becomes safe
-  // for good once its bank is seen quiet after that, because every read
-  // older than it has then been granted without leaving an owner.
+  // An operation may take effect late only if its bank has an owner or an
+  // open read when the operation enters the bank's order, because a chain
+  // never leaves its bank. That is sampled three cycles after the request
+  // buffer write, when the bank flags show every read accepted before it.
+  // Until then the operation counts as risky. It becomes safe for good once
+  // its bank is seen quiet after that, because every older read has then
+  // been granted without leaving an owner. A younger read may still take a
+  // later bucket of its chain, which the specification leaves in either
+  // order against the walk.
   logic [SAMPLE_DELAY-1:0] sample_valid;
   logic [    ID_W-1:0]     sample_id    [SAMPLE_DELAY];
   logic                    commit_hash;
@@ -128,21 +127,19 @@ module iv_port_turn
       open     <= '0;
       risky    <= '0;
       sampled  <= '0;
-      deep_ids <= '0;
     end else begin
       if (hash_issue) next_seq <= next_seq + 1'b1;
       for (int i = 0; i < NUM_IDS; i++) begin
         if (hash_issue && hash_issue_id == ID_W'(i)) begin
           open[i]     <= 1'b1;
-          risky[i]    <= hash_issue_deep;
+          risky[i]    <= 1'b0;
           sampled[i]  <= 1'b0;
-          deep_ids[i] <= hash_issue_deep;
         end else begin
           if (settle_now[i]) open[i] <= 1'b0;
           if (sample_now && sample_at == ID_W'(i)) begin
             sampled[i] <= 1'b1;
             if (!sample_quiet) risky[i] <= 1'b1;
-          end else if (sampled[i] && !deep_ids[i] && bank_quiet[i]) begin
+          end else if (sampled[i] && bank_quiet[i]) begin
             risky[i] <= 1'b0;
           end
         end
