@@ -177,13 +177,11 @@ is always clear. The flags and events are listed below.
    * - Settled
      - by the bank's settle notice (port, ID) when the operation reads the last bucket its chain
        limit allows at decide with nothing to wait for, or by its answer reaching the port
-   * - Risky at issue
-     - when the table's chain limit is above one bucket, for the operation's whole life
    * - Risky at the sample
      - three cycles after the request buffer write, when the operation's bank has a way with the
        exclusive flag or an open read. Until the sample the operation counts as risky
    * - Safe again
-     - a head-only operation, once its bank is seen quiet after the sample
+     - once its bank is seen quiet after the sample
    * - Open read
      - a ReadShared, ReadUnique or Upgrade, from the request buffer write until its bank's
        notice that it was granted, or its answer
@@ -197,8 +195,10 @@ write replaces (``iv_bank_owners``). A read accepted before an operation is visi
 the crossbar register take three cycles. A grant of E raises the bank's owner flag in
 ``quiet`` a cycle before the read's notice takes the read out of it. A bank seen quiet after
 the sample has granted every older read without leaving an owner, and a later read of the
-operation's line is ordered behind it, so a head-only operation can no longer take effect
-late. The clear mask is formed from the oldest risky operation, found by a minimum tree over
+operation's head is ordered behind it. A chain never leaves its bank, so the flag covers every
+bucket of the walk. Only a read accepted after the operation can give an L1 a later bucket
+before the walk reaches it, a pair that the interface specification (section 7.2) leaves in
+either order. The clear mask is formed from the oldest risky operation, found by a minimum tree over
 the issue numbers.
 
 At decide, a hash operation that has not yet taken a HASH entry and is not clear parks on the
@@ -213,9 +213,8 @@ waiters parked on its later buckets. An insert or upsert that is not clear is he
 on the hold list instead (section 5.3), which also replays its head when the port clears it.
 Counted, it would hold back the allocation of younger walks that keep their entries, while the
 older operation it waits for might need one of them. Resident probe traffic with no L1 owner is
-never held,
-and traffic with owners or deep chains is held per port behind the operations that may be
-late.
+never held, and traffic in a bank with owners or open reads is held per port behind the
+operations that may be late.
 
 A held answer holds no crossbar, queue or credit resource, and hash answers are left out of the
 snoop-after-response count (section 6), so a held answer never delays the snoop that an older

@@ -1271,7 +1271,9 @@ operations of its port, after it.
 
 A plain request to a bucket other than the head and a hash operation of its chain are the one
 pair that such an order may place against acceptance order, and against the port's issue order
-when both come from one port. The exception exists because a walk learns a chain's later
+when both come from one port. A store to such a bucket, made by an L1 that was granted the line
+by a request accepted after the hash operation, may be seen by the hash operation after younger
+hash operations of its port have taken effect. The exception exists because a walk learns a chain's later
 buckets only as it reads them, so ordering plain requests to those lines behind every walk
 would hold every request to an overflow line of a bank behind that bank's walks. An engine that
 needs its plain request ordered after its own hash operation waits for that operation's
