@@ -86,7 +86,8 @@ The units are built from the sub-modules listed below.
      - ``iv_port_accept`` (acceptance, credits, request IDs, local ERROR answers),
        ``iv_port_addr`` (CRC-32, bucket address, bank select), ``iv_port_req_buf`` (request
        beats, per-bank oldest offer), ``iv_port_rsp`` (response merge, hash answer order,
-       output register), ``iv_port_snoop`` (snoop and snoop-answer buffers)
+       output register), ``iv_port_turn`` (hash order, with ``iv_port_turn_min``),
+       ``iv_port_snoop`` (snoop and snoop-answer buffers)
    * - ``iv_xbar``
      - ``iv_xbar_req`` (acceptance-ordered select per bank), ``iv_xbar_snp`` (snoop
        multicast), ``iv_xbar_merge`` (response and snoop-answer merges)
@@ -100,7 +101,8 @@ The units are built from the sub-modules listed below.
        B6, fill buffer), ``iv_bank_hash`` (bucket passes, recirculation buffer and ``iv_hash``),
        ``iv_bank_atomic``, ``iv_bank_io`` (host write strobes and merge), ``iv_bank_late``
        (late rewrites), ``iv_bank_merge`` (response, commit and snoop data merge),
-       ``iv_bank_order`` (allocation order), ``iv_bank_err`` (error event merge)
+       ``iv_bank_order`` (allocation order), ``iv_bank_owners`` (count of exclusive ways),
+       ``iv_bank_err`` (error event merge)
    * - ``iv_mshr``
      - ``iv_mshr_lookup`` (lookups for decide), ``iv_mshr_lists`` (replay buffer and wait
        lists), ``iv_mshr_offer`` (drain, snoop data and sweep offers), ``iv_mshr_pick`` (snoop
@@ -155,13 +157,64 @@ arrives and waits in its slot until its ID reaches the head, and the held answer
 per cycle. Line, atomic and pin answers pass the held ones. The queue, the slots and the release
 are checked by ``iv_port_rsp_chk``.
 
-Holding a younger answer only moves its response later, so its request-to-response interval then
-covers the older operation's effect, and the serial order can place it behind the older one as
-the interface specification's row on hash operations of one port requires (section 7.2). This
-covers every younger operation whose effect is seen only through its own answer, as for a
-Probe. A younger update that another port reads, with that read answered before the older
-operation of the first port takes effect, is not covered, because the update itself has already
-taken effect in its bank.
+The effects of a port's hash operations are ordered by ``iv_port_turn``. The only event outside
+acceptance order that a hash operation can see is a store that an L1 makes to a line it owns
+before the recall reaches it, so an operation can take effect late only when it recalls an L1
+owner or waits behind one that does. The port therefore holds a younger operation only behind
+an older one that may still take effect late.
+
+Every open hash operation of the port (from issue until it is settled) has an issue number and
+a risky flag, and the port sends a clear bit per request ID, from a register, to every bank.
+An operation is clear when no open operation older than it is risky. The oldest open operation
+is always clear. The flags and events are listed below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Item
+     - Rule
+   * - Settled
+     - by the bank's settle notice (port, ID) when the operation reads the last bucket its chain
+       limit allows at decide with nothing to wait for, or by its answer reaching the port
+   * - Risky at the sample
+     - three cycles after the request buffer write, when the operation's bank has a way with the
+       exclusive flag or an open read. Until the sample the operation counts as risky
+   * - Safe again
+     - once its bank is seen quiet after the sample
+   * - Open read
+     - a ReadShared, ReadUnique or Upgrade, from the request buffer write until its bank's
+       notice that it was granted, or its answer
+   * - ``quiet`` per bank
+     - no exclusive way and no open read, registered in the crossbar from the banks' owner
+       flags and the ports' open-read banks
+
+Each bank counts the ways whose state has the exclusive flag, from the row that every state
+write replaces (``iv_bank_owners``). A read accepted before an operation is visible in
+``quiet`` by the sample, because the port's request buffer write, the open-read register and
+the crossbar register take three cycles. A grant of E raises the bank's owner flag in
+``quiet`` a cycle before the read's notice takes the read out of it. A bank seen quiet after
+the sample has granted every older read without leaving an owner, and a later read of the
+operation's head is ordered behind it. A chain never leaves its bank, so the flag covers every
+bucket of the walk. Only a read accepted after the operation can give an L1 a later bucket
+before the walk reaches it, a pair that the interface specification (section 7.2) leaves in
+either order. The clear mask is formed from the oldest risky operation, found by a minimum tree over
+the issue numbers.
+
+At decide, a hash operation that has not yet taken a HASH entry and is not clear parks on the
+bank's order list before it takes any lock, entry, fill or recall. The list is a set: every
+waiter records its port and ID and is launched once its clear bit is set, whatever the other
+waiters wait for. An operation stays clear until it is settled, so a waiter never parks there
+twice, and its later bucket passes are not checked. Every wait is for an older operation of
+the same port, and nothing that holds an entry or a lock waits on the order list, so the list
+adds no deadlock. A request that meets an order waiter on its line waits on the resource
+list, which every departure from the order list wakes, and a walk does not wait for order
+waiters parked on its later buckets. An insert or upsert that is not clear is held uncounted
+on the hold list instead (section 5.3), which also replays its head when the port clears it.
+Counted, it would hold back the allocation of younger walks that keep their entries, while the
+older operation it waits for might need one of them. Resident probe traffic with no L1 owner is
+never held, and traffic in a bank with owners or open reads is held per port behind the
+operations that may be late.
 
 A held answer holds no crossbar, queue or credit resource, and hash answers are left out of the
 snoop-after-response count (section 6), so a held answer never delays the snoop that an older
@@ -358,6 +411,9 @@ the sets as they stood at the event. The lists count such a wake as armed in the
 arrives, which is the cycle a registered armed flag would have shown, so replays keep their
 cycles.
 
+A hash operation that its port has not cleared waits on the order list (section 3). It holds
+nothing, and it is launched when its port clears it, not in list order.
+
 A pin request whose turn has not come waits on the bank's turn list (section 8.4). The list is
 in ticket order and replays its head once per turn advance. Only pin requests join it, so a
 request to the same line follows a waiter on the resource list instead, and every departure
@@ -509,11 +565,13 @@ free.
 
 The request crossbar delivers to each bank in acceptance order, and within a bank requests to one
 line and operations on one chain take effect in arrival order. Lines and chains of different
-banks are disjoint. Acceptance order is therefore a valid serial order, with the one exception
-that the interface specification (section 7.2) allows. A plain request to a bucket other than a
-chain's head can take effect before a hash operation of that chain, a plain Probe included,
-that was accepted earlier and is still walking, because the bank learns which lines a chain
-holds only as the walk reads them.
+banks are disjoint. Acceptance order is therefore a valid serial order, with two departures. A
+hash operation that recalls an L1 owner takes effect after the owner's last store, and its
+port (section 3) holds every younger hash operation of the port until then. A plain
+request to a bucket other than a chain's head can take effect before a hash operation of that
+chain, a plain Probe included, that was accepted earlier and is still walking, because the bank
+learns which lines a chain holds only as the walk reads them. The interface specification
+(section 7.2) allows the second.
 
 Deadlock freedom rests on four rules. Snoop answers, AXI read data, AXI write responses and
 delivery notices are always consumed without waiting on new requests. Every transaction completes
@@ -521,7 +579,8 @@ with only these, data-array slots, victim ways freed by other transactions, its 
 buffer entry and its recirculation slot. New requests are admitted only with their parking space
 reserved. The engines follow the rules of the interface specification. A walk that waits for its
 allocation turn also needs every older insert and upsert of its bank to take its line or be
-answered, and section 7.4 shows that the oldest one always can.
+answered, and section 7.4 shows that the oldest one always can. An operation on the order list
+holds nothing and waits only for older operations of its port.
 
 6 Coherence
 ===========
@@ -1398,6 +1457,12 @@ under the rules below.
    * - ``delivered[b]``
      - one-cycle pulse when the engine accepts the last beat of a response from bank ``b``,
        except a hash answer
+   * - ``clear``, ``read_banks``
+     - from registers: the hash operations clear to take effect, one bit per request ID, and
+       the banks of the port's open reads
+   * - ``settled``, ``quiet``
+     - one bit per request ID, decoded by the crossbar from the banks' registered settle
+       notices, and one bit per bank from a crossbar register
    * - ``snp``, ``snpr``
      - snoop to the port (bank, line, kind), and answers (port, line, state, two contiguous
        data beats for M)
@@ -1405,7 +1470,9 @@ under the rules below.
 11.2 Crossbar to Bank
 ---------------------
 
-The bank receives beats in exact acceptance order and a ``delivered`` bit per engine port. A snoop
+The bank receives beats in exact acceptance order and a ``delivered`` bit per engine port. It
+receives every port's clear mask as wires from the ports' registers, and sends its settle
+notice and exclusive-way flag from registers. A snoop
 request is a multicast with a target mask, held stable until ``snp_ready``, which means that
 the crossbar has taken it into its own hold register. The beats of one snoop answer are
 contiguous.

@@ -577,12 +577,7 @@ MAIN += [entry(build, test) for test in SWEEP_TOP for build in ("small", "mid")]
 # walks, pins, atomics and bucket writes on chains of two to four buckets
 PIN_STRESS = ["PinOrderStress", "PinOrderStressHash"]
 STRESS_KNOWN = {}
-STRESS_KNOWN_CASE = {
-    "PinOrderCaseUpdateRead": "port 3's Delete takes effect in its bank before port 3's older "
-                              "Probe in the other bank, which returns a store made after port "
-                              "2's Probe saw the Delete (7.2, hash operations of one port, an "
-                              "update read by another port)",
-}
+STRESS_KNOWN_CASE = {}
 
 
 def stress_entry(build, test, seed, ops):
@@ -679,10 +674,7 @@ MAIN += [entry(build, "PortOrderAcrossBanks") for build in ("small", "default")]
 LONG += [
     entry("small", "PortOrderRandom", seed=seed, env={"IVTB_OPS": "40"}) for seed in (222, 223)
 ]
-KNOWN_ISSUES["PortOrderAcrossBanks"] = (
-    "a port's Delete in one bank takes effect before its older Probe in another bank, which "
-    "then returns a store made after a third port saw the Delete (7.2, hash operations of "
-    "one port)")
-KNOWN_ISSUES["PortOrderRandom"] = (
-    "rounds in the shape of PortOrderAcrossBanks need an order that breaks port 0's issue "
-    "order of hash operations across banks (7.2, hash operations of one port)")
+
+# one port's Probe recalling a head in one bank, its Delete in the other
+TEST_MODULES.append("tests.test_hash_port_order")
+MAIN += [entry(build, "HashPortOrderRecall") for build in ("small", "default")]

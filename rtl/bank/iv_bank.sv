@@ -352,6 +352,10 @@ module iv_bank
   logic           [  TABLE_W-1:0] finish_table;
   logic                           pin_turn_walk_end;
   logic                           pin_turn_advance;
+  logic                           settle_valid;
+  logic [             PORT_W-1:0] settle_port;
+  logic [               ID_W-1:0] settle_id;
+  logic [        STATE_ROW_W-1:0] b3_state_row;
   logic                           start_valid;
   logic           [  TABLE_W-1:0] start_table;
   logic           [  TABLE_W-1:0] check_table;
@@ -431,6 +435,11 @@ module iv_bank
       .io_full           (io_full),
       .pin_turn_walk_end (pin_turn_walk_end),
       .pin_turn_advance  (pin_turn_advance),
+      .clear             (xbar.clear),
+      .b3_state_row      (b3_state_row),
+      .settle_valid      (settle_valid),
+      .settle_port       (settle_port),
+      .settle_id         (settle_id),
       .cmd               (cmd),
       .drain_done        (drain_done),
       .snpwr_done        (snpwr_done),
@@ -485,6 +494,38 @@ module iv_bank
       .count_valid       (lookup_count_valid),
       .count_event       (lookup_count_event)
   );
+
+  // ===========================================================================
+  // Lines an L1 may own
+  // ===========================================================================
+  iv_bank_owners #(
+      .NUM_WAYS(NUM_WAYS),
+      .NUM_SETS(NUM_SETS)
+  ) u_owners (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .b3_row       (b3_state_row),
+      .b4_state_we  (b4_state_we),
+      .b4_state_wrow(b4_state_wrow),
+      .owners       (xbar.owners)
+  );
+
+  // ===========================================================================
+  // Settle notices
+  // ===========================================================================
+  // The notice leaves from a register, because the crossbar decodes it into
+  // the port's settled flags.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      xbar.settle_valid <= 1'b0;
+      xbar.settle_port  <= '0;
+      xbar.settle_id    <= '0;
+    end else begin
+      xbar.settle_valid <= settle_valid;
+      xbar.settle_port  <= settle_port;
+      xbar.settle_id    <= settle_id;
+    end
+  end
 
   // ===========================================================================
   // B4 to B6 data
@@ -914,6 +955,7 @@ module iv_bank
       .walk_done_late      (walk_done_late),
       .walk_done_late_entry(walk_done_late_entry),
       .pin_turn_advance    (pin_turn_advance),
+      .clear               (xbar.clear),
       .maint_finish        (sweep_finish),
       .maint_finish_entry  (sweep_entry),
       .wb_keep             (sweep_keep),

@@ -18,6 +18,14 @@ interface iv_bank_xbar_if;
   // delivery notices per engine port
   logic [MAX_PORTS-1:0] delivered;
 
+  // settle notices, every port's hash operations clear to take effect, and
+  // whether an L1 may own a line of the bank
+  logic                 settle_valid;
+  logic [   PORT_W-1:0] settle_port;
+  logic [     ID_W-1:0] settle_id;
+  logic [MAX_PORTS-1:0][NUM_IDS-1:0] clear;
+  logic                 owners;
+
   // snoop multicast and answers
   logic                 snp_valid;
   iv_snp_req_t          snp_req;
@@ -34,6 +42,11 @@ interface iv_bank_xbar_if;
       output rsp_beat,
       input rsp_ready,
       input delivered,
+      output settle_valid,
+      output settle_port,
+      output settle_id,
+      input clear,
+      output owners,
       output snp_valid,
       output snp_req,
       input snp_ready,
@@ -71,6 +84,11 @@ interface iv_bank_xbar_if;
       input rsp_beat,
       output rsp_ready,
       output delivered,
+      input settle_valid,
+      input settle_port,
+      input settle_id,
+      output clear,
+      input owners,
       input snp_valid,
       input snp_req,
       output snp_ready,

@@ -24,6 +24,13 @@ interface iv_port_xbar_if #(
   // delivery notice: the requester accepted the last beat of a bank's response
   logic         [NUM_BANKS-1:0] delivered;
 
+  // hash order: operations clear to take effect, settle notices, banks of
+  // open reads, and banks where no L1 may own a line
+  logic         [  NUM_IDS-1:0] clear;
+  logic         [  NUM_IDS-1:0] settled;
+  logic         [NUM_BANKS-1:0] read_banks;
+  logic         [NUM_BANKS-1:0] quiet;
+
   // snoops and their answers
   logic                         snp_valid;
   iv_snp_msg_t                  snp;
@@ -42,6 +49,10 @@ interface iv_port_xbar_if #(
       input rsp_beat,
       output rsp_ready,
       output delivered,
+      output clear,
+      input settled,
+      output read_banks,
+      input quiet,
       input snp_valid,
       input snp,
       output snp_ready,
@@ -60,6 +71,10 @@ interface iv_port_xbar_if #(
       output rsp_beat,
       input rsp_ready,
       input delivered,
+      input clear,
+      output settled,
+      input read_banks,
+      output quiet,
       output snp_valid,
       output snp,
       input snp_ready,

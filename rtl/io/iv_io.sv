@@ -217,6 +217,10 @@ module iv_io
   assign xbar.snpr_valid = 1'b0;
   assign xbar.snpr_beat  = '0;
 
+  // no hash operations and no reads that grant E
+  assign xbar.clear      = '0;
+  assign xbar.read_banks = '0;
+
   // ===========================================================================
   // FIXED burst events
   // ===========================================================================

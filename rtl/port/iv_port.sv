@@ -278,6 +278,38 @@ module iv_port
   );
 
   // ---------------------------------------------------------------------------
+  // Hash turn
+  // ---------------------------------------------------------------------------
+  logic hash_answer;
+  logic read_answer;
+
+  assign hash_answer = rsp_valid && rsp_ready && is_hash_op(rsp_beat.opcode);
+  assign read_answer = rsp_valid && rsp_ready && rsp_beat.last &&
+      ((rsp_beat.opcode == OP_READ_SHARED) || (rsp_beat.opcode == OP_READ_UNIQUE) ||
+      (rsp_beat.opcode == OP_UPGRADE));
+
+  iv_port_turn #(
+      .NUM_BANKS(NUM_BANKS)
+  ) u_turn (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .hash_issue   (hash_issue),
+      .hash_issue_id(take_id),
+      .notice       (xbar.settled),
+      .answer       (hash_answer),
+      .answer_id    (rsp_beat.id),
+      .commit_valid (commit_valid),
+      .commit_id    (commit_header.id),
+      .commit_opcode(commit_header.opcode),
+      .commit_bank  (commit_bank),
+      .read_answer  (read_answer),
+      .read_answer_id(rsp_beat.id),
+      .quiet        (xbar.quiet),
+      .clear        (xbar.clear),
+      .read_banks   (xbar.read_banks)
+  );
+
+  // ---------------------------------------------------------------------------
   // Snoops
   // ---------------------------------------------------------------------------
   iv_port_snoop #(

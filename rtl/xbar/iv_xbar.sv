@@ -71,6 +71,12 @@ module iv_xbar
   logic             [NUM_BANKS-1:0]                out_snpr_ready;
 
   logic             [NUM_PORTS-1:0][NUM_BANKS-1:0] delivered;
+  logic             [NUM_PORTS-1:0][  NUM_IDS-1:0] port_clear;
+  logic             [NUM_BANKS-1:0]                bank_settle_valid;
+  logic             [NUM_BANKS-1:0][   PORT_W-1:0] bank_settle_port;
+  logic             [NUM_BANKS-1:0][     ID_W-1:0] bank_settle_id;
+  logic             [NUM_BANKS-1:0]                bank_owners;
+  logic             [NUM_PORTS-1:0][NUM_BANKS-1:0] port_read_banks;
   logic             [NUM_BANKS-1:0][MAX_PORTS-1:0] bank_delivered;
 
   for (genvar s = 0; s < NUM_SRCS; s++) begin : g_src_io
@@ -93,6 +99,9 @@ module iv_xbar
     assign src[p].snpr_ready = snpr_ready[p];
     assign delivered[p]      = src[p].delivered;
   end
+
+  // The host port sends no hash operations and has no turn.
+  assign src[IO_INDEX].settled = '0;
 
   // The host port caches nothing, so it gets no snoops, sends no answers and
   // its delivery notices are not needed.
@@ -233,6 +242,64 @@ module iv_xbar
       end
     end
     assign bank[b].delivered = bank_delivered[b];
+  end
+
+  // ---------------------------------------------------------------------------
+  // Hash turns and settle notices
+  // ---------------------------------------------------------------------------
+  // Each bank sends at most one notice per cycle from a register, and a port
+  // takes the notices of every bank in the same cycle.
+  logic [NUM_PORTS-1:0][NUM_IDS-1:0] port_settled;
+
+  always_comb begin
+    port_settled = '0;
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        if (bank_settle_valid[b] && bank_settle_port[b] == PORT_W'(p)) begin
+          port_settled[p][bank_settle_id[b]] = 1'b1;
+        end
+      end
+    end
+  end
+
+  // Per bank, no L1 owns a line and no read that may grant E is open. The
+  // flags are formed from registers at both ends and registered here, so a
+  // port sees them two cycles after the events they reflect.
+  logic [NUM_BANKS-1:0] read_open;
+  logic [NUM_BANKS-1:0] bank_quiet;
+  logic [NUM_BANKS-1:0] quiet;
+
+  always_comb begin
+    read_open = '0;
+    for (int p = 0; p < NUM_PORTS; p++) read_open = read_open | port_read_banks[p];
+  end
+
+  assign bank_quiet = ~bank_owners & ~read_open;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) quiet <= '0;
+    else quiet <= bank_quiet;
+  end
+
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_turn_src
+    assign src[p].settled     = port_settled[p];
+    assign src[p].quiet       = quiet;
+    assign port_clear[p]      = src[p].clear;
+    assign port_read_banks[p] = src[p].read_banks;
+  end
+
+  for (genvar b = 0; b < NUM_BANKS; b++) begin : g_turn
+    assign bank_settle_valid[b] = bank[b].settle_valid;
+    assign bank_settle_port[b]  = bank[b].settle_port;
+    assign bank_settle_id[b]    = bank[b].settle_id;
+    assign bank_owners[b]       = bank[b].owners;
+    for (genvar p = 0; p < MAX_PORTS; p++) begin : g_port
+      if (p < NUM_PORTS) begin : g_used
+        assign bank[b].clear[p] = port_clear[p];
+      end else begin : g_unused
+        assign bank[b].clear[p] = '0;
+      end
+    end
   end
 
   // ---------------------------------------------------------------------------
