@@ -10,7 +10,8 @@ module iv_age_matrix #(
     input  logic [N-1:0] alloc,
     input  logic [N-1:0] free,
     input  logic [N-1:0] req,
-    output logic [N-1:0] oldest
+    output logic [N-1:0] oldest,
+    output logic [N-1:0] blocked
 );
 
   // older[i][j] set: entry i entered before entry j
@@ -41,15 +42,16 @@ module iv_age_matrix #(
   // ---------------------------------------------------------------------------
   // Oldest requester
   // ---------------------------------------------------------------------------
+  // An entry is blocked by any older requester, whether it requests or not.
   always_comb begin
     for (int i = 0; i < N; i++) begin
-      logic blocked;
-      blocked = 1'b0;
+      blocked[i] = 1'b0;
       for (int j = 0; j < N; j++) begin
-        if (j != i) blocked = blocked || (req[j] && older[j][i]);
+        if (j != i) blocked[i] = blocked[i] || (req[j] && older[j][i]);
       end
-      oldest[i] = req[i] && !blocked;
     end
   end
+
+  assign oldest = req & ~blocked;
 
 endmodule

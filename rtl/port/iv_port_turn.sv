@@ -38,19 +38,16 @@ module iv_port_turn
     output logic [NUM_BANKS-1:0] read_banks
 );
 
-  localparam int SEQ_W = ID_W + 1;
-  localparam int KEY_W = SEQ_W + 1;
   localparam int SAMPLE_DELAY = 3;
 
   // ===========================================================================
   // Hash operations in flight
   // ===========================================================================
   // An operation is open from issue until it is settled by a bank's notice or
-  // by its answer. Issue numbers order the open ones, at most NUM_IDS apart.
+  // by its answer.
   logic [  NUM_IDS-1:0] open;
   logic [  NUM_IDS-1:0] settle_now;
-  logic [    SEQ_W-1:0] next_seq;
-  logic [    SEQ_W-1:0] seq       [NUM_IDS];
+  logic [  NUM_IDS-1:0] issue_now;
   logic [   BANK_W-1:0] id_bank   [NUM_IDS];
   logic [  NUM_IDS-1:0] risky;
   logic [  NUM_IDS-1:0] sampled;
@@ -61,8 +58,12 @@ module iv_port_turn
     if (answer) settle_now[answer_id] = 1'b1;
   end
 
+  always_comb begin
+    issue_now = '0;
+    if (hash_issue) issue_now[hash_issue_id] = 1'b1;
+  end
+
   always_ff @(posedge clk) begin
-    if (hash_issue) seq[hash_issue_id] <= next_seq;
     if (commit_valid) id_bank[commit_id] <= commit_bank;
   end
 
@@ -123,12 +124,10 @@ module iv_port_turn
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      next_seq <= '0;
       open     <= '0;
       risky    <= '0;
       sampled  <= '0;
     end else begin
-      if (hash_issue) next_seq <= next_seq + 1'b1;
       for (int i = 0; i < NUM_IDS; i++) begin
         if (hash_issue && hash_issue_id == ID_W'(i)) begin
           open[i]     <= 1'b1;
@@ -150,31 +149,33 @@ module iv_port_turn
   // ===========================================================================
   // Operations clear to take effect
   // ===========================================================================
-  // The gate is the oldest open operation that is risky or not yet sampled.
-  // It and every older open operation may take effect, so an operation waits
-  // only for older ones that may still take effect late.
-  logic [KEY_W-1:0] key      [NUM_IDS];
-  logic [SEQ_W-1:0] age      [NUM_IDS];
-  logic [KEY_W-1:0] gate;
+  // An operation may take effect once no older open operation of the port is
+  // risky or not yet sampled. The age matrix keeps issue order, so the test
+  // is one AND-OR term per operation.
+  logic [NUM_IDS-1:0] blocking;
+  logic [NUM_IDS-1:0] blocked;
   logic [NUM_IDS-1:0] clear_next;
 
-  for (genvar i = 0; i < NUM_IDS; i++) begin : g_key
-    assign age[i] = seq[i] - next_seq;
-    assign key[i] = (open[i] && (risky[i] || !sampled[i])) ? {1'b0, age[i]} : '1;
-  end
+  // The oldest blocker is not needed here.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [NUM_IDS-1:0] oldest_blocking;
+  /* verilator lint_on UNUSEDSIGNAL */
 
-  iv_port_turn_min #(
-      .WIDTH(KEY_W),
-      .COUNT(NUM_IDS)
-  ) u_gate (
-      .keys   (key),
-      .minimum(gate)
+  assign blocking = open & (risky | ~sampled);
+
+  iv_age_matrix #(
+      .N(NUM_IDS)
+  ) u_order (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .alloc  (issue_now),
+      .free   (settle_now),
+      .req    (blocking),
+      .oldest (oldest_blocking),
+      .blocked(blocked)
   );
 
-  for (genvar i = 0; i < NUM_IDS; i++) begin : g_clear
-    assign clear_next[i] = open[i] && !settle_now[i] &&
-        (gate[KEY_W-1] || age[i] <= gate[SEQ_W-1:0]);
-  end
+  assign clear_next = open & ~settle_now & ~blocked;
 
   always_ff @(posedge clk) begin
     if (!rst_n) clear <= '0;

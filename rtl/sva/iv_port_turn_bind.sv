@@ -13,7 +13,5 @@ bind iv_port_turn iv_port_turn_chk u_port_turn_chk (
     .read_open    (read_open),
     .risky        (risky),
     .sampled      (sampled),
-    .seq          (seq),
-    .next_seq     (next_seq),
     .clear_next   (clear_next)
 );

@@ -16,8 +16,6 @@ module iv_port_turn_chk
     input logic [NUM_IDS-1:0] read_open,
     input logic [NUM_IDS-1:0] risky,
     input logic [NUM_IDS-1:0] sampled,
-    input logic [   ID_W:0]   seq        [NUM_IDS],
-    input logic [   ID_W:0]   next_seq,
     input logic [NUM_IDS-1:0] clear_next
 );
 
@@ -29,6 +27,23 @@ module iv_port_turn_chk
       .rst_n (rst_n),
       .active(active)
   );
+
+  // ===========================================================================
+  // Issue numbers
+  // ===========================================================================
+  // The checker numbers the operations itself, so the order it judges by is
+  // independent of the age matrix of the design.
+  logic [ID_W:0] seq[NUM_IDS];
+  logic [ID_W:0] next_seq;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      next_seq <= '0;
+    end else if (hash_issue) begin
+      seq[hash_issue_id] <= next_seq;
+      next_seq <= next_seq + 1'b1;
+    end
+  end
 
   // ===========================================================================
   // Open operations

@@ -13,6 +13,7 @@ module tb_age_matrix;
   logic [N-1:0] free;
   logic [N-1:0] req;
   logic [N-1:0] oldest;
+  logic [N-1:0] blocked;
   logic [N-1:0] rr_req;
   logic [N-1:0] rr_grant;
   logic         rr_advance;
@@ -24,8 +25,9 @@ module tb_age_matrix;
       .rst_n (rst_n),
       .alloc (alloc),
       .free  (free),
-      .req   (req),
-      .oldest(oldest)
+      .req    (req),
+      .oldest (oldest),
+      .blocked(blocked)
   );
 
   iv_rr_arb #(
@@ -61,6 +63,18 @@ module tb_age_matrix;
       if (requests[i] && (best < 0 || stamp[i] < stamp[best])) best = i;
     end
     return (best < 0) ? '0 : N'(1) << best;
+  endfunction
+
+  // every valid entry with an older requester
+  function automatic logic [N-1:0] expected_blocked(logic [N-1:0] requests);
+    logic [N-1:0] result;
+    result = '0;
+    for (int i = 0; i < N; i++) begin
+      for (int j = 0; j < N; j++) begin
+        if (valid[i] && requests[j] && j != i && stamp[j] < stamp[i]) result[i] = 1'b1;
+      end
+    end
+    return result;
   endfunction
 
   function automatic logic [N-1:0] expected_grant(logic [N-1:0] requests);
@@ -104,6 +118,10 @@ module tb_age_matrix;
       #1;
       if (oldest !== expected_oldest(req)) begin
         $error("age: req %b oldest %b, expected %b", req, oldest, expected_oldest(req));
+        errors++;
+      end
+      if ((blocked & valid) !== expected_blocked(req)) begin
+        $error("age: req %b blocked %b, expected %b", req, blocked & valid, expected_blocked(req));
         errors++;
       end
       if (req != '0) age_checks++;
