@@ -86,7 +86,7 @@ The units are built from the sub-modules listed below.
      - ``iv_port_accept`` (acceptance, credits, request IDs, local ERROR answers),
        ``iv_port_addr`` (CRC-32, bucket address, bank select), ``iv_port_req_buf`` (request
        beats, per-bank oldest offer), ``iv_port_rsp`` (response merge, hash answer order,
-       output register), ``iv_port_turn`` (hash order, with ``iv_port_turn_min``),
+       output register), ``iv_port_turn`` (hash order, with ``iv_age_matrix``),
        ``iv_port_snoop`` (snoop and snoop-answer buffers)
    * - ``iv_xbar``
      - ``iv_xbar_req`` (acceptance-ordered select per bank), ``iv_xbar_snp`` (snoop
@@ -163,8 +163,8 @@ before the recall reaches it, so an operation can take effect late only when it 
 owner or waits behind one that does. The port therefore holds a younger operation only behind
 an older one that may still take effect late.
 
-Every open hash operation of the port (from issue until it is settled) has an issue number and
-a risky flag, and the port sends a clear bit per request ID, from a register, to every bank.
+Every open hash operation of the port (from issue until it is settled) has a place in an age
+matrix and a risky flag, and the port sends a clear bit per request ID, from a register, to every bank.
 An operation is clear when no open operation older than it is risky. The oldest open operation
 is always clear. The flags and events are listed below.
 
@@ -175,8 +175,10 @@ is always clear. The flags and events are listed below.
    * - Item
      - Rule
    * - Settled
-     - by the bank's settle notice (port, ID) when the operation reads the last bucket its chain
-       limit allows at decide with nothing to wait for, or by its answer reaching the port
+     - by the bank's settle notice (port, ID) when a Probe without the pin flag reads the last
+       bucket its chain limit allows at decide with nothing to wait for, or by its answer
+       reaching the port. An update is settled by its answer, because the bucket it found is
+       unlocked until its rewrite pass
    * - Risky at the sample
      - three cycles after the request buffer write, when the operation's bank has a way with the
        exclusive flag or an open read. Until the sample the operation counts as risky
@@ -198,8 +200,8 @@ the sample has granted every older read without leaving an owner, and a later re
 operation's head is ordered behind it. A chain never leaves its bank, so the flag covers every
 bucket of the walk. Only a read accepted after the operation can give an L1 a later bucket
 before the walk reaches it, a pair that the interface specification (section 7.2) leaves in
-either order. The clear mask is formed from the oldest risky operation, found by a minimum tree over
-the issue numbers.
+either order. The clear mask is one AND-OR term per request ID over the age matrix's row of
+older operations, so it fits one cycle.
 
 At decide, a hash operation that has not yet taken a HASH entry and is not clear parks on the
 bank's order list before it takes any lock, entry, fill or recall. The list is a set: every

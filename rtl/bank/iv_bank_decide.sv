@@ -699,14 +699,15 @@ module iv_bank_decide
   // ---------------------------------------------------------------------------
   // Settle notices
   // ---------------------------------------------------------------------------
-  // A hash operation's effect is fixed when it reads the last bucket its
-  // chain limit allows with nothing to wait for. Any other one is settled by
-  // its answer at the port. The same notice tells the port that a read has
-  // been granted, after which any E it took counts among the bank's owners.
+  // A Probe's effect is fixed when it reads the last bucket its chain limit
+  // allows with nothing to wait for. An update is settled by its answer at
+  // the port, because the bucket it found is unlocked until its rewrite pass.
+  // The same notice tells the port that a read has been granted, after which
+  // any E it took counts among the bank's owners.
   logic hash_settle;
   logic read_commit;
 
-  assign hash_settle = is_lead && from_engine && is_hash_op(req.opcode) && (passes || update_go) &&
+  assign hash_settle = is_lead && from_engine && is_hash_op(req.opcode) && passes &&
       (b3_flit.walk.step == STEP_WALK) && !b3_flit.walk.rewrite && !b3_flit.walk.pin_pass &&
       (b3_flit.walk.depth == req.chain_limit_m1);
   assign read_commit = responds && from_engine && is_read;
