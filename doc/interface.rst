@@ -990,7 +990,9 @@ The block relies on the engines following the rules below. A test that breaks th
 nothing about the block.
 
 * An engine accepts responses and snoops without waiting for any of its own requests. It
-  reserves room for the response of every ID in use.
+  reserves room for the response of every ID in use. It takes and answers a snoop without
+  waiting for a response of the block, to itself or to another engine, because a response
+  can wait for that snoop's answer.
 * An engine keeps at most one coherent request (ReadShared, ReadUnique, Upgrade, WriteBack or
   Evict) outstanding per line.
 * After sending a WriteBack an engine keeps the line in its write-back buffer and answers any

@@ -157,6 +157,19 @@ class PortOrderTest(HashTest):
         await self.store(port, line, word, value)
         return Event.store(port, line, word, value, self.bench.cycle)
 
+    async def until_answered(self, trigger, requests, quiet=300):
+        """Waits for trigger, or until no request has been answered for a
+        while, as when every one left waits for a held-back snoop."""
+        bench = self.bench
+        count, since = -1, bench.cycle
+        while not trigger.done:
+            answered = sum(r.done for r in requests)
+            if answered != count:
+                count, since = answered, bench.cycle
+            elif bench.cycle - since > quiet:
+                return
+            await bench.cycles(1)
+
     def judge_events(self, what, events):
         for event in sorted(events, key=lambda e: (e.accept, e.port)):
             self.logger.info(f"{what}: {event}")
@@ -181,7 +194,8 @@ class PortOrderAcrossBanks(PortOrderTest):
     in bank 1 holding key B, both with limit 1. Port 2 holds HA Modified
     with payload 2 for A and takes no snoop. Port 0 probes A, and deletes B
     30 cycles later. Port 1 probes B 40 cycles after that. Once port 1 is
-    answered, port 2 stores payload 3 for A and then takes the Downgrade.
+    answered, or nothing has been answered for a while, port 2 stores
+    payload 3 for A and then takes the Downgrade.
     Port 0's Probe was issued before its Delete, which precedes port 1's
     answer if that is MISS, which precedes the store, so no order that keeps
     port 0's issue order lets the Probe see payload 3."""
@@ -211,14 +225,17 @@ class PortOrderAcrossBanks(PortOrderTest):
                               at_cycle=await self.sent(probe) + PROBE_TO_DELETE)
         reader = self.send_op(1, hx.PROBE, TABLE_B, KEY_B,
                               at_cycle=await self.sent(delete) + DELETE_TO_PROBE)
-        await self.done([reader], ROUND_LIMIT)
+        # An engine answers snoops without waiting for the block's responses
+        # (section 5.7), so port 2 holds its snoop back only until port 1 is
+        # answered or nothing has been answered for a while.
+        await self.until_answered(reader, [probe, delete, reader])
 
         # port 2 writes payload 3, then takes the Downgrade
         self.expect(owner.state(head_a) == M and not probe.done,
                     f"port {OWNER} lost HA before port 1 was answered, the case is not reached")
         store = await self.store_at(OWNER, head_a, word, 3)
         owner.config.snp_stall = 0.0
-        await self.done([probe, delete], ROUND_LIMIT)
+        await self.done([probe, delete, reader], ROUND_LIMIT)
 
         events = [Event.hash_op(r) for r in (probe, delete, reader)] + [store]
         judge, fault = self.judge_events("port order across banks", events)
@@ -264,19 +281,6 @@ class PortOrderRandom(PortOrderTest):
                 faults.append(fault)
                 self.logger.error(fault)
         self.expect(not faults, f"{len(faults)} of {rounds} rounds fail: " + " | ".join(faults))
-
-    async def until_answered(self, trigger, requests, quiet=300):
-        """Waits for trigger, or until no request has been answered for a
-        while, as when every one left waits for a held-back snoop."""
-        bench = self.bench
-        count, since = -1, bench.cycle
-        while not trigger.done:
-            answered = sum(r.done for r in requests)
-            if answered != count:
-                count, since = answered, bench.cycle
-            elif bench.cycle - since > quiet:
-                return
-            await bench.cycles(1)
 
     async def round(self, index, rng):
         p, bench = self.params, self.bench
