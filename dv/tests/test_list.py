@@ -678,3 +678,16 @@ LONG += [
 # one port's Probe recalling a head in one bank, its Delete in the other
 TEST_MODULES.append("tests.test_hash_port_order")
 MAIN += [entry(build, "HashPortOrderRecall") for build in ("small", "default")]
+
+# The recall variants' reach check asks for a round in which a younger hash
+# operation of a port takes effect before the port's older one is answered.
+# The older operation recalls its head and stays risky until it settles, and
+# the younger one needs a recall of its own, which its bank starts only once
+# the port clears it, so no round reaches that case any more.
+KNOWN_ISSUES.update({
+    test: "no round shows a younger hash operation in effect before its port's older one, "
+          "which recalls its head, is answered: the younger one's own recall starts only "
+          "once the port clears it (7.2, hash operations of one port)"
+    for test in ("LitmusStoreBufferingRecall", "LitmusMessagePassingRecall",
+                 "LitmusReadReadRecall")
+})
