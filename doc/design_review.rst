@@ -239,3 +239,80 @@ the pin turn and reviewed in the same way. They are listed below with their reso
        ``PinWaiter`` tests, which build the case, the ``PinPass`` and ``PinWaitFlag`` tests for
        the pass rules, the bank bench's ``pin_gap`` variant, and fault M155 run against
        ``PinOrderCaseHandBack``
+
+3 Review of the Hash Order and Allocation Order
+===============================================
+
+The per-port hash order (a younger hash operation of a port waits in its bank while an older one
+may still take effect late) and the single allocation order of a bank's inserts and upserts were
+reviewed in the same way, from the requirements and the plan alone. The cases found are listed
+below with their resolution.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 7 38 9 30 16
+
+   * - Case
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - H-1
+     - Port 1's Probe recalls a head from an L1 that answers late, so port 1's younger Delete of
+       key x waits on bank 0's order list. Port 0's Probe of x finds bank 0 quiet, is not risky,
+       but waits behind that Delete on x's chain. Port 0's younger Delete in another bank is
+       cleared, takes effect and is read by a third port before the L1 stores. No serial order
+       keeps port 0's issue order. An insert held behind another port's held insert gives the
+       same case.
+     - high
+     - Open. A bank would count as not quiet while it holds an operation that waits for an
+       older risky one, which the ports must report like their open reads, and the report
+       itself must not keep every bank busy under probe traffic. Listed as a known issue.
+     - none
+   * - H-2
+     - A walk over a later bucket sees a write (an atomic, a host write, or a store of an L1 that
+       a younger request granted the bucket) made after a younger hash operation of its port
+       took effect and was read by another port. The bank's quiet flag covers the whole chain.
+     - high
+     - Not changed. The interface specification (section 7.2) leaves a plain request to a bucket
+       other than the head and a hash operation of its chain in either order while both are in
+       flight, which the requirement's linearizability does not allow. Listed as a known issue.
+     - ``PinOrderProbeAtomic`` (the pair itself)
+   * - H-3
+     - An UpsertAdd or Delete that finds its key in the last bucket its limit allows sent its
+       settle notice at the walking pass. The bucket is unlocked until the rewrite pass, so a
+       read can take it in E in between and the rewrite recalls a line whose owner stores after
+       younger operations of the port took effect.
+     - high
+     - An update is settled by its answer. Only a Probe without the pin flag is settled by the
+       bank's notice.
+     - none at the ports (the window is five to ten cycles and was not reached by a test)
+   * - H-4
+     - With reads streaming to every bank, or an L1 holding any line of a bank in E, no bank is
+       quiet and a port's hash operations are serialized, about 2.3 to 2.7 probes per cycle
+       for limit-1 tables against the 3.0 target, and a probe of a pinned head can wait for
+       every older probe of its port.
+     - medium
+     - Open. The section 16 tests (resident table, no owner) meet 3.0 and 160 cycles.
+       Listed as a known issue.
+     - ``ProbeThroughput``, ``PinnedLatency``
+   * - H-5
+     - A held insert waits for its port's clear on the hold list, whose head replays on a rise of
+       its clear bit. A flagged Probe that is not clear takes its pin ticket before it parks, so
+       it holds the bank's pin turn meanwhile. An uncorrectable state row can leave the bank's
+       owner count low.
+     - low
+     - Not changed. The flag is formed from the list's head, so a waiter that is already clear
+       when it becomes the head raises it (read in the RTL, not tested on its own). The pin ticket is kept at the first decide, so pin decisions
+       stay in acceptance order and the turn waits only for an older operation. The owner count
+       after an uncorrectable state row is listed as a known issue.
+     - ``AllocTurnPinHold``, ``AllocTurnRandom``
+   * - A-1
+     - Allocation order across tables: a held insert of one table, a counted insert of another
+       table behind a pin request whose turn waits for the held one's chain.
+     - high
+     - While any insert or upsert of a bank is held, every later one of the bank is held
+       behind it, so operations are counted in acceptance order. No fault was found in the
+       cases worked (one free line left, every entry taken, waits through two banks' hold lists).
+     - ``AllocTurnTables``, ``AllocTurnPinHold``, ``AllocTurnRandom``, the hold checker's
+       ``a_counted_in_order``
