@@ -40,7 +40,9 @@ prefetcher and the registers. What it does not yet meet is listed under Known is
 
 - Sixteen engine ports with credits, 32 request IDs each, protocol checks with local ERROR
   answers, descriptor lookup and the two-stage CRC-32 bucket address. Each port returns the
-  answers of its hash operations in issue order and every other answer as it arrives.
+  answers of its hash operations in issue order and every other answer as it arrives, and
+  lets a hash operation take effect only once no older one of the port may still take effect
+  late (an older one that recalls an L1 owner holds back the younger ones until it settles).
 - Request and response crossbars that deliver to each bank in global acceptance order, and a
   separate snoop path with multicast.
 - Banks with tag (parity), state (SECDED) and data (SECDED per 64 bits, poison) arrays,
@@ -60,9 +62,10 @@ prefetcher and the registers. What it does not yet meet is listed under Known is
   on both bucket beats, POISON on uncorrectable words and corrupt chain pointers, updates under a
   chain lock on the head and a pass lock on each rewritten bucket, L1 copies recalled first,
   version and upsert wrap, and new overflow buckets taken from per-bank bump pointers, written
-  whole and then linked. Inserts and upserts are held near the end of a region, and a walk
-  that needs a new bucket waits until every older insert and upsert of its bank has taken its
-  line or been answered, so TABLE_FULL and the buckets taken both follow acceptance order.
+  whole and then linked. Inserts and upserts are held near the end of a region, behind a held
+  one of any table, and a walk that needs a new bucket waits until every older insert and
+  upsert of its bank has taken its line or been answered, so TABLE_FULL and the buckets taken
+  both follow acceptance order.
   An overflow region whose end passes the top of the line address space ends there.
 - 64-bit atomics (ADD, AND, OR, XOR, SWAP, CAS, SMIN, SMAX, UMIN, UMAX) under a transaction
   entry, with every L1 copy invalidated first and POISON on an uncorrectable word.
@@ -193,18 +196,29 @@ The results below were measured by the make target named in each row, on the per
   A plain Probe locks nothing, and the bank learns a chain's later buckets only as the walk
   reads them, so an atomic to a later bucket that misses takes its own entry and can finish
   before the walk arrives (`PinOrderProbeAtomic`).
-- Hash order: a port returns its hash answers in issue order, which keeps one port's hash
-  operations in order whenever the younger one is seen only through its own answer. A younger
-  update that another port reads, with that read answered before an older hash operation of the
-  first port takes effect, breaks the issue order of hash operations of one port
-  (specification, section 7.2). `PinOrderCaseUpdateRead` reaches the case on the small build: a
-  Delete takes effect in its bank, another port reads it, and the port's older Probe in the other
-  bank then returns a store made after that read. It is listed as a known issue. The
-  linearizability check judges each bank, or each chain, on its own, so the random tests do not
-  check one port's issue order across banks or chains. That case and the nine litmus tests
-  (store buffering, message passing and independent reads on the heads of two chains in two
-  banks, each with the older operation slowed by a fetch, a recall or a walk's lock) test it
-  alone, and the litmus tests pass.
+- Hash order: a port lets a hash operation take effect only while no older hash operation of
+  the port may still take effect late, that is, one whose bank had an L1 owner or an open
+  ReadShared, ReadUnique or Upgrade when it entered and that has not settled (specification,
+  section 7.2). A design review of this rule (design review, section 3) found cases it does
+  not cover, and they stay open:
+  - an operation that is not risky itself but waits on its chain behind another port's
+    operation that waits for its own port (case H-1), or an insert held behind such an insert,
+    can still take effect after a younger operation of its port was read by another port;
+  - a walk's later bucket written while the walk is in flight (an atomic, a host write, or a
+    store of an L1 that a younger request granted the bucket) can be seen after younger
+    operations of the port took effect (case H-2, the pair that section 7.2 leaves free);
+  - with reads streaming to every bank, or an L1 holding any line of a bank in E, every bank
+    stays busy and each port's hash operations run one at a time, which the reviewers estimate
+    at 2.3 to 2.7 probes per cycle for single-bucket chains (case H-4). The section 16 tests
+    (`ProbeThroughput`, `PinnedLatency`) have no owner and meet their targets;
+  - a flagged Probe that waits for its port holds its bank's pin turn meanwhile, and a bank's
+    owner count after an uncorrectable state row is not recounted (case H-5).
+  The recall variants of the three litmus tests fail their reach check, which asks for a
+  younger operation in effect before the port's older one is answered: the younger one needs
+  a recall of its own, which its bank starts only once the port clears it. They are listed as
+  known issues in the test lists. The linearizability check of the random tests judges each
+  bank or chain on its own. One port's order across banks is checked by `PortOrderAcrossBanks`,
+  `PortOrderRandom`, `HashPortOrderRecall`, `PinOrderCaseUpdateRead` and the litmus tests.
 - Pins: a PIN that misses, and a flagged Probe while it walks, holds back every later pin
   request of its bank until it is decided, and the next waiter replays about five cycles after
   each decision. Flagged Probes, PIN and UNPIN traffic and UpsertAdds run at 0.33, 0.44 and 0.31
@@ -235,7 +249,9 @@ The results below were measured by the make target named in each row, on the per
   poisons no head, because the testbench memory keeps poison per line. Host same-ID order is
   checked per line by the model and across two lines only in `HostSameIdOrder`.
 - Inserts and upserts: at most `NUM_MSHRS` - 1 are counted in a bank at once (three on the
-  small build), and a walk that waits for its allocation turn keeps its chain lock.
+  small build), and a walk that waits for its allocation turn keeps its chain lock. While one
+  insert or upsert of a bank is held, every later one of the bank waits behind it, of any
+  table, so mixed-table insert traffic waits longer than its own table needs.
 - Full-size synthesis (`make synth`, commit 9487a83) misses 2.5 ns by 81 ps by its layout
   estimate. The estimate's latest path runs in bank 6 from the lookup stage's same-set flag into
   a link of the replay list (the deep-path family below), and its other misses are the two-cell
