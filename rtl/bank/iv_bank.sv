@@ -904,6 +904,7 @@ module iv_bank
   logic  [WB_ENTRIES-1:0] wb_busy;
 
   iv_mshr #(
+      .NUM_PORTS(NUM_PORTS),
       .NUM_WAYS (NUM_WAYS),
       .NUM_MSHRS(NUM_MSHRS),
       .RB_SLOTS (RB_SLOTS)

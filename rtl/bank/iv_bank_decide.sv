@@ -289,8 +289,13 @@ module iv_bank_decide
 
   assign order_port  = req.src[PORT_W-1:0];
   assign order_check = is_lead && from_engine && is_hash_op(req.opcode) && !own_walk;
-  assign order_turn  = clear[order_port][req.id];
-  assign order_wait  = order_check && !order_turn;
+  always_comb begin
+    order_turn = 1'b0;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      if (order_port == PORT_W'(p)) order_turn = clear[p][req.id];
+    end
+  end
+  assign order_wait = order_check && !order_turn;
 
   // An insert or upsert that is not clear is held uncounted on the hold list,
   // like one held for its allocation, so no walk that keeps an entry waits

@@ -6,6 +6,7 @@ module iv_mshr
   import iv_pkg::*;
   import iv_bank_pkg::*;
 #(
+    parameter int NUM_PORTS = 16,
     parameter int NUM_WAYS  = 16,
     parameter int NUM_MSHRS = 16,
     parameter int RB_SLOTS  = rb_slots(NUM_MSHRS)
@@ -284,6 +285,7 @@ module iv_mshr
       list_foreign[cmd.from_list.index[ENTRY_BITS-1:0]];
 
   iv_mshr_lists #(
+      .NUM_PORTS(NUM_PORTS),
       .NUM_MSHRS(NUM_MSHRS),
       .RB_SLOTS (RB_SLOTS)
   ) u_lists (

@@ -6,6 +6,7 @@ module iv_mshr_lists
   import iv_pkg::*;
   import iv_bank_pkg::*;
 #(
+    parameter int NUM_PORTS = 16,
     parameter int NUM_MSHRS = 16,
     parameter int RB_SLOTS  = rb_slots(NUM_MSHRS)
 ) (
@@ -560,10 +561,23 @@ module iv_mshr_lists
   logic hold_head_clear;
   logic hold_head_clear_q;
 
+  // Clear bit of each slot's operation. Only the ports of the build are
+  // decoded, so the tied-off bits of absent ports drive nothing.
+  logic [RB_SLOTS-1:0] slot_clear;
+
+  always_comb begin
+    for (int i = 0; i < RB_SLOTS; i++) begin
+      slot_clear[i] = 1'b0;
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        if (order_port[i] == PORT_W'(p)) slot_clear[i] = clear[p][order_id[i]];
+      end
+    end
+  end
+
   always_comb begin
     hold_head_clear = 1'b0;
     for (int i = 0; i < RB_SLOTS; i++) begin
-      if (head[HOLD_LIST] == slot_t'(i)) hold_head_clear = clear[order_port[i]][order_id[i]];
+      if (head[HOLD_LIST] == slot_t'(i)) hold_head_clear = slot_clear[i];
     end
     hold_head_clear = hold_head_clear && filled[HOLD_LIST];
   end
@@ -594,8 +608,7 @@ module iv_mshr_lists
     end
 
     assign order_member[i] = slot_valid[i] && (slot_list[i].kind == LIST_ORDER);
-    assign order_ready[i]  = order_member[i] && !order_launched[i] &&
-        clear[order_port[i]][order_id[i]];
+    assign order_ready[i]  = order_member[i] && !order_launched[i] && slot_clear[i];
   end
 
   always_comb begin
