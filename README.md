@@ -157,7 +157,7 @@ The results below were measured by the make target named in each row, on the per
 | Streaming misses, 60-cycle memory, victims in L1s | `make test`   | 99.8% of 64 B per cycle  | at least 90%             |
 | Streaming, prefetcher on and off                | `make test`     | 95.9% and 99.7%          | at least 90%             |
 | Misses outstanding at once (default build)      | `make test`     | 128                      | 128                      |
-| Worst read or probe of a pinned line, saturated | `make test`     | 69 cycles at 2.84 probes per cycle | at most 160 cycles |
+| Worst read or probe of a pinned line, saturated | `make test`     | 73 cycles at 2.66 probes per cycle | at most 160 cycles |
 | Flagged-Probe throughput, every hit unpinned    | `make test`     | 0.333 flagged Probes per cycle (0.587 requests per cycle with the UNPINs) | none set |
 | PIN and UNPIN throughput, one PIN in four missing | `make test`   | 0.437 PINs and UNPINs per cycle | none set |
 | UpsertAdd throughput, single-bucket chains      | `make test`     | 0.305 UpsertAdds per cycle | none set |
