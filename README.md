@@ -178,13 +178,13 @@ The results below were measured by the make target named in each row, on the per
 | Bank ports with logic on both sides, layout build with the banks kept | `make synth-ports` | on the RTL of commit f254a4a: 0 of 8,290 bank pins (801 in fourteen buses before the port registers); layout estimate -31 ps, on three two-cell paths from a register to a bank port (the prefetch offer into a bank, a bank's response beat and request ready toward the crossbar, -19.8 to -22.4 ps); -308.1 ps with ideal clocks, from a bank's lookup valid to the replay-list RAM write enables (36 cells); 325 s at a 6.6 GB peak | none, 2.5 ns |
 | Worst registers by ideal clocks, layout build   | `make synth-worst` | commit 8edf83e, banks kept, no wire estimate: worst +240.3 ps (41 cells, fan-out 51, the same with wide nets buffered), from a write-back buffer valid of bank 1 to its replay-list RAM write enables, no path over the period; 418 s at a 3.2 GB peak on a loaded machine | 2.5 ns |
 | Full-size synthesis, default build              | `make synth`    | commit 9487a83, banks kept: 2,569,807 cells, 600,097 registers, 558 macros, 1,336,937 um2; -81 ps by the layout estimate (a bank's lookup same-set flag into its replay-list links), -556.5 ps with ideal clocks (the APB address input into the register unit's read data, 19 cells); 909 s at a 17.0 GB peak with four threads on an otherwise idle machine | 2.5 ns clock |
-| Layout build synthesis                          | `make synth-layout` | commit 8edf83e: 630,280 cells, 157,361 registers, 184 macros, 127,972 um2 with the two banks kept; -31 ps by the layout estimate (two-cell paths into bank ports), -308.1 ps with ideal clocks (a bank's lookup valid to the replay-list RAM write enables, 36 cells); 645 s at a 6.7 GB peak with four threads on a loaded machine | 2.5 ns clock |
-| Layout build, routed and timed                  | `make pnr-flow` | commit 8edf83e: every one of 761,615 signal nets routed, 0 DRC violations, no net over its slew, capacitance or fanout limit; setup +223.06 ps (WC) and +948.98 ps (BC), hold +9.90 ps (WC) and +0.24 ps (BC), no failing endpoint; 787,559 cells and 184 macros at 43.5% of a 324,681 um2 core, 47,825 hold buffers; 3,890 s of stage time (4,099 s wall with six threads on a loaded machine), 9.2 GB peak | 2.5 ns, both corners |
-| Routed layout netlist equal to the RTL          | `make pnr-equiv-units` | commit 7b36a8f: not proved, every job accepted but ended without an answer (exit 2) within 900 to 1,200 s, see Known issues. Not run on the layout of commit 8edf83e | proved, exit 0 |
-| Full lists                                      | `make test-full` | commit 5094e0d, on a clean clone with an empty HOME: 526 top-level jobs, six at a time: 525 passed and 1 known issue (`PinOrderCaseUpdateRead`), none failed; every unit bench (28), cocotb unit job (17) and model self-test passed; 49 min 57 s on an otherwise idle 8-core machine. The run before it, on commit 8edf83e, failed one job, `small-HostRandom-s96`, on a fault of the reference model (a failing refetch after a host write had already been written back), since fixed in the model. The RTL after commit 5094e0d differs in the bank's hash and issue stages written from their named stage counts, proved equal by `make formal-refactor REFACTOR=stage-counts`, and the full lists were not run again on it | none set |
+| Layout build synthesis                          | `make synth-layout` | commit 8a8ea9c: 658,042 cells, 162,258 registers, 184 macros, 131,093 um2 with the two banks kept; -172 ps by the layout estimate, -306.5 ps with ideal clocks (a bank's replay-list hold flag into the issue stage's data-busy register, 24 cells, and the lookup same-set flag into the replay-list links, 45 cells); 7.9 GB peak with four threads | 2.5 ns clock |
+| Layout build, routed and timed                  | `make pnr-flow` | commit 8a8ea9c: every one of 785,492 signal nets routed, 0 DRC violations, no net over its slew, capacitance or fanout limit; setup +198.74 ps (WC) and +996.80 ps (BC), hold +27.11 ps (WC) and +1.63 ps (BC), no failing endpoint; output delays counted from the clock tree's leaf from the tree on, worst output setup +567.38 ps and hold +120.79 ps at WC, hold +34.10 ps at BC; 802,956 cells and 184 macros at 43.2% of a 332,450 um2 core, 38,428 hold buffers; 1,742 s of stage time (1,830 s wall with four threads), 9.3 GB peak | 2.5 ns, both corners |
+| Routed layout netlist equal to the RTL          | `make pnr-equiv-units` | not run on the layout of commit 8a8ea9c; on commit 7b36a8f every job was accepted but ended without an answer (exit 2) within 900 to 1,200 s, see Known issues | proved, exit 0 |
+| Full lists                                      | `make test-full` | commit 5094e0d, on a clean clone with an empty HOME: 526 top-level jobs, six at a time: 525 passed and 1 known issue (`PinOrderCaseUpdateRead`), none failed; every unit bench (28), cocotb unit job (17) and model self-test passed; 49 min 57 s on an otherwise idle 8-core machine. Not run on the current RTL, which changes the bank's allocation order, walk parking and sweep steps and adds the port hash order; of the lists beyond CI only the new tests' main- and long-list jobs were run on it | none set |
 | Unit synthesis, every run of the unit list      | `make synth-units` | last full run, before the bank timing changes and the prefetcher fix: all 20 runs met 2.5 ns by the layout estimate, and by ideal clocks all but the three bank builds and the memory unit, whose later runs are given above; 1,117 s at two threads, no run above 2.9 GB | 2.5 ns |
-| Gate-level reset from unknown values, layout netlist | `make gate-reset` | commit 8edf83e: all 17 control outputs known for 256 cycles after an 8-cycle reset, first credit 37 cycles after release (at most 48); the test fails on a netlist copy whose `irq` register holds through reset (`make gate-reset-fault`); 14 s at a 1.0 GB peak | every control output known after reset |
-| Gate-level top-level test, layout netlist       | `make gate-top` | commit 8edf83e: `FirstCredit` passed without the assertion checkers, 905 s on a loaded machine at an 8.6 GB peak | passes |
+| Gate-level reset from unknown values, layout netlist | `make gate-reset` | commit 8a8ea9c: all 17 control outputs known for 256 cycles after an 8-cycle reset, first credit 37 cycles after release (at most 48); the test fails on a netlist copy whose `irq` register holds through reset (`make gate-reset-fault`); 7 s at a 1.0 GB peak | every control output known after reset |
+| Gate-level top-level test, layout netlist       | `make gate-top` | commit 8a8ea9c: `FirstCredit` passed without the assertion checkers, 170 s | passes |
 | CI run time                                     | `.ci/run`       | 27 min 10 s for 636 checks, all passed (lint with the format check, elaboration, 242 top-level jobs with 1 known issue, the unit benches and model self-tests, the CI proofs, coverage of 219 jobs under Verilator and the 118 rows of the fault table) on a clean clone of commit d2d1cb1 with an empty HOME, package install included, on an otherwise idle 8-core machine (197 min of processor time); earlier runs took 30 min 50 s on commit 5094e0d and 20 min 28 s on commit ace1b3a | about half an hour, at most 45 minutes |
 
 ## Known issues
@@ -304,15 +304,16 @@ The results below were measured by the make target named in each row, on the per
   differed in the same way on the overflow restart, +335.8 ps against -438.5 ps). Routed, every
   path of the layout build meets setup at WC by at least +223.06 ps. The full-size netlist was
   not timed by the open timer.
-- `make pnr` stops after synthesis, because the layout synthesis misses 2.5 ns by 31 ps by its
-  layout estimate on the two-cell paths into bank ports described above. The layout figures
-  come from `make pnr-flow` on that netlist (commit 8edf83e). It routes every net with no DRC
-  violation and meets setup and hold at both corners, with +0.24 ps of hold at BC on a path from
-  an engine port's address input into the port's error-event register. The earlier layout of
-  commit 7b36a8f missed hold at BC by up to 0.86 ps on eight endpoints behind the crossbar's
-  snoop-answer merge register, so the hold margin at BC is small on both, and this layout's
-  result depends on placement as much as on the design.
-- The routed layout netlist is not proved equal to its RTL. `make pnr-equiv` checks the whole
+- `make pnr` stops after synthesis, because the layout synthesis misses 2.5 ns by its layout
+  estimate (-172 ps on commit 8a8ea9c; -31 ps, -57 ps and -85 ps on earlier revisions of the
+  same paths, so the estimate moves by a hundred picoseconds between runs). The layout figures
+  come from `make pnr-flow` on that netlist. It routes every net with no DRC violation and meets
+  setup and hold at both corners, with +1.63 ps of hold at BC on a path from a memory read-data
+  input into the read-data buffer, so the hold margin at BC is small and depends on placement.
+  From the clock tree on, the output delays count from the same leaf of the clock tree as the
+  input delays. The reset paths are timed from the clock tree on.
+- The routed layout netlist is not proved equal to its RTL. Neither route was run on the layout
+  of commit 8a8ea9c, after the three attempts below ended without an answer. `make pnr-equiv` checks the whole
   netlist in one job, guided by the stages of the layout synthesis. On the design before the
   bank port registers it ended without an answer (exit 2) twice: after 1,646 s of a 3,600 s
   budget with three threads and 8 GB, and after 1,628 s of 2,400 s with four threads and 12 GB
