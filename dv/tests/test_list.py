@@ -613,6 +613,9 @@ LONG += [
     entry("small", "PinOrderStressHash", seed=700, env={"IVTB_OPS": "400"}),
 ]
 
+# a seed that still reaches a walker parked on another entry's lock list
+LONG.append(entry("small", "RandomHashStrict", seed=615, env={"IVTB_OPS": "1000"}))
+
 # request ID release and the memory masters in reset
 TEST_MODULES.append("tests.test_port_rules")
 MAIN += [entry(build, test) for test in ("IdReuseAtLastBeat", "MastersQuietInSweep")
