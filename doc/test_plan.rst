@@ -1043,6 +1043,13 @@ stated, and check every response and the final bucket contents against the model
        TABLE_FULL, HIT with PINNED, ERROR with UNPIN_UNPINNED, INSERTED), and later operations
        of the three ports must still be answered
      - 5.2, 8.6, 10.1
+   * - ``AllocTurnTables`` (small and default builds), ``AllocTurnRandom``
+     - the same case built independently from the ports, with the UNPIN error read back from
+       the log, and a random mix of Probes (a fifth flagged), Inserts, UpsertAdds, Deletes and
+       UNPINs from four ports to three tables of chain limit 3 with short overflow regions,
+       quotas 0 to 5, memory latency 5 to 80 cycles and response ready 70% of cycles, judged
+       by the model and the pin checker and failing on any request left unanswered
+     - 5.2, 8.6, 10.1
    * - ``HashTableFullTop``
      - an overflow region whose end passes the top of the line address space, filled in every
        bank to TABLE_FULL, with no line taken at line 0 and the pointers read back
@@ -1103,6 +1110,13 @@ stated, and check every response and the final bucket contents against the model
        sees the bucket on one side of the walk, in their own acceptance order
        (``WalkAtomicUpsert`` also on the default build)
      - 7.2, 8.7, 9
+   * - ``WalkAtomicLivelock``, ``WalkAtomicLivelockDelete``, ``WalkAtomicLivelockUnique``
+       (small and default builds)
+     - the same case built independently from the ports, with gaps of 0 to 5 cycles: the update
+       answered as the model gives, the first atomic seeing the bucket unchanged and the read
+       and second atomic seeing it on either side of the walk, and the final chains as the
+       model gives
+     - 5.2, 7.2, 8.7
    * - ``HashRewriteLimit``
      - the chain limit is rewritten between inserts and the pointers stay, pointers saved and
        restored over APB
@@ -1140,6 +1154,13 @@ stated, and check every response and the final bucket contents against the model
        payload for A once port 1 is answered, if it still owns the bucket. Port 1 answered MISS
        together with port 0's Probe returning that payload fails the test
      - 7.2
+   * - ``PortOrderAcrossBanks`` (small and default builds), ``PortOrderRandom``
+     - the same case built independently, with port 2 holding its snoop until port 1 is
+       answered or nothing is answered for 300 cycles, and rounds of Probes, Deletes,
+       UpsertAdds and Inserts from several ports on heads in two banks (two chains in one
+       bank too) with owners that store late. Each is judged by a search over serial orders
+       that keep every request-to-response interval and each port's issue order
+     - 5.7, 7.2
    * - ``HashTableDisabled``, ``DescriptorEnable``
      - a disabled table is refused by the port, an enabled one answered as the model gives
        (``DescriptorEnable`` on the small build, section 8.6)
@@ -1667,6 +1688,12 @@ The RAS and maintenance tests are listed below.
        write-back buffer with dirty victims: memory holds the port's store at DONE, the port
        holds the line Shared, a later ReadShared snoops no port, and the line's eviction keeps
        the store
+     - 6.1, 13.4, 13.5
+   * - ``SweepCleanWbFull`` (small and default builds), ``SweepCleanRandom``
+     - the same case built independently, and random clean sweeps of small ranges under
+       engine traffic with owners that answer late and a slow write channel, checking memory
+       at each DONE against the model and flagging a second snoop of a port that has already
+       answered for the same grant
      - 6.1, 13.4, 13.5
    * - ``ScrubReaders``
      - a single-bit error in word 0 found by an atomic, a Probe, an eviction and a clean
