@@ -161,9 +161,9 @@ The results below were measured by the make target named in each row, on the per
 | Flagged-Probe throughput, every hit unpinned    | `make test`     | 0.333 flagged Probes per cycle (0.587 requests per cycle with the UNPINs) | none set |
 | PIN and UNPIN throughput, one PIN in four missing | `make test`   | 0.437 PINs and UNPINs per cycle | none set |
 | UpsertAdd throughput, single-bucket chains      | `make test`     | 0.305 UpsertAdds per cycle | none set |
-| Line and branch coverage, CI list               | `make coverage-ci` | 99.52% of lines (4119 of 4139) and 98.27% of branches (1588 of 1616), run by `.ci/run` on commit d2d1cb1 (4120 of 4140 lines and the same branches on commits 5094e0d and ace1b3a): the CI list's jobs of the small and waywait builds under Verilator (217 and 2 jobs, 1 known issue), with the cover points of the CI list's simulator jobs merged, 24 cover points and none with a missed bin beyond the two bins that the test plan excludes (section 6.3) | 90% each |
+| Line and branch coverage, CI list               | `make coverage-ci` | 99.44% of lines (4277 of 4301) and 98.22% of branches (1654 of 1684), run by `.ci/run` on commit 00d5836: the CI list's jobs of the small and waywait builds under Verilator (235 jobs), with the cover points of the CI list's simulator jobs merged, 24 cover points and none with a missed bin beyond the two bins that the test plan excludes (section 6.3) | 90% each |
 | Line and branch coverage, main list             | `make coverage` | commit 8edf83e: 99.52% of lines (4119 of 4139) and 98.76% of branches (1596 of 1616) from 410 main-list jobs under Verilator on the small, mid and layout builds (`COVERAGE_BUILDS="small mid layout"`; the 29 jobs of the other builds run in the simulator only); with the cover points of that revision's `make test-full` run merged, 24 cover points and none with a missed bin; 3,621 s at three jobs per build | 90% each |
-| Deliberate faults caught                        | `make mutants`  | 118 rows, run by `.ci/run` on commit d2d1cb1 at 4 jobs (the same counts on commits 5094e0d and ace1b3a): 112 caught, 4 proved equivalent with eqy (3 at reduced sizes), 2 waived with reasons, none survived, no build error and no line gone | at most 2 waived |
+| Deliberate faults caught                        | `make mutants`  | 118 rows, run by `.ci/run` on commit 00d5836 at 4 jobs: 112 caught, 4 proved equivalent with eqy (3 at reduced sizes), 2 waived with reasons, none survived, no build error and no line gone | at most 2 waived |
 | Crossbar order and arbitration bound, unit proof | `make formal-ci`, `make formal` | complete by k-induction: acceptance order, first beat within 5, 6 and 11 ready cycles at one message, two beat and two message credits | complete proof |
 | Line-lock exclusivity and lock hold, unit proof | `make formal-ci` | complete by k-induction at 4 entries and 8 ways | complete proof |
 | Pin count underflow, unit proof                 | `make formal-ci` | complete by k-induction at depth 8, with 2 ports, 4 ways, 4 entries and 2-bit counts; 196 s on a shared machine | complete proof |
@@ -185,7 +185,7 @@ The results below were measured by the make target named in each row, on the per
 | Unit synthesis, every run of the unit list      | `make synth-units` | last full run, before the bank timing changes and the prefetcher fix: all 20 runs met 2.5 ns by the layout estimate, and by ideal clocks all but the three bank builds and the memory unit, whose later runs are given above; 1,117 s at two threads, no run above 2.9 GB | 2.5 ns |
 | Gate-level reset from unknown values, layout netlist | `make gate-reset` | commit 8a8ea9c: all 17 control outputs known for 256 cycles after an 8-cycle reset, first credit 37 cycles after release (at most 48); the test fails on a netlist copy whose `irq` register holds through reset (`make gate-reset-fault`); 7 s at a 1.0 GB peak | every control output known after reset |
 | Gate-level top-level test, layout netlist       | `make gate-top` | commit 8a8ea9c: `FirstCredit` passed without the assertion checkers, 170 s | passes |
-| CI run time                                     | `.ci/run`       | 27 min 10 s for 636 checks, all passed (lint with the format check, elaboration, 242 top-level jobs with 1 known issue, the unit benches and model self-tests, the CI proofs, coverage of 219 jobs under Verilator and the 118 rows of the fault table) on a clean clone of commit d2d1cb1 with an empty HOME, package install included, on an otherwise idle 8-core machine (197 min of processor time); earlier runs took 30 min 50 s on commit 5094e0d and 20 min 28 s on commit ace1b3a | about half an hour, at most 45 minutes |
+| CI run time                                     | `.ci/run`       | 45 min 48 s for 664 checks, all passed (lint with the format check, elaboration, 258 top-level jobs with 3 known issues, the unit benches and model self-tests, the CI proofs, coverage of 235 jobs under Verilator and the 118 rows of the fault table) on a clean clone of commit 00d5836 with an empty HOME, package install included, on an otherwise idle 8-core machine (257 min of processor time); 27 min 10 s on commit d2d1cb1 before this round's tests | about half an hour, at most 45 minutes |
 
 ## Known issues
 
@@ -338,6 +338,10 @@ The results below were measured by the make target named in each row, on the per
   251,367 compare points of its guide undecided, and no bank job was completed (one was
   stopped after 1,500 s of an 1,800 s budget). Each job's budget is its own wall budget
   (`EQUIV_WALL` or `EQUIV_UNIT_WALL`), and only an exit 0 of every job passes.
+- CI time: `.ci/run` took 45 min 48 s on commit 00d5836, above the half hour the requirements
+  aim at and 48 s over the 45-minute bound of the results table. This round's tests added 16
+  CI-list jobs, the longest `SweepCleanRandom` seed 211 (about 190 s), and the fault table now
+  runs M124 against a 1,000-operation random job. The lists were not trimmed.
 - Coverage in CI (`make coverage-ci`) runs the CI list under Verilator on the small and waywait
   builds only. The mid build needs about 2,600 s of processor time to compile for five CI jobs,
   and the 16-port builds write about 720 MB of C++ each, so the CI list's jobs on the other
