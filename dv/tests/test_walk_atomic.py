@@ -10,27 +10,12 @@ from model.coherent import I
 from model.hash_table import atomic_effect
 from tests import hash_expect as hx
 from tests.test_hash_directed import HashTest
+from tests.test_hash_order import ReadBack
 
 KEYS = 7
 GAPS = range(6)
 MEMORY_LATENCY = 30
 RACE_LIMIT = 4000
-
-
-class LineTracker:
-    """Keeps the data of reads of chosen lines for the test to judge, since a
-    read that meets a walk may see the bucket on either side of it."""
-
-    def __init__(self, fail):
-        self.lines = set()
-        self.values = {}
-        self.fail = fail
-
-    def read(self, bfm, request, value, poison):
-        self.values[request.line] = (value, poison)
-
-    def store(self, bfm, line, word, value, cycle, grant_accept):
-        self.fail(f"port {bfm.port} stored into line {line:#x} during the race")
 
 
 class WalkAtomic(HashTest):
@@ -48,7 +33,7 @@ class WalkAtomic(HashTest):
     def configure(self, bench):
         super().configure(bench)
         bench.configure_memory(read_latency=MEMORY_LATENCY)
-        self.tracker = LineTracker(bench.fail)
+        self.tracker = ReadBack(bench.fail)
 
     async def body(self):
         for gap in GAPS:
