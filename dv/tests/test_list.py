@@ -694,3 +694,29 @@ KNOWN_ISSUES.update({
     for test in ("LitmusStoreBufferingRecall", "LitmusMessagePassingRecall",
                  "LitmusReadReadRecall")
 })
+
+# hash operations behind another port's waiting operation, and a walk's later bucket
+PORT_WAITERS = ["PortOrderWaiterChain", "PortOrderWaiterInsert", "PortOrderWaiterPin",
+                "PortOrderLaterBucket", "PortOrderLaterBucketHost"]
+TEST_MODULES.append("tests.test_port_waiters")
+MAIN += [entry(build, test) for test in PORT_WAITERS for build in ("small", "default")]
+
+# Every round of these reaches a case that the design review left open, and
+# no serial order that keeps each port's issue order gives what the ports saw.
+KNOWN_ISSUES.update({
+    "PortOrderWaiterChain": "port 0's Probe of x waits on x's chain behind port 1's Delete, "
+                            "which waits for port 1's recall, while port 0's younger Delete "
+                            "is read by port 3 before the owner's store (design review H-1)",
+    "PortOrderWaiterInsert": "port 0's Insert is held behind port 1's Insert, which waits for "
+                             "port 1's recall, while port 0's younger Delete is read by port 3 "
+                             "before the owner's store (design review H-1, insert form)",
+    "PortOrderWaiterPin": "port 0's flagged Probe waits behind port 1's flagged Probe and "
+                          "Delete, which wait for port 1's recall, while port 0's younger "
+                          "Delete is read by port 3 before the owner's store (design review "
+                          "H-1 and H-5)",
+    "PortOrderLaterBucket": "port 0's Probe reads its later bucket after an atomic sent once "
+                            "port 3 had seen port 0's younger Delete (design review H-2)",
+    "PortOrderLaterBucketHost": "port 0's Probe reads its later bucket after a host write "
+                                "sent once port 3 had seen port 0's younger Delete (design "
+                                "review H-2)",
+})
