@@ -268,7 +268,7 @@ below with their resolution.
      - Open. A bank would count as not quiet while it holds an operation that waits for an
        older risky one, which the ports must report like their open reads, and the report
        itself must not keep every bank busy under probe traffic. Listed as a known issue.
-     - none
+     - ``PortOrderWaiterChain``, ``PortOrderWaiterInsert`` (known issues)
    * - H-2
      - A walk over a later bucket sees a write (an atomic, a host write, or a store of an L1 that
        a younger request granted the bucket) made after a younger hash operation of its port
@@ -277,7 +277,8 @@ below with their resolution.
      - Not changed. The interface specification (section 7.2) leaves a plain request to a bucket
        other than the head and a hash operation of its chain in either order while both are in
        flight, which the requirement's linearizability does not allow. Listed as a known issue.
-     - ``PinOrderProbeAtomic`` (the pair itself)
+     - ``PinOrderProbeAtomic`` (the pair itself), ``PortOrderLaterBucket`` and
+       ``PortOrderLaterBucketHost`` (known issues)
    * - H-3
      - An UpsertAdd or Delete that finds its key in the last bucket its limit allows sent its
        settle notice at the walking pass. The bucket is unlocked until the rewrite pass, so a
@@ -306,7 +307,7 @@ below with their resolution.
        when it becomes the head raises it (read in the RTL, not tested on its own). The pin ticket is kept at the first decide, so pin decisions
        stay in acceptance order and the turn waits only for an older operation. The owner count
        after an uncorrectable state row is listed as a known issue.
-     - ``AllocTurnPinHold``, ``AllocTurnRandom``
+     - ``AllocTurnPinHold``, ``AllocTurnRandom``, ``PortOrderWaiterPin`` (known issue)
    * - A-1
      - Allocation order across tables: a held insert of one table, a counted insert of another
        table behind a pin request whose turn waits for the held one's chain.

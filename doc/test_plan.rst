@@ -1001,7 +1001,10 @@ The issue order of one port's hash operations is kept only within a part. Operat
 port in two parts, such as two banks of a table or two chains of a table checked per chain, are
 not ordered against each other by the check. ``PinOrderCaseUpdateRead`` and
 ``HashPortOrderRecall`` check that order across two banks themselves, and the litmus tests of
-section 8.1 check it on the heads of two chains in two banks.
+section 8.1 check it on the heads of two chains in two banks. The port waiter tests of section
+8.1 search the serial orders of a whole round at once, across banks, with the lines and bump
+pointer read back as part of the outcome. The model's self-tests check that this search rejects
+the outcomes of design review cases H-1 and H-2 and accepts the orders that keep issue order.
 
 8.1 Hash Operations
 -------------------
@@ -1161,6 +1164,36 @@ stated, and check every response and the final bucket contents against the model
        bank too) with owners that store late. Each is judged by a search over serial orders
        that keep every request-to-response interval and each port's issue order
      - 5.7, 7.2
+   * - ``PortOrderWaiterChain`` (small and default builds)
+     - design review case H-1. Port 2 holds the head of chain Y in bank 1 Modified and
+       answers snoops 300 cycles late. Port 1 probes y and deletes x (a resident head of bank
+       0 with no holder) about 10 cycles later, port 0 probes x about 10 cycles after that and
+       deletes e in another bank (bank 1 on the small build), and port 3 probes e. Once port 3
+       is answered, port 2 stores a new payload for y. Six rounds sweep the gaps, and the
+       responses, the store and the lines read back must fit a serial order that keeps every
+       request-to-response interval and each port's issue order. At least one round must have
+       each operation accepted before the one it meets was answered. Known issue
+     - 7.2, requirements (linearizability)
+   * - ``PortOrderWaiterInsert`` (small and default builds)
+     - the insert form of H-1. Port 1's second operation and port 0's first are Inserts into
+       two full heads of one table in bank 0, each needing an overflow line. The heads'
+       ``NEXT`` pointers, both new lines and the bank's pointer are read back and judged with
+       the responses. Known issue
+     - 7.2, 8.6, requirements (linearizability)
+   * - ``PortOrderWaiterPin`` (small and default builds)
+     - H-1 with H-5. Port 1 sends a flagged Probe of x and a Delete of x after its Probe of y,
+       and port 0 a flagged Probe of x behind them. Pin statuses are judged with the responses
+       (PINNED on every HIT, quotas roomy), every pin is removed at the end of a round and one
+       more UNPIN must answer ERROR. Known issue
+     - 7.2, 10.1, requirements (linearizability)
+   * - ``PortOrderLaterBucket``, ``PortOrderLaterBucketHost`` (small and default builds)
+     - design review case H-2. Chain X of limit 2 in bank 0 has its head missing, with its fill
+       held 0 to 300 cycles, and its second bucket resident with x's payload 5. Port 0 probes x
+       and deletes e in bank 1 one cycle later, port 3 probes e 5 to 40 cycles after that, and
+       once port 3 is answered an atomic adds 100 to x's payload (port 4, port 2 on four-port
+       builds), or the host rewrites the bucket whole with payload 0x77. Judged as
+       ``PortOrderWaiterChain``. Known issues
+     - 7.2, 9, 12, requirements (linearizability)
    * - ``HashTableDisabled``, ``DescriptorEnable``
      - a disabled table is refused by the port, an enabled one answered as the model gives
        (``DescriptorEnable`` on the small build, section 8.6)

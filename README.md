@@ -219,6 +219,10 @@ The results below were measured by the make target named in each row, on the per
   known issues in the test lists. The linearizability check of the random tests judges each
   bank or chain on its own. One port's order across banks is checked by `PortOrderAcrossBanks`,
   `PortOrderRandom`, `HashPortOrderRecall`, `PinOrderCaseUpdateRead` and the litmus tests.
+  The review's cases H-1 (also in its insert and flagged-Probe forms) and H-2 fail
+  `PortOrderWaiterChain`, `PortOrderWaiterInsert`, `PortOrderWaiterPin`, `PortOrderLaterBucket`
+  and `PortOrderLaterBucketHost` on the small and default builds in every round, and these are
+  listed as known issues in the test lists.
 - Pins: a PIN that misses, and a flagged Probe while it walks, holds back every later pin
   request of its bank until it is decided, and the next waiter replays about five cycles after
   each decision. Flagged Probes, PIN and UNPIN traffic and UpsertAdds run at 0.33, 0.44 and 0.31
