@@ -265,9 +265,14 @@ below with their resolution.
        keeps port 0's issue order. An insert held behind another port's held insert gives the
        same case.
      - high
-     - Open. A bank would count as not quiet while it holds an operation that waits for an
-       older risky one, which the ports must report like their open reads, and the report
-       itself must not keep every bank busy under probe traffic. Listed as a known issue.
+     - Open. Reporting a bank as not quiet while it holds an operation that waits for an older
+       risky one leaves a window of two to three cycles between the older operation's sample
+       and the report, and once one operation is risky it makes the operations of every port
+       risky under probe traffic. The proposed fix lets every request pass a waiter that its
+       port has not cleared, and places the waiter on its chain, in its bank's allocation
+       order and in its bank's pin order at the cycle its bank sees the clear bit. That is a
+       change of the interface specification (section 7.2), and of every test that judges
+       hash answers or pin outcomes in acceptance order. Listed as a known issue.
      - ``PortOrderWaiterChain``, ``PortOrderWaiterInsert`` (known issues)
    * - H-2
      - A walk over a later bucket sees a write (an atomic, a host write, or a store of an L1 that
