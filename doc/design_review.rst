@@ -270,9 +270,13 @@ below with their resolution.
        and the report, and once one operation is risky it makes the operations of every port
        risky under probe traffic. The proposed fix lets every request pass a waiter that its
        port has not cleared, and places the waiter on its chain, in its bank's allocation
-       order and in its bank's pin order at the cycle its bank sees the clear bit. That is a
-       change of the interface specification (section 7.2), and of every test that judges
-       hash answers or pin outcomes in acceptance order. Listed as a known issue.
+       order and in its bank's pin order at the cycle its bank sees the clear bit. A port's
+       own plain request to the head would then pass its own waiting hash operation too, or
+       another port's request behind that plain request would wait for the waiter again, and
+       the engine rule of section 5.7 would have to cover the head as well as later buckets.
+       That is a change of the interface specification (sections 5.7 and 7.2), and of every
+       test that judges hash answers, allocation or pin outcomes in acceptance order. Listed
+       as a known issue.
      - ``PortOrderWaiterChain``, ``PortOrderWaiterInsert`` (known issues)
    * - H-2
      - A walk over a later bucket sees a write (an atomic, a host write, or a store of an L1 that
