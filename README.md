@@ -147,7 +147,9 @@ error responses, held transfers and per-master statistics.
 ## Measured results
 
 The results below were measured by the make target named in each row, on the performance build
-(16 ports, 8 banks, 16 ways, 16 entries, 32 sets) unless stated.
+(16 ports, 8 banks, 16 ways, 16 entries, 32 sets) unless stated. The RTL and constraints of this
+revision are those of commit 8a8ea9c, and later commits change only tests and documents, so the
+layout and gate-level rows of that commit describe this revision.
 
 | Result                                          | Make target     | Measured                 | Required                 |
 |-------------------------------------------------|-----------------|--------------------------|--------------------------|
@@ -167,8 +169,8 @@ The results below were measured by the make target named in each row, on the per
 | Crossbar order and arbitration bound, unit proof | `make formal-ci`, `make formal` | complete by k-induction: acceptance order, first beat within 5, 6 and 11 ready cycles at one message, two beat and two message credits | complete proof |
 | Line-lock exclusivity and lock hold, unit proof | `make formal-ci` | complete by k-induction at 4 entries and 8 ways | complete proof |
 | Pin count underflow, unit proof                 | `make formal-ci` | complete by k-induction at depth 8, with 2 ports, 4 ways, 4 entries and 2-bit counts; 196 s on a shared machine | complete proof |
-| Every proof of `make formal`                   | `make formal`   | on commit 9487a83: the crossbar, transaction-table and pin-table proofs and their covers all passed, 194 s beside a full-size synthesis | complete proofs |
-| Protocol and pipeline models                   | `make model`    | on commit 58acbad: the one-line protocol model (9,732,698 states, 36 s), the two-line model (4,567,676 states, 19 s) and the pipeline model (293,216 states, 5 s) pass, and the three planted-fault variants each give their counterexample; 135 s | no invariant or liveness failure |
+| Every proof of `make formal`                   | `make formal`   | on commit b3c1799 (the RTL of commit 8a8ea9c): the crossbar, transaction-table and pin-table proofs and their covers all passed, and the planted broken lock variant fails as it must; 7 min 41 s beside `make test-full` | complete proofs |
+| Protocol and pipeline models                   | `make model`    | on commit b3c1799: the one-line protocol model (9,732,698 states, 127 s), the two-line model (4,567,676 states, 70 s) and the pipeline model (293,216 states, 21 s) pass, and the three planted-fault variants each give their counterexample; 7 min 37 s beside `make test-full` | no invariant or liveness failure |
 | Overflow allocation order, unit proof           | `make formal-alloc` | proved by induction at 4 entries | complete proof |
 | Split of the decide stage and transaction table | `make formal-refactor` | 8,257 and 8,875 matches, all proved, at the small build's sizes | complete proof |
 | Split of the bank's result merges | `make formal-refactor` | proved at all eight builds from one script template (36,244 to 42,974 matches each), 9 min 9 s | complete proof |
