@@ -183,11 +183,11 @@ layout and gate-level rows of that commit describe this revision.
 | Layout build synthesis                          | `make synth-layout` | commit 8a8ea9c: 658,042 cells, 162,258 registers, 184 macros, 131,093 um2 with the two banks kept; -172 ps by the layout estimate, -306.5 ps with ideal clocks (a bank's replay-list hold flag into the issue stage's data-busy register, 24 cells, and the lookup same-set flag into the replay-list links, 45 cells); 7.9 GB peak with four threads | 2.5 ns clock |
 | Layout build, routed and timed                  | `make pnr-flow` | commit 8a8ea9c: every one of 785,492 signal nets routed, 0 DRC violations, no net over its slew, capacitance or fanout limit; setup +198.74 ps (WC) and +996.80 ps (BC), hold +27.11 ps (WC) and +1.63 ps (BC), no failing endpoint; output delays counted from the clock tree's leaf from the tree on, worst output setup +567.38 ps and hold +120.79 ps at WC, hold +34.10 ps at BC; 802,956 cells and 184 macros at 43.2% of a 332,450 um2 core, 38,428 hold buffers; 1,742 s of stage time (1,830 s wall with four threads), 9.3 GB peak | 2.5 ns, both corners |
 | Routed layout netlist equal to the RTL          | `make pnr-equiv-units` | not run on the layout of commit 8a8ea9c; on commit 7b36a8f every job was accepted but ended without an answer (exit 2) within 900 to 1,200 s, see Known issues | proved, exit 0 |
-| Full lists                                      | `make test-full` | commit 5094e0d, on a clean clone with an empty HOME: 526 top-level jobs, six at a time: 525 passed and 1 known issue (`PinOrderCaseUpdateRead`), none failed; every unit bench (28), cocotb unit job (17) and model self-test passed; 49 min 57 s on an otherwise idle 8-core machine. Not run on the current RTL, which changes the bank's allocation order, walk parking and sweep steps and adds the port hash order; of the lists beyond CI only the new tests' main- and long-list jobs were run on it | none set |
+| Full lists                                      | `make test-full` | commit b3c1799 (the RTL of commit 8a8ea9c), six jobs at a time while other runs shared the machine: 574 top-level jobs, 560 passed, 13 known issues (the reach checks of the three recall litmus tests and the ten port waiter and later-bucket jobs) and 1 failed: `PinCountSaturated` stopped at the 1,800 s job limit while `.ci/run` ran beside it, and run alone afterwards it passed in 15 min 42 s. Every unit bench (28), cocotb unit job (17) and model self-test passed; 100 min 29 s | none set |
 | Unit synthesis, every run of the unit list      | `make synth-units` | last full run, before the bank timing changes and the prefetcher fix: all 20 runs met 2.5 ns by the layout estimate, and by ideal clocks all but the three bank builds and the memory unit, whose later runs are given above; 1,117 s at two threads, no run above 2.9 GB | 2.5 ns |
 | Gate-level reset from unknown values, layout netlist | `make gate-reset` | commit 8a8ea9c: all 17 control outputs known for 256 cycles after an 8-cycle reset, first credit 37 cycles after release (at most 48); the test fails on a netlist copy whose `irq` register holds through reset (`make gate-reset-fault`); 7 s at a 1.0 GB peak | every control output known after reset |
 | Gate-level top-level test, layout netlist       | `make gate-top` | commit 8a8ea9c: `FirstCredit` passed without the assertion checkers, 170 s | passes |
-| CI run time                                     | `.ci/run`       | 45 min 48 s for 664 checks, all passed (lint with the format check, elaboration, 258 top-level jobs with 3 known issues, the unit benches and model self-tests, the CI proofs, coverage of 235 jobs under Verilator and the 118 rows of the fault table) on a clean clone of commit 00d5836 with an empty HOME, package install included, on an otherwise idle 8-core machine (257 min of processor time); 27 min 10 s on commit d2d1cb1 before this round's tests | about half an hour, at most 45 minutes |
+| CI run time                                     | `.ci/run`       | 45 min 48 s for 664 checks, all passed (lint with the format check, elaboration, 258 top-level jobs with 3 known issues, the unit benches and model self-tests, the CI proofs, coverage of 235 jobs under Verilator and the 118 rows of the fault table) on a clean clone of commit 00d5836 with an empty HOME, package install included, on an otherwise idle 8-core machine (257 min of processor time). On commit 3f50b5b, with the ten port waiter jobs added: 664 checks passed, none failed, 263 top-level jobs with 8 known issues, coverage 99.44% of lines and 98.22% of branches, the fault table 112 caught, 4 proved equivalent, 2 waived and none survived; 49 min 23 s while `make test-full` shared the machine, so not an idle figure | about half an hour, at most 45 minutes |
 
 ## Known issues
 
@@ -224,7 +224,8 @@ layout and gate-level rows of that commit describe this revision.
   The review's cases H-1 (also in its insert and flagged-Probe forms) and H-2 fail
   `PortOrderWaiterChain`, `PortOrderWaiterInsert`, `PortOrderWaiterPin`, `PortOrderLaterBucket`
   and `PortOrderLaterBucketHost` on the small and default builds in every round, and these are
-  listed as known issues in the test lists.
+  listed as known issues in the test lists. The fix proposed for H-1 changes the
+  specification's ordering rules (design review, section 3) and is not made.
 - Pins: a PIN that misses, and a flagged Probe while it walks, holds back every later pin
   request of its bank until it is decided, and the next waiter replays about five cycles after
   each decision. Flagged Probes, PIN and UNPIN traffic and UpsertAdds run at 0.33, 0.44 and 0.31
@@ -344,8 +345,10 @@ layout and gate-level rows of that commit describe this revision.
   251,367 compare points of its guide undecided, and no bank job was completed (one was
   stopped after 1,500 s of an 1,800 s budget). Each job's budget is its own wall budget
   (`EQUIV_WALL` or `EQUIV_UNIT_WALL`), and only an exit 0 of every job passes.
-- CI time: `.ci/run` took 45 min 48 s on commit 00d5836, above the half hour the requirements
-  aim at and 48 s over the 45-minute bound of the results table. This round's tests added 16
+- CI time: `.ci/run` took 45 min 48 s on commit 00d5836 on an idle machine, above the half
+  hour the requirements aim at and 48 s over the 45-minute bound of the results table. The ten
+  port waiter and later-bucket jobs added since add five small-build jobs of 10 to 25 s to the
+  CI list; no idle run was timed after them. This round's tests added 16
   CI-list jobs, the longest `SweepCleanRandom` seed 211 (about 190 s), and the fault table now
   runs M124 against a 1,000-operation random job. The lists were not trimmed.
 - Coverage in CI (`make coverage-ci`) runs the CI list under Verilator on the small and waywait
