@@ -25,6 +25,28 @@ MEM_READ = 6
 UNIT_MEMORY = 17
 
 
+class HeldReads:
+    """Memory reads of chosen lines held back on both masters until a given
+    cycle, checked once per cycle."""
+
+    def __init__(self, bench):
+        self.bench = bench
+        self.releases = []
+        bench.cycle_hooks.append(self.release_due)
+
+    def hold(self, line, cycle):
+        for master in self.bench.masters:
+            master.held_reads.add(line)
+        self.releases.append((cycle, line))
+
+    def release_due(self, cycle):
+        for due, line in list(self.releases):
+            if cycle >= due:
+                for master in self.bench.masters:
+                    master.held_reads.discard(line)
+                self.releases.remove((due, line))
+
+
 class HashTest(DirectedTest):
     """Ports that send hash operations and atomics beside coherent requests.
     Responses are judged once every request sent has been answered, by

@@ -9,7 +9,7 @@ import pyuvm
 from model.coherent import E
 from model.hash_table import DictLines, HashTableModel, Response
 from tests import hash_expect as hx
-from tests.test_hash_directed import HashTest
+from tests.test_hash_directed import HashTest, HeldReads
 
 TABLE = 12
 LOG2_HEADS = 6
@@ -164,8 +164,7 @@ class LitmusTest(HashTest):
         self.expect(p.ports >= 4, f"the litmus tests need four ports, the build has {p.ports}")
         await self.table(TABLE, limit=CHAIN_LIMIT, log2=LOG2_HEADS, base=HEAD_BASE,
                          ovf_base=OVF_BASE, ovf_lines=OVF_LINES_PER_BANK * p.banks)
-        self.releases = []
-        bench.cycle_hooks.append(self.release_due)
+        self.held = HeldReads(bench)
         heads = [self.head_line(TABLE, index) for index in range(1 << LOG2_HEADS)]
         self.fresh = {bank: [h for h in heads if p.bank_of(h) == bank] for bank in range(p.banks)}
         reached = []
@@ -177,21 +176,6 @@ class LitmusTest(HashTest):
                          f"port's older one was answered")
         self.expect(reached, f"{self.pattern.name}, {self.slowing}: no round showed a younger "
                              f"operation in effect before its port's older one was answered")
-
-    # -------------------------------------------------------------------------
-    # Held reads released at a cycle
-    # -------------------------------------------------------------------------
-    def hold(self, line, cycle):
-        for master in self.bench.masters:
-            master.held_reads.add(line)
-        self.releases.append((cycle, line))
-
-    def release_due(self, cycle):
-        for due, line in list(self.releases):
-            if cycle >= due:
-                for master in self.bench.masters:
-                    master.held_reads.discard(line)
-                self.releases.remove((due, line))
 
     # -------------------------------------------------------------------------
     # One round
@@ -258,9 +242,9 @@ class LitmusTest(HashTest):
         for chain in pattern.slowed:
             delay = delays[chain]
             if self.slowing == "fetch":
-                self.hold(chains[chain]["head"], start + delay)
+                self.held.hold(chains[chain]["head"], start + delay)
             elif self.slowing == "lock":
-                self.hold(chains[chain]["second"], start + delay)
+                self.held.hold(chains[chain]["second"], start + delay)
             else:
                 bench.bfms[pattern.owners[chain]].config.snoop_delay = (delay, delay)
 

@@ -34,6 +34,25 @@ class ReadBack:
     def store(self, bfm, line, word, value, cycle, grant_accept):
         self.fail(f"port {bfm.port} stored into line {line:#x} while it was read back")
 
+    async def fetch(self, test, line):
+        """Value and poison of a line as a port that holds no copy reads it,
+        with the line evicted again afterwards."""
+        bfms = test.bench.bfms
+        port = next((b.port for b in bfms if b.state(line) == I and line not in b.line_busy),
+                    None)
+        test.expect(port is not None, f"no port free to read line {line:#x} back")
+        self.lines = {line}
+        for bfm in bfms:
+            bfm.tracked = self
+        try:
+            await test.send(port, "RS", line)
+        finally:
+            for bfm in bfms:
+                bfm.tracked = None
+        test.expect(line in self.values, f"read of line {line:#x} gave no data")
+        await test.send(port, "EV", line)
+        return self.values.pop(line)
+
 
 class OrderTest(HashTest):
     """Full chains built in card memory, with the bank's bump pointer set
@@ -121,21 +140,7 @@ class OrderTest(HashTest):
 
     async def peek(self, line):
         """Value and poison of a line as a port that holds no copy reads it."""
-        bench = self.bench
-        port = next((b.port for b in bench.bfms if b.state(line) == I
-                     and line not in b.line_busy), None)
-        self.expect(port is not None, f"no port free to read line {line:#x} back")
-        self.reader.lines = {line}
-        for bfm in bench.bfms:
-            bfm.tracked = self.reader
-        try:
-            await self.send(port, "RS", line)
-        finally:
-            for bfm in bench.bfms:
-                bfm.tracked = None
-        self.expect(line in self.reader.values, f"read of line {line:#x} gave no data")
-        await self.send(port, "EV", line)
-        return self.reader.values.pop(line)
+        return await self.reader.fetch(self, line)
 
     async def expect_links(self, what):
         """Every operation that took a line in the model must have linked

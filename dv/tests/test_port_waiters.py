@@ -13,6 +13,7 @@ from model.coherent import E, I, M
 from model.hash_table import OP_UNPIN, RES_ERROR, RES_HIT, RES_OK, atomic_effect
 from model.pin_table import PIN_NONE, PIN_PINNED, PIN_STATUS_NAMES
 from tests import hash_expect as hx
+from tests.test_hash_directed import HeldReads
 from tests.test_hash_order import ReadBack
 from tests.test_port_order import Event, OrderJudge, PortOrderTest
 
@@ -298,21 +299,8 @@ class WaiterTest(PortOrderTest):
                            and line not in b.line_busy), None)
             if holder is not None:
                 values[line] = (holder.data(line), 0)
-                continue
-            port = next((b.port for b in bench.bfms if b.state(line) == I
-                         and line not in b.line_busy), None)
-            self.expect(port is not None, f"no port free to read line {line:#x} back")
-            self.reader.lines = {line}
-            for bfm in bench.bfms:
-                bfm.tracked = self.reader
-            try:
-                await self.send(port, "RS", line)
-            finally:
-                for bfm in bench.bfms:
-                    bfm.tracked = None
-            self.expect(line in self.reader.values, f"read of line {line:#x} gave no data")
-            await self.send(port, "EV", line)
-            values[line] = self.reader.values.pop(line)
+            else:
+                values[line] = await self.reader.fetch(self, line)
         return values
 
     async def close_round(self, what, requests, observer, owned, lines, bump=None):
@@ -600,15 +588,7 @@ class PortOrderLaterBucket(WaiterTest):
     async def tables(self):
         await self.add_table(TABLE_L, limit=2)
         await self.add_table(TABLE_E)
-        self.releases = []
-        self.bench.cycle_hooks.append(self.release_due)
-
-    def release_due(self, cycle):
-        for due, line in list(self.releases):
-            if cycle >= due:
-                for master in self.bench.masters:
-                    master.held_reads.discard(line)
-                self.releases.remove((due, line))
+        self.held = HeldReads(self.bench)
 
     def writer_port(self):
         return 4 if self.params.ports > 4 else 2
@@ -630,9 +610,7 @@ class PortOrderLaterBucket(WaiterTest):
 
         # the head's fill held, then the Probe, the Delete and the observer
         start = bench.cycle + 5
-        for master in bench.masters:
-            master.held_reads.add(head)
-        self.releases.append((start + hold, head))
+        self.held.hold(head, start + hold)
         probe_x = self.issue(0, hx.PROBE, TABLE_L, key_x, at=start)
         delete_e = self.issue(0, hx.DELETE, TABLE_E, key_e, at=start + 1)
         probe_e = self.issue(OBSERVER, hx.PROBE, TABLE_E, key_e, at=start + 1 + to_observer)
@@ -642,7 +620,8 @@ class PortOrderLaterBucket(WaiterTest):
         await self.done([probe_e], ROUND_LIMIT)
         write = await self.write_later(later, key_x, index)
         await self.done(requests + [write], ROUND_LIMIT)
-        await bench.wait_until(lambda: not self.releases, ROUND_LIMIT, "head fill released")
+        await bench.wait_until(lambda: not self.held.releases, ROUND_LIMIT,
+                               "head fill released")
         events = [WaiterEvent.hash_op(request) for request in requests]
         events.append(self.write_event(write))
 
