@@ -720,3 +720,26 @@ KNOWN_ISSUES.update({
                                 "sent once port 3 had seen port 0's younger Delete (design "
                                 "review H-2)",
 })
+
+# a waiter's chain behind a recall, a walk's later bucket behind a fill, and the
+# probe targets while an L1 holds a line of every bank in E
+ORDER_CASES = ["PortOrderChainRecall", "PortOrderLaterBucketFill"]
+TEST_MODULES.append("tests.test_order_cases")
+MAIN += [entry(build, test) for test in ORDER_CASES for build in ("small", "default")] + [
+    entry("performance", "ProbeThroughputOwners"),
+    entry("performance", "PinnedLatencyOwners"),
+]
+KNOWN_ISSUES.update({
+    "PortOrderChainRecall": "port 2 reads port 0's Delete of y as MISS at c+107, while port 0's "
+                            "older Probe of x waits on x's chain behind port 1's Delete, which "
+                            "follows port 1's Probe of A and its recall of the store made at "
+                            "c+395 (7.2, hash operations of one port)",
+    "PortOrderLaterBucketFill": "port 0's Probe of k, waiting for its head's fill, reads bucket "
+                                "B after an atomic sent once port 2 had seen port 0's younger "
+                                "Delete (7.2, hash operations of one port)",
+    "ProbeThroughputOwners": "1.42 probes per cycle, target 3.0, while port 0 holds one line of "
+                             "every bank in E (16)",
+    "PinnedLatencyOwners": "a Probe of a pinned head takes 384 cycles to its first beat, bound "
+                           "160, at 0.88 probes per cycle, while port 0 holds one line of every "
+                           "bank in E (16)",
+})
