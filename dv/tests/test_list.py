@@ -722,12 +722,14 @@ KNOWN_ISSUES.update({
 })
 
 # a waiter's chain behind a recall, a walk's later bucket behind a fill, and the
-# probe targets while an L1 holds a line of every bank in E
+# probe targets while an L1 holds a line of every bank in E, or the L1s one line of
+# every set in E
 ORDER_CASES = ["PortOrderChainRecall", "PortOrderLaterBucketFill"]
 TEST_MODULES.append("tests.test_order_cases")
 MAIN += [entry(build, test) for test in ORDER_CASES for build in ("small", "default")] + [
     entry("performance", "ProbeThroughputOwners"),
     entry("performance", "PinnedLatencyOwners"),
+    entry("performance", "ProbeThroughputDenseOwners"),
 ]
 KNOWN_ISSUES.update({
     "PortOrderChainRecall": "port 2 reads port 0's Delete of y as MISS at c+107, while port 0's "
@@ -742,4 +744,6 @@ KNOWN_ISSUES.update({
     "PinnedLatencyOwners": "a Probe of a pinned head takes 384 cycles to its first beat, bound "
                            "160, at 0.88 probes per cycle, while port 0 holds one line of every "
                            "bank in E (16)",
+    "ProbeThroughputDenseOwners": "1.42 probes per cycle, target 3.0, while every port holds 16 "
+                                  "lines in E, one in every set of every bank (16)",
 })

@@ -7,7 +7,7 @@ import pyuvm
 from env.l1_bfm import L1Op
 from env.maint import MaintDriver
 from model import registers as regs
-from model.coherent import E, M
+from model.coherent import E, M, STATE_NAMES
 from model.registers import OP_CLEAN_INVALIDATE
 from model.sweep import SweepScope
 from tests import hash_expect as hx
@@ -308,29 +308,86 @@ class PortOrderLaterBucketFill(OrderCase):
 
 
 # =============================================================================
-# Probe throughput with lines held exclusive by an L1
+# Probe throughput with lines held exclusive by the L1s
 # =============================================================================
 class HeldExclusive:
     """Before the measurement port 0 reads one line of every bank, outside
     the table, with ReadUnique and keeps it in E. No request touches those
     lines afterwards, and port 0 must still hold each one in E at the end."""
 
+    def holdings(self):
+        p = self.params
+        return {0: [p.line_at(bank, HELD_SET, HELD_TAG) for bank in range(p.banks)]}
+
+    async def take_lines(self):
+        for port, lines in self.held.items():
+            for line in lines:
+                await self.send(port, "RU", line, expect=E)
+
     async def resident_table(self):
         found = await super().resident_table()
-        p = self.params
-        self.held = [p.line_at(bank, HELD_SET, HELD_TAG) for bank in range(p.banks)]
-        for line in self.held:
-            await self.send(0, "RU", line, expect=E)
+        self.held = self.holdings()
+        await self.take_lines()
         return found
+
+    def lost_lines(self):
+        return {port: [f"{line:#x}" for line in lines if self.state(port, line) != E]
+                for port, lines in self.held.items()}
 
     async def body(self):
         try:
             await super().body()
         finally:
-            lost = [f"{line:#x}" for line in self.held if self.state(0, line) != E]
-            self.logger.info(f"port 0 holds {len(self.held) - len(lost)} of {len(self.held)} "
-                             f"lines in E at the end, lost {lost}")
-        self.expect(not lost, f"port 0 no longer holds lines {lost} in E")
+            lost = {port: lines for port, lines in self.lost_lines().items() if lines}
+            for port, lines in self.held.items():
+                kept = len(lines) - len(lost.get(port, []))
+                self.logger.info(f"port {port} holds {kept} of {len(lines)} lines in E at the "
+                                 f"end, lost {lost.get(port, [])}")
+        self.expect(not lost, f"lines no longer held in E, by port: {lost}")
+
+
+class HeldExclusiveDense(HeldExclusive):
+    """Before the measurement every port reads 16 lines of its own with
+    ReadShared, which has no other holder and must be granted E. The lines
+    lie outside the table and cover every (bank, set) pair exactly once.
+    No request touches them afterwards, and every port must still hold its
+    lines in E at the end."""
+
+    lines_per_port = 16
+    read_limit = 20_000
+
+    def holdings(self):
+        p = self.params
+        pairs = [(bank, set_index) for set_index in range(p.sets) for bank in range(p.banks)]
+        self.expect(len(pairs) == p.ports * self.lines_per_port,
+                    f"{len(pairs)} (bank, set) pairs for {p.ports} ports of "
+                    f"{self.lines_per_port} lines")
+        lines = [p.line_at(bank, set_index, HELD_TAG) for bank, set_index in pairs]
+        count = self.lines_per_port
+        return {port: lines[port * count:(port + 1) * count] for port in range(p.ports)}
+
+    async def take_lines(self):
+        p = self.params
+        lines = [line for port_lines in self.held.values() for line in port_lines]
+        self.expect(not any(desc.base <= line < desc.base + desc.buckets
+                            or desc.in_overflow(line)
+                            for desc in self.tables.values() for line in lines),
+                    "a held line lies inside the table")
+        self.expect(len({(p.bank_of(line), p.set_of(line)) for line in lines})
+                    == p.banks * p.sets, "held lines miss a (bank, set) pair")
+
+        # all reads in flight together, each port's own lines only
+        items = []
+        for port, port_lines in self.held.items():
+            for line in port_lines:
+                items.append((port, await self.send(port, "RS", line, wait=False, expect=E)))
+        await self.bench.wait_until(lambda: all(item.done.is_set() for _, item in items),
+                                    self.read_limit, "ReadShared of every held line")
+        for port, item in items:
+            state = item.op.request.state
+            self.expect(state == E, f"port {port}'s ReadShared of {item.line:#x} was granted "
+                                    f"{STATE_NAMES[state]}, expected E")
+            self.expect_state(port, item.line, E)
 
 
 @pyuvm.test()
@@ -341,3 +398,9 @@ class ProbeThroughputOwners(HeldExclusive, ProbeThroughput):
 @pyuvm.test()
 class PinnedLatencyOwners(HeldExclusive, PinnedLatency):
     """PinnedLatency while port 0 holds one line of every bank in E."""
+
+
+@pyuvm.test()
+class ProbeThroughputDenseOwners(HeldExclusiveDense, ProbeThroughput):
+    """ProbeThroughput while every port holds 16 lines in E, one line in
+    every set of every bank."""
