@@ -36,6 +36,10 @@ package iv_pkg;
 
   localparam int ID_W = 5;
   localparam int NUM_IDS = 32;
+
+  // set groups of a bank that the hash turn tells apart
+  localparam int TURN_GROUP_W = 5;
+  localparam int TURN_GROUPS = 1 << TURN_GROUP_W;
   localparam int REQ_CREDITS = 4;
 
   localparam int NUM_TABLES = 16;

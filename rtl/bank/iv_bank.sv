@@ -496,7 +496,7 @@ module iv_bank
   );
 
   // ===========================================================================
-  // Lines an L1 may own
+  // Set groups with lines an L1 may own
   // ===========================================================================
   iv_bank_owners #(
       .NUM_WAYS(NUM_WAYS),
@@ -506,6 +506,7 @@ module iv_bank
       .rst_n        (rst_n),
       .b3_row       (b3_state_row),
       .b4_state_we  (b4_state_we),
+      .b4_state_set (b4_state_set),
       .b4_state_wrow(b4_state_wrow),
       .owners       (xbar.owners)
   );

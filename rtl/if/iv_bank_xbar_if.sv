@@ -19,12 +19,12 @@ interface iv_bank_xbar_if;
   logic [MAX_PORTS-1:0] delivered;
 
   // settle notices, every port's hash operations clear to take effect, and
-  // whether an L1 may own a line of the bank
+  // the set groups where an L1 may own a line
   logic                 settle_valid;
   logic [   PORT_W-1:0] settle_port;
   logic [     ID_W-1:0] settle_id;
   logic [MAX_PORTS-1:0][NUM_IDS-1:0] clear;
-  logic                 owners;
+  logic [TURN_GROUPS-1:0] owners;
 
   // snoop multicast and answers
   logic                 snp_valid;

@@ -24,12 +24,18 @@ interface iv_port_xbar_if #(
   // delivery notice: the requester accepted the last beat of a bank's response
   logic         [NUM_BANKS-1:0] delivered;
 
-  // hash order: operations clear to take effect, settle notices, banks of
-  // open reads, and banks where no L1 may own a line
-  logic         [  NUM_IDS-1:0] clear;
-  logic         [  NUM_IDS-1:0] settled;
-  logic         [NUM_BANKS-1:0] read_banks;
-  logic         [NUM_BANKS-1:0] quiet;
+  // hash order: operations clear to take effect and settle notices, where
+  // this port's operations may wait or take effect late, and where no other
+  // port's may
+  logic         [  NUM_IDS-1:0]                  clear;
+  logic         [  NUM_IDS-1:0]                  settled;
+  logic         [NUM_BANKS-1:0]                  read_banks;
+  logic         [NUM_BANKS-1:0][TURN_GROUPS-1:0] busy_groups;
+  logic         [NUM_BANKS-1:0]                  pin_banks;
+  logic         [NUM_BANKS-1:0]                  update_banks;
+  logic         [NUM_BANKS-1:0][TURN_GROUPS-1:0] group_quiet;
+  logic         [NUM_BANKS-1:0]                  pin_quiet;
+  logic         [NUM_BANKS-1:0]                  update_quiet;
 
   // snoops and their answers
   logic                         snp_valid;
@@ -52,7 +58,12 @@ interface iv_port_xbar_if #(
       output clear,
       input settled,
       output read_banks,
-      input quiet,
+      output busy_groups,
+      output pin_banks,
+      output update_banks,
+      input group_quiet,
+      input pin_quiet,
+      input update_quiet,
       input snp_valid,
       input snp,
       output snp_ready,
@@ -74,7 +85,12 @@ interface iv_port_xbar_if #(
       input clear,
       output settled,
       input read_banks,
-      output quiet,
+      input busy_groups,
+      input pin_banks,
+      input update_banks,
+      output group_quiet,
+      output pin_quiet,
+      output update_quiet,
       output snp_valid,
       output snp,
       input snp_ready,

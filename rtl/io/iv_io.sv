@@ -218,8 +218,11 @@ module iv_io
   assign xbar.snpr_beat  = '0;
 
   // no hash operations and no reads that grant E
-  assign xbar.clear      = '0;
-  assign xbar.read_banks = '0;
+  assign xbar.clear        = '0;
+  assign xbar.read_banks   = '0;
+  assign xbar.busy_groups  = '0;
+  assign xbar.pin_banks    = '0;
+  assign xbar.update_banks = '0;
 
   // ===========================================================================
   // FIXED burst events

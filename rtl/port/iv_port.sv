@@ -55,6 +55,7 @@ module iv_port
 );
 
   localparam int SLOTS = REQ_CREDITS;
+  localparam int BANK_BITS = $clog2(NUM_BANKS);
   localparam int SLOT_W = $clog2(SLOTS);
   localparam int COUNT_W = $clog2(SLOTS + 1);
 
@@ -288,25 +289,39 @@ module iv_port
       ((rsp_beat.opcode == OP_READ_SHARED) || (rsp_beat.opcode == OP_READ_UNIQUE) ||
       (rsp_beat.opcode == OP_UPGRADE));
 
+  // The set group is formed from the line's low set bits, whatever the
+  // build's set count, and a bank with fewer sets repeats its flags.
+  logic [TURN_GROUP_W-1:0] commit_group;
+
+  assign commit_group = commit_header.line[BANK_BITS+:TURN_GROUP_W];
+
   iv_port_turn #(
       .NUM_BANKS(NUM_BANKS)
   ) u_turn (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .hash_issue   (hash_issue),
-      .hash_issue_id(take_id),
-      .notice       (xbar.settled),
-      .answer       (hash_answer),
-      .answer_id    (rsp_beat.id),
-      .commit_valid (commit_valid),
-      .commit_id    (commit_header.id),
-      .commit_opcode(commit_header.opcode),
-      .commit_bank  (commit_bank),
-      .read_answer  (read_answer),
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .hash_issue    (hash_issue),
+      .hash_issue_id (take_id),
+      .commit_valid  (commit_valid),
+      .commit_id     (commit_header.id),
+      .commit_opcode (commit_header.opcode),
+      .commit_bank   (commit_bank),
+      .commit_group  (commit_group),
+      .commit_deep   (commit_header.chain_limit_m1 != '0),
+      .commit_pin    (commit_header.pin),
+      .notice        (xbar.settled),
+      .answer        (hash_answer),
+      .answer_id     (rsp_beat.id),
+      .read_answer   (read_answer),
       .read_answer_id(rsp_beat.id),
-      .quiet        (xbar.quiet),
-      .clear        (xbar.clear),
-      .read_banks   (xbar.read_banks)
+      .group_quiet   (xbar.group_quiet),
+      .pin_quiet     (xbar.pin_quiet),
+      .update_quiet  (xbar.update_quiet),
+      .clear         (xbar.clear),
+      .read_banks    (xbar.read_banks),
+      .busy_groups   (xbar.busy_groups),
+      .pin_banks     (xbar.pin_banks),
+      .update_banks  (xbar.update_banks)
   );
 
   // ---------------------------------------------------------------------------

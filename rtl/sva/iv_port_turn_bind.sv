@@ -13,5 +13,6 @@ bind iv_port_turn iv_port_turn_chk u_port_turn_chk (
     .read_open    (read_open),
     .risky        (risky),
     .sampled      (sampled),
+    .clear        (clear),
     .clear_next   (clear_next)
 );

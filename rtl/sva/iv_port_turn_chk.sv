@@ -16,6 +16,7 @@ module iv_port_turn_chk
     input logic [NUM_IDS-1:0] read_open,
     input logic [NUM_IDS-1:0] risky,
     input logic [NUM_IDS-1:0] sampled,
+    input logic [NUM_IDS-1:0] clear,
     input logic [NUM_IDS-1:0] clear_next
 );
 
@@ -83,6 +84,11 @@ module iv_port_turn_chk
 
     a_clear_open :
     assert property (@(posedge clk) disable iff (!active) clear_next[i] |-> open[i]);
+
+    // other ports judge by the clear bits, so a cleared operation stays clear
+    a_clear_kept :
+    assert property (@(posedge clk) disable iff (!active)
+        clear[i] && open[i] && !settle_now[i] |-> clear_next[i]);
   end
 
   // the oldest open operation is always clear

@@ -75,7 +75,7 @@ module iv_xbar
   logic             [NUM_BANKS-1:0]                bank_settle_valid;
   logic             [NUM_BANKS-1:0][   PORT_W-1:0] bank_settle_port;
   logic             [NUM_BANKS-1:0][     ID_W-1:0] bank_settle_id;
-  logic             [NUM_BANKS-1:0]                bank_owners;
+  logic             [NUM_BANKS-1:0][TURN_GROUPS-1:0] bank_owners;
   logic             [NUM_PORTS-1:0][NUM_BANKS-1:0] port_read_banks;
   logic             [NUM_BANKS-1:0][MAX_PORTS-1:0] bank_delivered;
 
@@ -101,7 +101,10 @@ module iv_xbar
   end
 
   // The host port sends no hash operations and has no turn.
-  assign src[IO_INDEX].settled = '0;
+  assign src[IO_INDEX].settled      = '0;
+  assign src[IO_INDEX].group_quiet  = '0;
+  assign src[IO_INDEX].pin_quiet    = '0;
+  assign src[IO_INDEX].update_quiet = '0;
 
   // The host port caches nothing, so it gets no snoops, sends no answers and
   // its delivery notices are not needed.
@@ -262,30 +265,74 @@ module iv_xbar
     end
   end
 
-  // Per bank, no L1 owns a line and no read that may grant E is open. The
-  // flags are formed from registers at both ends and registered here, so a
-  // port sees them two cycles after the events they reflect.
-  logic [NUM_BANKS-1:0] read_open;
-  logic [NUM_BANKS-1:0] bank_quiet;
-  logic [NUM_BANKS-1:0] quiet;
+  // Flags of the hash turn, formed from registers at both ends and
+  // registered here, so a port sees them two cycles after the events they
+  // reflect. A port's own busy groups and pin and update banks are left out
+  // of its flags, because an operation that waits behind an older one of its
+  // own port waits for the same cause. Its own open reads are kept per bank
+  // in the port.
+  logic [NUM_BANKS-1:0]                  read_open;
+  logic [NUM_BANKS-1:0]                  bank_owned;
+  logic [NUM_PORTS-1:0][NUM_BANKS-1:0][TURN_GROUPS-1:0] port_busy_groups;
+  logic [NUM_PORTS-1:0][NUM_BANKS-1:0]                  port_pin_banks;
+  logic [NUM_PORTS-1:0][NUM_BANKS-1:0]                  port_update_banks;
+  logic [NUM_PORTS:0][NUM_BANKS-1:0][TURN_GROUPS-1:0]   busy_before;
+  logic [NUM_PORTS:0][NUM_BANKS-1:0][TURN_GROUPS-1:0]   busy_after;
+  logic [NUM_PORTS:0][NUM_BANKS-1:0]                    pin_before;
+  logic [NUM_PORTS:0][NUM_BANKS-1:0]                    pin_after;
+  logic [NUM_PORTS:0][NUM_BANKS-1:0]                    update_before;
+  logic [NUM_PORTS:0][NUM_BANKS-1:0]                    update_after;
+  logic [NUM_PORTS-1:0][NUM_BANKS-1:0][TURN_GROUPS-1:0] group_quiet;
+  logic [NUM_PORTS-1:0][NUM_BANKS-1:0]                  pin_quiet;
+  logic [NUM_PORTS-1:0][NUM_BANKS-1:0]                  update_quiet;
 
   always_comb begin
     read_open = '0;
     for (int p = 0; p < NUM_PORTS; p++) read_open = read_open | port_read_banks[p];
+    for (int b = 0; b < NUM_BANKS; b++) bank_owned[b] = |bank_owners[b];
   end
 
-  assign bank_quiet = ~bank_owners & ~read_open;
+  // other ports' flags as prefix and suffix ORs
+  assign busy_before[0]          = '0;
+  assign pin_before[0]           = '0;
+  assign update_before[0]        = '0;
+  assign busy_after[NUM_PORTS]   = '0;
+  assign pin_after[NUM_PORTS]    = '0;
+  assign update_after[NUM_PORTS] = '0;
+
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_others
+    assign busy_before[p+1]   = busy_before[p] | port_busy_groups[p];
+    assign pin_before[p+1]    = pin_before[p] | port_pin_banks[p];
+    assign update_before[p+1] = update_before[p] | port_update_banks[p];
+    assign busy_after[p]      = busy_after[p+1] | port_busy_groups[p];
+    assign pin_after[p]       = pin_after[p+1] | port_pin_banks[p];
+    assign update_after[p]    = update_after[p+1] | port_update_banks[p];
+  end
 
   always_ff @(posedge clk) begin
-    if (!rst_n) quiet <= '0;
-    else quiet <= bank_quiet;
+    if (!rst_n) begin
+      group_quiet  <= '0;
+      pin_quiet    <= '0;
+      update_quiet <= '0;
+    end else begin
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        group_quiet[p]  <= ~bank_owners & ~busy_before[p] & ~busy_after[p+1];
+        pin_quiet[p]    <= ~bank_owned & ~read_open & ~pin_before[p] & ~pin_after[p+1];
+        update_quiet[p] <= ~update_before[p] & ~update_after[p+1];
+      end
+    end
   end
 
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_turn_src
-    assign src[p].settled     = port_settled[p];
-    assign src[p].quiet       = quiet;
-    assign port_clear[p]      = src[p].clear;
-    assign port_read_banks[p] = src[p].read_banks;
+    assign src[p].settled        = port_settled[p];
+    assign src[p].group_quiet    = group_quiet[p];
+    assign src[p].pin_quiet      = pin_quiet[p];
+    assign src[p].update_quiet   = update_quiet[p];
+    assign port_clear[p]         = src[p].clear;
+    assign port_read_banks[p]    = src[p].read_banks;
+    assign port_busy_groups[p]   = src[p].busy_groups;
+    assign port_pin_banks[p]     = src[p].pin_banks;
+    assign port_update_banks[p]  = src[p].update_banks;
   end
 
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_turn

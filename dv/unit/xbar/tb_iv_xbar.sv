@@ -105,6 +105,9 @@ module tb_iv_xbar;
     // the hash order paths are exercised at the top level
     assign src[s].clear        = '0;
     assign src[s].read_banks   = '0;
+    assign src[s].busy_groups  = '0;
+    assign src[s].pin_banks    = '0;
+    assign src[s].update_banks = '0;
   end
 
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank
@@ -124,7 +127,7 @@ module tb_iv_xbar;
     assign bank[b].settle_valid = 1'b0;
     assign bank[b].settle_port  = '0;
     assign bank[b].settle_id    = '0;
-    assign bank[b].owners       = 1'b0;
+    assign bank[b].owners       = '0;
   end
 
   // ===========================================================================
