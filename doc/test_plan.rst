@@ -1172,19 +1172,19 @@ stated, and check every response and the final bucket contents against the model
        is answered, port 2 stores a new payload for y. Six rounds sweep the gaps, and the
        responses, the store and the lines read back must fit a serial order that keeps every
        request-to-response interval and each port's issue order. At least one round must have
-       each operation accepted before the one it meets was answered. Known issue
+       each operation accepted before the one it meets was answered
      - 7.2, requirements (linearizability)
    * - ``PortOrderWaiterInsert`` (small and default builds)
      - the insert form of H-1. Port 1's second operation and port 0's first are Inserts into
        two full heads of one table in bank 0, each needing an overflow line. The heads'
        ``NEXT`` pointers, both new lines and the bank's pointer are read back and judged with
-       the responses. Known issue
+       the responses
      - 7.2, 8.6, requirements (linearizability)
    * - ``PortOrderWaiterPin`` (small and default builds)
      - H-1 with H-5. Port 1 sends a flagged Probe of x and a Delete of x after its Probe of y,
        and port 0 a flagged Probe of x behind them. Pin statuses are judged with the responses
        (PINNED on every HIT, quotas roomy), every pin is removed at the end of a round and one
-       more UNPIN must answer ERROR. Known issue
+       more UNPIN must answer ERROR
      - 7.2, 10.1, requirements (linearizability)
    * - ``PortOrderLaterBucket``, ``PortOrderLaterBucketHost`` (small and default builds)
      - design review case H-2. Chain X of limit 2 in bank 0 has its head missing, with its fill
@@ -1192,8 +1192,22 @@ stated, and check every response and the final bucket contents against the model
        and deletes e in bank 1 one cycle later, port 3 probes e 5 to 40 cycles after that, and
        once port 3 is answered an atomic adds 100 to x's payload (port 4, port 2 on four-port
        builds), or the host rewrites the bucket whole with payload 0x77. Judged as
-       ``PortOrderWaiterChain``. Known issues
+       ``PortOrderWaiterChain``
      - 7.2, 9, 12, requirements (linearizability)
+   * - ``PortOrderChainRecall`` (small and default builds)
+     - H-1 at fixed cycles. Port 3 holds head A of a limit-1 table in bank 1 Modified and takes
+       snoops from c+400, storing payload 3 at c+395. Port 1 probes A at c and deletes x (bank
+       0) at c+20, port 0 probes x at c+40 and deletes y (bank 2, bank 0 on the small build) at
+       c+60, and port 2 probes y at c+90. Judged as ``PortOrderWaiterChain``, with every request
+       accepted at its planned cycle and the store made before port 1's answer
+     - 7.2, requirements (linearizability)
+   * - ``PortOrderLaterBucketFill`` (small and default builds)
+     - H-2 at fixed cycles. Key k sits in the first overflow bucket B of a limit-2 table whose
+       head a clean-invalidate sweep has taken out, memory latency 300. Port 0 probes k and 10
+       cycles later deletes y in bank 1, port 2 probes y at c+20, and once port 2 is answered
+       port 3 adds 0x100 to k's payload with an atomic. Judged as ``PortOrderWaiterChain``, with
+       the Probe still open when the Delete is accepted and the head, not B, read from memory
+     - 7.2, 13.5, requirements (linearizability)
    * - ``HashTableDisabled``, ``DescriptorEnable``
      - a disabled table is refused by the port, an enabled one answered as the model gives
        (``DescriptorEnable`` on the small build, section 8.6)
@@ -1248,6 +1262,16 @@ stated, and check every response and the final bucket contents against the model
      - unloaded resident probe hit within 18 cycles, and at least 3.0 probes per cycle from
        every port on a resident table of single-bucket chains
      - 16
+   * - ``ProbeThroughputOwners``, ``PinnedLatencyOwners`` (performance build)
+     - ``ProbeThroughput`` and ``PinnedLatency`` with port 0 holding one line of every bank
+       outside the table in E, granted by ReadUnique before the measurement and still held in E
+       at the end
+     - 16
+   * - ``ProbeThroughputDenseOwners`` (performance build)
+     - ``ProbeThroughput`` with every port holding 16 lines outside the table in E, granted by
+       ReadShared with no other holder, one in every set of every bank, and still held in E at
+       the end. Known issue
+     - 16
 
 The litmus tests run six rounds, each on fresh chains, and every update in them is an
 UpsertAdd, Insert or Delete of a key in the head. The gaps between the ports and the delays vary
@@ -1258,7 +1282,10 @@ issue order and places every request within its request-to-response interval. At
 round must show a younger operation of a port in effect before the port's older one was
 answered: a Probe that missed an update answered before the older operation, or an update that
 another port's Probe saw and that Probe answered before the older operation. Each round is then
-judged in acceptance order like every other directed hash test.
+judged in acceptance order like every other directed hash test. The litmus table's chain limit
+is 2, and a port holds its younger hash operations behind an operation on such a chain until it
+settles, so no round can meet the reach check. The nine litmus jobs are listed as known issues
+for that check alone.
 
 8.2 Pins and Partitions
 -----------------------

@@ -682,17 +682,16 @@ LONG += [
 TEST_MODULES.append("tests.test_hash_port_order")
 MAIN += [entry(build, "HashPortOrderRecall") for build in ("small", "default")]
 
-# The recall variants' reach check asks for a round in which a younger hash
-# operation of a port takes effect before the port's older one is answered.
-# The older operation recalls its head and stays risky until it settles, and
-# the younger one needs a recall of its own, which its bank starts only once
-# the port clears it, so no round reaches that case any more.
+# The reach check asks for a round in which a younger hash operation of a
+# port takes effect before the port's older one is answered. Every older
+# operation here is on a chain-limit-2 table, so it stays risky until it
+# settles, and no round reaches that case any more.
 KNOWN_ISSUES.update({
-    test: "no round shows a younger hash operation in effect before its port's older one, "
-          "which recalls its head, is answered: the younger one's own recall starts only "
-          "once the port clears it (7.2, hash operations of one port)"
-    for test in ("LitmusStoreBufferingRecall", "LitmusMessagePassingRecall",
-                 "LitmusReadReadRecall")
+    test: "no round shows a younger hash operation in effect before its port's older one is "
+          "answered: the litmus table's chain limit is 2, and the port holds its younger "
+          "operations behind an operation on such a chain until it settles, because its walk "
+          "can meet a later bucket's writer (7.2, hash operations of one port)"
+    for test in LITMUS
 })
 
 # hash operations behind another port's waiting operation, and a walk's later bucket
@@ -700,26 +699,6 @@ PORT_WAITERS = ["PortOrderWaiterChain", "PortOrderWaiterInsert", "PortOrderWaite
                 "PortOrderLaterBucket", "PortOrderLaterBucketHost"]
 TEST_MODULES.append("tests.test_port_waiters")
 MAIN += [entry(build, test) for test in PORT_WAITERS for build in ("small", "default")]
-
-# Every round of these reaches a case that the design review left open, and
-# no serial order that keeps each port's issue order gives what the ports saw.
-KNOWN_ISSUES.update({
-    "PortOrderWaiterChain": "port 0's Probe of x waits on x's chain behind port 1's Delete, "
-                            "which waits for port 1's recall, while port 0's younger Delete "
-                            "is read by port 3 before the owner's store (design review H-1)",
-    "PortOrderWaiterInsert": "port 0's Insert is held behind port 1's Insert, which waits for "
-                             "port 1's recall, while port 0's younger Delete is read by port 3 "
-                             "before the owner's store (design review H-1, insert form)",
-    "PortOrderWaiterPin": "port 0's flagged Probe waits behind port 1's flagged Probe and "
-                          "Delete, which wait for port 1's recall, while port 0's younger "
-                          "Delete is read by port 3 before the owner's store (design review "
-                          "H-1 and H-5)",
-    "PortOrderLaterBucket": "port 0's Probe reads its later bucket after an atomic sent once "
-                            "port 3 had seen port 0's younger Delete (design review H-2)",
-    "PortOrderLaterBucketHost": "port 0's Probe reads its later bucket after a host write "
-                                "sent once port 3 had seen port 0's younger Delete (design "
-                                "review H-2)",
-})
 
 # a waiter's chain behind a recall, a walk's later bucket behind a fill, and the
 # probe targets while an L1 holds a line of every bank in E, or the L1s one line of
@@ -732,18 +711,6 @@ MAIN += [entry(build, test) for test in ORDER_CASES for build in ("small", "defa
     entry("performance", "ProbeThroughputDenseOwners"),
 ]
 KNOWN_ISSUES.update({
-    "PortOrderChainRecall": "port 2 reads port 0's Delete of y as MISS at c+107, while port 0's "
-                            "older Probe of x waits on x's chain behind port 1's Delete, which "
-                            "follows port 1's Probe of A and its recall of the store made at "
-                            "c+395 (7.2, hash operations of one port)",
-    "PortOrderLaterBucketFill": "port 0's Probe of k, waiting for its head's fill, reads bucket "
-                                "B after an atomic sent once port 2 had seen port 0's younger "
-                                "Delete (7.2, hash operations of one port)",
-    "ProbeThroughputOwners": "1.42 probes per cycle, target 3.0, while port 0 holds one line of "
-                             "every bank in E (16)",
-    "PinnedLatencyOwners": "a Probe of a pinned head takes 384 cycles to its first beat, bound "
-                           "160, at 0.88 probes per cycle, while port 0 holds one line of every "
-                           "bank in E (16)",
     "ProbeThroughputDenseOwners": "1.42 probes per cycle, target 3.0, while every port holds 16 "
                                   "lines in E, one in every set of every bank (16)",
 })
