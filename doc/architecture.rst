@@ -101,7 +101,7 @@ The units are built from the sub-modules listed below.
        B6, fill buffer), ``iv_bank_hash`` (bucket passes, recirculation buffer and ``iv_hash``),
        ``iv_bank_atomic``, ``iv_bank_io`` (host write strobes and merge), ``iv_bank_late``
        (late rewrites), ``iv_bank_merge`` (response, commit and snoop data merge),
-       ``iv_bank_order`` (allocation order), ``iv_bank_owners`` (count of exclusive ways),
+       ``iv_bank_order`` (allocation order), ``iv_bank_owners`` (exclusive ways per set group),
        ``iv_bank_err`` (error event merge)
    * - ``iv_mshr``
      - ``iv_mshr_lookup`` (lookups for decide), ``iv_mshr_lists`` (replay buffer and wait
@@ -157,16 +157,18 @@ arrives and waits in its slot until its ID reaches the head, and the held answer
 per cycle. Line, atomic and pin answers pass the held ones. The queue, the slots and the release
 are checked by ``iv_port_rsp_chk``.
 
-The effects of a port's hash operations are ordered by ``iv_port_turn``. The only event outside
-acceptance order that a hash operation can see is a store that an L1 makes to a line it owns
-before the recall reaches it, so an operation can take effect late only when it recalls an L1
-owner or waits behind one that does. The port therefore holds a younger operation only behind
-an older one that may still take effect late.
+The effects of a port's hash operations are ordered by ``iv_port_turn``. A hash operation
+that waits for nothing outside acceptance order takes effect as if at its acceptance. It can
+take effect later only when it recalls an L1 owner, waits behind a request that does, waits
+on its chain behind another port's operation that is not yet clear, waits for the pin turn or
+the hold list behind an operation that may be late, or walks past its head. The port
+therefore holds a younger operation only behind an older one that may still take effect late.
 
 Every open hash operation of the port (from issue until it is settled) has a place in an age
-matrix and a risky flag, and the port sends a clear bit per request ID, from a register, to every bank.
-An operation is clear when no open operation older than it is risky. The oldest open operation
-is always clear. The flags and events are listed below.
+matrix and two risky flags, and the port sends a clear bit per request ID, from a register, to
+every bank. An operation is clear when no open operation older than it is risky or not yet
+sampled. The oldest open operation is always clear, and a cleared operation stays clear until
+it settles. The flags and events are listed below.
 
 .. list-table::
    :header-rows: 1
@@ -179,29 +181,53 @@ is always clear. The flags and events are listed below.
        bucket its chain limit allows at decide with nothing to wait for, or by its answer
        reaching the port. An update is settled by its answer, because the bucket it found is
        unlocked until its rewrite pass
-   * - Risky at the sample
-     - three cycles after the request buffer write, when the operation's bank has a way with the
-       exclusive flag or an open read. Until the sample the operation counts as risky
+   * - Set group
+     - the low five set bits of the head line, or of a read's line. A bank with fewer sets
+       repeats its flags over the groups
+   * - Risky by its group
+     - three cycles after the request buffer write, when the operation's set group is not
+       quiet or its bank has an open read of the port itself. Until the sample the operation
+       counts as risky
+   * - Risky by its turn
+     - at the same sample, for a pin-flag operation or an Insert or UpsertAdd, when its bank's
+       pin or update flag is raised
    * - Safe again
-     - once its bank is seen quiet after the sample
+     - for each of the two, once its flags are seen quiet after the sample
+   * - Risky by its chain
+     - from the request buffer write until it settles, when its table's chain limit is above
+       one
    * - Open read
      - a ReadShared, ReadUnique or Upgrade, from the request buffer write until its bank's
        notice that it was granted, or its answer
-   * - ``quiet`` per bank
-     - no exclusive way and no open read, registered in the crossbar from the banks' owner
-       flags and the ports' open-read banks
+   * - Busy group (per port)
+     - a set group with an open read, with an operation that is not clear, or with a pin-flag
+       operation, Insert or UpsertAdd that is not yet sampled or is risky by its group or turn,
+       marked from the request buffer write
+   * - Pin and update banks (per port)
+     - a bank with a pin-flag operation, or an Insert or UpsertAdd, that is not clear, not yet
+       sampled, risky by its group or risky by its chain
+   * - ``group_quiet``
+     - per bank and set group, no exclusive way and no other port's busy group
+   * - ``pin_quiet``, ``update_quiet``
+     - per bank, no other port's pin (update) bank, and for pin operations no exclusive way and
+       no open read anywhere in the bank
 
-Each bank counts the ways whose state has the exclusive flag, from the row that every state
-write replaces (``iv_bank_owners``). A read accepted before an operation is visible in
-``quiet`` by the sample, because the port's request buffer write, the open-read register and
-the crossbar register take three cycles. A grant of E raises the bank's owner flag in
-``quiet`` a cycle before the read's notice takes the read out of it. A bank seen quiet after
-the sample has granted every older read without leaving an owner, and a later read of the
-operation's head is ordered behind it. A chain never leaves its bank, so the flag covers every
-bucket of the walk. Only a read accepted after the operation can give an L1 a later bucket
-before the walk reaches it, a pair that the interface specification (section 7.2) leaves in
-either order. The clear mask is one AND-OR term per request ID over the age matrix's row of
-older operations, so it fits one cycle.
+Each bank counts the ways whose state has the exclusive flag per set group, from the row that
+every state write replaces (``iv_bank_owners``). A request accepted before an operation is
+visible in the flags by the sample, because the port's request buffer write, the port's flag
+register and the crossbar register take three cycles. A grant of E raises the group's owner
+flag a cycle before the read's notice takes the read out of it. A group seen quiet after the
+sample has granted every older read of it without leaving an owner, and every other port's
+operation that the sampled one can wait behind on its chain is clear. A port's own busy
+groups are left out of its flags, because an operation that waits behind an older one of its
+own port waits for the same cause. A pin or update bank mark leaves out a risk by turn, which
+another mark already stands for, or two operations accepted together would hold each other
+risky until they settle. Each mark runs without a gap from the write to the end of the risk it
+stands for, so an operation that saw it stays risky as long as the cause lasts. A chain never leaves its bank, but a walk learns its later
+buckets only as it reads them, and a request accepted after the operation may write such a
+bucket first (section 7.2 of the interface specification), so an operation on a deeper chain
+holds its port's younger operations until it settles. The clear mask is one AND-OR term per
+request ID over the age matrix's row of older operations, so it fits one cycle.
 
 At decide, a hash operation that has not yet taken a HASH entry and is not clear parks on the
 bank's order list before it takes any lock, entry, fill or recall. The list is a set: every
@@ -214,9 +240,9 @@ list, which every departure from the order list wakes, and a walk does not wait 
 waiters parked on its later buckets. An insert or upsert that is not clear is held uncounted
 on the hold list instead (section 5.3), which also replays its head when the port clears it.
 Counted, it would hold back the allocation of younger walks that keep their entries, while the
-older operation it waits for might need one of them. Resident probe traffic with no L1 owner is
-never held, and traffic in a bank with owners or open reads is held per port behind the
-operations that may be late.
+older operation it waits for might need one of them. Resident probe traffic of chain-limit-one
+tables is held only in set groups with an owner, an open read or a waiting operation, and
+traffic of deeper tables is held per port behind each operation until it settles.
 
 A held answer holds no crossbar, queue or credit resource, and hash answers are left out of the
 snoop-after-response count (section 6), so a held answer never delays the snoop that an older
@@ -1459,12 +1485,13 @@ under the rules below.
    * - ``delivered[b]``
      - one-cycle pulse when the engine accepts the last beat of a response from bank ``b``,
        except a hash answer
-   * - ``clear``, ``read_banks``
-     - from registers: the hash operations clear to take effect, one bit per request ID, and
-       the banks of the port's open reads
-   * - ``settled``, ``quiet``
+   * - ``clear``, ``read_banks``, ``busy_groups``, ``pin_banks``, ``update_banks``
+     - from registers: the hash operations clear to take effect, one bit per request ID, the
+       banks of the port's open reads, and its busy set groups and pin and update banks
+   * - ``settled``, ``group_quiet``, ``pin_quiet``, ``update_quiet``
      - one bit per request ID, decoded by the crossbar from the banks' registered settle
-       notices, and one bit per bank from a crossbar register
+       notices, and the other ports' flags with the banks' owner groups from crossbar
+       registers
    * - ``snp``, ``snpr``
      - snoop to the port (bank, line, kind), and answers (port, line, state, two contiguous
        data beats for M)
@@ -1474,7 +1501,7 @@ under the rules below.
 
 The bank receives beats in exact acceptance order and a ``delivered`` bit per engine port. It
 receives every port's clear mask as wires from the ports' registers, and sends its settle
-notice and exclusive-way flag from registers. A snoop
+notice and exclusive-way flags per set group from registers. A snoop
 request is a multicast with a target mask, held stable until ``snp_ready``, which means that
 the crossbar has taken it into its own hold register. The beats of one snoop answer are
 contiguous.

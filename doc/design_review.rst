@@ -265,29 +265,24 @@ below with their resolution.
        keeps port 0's issue order. An insert held behind another port's held insert gives the
        same case.
      - high
-     - Open. Reporting a bank as not quiet while it holds an operation that waits for an older
-       risky one leaves a window of two to three cycles between the older operation's sample
-       and the report, and once one operation is risky it makes the operations of every port
-       risky under probe traffic. The proposed fix lets every request pass a waiter that its
-       port has not cleared, and places the waiter on its chain, in its bank's allocation
-       order and in its bank's pin order at the cycle its bank sees the clear bit. A port's
-       own plain request to the head would then pass its own waiting hash operation too, or
-       another port's request behind that plain request would wait for the waiter again, and
-       the engine rule of section 5.7 would have to cover the head as well as later buckets.
-       That is a change of the interface specification (sections 5.7 and 7.2), and of every
-       test that judges hash answers, allocation or pin outcomes in acceptance order. Listed
-       as a known issue.
-     - ``PortOrderWaiterChain``, ``PortOrderWaiterInsert`` (known issues)
+     - Each port flags, per bank and set group, its operations that are not clear, and flags
+       its banks for other pin-flag and update operations while such an operation is not clear
+       or not yet safe. Another port's operation sampled in a flagged group, or a pin or update
+       operation in a flagged bank, is risky until the flags are seen quiet. A flag is raised
+       from the request buffer write, so it is never later than the sample of a request
+       accepted after it. A port's own flags are left out, because its own younger operations
+       wait for the same cause.
+     - ``PortOrderWaiterChain``, ``PortOrderWaiterInsert``, ``PortOrderChainRecall``
    * - H-2
      - A walk over a later bucket sees a write (an atomic, a host write, or a store of an L1 that
        a younger request granted the bucket) made after a younger hash operation of its port
        took effect and was read by another port. The bank's quiet flag covers the whole chain.
      - high
-     - Not changed. The interface specification (section 7.2) leaves a plain request to a bucket
-       other than the head and a hash operation of its chain in either order while both are in
-       flight, which the requirement's linearizability does not allow. Listed as a known issue.
-     - ``PinOrderProbeAtomic`` (the pair itself), ``PortOrderLaterBucket`` and
-       ``PortOrderLaterBucketHost`` (known issues)
+     - An operation of a table whose chain limit is above one is risky from its request buffer
+       write until it settles, so its port's younger operations take effect after it. The
+       interface specification (section 7.2) still leaves the pair itself in either order.
+     - ``PinOrderProbeAtomic`` (the pair itself), ``PortOrderLaterBucket``,
+       ``PortOrderLaterBucketHost``, ``PortOrderLaterBucketFill``
    * - H-3
      - An UpsertAdd or Delete that finds its key in the last bucket its limit allows sent its
        settle notice at the walking pass. The bucket is unlocked until the rewrite pass, so a
@@ -303,20 +298,23 @@ below with their resolution.
        for limit-1 tables against the 3.0 target, and a probe of a pinned head can wait for
        every older probe of its port.
      - medium
-     - Open. The section 16 tests (resident table, no owner) meet 3.0 and 160 cycles.
-       Listed as a known issue.
-     - ``ProbeThroughput``, ``PinnedLatency``
+     - Owners, open reads and waiting operations are flagged per set group (32 per bank), so
+       only operations of a flagged group are risky. A port's own open reads are kept per bank.
+     - ``ProbeThroughput``, ``PinnedLatency``, ``ProbeThroughputOwners``,
+       ``PinnedLatencyOwners``
    * - H-5
      - A held insert waits for its port's clear on the hold list, whose head replays on a rise of
        its clear bit. A flagged Probe that is not clear takes its pin ticket before it parks, so
        it holds the bank's pin turn meanwhile. An uncorrectable state row can leave the bank's
        owner count low.
      - low
-     - Not changed. The flag is formed from the list's head, so a waiter that is already clear
-       when it becomes the head raises it (read in the RTL, not tested on its own). The pin ticket is kept at the first decide, so pin decisions
-       stay in acceptance order and the turn waits only for an older operation. The owner count
-       after an uncorrectable state row is listed as a known issue.
-     - ``AllocTurnPinHold``, ``AllocTurnRandom``, ``PortOrderWaiterPin`` (known issue)
+     - The flag is formed from the list's head, so a waiter that is already clear when it
+       becomes the head raises it (read in the RTL, not tested on its own). The pin ticket is
+       kept at the first decide, so pin decisions stay in acceptance order, and while the
+       flagged Probe waits its bank's pin flag makes every other port's pin-flag operation
+       there risky (H-1). The owner count after an uncorrectable state row is listed as a known
+       issue.
+     - ``AllocTurnPinHold``, ``AllocTurnRandom``, ``PortOrderWaiterPin``
    * - A-1
      - Allocation order across tables: a held insert of one table, a counted insert of another
        table behind a pin request whose turn waits for the held one's chain.

@@ -1276,11 +1276,11 @@ operations of its port, after it.
 
 A plain request to a bucket other than the head and a hash operation of its chain are the one
 pair that such an order may place against acceptance order, and against the port's issue order
-when both come from one port. A store to such a bucket, made by an L1 that was granted the line
-by a request accepted after the hash operation, may be seen by the hash operation after younger
-hash operations of its port have taken effect. The exception exists because a walk learns a chain's later
+when both come from one port. The exception exists because a walk learns a chain's later
 buckets only as it reads them, so ordering plain requests to those lines behind every walk
-would hold every request to an overflow line of a bank behind that bank's walks. An engine that
+would hold every request to an overflow line of a bank behind that bank's walks. A hash
+operation that meets such a request still takes effect before every younger hash operation of
+its port, whatever the later bucket's request and its port. An engine that
 needs its plain request ordered after its own hash operation waits for that operation's
 response (section 5.7).
 
