@@ -62,11 +62,11 @@ export OPENROAD_HIERARCHICAL = 1
 export SLEW_MARGIN          = 20
 export CAP_MARGIN           = 20
 
-# Hold is repaired to 20 ps in hand (the check itself stays at 0), because the
+# Hold is repaired to 30 ps in hand (the check itself stays at 0), because the
 # extracted wires of the routed layout are faster at the fast corner than the
-# estimates of the last repair. With no margin, paths from the memory
-# read-data ports missed hold at the fast corner by up to 9 ps after routing.
-export HOLD_SLACK_MARGIN    = 20
+# estimates of the last repair, by up to about 22 ps on the input paths into
+# the ports and on the memory read-data paths.
+export HOLD_SLACK_MARGIN    = 30
 
 # -----------------------------------------------------------------------------
 # Hooks
