@@ -147,9 +147,10 @@ error responses, held transfers and per-master statistics.
 ## Measured results
 
 The results below were measured by the make target named in each row, on the performance build
-(16 ports, 8 banks, 16 ways, 16 entries, 32 sets) unless stated. The RTL and constraints of this
-revision are those of commit 8a8ea9c, and later commits change only tests and documents, so the
-layout and gate-level rows of that commit describe this revision.
+(16 ports, 8 banks, 16 ways, 16 entries, 32 sets) unless stated. The RTL of this revision is
+that of commit 3e9b04c and its layout settings those of commit 15c8a6b, and later commits change
+only documents, so the synthesis, layout and gate-level rows of those commits describe this
+revision.
 
 | Result                                          | Make target     | Measured                 | Required                 |
 |-------------------------------------------------|-----------------|--------------------------|--------------------------|
@@ -159,18 +160,20 @@ layout and gate-level rows of that commit describe this revision.
 | Streaming misses, 60-cycle memory, victims in L1s | `make test`   | 99.8% of 64 B per cycle  | at least 90%             |
 | Streaming, prefetcher on and off                | `make test`     | 95.9% and 99.7%          | at least 90%             |
 | Misses outstanding at once (default build)      | `make test`     | 128                      | 128                      |
-| Worst read or probe of a pinned line, saturated | `make test`     | 73 cycles at 2.66 probes per cycle | at most 160 cycles |
-| Flagged-Probe throughput, every hit unpinned    | `make test`     | 0.333 flagged Probes per cycle (0.587 requests per cycle with the UNPINs) | none set |
+| Worst read or probe of a pinned line, saturated | `make test`     | 75 cycles at 2.80 probes per cycle | at most 160 cycles |
+| The same two with one line of every bank held in E by an L1 | `make test` | 3.20 probes per cycle; worst pinned access 93 cycles at 2.62 probes per cycle | 3.0 per cycle, at most 160 cycles |
+| Probe throughput with a line in E in every set of every bank | `make test` | 1.42 probes per cycle (known issue) | at least 3.0 per cycle |
+| Flagged-Probe throughput, every hit unpinned    | `make test`     | 0.204 flagged Probes per cycle (0.359 requests per cycle with the UNPINs) | none set |
 | PIN and UNPIN throughput, one PIN in four missing | `make test`   | 0.437 PINs and UNPINs per cycle | none set |
-| UpsertAdd throughput, single-bucket chains      | `make test`     | 0.305 UpsertAdds per cycle | none set |
+| UpsertAdd throughput, single-bucket chains      | `make test`     | 0.166 UpsertAdds per cycle | none set |
 | Line and branch coverage, CI list               | `make coverage-ci` | 99.44% of lines (4277 of 4301) and 98.22% of branches (1654 of 1684), run by `.ci/run` on commit 00d5836: the CI list's jobs of the small and waywait builds under Verilator (235 jobs), with the cover points of the CI list's simulator jobs merged, 24 cover points and none with a missed bin beyond the two bins that the test plan excludes (section 6.3) | 90% each |
 | Line and branch coverage, main list             | `make coverage` | commit 8edf83e: 99.52% of lines (4119 of 4139) and 98.76% of branches (1596 of 1616) from 410 main-list jobs under Verilator on the small, mid and layout builds (`COVERAGE_BUILDS="small mid layout"`; the 29 jobs of the other builds run in the simulator only); with the cover points of that revision's `make test-full` run merged, 24 cover points and none with a missed bin; 3,621 s at three jobs per build | 90% each |
 | Deliberate faults caught                        | `make mutants`  | 118 rows, run by `.ci/run` on commit 00d5836 at 4 jobs: 112 caught, 4 proved equivalent with eqy (3 at reduced sizes), 2 waived with reasons, none survived, no build error and no line gone | at most 2 waived |
 | Crossbar order and arbitration bound, unit proof | `make formal-ci`, `make formal` | complete by k-induction: acceptance order, first beat within 5, 6 and 11 ready cycles at one message, two beat and two message credits | complete proof |
 | Line-lock exclusivity and lock hold, unit proof | `make formal-ci` | complete by k-induction at 4 entries and 8 ways | complete proof |
 | Pin count underflow, unit proof                 | `make formal-ci` | complete by k-induction at depth 8, with 2 ports, 4 ways, 4 entries and 2-bit counts; 196 s on a shared machine | complete proof |
-| Every proof of `make formal`                   | `make formal`   | on commit b3c1799 (the RTL of commit 8a8ea9c): the crossbar, transaction-table and pin-table proofs and their covers all passed, and the planted broken lock variant fails as it must; 7 min 41 s beside `make test-full` | complete proofs |
-| Protocol and pipeline models                   | `make model`    | on commit b3c1799: the one-line protocol model (9,732,698 states, 127 s), the two-line model (4,567,676 states, 70 s) and the pipeline model (293,216 states, 21 s) pass, and the three planted-fault variants each give their counterexample; 7 min 37 s beside `make test-full` | no invariant or liveness failure |
+| Every proof of `make formal`                   | `make formal`   | on the RTL of commit 3e9b04c: the crossbar, transaction-table and pin-table proofs and their covers all passed, and the planted broken lock variant fails as it must; 2 min 32 s beside the layout run | complete proofs |
+| Protocol and pipeline models                   | `make model`    | on commit b3c1799, whose models and their inputs are unchanged since: the one-line protocol model (9,732,698 states, 127 s), the two-line model (4,567,676 states, 70 s) and the pipeline model (293,216 states, 21 s) pass, and the three planted-fault variants each give their counterexample; 7 min 37 s beside `make test-full` | no invariant or liveness failure |
 | Overflow allocation order, unit proof           | `make formal-alloc` | proved by induction at 4 entries | complete proof |
 | Split of the decide stage and transaction table | `make formal-refactor` | 8,257 and 8,875 matches, all proved, at the small build's sizes | complete proof |
 | Split of the bank's result merges | `make formal-refactor` | proved at all eight builds from one script template (36,244 to 42,974 matches each), 9 min 9 s | complete proof |
@@ -179,14 +182,14 @@ layout and gate-level rows of that commit describe this revision.
 | Memory unit, prefetcher stream update           | `make synth-unit` | +5 ps by the layout estimate, +63.7 ps with ideal clocks | 2.5 ns |
 | Bank ports with logic on both sides, layout build with the banks kept | `make synth-ports` | on the RTL of commit f254a4a: 0 of 8,290 bank pins (801 in fourteen buses before the port registers); layout estimate -31 ps, on three two-cell paths from a register to a bank port (the prefetch offer into a bank, a bank's response beat and request ready toward the crossbar, -19.8 to -22.4 ps); -308.1 ps with ideal clocks, from a bank's lookup valid to the replay-list RAM write enables (36 cells); 325 s at a 6.6 GB peak | none, 2.5 ns |
 | Worst registers by ideal clocks, layout build   | `make synth-worst` | commit 8edf83e, banks kept, no wire estimate: worst +240.3 ps (41 cells, fan-out 51, the same with wide nets buffered), from a write-back buffer valid of bank 1 to its replay-list RAM write enables, no path over the period; 418 s at a 3.2 GB peak on a loaded machine | 2.5 ns |
-| Full-size synthesis, default build              | `make synth`    | commit 9487a83, banks kept: 2,569,807 cells, 600,097 registers, 558 macros, 1,336,937 um2; -81 ps by the layout estimate (a bank's lookup same-set flag into its replay-list links), -556.5 ps with ideal clocks (the APB address input into the register unit's read data, 19 cells); 909 s at a 17.0 GB peak with four threads on an otherwise idle machine | 2.5 ns clock |
-| Layout build synthesis                          | `make synth-layout` | commit 8a8ea9c: 658,042 cells, 162,258 registers, 184 macros, 131,093 um2 with the two banks kept; -172 ps by the layout estimate, -306.5 ps with ideal clocks (a bank's replay-list hold flag into the issue stage's data-busy register, 24 cells, and the lookup same-set flag into the replay-list links, 45 cells); 7.9 GB peak with four threads | 2.5 ns clock |
-| Layout build, routed and timed                  | `make pnr-flow` | commit 8a8ea9c: every one of 785,492 signal nets routed, 0 DRC violations, no net over its slew, capacitance or fanout limit; setup +198.74 ps (WC) and +996.80 ps (BC), hold +27.11 ps (WC) and +1.63 ps (BC), no failing endpoint; output delays counted from the clock tree's leaf from the tree on, worst output setup +567.38 ps and hold +120.79 ps at WC, hold +34.10 ps at BC; 802,956 cells and 184 macros at 43.2% of a 332,450 um2 core, 38,428 hold buffers; 1,742 s of stage time (1,830 s wall with four threads), 9.3 GB peak | 2.5 ns, both corners |
-| Routed layout netlist equal to the RTL          | `make pnr-equiv-units` | not run on the layout of commit 8a8ea9c; on commit 7b36a8f every job was accepted but ended without an answer (exit 2) within 900 to 1,200 s, see Known issues | proved, exit 0 |
-| Full lists                                      | `make test-full` | commit b3c1799 (the RTL of commit 8a8ea9c), six jobs at a time while other runs shared the machine: 574 top-level jobs, 560 passed, 13 known issues (the reach checks of the three recall litmus tests and the ten port waiter and later-bucket jobs) and 1 failed: `PinCountSaturated` stopped at the 1,800 s job limit while `.ci/run` ran beside it, and run alone afterwards it passed in 15 min 42 s. Every unit bench (28), cocotb unit job (17) and model self-test passed; 100 min 29 s | none set |
+| Full-size synthesis, default build              | `make synth`    | commit 3e9b04c, banks kept: 2,968,771 cells, 637,061 registers, 558 macros, 1,389,280 um2; -173 ps by the layout estimate (a bank's lookup flit into its replay-list links, the path family of earlier runs), -605.2 ps with ideal clocks (the APB address input into the register unit's read data, 22 cells); 14 min 18 s with four threads, the machine otherwise idle. Commit 9487a83 gave 2,569,807 cells, -81 ps and -556.5 ps on the same two paths | 2.5 ns clock |
+| Layout build synthesis                          | `make synth-layout` | commit 3e9b04c: 682,526 cells, 164,499 registers, 184 macros, 134,390 um2 with the two banks kept; met by the layout estimate with 26 ps to spare, which lists three two-cell paths from a register to a bank port apart (the port turn's clear bits into a bank -35.6 ps, a write-back valid toward the memory unit -27.3 ps, a bank's request ready -19.7 ps); -297.9 ps with ideal clocks (a bank's lookup flit into the replay-list RAM write enables, 39 cells); about 5 min with four threads | 2.5 ns clock |
+| Layout build, routed and timed                  | `make pnr-flow` | RTL of commit 3e9b04c, settings of commit 15c8a6b: every one of 870,555 signal nets routed, 0 DRC violations, no net over its slew, capacitance or fanout limit; setup +195.82 ps (WC) and +1,020.20 ps (BC), hold +31.90 ps (WC) and +3.57 ps (BC), no failing endpoint; output delays counted from the clock tree's leaf from the tree on, worst output setup +578.50 ps and hold +83.86 ps at WC, hold +27.27 ps at BC; 888,838 cells and 184 macros at 44.7% of a 340,626 um2 core, 97,168 hold buffers; 792 s of stage time (833 s wall with four threads), 9.9 GB peak. The first run with 20 ps of hold repair margin missed hold at BC by 1.64 ps on two input paths into a port's key register | 2.5 ns, both corners |
+| Routed layout netlist equal to the RTL          | `make pnr-equiv-units` | not run on the layouts of commits 8a8ea9c and 3e9b04c; on commit 7b36a8f every job was accepted but ended without an answer (exit 2) within 900 to 1,200 s, see Known issues | proved, exit 0 |
+| Full lists                                      | `make test-full` | not run on the RTL of commit 3e9b04c; there the CI list (268 top-level jobs: 258 passed, 10 known issues, the nine litmus reach checks and `ProbeThroughputDenseOwners`), the main list's jobs outside the small build (255: 254 passed, that known issue again), the 28 unit benches, the 17 cocotb unit jobs and the model self-tests passed. On commit b3c1799 (the RTL of commit 8a8ea9c), six jobs at a time while other runs shared the machine: 574 top-level jobs, 560 passed, 13 known issues (the reach checks of the three recall litmus tests and the ten port waiter and later-bucket jobs) and 1 failed: `PinCountSaturated` stopped at the 1,800 s job limit while `.ci/run` ran beside it, and run alone afterwards it passed in 15 min 42 s. Every unit bench (28), cocotb unit job (17) and model self-test passed; 100 min 29 s | none set |
 | Unit synthesis, every run of the unit list      | `make synth-units` | last full run, before the bank timing changes and the prefetcher fix: all 20 runs met 2.5 ns by the layout estimate, and by ideal clocks all but the three bank builds and the memory unit, whose later runs are given above; 1,117 s at two threads, no run above 2.9 GB | 2.5 ns |
-| Gate-level reset from unknown values, layout netlist | `make gate-reset` | commit 8a8ea9c: all 17 control outputs known for 256 cycles after an 8-cycle reset, first credit 37 cycles after release (at most 48); the test fails on a netlist copy whose `irq` register holds through reset (`make gate-reset-fault`); 7 s at a 1.0 GB peak | every control output known after reset |
-| Gate-level top-level test, layout netlist       | `make gate-top` | commit 8a8ea9c: `FirstCredit` passed without the assertion checkers, 170 s | passes |
+| Gate-level reset from unknown values, layout netlist | `make gate-reset` | commit 3e9b04c: all 17 control outputs known for 256 cycles after an 8-cycle reset, first credit 37 cycles after release (at most 48); the test fails on a netlist copy whose `irq` register holds through reset (`make gate-reset-fault`); 2 s at a 1.1 GB peak | every control output known after reset |
+| Gate-level top-level test, layout netlist       | `make gate-top` | commit 3e9b04c: `FirstCredit` passed without the assertion checkers, 103 s | passes |
 | CI run time                                     | `.ci/run`       | 45 min 48 s for 664 checks, all passed (lint with the format check, elaboration, 258 top-level jobs with 3 known issues, the unit benches and model self-tests, the CI proofs, coverage of 235 jobs under Verilator and the 118 rows of the fault table) on a clean clone of commit 00d5836 with an empty HOME, package install included, on an otherwise idle 8-core machine (257 min of processor time). On commit 3f50b5b, with the ten port waiter jobs added: 664 checks passed, none failed, 263 top-level jobs with 8 known issues, coverage 99.44% of lines and 98.22% of branches, the fault table 112 caught, 4 proved equivalent, 2 waived and none survived; 49 min 23 s while `make test-full` shared the machine, so not an idle figure | about half an hour, at most 45 minutes |
 
 ## Known issues
@@ -199,37 +202,37 @@ layout and gate-level rows of that commit describe this revision.
   reads them, so an atomic to a later bucket that misses takes its own entry and can finish
   before the walk arrives (`PinOrderProbeAtomic`).
 - Hash order: a port lets a hash operation take effect only while no older hash operation of
-  the port may still take effect late, that is, one whose bank had an L1 owner or an open
-  ReadShared, ReadUnique or Upgrade when it entered and that has not settled (specification,
-  section 7.2). A design review of this rule (design review, section 3) found cases it does
-  not cover, and they stay open:
-  - an operation that is not risky itself but waits on its chain behind another port's
-    operation that waits for its own port (case H-1), or an insert held behind such an insert,
-    can still take effect after a younger operation of its port was read by another port;
-  - a walk's later bucket written while the walk is in flight (an atomic, a host write, or a
-    store of an L1 that a younger request granted the bucket) can be seen after younger
-    operations of the port took effect (case H-2, the pair that section 7.2 leaves free);
-  - with reads streaming to every bank, or an L1 holding any line of a bank in E, every bank
-    stays busy and each port's hash operations run one at a time, which the reviewers estimate
-    at 2.3 to 2.7 probes per cycle for single-bucket chains (case H-4). The section 16 tests
-    (`ProbeThroughput`, `PinnedLatency`) have no owner and meet their targets;
-  - a flagged Probe that waits for its port holds its bank's pin turn meanwhile, and a bank's
-    owner count after an uncorrectable state row is not recounted (case H-5).
-  The recall variants of the three litmus tests fail their reach check, which asks for a
-  younger operation in effect before the port's older one is answered: the younger one needs
-  a recall of its own, which its bank starts only once the port clears it. They are listed as
-  known issues in the test lists. The linearizability check of the random tests judges each
-  bank or chain on its own. One port's order across banks is checked by `PortOrderAcrossBanks`,
-  `PortOrderRandom`, `HashPortOrderRecall`, `PinOrderCaseUpdateRead` and the litmus tests.
-  The review's cases H-1 (also in its insert and flagged-Probe forms) and H-2 fail
-  `PortOrderWaiterChain`, `PortOrderWaiterInsert`, `PortOrderWaiterPin`, `PortOrderLaterBucket`
-  and `PortOrderLaterBucketHost` on the small and default builds in every round, and these are
-  listed as known issues in the test lists. The fix proposed for H-1 changes the
-  specification's ordering rules (design review, section 3) and is not made.
+  the port may still take effect late (specification, section 7.2). An older operation counts
+  as possibly late while its set group in its bank has an L1 owner, another port's open read or
+  another port's operation that is not yet clear, while its own port has an open read in its
+  bank, while a pin-flag or update operation finds its bank's pin or hold order busy, and on a
+  table whose chain limit is above one until it settles (architecture, the port's hash turn).
+  On such tables a port's hash operations therefore take effect one at a time, each after the
+  older one's answer (a plain Probe at its last allowed depth settles earlier); no rate was
+  measured for them. The reach check of the nine litmus tests, whose table has chain limit 2,
+  asks for a younger operation in effect before the port's older one is answered, which no
+  round can now give, so those nine jobs are listed as known issues for that check alone
+  (their outcome checks pass). The owner flags are per set group (32 per bank), so L1s that
+  hold lines in E in every group make every probe risky: with each port holding 16 lines in E,
+  one in every set of every bank, `ProbeThroughputDenseOwners` measures 1.42 probes per cycle
+  against the 3.0 target (listed as a known issue; with one such line per bank,
+  `ProbeThroughputOwners` measures 3.20). A port's own open read makes its later operations
+  in that whole bank risky, and two ports whose operations wait in each other's set groups hold
+  each other's older operations risky until they settle; neither was measured on its own. A
+  bank's owner count after an uncorrectable state row is not recounted (design review, case
+  H-5). The linearizability check of the random tests judges
+  each bank or chain on its own. One port's order across banks is checked by
+  `PortOrderAcrossBanks`, `PortOrderRandom`, `HashPortOrderRecall`, `PinOrderCaseUpdateRead`,
+  the port waiter tests, `PortOrderChainRecall`, `PortOrderLaterBucketFill` and the litmus
+  tests.
 - Pins: a PIN that misses, and a flagged Probe while it walks, holds back every later pin
   request of its bank until it is decided, and the next waiter replays about five cycles after
-  each decision. Flagged Probes, PIN and UNPIN traffic and UpsertAdds run at 0.33, 0.44 and 0.31
-  per cycle on the performance build. A tag error on a pinned way or an uncorrectable state
+  each decision. Flagged Probes, PIN and UNPIN traffic and UpsertAdds run at 0.20, 0.44 and 0.17
+  per cycle on the performance build. Before the hash turn marked pin and update operations per
+  bank (commit 8a8ea9c), flagged Probes and UpsertAdds ran at 0.33 and 0.31: with every port
+  sending them, each bank nearly always holds another port's pin or update operation that is
+  not yet sampled, so most of them are risky and hold their port's younger ones until they
+  settle. A tag error on a pinned way or an uncorrectable state
   entry loses the pin, and the table entry and the engine's count stay allocated until reset
   (sections 10.1 and 13.2). While a pin request of a bank is undecided, a new hash update there
   starts only with two transaction entries free, and a walk that handed its bucket back to a
@@ -259,14 +262,18 @@ layout and gate-level rows of that commit describe this revision.
   small build), and a walk that waits for its allocation turn keeps its chain lock. While one
   insert or upsert of a bank is held, every later one of the bank waits behind it, of any
   table, so mixed-table insert traffic waits longer than its own table needs.
-- Full-size synthesis (`make synth`, commit 9487a83) misses 2.5 ns by 81 ps by its layout
-  estimate. The estimate's latest path runs in bank 6 from the lookup stage's same-set flag into
-  a link of the replay list (the deep-path family below), and its other misses are the two-cell
-  paths from a port register to a bank port (up to 40.6 ps, a register whose inverted output
-  drives the port through one inverter, charged the wire across the bank's boundary) and three
-  paths of 26 to 41 cells inside a bank (up to 34.4 ps). By ideal clocks the worst endpoints are
-  the register unit's read-data register, loaded from the APB address input through the read
-  decode and multiplexer (-556.5 ps, 19 cells, after the constraints' input delay of 750 ps).
+- Full-size synthesis (`make synth`, commit 3e9b04c) misses 2.5 ns by 173 ps by its layout
+  estimate (81 ps on commit 9487a83). The estimate's latest path runs in bank 6 from the lookup
+  stage's flit into a link of the replay list (the deep-path family below, whose RTL did not
+  change), and its other misses are two-cell paths from a register to a bank port (up to
+  35.3 ps, among them the port turn's clear bits into a bank, a register whose inverted output
+  drives the port through one inverter, charged the wire across the bank's boundary) and one
+  path of 37 cells in a bank's hash unit (11.3 ps). The netlist grew by 398,964 cells (15.5%)
+  over commit 9487a83; the per-port set-group flags of the hash turn are the main RTL change
+  between the two, but the growth was not broken down by unit. By ideal clocks the worst
+  endpoints are the register unit's read-data register, loaded from the APB address input
+  through the read decode and multiplexer (-605.2 ps, 22 cells, after the constraints' input
+  delay of 750 ps).
   Registering the address for one cycle, with one APB wait state on reads, would remove that
   path and was not done. The run needs about 17 GB of memory and the whole machine, so it was
   made once on this revision. The requirement that `make synth` meet 2.5 ns by the layout
@@ -311,16 +318,17 @@ layout and gate-level rows of that commit describe this revision.
   differed in the same way on the overflow restart, +335.8 ps against -438.5 ps). Routed, every
   path of the layout build meets setup at WC by at least +223.06 ps. The full-size netlist was
   not timed by the open timer.
-- `make pnr` stops after synthesis, because the layout synthesis misses 2.5 ns by its layout
-  estimate (-172 ps on commit 8a8ea9c; -31 ps, -57 ps and -85 ps on earlier revisions of the
-  same paths, so the estimate moves by a hundred picoseconds between runs). The layout figures
-  come from `make pnr-flow` on that netlist. It routes every net with no DRC violation and meets
-  setup and hold at both corners, with +1.63 ps of hold at BC on a path from a memory read-data
-  input into the read-data buffer, so the hold margin at BC is small and depends on placement.
-  From the clock tree on, the output delays count from the same leaf of the clock tree as the
-  input delays. The reset paths are timed from the clock tree on.
-- The routed layout netlist is not proved equal to its RTL. Neither route was run on the layout
-  of commit 8a8ea9c, after the three attempts below ended without an answer. `make pnr-equiv` checks the whole
+- The layout synthesis meets 2.5 ns by its layout estimate on commit 3e9b04c (+26 ps), but
+  earlier revisions of the same paths missed by 31 to 172 ps, so the estimate moves by a hundred
+  picoseconds between runs and `make pnr` can stop after synthesis on a later revision. The
+  layout figures come from `make synth-layout` and then `make pnr-flow`, the two steps of
+  `make pnr`. The layout routes every net with no DRC violation and meets setup and hold at
+  both corners, with +3.57 ps of hold at BC on an input path into a port's opcode register, so
+  the hold margin at BC is small and depends on placement. From the clock tree on, the output
+  delays count from the same leaf of the clock tree as the input delays. The reset paths are
+  timed from the clock tree on.
+- The routed layout netlist is not proved equal to its RTL. Neither route was run on the layouts
+  of commits 8a8ea9c and 3e9b04c, after the three attempts below ended without an answer. `make pnr-equiv` checks the whole
   netlist in one job, guided by the stages of the layout synthesis. On the design before the
   bank port registers it ended without an answer (exit 2) twice: after 1,646 s of a 3,600 s
   budget with three threads and 8 GB, and after 1,628 s of 2,400 s with four threads and 12 GB
