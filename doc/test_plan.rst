@@ -2271,7 +2271,7 @@ the top, which an L1 still holds exclusive after the clean.
 
 Row M124 was named rather than drawn, on the walker flag of the lock lists that sends a victim
 waiter to the resource list when a walk will take its entry over. Its fault inverts the flag as
-it is stored. Its test is ``RandomHashStrict`` seed 590 on small (long list), whose cycle
+it is stored. Its test is ``RandomHashStrict`` seed 625 on small (long list), whose cycle
 watchdog ends the run with no response for 20,000 cycles when the fault is applied.
 
 Row M155 was named rather than drawn, to show that the order checks catch two hash operations

@@ -613,8 +613,9 @@ LONG += [
     entry("small", "PinOrderStressHash", seed=700, env={"IVTB_OPS": "400"}),
 ]
 
-# a seed that still reaches a walker parked on another entry's lock list
-LONG.append(entry("small", "RandomHashStrict", seed=615, env={"IVTB_OPS": "1000"}))
+# seeds that still reach a walker parked on another entry's lock list
+LONG += [entry("small", "RandomHashStrict", seed=seed, env={"IVTB_OPS": "1000"})
+         for seed in (615, 625)]
 
 # request ID release and the memory masters in reset
 TEST_MODULES.append("tests.test_port_rules")
