@@ -190,7 +190,7 @@ revision.
 | Unit synthesis, every run of the unit list      | `make synth-units` | last full run, before the bank timing changes and the prefetcher fix: all 20 runs met 2.5 ns by the layout estimate, and by ideal clocks all but the three bank builds and the memory unit, whose later runs are given above; 1,117 s at two threads, no run above 2.9 GB | 2.5 ns |
 | Gate-level reset from unknown values, layout netlist | `make gate-reset` | commit 3e9b04c: all 17 control outputs known for 256 cycles after an 8-cycle reset, first credit 37 cycles after release (at most 48); the test fails on a netlist copy whose `irq` register holds through reset (`make gate-reset-fault`); 2 s at a 1.1 GB peak | every control output known after reset |
 | Gate-level top-level test, layout netlist       | `make gate-top` | commit 3e9b04c: `FirstCredit` passed without the assertion checkers, 103 s | passes |
-| CI run time                                     | `.ci/run`       | 45 min 48 s for 664 checks, all passed (lint with the format check, elaboration, 258 top-level jobs with 3 known issues, the unit benches and model self-tests, the CI proofs, coverage of 235 jobs under Verilator and the 118 rows of the fault table) on a clean clone of commit 00d5836 with an empty HOME, package install included, on an otherwise idle 8-core machine (257 min of processor time). On commit 3f50b5b, with the ten port waiter jobs added: 664 checks passed, none failed, 263 top-level jobs with 8 known issues, coverage 99.44% of lines and 98.22% of branches, the fault table 112 caught, 4 proved equivalent, 2 waived and none survived; 49 min 23 s while `make test-full` shared the machine, so not an idle figure | about half an hour, at most 45 minutes |
+| CI run time                                     | `.ci/run`       | 19 min 52 s for 668 checks, all passed (lint with the format check, elaboration, 268 top-level jobs with 10 known issues, the unit benches and model self-tests, the CI proofs, coverage of the CI list under Verilator with 99.45% of lines and 98.25% of branches and 24 cover points none missed, and the 118 rows of the fault table: 112 caught, 4 proved equivalent, 2 waived, none survived) on a clean clone of commit 6dd6239 with an empty HOME, package install included, with nothing else running on the 8-core machine. Commit 00d5836 took 45 min 48 s on an idle machine; the cause of the difference was not looked into | about half an hour, at most 45 minutes |
 
 ## Known issues
 
@@ -353,12 +353,6 @@ revision.
   251,367 compare points of its guide undecided, and no bank job was completed (one was
   stopped after 1,500 s of an 1,800 s budget). Each job's budget is its own wall budget
   (`EQUIV_WALL` or `EQUIV_UNIT_WALL`), and only an exit 0 of every job passes.
-- CI time: `.ci/run` took 45 min 48 s on commit 00d5836 on an idle machine, above the half
-  hour the requirements aim at and 48 s over the 45-minute bound of the results table. The ten
-  port waiter and later-bucket jobs added since add five small-build jobs of 10 to 25 s to the
-  CI list; no idle run was timed after them. This round's tests added 16
-  CI-list jobs, the longest `SweepCleanRandom` seed 211 (about 190 s), and the fault table now
-  runs M124 against a 1,000-operation random job. The lists were not trimmed.
 - Coverage in CI (`make coverage-ci`) runs the CI list under Verilator on the small and waywait
   builds only. The mid build needs about 2,600 s of processor time to compile for five CI jobs,
   and the 16-port builds write about 720 MB of C++ each, so the CI list's jobs on the other
