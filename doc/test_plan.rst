@@ -1914,8 +1914,12 @@ sends one probe in eight to them and has four ports read them with ReadShared an
 It reports the worst first and last response beat of those requests and the probe rate.
 
 Three further rates are measured on the performance build with every port sending its whole
-list at once, each over the cycles from the first acceptance to the last response. They have no
-target and are reported with their figures. Every response is still checked against the model.
+list at once, each over the cycles from the first acceptance to the last response. Every
+response is still checked against the model. The flagged-Probe and UpsertAdd rates may not fall
+below the figures stated for the RTL before the hash turn, 0.333 and 0.305 per cycle, and the
+PIN and UNPIN rate has no floor. ``FlagProbeThroughputQueued`` and ``UpsertThroughputQueued``
+run the first and third on the default build with 120 requests per port, at most two of each
+port waiting to be sent and quotas of 64, and keep the same floors.
 
 .. list-table::
    :header-rows: 1

@@ -493,7 +493,7 @@ PIN_PASS = [
 TEST_MODULES.append("tests.test_pin_pass")
 MAIN += [entry(build, test) for test in PIN_PASS for build in ("small", "mid")]
 
-# pin, unpin and upsert throughput, reported without a target
+# pin, unpin and upsert throughput, flagged Probes and UpsertAdds with floors
 PIN_RATE = ["FlagProbeThroughput", "PinUnpinThroughput", "UpsertThroughput"]
 TEST_MODULES.append("tests.test_pin_rate")
 MAIN += [entry("performance", test) for test in PIN_RATE]
@@ -714,4 +714,19 @@ MAIN += [entry(build, test) for test in ORDER_CASES for build in ("small", "defa
 KNOWN_ISSUES.update({
     "ProbeThroughputDenseOwners": "1.42 probes per cycle, target 3.0, while every port holds 16 "
                                   "lines in E, one in every set of every bank (16)",
+})
+
+# flagged Probe and UpsertAdd rates held to the figures stated before the hash turn
+RATE_FLOOR_SEEDS = (231, 232, 233)
+MAIN += [entry("default", test, seed=seed)
+         for test in ("FlagProbeThroughputQueued", "UpsertThroughputQueued")
+         for seed in RATE_FLOOR_SEEDS]
+KNOWN_ISSUES.update({
+    "FlagProbeThroughput": "0.204 flagged Probes per cycle, floor 0.333 as stated before the "
+                           "hash turn",
+    "UpsertThroughput": "0.166 UpsertAdds per cycle, floor 0.305 as stated before the hash turn",
+    "FlagProbeThroughputQueued": "0.197 to 0.219 flagged Probes per cycle over seeds 231 to 233, "
+                                 "floor 0.333 as stated before the hash turn",
+    "UpsertThroughputQueued": "0.175 to 0.185 UpsertAdds per cycle over seeds 231 to 233, floor "
+                              "0.305 as stated before the hash turn",
 })

@@ -6,6 +6,7 @@ import pyuvm
 
 from env.l1_bfm import HashOp, PinOp
 from env.pin_check import PinChecker
+from model import registers as regs
 from model.hash_table import OP_PROBE, OP_UPSERT_ADD, RES_HIT, Descriptor
 from model.linearize import History, Linearizer
 from model.pin_table import PIN_PINNED
@@ -16,12 +17,16 @@ QUOTA = 64
 
 
 class RateTest(ProbeTarget):
-    """Every port sends its whole list at once, as fast as its credits
-    allow. The rate is the number of counted requests over the cycles from
-    the first acceptance to the last response."""
+    """Every port sends its whole list as fast as its credits allow. The
+    rate is the number of counted requests over the cycles from the first
+    acceptance to the last response. With queue_depth set, each port is
+    handed its list a few requests at a time, so that at most that many wait
+    to be sent."""
 
     log2_buckets = 9
     ops_per_port = 64
+    queue_depth = None
+    target = None
     max_cycles = 300_000
 
     def rate(self, counted, every):
@@ -30,13 +35,26 @@ class RateTest(ProbeTarget):
         return len(counted) / (last - first + 1), last - first + 1
 
     async def run_all(self, plan):
-        for port, ops in plan.items():
-            for op in ops:
-                self.bench.bfms[port].enqueue(op)
+        bench = self.bench
+        waiting = {port: list(reversed(ops)) for port, ops in plan.items()}
+
+        def top_up(cycle):
+            for port, ops in waiting.items():
+                queue = bench.bfms[port].queue
+                while ops and (self.queue_depth is None or len(queue) < self.queue_depth):
+                    bench.bfms[port].enqueue(ops.pop())
+
+        top_up(bench.cycle)
+        bench.cycle_hooks.append(top_up)
         every = [op for ops in plan.values() for op in ops]
         for op in every:
             await self.wait_op(op, 100_000)
+        bench.cycle_hooks.remove(top_up)
         return every
+
+    def expect_target(self, rate, what):
+        self.expect(rate >= self.target, f"{rate:.3f} {what} per cycle with every port "
+                                         f"sending them, floor {self.target}")
 
 
 class PinRateTest(RateTest):
@@ -72,7 +90,10 @@ class FlagProbeThroughput(PinRateTest):
     """Every port probes random keys of the resident table with the pin flag,
     three in four of them stored, and unpins the head right after every
     Probe of a stored key. Each UNPIN is accepted after its Probe, so in
-    acceptance order it finds the reference that the Probe added."""
+    acceptance order it finds the reference that the Probe added. The floor
+    is the rate stated for the RTL before the hash turn."""
+
+    target = 0.333
 
     async def body(self):
         p, rng = self.params, self.rng
@@ -104,8 +125,9 @@ class FlagProbeThroughput(PinRateTest):
         rate, cycles = self.rate(probes, every)
         print(f"IVTB_METRIC flag_probe_throughput={rate:.3f} probes={len(probes)} hits={hits} "
               f"unpins={len(unpins)} cycles={cycles} all_requests_per_cycle="
-              f"{len(every) / cycles:.3f}")
+              f"{len(every) / cycles:.3f} target={self.target}")
         await self.finish_pins()
+        self.expect_target(rate, "flagged Probes")
 
 
 # =============================================================================
@@ -162,7 +184,10 @@ class UpsertThroughput(RateTest):
     """Every port adds random deltas to random stored keys of the resident
     table. Responses depend on the order of updates to one key, so they and
     the final heads are judged by the linearizability search, and acceptance
-    order must be one of the orders that fit."""
+    order must be one of the orders that fit. The floor is the rate stated
+    for the RTL before the hash turn."""
+
+    target = 0.305
 
     async def body(self):
         p, rng = self.params, self.rng
@@ -197,7 +222,8 @@ class UpsertThroughput(RateTest):
         failures = checker.check(history, final_read)
         hits = sum(1 for op in every if op.request.response.result == RES_HIT)
         print(f"IVTB_METRIC upsert_throughput={rate:.3f} upserts={len(every)} hits={hits} "
-              f"cycles={cycles} chains={len(heads)} states={checker.explored}")
+              f"cycles={cycles} chains={len(heads)} states={checker.explored} "
+              f"target={self.target}")
         for failure in failures:
             self.logger.error(f"not linearizable, {failure}")
         self.expect(not failures, f"{len(failures)} chains fit no order; first: "
@@ -206,3 +232,31 @@ class UpsertThroughput(RateTest):
                     f"{len(checker.order_mismatches)} chains that no order of section 7.2 "
                     f"fits; first: "
                     f"{checker.order_mismatches[0] if checker.order_mismatches else ''}")
+        self.expect_target(rate, "UpsertAdds")
+
+
+# =============================================================================
+# The same two rates with two requests queued per port
+# =============================================================================
+@pyuvm.test()
+class FlagProbeThroughputQueued(FlagProbeThroughput):
+    """FlagProbeThroughput with 120 flagged Probes per port and at most two
+    requests of each port waiting to be sent."""
+
+    ops_per_port = 120
+    queue_depth = 2
+
+
+@pyuvm.test()
+class UpsertThroughputQueued(UpsertThroughput):
+    """UpsertThroughput with 120 UpsertAdds per port, at most two requests
+    of each port waiting to be sent, and the quotas of the flagged test."""
+
+    ops_per_port = 120
+    queue_depth = 2
+
+    async def resident_table(self):
+        found = await super().resident_table()
+        for port in range(self.params.ports):
+            await self.apb.write(regs.quota(port), QUOTA)
+        return found
