@@ -1006,6 +1006,15 @@ section 8.1 check it on the heads of two chains in two banks. The port waiter te
 pointer read back as part of the outcome. The model's self-tests check that this search rejects
 the outcomes of design review cases H-1 and H-2 and accepts the orders that keep issue order.
 
+The port-order stress tests join the parts into one order over every chain. Each part must fit
+acceptance order, with each store right after the grant of its line. Every operation is then
+placed at the earliest cycle that its acceptance, the operation before it in its part and the
+previous hash operation of its port allow, and every store at its own cycle. The test fails
+when an operation is placed after its response, or when a port's hash-operation responses come
+out of issue order. The model's self-tests check that this rejects a Probe that sees a Delete in
+effect before a store that an older Probe of the Delete's port returned, and accepts the same
+operations when that port holds its Delete until the store.
+
 8.1 Hash Operations
 -------------------
 
@@ -1208,6 +1217,18 @@ stated, and check every response and the final bucket contents against the model
        port 3 adds 0x100 to k's payload with an atomic. Judged as ``PortOrderWaiterChain``, with
        the Probe still open when the Delete is accepted and the head, not B, read from memory
      - 7.2, 13.5, requirements (linearizability)
+   * - ``PortOrderStressLimit1``, ``PortOrderStressLimit4`` (small and default builds)
+     - a resident table of chain limit 1 or 4 whose chains never hold more than three keys, so
+       none grows a second bucket. A quarter of the ports (two on the small build) read heads
+       with ReadShared and ReadUnique, store into payload words of heads held in E or M at
+       random times, write back or drop them, send atomics to payload words and some hash
+       operations, and hold one snoop answer in ten for 100 to 300 cycles. The other ports keep
+       two hash operations queued (Probes of stored and absent keys, one Insert, UpsertAdd or
+       Delete in ten), hold their response ready low now and then, and often reuse an ID in
+       the cycle after its response. Judged by the order over every chain described above. At
+       least 16 requests in flight at once at every such port, 50 ID reuses, and 10 hash
+       operations delayed by a later store and 10 by their port's older operation are required
+     - 5.2, 5.7, 7.2, requirements (linearizability)
    * - ``HashTableDisabled``, ``DescriptorEnable``
      - a disabled table is refused by the port, an enabled one answered as the model gives
        (``DescriptorEnable`` on the small build, section 8.6)

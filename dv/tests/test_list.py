@@ -716,11 +716,16 @@ KNOWN_ISSUES.update({
                                   "lines in E, one in every set of every bank (16)",
 })
 
-# flagged Probe and UpsertAdd rates held to the figures stated before the hash turn
+# rate floors stated before the hash turn, and random stress of each port's hash order
 RATE_FLOOR_SEEDS = (231, 232, 233)
+TEST_MODULES.append("tests.test_port_stress")
 MAIN += [entry("default", test, seed=seed)
          for test in ("FlagProbeThroughputQueued", "UpsertThroughputQueued")
-         for seed in RATE_FLOOR_SEEDS]
+         for seed in RATE_FLOOR_SEEDS] + [
+    entry(build, test, seed=seed, env={"IVTB_OPS": ops})
+    for test in ("PortOrderStressLimit1", "PortOrderStressLimit4")
+    for build, seed, ops in (("small", 241, "1200"), ("default", 242, "500"))
+]
 KNOWN_ISSUES.update({
     "FlagProbeThroughput": "0.204 flagged Probes per cycle, floor 0.333 as stated before the "
                            "hash turn",
