@@ -715,3 +715,28 @@ KNOWN_ISSUES.update({
     "ProbeThroughputDenseOwners": "1.42 probes per cycle, target 3.0, while every port holds 16 "
                                   "lines in E, one in every set of every bank (16)",
 })
+
+# section 16 load on the default build: chain limit 4, lines held in E, and failing seeds
+TEST_MODULES.append("tests.test_probe_targets")
+MAIN += [entry("default", test) for test in ("ProbeLoadLimit4", "PinnedLoadLimit4",
+                                             "ProbeLoadHeldSets", "PinnedLoadHeldSets")] + [
+    entry("default", test, seed=seed) for test, seed in (
+        ("PinnedLoadLimit1", 2), ("PinnedLoadLimit1", 23),
+        ("PinnedLoadHeldBanks", 7), ("PinnedLoadHeldBanks", 24))
+]
+KNOWN_ISSUES.update({
+    "ProbeLoadLimit4": "0.963 probes per cycle, target 3.0, on a table with chain limit 4 (16)",
+    "PinnedLoadLimit4": "a pinned Probe took 418 cycles, bound 160, at 0.900 probes per cycle, "
+                        "target 3.0, on a table with chain limit 4 (16)",
+    "PinnedLoadLimit1": "seed 2: a pinned ReadShared took 199 cycles in round 6, bound 160; "
+                        "seed 23: 2.913 probes per cycle in round 1, target 3.0 (16)",
+    "ProbeLoadHeldSets": "1.481 probes per cycle, target 3.0, while the ports hold one line of "
+                         "each of sets 0 to 31 of every bank in E (16)",
+    "PinnedLoadHeldSets": "a pinned Probe took 228 cycles, bound 160, at 1.495 probes per "
+                          "cycle, target 3.0, while the ports hold one line of each of sets 0 "
+                          "to 31 of every bank in E (16)",
+    "PinnedLoadHeldBanks": "seed 7: a pinned ReadShared took 254 cycles at 2.941 probes per "
+                           "cycle in round 0; seed 24: a pinned ReadShared took 322 cycles in "
+                           "round 6; bound 160, target 3.0, while port 0 holds one line of "
+                           "every bank in E (16)",
+})
