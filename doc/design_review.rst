@@ -315,6 +315,34 @@ below with their resolution.
        there risky (H-1). The owner count after an uncorrectable state row is listed as a known
        issue.
      - ``AllocTurnPinHold``, ``AllocTurnRandom``, ``PortOrderWaiterPin``
+   * - H-6
+     - The set-group turn misses the section 16 targets on tables with a chain limit above one
+       and while L1s hold a line in E in every group, and a plain request behind an order waiter
+       on its line replays from the resource list long after the waiter leaves. A replacement
+       was tried and not landed. Each bank sends the port a notice when an operation's effect
+       is fixed: at its arrival when nothing ahead of it in its set group may delay it and its
+       group has no owner, at the decide stage when it reads its last bucket or takes its entry
+       clear, or with its answer. A plain Probe that its port has not cleared reads its bucket
+       anyway and holds the line against every request but other plain Probes until the port
+       clears it, and requests behind a waiter or a held line wait on the order list, launched
+       with the operation they follow. On the performance build it met 3.2 probes per cycle
+       with lines in E in every set and kept ``PinnedLatency`` at 117 cycles, but the port-order stress tests failed on it.
+       Switched on one at a time on the small build's seed, the holds failed it (a Probe was
+       answered before a Probe of the chain accepted earlier, which then saw a later store), and
+       so did a rule that let a cleared Probe read past a parked ReadShared or ReadUnique of its
+       line. With both removed it still failed with the order-list followers and the arrival
+       notices together, though each alone passed; that cause was not found. Flagged
+       Probes and UpsertAdds reached only 0.228 and 0.199 per cycle. By reading, the cause is
+       that a flagged Probe or insert that is not clear still holds its bank's pin turn or hold
+       list.
+     - high
+     - Not resolved; the RTL keeps the set-group turn (H-1 to H-5). A design that meets the
+       targets needs a hold that also keeps the chain's Probes in acceptance order, and a pin
+       or allocation turn that a waiting operation does not stall.
+     - ``PortOrderStressLimit1``, ``PortOrderStressLimit4`` (the faults of the trial),
+       ``ProbeLoadLimit4``, ``PinnedLoadLimit4``, ``PinnedLoadLimit1``, ``ProbeLoadHeldSets``,
+       ``PinnedLoadHeldSets``, ``PinnedLoadHeldBanks``, ``FlagProbeThroughputQueued``,
+       ``UpsertThroughputQueued`` (the targets, known issues)
    * - A-1
      - Allocation order across tables: a held insert of one table, a counted insert of another
        table behind a pin request whose turn waits for the held one's chain.

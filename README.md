@@ -163,9 +163,10 @@ revision.
 | Worst read or probe of a pinned line, saturated | `make test`     | 75 cycles at 2.80 probes per cycle | at most 160 cycles |
 | The same two with one line of every bank held in E by an L1 | `make test` | 3.20 probes per cycle; worst pinned access 93 cycles at 2.62 probes per cycle | 3.0 per cycle, at most 160 cycles |
 | Probe throughput with a line in E in every set of every bank | `make test` | 1.42 probes per cycle (known issue) | at least 3.0 per cycle |
-| Flagged-Probe throughput, every hit unpinned    | `make test`     | 0.204 flagged Probes per cycle (0.359 requests per cycle with the UNPINs) | none set |
+| Section 16 load on the default build (memory latency 20, 1,024 keys in 512 heads, 1,500 cycles after 300 of warm-up) | `make test` | chain limit 4: 0.963 probes per cycle, and with 32 pinned heads a worst pinned access of 418 cycles at 0.900; ports holding one line of each of sets 0 to 31 of every bank in E: 1.481, and 228 cycles at 1.495; chain limit 1 with pinned heads: a pinned ReadShared of 199 cycles in one of eight rounds (seed 2) and 2.913 probes per cycle in one round (seed 23); port 0 holding one line of every bank in E: 254 and 322 cycles in one round each (seeds 7 and 24). All known issues | at least 3.0 per cycle, at most 160 cycles |
+| Flagged-Probe throughput, every hit unpinned    | `make test`     | 0.204 flagged Probes per cycle (0.359 requests per cycle with the UNPINs); default build, two requests waiting per port: 0.197 to 0.219 over seeds 231 to 233 (known issues) | at least 0.333, the figure stated before the hash turn |
 | PIN and UNPIN throughput, one PIN in four missing | `make test`   | 0.437 PINs and UNPINs per cycle | none set |
-| UpsertAdd throughput, single-bucket chains      | `make test`     | 0.166 UpsertAdds per cycle | none set |
+| UpsertAdd throughput, single-bucket chains      | `make test`     | 0.166 UpsertAdds per cycle; default build, two requests waiting per port: 0.175 to 0.185 over seeds 231 to 233 (known issues) | at least 0.305, the figure stated before the hash turn |
 | Line and branch coverage, CI list               | `make coverage-ci` | 99.44% of lines (4277 of 4301) and 98.22% of branches (1654 of 1684), run by `.ci/run` on commit 00d5836: the CI list's jobs of the small and waywait builds under Verilator (235 jobs), with the cover points of the CI list's simulator jobs merged, 24 cover points and none with a missed bin beyond the two bins that the test plan excludes (section 6.3) | 90% each |
 | Line and branch coverage, main list             | `make coverage` | commit 8edf83e: 99.52% of lines (4119 of 4139) and 98.76% of branches (1596 of 1616) from 410 main-list jobs under Verilator on the small, mid and layout builds (`COVERAGE_BUILDS="small mid layout"`; the 29 jobs of the other builds run in the simulator only); with the cover points of that revision's `make test-full` run merged, 24 cover points and none with a missed bin; 3,621 s at three jobs per build | 90% each |
 | Deliberate faults caught                        | `make mutants`  | 118 rows, run by `.ci/run` on commit 00d5836 at 4 jobs: 112 caught, 4 proved equivalent with eqy (3 at reduced sizes), 2 waived with reasons, none survived, no build error and no line gone | at most 2 waived |
@@ -223,8 +224,22 @@ revision.
   H-5). The linearizability check of the random tests judges
   each bank or chain on its own. One port's order across banks is checked by
   `PortOrderAcrossBanks`, `PortOrderRandom`, `HashPortOrderRecall`, `PinOrderCaseUpdateRead`,
-  the port waiter tests, `PortOrderChainRecall`, `PortOrderLaterBucketFill` and the litmus
-  tests.
+  the port waiter tests, `PortOrderChainRecall`, `PortOrderLaterBucketFill`, the litmus
+  tests and the two port-order stress tests, which join every chain into one order.
+- The section 16 targets on the default build (`ProbeLoadLimit4`, `PinnedLoadLimit4`,
+  `PinnedLoadLimit1`, `ProbeLoadHeldSets`, `PinnedLoadHeldSets`, `PinnedLoadHeldBanks`; figures
+  in the table above) are missed for the causes in the item before: every operation on a table
+  whose chain limit is above one holds its port's younger ones until it settles, an owner in a
+  set group makes every operation of the group risky, and a plain request behind an order
+  waiter on its line waits on the resource list and replays long after the waiter leaves. The
+  flagged-Probe and UpsertAdd rates miss the floors stated before the hash turn for the cause
+  given under Pins below. These misses are listed after two attempts at them. A second design
+  was tried and not landed (design review, case H-6): each bank tells the port when an
+  operation's effect is fixed, at its arrival when its set group and the requests ahead of it
+  allow, and a plain Probe that its port has not cleared reads its bucket and holds the line
+  until it is. It met 3.0 probes per cycle in the dense-owner case and kept the pinned bound
+  of `PinnedLatency` (117 cycles at 2.87), but the port-order stress tests failed on it, and
+  flagged Probes and UpsertAdds reached only 0.228 and 0.199 per cycle.
 - Pins: a PIN that misses, and a flagged Probe while it walks, holds back every later pin
   request of its bank until it is decided, and the next waiter replays about five cycles after
   each decision. Flagged Probes, PIN and UNPIN traffic and UpsertAdds run at 0.20, 0.44 and 0.17
