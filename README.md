@@ -191,7 +191,7 @@ revision.
 | Unit synthesis, every run of the unit list      | `make synth-units` | last full run, before the bank timing changes and the prefetcher fix: all 20 runs met 2.5 ns by the layout estimate, and by ideal clocks all but the three bank builds and the memory unit, whose later runs are given above; 1,117 s at two threads, no run above 2.9 GB | 2.5 ns |
 | Gate-level reset from unknown values, layout netlist | `make gate-reset` | commit 3e9b04c: all 17 control outputs known for 256 cycles after an 8-cycle reset, first credit 37 cycles after release (at most 48); the test fails on a netlist copy whose `irq` register holds through reset (`make gate-reset-fault`); 2 s at a 1.1 GB peak | every control output known after reset |
 | Gate-level top-level test, layout netlist       | `make gate-top` | commit 3e9b04c: `FirstCredit` passed without the assertion checkers, 103 s | passes |
-| CI run time                                     | `.ci/run`       | 19 min 52 s for 668 checks, all passed (lint with the format check, elaboration, 268 top-level jobs with 10 known issues, the unit benches and model self-tests, the CI proofs, coverage of the CI list under Verilator with 99.45% of lines and 98.25% of branches and 24 cover points none missed, and the 118 rows of the fault table: 112 caught, 4 proved equivalent, 2 waived, none survived) on a clean clone of commit 6dd6239 with an empty HOME, package install included, with nothing else running on the 8-core machine. Commit 00d5836 took 45 min 48 s on an idle machine; the cause of the difference was not looked into | about half an hour, at most 45 minutes |
+| CI run time                                     | `.ci/run`       | 26 min 30 s for 670 checks, all passed (lint with the format check, elaboration, 278 top-level jobs with 20 known issues, the unit benches and model self-tests, the CI proofs, coverage of the CI list under Verilator with 99.45% of lines and 98.25% of branches and 24 cover points none missed, and the 118 rows of the fault table: 112 caught, 4 proved equivalent, 2 waived, none survived) on a clean clone of commit 4cd9c44 with an empty HOME, package install included, with nothing else running on the 8-core machine. Commit 6dd6239 took 19 min 52 s for 268 jobs, and commit 00d5836 45 min 48 s; the causes of the differences were not looked into | about half an hour, at most 45 minutes |
 
 ## Known issues
 
@@ -240,6 +240,10 @@ revision.
   until it is. It met 3.0 probes per cycle in the dense-owner case and kept the pinned bound
   of `PinnedLatency` (117 cycles at 2.87), but the port-order stress tests failed on it, and
   flagged Probes and UpsertAdds reached only 0.228 and 0.199 per cycle.
+- By reading, not tested on its own: a plain Probe reads past a ReadShared or ReadUnique that
+  waits behind a pin request's turn, so it can return the line as it was before a grant that
+  was accepted ahead of it. A trial of the same pass for requests waiting on the order list
+  failed the port-order stress tests (design review, case H-6).
 - Pins: a PIN that misses, and a flagged Probe while it walks, holds back every later pin
   request of its bank until it is decided, and the next waiter replays about five cycles after
   each decision. Flagged Probes, PIN and UNPIN traffic and UpsertAdds run at 0.20, 0.44 and 0.17
