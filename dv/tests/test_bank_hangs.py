@@ -488,15 +488,8 @@ class AllocTurnRandom(BankHangTest):
         await self.judge_tables(history, lines)
 
     async def judge_tables(self, history, lines):
-        p, bench = self.params, self.bench
-        final = {}
-        for line in lines:
-            final[line] = await self.read_line(line)
-
-        def final_read(line):
-            if line not in final:
-                bench.fail(f"the check asked for line {line:#x}, which was not read back")
-            return final[line]
+        p = self.params
+        final_read = await self.read_back(lines)
 
         counts = {}
         for op in history.ops:

@@ -44,6 +44,22 @@ class Tracker:
         self.history.add_store(bfm.port, cycle, line, word, value, grant_accept)
 
 
+def history_recorder(history):
+    """The completion callback that adds each hash operation or atomic to
+    the history."""
+
+    def done(port, op):
+        request = op.request
+        if op.kind == "ATOMIC":
+            history.add_atomic(port, request.accept_cycle, request.done_cycle, op.addr,
+                               op.atomic_op, op.value, op.compare, request.response)
+        else:
+            history.add_hash(port, request.accept_cycle, request.done_cycle, op.table,
+                             op.opcode, op.key, op.value, request.response)
+
+    return done
+
+
 class HashTest(DirectedTest):
     """Directed test with the APB master and hash tables written into card
     memory before the first access."""
@@ -145,15 +161,7 @@ class HashTest(DirectedTest):
         the generators."""
         history = History()
         tracker = Tracker(history, set(lines))
-
-        def done(port, op):
-            request = op.request
-            if op.kind == "ATOMIC":
-                history.add_atomic(port, request.accept_cycle, request.done_cycle, op.addr,
-                                   op.atomic_op, op.value, op.compare, request.response)
-            else:
-                history.add_hash(port, request.accept_cycle, request.done_cycle, op.table,
-                                 op.opcode, op.key, op.value, request.response)
+        done = history_recorder(history)
 
         traffic = []
         for bfm in self.bench.bfms:
@@ -194,6 +202,33 @@ class HashTest(DirectedTest):
     # -------------------------------------------------------------------------
     # Read-back
     # -------------------------------------------------------------------------
+    def final_reader(self, final):
+        """The read of a line's final contents for a linearizability check,
+        from the lines read back; a line that was not read back fails."""
+
+        def final_read(line):
+            if line not in final:
+                self.bench.fail(f"the check asked for line {line:#x}, which was not read back")
+            return final[line]
+
+        return final_read
+
+    async def read_back(self, lines):
+        """Reads every line back coherently and returns its final read."""
+        final = {}
+        for line in lines:
+            final[line] = await self.read_line(line)
+        return self.final_reader(final)
+
+    def expect_linearizable(self, failures, checker):
+        """Every partition fits an order, and one that section 7.2 allows."""
+        self.expect(not failures, f"{len(failures)} partitions not linearizable; first: "
+                                  f"{failures[0] if failures else ''}")
+        self.expect(not checker.order_mismatches,
+                    f"{len(checker.order_mismatches)} partitions that no order of section 7.2 "
+                    f"fits; first: "
+                    f"{checker.order_mismatches[0] if checker.order_mismatches else ''}")
+
     async def read_line(self, line):
         """Coherent value of a line: an L1 copy if one is held, otherwise a
         ReadShared from a port that holds nothing, then an Evict."""
@@ -304,11 +339,7 @@ class RandomHash(HashTest):
                     allocated.setdefault((table, head % p.banks), []).append(line)
         await self.check_allocation(allocated)
         self.check_memory_reads(traffic_reads, set(pool) | set(heads), allocated)
-
-        def final_read(line):
-            if line not in final:
-                bench.fail(f"the check asked for line {line:#x}, which was not read back")
-            return final[line]
+        final_read = self.final_reader(final)
 
         checker = self.make_checker([self.tables.get(t, Descriptor()) for t in range(16)],
                                     initial)
@@ -324,12 +355,7 @@ class RandomHash(HashTest):
             self.logger.error(f"linearizable only outside the orders of section 7.2, {mismatch}")
         self.expect(errors == 0, f"{errors} hash operations or atomics answered ERROR, "
                                  f"{len(failures)} partitions not linearizable")
-        self.expect(not failures, f"{len(failures)} partitions not linearizable; first: "
-                                  f"{failures[0] if failures else ''}")
-        self.expect(not checker.order_mismatches,
-                    f"{len(checker.order_mismatches)} partitions that no order of section 7.2 "
-                    f"fits; first: "
-                    f"{checker.order_mismatches[0] if checker.order_mismatches else ''}")
+        self.expect_linearizable(failures, checker)
 
     def table_specs(self):
         """table: (16-byte keys, chain limit, LOG2_BUCKETS, overflow lines),

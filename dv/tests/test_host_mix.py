@@ -388,10 +388,7 @@ class HostMixTest(HashTest):
                                  self.params.banks, initial, coupled_tables=self.coupled,
                                  max_states=300_000)
 
-        def final_read(line):
-            if line not in final:
-                self.bench.fail(f"the check asked for line {line:#x}, which was not read back")
-            return final[line]
+        final_read = self.final_reader(final)
 
         failures = checker.check(history, final_read, acceptance_first=False)
         host_ops = len(self.monitor.line_writes) + len(self.monitor.line_reads)
@@ -1215,10 +1212,7 @@ class HostMixRandom(HostMixTest):
                                  coupled_tables=self.coupled, bump=self.bump_lines,
                                  max_states=300_000)
 
-        def final_read(line):
-            if line not in final:
-                bench.fail(f"the check asked for line {line:#x}, which was not read back")
-            return final[line]
+        final_read = self.final_reader(final)
 
         failures = checker.check(history, final_read)
         engine_only = [m for m in checker.order_mismatches

@@ -245,7 +245,7 @@ class PinOrderStress(PinHashTest):
         return keys, chain_lines, later, far, serial, history, tracker, done
 
     async def judge(self, history, tracker, chain_lines, serial):
-        p, bench = self.params, self.bench
+        p = self.params
         counts = {}
         for op in history.ops:
             if op.kind in ("hash", "atomic"):
@@ -256,14 +256,7 @@ class PinOrderStress(PinHashTest):
 
         # final chains, read back coherently
         tracker.collecting = True
-        final = {}
-        for line in chain_lines:
-            final[line] = await self.read_line(line)
-
-        def final_read(line):
-            if line not in final:
-                bench.fail(f"the check asked for line {line:#x}, which was not read back")
-            return final[line]
+        final_read = await self.read_back(chain_lines)
 
         checker = Linearizer([self.card.descriptors[t] for t in range(16)], p.banks,
                              serial.initial, coupled_tables=tuple(STRESS_TABLES),
@@ -295,12 +288,7 @@ class PinOrderStress(PinHashTest):
                     f"traffic carried {hash_ops} hash operations, {atomics} atomics, "
                     f"{reads} bucket reads and {model.pins} pins")
         self.expect(errors == 0, f"{errors} hash operations or atomics answered ERROR")
-        self.expect(not failures, f"{len(failures)} partitions not linearizable; first: "
-                                  f"{failures[0] if failures else ''}")
-        self.expect(not checker.order_mismatches,
-                    f"{len(checker.order_mismatches)} partitions that no order of section 7.2 "
-                    f"fits; first: "
-                    f"{checker.order_mismatches[0] if checker.order_mismatches else ''}")
+        self.expect_linearizable(failures, checker)
         return checker
 
 

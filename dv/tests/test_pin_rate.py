@@ -208,14 +208,7 @@ class UpsertThroughput(RateTest):
                                  op.opcode, op.key, op.value, request.response)
         heads = sorted({desc.head(op.key) for op in every})
         BucketReads(self.bench.bfms, heads)
-        final = {}
-        for head in heads:
-            final[head] = await self.read_line(head)
-
-        def final_read(line):
-            if line not in final:
-                self.bench.fail(f"the check asked for line {line:#x}, which was not read back")
-            return final[line]
+        final_read = await self.read_back(heads)
 
         checker = Linearizer([self.tables.get(t, Descriptor()) for t in range(16)], p.banks,
                              lambda line: (snapshot[line], 0))

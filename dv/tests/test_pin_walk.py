@@ -448,14 +448,7 @@ class PinWalkRandom(PinHashTest):
     async def judge_chains(self, history, chain_lines, serial):
         p, bench = self.params, self.bench
         await bench.drain(self.drain_limit)
-        final = {}
-        for line in chain_lines:
-            final[line] = await self.read_line(line)
-
-        def final_read(line):
-            if line not in final:
-                bench.fail(f"the check asked for line {line:#x}, which was not read back")
-            return final[line]
+        final_read = await self.read_back(chain_lines)
 
         desc = self.card.descriptors[self.table]
         checker = Linearizer([self.card.descriptors[t] for t in range(16)], p.banks,

@@ -14,7 +14,7 @@ from model.hash_table import (NUM_ATOMIC_OPS, OP_ATOMIC, OP_DELETE, OP_INSERT, O
                               Descriptor, HashTableModel)
 from model.linearize import HASH, STORE, History, Linearizer
 from model.port_order import PortOrderWitness
-from tests.test_hash import WORD_BYTES, HashTest, Tracker
+from tests.test_hash import WORD_BYTES, HashTest, Tracker, history_recorder
 from tests.test_top import env_int
 
 TABLE = 6
@@ -233,14 +233,7 @@ class PortStress(HashTest):
         history = History()
         tracker = Tracker(history, heads)
 
-        def done(port, op):
-            request = op.request
-            if op.kind == "ATOMIC":
-                history.add_atomic(port, request.accept_cycle, request.done_cycle, op.addr,
-                                   op.atomic_op, op.value, op.compare, request.response)
-            else:
-                history.add_hash(port, request.accept_cycle, request.done_cycle, op.table,
-                                 op.opcode, op.key, op.value, request.response)
+        done = history_recorder(history)
 
         # traffic
         chooser = KeyChooser(random.Random(rng.getrandbits(32)), TABLE, pools, absent)
@@ -271,14 +264,7 @@ class PortStress(HashTest):
 
         # heads read back
         tracker.collecting = True
-        final = {}
-        for head in heads:
-            final[head] = await self.read_line(head)
-
-        def final_read(line):
-            if line not in final:
-                bench.fail(f"the check asked for line {line:#x}, which was not read back")
-            return final[line]
+        final_read = await self.read_back(heads)
 
         self.judge(history, final_read, snapshot, desc, probers, most, cycles)
 
@@ -387,12 +373,7 @@ class PortStress(HashTest):
               f"in_flight={fewest}..{max(most.values())} cycles={cycles}")
 
         self.expect(errors == 0, f"{errors} hash operations or atomics answered ERROR")
-        self.expect(not failures, f"{len(failures)} partitions not linearizable; first: "
-                                  f"{failures[0] if failures else ''}")
-        self.expect(not checker.order_mismatches,
-                    f"{len(checker.order_mismatches)} partitions that no order of section 7.2 "
-                    f"fits; first: "
-                    f"{checker.order_mismatches[0] if checker.order_mismatches else ''}")
+        self.expect_linearizable(failures, checker)
         self.expect(not faults, f"{len(faults)} faults of one order over all chains; first: "
                                 f"{faults[0] if faults else ''}")
         self.expect(fewest >= MIN_IN_FLIGHT, f"a prober port had at most {fewest} requests in "
