@@ -380,6 +380,13 @@ the specification), the finding of the design review (DR) or the case of the sec
      - neither memory master raises ``rready`` or ``bready`` from the internal reset until the
        first credit, after the first reset and after a reset in mid-traffic
      - 15
+   * - ``ResetMidRead``
+     - small, mid
+     - from a random initial state, so that the arrays hold random codes, reset at each count
+       of cycles from 1 to 24 after a ReadShared hit is sent, from before the answer's first
+       beat to after its last: after every reset the first credits return, no error is counted
+       or logged and ``IRQ_STATUS`` reads 0
+     - 15
    * - ``IdReuseAtLastBeat``
      - small, mid
      - on three ports a request reuses an ID in the cycle in which the last beat of that ID's
@@ -2173,7 +2180,8 @@ new text of the line and the test that must catch it. The lines are drawn with `
 ``dv/mutants/draw.py``, half in control logic, and the fault of each line is the first operator
 of a fixed list that applies, starting at a place set by the line number. A line that a test
 must be shown to reach can be named instead of drawn, and its fault still comes from the same
-operator list. Rows are only ever appended. A row leaves the table only when its fault does not
+operator list, except for a fault reported from outside the table, which keeps the reported
+text. Rows are only ever appended. A row leaves the table only when its fault does not
 build or its line is gone, and a row whose line changes keeps its fault on the new text.
 ``dv/mutants/run.py`` applies each fault to a copy of the tree and runs the row's test there. A
 failing test or a tripped cycle watchdog kills the fault, but a build error or a wall-clock
@@ -2340,6 +2348,15 @@ ready in reset. M159 counts a dropped event under every code but its own, which 
 catches. M157 raises ``bready`` whenever the response queue has room, so also during the
 initialization sweep, which ``MastersQuietInSweep`` on small catches. M158 subtracts the
 count-only events from the log overflow step, which ``MemWriteErrorBurst`` on small catches.
+
+Row M160 is a fault reported from outside the table, with its reported text rather than one of
+the operators. It drops the reset of the data operation in the bank's B5 stage, so that an
+operation held there when the reset starts is still held through the reset and passes to B6
+in the first cycle after it. In that cycle the bank takes the data array's output, read during
+the reset at the array's first row, as that operation's read, and logs an error when the row
+holds no valid code. ``ResetMidRead`` on small catches it: from a random initial state, the
+reset that meets the ReadShared hit in B5 is followed by two ``DATA_UNCORR`` events. The fault
+is not seen from a start in unknown values, where the held operation's read is unknown.
 
 Rows M95, M97 and M98 break the pass rules of the interface specification (section 10.1), and
 each is run against a pin pass test on the small build. M97 makes the bank treat a WriteBack

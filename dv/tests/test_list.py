@@ -158,6 +158,10 @@ MAIN = (
     ]
     + [entry(build, test) for test in RAS_DIRECTED for build in ("small", "mid")]
     + [
+        entry("small", "ResetMidRead", seed=701, random_init=701),
+        entry("mid", "ResetMidRead", seed=702, random_init=702),
+    ]
+    + [
         entry("small", "RandomSweeps", seed=91, env={"IVTB_OPS": "300"}),
         entry("mid", "RandomSweeps", seed=92, env={"IVTB_OPS": "200"}),
     ]

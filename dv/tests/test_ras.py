@@ -724,6 +724,54 @@ class SweepResetMid(RasTest):
         await self.clear_irq()
 
 
+@pyuvm.test()
+class ResetMidRead(RasTest):
+    """Run from a random initial state, so that the arrays hold random codes
+    as RAMs do at power-up. A line is made resident in the L2 alone, port 1
+    sends a ReadShared hit to it, and reset is asserted a number of cycles
+    later: one reset for each count from the send to past the answer, so
+    that a reset meets the read at each stage of its bank. After each reset
+    the first credits return, no error event is counted or logged, and
+    IRQ_STATUS reads 0 (specification, reset section: the first access after
+    reset sees an empty error log and zero counters)."""
+
+    max_offset = 24
+
+    async def ras_body(self):
+        p, bench = self.params, self.bench
+        line = p.line_at(0, 3, 5)
+        timings = []
+        for offset in range(1, self.max_offset + 1):
+            await self.make_clean(line, port=0)
+            item = await self.send(1, "RS", line, wait=False)
+            await bench.cycles(offset)
+            timings.append((bench.cycle, item.op.request if item.op is not None else None))
+
+            bench.assert_reset()
+            await bench.cycles(12)
+            bench.release_reset()
+            await bench.wait_until(
+                lambda: all(b.credits == regs.REQ_CREDITS for b in bench.bfms),
+                p.sets + 40, f"first credits after the reset {offset} cycles after the read")
+            what = f"reset {offset} cycles after a ReadShared hit was sent"
+            await self.expect_no_events(what)
+            await self.expect_reg(regs.IRQ_STATUS, 0, f"IRQ_STATUS after the {what}")
+
+        # the resets must span the read: the first before any beat of its
+        # answer, the last after the whole answer of a hit
+        _, first = timings[0]
+        last_reset, last = timings[-1]
+        first_beat = first and first.first_beat_cycle
+        self.expect(first_beat is None,
+                    f"the read's first beat came at cycle {first_beat}, before the first reset")
+        answered = last is not None and last.done_cycle is not None
+        self.expect(answered and last.done_cycle < last_reset and not last.miss,
+                    f"the read sent {self.max_offset} cycles before the last reset was not a "
+                    f"hit answered before it: "
+                    + (f"answered at cycle {last.done_cycle}, miss {last.miss}, reset at "
+                       f"cycle {last_reset}" if answered else "not answered"))
+
+
 # =============================================================================
 # DR-7: tag and state errors on held, dirty and pinned lines
 # =============================================================================
