@@ -384,6 +384,13 @@ revision.
   their reasons (test plan, section 6.3): a Downgrade answered S, which an engine that follows
   the specification cannot produce, and, in CI only, a PIN refused for a saturated count, which
   needs 65,535 PINs of one line.
+- Found by a probe and not looked into: started from a random initial state with seed 3, the
+  register unit checker's `a_ready_in_reset` (`apb_pready` low in the cycle after one in which
+  the unit's reset is asserted) fails at the second clock edge, on the small, wide and default
+  builds alike. The probe read every register's reset value after the first reset, from start
+  states 1 to 8 on those builds; the other seven passed. It is the one property of that checker
+  that does not wait for a first full reset. Whether the checker or the register unit is at
+  fault was not found, and no job of the test lists starts from that state.
 - A failed CAS left its line to be written to memory with unchanged data on eviction in
   `StateFindersSingle`; the specification does not forbid this, and the test accepts it.
 - `make formal` runs outside CI (4 minutes on an idle 8-core machine). CI runs `make formal-ci`,
