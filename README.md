@@ -169,7 +169,7 @@ revision.
 | UpsertAdd throughput, single-bucket chains      | `make test`     | 0.166 UpsertAdds per cycle; default build, two requests waiting per port: 0.175 to 0.185 over seeds 231 to 233 (known issues) | at least 0.305, the figure stated before the hash turn |
 | Line and branch coverage, CI list               | `make coverage-ci` | 99.44% of lines (4277 of 4301) and 98.22% of branches (1654 of 1684), run by `.ci/run` on commit 00d5836: the CI list's jobs of the small and waywait builds under Verilator (235 jobs), with the cover points of the CI list's simulator jobs merged, 24 cover points and none with a missed bin beyond the two bins that the test plan excludes (section 6.3) | 90% each |
 | Line and branch coverage, main list             | `make coverage` | commit 8edf83e: 99.52% of lines (4119 of 4139) and 98.76% of branches (1596 of 1616) from 410 main-list jobs under Verilator on the small, mid and layout builds (`COVERAGE_BUILDS="small mid layout"`; the 29 jobs of the other builds run in the simulator only); with the cover points of that revision's `make test-full` run merged, 24 cover points and none with a missed bin; 3,621 s at three jobs per build | 90% each |
-| Deliberate faults caught                        | `make mutants`  | 118 rows, run by `.ci/run` on commit 00d5836 at 4 jobs: 112 caught, 4 proved equivalent with eqy (3 at reduced sizes), 2 waived with reasons, none survived, no build error and no line gone | at most 2 waived |
+| Deliberate faults caught                        | `make mutants`  | 119 rows, run by `.ci/run` on commit ad7479b at 4 jobs: 113 caught, 4 proved equivalent with eqy (3 at reduced sizes), 2 waived with reasons, none survived, no build error and no line gone | at most 2 waived |
 | Crossbar order and arbitration bound, unit proof | `make formal-ci`, `make formal` | complete by k-induction: acceptance order, first beat within 5, 6 and 11 ready cycles at one message, two beat and two message credits | complete proof |
 | Line-lock exclusivity and lock hold, unit proof | `make formal-ci` | complete by k-induction at 4 entries and 8 ways | complete proof |
 | Pin count underflow, unit proof                 | `make formal-ci` | complete by k-induction at depth 8, with 2 ports, 4 ways, 4 entries and 2-bit counts; 196 s on a shared machine | complete proof |
@@ -191,7 +191,7 @@ revision.
 | Unit synthesis, every run of the unit list      | `make synth-units` | last full run, before the bank timing changes and the prefetcher fix: all 20 runs met 2.5 ns by the layout estimate, and by ideal clocks all but the three bank builds and the memory unit, whose later runs are given above; 1,117 s at two threads, no run above 2.9 GB | 2.5 ns |
 | Gate-level reset from unknown values, layout netlist | `make gate-reset` | commit 3e9b04c: all 17 control outputs known for 256 cycles after an 8-cycle reset, first credit 37 cycles after release (at most 48); the test fails on a netlist copy whose `irq` register holds through reset (`make gate-reset-fault`); 2 s at a 1.1 GB peak | every control output known after reset |
 | Gate-level top-level test, layout netlist       | `make gate-top` | commit 3e9b04c: `FirstCredit` passed without the assertion checkers, 103 s | passes |
-| CI run time                                     | `.ci/run`       | 26 min 30 s for 670 checks, all passed (lint with the format check, elaboration, 278 top-level jobs with 20 known issues, the unit benches and model self-tests, the CI proofs, coverage of the CI list under Verilator with 99.45% of lines and 98.25% of branches and 24 cover points none missed, and the 118 rows of the fault table: 112 caught, 4 proved equivalent, 2 waived, none survived) on a clean clone of commit 4cd9c44 with an empty HOME, package install included, with nothing else running on the 8-core machine. Commit 6dd6239 took 19 min 52 s for 268 jobs, and commit 00d5836 45 min 48 s; the causes of the differences were not looked into | about half an hour, at most 45 minutes |
+| CI run time                                     | `.ci/run`       | 20 min 17 s for 673 checks, all passed (lint with the format check, elaboration, 279 top-level jobs with 20 known issues, the unit benches and model self-tests, the CI proofs, coverage of the CI list under Verilator with 99.52% of lines and 98.42% of branches and 24 cover points none missed, and the 119 rows of the fault table: 113 caught, 4 proved equivalent, 2 waived, none survived) on a clean clone of commit ad7479b with an empty HOME, package install included, with nothing else running on the 8-core machine. Commit 4cd9c44 took 26 min 30 s for 278 jobs, and commit 00d5836 45 min 48 s; the causes of the differences were not looked into | about half an hour, at most 45 minutes |
 
 ## Known issues
 
