@@ -12,6 +12,7 @@ from cocotb.triggers import ReadOnly, RisingEdge
 from builds import BUILDS
 from model.coherent import I, CardMemory, CoherentModel, E, M, STATE_NAMES
 from model.hash_table import RES_ERROR, RESULT_NAMES
+from model.registers import REQ_CREDITS
 from model.host import HostCoherentModel
 
 from . import coverage
@@ -194,6 +195,12 @@ class L2Bench:
             await RisingEdge(self.dut.clk)
             if limit is not None and self.cycle - start > limit:
                 self.fail(f"{what} not reached within {limit} cycles")
+
+    async def wait_credits_home(self, slack=40, what="first credits"):
+        """Waits until every port holds all its request credits, as after the
+        first credits of a reset, for at most NUM_SETS + slack cycles."""
+        await self.wait_until(lambda: all(b.credits == REQ_CREDITS for b in self.bfms),
+                              self.params.sets + slack, what)
 
     async def _loop(self):
         clk = self.dut.clk

@@ -84,8 +84,7 @@ class HashTest(DirectedTest):
 
     async def first_credits(self):
         bench = self.bench
-        await bench.wait_until(lambda: all(b.credits == regs.REQ_CREDITS for b in bench.bfms),
-                               self.params.sets + 60, "first credits")
+        await bench.wait_credits_home(slack=60)
 
     # -------------------------------------------------------------------------
     # Tables

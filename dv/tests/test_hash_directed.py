@@ -90,8 +90,7 @@ class HashTest(DirectedTest):
     async def scenario(self):
         bench = self.bench
         self.apb = ApbRegisters(bench.dut, bench)
-        await bench.wait_until(lambda: all(b.credits == regs.REQ_CREDITS for b in bench.bfms),
-                               self.params.sets + 40, "first credits")
+        await bench.wait_credits_home()
         await self.body()
         await self.settle()
         await self.read_back(sorted(self.written))

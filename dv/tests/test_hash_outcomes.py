@@ -252,8 +252,7 @@ class PortRequestChecks(RegisterTest):
 
     async def body(self):
         p, bench = self.params, self.bench
-        await bench.wait_until(lambda: all(b.credits == regs.REQ_CREDITS for b in bench.bfms),
-                               p.sets + 40, "first credits")
+        await bench.wait_credits_home()
         enabled = Descriptor(True, False, 1, 2, 0x20000, 0x30000, 4 * p.banks)
         for name, value in enabled.register_writes():
             await self.write(regs.desc(3, name), value)

@@ -911,8 +911,7 @@ class PinRandomMain(RandomBase):
         p, bench = self.params, self.bench
         rng = random.Random(self.seed * 7919 + 3)
         self.apb = ApbRegisters(bench.dut, bench)
-        await bench.wait_until(lambda: all(b.credits == regs.REQ_CREDITS for b in bench.bfms),
-                               p.sets + 60, "first credits")
+        await bench.wait_credits_home(slack=60)
         quotas = SERIAL_QUOTAS if self.serial else QUOTA_CHOICES
         for port in range(p.ports):
             await self.checker.write_quota(self.apb, port, rng.choice(quotas))

@@ -8,7 +8,6 @@ import pyuvm
 
 from env.l1_bfm import BfmConfig
 from env.raw_port import RawBfm
-from model import registers as regs
 from model.coherent import E
 from tests.test_regs import RegisterTest
 
@@ -52,8 +51,7 @@ class WriteBackBeats(RegisterTest):
 
     async def body(self):
         bench, p = self.bench, self.params
-        await bench.wait_until(lambda: all(b.credits == regs.REQ_CREDITS for b in bench.bfms),
-                               p.sets + 40, "first credits")
+        await bench.wait_credits_home()
         writer = bench.bfms[0]
         for trial, gap in enumerate((0.0, 0.8)):
             line = p.line_at(trial % p.banks, 5, 2 + trial)

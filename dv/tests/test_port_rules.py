@@ -27,8 +27,7 @@ class IdReuseAtLastBeat(RegisterTest):
 
     async def body(self):
         p, bench = self.params, self.bench
-        await bench.wait_until(lambda: all(b.credits == regs.REQ_CREDITS for b in bench.bfms),
-                               p.sets + 40, "first credits")
+        await bench.wait_credits_home()
 
         for index, port in enumerate(sorted({0, 1 % p.ports, p.ports - 1})):
             req_id = self.fresh_id(port)

@@ -37,11 +37,10 @@ class RasTest(RegisterTest):
                              bench.fail, listener=bench) for p in range(bench.params.ports)]
 
     async def body(self):
-        p, bench = self.params, self.bench
+        bench = self.bench
         self.maint = MaintDriver(bench, self.apb, self.sweep_slack)
         self.start_memory_log()
-        await bench.wait_until(lambda: all(b.credits == regs.REQ_CREDITS for b in bench.bfms),
-                               p.sets + 40, "first credits")
+        await bench.wait_credits_home()
         await self.ras_body()
 
     async def ras_body(self):
@@ -750,9 +749,8 @@ class ResetMidRead(RasTest):
             bench.assert_reset()
             await bench.cycles(12)
             bench.release_reset()
-            await bench.wait_until(
-                lambda: all(b.credits == regs.REQ_CREDITS for b in bench.bfms),
-                p.sets + 40, f"first credits after the reset {offset} cycles after the read")
+            await bench.wait_credits_home(
+                what=f"first credits after the reset {offset} cycles after the read")
             what = f"reset {offset} cycles after a ReadShared hit was sent"
             await self.expect_no_events(what)
             await self.expect_reg(regs.IRQ_STATUS, 0, f"IRQ_STATUS after the {what}")

@@ -440,8 +440,7 @@ class ErrorCodes(RegisterTest):
 
     async def body(self):
         p, bench = self.params, self.bench
-        await bench.wait_until(lambda: all(b.credits == regs.REQ_CREDITS for b in bench.bfms),
-                               p.sets + 40, "first credits")
+        await bench.wait_credits_home()
         await self.check_counters("after reset")
         await self.check_log_status("after reset")
 
@@ -663,8 +662,7 @@ class ErrorBurst(RegisterTest):
 
     async def body(self):
         p, bench = self.params, self.bench
-        await bench.wait_until(lambda: all(b.credits == regs.REQ_CREDITS for b in bench.bfms),
-                               p.sets + 40, "first credits")
+        await bench.wait_credits_home()
         await self.round([0], 13, "single event")
         kinds = [(15, 0, 0, "opcode 15"), (OP_PROBE, 0, 0, "Probe of a disabled table"),
                  (OP_ATOMIC, 3, ATOMIC_ADD, "misaligned Atomic"),
@@ -758,8 +756,7 @@ class DescriptorEnable(RegisterTest):
 
     async def body(self):
         p, bench = self.params, self.bench
-        await bench.wait_until(lambda: all(b.credits == regs.REQ_CREDITS for b in bench.bfms),
-                               p.sets + 40, "first credits")
+        await bench.wait_credits_home()
         table, port = 6, 1 % p.ports
 
         beat = await self.hash_op(port, OP_PROBE, table, 0x1111, expect=Response(RES_ERROR))
