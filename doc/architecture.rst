@@ -167,8 +167,8 @@ therefore holds a younger operation only behind an older one that may still take
 Every open hash operation of the port (from issue until it is settled) has a place in an age
 matrix and two risky flags, and the port sends a clear bit per request ID, from a register, to
 every bank. An operation is clear when no open operation older than it is risky or not yet
-sampled. The oldest open operation is always clear, and a cleared operation stays clear until
-it settles. The flags and events are listed below.
+sampled, unless that one is guarded. The oldest open operation is always clear, and a cleared
+operation stays clear until it settles. The flags and events are listed below.
 
 .. list-table::
    :header-rows: 1
@@ -177,10 +177,16 @@ it settles. The flags and events are listed below.
    * - Item
      - Rule
    * - Settled
-     - by the bank's settle notice (port, ID) when a Probe without the pin flag reads the last
-       bucket its chain limit allows at decide with nothing to wait for, or by its answer
-       reaching the port. An update is settled by its answer, because the bucket it found is
-       unlocked until its rewrite pass
+     - by a bank's notice (port, ID): at decide when a Probe without the pin flag reads the last
+       bucket its chain limit allows with nothing to wait for, or when an update or flagged
+       Probe of a table with chain limit one takes its HASH entry; and as the bank pushes the
+       operation's hash answer, which it does only once the effect is fixed. The answer reaching
+       the port also settles it. A notice or answer settles an operation only while it is
+       clear, so it is kept open until then
+   * - Guarded
+     - a Probe that a bank let read before its port cleared it (section 5.6), from the notice
+       that it has read its last bucket until it settles. It takes effect at its own clear, so
+       it holds no younger operation back
    * - Set group
      - the low five set bits of the head line, or of a read's line. A bank with fewer sets
        repeats its flags over the groups
@@ -194,8 +200,8 @@ it settles. The flags and events are listed below.
    * - Safe again
      - for each of the two, once its flags are seen quiet after the sample
    * - Risky by its chain
-     - from the request buffer write until it settles, when its table's chain limit is above
-       one
+     - from the request buffer write until it settles or is guarded, when its table's chain
+       limit is above one
    * - Open read
      - a ReadShared, ReadUnique or Upgrade, from the request buffer write until its bank's
        notice that it was granted, or its answer
@@ -226,8 +232,8 @@ risky until they settle. Each mark runs without a gap from the write to the end 
 stands for, so an operation that saw it stays risky as long as the cause lasts. A chain never leaves its bank, but a walk learns its later
 buckets only as it reads them, and a request accepted after the operation may write such a
 bucket first (section 7.2 of the interface specification), so an operation on a deeper chain
-holds its port's younger operations until it settles. The clear mask is one AND-OR term per
-request ID over the age matrix's row of older operations, so it fits one cycle.
+holds its port's younger operations until its last bucket is read. The clear mask is one
+AND-OR term per request ID over the age matrix's row of older operations, so it fits one cycle.
 
 At decide, a hash operation that has not yet taken a HASH entry and is not clear parks on the
 bank's order list before it takes any lock, entry, fill or recall. The list is a set: every
@@ -235,14 +241,21 @@ waiter records its port and ID and is launched once its clear bit is set, whatev
 waiters wait for. An operation stays clear until it is settled, so a waiter never parks there
 twice, and its later bucket passes are not checked. Every wait is for an older operation of
 the same port, and nothing that holds an entry or a lock waits on the order list, so the list
-adds no deadlock. A request that meets an order waiter on its line waits on the resource
-list, which every departure from the order list wakes, and a walk does not wait for order
-waiters parked on its later buckets. An insert or upsert that is not clear is held uncounted
+adds no deadlock. A request that meets an order waiter on its line waits on the order list
+too and is launched once that waiter has been launched, and a walk does not wait for order
+waiters parked on its later buckets. A two-beat message waits on the resource list instead,
+which every departure from the order list wakes. An insert or upsert that is not clear is held uncounted
 on the hold list instead (section 5.3), which also replays its head when the port clears it.
 Counted, it would hold back the allocation of younger walks that keep their entries, while the
-older operation it waits for might need one of them. Resident probe traffic of chain-limit-one
-tables is held only in set groups with an owner, an open read or a waiting operation, and
-traffic of deeper tables is held per port behind each operation until it settles.
+older operation it waits for might need one of them. A Probe without the pin flag that is not
+clear reads a resident bucket anyway and guards its line (section 5.6), so resident probe
+traffic parks only where a line is held by another request or the guards run out.
+
+A guarded Probe's answer can reach the port before the Probe is clear. The port keeps it until
+the Probe is clear, so the engine cannot use the ID again while a bank still guards the line.
+The answer of a Probe that read behind an older guard carries a held flag. The port then keeps
+it until the bank's notice settles the Probe, which the bank sends once the older guards have
+ended.
 
 A held answer holds no crossbar, queue or credit resource, and hash answers are left out of the
 snoop-after-response count (section 6), so a held answer never delays the snoop that an older
@@ -440,7 +453,11 @@ arrives, which is the cycle a registered armed flag would have shown, so replays
 cycles.
 
 A hash operation that its port has not cleared waits on the order list (section 3). It holds
-nothing, and it is launched when its port clears it, not in list order.
+nothing, and it is launched when its port clears it, not in list order. A request that meets a
+guarded line (section 5.6) waits on the order list too, and is launched when the guard it met
+has ended. A guard slot that a waiter names is not given out again until the waiter has left.
+A two-beat message waits on the resource list instead, because the order list keeps no links,
+and every end of a guard wakes that list.
 
 A pin request whose turn has not come waits on the bank's turn list (section 8.4). The list is
 in ticket order and replays its head once per turn advance. Only pin requests join it, so a
@@ -608,7 +625,42 @@ buffer entry and its recirculation slot. New requests are admitted only with the
 reserved. The engines follow the rules of the interface specification. A walk that waits for its
 allocation turn also needs every older insert and upsert of its bank to take its line or be
 answered, and section 7.4 shows that the oldest one always can. An operation on the order list
-holds nothing and waits only for older operations of its port.
+holds nothing and waits only for older operations of its port. A guard waits only for older
+operations, and only requests that arrived after it wait for it (section 5.6).
+
+5.6 Guarded Lines
+-----------------
+
+A Probe without the pin flag that is not clear at decide would otherwise park on the order
+list and repeat its pass once its port clears it. When its bucket is resident, no L1 must be
+recalled, no lock covers the line and no older request is parked on it, the Probe reads the
+bucket at once and takes a guard on the line instead, unless the line is pinned. The Probe
+takes effect when its port
+clears it, with the data it read, and the guard keeps the line unchanged until then. Each bank
+has 32 guard slots (``iv_bank_guard``), each holding the line and the Probe's port and ID, and
+a Probe that finds no free slot parks on the order list as before.
+
+A later Probe without the pin flag that meets a guarded line reads it too and takes a guard of
+its own, which records the older guards of the line. It takes effect after them, so its guard
+ends only once it is clear and every older guard of the line has ended. Such a Probe may be
+clear already, and its guard then stands only for that wait. Its answer is flagged as held and
+its settle notice is owed until the older guards end, and the owed notices leave in cycles in
+which no answer is pushed. Every other request to a guarded line, the host port's included,
+waits for the guard on the order list (section 5.2), and so does a request that follows such a
+waiter on its line. Ready waiters are launched oldest first, one cycle after they become ready. Even a read that leaves the line as it is
+waits, because a request to a head takes effect in acceptance order against the chain's hash
+operations (interface specification, section 7.2). The later passes of walks already under way
+are exempt, because their chains entered through their heads before the guard. A pinned line is
+never guarded, so the reads and Probes of a pinned head wait for the port order as before and
+not for the guards of other ports. A later pass of
+a guarded walk that is not clear and cannot take a guard waits on the resource list, where an
+update walking the chain behind it hands the bucket back to it.
+
+A guard ends when the bank sees its Probe's clear bit, which the port shows for at least a cycle
+before the Probe settles. Only requests that arrived after the guard wait for it, and a guard
+waits only for the older operations of its Probe's port and for older guards of its line, so
+guards add no deadlock. The guard match is a compare of the decide flit's line with every
+slot, beside the parked-request match.
 
 6 Coherence
 ===========

@@ -343,6 +343,30 @@ below with their resolution.
        ``ProbeLoadLimit4``, ``PinnedLoadLimit4``, ``PinnedLoadLimit1``, ``ProbeLoadHeldSets``,
        ``PinnedLoadHeldSets``, ``PinnedLoadHeldBanks``, ``FlagProbeThroughputQueued``,
        ``UpsertThroughputQueued`` (the targets, known issues)
+   * - H-7
+     - The set-group turn of H-1 to H-5 holds a port's younger operations behind every operation
+       that its flags call risky, and each of them parks on the order list and repeats its pass.
+       On a table with chain limit 4, or with an L1 line in E in every set group, every
+       operation is risky, and each port's Probes take effect one at a time (0.96 and 1.48 probes
+       per cycle against 3.0).
+     - high
+     - A Probe without the pin flag that is not clear reads a resident bucket that needs no
+       recall and guards the line until its port clears it (architecture, section 5.6). A
+       later Probe of the line reads it too and takes effect after the older guards: its answer
+       is held at the port and its settle notice is owed until they end. Every other request
+       to the line waits for the guards on the order list, and its followers wait there too,
+       launched oldest first. A pinned line is never guarded. Each hash answer push is also a
+       settle notice, and a notice settles an operation only while it is clear; otherwise it
+       marks the Probe guarded, which holds no younger operation back. An update or flagged
+       Probe of a chain-limit-one table is settled when it takes its HASH entry. The first
+       trial let a ReadShared granted S pass a guard; the port-order stress tests showed it
+       answered before a guarded Probe accepted ahead of it had taken effect, so it was
+       removed. Reads of a hot unpinned head wait for the guards of every Probe that read it
+       first.
+     - ``ProbeLoadLimit4``, ``ProbeLoadHeldSets``, ``PinnedLoadHeldSets``,
+       ``ProbeThroughputDenseOwners``, ``PinnedLatencyOwners``, ``PortOrderStressLimit1``,
+       ``PortOrderStressLimit4``, the port waiter and order case tests, and the checkers
+       ``a_guard_reads_only``, ``a_guard_respected`` and ``a_settle_clear``
    * - A-1
      - Allocation order across tables: a held insert of one table, a counted insert of another
        table behind a pin request whose turn waits for the held one's chain.

@@ -241,6 +241,7 @@ package iv_pkg;
     iv_pin_status_e            pin_status;
     logic                      beat;
     logic                      last;
+    logic                      held;    // a hash answer that settles by a later notice
     logic [WORDS_PER_BEAT-1:0] poison;
     logic [BEAT_W-1:0]         data;
   } iv_rsp_beat_t;

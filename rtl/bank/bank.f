@@ -12,6 +12,7 @@ rtl/bank/iv_bank_decide_rsp.sv
 rtl/bank/iv_bank_decide_err.sv
 rtl/bank/iv_bank_decide.sv
 rtl/bank/iv_bank_owners.sv
+rtl/bank/iv_bank_guard.sv
 rtl/bank/iv_bank_data.sv
 rtl/bank/iv_mshr_lists.sv
 rtl/bank/iv_mshr_wb.sv

@@ -355,6 +355,25 @@ module iv_bank
   logic                           settle_valid;
   logic [             PORT_W-1:0] settle_port;
   logic [               ID_W-1:0] settle_id;
+  logic                           park_any;
+  logic                           park_guard;
+  logic [            GUARD_W-1:0] park_guard_slot;
+  logic                           park_order;
+  logic                           guard_take;
+  logic                           guard_clear;
+  logic                           guard_after;
+  logic                           guard_push_held;
+  logic                           owed_valid;
+  logic [             PORT_W-1:0] owed_port;
+  logic [               ID_W-1:0] owed_id;
+  logic                           done_push;
+  iv_rsp_beat_t                   hash_answer_beat;
+  logic                           guard_room;
+  logic                           guard_hit;
+  logic [            GUARD_W-1:0] guard_hit_slot;
+  logic [        GUARD_SLOTS-1:0] guard_active;
+  logic [        GUARD_SLOTS-1:0] guard_waited_on;
+  logic                           guard_released;
   logic [        STATE_ROW_W-1:0] b3_state_row;
   logic                           start_valid;
   logic           [  TABLE_W-1:0] start_table;
@@ -436,6 +455,16 @@ module iv_bank
       .pin_turn_walk_end (pin_turn_walk_end),
       .pin_turn_advance  (pin_turn_advance),
       .clear             (xbar.clear),
+      .guard_room        (guard_room),
+      .guard_hit         (guard_hit),
+      .guard_hit_slot    (guard_hit_slot),
+      .park_any          (park_any),
+      .park_guard        (park_guard),
+      .park_guard_slot   (park_guard_slot),
+      .park_order        (park_order),
+      .guard_take        (guard_take),
+      .guard_clear       (guard_clear),
+      .guard_after       (guard_after),
       .b3_state_row      (b3_state_row),
       .settle_valid      (settle_valid),
       .settle_port       (settle_port),
@@ -512,19 +541,76 @@ module iv_bank
   );
 
   // ===========================================================================
+  // Guarded lines
+  // ===========================================================================
+  iv_bank_guard #(
+      .NUM_PORTS(NUM_PORTS)
+  ) u_guard (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .take_valid(guard_take),
+      .take_line (b3_flit.line),
+      .take_port (settle_port),
+      .take_id   (settle_id),
+      .take_clear(guard_clear),
+      .take_after(guard_after),
+      .room      (guard_room),
+      .query_line(b3_flit.line),
+      .hit       (guard_hit),
+      .hit_slot  (guard_hit_slot),
+      .push_valid(done_push),
+      .push_port (hash_rsp_beat.dst[PORT_W-1:0]),
+      .push_id   (hash_rsp_beat.id),
+      .push_held (guard_push_held),
+      .owed_valid(owed_valid),
+      .owed_port (owed_port),
+      .owed_id   (owed_id),
+      .owed_take (!(done_push && !guard_push_held)),
+      .waited_on (guard_waited_on),
+      .clear     (xbar.clear),
+      .active    (guard_active),
+      .released  (guard_released)
+  );
+
+  // ===========================================================================
   // Settle notices
   // ===========================================================================
-  // The notice leaves from a register, because the crossbar decodes it into
-  // the port's settled flags.
+  // Notices leave from registers, because the crossbar decodes them into the
+  // port's settled flags. A hash answer is pushed once the operation's effect
+  // is fixed, so its push is a notice of its own, a few cycles before the
+  // answer reaches the port. The answer of a Probe behind an older guard is
+  // flagged instead, and its notice follows when the older guards end, in a
+  // cycle with no answer notice.
+  assign done_push = hash_rsp_push && is_hash_op(
+      hash_rsp_beat.opcode
+  ) && (hash_rsp_beat.dst < SRC_W'(NUM_PORTS));
+
+  always_comb begin
+    hash_answer_beat      = hash_rsp_beat;
+    hash_answer_beat.held = done_push && guard_push_held;
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       xbar.settle_valid <= 1'b0;
       xbar.settle_port  <= '0;
       xbar.settle_id    <= '0;
+      xbar.done_valid   <= 1'b0;
+      xbar.done_port    <= '0;
+      xbar.done_id      <= '0;
     end else begin
       xbar.settle_valid <= settle_valid;
       xbar.settle_port  <= settle_port;
       xbar.settle_id    <= settle_id;
+      if (done_push && !guard_push_held) begin
+        xbar.done_valid <= 1'b1;
+        xbar.done_port  <= hash_rsp_beat.dst[PORT_W-1:0];
+        xbar.done_id    <= hash_rsp_beat.id;
+      end else begin
+        xbar.done_valid <= owed_valid;
+        xbar.done_port  <= owed_port;
+        xbar.done_id    <= owed_id;
+      end
     end
   end
 
@@ -881,7 +967,7 @@ module iv_bank
       .atomic_rsp_push(atomic_rsp_push),
       .atomic_rsp_beat(atomic_rsp_beat),
       .hash_rsp_push  (hash_rsp_push),
-      .hash_rsp_beat  (hash_rsp_beat),
+      .hash_rsp_beat  (hash_answer_beat),
       .rsp_push       (rsp_push),
       .rsp_beat       (rsp_beat),
       .b3_commit_valid(b3_commit_valid),
@@ -930,6 +1016,10 @@ module iv_bank
       .res_hash_match      (res_hash_match),
       .walk_lock           (walk_lock),
       .park_list           (park_list),
+      .park_any            (park_any),
+      .park_guard          (park_guard),
+      .park_guard_slot     (park_guard_slot),
+      .park_order          (park_order),
       .token_done          (token_done),
       .token_job           (token_job),
       .token_outcome       (token_outcome),
@@ -958,6 +1048,9 @@ module iv_bank
       .walk_done_late_entry(walk_done_late_entry),
       .pin_turn_advance    (pin_turn_advance),
       .clear               (xbar.clear),
+      .guard_active        (guard_active),
+      .guard_released      (guard_released),
+      .guard_waited_on     (guard_waited_on),
       .maint_finish        (sweep_finish),
       .maint_finish_entry  (sweep_entry),
       .wb_keep             (sweep_keep),

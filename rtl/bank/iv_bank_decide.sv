@@ -75,6 +75,19 @@ module iv_bank_decide
     // every port's hash operations clear to take effect
     input logic [MAX_PORTS-1:0][NUM_IDS-1:0] clear,
 
+    // lines guarded by Probes read before their port cleared them, and a
+    // request older than the flit parked on its line, whatever it waits for
+    input  logic               guard_room,
+    input  logic               guard_hit,
+    input  logic [GUARD_W-1:0] guard_hit_slot,
+    input  logic               park_any,
+    input  logic               park_guard,
+    input  logic [GUARD_W-1:0] park_guard_slot,
+    input  logic               park_order,
+    output logic               guard_take,
+    output logic               guard_clear,
+    output logic               guard_after,
+
     // transaction table commands
     output b3_cmd_t              cmd,
     output logic                 drain_done,
@@ -162,7 +175,8 @@ module iv_bank_decide
     // the pin turn moved on
     output logic pin_turn_advance,
 
-    // a hash operation's effect is fixed
+    // a hash operation's effect is fixed, or a Probe guards the last bucket
+    // it may read
     output logic              settle_valid,
     output logic [PORT_W-1:0] settle_port,
     output logic [  ID_W-1:0] settle_id,
@@ -280,10 +294,11 @@ module iv_bank_decide
   // A hash operation takes effect only while its port shows it clear: every
   // older hash operation of the port is settled or can no longer take effect
   // late. Until then it parks on the order list before any lock, entry or
-  // fill, so it holds nothing that an older operation may need. Its later
-  // bucket passes stay clear and are not checked.
+  // fill, so it holds nothing that an older operation may need. A walk under
+  // a HASH entry is not checked again after its first pass.
   logic              order_check;
   logic              order_turn;
+  logic              order_late;
   logic              order_wait;
   logic [PORT_W-1:0] order_port;
 
@@ -295,7 +310,8 @@ module iv_bank_decide
       if (order_port == PORT_W'(p)) order_turn = clear[p][req.id];
     end
   end
-  assign order_wait = order_check && !order_turn;
+  assign order_late = order_check && !order_turn;
+  assign order_wait = order_late && !guard_take;
 
   // An insert or upsert that is not clear is held uncounted on the hold list,
   // like one held for its allocation, so no walk that keeps an entry waits
@@ -488,6 +504,49 @@ module iv_bank_decide
       !wb_holds && free_valid && victim_any && !(victim_wb && !wb_free_valid);
 
   // ===========================================================================
+  // Guarded lines
+  // ===========================================================================
+  // A Probe without the pin flag that is not clear reads a resident bucket
+  // anyway when nothing older waits on the line and no L1 must be recalled.
+  // The line is guarded from then until the port clears the Probe, so the
+  // Probe takes effect at its clear with the data it read. A later Probe of
+  // the line reads it too and guards it behind the older guards, and takes
+  // effect after them. Every other request to the line waits for the guards
+  // on the order list, except the later passes of walks already under way,
+  // whose chains entered through their heads before the guard. A pinned line
+  // is never guarded, so its reads do not queue behind the Probes of its
+  // chain. Only what arrived after a guard waits for it, so a guard never
+  // waits for an operation that waits for it.
+  logic plain_probe;
+  logic guard_ok;
+  logic guard_exempt;
+  logic guard_wait;
+  logic later_pass;
+
+  assign plain_probe  = is_probe && !req.pin && from_engine;
+  assign later_pass   = b3_flit.walk.depth != '0;
+
+  // The test reads the exclusive, sharer and pinned fields of the state row
+  // as the lookup left it, before the bypass of the write at B4, and a flit
+  // that needs that bypass does not guard. The test then settles early in
+  // decide, beside the parked-request match.
+  /* verilator lint_off UNUSEDSIGNAL */
+  iv_line_state_t guard_state;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign guard_state = iv_line_state_t'(b3_state_code[b3_hit_way[WAY_BITS-1:0]*STATE_CODE_W+:
+      STATE_W]);
+  assign guard_ok    = plain_probe && (b3_flit.walk.step == STEP_WALK) && !park_any &&
+      !locked && b3_hit && !row_bypassed && !b3_state_double[b3_hit_way[WAY_BITS-1:0]] &&
+      !guard_state.pinned && !(guard_state.exclusive && (guard_state.sharers != '0)) &&
+      !b3_flit.token && guard_room;
+  assign guard_take   = (order_late || (guard_hit && !later_pass)) && guard_ok;
+  assign guard_exempt = own_walk || later_pass || is_prefetch || !supported;
+  assign guard_wait   = is_lead && guard_hit && !guard_exempt && !guard_take;
+  assign guard_clear  = !order_late;
+  assign guard_after  = guard_hit && !later_pass;
+
+  // ===========================================================================
   // Outcome
   // ===========================================================================
   // The previous flit's list action, copied by a follower.
@@ -533,14 +592,23 @@ module iv_bank_decide
   logic     turn_park;
   list_id_t park_list_seen;
 
-  assign turn_park      = pin_turn_wait || order_wait;
-  assign park_list_seen = (park_list.kind == LIST_ORDER) ? '{kind: LIST_RES, index: '0} :
-      park_list;
+  // A later pass of a guarded walk that must wait for its port waits on the
+  // resource list instead, where an update walking the chain behind it
+  // hands the bucket back to it. The end of its head's guard wakes the list.
+  // A two-beat message waits for a guard there too, because the order list
+  // keeps no links for its second flit.
+  assign turn_park      = pin_turn_wait || order_wait || guard_wait;
+  assign park_list_seen = (park_list.kind == LIST_ORDER && !park_guard && !park_order) ?
+      '{kind: LIST_RES, index: '0} : park_list;
 
   always_comb begin
     park_to = park_to_base;
-    if (order_wait && !pin_turn_wait && park_to_base.kind == LIST_PIN_TURN) begin
-      park_to = '{kind: LIST_ORDER, index: '0};
+    if (park_to_base.kind == LIST_ORDER && b3_flit.pair) park_to = '{kind: LIST_RES, index: '0};
+    if ((order_wait || guard_wait) && !pin_turn_wait && park_to_base.kind == LIST_PIN_TURN) begin
+      park_to = ((order_wait && later_pass) || (!order_wait && b3_flit.pair)) ?
+      '{kind: LIST_RES, index: '0}
+      :
+      '{kind: LIST_ORDER, index: '0};
     end
   end
 
@@ -705,18 +773,25 @@ module iv_bank_decide
   // Settle notices
   // ---------------------------------------------------------------------------
   // A Probe's effect is fixed when it reads the last bucket its chain limit
-  // allows with nothing to wait for. An update is settled by its answer at
-  // the port, because the bucket it found is unlocked until its rewrite pass.
-  // The same notice tells the port that a read has been granted, after which
-  // any E it took counts among the bank's owners.
+  // allows with nothing to wait for. A guarded Probe there holds no younger
+  // operation back any more, but it takes effect at its clear. An update or
+  // flagged Probe on a chain limited to its head is fixed when it takes its
+  // HASH entry, because the chain lock keeps the head until its rewrite or
+  // pin and it can wait for nothing else. On a deeper chain an update is
+  // settled by its answer at the port, because a later bucket it found is
+  // unlocked until its rewrite pass. The same notice tells the port that a
+  // read has been granted, after which any E it took counts among the
+  // bank's owners.
   logic hash_settle;
+  logic head_settle;
   logic read_commit;
 
   assign hash_settle = is_lead && from_engine && is_hash_op(req.opcode) && passes &&
       (b3_flit.walk.step == STEP_WALK) && !b3_flit.walk.rewrite && !b3_flit.walk.pin_pass &&
-      (b3_flit.walk.depth == req.chain_limit_m1);
+      (b3_flit.walk.depth == req.chain_limit_m1) && !(guard_take && guard_hit);
+  assign head_settle = update_alloc && from_engine && (req.chain_limit_m1 == '0);
   assign read_commit = responds && from_engine && is_read;
-  assign settle_valid = hash_settle || read_commit;
+  assign settle_valid = hash_settle || head_settle || read_commit;
   assign settle_port = order_port;
   assign settle_id = req.id;
 
@@ -735,6 +810,7 @@ module iv_bank_decide
   // List actions and table command
   // ===========================================================================
   list_id_t wait_list;
+  b3_cmd_t  cmd_base;
 
   iv_bank_decide_cmd #(
       .NUM_PORTS(NUM_PORTS)
@@ -750,7 +826,7 @@ module iv_bank_decide
       .b3_new         (b3_new),
       .b3_valid       (b3_valid),
       .bucket_alloc   (bucket_alloc),
-      .cmd            (cmd),
+      .cmd            (cmd_base),
       .dir_out        (dir_out),
       .held           (held),
       .is_lead        (is_lead),
@@ -784,6 +860,26 @@ module iv_bank_decide
       .wb_free        (wb_free),
       .yield          (yield)
   );
+
+  // A waiter for a guard names the guard's slot on the order list, and so
+  // does a request that follows such a waiter on its line. A request that
+  // follows any other order list waiter is launched once that one has been
+  // launched.
+  logic guard_follow;
+  logic order_follow;
+
+  assign guard_follow = is_lead && !turn_park && park_match && park_guard &&
+      (park_list.kind == LIST_ORDER) && !held && !alloc_turn_park;
+  assign order_follow = is_lead && !turn_park && park_match && park_order &&
+      (park_list.kind == LIST_ORDER) && !held && !alloc_turn_park;
+
+  always_comb begin
+    cmd             = cmd_base;
+    cmd.guard_wait  = (guard_wait && !order_wait && !pin_turn_wait || guard_follow) && is_req &&
+        (park_to.kind == LIST_ORDER);
+    cmd.guard_slot  = guard_follow ? park_guard_slot : guard_hit_slot;
+    cmd.follow_wait = order_follow && is_req && (park_to.kind == LIST_ORDER);
+  end
 
   // ---------------------------------------------------------------------------
   // Other operations

@@ -27,6 +27,10 @@ package iv_bank_pkg;
     return num_mshrs + RB_SPARE_SLOTS;
   endfunction
 
+  // lines guarded by Probes that read them before their port cleared them
+  localparam int GUARD_SLOTS = 32;
+  localparam int GUARD_W = $clog2(GUARD_SLOTS);
+
   // tag array: each way holds its tag, a valid bit and a parity bit
   localparam int TAG_META_W = 2;
 
@@ -240,6 +244,11 @@ package iv_bank_pkg;
     logic [WAY_W-1:0]       pass_way;
     logic                   arm_later;     // a victim moves out before the job starts
     logic                   own;           // a walk converts its own HASH entry
+    // an order list waiter launched by the end of a guard, or once the
+    // youngest order waiter ahead of it on its line has been launched
+    logic                   guard_wait;
+    logic [GUARD_W-1:0]     guard_slot;
+    logic                   follow_wait;
   } b3_cmd_t;
 
   // ---------------------------------------------------------------------------

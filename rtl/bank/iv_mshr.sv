@@ -32,6 +32,10 @@ module iv_mshr
     output logic                           wb_holds,
     output logic                           park_match,
     output list_id_t                       park_list,
+    output logic                           park_any,
+    output logic                           park_guard,
+    output logic           [    GUARD_W-1:0] park_guard_slot,
+    output logic                           park_order,
     output logic                           res_hash_match,
     output logic                           walk_lock,
     output logic                           token_done,
@@ -75,6 +79,10 @@ module iv_mshr
     input  logic                           pin_turn_advance,
     // every port's hash operations clear to take effect
     input  logic           [MAX_PORTS-1:0][NUM_IDS-1:0] clear,
+    // guards in force, a guard ended, and the guards that waiters name
+    input  logic           [GUARD_SLOTS-1:0] guard_active,
+    input  logic                           guard_released,
+    output logic           [GUARD_SLOTS-1:0] guard_waited_on,
     input  logic                           maint_finish,
     // entry numbers are carried at full width, small builds use fewer bits
     /* verilator lint_off UNUSEDSIGNAL */
@@ -310,12 +318,19 @@ module iv_mshr
                   b3_flit.req.opcode == OP_IO_WRITE),
       .park_match(park_match),
       .park_list(list_park),
+      .park_any(park_any),
+      .park_guard(park_guard),
+      .park_guard_slot(park_guard_slot),
+      .park_order(park_order),
       .res_hash_match(res_hash_match),
       .lock_walker(lock_walker),
-      .res_event(res_event),
+      // the end of a guard wakes a guarded walk's pass parked on the list
+      .res_event(res_event || guard_released),
       .hold_event(walk_done || walk_done_late),
       .pin_turn_event(pin_turn_advance),
       .clear(clear),
+      .guard_active(guard_active),
+      .guard_waited_on(guard_waited_on),
       .lock_ready(lock_ready),
       .way_ready(way_ready),
       .way_wake(way_wake),

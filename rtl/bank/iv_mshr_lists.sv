@@ -41,6 +41,13 @@ module iv_mshr_lists
     input  logic                           b3_writer,
     output logic                           park_match,
     output list_id_t                       park_list,
+    // any older request parked on the line, whatever it waits for, and the
+    // guard that the youngest of them waits for on the order list
+    output logic                           park_any,
+    output logic                           park_guard,
+    output logic         [      GUARD_W-1:0] park_guard_slot,
+    // the youngest of them waits on the order list for anything but a guard
+    output logic                           park_order,
     output logic                           res_hash_match,
     // a hash update or flagged Probe waits on the entry's lock list
     output logic         [  NUM_MSHRS-1:0] lock_walker,
@@ -52,6 +59,9 @@ module iv_mshr_lists
     input  logic                 pin_turn_event,
     // every port's hash operations clear to take effect
     input  logic [MAX_PORTS-1:0][NUM_IDS-1:0] clear,
+    // guards in force, and those that order list waiters name
+    input  logic [GUARD_SLOTS-1:0] guard_active,
+    output logic [GUARD_SLOTS-1:0] guard_waited_on,
     input  logic [NUM_MSHRS-1:0] lock_ready,
     input  logic [NUM_MSHRS-1:0] way_ready,
     input  logic [NUM_MSHRS-1:0] way_wake,
@@ -193,6 +203,13 @@ module iv_mshr_lists
   end
 
   assign res_hash_match = |res_hash;
+
+  always_comb begin
+    park_any = 1'b0;
+    for (int i = 0; i < SLOT_DEPTH; i++) begin
+      if (same_line[i] && (!b3_replay || older[i][own_slot])) park_any = 1'b1;
+    end
+  end
 
   // A walk parked in front of its own list for a bucket other than its head
   // leaves that list long before the walk ends, and its waiters replay only
@@ -551,11 +568,20 @@ module iv_mshr_lists
   // A hash operation that is not clear to take effect waits here, holding
   // nothing. It is launched once its port shows it clear, which stays so
   // until it settles, so it never waits here twice and waiters of different
-  // ports never wait for each other.
-  logic [RB_SLOTS-1:0] order_launched;
-  logic [RB_SLOTS-1:0] order_member;
-  logic [  PORT_W-1:0] order_port     [RB_SLOTS];
-  logic [    ID_W-1:0] order_id       [RB_SLOTS];
+  // ports never wait for each other. A request that meets a guarded line
+  // waits here too, and is launched once that guard has ended.
+  logic [ RB_SLOTS-1:0] order_launched;
+  logic [ RB_SLOTS-1:0] order_member;
+  logic [   PORT_W-1:0] order_port     [RB_SLOTS];
+  logic [     ID_W-1:0] order_id       [RB_SLOTS];
+  logic [ RB_SLOTS-1:0] order_guard;
+  logic [ RB_SLOTS-1:0] order_first;
+  logic [ RB_SLOTS-1:0] order_ready_q;
+  logic [ RB_SLOTS-1:0] order_follow;
+  logic [ RB_SLOTS-1:0] follow_seen;
+  slot_t                follow_slot    [RB_SLOTS];
+  slot_t                park_slot;
+  logic [  GUARD_W-1:0] order_slot     [RB_SLOTS];
 
   // the head of the hold list, cleared by its port
   logic hold_head_clear;
@@ -571,6 +597,42 @@ module iv_mshr_lists
       for (int p = 0; p < NUM_PORTS; p++) begin
         if (order_port[i] == PORT_W'(p)) slot_clear[i] = clear[p][order_id[i]];
       end
+      if (order_guard[i]) slot_clear[i] = !guard_active[order_slot[i]];
+      if (order_follow[i]) slot_clear[i] = follow_seen[i];
+    end
+  end
+
+  // A follower is ready once the waiter it follows has been launched or has
+  // left, which it records, because the waiter's slot may be taken again.
+  always_ff @(posedge clk) begin
+    for (int i = 0; i < RB_SLOTS; i++) begin
+      if (!rst_n || new_onehot[i] || restore_onehot[i]) begin
+        follow_seen[i] <= 1'b0;
+      end else if (!(order_member[follow_slot[i]] && !order_launched[follow_slot[i]])) begin
+        follow_seen[i] <= 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    park_guard      = 1'b0;
+    park_guard_slot = '0;
+    park_order      = 1'b0;
+    park_slot       = '0;
+    for (int i = 0; i < RB_SLOTS; i++) begin
+      if (youngest[i]) park_slot = slot_t'(i);
+      if (youngest[i] && order_member[i] && order_guard[i]) begin
+        park_guard      = 1'b1;
+        park_guard_slot = order_slot[i];
+      end
+      if (youngest[i] && order_member[i] && !order_guard[i]) park_order = 1'b1;
+    end
+  end
+
+  always_comb begin
+    guard_waited_on = '0;
+    for (int i = 0; i < RB_SLOTS; i++) begin
+      if (order_member[i] && order_guard[i]) guard_waited_on[order_slot[i]] = 1'b1;
     end
   end
 
@@ -594,7 +656,19 @@ module iv_mshr_lists
       if (new_onehot[i] || restore_onehot[i]) begin
         order_port[i] <= b3_req.src[PORT_W-1:0];
         order_id[i]   <= b3_req.id;
+        order_slot[i] <= cmd.guard_slot;
+        follow_slot[i] <= park_slot;
       end
+    end
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) order_follow[i] <= 1'b0;
+      else if (new_onehot[i] || restore_onehot[i]) order_follow[i] <= cmd.valid && cmd.follow_wait;
+    end
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) order_guard[i] <= 1'b0;
+      else if (new_onehot[i] || restore_onehot[i]) order_guard[i] <= cmd.valid && cmd.guard_wait;
     end
 
     always_ff @(posedge clk) begin
@@ -608,13 +682,29 @@ module iv_mshr_lists
     end
 
     assign order_member[i] = slot_valid[i] && (slot_list[i].kind == LIST_ORDER);
-    assign order_ready[i]  = order_member[i] && !order_launched[i] && slot_clear[i];
+    assign order_ready[i]  = order_member[i] && !order_launched[i] && order_ready_q[i];
   end
 
+  // A waiter's clear bit or guard end is registered before the pick, which
+  // keeps the clear bits off the launch path. A waiter stays ready until it
+  // is launched, so the added cycle only delays it.
+  always_ff @(posedge clk) begin
+    for (int i = 0; i < RB_SLOTS; i++) begin
+      if (!rst_n) order_ready_q[i] <= 1'b0;
+      else order_ready_q[i] <= order_member[i] && !order_launched[i] && slot_clear[i];
+    end
+  end
+
+  // The oldest ready waiter goes first, so a request that waits for a guard
+  // behind another one of its line replays after it.
   always_comb begin
     order_pick = '0;
-    for (int i = RB_SLOTS - 1; i >= 0; i--) begin
-      if (order_ready[i]) order_pick = slot_t'(i);
+    for (int i = 0; i < RB_SLOTS; i++) begin
+      order_first[i] = order_ready[i];
+      for (int j = 0; j < RB_SLOTS; j++) begin
+        if (order_ready[j] && older[j][i]) order_first[i] = 1'b0;
+      end
+      if (order_first[i]) order_pick = slot_t'(i);
     end
   end
 

@@ -23,6 +23,9 @@ interface iv_bank_xbar_if;
   logic                 settle_valid;
   logic [   PORT_W-1:0] settle_port;
   logic [     ID_W-1:0] settle_id;
+  logic                 done_valid;
+  logic [   PORT_W-1:0] done_port;
+  logic [     ID_W-1:0] done_id;
   logic [MAX_PORTS-1:0][NUM_IDS-1:0] clear;
   logic [TURN_GROUPS-1:0] owners;
 
@@ -45,6 +48,9 @@ interface iv_bank_xbar_if;
       output settle_valid,
       output settle_port,
       output settle_id,
+      output done_valid,
+      output done_port,
+      output done_id,
       input clear,
       output owners,
       output snp_valid,
@@ -87,6 +93,9 @@ interface iv_bank_xbar_if;
       input settle_valid,
       input settle_port,
       input settle_id,
+      input done_valid,
+      input done_port,
+      input done_id,
       output clear,
       input owners,
       input snp_valid,

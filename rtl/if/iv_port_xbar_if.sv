@@ -29,6 +29,7 @@ interface iv_port_xbar_if #(
   // port's may
   logic         [  NUM_IDS-1:0]                  clear;
   logic         [  NUM_IDS-1:0]                  settled;
+  logic         [  NUM_IDS-1:0]                  done;
   logic         [NUM_BANKS-1:0]                  read_banks;
   logic         [NUM_BANKS-1:0][TURN_GROUPS-1:0] busy_groups;
   logic         [NUM_BANKS-1:0]                  pin_banks;
@@ -57,6 +58,7 @@ interface iv_port_xbar_if #(
       output delivered,
       output clear,
       input settled,
+      input done,
       output read_banks,
       output busy_groups,
       output pin_banks,
@@ -84,6 +86,7 @@ interface iv_port_xbar_if #(
       input delivered,
       input clear,
       output settled,
+      output done,
       input read_banks,
       input busy_groups,
       input pin_banks,

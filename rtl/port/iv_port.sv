@@ -118,6 +118,8 @@ module iv_port
   logic                      take_beat;
   logic                      take_last;
   logic [          ID_W-1:0] take_id;
+  logic [       NUM_IDS-1:0] answer_ok;
+  logic [       NUM_IDS-1:0] answer_settled;
   logic [  ENG_OPCODE_W-1:0] take_opcode;
   logic [        ADDR_W-1:0] take_addr;
   logic [       TABLE_W-1:0] take_table;
@@ -257,6 +259,8 @@ module iv_port
       .rsp_ready         (rsp_ready),
       .hash_issue        (hash_issue),
       .hash_issue_id     (take_id),
+      .answer_ok         (answer_ok),
+      .answer_settled    (answer_settled),
       .local_valid       (local_valid),
       .local_id          (local_id),
       .local_opcode      (local_opcode),
@@ -310,7 +314,10 @@ module iv_port
       .commit_deep   (commit_header.chain_limit_m1 != '0),
       .commit_pin    (commit_header.pin),
       .notice        (xbar.settled),
-      .answer        (hash_answer),
+      .done          (xbar.done),
+      .answer_ok     (answer_ok),
+      .answer_settled(answer_settled),
+      .answer        (hash_answer && !rsp_beat.held),
       .answer_id     (rsp_beat.id),
       .read_answer   (read_answer),
       .read_answer_id(rsp_beat.id),

@@ -16,9 +16,13 @@ module iv_port_rsp
     input  iv_rsp_beat_t rsp_beat,
     output logic         rsp_ready,
 
-    // hash operations taken into the request path, in issue order
-    input logic            hash_issue,
-    input logic [ID_W-1:0] hash_issue_id,
+    // hash operations taken into the request path, in issue order, those
+    // whose answers may leave, and those settled, for an answer that waits
+    // for its bank's notice
+    input logic               hash_issue,
+    input logic [   ID_W-1:0] hash_issue_id,
+    input logic [NUM_IDS-1:0] answer_ok,
+    input logic [NUM_IDS-1:0] answer_settled,
 
     // locally answered requests
     input  logic                       local_valid,
@@ -120,6 +124,8 @@ module iv_port_rsp
     logic [HRSP_DATA_W-1:0]    data;
   } held_rsp_t;
 
+  logic [NUM_IDS-1:0] held_notice;
+
   logic      [NUM_IDS-1:0] held;
   held_rsp_t               held_rsp      [NUM_IDS];
   held_rsp_t               release_rsp;
@@ -129,8 +135,10 @@ module iv_port_rsp
   logic                    hold_write;
 
   assign rsp_hash      = is_hash_op(rsp_beat.opcode);
-  assign rsp_oldest    = order_valid && (rsp_beat.id == order_id);
-  assign release_valid = order_valid && held[order_id];
+  assign rsp_oldest    = order_valid && (rsp_beat.id == order_id) &&
+      (rsp_beat.held ? answer_settled[order_id] : answer_ok[order_id]);
+  assign release_valid = order_valid && held[order_id] &&
+      (held_notice[order_id] ? answer_settled[order_id] : answer_ok[order_id]);
   assign release_rsp   = held_rsp[order_id];
 
   // ---------------------------------------------------------------------------
@@ -230,6 +238,7 @@ module iv_port_rsp
 
   always_ff @(posedge clk) begin
     if (hold_write) begin
+      held_notice[rsp_beat.id]         <= rsp_beat.held;
       held_rsp[rsp_beat.id].opcode     <= rsp_beat.opcode;
       held_rsp[rsp_beat.id].result     <= rsp_beat.result;
       held_rsp[rsp_beat.id].pin_status <= rsp_beat.pin_status;

@@ -23,8 +23,10 @@ module iv_port_turn
     input logic                    commit_deep,
     input logic                    commit_pin,
 
-    // settle notices from the banks, and hash answers taken from the crossbar
+    // settle notices from the banks' decide stages and with their hash
+    // answers, and hash answers taken from the crossbar
     input logic [NUM_IDS-1:0] notice,
+    input logic [NUM_IDS-1:0] done,
     input logic               answer,
     input logic [   ID_W-1:0] answer_id,
 
@@ -37,9 +39,11 @@ module iv_port_turn
     input logic [NUM_BANKS-1:0]                  pin_quiet,
     input logic [NUM_BANKS-1:0]                  update_quiet,
 
-    // hash operations that may take effect, and where this port's operations
-    // may wait or take effect late
+    // hash operations that may take effect, answers that may leave, and
+    // where this port's operations may wait or take effect late
     output logic [  NUM_IDS-1:0]                  clear,
+    output logic [  NUM_IDS-1:0]                  answer_ok,
+    output logic [  NUM_IDS-1:0]                  answer_settled,
     output logic [NUM_BANKS-1:0]                  read_banks,
     output logic [NUM_BANKS-1:0][TURN_GROUPS-1:0] busy_groups,
     output logic [NUM_BANKS-1:0]                  pin_banks,
@@ -53,9 +57,14 @@ module iv_port_turn
   // ===========================================================================
   // An operation is open from issue until it is settled by a bank's notice or
   // by its answer. Its bank, set group and kind are known from its request
-  // buffer write.
+  // buffer write. A Probe that a bank let read before it was clear guards its
+  // buckets until the bank sees it clear. A notice or answer for it therefore
+  // settles it only once it has shown clear for a cycle, and until then it
+  // holds no younger operation back.
   logic [     NUM_IDS-1:0] open;
   logic [     NUM_IDS-1:0] placed;
+  logic [     NUM_IDS-1:0] answered;
+  logic [     NUM_IDS-1:0] answer_now;
   logic [     NUM_IDS-1:0] settle_now;
   logic [     NUM_IDS-1:0] issue_now;
   logic [     NUM_IDS-1:0] commit_now;
@@ -70,8 +79,14 @@ module iv_port_turn
   assign commit_update = (commit_opcode == OP_INSERT) || (commit_opcode == OP_UPSERT_ADD);
 
   always_comb begin
-    settle_now = notice;
-    if (answer) settle_now[answer_id] = 1'b1;
+    answer_now = '0;
+    if (answer) answer_now[answer_id] = 1'b1;
+    settle_now = (notice | done | answer_now | answered) & clear;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) answered <= '0;
+    else answered <= (answered | ((answer_now | notice | done) & open)) & ~settle_now & ~issue_now;
   end
 
   always_comb begin
@@ -114,6 +129,7 @@ module iv_port_turn
   logic [ NUM_IDS-1:0]     risky_deep;
   logic [ NUM_IDS-1:0]     risky;
   logic [ NUM_IDS-1:0]     sampled;
+  logic [ NUM_IDS-1:0]     guard_held;
 
   assign sample_now = sample_valid[SAMPLE_DELAY-1];
   assign sample_at  = sample_id[SAMPLE_DELAY-1];
@@ -152,6 +168,7 @@ module iv_port_turn
       risky_turn  <= '0;
       risky_deep  <= '0;
       sampled     <= '0;
+      guard_held  <= '0;
     end else begin
       for (int i = 0; i < NUM_IDS; i++) begin
         if (issue_now[i]) begin
@@ -161,8 +178,10 @@ module iv_port_turn
           risky_turn[i]  <= 1'b0;
           risky_deep[i]  <= 1'b0;
           sampled[i]     <= 1'b0;
+          guard_held[i]  <= 1'b0;
         end else begin
           if (settle_now[i]) open[i] <= 1'b0;
+          if ((notice[i] || done[i]) && open[i] && !clear[i]) guard_held[i] <= 1'b1;
           if (commit_now[i]) begin
             placed[i]     <= 1'b1;
             risky_deep[i] <= commit_deep;
@@ -186,9 +205,11 @@ module iv_port_turn
   // Operations clear to take effect
   // ===========================================================================
   // An operation may take effect once no older open operation of the port is
-  // risky or not yet sampled. The age matrix keeps issue order, so the test
-  // is one AND-OR term per operation. A cleared operation stays clear until
-  // it settles, because only a sample makes an operation risky.
+  // risky or not yet sampled. A Probe that guards the last bucket it may read
+  // holds no younger operation back, because it takes effect at its own
+  // clear. The age matrix keeps issue order, so the test is one AND-OR term
+  // per operation. A cleared operation stays clear until it settles, because
+  // only a sample makes an operation risky.
   logic [NUM_IDS-1:0] blocking;
   logic [NUM_IDS-1:0] blocked;
   logic [NUM_IDS-1:0] clear_next;
@@ -198,7 +219,7 @@ module iv_port_turn
   logic [NUM_IDS-1:0] oldest_blocking;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign blocking = open & (risky | ~sampled);
+  assign blocking = open & ~settle_now & ~guard_held & (risky | ~sampled);
 
   iv_age_matrix #(
       .N(NUM_IDS)
@@ -213,6 +234,11 @@ module iv_port_turn
   );
 
   assign clear_next = open & ~settle_now & ~blocked;
+
+  // A guarded Probe's answer leaves once it is clear, so its ID is not taken
+  // again while the bank still guards its buckets.
+  assign answer_ok      = ~open | clear;
+  assign answer_settled = ~open;
 
   always_ff @(posedge clk) begin
     if (!rst_n) clear <= '0;

@@ -15,6 +15,13 @@ module iv_bank_hash_order_chk
     input logic              order_check,
     input logic              order_turn,
     input logic              order_wait,
+    input logic              guard_take,
+    input logic              guard_wait,
+    input logic              guard_follow,
+    input logic              order_follow,
+    input logic              guard_hit,
+    input logic              guard_exempt,
+    input logic              later_pass,
     input logic              pin_turn_wait,
     input logic              responds,
     input logic              pass_launch,
@@ -44,11 +51,24 @@ module iv_bank_hash_order_chk
   // ===========================================================================
   // Effects in turn
   // ===========================================================================
-  // An operation that reads, takes an entry or a lock, or answers is clear
+  // An operation that reads, takes an entry or a lock, or answers is clear,
+  // or is a Probe that reads and guards its bucket
   a_effect_in_turn :
   assert property (@(posedge clk) disable iff (!active)
       order_check && (cmd.alloc || cmd.pass_lock || pass_launch || responds || settle_valid) |->
-      order_turn);
+      order_turn || guard_take);
+
+  a_guard_reads_only :
+  assert property (@(posedge clk) disable iff (!active)
+      guard_take |-> (!order_turn || guard_hit) && !cmd.alloc && !cmd.pass_lock && !responds && pass_launch &&
+      !cmd.push && !cmd.stay);
+
+  // a request that meets a guard changes nothing until the guard ends, unless
+  // it is a later pass of a walk under way
+  a_guard_respected :
+  assert property (@(posedge clk) disable iff (!active)
+      guard_wait |-> guard_hit && !guard_exempt && !cmd.alloc && !cmd.pass_lock && !pass_launch && !responds &&
+      !guard_take);
 
   // ===========================================================================
   // Waiters
@@ -64,7 +84,13 @@ module iv_bank_hash_order_chk
 
   a_order_list_waiters :
   assert property (@(posedge clk) disable iff (!active)
-      (cmd.valid && cmd.push && cmd.to_list.kind == LIST_ORDER) |-> order_wait && !pin_turn_wait);
+      (cmd.valid && cmd.push && cmd.to_list.kind == LIST_ORDER) |->
+      (order_wait && !later_pass || guard_wait) && !pin_turn_wait || guard_follow || order_follow);
+
+  a_guard_waiter_named :
+  assert property (@(posedge clk) disable iff (!active)
+      cmd.valid && cmd.guard_wait |-> (cmd.push || cmd.stay) && cmd.to_list.kind == LIST_ORDER &&
+      (guard_wait || guard_follow));
 
   // a waiter is launched only once the turn names it
   a_launch_at_turn :

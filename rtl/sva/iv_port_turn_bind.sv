@@ -13,6 +13,7 @@ bind iv_port_turn iv_port_turn_chk u_port_turn_chk (
     .read_open    (read_open),
     .risky        (risky),
     .sampled      (sampled),
+    .guard_held   (guard_held),
     .clear        (clear),
     .clear_next   (clear_next)
 );

@@ -16,6 +16,7 @@ module iv_port_turn_chk
     input logic [NUM_IDS-1:0] read_open,
     input logic [NUM_IDS-1:0] risky,
     input logic [NUM_IDS-1:0] sampled,
+    input logic [NUM_IDS-1:0] guard_held,
     input logic [NUM_IDS-1:0] clear,
     input logic [NUM_IDS-1:0] clear_next
 );
@@ -53,10 +54,15 @@ module iv_port_turn_chk
   a_issue_once :
   assert property (@(posedge clk) disable iff (!active) hash_issue |-> !open[hash_issue_id]);
 
-  // a bank reports only an open operation or an open read
+  // A bank reports only an open operation or an open read. An operation
+  // settles only once it has shown clear, which is when a bank ends the
+  // guards of a Probe that read before it was clear.
   for (genvar i = 0; i < NUM_IDS; i++) begin : g_notice
     a_notice_open :
     assert property (@(posedge clk) disable iff (!active) notice[i] |-> open[i] || read_open[i]);
+
+    a_settle_clear :
+    assert property (@(posedge clk) disable iff (!active) open[i] && settle_now[i] |-> clear[i]);
   end
 
   // ===========================================================================
@@ -70,7 +76,7 @@ module iv_port_turn_chk
     passed = '0;
     for (int i = 0; i < NUM_IDS; i++) begin
       for (int j = 0; j < NUM_IDS; j++) begin
-        if (open[i] && open[j] && (risky[j] || !sampled[j]) &&
+        if (open[i] && open[j] && !settle_now[j] && (risky[j] || !sampled[j]) && !guard_held[j] &&
             (ID_W + 1)'(seq[j] - next_seq) < (ID_W + 1)'(seq[i] - next_seq)) begin
           passed[i] = 1'b1;
         end

@@ -73,6 +73,9 @@ module iv_xbar
   logic             [NUM_PORTS-1:0][NUM_BANKS-1:0] delivered;
   logic             [NUM_PORTS-1:0][  NUM_IDS-1:0] port_clear;
   logic             [NUM_BANKS-1:0]                bank_settle_valid;
+  logic             [NUM_BANKS-1:0]                bank_done_valid;
+  logic             [NUM_BANKS-1:0][   PORT_W-1:0] bank_done_port;
+  logic             [NUM_BANKS-1:0][     ID_W-1:0] bank_done_id;
   logic             [NUM_BANKS-1:0][   PORT_W-1:0] bank_settle_port;
   logic             [NUM_BANKS-1:0][     ID_W-1:0] bank_settle_id;
   logic             [NUM_BANKS-1:0][TURN_GROUPS-1:0] bank_owners;
@@ -102,6 +105,7 @@ module iv_xbar
 
   // The host port sends no hash operations and has no turn.
   assign src[IO_INDEX].settled      = '0;
+  assign src[IO_INDEX].done         = '0;
   assign src[IO_INDEX].group_quiet  = '0;
   assign src[IO_INDEX].pin_quiet    = '0;
   assign src[IO_INDEX].update_quiet = '0;
@@ -250,16 +254,22 @@ module iv_xbar
   // ---------------------------------------------------------------------------
   // Hash turns and settle notices
   // ---------------------------------------------------------------------------
-  // Each bank sends at most one notice per cycle from a register, and a port
-  // takes the notices of every bank in the same cycle.
+  // Each bank sends at most two notices per cycle from registers, one from
+  // its decide stage and one with each hash answer, and a port takes the
+  // notices of every bank in the same cycle.
   logic [NUM_PORTS-1:0][NUM_IDS-1:0] port_settled;
+  logic [NUM_PORTS-1:0][NUM_IDS-1:0] port_done;
 
   always_comb begin
     port_settled = '0;
+    port_done    = '0;
     for (int b = 0; b < NUM_BANKS; b++) begin
       for (int p = 0; p < NUM_PORTS; p++) begin
         if (bank_settle_valid[b] && bank_settle_port[b] == PORT_W'(p)) begin
           port_settled[p][bank_settle_id[b]] = 1'b1;
+        end
+        if (bank_done_valid[b] && bank_done_port[b] == PORT_W'(p)) begin
+          port_done[p][bank_done_id[b]] = 1'b1;
         end
       end
     end
@@ -325,6 +335,7 @@ module iv_xbar
 
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_turn_src
     assign src[p].settled        = port_settled[p];
+    assign src[p].done           = port_done[p];
     assign src[p].group_quiet    = group_quiet[p];
     assign src[p].pin_quiet      = pin_quiet[p];
     assign src[p].update_quiet   = update_quiet[p];
@@ -337,6 +348,9 @@ module iv_xbar
 
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_turn
     assign bank_settle_valid[b] = bank[b].settle_valid;
+    assign bank_done_valid[b]   = bank[b].done_valid;
+    assign bank_done_port[b]    = bank[b].done_port;
+    assign bank_done_id[b]      = bank[b].done_id;
     assign bank_settle_port[b]  = bank[b].settle_port;
     assign bank_settle_id[b]    = bank[b].settle_id;
     assign bank_owners[b]       = bank[b].owners;

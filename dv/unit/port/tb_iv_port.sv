@@ -719,6 +719,7 @@ module tb_iv_port;
     xbar.snp        = '0;
     xbar.snpr_ready = 1'b1;
     xbar.settled    = '0;
+    xbar.done       = '0;
     xbar.group_quiet  = '1;
     xbar.pin_quiet    = '1;
     xbar.update_quiet = '1;

@@ -127,6 +127,9 @@ module tb_iv_xbar;
     assign bank[b].settle_valid = 1'b0;
     assign bank[b].settle_port  = '0;
     assign bank[b].settle_id    = '0;
+    assign bank[b].done_valid   = 1'b0;
+    assign bank[b].done_port    = '0;
+    assign bank[b].done_id      = '0;
     assign bank[b].owners       = '0;
   end
 
