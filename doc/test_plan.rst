@@ -1298,7 +1298,7 @@ stated, and check every response and the final bucket contents against the model
    * - ``ProbeThroughputDenseOwners`` (performance build)
      - ``ProbeThroughput`` with every port holding 16 lines outside the table in E, granted by
        ReadShared with no other holder, one in every set of every bank, and still held in E at
-       the end. Known issue
+       the end
      - 16
    * - ``ProbeLoadLimit4``, ``PinnedLoadLimit4`` (default build)
      - the section 16 load on the default build: memory latency 20, table 3 with 8-byte keys
@@ -1307,18 +1307,18 @@ stated, and check every response and the final bucket contents against the model
        cycles after 300 cycles of warm-up. The table's chain limit is 4, with an overflow region
        of 64 lines that no Probe uses. The pinned variant first pins 32 heads, and then 3% of
        each port's requests are Probes of their keys or ReadShareds of them dropped at once with
-       an Evict, each within 160 cycles. Known issues
+       an Evict, each within 160 cycles
      - 16
    * - ``PinnedLoadLimit1`` (default build, seeds 2 and 23)
-     - the pinned variant with chain limit 1, eight rounds per seed. Known issue
+     - the pinned variant with chain limit 1, eight rounds per seed. Both seeds are known issues
      - 16
    * - ``ProbeLoadHeldSets``, ``PinnedLoadHeldSets`` (default build)
      - the load with chain limit 1 after the ports read 256 lines with ReadUnique, one in each
-       of sets 0 to 31 of every bank, line i by port i mod 16, all held in E. Known issues
+       of sets 0 to 31 of every bank, line i by port i mod 16, all held in E
      - 16
    * - ``PinnedLoadHeldBanks`` (default build, seeds 7 and 24)
      - the pinned variant while port 0 holds one line of every bank in E, eight rounds per seed.
-       Known issue
+       Seed 24 is a known issue
      - 16
 
 The litmus tests run six rounds, each on fresh chains, and every update in them is an

@@ -715,10 +715,6 @@ MAIN += [entry(build, test) for test in ORDER_CASES for build in ("small", "defa
     entry("performance", "PinnedLatencyOwners"),
     entry("performance", "ProbeThroughputDenseOwners"),
 ]
-KNOWN_ISSUES.update({
-    "ProbeThroughputDenseOwners": "1.42 probes per cycle, target 3.0, while every port holds 16 "
-                                  "lines in E, one in every set of every bank (16)",
-})
 
 # rate floors stated before the hash turn, and random stress of each port's hash order
 RATE_FLOOR_SEEDS = (231, 232, 233)
@@ -731,12 +727,12 @@ MAIN += [entry("default", test, seed=seed)
     for build, seed, ops in (("small", 241, "1200"), ("default", 242, "500"))
 ]
 KNOWN_ISSUES.update({
-    "FlagProbeThroughput": "0.204 flagged Probes per cycle, floor 0.333 as stated before the "
+    "FlagProbeThroughput": "0.230 flagged Probes per cycle, floor 0.333 as stated before the "
                            "hash turn",
-    "UpsertThroughput": "0.166 UpsertAdds per cycle, floor 0.305 as stated before the hash turn",
-    "FlagProbeThroughputQueued": "0.197 to 0.219 flagged Probes per cycle over seeds 231 to 233, "
+    "UpsertThroughput": "0.206 UpsertAdds per cycle, floor 0.305 as stated before the hash turn",
+    "FlagProbeThroughputQueued": "0.249 to 0.251 flagged Probes per cycle over seeds 231 to 233, "
                                  "floor 0.333 as stated before the hash turn",
-    "UpsertThroughputQueued": "0.175 to 0.185 UpsertAdds per cycle over seeds 231 to 233, floor "
+    "UpsertThroughputQueued": "0.206 to 0.227 UpsertAdds per cycle over seeds 231 to 233, floor "
                               "0.305 as stated before the hash turn",
 })
 
@@ -748,19 +744,11 @@ MAIN += [entry("default", test) for test in ("ProbeLoadLimit4", "PinnedLoadLimit
         ("PinnedLoadLimit1", 2), ("PinnedLoadLimit1", 23),
         ("PinnedLoadHeldBanks", 7), ("PinnedLoadHeldBanks", 24))
 ]
-KNOWN_ISSUES.update({
-    "ProbeLoadLimit4": "0.963 probes per cycle, target 3.0, on a table with chain limit 4 (16)",
-    "PinnedLoadLimit4": "a pinned Probe took 418 cycles, bound 160, at 0.900 probes per cycle, "
-                        "target 3.0, on a table with chain limit 4 (16)",
-    "PinnedLoadLimit1": "seed 2: a pinned ReadShared took 199 cycles in round 6, bound 160; "
-                        "seed 23: 2.913 probes per cycle in round 1, target 3.0 (16)",
-    "ProbeLoadHeldSets": "1.481 probes per cycle, target 3.0, while the ports hold one line of "
-                         "each of sets 0 to 31 of every bank in E (16)",
-    "PinnedLoadHeldSets": "a pinned Probe took 228 cycles, bound 160, at 1.495 probes per "
-                          "cycle, target 3.0, while the ports hold one line of each of sets 0 "
-                          "to 31 of every bank in E (16)",
-    "PinnedLoadHeldBanks": "seed 7: a pinned ReadShared took 254 cycles at 2.941 probes per "
-                           "cycle in round 0; seed 24: a pinned ReadShared took 322 cycles in "
-                           "round 6; bound 160, target 3.0, while port 0 holds one line of "
-                           "every bank in E (16)",
+KNOWN_JOBS.update({
+    "default-PinnedLoadLimit1-s2": "a pinned ReadShared took 187 cycles in round 6, bound 160 "
+                                   "(16)",
+    "default-PinnedLoadLimit1-s23": "2.927 probes per cycle in round 1, target 3.0 (16)",
+    "default-PinnedLoadHeldBanks-s24": "a pinned ReadShared took 187 cycles in round 6, bound "
+                                       "160, while port 0 holds one line of every bank in E "
+                                       "(16)",
 })
