@@ -43,6 +43,9 @@ prefetcher and the registers. What it does not yet meet is listed under Known is
   answers of its hash operations in issue order and every other answer as it arrives, and
   lets a hash operation take effect only once no older one of the port may still take effect
   late (an older one that recalls an L1 owner holds back the younger ones until it settles).
+  A Probe that its port has not yet cleared reads a resident, unowned bucket anyway and guards
+  the line until it is cleared, so it takes effect at its clear without a second pass, and
+  later Probes of the line read it behind the guard.
 - Request and response crossbars that deliver to each bank in global acceptance order, and a
   separate snoop path with multicast.
 - Banks with tag (parity), state (SECDED) and data (SECDED per 64 bits, poison) arrays,
@@ -148,9 +151,9 @@ error responses, held transfers and per-master statistics.
 
 The results below were measured by the make target named in each row, on the performance build
 (16 ports, 8 banks, 16 ways, 16 entries, 32 sets) unless stated. The RTL of this revision is
-that of commit 3e9b04c and its layout settings those of commit 15c8a6b, and later commits change
-only documents, so the synthesis, layout and gate-level rows of those commits describe this
-revision.
+that of commit e8174ca and its layout settings those of commit 15c8a6b, and later commits change
+only documents and test lists, so the synthesis, layout and gate-level rows of those commits
+describe this revision.
 
 | Result                                          | Make target     | Measured                 | Required                 |
 |-------------------------------------------------|-----------------|--------------------------|--------------------------|
@@ -160,20 +163,20 @@ revision.
 | Streaming misses, 60-cycle memory, victims in L1s | `make test`   | 99.8% of 64 B per cycle  | at least 90%             |
 | Streaming, prefetcher on and off                | `make test`     | 95.9% and 99.7%          | at least 90%             |
 | Misses outstanding at once (default build)      | `make test`     | 128                      | 128                      |
-| Worst read or probe of a pinned line, saturated | `make test`     | 75 cycles at 2.80 probes per cycle | at most 160 cycles |
-| The same two with one line of every bank held in E by an L1 | `make test` | 3.20 probes per cycle; worst pinned access 93 cycles at 2.62 probes per cycle | 3.0 per cycle, at most 160 cycles |
-| Probe throughput with a line in E in every set of every bank | `make test` | 1.42 probes per cycle (known issue) | at least 3.0 per cycle |
-| Section 16 load on the default build (memory latency 20, 1,024 keys in 512 heads, 1,500 cycles after 300 of warm-up) | `make test` | chain limit 4: 0.963 probes per cycle, and with 32 pinned heads a worst pinned access of 418 cycles at 0.900; ports holding one line of each of sets 0 to 31 of every bank in E: 1.481, and 228 cycles at 1.495; chain limit 1 with pinned heads: a pinned ReadShared of 199 cycles in one of eight rounds (seed 2) and 2.913 probes per cycle in one round (seed 23); port 0 holding one line of every bank in E: 254 and 322 cycles in one round each (seeds 7 and 24). All known issues | at least 3.0 per cycle, at most 160 cycles |
-| Flagged-Probe throughput, every hit unpinned    | `make test`     | 0.204 flagged Probes per cycle (0.359 requests per cycle with the UNPINs); default build, two requests waiting per port: 0.197 to 0.219 over seeds 231 to 233 (known issues) | at least 0.333, the figure stated before the hash turn |
+| Worst read or probe of a pinned line, saturated | `make test`     | 69 cycles at 2.86 probes per cycle | at most 160 cycles |
+| The same two with one line of every bank held in E by an L1 | `make test` | 3.21 probes per cycle; worst pinned access 68 cycles at 2.84 probes per cycle | 3.0 per cycle, at most 160 cycles |
+| Probe throughput with a line in E in every set of every bank | `make test` | 3.21 probes per cycle | at least 3.0 per cycle |
+| Section 16 load on the default build (memory latency 20, 1,024 keys in 512 heads, 1,500 cycles after 300 of warm-up) | `make test` | chain limit 4: 3.75 probes per cycle, and with 32 pinned heads 3.27 with a worst pinned access of 115 cycles; ports holding one line of each of sets 0 to 31 of every bank in E: 3.75, and 3.27 with a worst of 95 cycles; chain limit 1 with pinned heads, eight rounds: seed 2 a pinned ReadShared of 187 cycles in round 6 (3.27 to 3.55 probes per cycle), seed 23 2.927 probes per cycle in round 1 (worst access 129 cycles); port 0 holding one line of every bank in E, eight rounds: seed 7 3.10 to 3.48 with a worst of 126 cycles, seed 24 a pinned ReadShared of 187 cycles in round 6. Seeds 2, 23 and 24 are known issues; seeds 23 and 24 run in `make test-full` only | at least 3.0 per cycle, at most 160 cycles |
+| Flagged-Probe throughput, every hit unpinned    | `make test`     | 0.230 flagged Probes per cycle (0.405 requests per cycle with the UNPINs); default build, two requests waiting per port: 0.249 to 0.251 over seeds 231 to 233 (known issues) | at least 0.333, the figure stated before the hash turn |
 | PIN and UNPIN throughput, one PIN in four missing | `make test`   | 0.437 PINs and UNPINs per cycle | none set |
-| UpsertAdd throughput, single-bucket chains      | `make test`     | 0.166 UpsertAdds per cycle; default build, two requests waiting per port: 0.175 to 0.185 over seeds 231 to 233 (known issues) | at least 0.305, the figure stated before the hash turn |
-| Line and branch coverage, CI list               | `make coverage-ci` | 99.44% of lines (4277 of 4301) and 98.22% of branches (1654 of 1684), run by `.ci/run` on commit 00d5836: the CI list's jobs of the small and waywait builds under Verilator (235 jobs), with the cover points of the CI list's simulator jobs merged, 24 cover points and none with a missed bin beyond the two bins that the test plan excludes (section 6.3) | 90% each |
+| UpsertAdd throughput, single-bucket chains      | `make test`     | 0.206 UpsertAdds per cycle; default build, two requests waiting per port: 0.206 to 0.227 over seeds 231 to 233 (known issues) | at least 0.305, the figure stated before the hash turn |
+| Line and branch coverage, CI list               | `make coverage-ci` | 99.51% of lines (4480 of 4502) and 98.42% of branches (1748 of 1776), run by `.ci/run` on commit 76e21e8: the CI list's jobs of the small and waywait builds under Verilator (245 jobs), with the cover points of the CI list's simulator jobs merged, 24 cover points and none with a missed bin beyond the two bins that the test plan excludes (section 6.3) | 90% each |
 | Line and branch coverage, main list             | `make coverage` | commit 8edf83e: 99.52% of lines (4119 of 4139) and 98.76% of branches (1596 of 1616) from 410 main-list jobs under Verilator on the small, mid and layout builds (`COVERAGE_BUILDS="small mid layout"`; the 29 jobs of the other builds run in the simulator only); with the cover points of that revision's `make test-full` run merged, 24 cover points and none with a missed bin; 3,621 s at three jobs per build | 90% each |
-| Deliberate faults caught                        | `make mutants`  | 119 rows, run by `.ci/run` on commit ad7479b at 4 jobs: 113 caught, 4 proved equivalent with eqy (3 at reduced sizes), 2 waived with reasons, none survived, no build error and no line gone | at most 2 waived |
+| Deliberate faults caught                        | `make mutants`  | 119 rows, run by `.ci/run` on commit 76e21e8 at 4 jobs: 113 caught, 4 proved equivalent with eqy (3 at reduced sizes), 2 waived with reasons, none survived, no build error and no line gone | at most 2 waived |
 | Crossbar order and arbitration bound, unit proof | `make formal-ci`, `make formal` | complete by k-induction: acceptance order, first beat within 5, 6 and 11 ready cycles at one message, two beat and two message credits | complete proof |
 | Line-lock exclusivity and lock hold, unit proof | `make formal-ci` | complete by k-induction at 4 entries and 8 ways | complete proof |
 | Pin count underflow, unit proof                 | `make formal-ci` | complete by k-induction at depth 8, with 2 ports, 4 ways, 4 entries and 2-bit counts; 196 s on a shared machine | complete proof |
-| Every proof of `make formal`                   | `make formal`   | on the RTL of commit 3e9b04c: the crossbar, transaction-table and pin-table proofs and their covers all passed, and the planted broken lock variant fails as it must; 2 min 32 s beside the layout run | complete proofs |
+| Every proof of `make formal`                   | `make formal`   | on the RTL of commit e8174ca: the crossbar, transaction-table and pin-table proofs and their covers all passed, and the planted broken lock variant fails as it must; about 3 min beside the layout run | complete proofs |
 | Protocol and pipeline models                   | `make model`    | on commit b3c1799, whose models and their inputs are unchanged since: the one-line protocol model (9,732,698 states, 127 s), the two-line model (4,567,676 states, 70 s) and the pipeline model (293,216 states, 21 s) pass, and the three planted-fault variants each give their counterexample; 7 min 37 s beside `make test-full` | no invariant or liveness failure |
 | Overflow allocation order, unit proof           | `make formal-alloc` | proved by induction at 4 entries | complete proof |
 | Split of the decide stage and transaction table | `make formal-refactor` | 8,257 and 8,875 matches, all proved, at the small build's sizes | complete proof |
@@ -183,15 +186,15 @@ revision.
 | Memory unit, prefetcher stream update           | `make synth-unit` | +5 ps by the layout estimate, +63.7 ps with ideal clocks | 2.5 ns |
 | Bank ports with logic on both sides, layout build with the banks kept | `make synth-ports` | on the RTL of commit f254a4a: 0 of 8,290 bank pins (801 in fourteen buses before the port registers); layout estimate -31 ps, on three two-cell paths from a register to a bank port (the prefetch offer into a bank, a bank's response beat and request ready toward the crossbar, -19.8 to -22.4 ps); -308.1 ps with ideal clocks, from a bank's lookup valid to the replay-list RAM write enables (36 cells); 325 s at a 6.6 GB peak | none, 2.5 ns |
 | Worst registers by ideal clocks, layout build   | `make synth-worst` | commit 8edf83e, banks kept, no wire estimate: worst +240.3 ps (41 cells, fan-out 51, the same with wide nets buffered), from a write-back buffer valid of bank 1 to its replay-list RAM write enables, no path over the period; 418 s at a 3.2 GB peak on a loaded machine | 2.5 ns |
-| Full-size synthesis, default build              | `make synth`    | commit 3e9b04c, banks kept: 2,968,771 cells, 637,061 registers, 558 macros, 1,389,280 um2; -173 ps by the layout estimate (a bank's lookup flit into its replay-list links, the path family of earlier runs), -605.2 ps with ideal clocks (the APB address input into the register unit's read data, 22 cells); 14 min 18 s with four threads, the machine otherwise idle. Commit 9487a83 gave 2,569,807 cells, -81 ps and -556.5 ps on the same two paths | 2.5 ns clock |
-| Layout build synthesis                          | `make synth-layout` | commit 3e9b04c: 682,526 cells, 164,499 registers, 184 macros, 134,390 um2 with the two banks kept; met by the layout estimate with 26 ps to spare, which lists three two-cell paths from a register to a bank port apart (the port turn's clear bits into a bank -35.6 ps, a write-back valid toward the memory unit -27.3 ps, a bank's request ready -19.7 ps); -297.9 ps with ideal clocks (a bank's lookup flit into the replay-list RAM write enables, 39 cells); about 5 min with four threads | 2.5 ns clock |
-| Layout build, routed and timed                  | `make pnr-flow` | RTL of commit 3e9b04c, settings of commit 15c8a6b: every one of 870,555 signal nets routed, 0 DRC violations, no net over its slew, capacitance or fanout limit; setup +195.82 ps (WC) and +1,020.20 ps (BC), hold +31.90 ps (WC) and +3.57 ps (BC), no failing endpoint; output delays counted from the clock tree's leaf from the tree on, worst output setup +578.50 ps and hold +83.86 ps at WC, hold +27.27 ps at BC; 888,838 cells and 184 macros at 44.7% of a 340,626 um2 core, 97,168 hold buffers; 792 s of stage time (833 s wall with four threads), 9.9 GB peak. The first run with 20 ps of hold repair margin missed hold at BC by 1.64 ps on two input paths into a port's key register | 2.5 ns, both corners |
-| Routed layout netlist equal to the RTL          | `make pnr-equiv-units` | not run on the layouts of commits 8a8ea9c and 3e9b04c; on commit 7b36a8f every job was accepted but ended without an answer (exit 2) within 900 to 1,200 s, see Known issues | proved, exit 0 |
-| Full lists                                      | `make test-full` | not run on the RTL of commit 3e9b04c; there the CI list (268 top-level jobs: 258 passed, 10 known issues, the nine litmus reach checks and `ProbeThroughputDenseOwners`), the main list's jobs outside the small build (255: 254 passed, that known issue again), the 28 unit benches, the 17 cocotb unit jobs and the model self-tests passed. On commit b3c1799 (the RTL of commit 8a8ea9c), six jobs at a time while other runs shared the machine: 574 top-level jobs, 560 passed, 13 known issues (the reach checks of the three recall litmus tests and the ten port waiter and later-bucket jobs) and 1 failed: `PinCountSaturated` stopped at the 1,800 s job limit while `.ci/run` ran beside it, and run alone afterwards it passed in 15 min 42 s. Every unit bench (28), cocotb unit job (17) and model self-test passed; 100 min 29 s | none set |
+| Full-size synthesis, default build              | `make synth`    | commit e8174ca, banks kept: 3,193,470 cells, 661,735 registers, 558 macros, 1,418,999 um2; -203 ps by the layout estimate (a bank's lookup flit into its replay-list links, the path family of earlier runs), -617.5 ps with ideal clocks (a bank's lookup flit into the replay-list RAM write enables, 46 cells); 1,056 s with four threads, the machine otherwise idle, 21.2 GB peak. Commit 3e9b04c gave 2,968,771 cells, -173 ps and -605.2 ps (then the APB address into the register unit's read data), and commit 9487a83 gave 2,569,807 cells and -81 ps | 2.5 ns clock |
+| Layout build synthesis                          | `make synth-layout` | commit e8174ca: 723,438 cells, 170,606 registers, 184 macros, 139,513 um2 with the two banks kept; missed by the layout estimate by 163 ps, whose latest path runs from a bank's request-table kind into a replay-list tail flag; -367.3 ps with ideal clocks (a bank's B4 way select into the replay-list RAM write enables, 42 cells); about 6 min with four threads. Commit 3e9b04c met the estimate with 26 ps to spare and -297.9 ps with ideal clocks. The routed layout below meets setup | 2.5 ns clock |
+| Layout build, routed and timed                  | `make pnr-flow` | RTL of commit e8174ca, settings of commit 15c8a6b: every one of 917,822 signal nets routed, 0 DRC violations, no net over its slew, capacitance or fanout limit; setup +207.58 ps (WC) and +1,001.33 ps (BC), hold +29.52 ps (WC) and +12.97 ps (BC), no failing endpoint; 945,048 cells and 184 macros at 44.8% of a 353,574 um2 core, 90,708 hold buffers; 726 s of stage time (689 s wall with four threads, run alone after a first attempt was stopped by the machine's memory limit while the CI ran beside it), 10.6 GB peak | 2.5 ns, both corners |
+| Routed layout netlist equal to the RTL          | `make pnr-equiv-units` | not run on the layouts of commits 8a8ea9c, 3e9b04c and e8174ca; on commit 7b36a8f every job was accepted but ended without an answer (exit 2) within 900 to 1,200 s, see Known issues | proved, exit 0 |
+| Full lists                                      | `make test-full` | not run on the RTL of commit e8174ca. Of the main list, 31 jobs ran on it (the section 16 load on the default build, the pinned-latency and probe-rate tests of the performance build, and the port-order stress, waiter and order-case tests on the small and default builds): 28 passed and the three known pinned seeds failed as listed; the nine rate-floor jobs failed as listed. The CI list is in the CI row | none set |
 | Unit synthesis, every run of the unit list      | `make synth-units` | last full run, before the bank timing changes and the prefetcher fix: all 20 runs met 2.5 ns by the layout estimate, and by ideal clocks all but the three bank builds and the memory unit, whose later runs are given above; 1,117 s at two threads, no run above 2.9 GB | 2.5 ns |
-| Gate-level reset from unknown values, layout netlist | `make gate-reset` | commit 3e9b04c: all 17 control outputs known for 256 cycles after an 8-cycle reset, first credit 37 cycles after release (at most 48); the test fails on a netlist copy whose `irq` register holds through reset (`make gate-reset-fault`); 2 s at a 1.1 GB peak | every control output known after reset |
-| Gate-level top-level test, layout netlist       | `make gate-top` | commit 3e9b04c: `FirstCredit` passed without the assertion checkers, 103 s | passes |
-| CI run time                                     | `.ci/run`       | 20 min 17 s for 673 checks, all passed (lint with the format check, elaboration, 279 top-level jobs with 20 known issues, the unit benches and model self-tests, the CI proofs, coverage of the CI list under Verilator with 99.52% of lines and 98.42% of branches and 24 cover points none missed, and the 119 rows of the fault table: 113 caught, 4 proved equivalent, 2 waived, none survived) on a clean clone of commit ad7479b with an empty HOME, package install included, with nothing else running on the 8-core machine. Commit 4cd9c44 took 26 min 30 s for 278 jobs, and commit 00d5836 45 min 48 s; the causes of the differences were not looked into | about half an hour, at most 45 minutes |
+| Gate-level reset from unknown values, layout netlist | `make gate-reset` | commit e8174ca: all 17 control outputs known for 256 cycles after an 8-cycle reset, first credit 37 cycles after release (at most 48); the test fails on a netlist copy whose `irq` register holds through reset (`make gate-reset-fault`) | every control output known after reset |
+| Gate-level top-level test, layout netlist       | `make gate-top` | commit e8174ca: `FirstCredit` passed without the assertion checkers, 405 s on a loaded machine | passes |
+| CI run time                                     | `.ci/run`       | 16 min 47 s for 679 checks, all passed (lint with the format check, elaboration, 279 top-level jobs with 14 known issues, the unit benches and model self-tests, the CI proofs, coverage of the CI list under Verilator with 99.51% of lines and 98.42% of branches and 24 cover points none missed, and the 119 rows of the fault table: 113 caught, 4 proved equivalent, 2 waived, none survived) on a clean clone of commit 76e21e8 with an empty HOME, package install included, with nothing else running on the 8-core machine. Commit ad7479b took 20 min 17 s for 673 checks, and commit 4cd9c44 26 min 30 s; the causes of the differences were not looked into | about half an hour, at most 45 minutes |
 
 ## Known issues
 
@@ -207,51 +210,45 @@ revision.
   as possibly late while its set group in its bank has an L1 owner, another port's open read or
   another port's operation that is not yet clear, while its own port has an open read in its
   bank, while a pin-flag or update operation finds its bank's pin or hold order busy, and on a
-  table whose chain limit is above one until it settles (architecture, the port's hash turn).
-  On such tables a port's hash operations therefore take effect one at a time, each after the
-  older one's answer (a plain Probe at its last allowed depth settles earlier); no rate was
-  measured for them. The reach check of the nine litmus tests, whose table has chain limit 2,
-  asks for a younger operation in effect before the port's older one is answered, which no
-  round can now give, so those nine jobs are listed as known issues for that check alone
-  (their outcome checks pass). The owner flags are per set group (32 per bank), so L1s that
-  hold lines in E in every group make every probe risky: with each port holding 16 lines in E,
-  one in every set of every bank, `ProbeThroughputDenseOwners` measures 1.42 probes per cycle
-  against the 3.0 target (listed as a known issue; with one such line per bank,
-  `ProbeThroughputOwners` measures 3.20). A port's own open read makes its later operations
-  in that whole bank risky, and two ports whose operations wait in each other's set groups hold
-  each other's older operations risky until they settle; neither was measured on its own. A
-  bank's owner count after an uncorrectable state row is not recounted (design review, case
-  H-5). The linearizability check of the random tests judges
+  table whose chain limit is above one until its last bucket is read (architecture, the port's
+  hash turn). A Probe without the pin flag that is not clear reads a resident, unowned and
+  unpinned bucket anyway and guards the line until its port clears it (architecture, section
+  5.6), so such Probes no longer wait for each other's answers. Other requests to a guarded
+  line wait for the guards, so reads of a hot unpinned head queue behind the guards of the
+  Probes that read it first, and a Probe that finds no free guard slot or a line that another
+  request holds parks as before. The reach check of the nine litmus tests, whose table has chain
+  limit 2, asks for a younger operation in effect before the port's older one is answered,
+  which no round gives, so those nine jobs are listed as known issues for that check alone
+  (their outcome checks pass). A bank's owner count after an uncorrectable state row is not
+  recounted (design review, case H-5). The linearizability check of the random tests judges
   each bank or chain on its own. One port's order across banks is checked by
   `PortOrderAcrossBanks`, `PortOrderRandom`, `HashPortOrderRecall`, `PinOrderCaseUpdateRead`,
   the port waiter tests, `PortOrderChainRecall`, `PortOrderLaterBucketFill`, the litmus
   tests and the two port-order stress tests, which join every chain into one order.
-- The section 16 targets on the default build (`ProbeLoadLimit4`, `PinnedLoadLimit4`,
-  `PinnedLoadLimit1`, `ProbeLoadHeldSets`, `PinnedLoadHeldSets`, `PinnedLoadHeldBanks`; figures
-  in the table above) are missed for the causes in the item before: every operation on a table
-  whose chain limit is above one holds its port's younger ones until it settles, an owner in a
-  set group makes every operation of the group risky, and a plain request behind an order
-  waiter on its line waits on the resource list and replays long after the waiter leaves. The
-  flagged-Probe and UpsertAdd rates miss the floors stated before the hash turn for the cause
-  given under Pins below. These misses are listed after two attempts at them. A second design
-  was tried and not landed (design review, case H-6): each bank tells the port when an
-  operation's effect is fixed, at its arrival when its set group and the requests ahead of it
-  allow, and a plain Probe that its port has not cleared reads its bucket and holds the line
-  until it is. It met 3.0 probes per cycle in the dense-owner case and kept the pinned bound
-  of `PinnedLatency` (117 cycles at 2.87), but the port-order stress tests failed on it, and
-  flagged Probes and UpsertAdds reached only 0.228 and 0.199 per cycle.
+- The section 16 load on the default build with pinned heads still misses the bound or the
+  rate in one round of some seeds (eight rounds each; seed 2 runs in `make test`, seeds 23 and
+  24 in `make test-full`): `PinnedLoadLimit1`
+  seed 2, a pinned ReadShared took 187 cycles in round 6, and seed 23, 2.927 probes per cycle
+  in round 1; `PinnedLoadHeldBanks` seed 24, a pinned ReadShared took 187 cycles in round 6.
+  The other seeds and variants of the section 16 load pass (figures in the table above). The
+  slow reads wait for an order waiter of a pinned head whose port clears it late; where that
+  time goes was not traced further. These are listed after the attempts of this revision
+  (design review, case H-7).
+- Flagged Probes and UpsertAdds run below the floors stated before the hash turn (0.230 and
+  0.206 per cycle on the performance build against 0.333 and 0.305, figures in the table above),
+  because with every port sending them each bank nearly always holds another port's pin or
+  update operation that is not yet sampled, so most of them are risky and hold their port's
+  younger ones until they take their HASH entry. On the RTL before the line guards, a copy
+  outside the tree with every risk flag forced quiet (an unsound setting, for measurement only)
+  ran 0.333 flagged Probes and 0.305 UpsertAdds per cycle on the performance build, at the
+  floors, so the turn's marks are not the only cost; the pin turn's replay gap below is
+  another. Not mended.
 - By reading, not tested on its own: a plain Probe reads past a ReadShared or ReadUnique that
   waits behind a pin request's turn, so it can return the line as it was before a grant that
-  was accepted ahead of it. A trial of the same pass for requests waiting on the order list
-  failed the port-order stress tests (design review, case H-6).
+  was accepted ahead of it.
 - Pins: a PIN that misses, and a flagged Probe while it walks, holds back every later pin
   request of its bank until it is decided, and the next waiter replays about five cycles after
-  each decision. Flagged Probes, PIN and UNPIN traffic and UpsertAdds run at 0.20, 0.44 and 0.17
-  per cycle on the performance build. Before the hash turn marked pin and update operations per
-  bank (commit 8a8ea9c), flagged Probes and UpsertAdds ran at 0.33 and 0.31: with every port
-  sending them, each bank nearly always holds another port's pin or update operation that is
-  not yet sampled, so most of them are risky and hold their port's younger ones until they
-  settle. A tag error on a pinned way or an uncorrectable state
+  each decision. A tag error on a pinned way or an uncorrectable state
   entry loses the pin, and the table entry and the engine's count stay allocated until reset
   (sections 10.1 and 13.2). While a pin request of a bank is undecided, a new hash update there
   starts only with two transaction entries free, and a walk that handed its bucket back to a
@@ -281,22 +278,22 @@ revision.
   small build), and a walk that waits for its allocation turn keeps its chain lock. While one
   insert or upsert of a bank is held, every later one of the bank waits behind it, of any
   table, so mixed-table insert traffic waits longer than its own table needs.
-- Full-size synthesis (`make synth`, commit 3e9b04c) misses 2.5 ns by 173 ps by its layout
-  estimate (81 ps on commit 9487a83). The estimate's latest path runs in bank 6 from the lookup
-  stage's flit into a link of the replay list (the deep-path family below, whose RTL did not
-  change), and its other misses are two-cell paths from a register to a bank port (up to
-  35.3 ps, among them the port turn's clear bits into a bank, a register whose inverted output
-  drives the port through one inverter, charged the wire across the bank's boundary) and one
-  path of 37 cells in a bank's hash unit (11.3 ps). The netlist grew by 398,964 cells (15.5%)
-  over commit 9487a83; the per-port set-group flags of the hash turn are the main RTL change
-  between the two, but the growth was not broken down by unit. By ideal clocks the worst
-  endpoints are the register unit's read-data register, loaded from the APB address input
-  through the read decode and multiplexer (-605.2 ps, 22 cells, after the constraints' input
-  delay of 750 ps).
-  Registering the address for one cycle, with one APB wait state on reads, would remove that
-  path and was not done. The run needs about 17 GB of memory and the whole machine, so it was
-  made once on this revision. The requirement that `make synth` meet 2.5 ns by the layout
-  estimate is not met.
+- Full-size synthesis (`make synth`, commit e8174ca) misses 2.5 ns by 203 ps by its layout
+  estimate, against 173 ps on commit 3e9b04c and 81 ps on commit 9487a83. The estimate's latest
+  path runs in bank 2 from the lookup stage's flit into a link of the replay list, the
+  deep-path family below. By reading, the line guards add to that path, because a not-clear
+  Probe's guard test joins the decide stage's wait terms ahead of the list command. Its other
+  misses are two-cell paths from a register to a bank port (up to 32.5 ps) and one path of 51
+  cells into the replay list's links (18.7 ps). The netlist grew by 224,699 cells (7.6%) over
+  commit 3e9b04c; the guard slots and their clear-bit compares are the main RTL addition, but the
+  growth was not broken down by unit. By ideal clocks the
+  worst endpoints are the replay-list RAM write enables of bank 0, loaded from the lookup flit
+  (-617.5 ps, 46 cells); the APB address path of earlier runs is no longer among the worst. The
+  run needs about 21 GB of memory and the whole machine, so it was made once on this revision.
+  The requirement that `make synth` meet 2.5 ns by the layout estimate is not met, and the miss
+  is larger than the 81 ps listed before. Writing the replay RAM without waiting for the park
+  decision and deciding the list command a cycle later are the next steps on this path; neither
+  was tried.
 - The port registers add one cycle to every read and write-back sent to the memory masters,
   and hit latency is unchanged. With the prefetcher on, streaming fell from 99.1% to 95.9% of
   the two ports' bandwidth, because 770 prefetch reads now reach memory in the test's 3,000
@@ -337,17 +334,21 @@ revision.
   differed in the same way on the overflow restart, +335.8 ps against -438.5 ps). Routed, every
   path of the layout build meets setup at WC by at least +223.06 ps. The full-size netlist was
   not timed by the open timer.
-- The layout synthesis meets 2.5 ns by its layout estimate on commit 3e9b04c (+26 ps), but
-  earlier revisions of the same paths missed by 31 to 172 ps, so the estimate moves by a hundred
-  picoseconds between runs and `make pnr` can stop after synthesis on a later revision. The
-  layout figures come from `make synth-layout` and then `make pnr-flow`, the two steps of
-  `make pnr`. The layout routes every net with no DRC violation and meets setup and hold at
-  both corners, with +3.57 ps of hold at BC on an input path into a port's opcode register, so
-  the hold margin at BC is small and depends on placement. From the clock tree on, the output
+- The layout synthesis misses 2.5 ns by its layout estimate on commit e8174ca (-163 ps; +26 ps
+  on commit 3e9b04c), on the decide stage's path into the replay lists that the line guards
+  lengthen. The estimate moves by a hundred picoseconds or more between runs of nearly the same
+  RTL: an intermediate revision of the guards gave -65 ps, and a trial that moved the guard
+  compare a stage earlier gave -268 ps, so that trial was not kept. `make pnr` therefore stops
+  after synthesis on this revision. The layout figures come from `make synth-layout` and then
+  `make pnr-flow`, the two steps of `make pnr`, run one after the other. The layout routes every
+  net with no DRC violation and meets setup and hold at both corners, with +12.97 ps of hold at
+  BC on an input path into the memory unit's read data, so the hold margin at BC is small and
+  depends on placement. From the clock tree on, the output
   delays count from the same leaf of the clock tree as the input delays. The reset paths are
   timed from the clock tree on.
 - The routed layout netlist is not proved equal to its RTL. Neither route was run on the layouts
-  of commits 8a8ea9c and 3e9b04c, after the three attempts below ended without an answer. `make pnr-equiv` checks the whole
+  of commits 8a8ea9c, 3e9b04c and e8174ca, after the three attempts below ended without an
+  answer. `make pnr-equiv` checks the whole
   netlist in one job, guided by the stages of the layout synthesis. On the design before the
   bank port registers it ended without an answer (exit 2) twice: after 1,646 s of a 3,600 s
   budget with three threads and 8 GB, and after 1,628 s of 2,400 s with four threads and 12 GB
@@ -391,6 +392,10 @@ revision.
   states 1 to 8 on those builds; the other seven passed. It is the one property of that checker
   that does not wait for a first full reset. Whether the checker or the register unit is at
   fault was not found, and no job of the test lists starts from that state.
+- Found by the fault table's runner while a row pointed at a moved line, not looked into
+  further: with the reset of the order list's launched flags inverted (`iv_mshr_lists.sv`), the
+  bank bench still passes. No top-level job was run against that fault, and no row of the table
+  covers it.
 - A failed CAS left its line to be written to memory with unchanged data on eviction in
   `StateFindersSingle`; the specification does not forbid this, and the test accepts it.
 - `make formal` runs outside CI (4 minutes on an idle 8-core machine). CI runs `make formal-ci`,
