@@ -392,10 +392,12 @@ describe this revision.
   states 1 to 8 on those builds; the other seven passed. It is the one property of that checker
   that does not wait for a first full reset. Whether the checker or the register unit is at
   fault was not found, and no job of the test lists starts from that state.
-- Found by the fault table's runner while a row pointed at a moved line, not looked into
-  further: with the reset of the order list's launched flags inverted (`iv_mshr_lists.sv`), the
-  bank bench still passes. No top-level job was run against that fault, and no row of the table
-  covers it.
+- Found by the fault table's runner while a row pointed at a moved line: with the reset of the
+  order list's launched flags inverted (`iv_mshr_lists.sv`), the bank bench still passes. A
+  probe outside the tree ran four small-build jobs against that fault: `PortOrderStressLimit1`
+  (seed 241) and `PinOrderStress` (seed 181) fail on it, the first at the transaction table
+  checker's `a_free_count`, while `ParkedOrder` and `PortOrderWaiterChain` pass. No row of the
+  fault table covers it, so only the bank bench's miss is listed here.
 - A failed CAS left its line to be written to memory with unchanged data on eviction in
   `StateFindersSingle`; the specification does not forbid this, and the test accepts it.
 - `make formal` runs outside CI (4 minutes on an idle 8-core machine). CI runs `make formal-ci`,
