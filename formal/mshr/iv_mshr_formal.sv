@@ -21,6 +21,8 @@ module iv_mshr_formal
     // free choices of the environment
     input b3_cmd_t                          cmd,
     input bank_flit_t                       b3_flit,
+    // the line of the flit that decides in the next cycle
+    input logic           [LINE_ADDR_W-1:0] b2_line,
     input iv_req_beat_t                     park_req,
     input walk_t                            park_walk,
     input logic           [LINE_ADDR_W-1:0] park_line,
@@ -112,6 +114,7 @@ module iv_mshr_formal
       .rst_n               (rst_n),
       .cmd                 (cmd),
       .b3_flit             (b3_flit),
+      .b2_line             (b2_line),
       .lock_match          (lock_match),
       .chain_match         (chain_match),
       .way_locked          (),
@@ -129,6 +132,7 @@ module iv_mshr_formal
       .walk_lock           (),
       .token_done          (),
       .token_job           (token_job),
+      .token_same          (),
       .token_outcome       (),
       .entry_poison        (),
       .pf_room             (),
@@ -136,6 +140,7 @@ module iv_mshr_formal
       .park_req            (park_req),
       .park_walk           (park_walk),
       .park_line           (park_line),
+      .park_line_next      (park_line == b2_line),
       .image_we            (image_we),
       .image_entry         (image_entry),
       .drain_done          (drain_done),
@@ -241,8 +246,20 @@ module iv_mshr_formal
     others[cmd_entry] = 1'b0;
   end
 
+  // the flit in B2 decides in the next cycle
+  logic [LINE_ADDR_W-1:0] b2_line_q;
+  /* verilator lint_off PROCASSINIT */
+  logic                   b2_seen = 1'b0;
+  /* verilator lint_on PROCASSINIT */
+
+  always_ff @(posedge clk) begin
+    b2_line_q <= b2_line;
+    b2_seen   <= started;
+  end
+
   always_comb begin
     if (!started) assume (!rst_n);
+    if (b2_seen) assume (b3_flit.line == b2_line_q);
 
     // every command names the line of the flit in the decide stage
     assume (32'(b3_flit.line) < NUM_LINES && 32'(cmd.victim_line) < NUM_LINES);

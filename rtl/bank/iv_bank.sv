@@ -27,6 +27,7 @@ module iv_bank
 
   localparam int BANK_BITS = $clog2(NUM_BANKS);
   localparam int SET_BITS = $clog2(NUM_SETS);
+  localparam int WAY_BITS = $clog2(NUM_WAYS);
   localparam int TAG_W = LINE_ADDR_W - BANK_BITS - SET_BITS;
   localparam int TAG_ROW_W = tag_row_w(NUM_WAYS, TAG_W);
   localparam int STATE_ROW_W = NUM_WAYS * STATE_CODE_W;
@@ -186,6 +187,8 @@ module iv_bank
   logic                   tag_we;
   logic [   SET_BITS-1:0] tag_set;
   logic [  TAG_ROW_W-1:0] tag_wrow;
+  logic [   WAY_BITS-1:0] tag_way;
+  logic                   tag_fill;
   logic                   b4_state_we;
   logic [   SET_BITS-1:0] b4_state_set;
   logic [STATE_ROW_W-1:0] b4_state_wrow;
@@ -228,7 +231,8 @@ module iv_bank
   logic       [STATE_ROW_W-1:0] b3_state_code;
   logic       [     PLRU_W-1:0] b3_plru;
   logic                         b3_same_set;
-  logic       [      SRC_W-1:0] b2_src;
+  logic                         b2_valid;
+  bank_flit_t                   b2_flit;
   logic                         b2_fill_read;
   logic       [     MSHR_W-1:0] b2_fill_entry;
   logic                         b3_fill_read;
@@ -256,13 +260,16 @@ module iv_bank
       .b3_tag_we      (tag_we),
       .b3_tag_set     (tag_set),
       .b3_tag_wrow    (tag_wrow),
+      .b3_tag_way     (tag_way),
+      .b3_tag_fill    (tag_fill),
       .b4_state_we    (b4_state_we),
       .b4_state_set   (b4_state_set),
       .b4_state_wrow  (b4_state_wrow),
       .b4_plru_wrow   (b4_plru_wrow),
       .b2_new         (b2_new),
       .b2_flit_set    (b2_set),
-      .b2_src         (b2_src),
+      .b2_valid       (b2_valid),
+      .b2_flit        (b2_flit),
       .b2_fill_read   (b2_fill_read),
       .b2_fill_entry  (b2_fill_entry),
       .b3_valid       (b3_valid),
@@ -315,6 +322,7 @@ module iv_bank
   list_id_t                       park_list;
   logic                           token_done;
   iv_snoop_job_t                  token_job;
+  logic                           token_same;
   iv_snoop_done_t                 token_outcome;
   logic                           entry_poison;
   logic                           pf_room;
@@ -348,6 +356,7 @@ module iv_bank
   iv_req_beat_t                   park_req;
   walk_t                          park_walk;
   logic         [LINE_ADDR_W-1:0] park_line;
+  logic                           park_line_next;
   logic                           finish_valid;
   logic           [  TABLE_W-1:0] finish_table;
   logic                           pin_turn_walk_end;
@@ -411,7 +420,8 @@ module iv_bank
       .rst_n             (rst_n),
       .cfg               (cfg),
       .pin               (pin_if),
-      .b2_src            (b2_src),
+      .b2_valid          (b2_valid),
+      .b2_flit           (b2_flit),
       .b3_valid          (b3_valid),
       .b3_flit           (b3_flit),
       .b3_tag_row        (b3_tag_row),
@@ -441,6 +451,7 @@ module iv_bank
       .park_list         (park_list),
       .token_done        (token_done),
       .token_job         (token_job),
+      .token_same        (token_same),
       .token_outcome     (token_outcome),
       .entry_poison      (entry_poison),
       .pf_room           (pf_room),
@@ -478,6 +489,8 @@ module iv_bank
       .tag_we            (tag_we),
       .tag_set           (tag_set),
       .tag_wrow          (tag_wrow),
+      .tag_way           (tag_way),
+      .tag_fill          (tag_fill),
       .b4_state_we       (b4_state_we),
       .b4_state_set      (b4_state_set),
       .b4_state_wrow     (b4_state_wrow),
@@ -494,6 +507,7 @@ module iv_bank
       .park_req          (park_req),
       .park_walk         (park_walk),
       .park_line         (park_line),
+      .park_line_next    (park_line_next),
       .start_valid       (start_valid),
       .start_table       (start_table),
       .check_table       (check_table),
@@ -555,7 +569,7 @@ module iv_bank
       .take_clear(guard_clear),
       .take_after(guard_after),
       .room      (guard_room),
-      .query_line(b3_flit.line),
+      .next_line (b2_flit.line),
       .hit       (guard_hit),
       .hit_slot  (guard_hit_slot),
       .push_valid(done_push),
@@ -1001,6 +1015,7 @@ module iv_bank
       .cmd                 (cmd),
       .b3_flit             (b3_flit),
       .b2_set              (b2_set),
+      .b2_line             (b2_flit.line),
       .lock_match          (lock_match),
       .chain_match         (chain_match),
       .way_locked          (way_locked),
@@ -1022,6 +1037,7 @@ module iv_bank
       .park_order          (park_order),
       .token_done          (token_done),
       .token_job           (token_job),
+      .token_same          (token_same),
       .token_outcome       (token_outcome),
       .entry_poison        (entry_poison),
       .pf_room             (pf_room),
@@ -1029,6 +1045,7 @@ module iv_bank
       .park_req            (park_req),
       .park_walk           (park_walk),
       .park_line           (park_line),
+      .park_line_next      (park_line_next),
       .image_we            (image_we),
       .image_entry         (image_we_entry),
       .drain_done          (drain_done),

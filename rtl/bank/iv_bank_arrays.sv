@@ -32,7 +32,7 @@ module iv_bank_arrays
     input logic [     STATE_ROW_W-1:0] state_wrow,
     input logic [          PLRU_W-1:0] plru_wrow,
 
-    // error injection at B3, flipped in the stored row only
+    // error injection, flipped in the stored row only, with each row write
     input logic [  TAG_ROW_W-1:0] tag_flip,
     input logic [STATE_ROW_W-1:0] state_flip
 );
@@ -108,13 +108,6 @@ module iv_bank_arrays
   // ---------------------------------------------------------------------------
   // The pseudo-LRU bits share the state row, so they ride on the state
   // bypass and fill spare columns of the macros. Every write carries both.
-  // The state flip is chosen at B3 and waits a cycle for its row.
-  logic [STATE_ROW_W-1:0] state_flip_q;
-
-  always_ff @(posedge clk) begin
-    state_flip_q <= state_flip;
-  end
-
   iv_ram_1r1w #(
       .WIDTH(PLRU_W + STATE_ROW_W),
       .DEPTH(NUM_SETS)
@@ -126,7 +119,7 @@ module iv_bank_arrays
       .rdata({plru_row, state_row}),
       .we   (sweeping || state_we),
       .waddr(sweeping ? sweep_set : state_set),
-      .wdata(sweeping ? '0 : {plru_wrow, state_wrow ^ state_flip_q})
+      .wdata(sweeping ? '0 : {plru_wrow, state_wrow ^ state_flip})
   );
 
 endmodule

@@ -22,8 +22,12 @@ module iv_bank_decide
     iv_cfg_if.user cfg,
     iv_pin_if.bank pin,
 
-    // stage B2 requester, for its class mask
-    input logic [SRC_W-1:0] b2_src,
+    // stage B2, for the decodes registered ahead of B3
+    input logic       b2_valid,
+    // the decodes read a few fields of the flit
+    /* verilator lint_off UNUSEDSIGNAL */
+    input bank_flit_t b2_flit,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     // stage B3 from the lookup
     input logic                                     b3_valid,
@@ -57,6 +61,8 @@ module iv_bank_decide
     input list_id_t                       park_list,
     input logic                           token_done,
     input iv_snoop_job_t                  token_job,
+    // the token entry's line against the flit's
+    input logic                           token_same,
     input iv_snoop_done_t                 token_outcome,
     input logic                           entry_poison,
     input logic                           pf_room,
@@ -100,6 +106,8 @@ module iv_bank_decide
     output logic                                   tag_we,
     output logic [           $clog2(NUM_SETS)-1:0] tag_set,
     output logic [ tag_row_w(NUM_WAYS, TAG_W)-1:0] tag_wrow,
+    output logic [           $clog2(NUM_WAYS)-1:0] tag_way,
+    output logic                                   tag_fill,
     output logic                                   b4_state_we,
     output logic [           $clog2(NUM_SETS)-1:0] b4_state_set,
     output logic     [NUM_WAYS*(STATE_CODE_W)-1:0] b4_state_wrow,
@@ -125,6 +133,7 @@ module iv_bank_decide
     output iv_req_beat_t           park_req,
     output walk_t                  park_walk,
     output logic [LINE_ADDR_W-1:0] park_line,
+    output logic                   park_line_next,
 
     // unfinished inserts and upserts
     output logic               start_valid,
@@ -267,26 +276,77 @@ module iv_bank_decide
   logic         from_host;
   logic         is_io_write;
 
+  // The class of the flit is decoded at B2 and registered beside it, so the
+  // decision starts from flags that fan out at once. B3 takes every B2 flit
+  // a cycle later, and the reset values are those of the reset flit.
+  typedef struct packed {
+    logic req;
+    logic scrub;
+    logic drain;
+    logic snpwr;
+    logic tagfix;
+    logic lead;
+    logic engine;
+    logic read;
+    logic release_op;
+    logic probe;
+    logic atomic;
+    logic update;
+    logic host;
+    logic io_write;
+    logic supported;
+  } flit_class_t;
+
+  // the class reads the operation, follower flag, source and opcode
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic flit_class_t flit_class(logic valid, bank_flit_t flit);
+    flit_class_t fc;
+    fc.req        = valid && (flit.op == BOP_REQ);
+    fc.scrub      = valid && (flit.op == BOP_SCRUB);
+    fc.drain      = valid && (flit.op == BOP_DRAIN);
+    fc.snpwr      = valid && (flit.op == BOP_SNPWR);
+    fc.tagfix     = valid && (flit.op == BOP_TAGFIX);
+    fc.lead       = fc.req && !flit.follower;
+    fc.engine     = (flit.req.src < SRC_W'(NUM_PORTS));
+    fc.read       = (flit.req.opcode == OP_READ_SHARED) || (flit.req.opcode == OP_READ_UNIQUE) ||
+        (flit.req.opcode == OP_UPGRADE);
+    fc.release_op = (flit.req.opcode == OP_WRITE_BACK) || (flit.req.opcode == OP_EVICT);
+    fc.probe      = (flit.req.opcode == OP_PROBE);
+    fc.atomic     = (flit.req.opcode == OP_ATOMIC);
+    fc.update     = (flit.req.opcode == OP_INSERT) || (flit.req.opcode == OP_UPSERT_ADD) ||
+        (flit.req.opcode == OP_DELETE);
+    fc.host       = (flit.req.src == SRC_IO);
+    fc.io_write   = fc.host && (flit.req.opcode == OP_IO_WRITE);
+    fc.supported  = (fc.engine && (fc.read || fc.release_op || fc.probe || fc.atomic ||
+        fc.update || (flit.req.opcode == OP_PIN) || (flit.req.opcode == OP_UNPIN))) ||
+        (fc.host && (flit.req.opcode == OP_IO_READ || flit.req.opcode == OP_IO_WRITE));
+    return fc;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  flit_class_t b3_class;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) b3_class <= flit_class(1'b0, '0);
+    else b3_class <= flit_class(b2_valid, b2_flit);
+  end
+
   assign req         = b3_flit.req;
-  assign is_req      = b3_valid && (b3_flit.op == BOP_REQ);
-  assign is_scrub    = b3_valid && (b3_flit.op == BOP_SCRUB);
-  assign is_lead     = is_req && !b3_flit.follower;
-  assign from_engine = (req.src < SRC_W'(NUM_PORTS));
-  assign is_read     = (req.opcode == OP_READ_SHARED) || (req.opcode == OP_READ_UNIQUE) ||
-      (req.opcode == OP_UPGRADE);
-  assign is_release  = (req.opcode == OP_WRITE_BACK) || (req.opcode == OP_EVICT);
-  assign is_probe    = (req.opcode == OP_PROBE);
-  assign is_atomic   = (req.opcode == OP_ATOMIC);
-  assign is_update   = (req.opcode == OP_INSERT) || (req.opcode == OP_UPSERT_ADD) ||
-      (req.opcode == OP_DELETE);
+  assign is_req      = b3_class.req;
+  assign is_scrub    = b3_class.scrub;
+  assign is_lead     = b3_class.lead;
+  assign from_engine = b3_class.engine;
+  assign is_read     = b3_class.read;
+  assign is_release  = b3_class.release_op;
+  assign is_probe    = b3_class.probe;
+  assign is_atomic   = b3_class.atomic;
+  assign is_update   = b3_class.update;
   assign own_walk    = b3_flit.walk.hashing;
   assign alloc_step  = own_walk && (b3_flit.walk.step == STEP_ALLOC);
   assign line_op     = !is_probe && !is_atomic && !is_update;
-  assign from_host   = (req.src == SRC_IO);
-  assign is_io_write = from_host && (req.opcode == OP_IO_WRITE);
-
-  assign supported = (from_engine && (is_read || is_release || is_probe || is_atomic || is_update ||
-      pin_op)) || (from_host && (req.opcode == OP_IO_READ || req.opcode == OP_IO_WRITE));
+  assign from_host   = b3_class.host;
+  assign is_io_write = b3_class.io_write;
+  assign supported   = b3_class.supported;
 
   // ===========================================================================
   // Hash order
@@ -304,10 +364,18 @@ module iv_bank_decide
 
   assign order_port  = req.src[PORT_W-1:0];
   assign order_check = is_lead && from_engine && is_hash_op(req.opcode) && !own_walk;
-  always_comb begin
-    order_turn = 1'b0;
-    for (int p = 0; p < NUM_PORTS; p++) begin
-      if (order_port == PORT_W'(p)) order_turn = clear[p][req.id];
+
+  // The clear bit is read at B2, which keeps its decode off the decision. A
+  // clear bit stays set until its operation settles, so a bit read a cycle
+  // early only delays a flit whose operation was cleared in that cycle.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      order_turn <= 1'b0;
+    end else begin
+      order_turn <= 1'b0;
+      for (int p = 0; p < NUM_PORTS; p++) begin
+        if (b2_flit.req.src[PORT_W-1:0] == PORT_W'(p)) order_turn <= clear[p][b2_flit.req.id];
+      end
     end
   end
   assign order_late = order_check && !order_turn;
@@ -350,7 +418,7 @@ module iv_bank_decide
   // entry's victim line take an entry of their own.
   logic reuse;
 
-  assign reuse = b3_flit.token && (token_job.line == b3_flit.line);
+  assign reuse = b3_flit.token && token_same;
 
   // ===========================================================================
   // Coherence decision on the hit line
@@ -428,7 +496,7 @@ module iv_bank_decide
   ) u_victim (
       .clk           (clk),
       .cfg           (cfg),
-      .b2_src        (b2_src),
+      .b2_src        (b2_flit.req.src),
       .set           (set),
       .tag_row       (b3_tag_row),
       .tag_valid     (b3_tag_valid),
@@ -889,9 +957,9 @@ module iv_bank_decide
   logic is_tagfix;
   logic fix_now;
 
-  assign is_drain  = b3_valid && (b3_flit.op == BOP_DRAIN);
-  assign is_snpwr  = b3_valid && (b3_flit.op == BOP_SNPWR);
-  assign is_tagfix = b3_valid && (b3_flit.op == BOP_TAGFIX);
+  assign is_drain  = b3_class.drain;
+  assign is_snpwr  = b3_class.snpwr;
+  assign is_tagfix = b3_class.tagfix;
   assign fix_now   = is_tagfix && b3_tag_error[b3_flit.way[WAY_BITS-1:0]] &&
       !way_locked[b3_flit.way[WAY_BITS-1:0]];
 
@@ -960,7 +1028,9 @@ module iv_bank_decide
       .b4_plru_wrow  (b4_plru_wrow),
       .tag_we        (tag_we),
       .tag_set       (tag_set),
-      .tag_wrow      (tag_wrow)
+      .tag_wrow      (tag_wrow),
+      .tag_way       (tag_way),
+      .tag_fill      (tag_fill)
   );
 
   assign state_way_we = state_we && way_write;
@@ -1003,6 +1073,8 @@ module iv_bank_decide
       .launch_way        (launch_way),
       .own_walk          (own_walk),
       .park_line         (park_line),
+      .next_line         (b2_flit.line),
+      .park_line_next    (park_line_next),
       .park_req          (park_req),
       .park_walk         (park_walk),
       .pass_launch       (pass_launch),

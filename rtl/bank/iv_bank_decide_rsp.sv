@@ -43,6 +43,9 @@ module iv_bank_decide_rsp
     output logic           [       WAY_W-1:0] launch_way,
     input  logic                              own_walk,
     output logic           [ LINE_ADDR_W-1:0] park_line,
+    // the park line against the line of the flit behind
+    input  logic           [ LINE_ADDR_W-1:0] next_line,
+    output logic                              park_line_next,
     output iv_req_beat_t                      park_req,
     output walk_t                             park_walk,
     output logic                              pass_launch,
@@ -121,11 +124,13 @@ module iv_bank_decide_rsp
     park_walk.pin_ticketed = pin_turn_ticketed;
     park_walk.pin_ticket   = pin_turn_ticket;
     park_line              = b3_flit.line;
+    park_line_next         = (b3_flit.line == next_line);
     if (bucket_alloc && own_walk) begin
       park_req.line   = b3_flit.walk.other;
       park_walk.step  = STEP_LINK;
       park_walk.other = b3_flit.line;
       park_line       = b3_flit.walk.other;
+      park_line_next  = (b3_flit.walk.other == next_line);
     end
     if (yield) begin
       park_req.line         = b3_flit.walk.head;
@@ -135,6 +140,7 @@ module iv_bank_decide_rsp
       park_walk.rewrite     = 1'b0;
       park_walk.alloc_wait  = 1'b0;
       park_line             = b3_flit.walk.head;
+      park_line_next        = (b3_flit.walk.head == next_line);
     end
   end
 

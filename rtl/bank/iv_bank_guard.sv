@@ -21,8 +21,9 @@ module iv_bank_guard
     input  logic                   take_after,
     output logic                   room,
 
-    // the decide flit's line
-    input  logic [LINE_ADDR_W-1:0] query_line,
+    // the line of the flit behind the decide flit, which the guards are
+    // compared with a cycle ahead, and the decide flit's match
+    input  logic [LINE_ADDR_W-1:0] next_line,
     output logic                   hit,
     output logic [    GUARD_W-1:0] hit_slot,
 
@@ -90,11 +91,24 @@ module iv_bank_guard
   // ===========================================================================
   // Match
   // ===========================================================================
+  // Each guard's line is compared with the line of the flit behind and
+  // registered. A guard taken now holds the decide flit's line.
+  logic [GUARD_SLOTS-1:0] line_same;
+  logic                   take_line_next;
+
+  assign take_line_next = (take_line == next_line);
+
+  always_ff @(posedge clk) begin
+    for (int s = 0; s < GUARD_SLOTS; s++) begin
+      line_same[s] <= take_now[s] ? take_line_next : (line[s] == next_line);
+    end
+  end
+
   always_comb begin
     hit      = 1'b0;
     hit_slot = '0;
     for (int s = GUARD_SLOTS - 1; s >= 0; s--) begin
-      match[s] = active[s] && (line[s] == query_line);
+      match[s] = active[s] && line_same[s];
       if (match[s]) begin
         hit      = 1'b1;
         hit_slot = GUARD_W'(s);

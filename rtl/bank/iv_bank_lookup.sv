@@ -28,15 +28,21 @@ module iv_bank_lookup
     input logic                                   b3_tag_we,
     input logic [           $clog2(NUM_SETS)-1:0] b3_tag_set,
     input logic [ tag_row_w(NUM_WAYS, TAG_W)-1:0] b3_tag_wrow,
+    // the way the B3 tag write changes, and whether it writes the B3 flit's
+    // line there or empties it
+    input logic [            $clog2(NUM_WAYS)-1:0] b3_tag_way,
+    input logic                                   b3_tag_fill,
     input logic                                   b4_state_we,
     input logic [           $clog2(NUM_SETS)-1:0] b4_state_set,
     input logic     [NUM_WAYS*(STATE_CODE_W)-1:0] b4_state_wrow,
     input logic [                     PLRU_W-1:0] b4_plru_wrow,
 
-    // stage B2, for parking-space accounting and the class mask
+    // stage B2, for parking-space accounting and the decodes registered
+    // ahead of decide
+    output logic              b2_valid,
+    output bank_flit_t        b2_flit,
     output logic              b2_new,
     output logic [ SET_W-1:0] b2_flit_set,
-    output logic [ SRC_W-1:0] b2_src,
     output logic              b2_fill_read,
     output logic [MSHR_W-1:0] b2_fill_entry,
 
@@ -57,6 +63,7 @@ module iv_bank_lookup
 
   localparam int BANK_BITS = $clog2(NUM_BANKS);
   localparam int SET_BITS = $clog2(NUM_SETS);
+  localparam int WAY_BITS = $clog2(NUM_WAYS);
   localparam int TAG_E_W = tag_entry_w(TAG_W);
   localparam int TAG_ROW_W = tag_row_w(NUM_WAYS, TAG_W);
   localparam int ST_ROW_W = NUM_WAYS * STATE_CODE_W;
@@ -64,8 +71,6 @@ module iv_bank_lookup
   // ---------------------------------------------------------------------------
   // B1 to B2
   // ---------------------------------------------------------------------------
-  logic                       b2_valid;
-  bank_flit_t                 b2_flit;
   logic       [ ST_ROW_W-1:0] b2_state_raw;
   logic       [   PLRU_W-1:0] b2_plru_raw;
 
@@ -86,7 +91,6 @@ module iv_bank_lookup
 
   assign b2_new        = b2_valid && b2_flit.new_slot;
   assign b2_flit_set   = b2_flit.set;
-  assign b2_src        = b2_flit.req.src;
   assign b2_fill_read  = b2_valid && (b2_flit.op == BOP_DRAIN || b2_flit.op == BOP_SNPWR);
   assign b2_fill_entry = b2_flit.entry;
 
@@ -173,7 +177,11 @@ module iv_bank_lookup
   // Tag compare and parity
   // ---------------------------------------------------------------------------
   // The B3 tag write is known late in its cycle, so both candidate rows are
-  // checked in full and the bypass picks between the results.
+  // checked and the bypass picks between the results. The written row is the
+  // B3 row with one entry changed, and that entry holds the B3 flit's line or
+  // nothing, with good parity either way. So the other entries are checked
+  // from the B3 row register, and the written one needs only a compare of
+  // two flit lines.
   logic [   TAG_W-1:0] line_tag;
   logic [NUM_WAYS-1:0] early_valid;
   logic [NUM_WAYS-1:0] early_error;
@@ -190,11 +198,17 @@ module iv_bank_lookup
 
   assign line_tag = b2_flit.line[BANK_BITS+SET_BITS+:TAG_W];
 
+  // the B3 flit's line, as a written entry holds it
+  logic written_same;
+
+  assign written_same = (b3_flit.line[BANK_BITS+SET_BITS+:TAG_W] == line_tag);
+
   for (genvar w = 0; w < NUM_WAYS; w++) begin : g_tag
     logic [TAG_E_W-1:0] early_entry;
     logic [TAG_E_W-1:0] late_entry;
     logic               early_ok;
     logic               late_ok;
+    logic               late_written;
 
     assign early_entry    = early_row[w*TAG_E_W+:TAG_E_W];
     assign early_ok       = (^early_entry) == 1'b0;
@@ -202,11 +216,13 @@ module iv_bank_lookup
     assign early_valid[w] = early_ok && early_entry[TAG_W];
     assign early_match[w] = early_valid[w] && (early_entry[TAG_W-1:0] == line_tag);
 
-    assign late_entry     = b3_tag_wrow[w*TAG_E_W+:TAG_E_W];
+    assign late_entry     = b3_tag_row[w*TAG_E_W+:TAG_E_W];
     assign late_ok        = (^late_entry) == 1'b0;
-    assign late_error[w]  = !late_ok;
-    assign late_valid[w]  = late_ok && late_entry[TAG_W];
-    assign late_match[w]  = late_valid[w] && (late_entry[TAG_W-1:0] == line_tag);
+    assign late_written   = (b3_tag_way == WAY_BITS'(w));
+    assign late_error[w]  = !late_written && !late_ok;
+    assign late_valid[w]  = late_written ? b3_tag_fill : (late_ok && late_entry[TAG_W]);
+    assign late_match[w]  = late_written ? (b3_tag_fill && written_same) :
+        (late_ok && late_entry[TAG_W] && (late_entry[TAG_W-1:0] == line_tag));
   end
 
   always_comb begin

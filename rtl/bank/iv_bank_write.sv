@@ -54,6 +54,8 @@ module iv_bank_write
     output logic                                   tag_we,
     output logic [           $clog2(NUM_SETS)-1:0] tag_set,
     output logic [ tag_row_w(NUM_WAYS, TAG_W)-1:0] tag_wrow,
+    output logic [           $clog2(NUM_WAYS)-1:0] tag_way,
+    output logic                                   tag_fill,
 
     // state row write, merged in B4
     output logic                               b4_state_we,
@@ -172,10 +174,13 @@ module iv_bank_write
   assign tag_we  = is_drain || fix_now || sweep_drop;
   assign tag_set = set;
 
+  // the lookup's bypass takes the written way and entry apart from the row
+  assign tag_way  = sweep_drop ? hit_way[WAY_BITS-1:0] : flit_way[WAY_BITS-1:0];
+  assign tag_fill = is_drain && !sweep_drop;
+
   always_comb begin
     tag_wrow = tag_row;
-    if (sweep_drop) tag_wrow[hit_way[WAY_BITS-1:0]*TAG_E_W+:TAG_E_W] = '0;
-    else tag_wrow[flit_way[WAY_BITS-1:0]*TAG_E_W+:TAG_E_W] = tag_entry;
+    tag_wrow[tag_way*TAG_E_W+:TAG_E_W] = sweep_drop ? '0 : tag_entry;
   end
 
 endmodule

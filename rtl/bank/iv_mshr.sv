@@ -19,6 +19,7 @@ module iv_mshr
     input  bank_flit_t                     b3_flit,
     // set of the flit in B2, for the set checks of the next cycle
     input  logic           [    SET_W-1:0] b2_set,
+    input  logic           [LINE_ADDR_W-1:0] b2_line,
     output logic           [NUM_MSHRS-1:0] lock_match,
     output logic           [NUM_MSHRS-1:0] chain_match,
     output logic           [ NUM_WAYS-1:0] way_locked,
@@ -40,6 +41,7 @@ module iv_mshr
     output logic                           walk_lock,
     output logic                           token_done,
     output iv_snoop_job_t                  token_job,
+    output logic                           token_same,
     output iv_snoop_done_t                 token_outcome,
     output logic                           entry_poison,
     output logic                           pf_room,
@@ -49,6 +51,7 @@ module iv_mshr
     input  iv_req_beat_t                   park_req,
     input  walk_t                          park_walk,
     input  logic         [LINE_ADDR_W-1:0] park_line,
+    input  logic                           park_line_next,
 
     // new overflow bucket beats written into an entry's fill buffer
     input  logic                           image_we,
@@ -201,6 +204,8 @@ module iv_mshr
   logic           [  NUM_MSHRS-1:0] release_entry;
   logic                             wb_freed;
   logic           [   MAX_WAYS-1:0] wb_way_held;
+  logic           [  NUM_MSHRS-1:0] line_same;
+  logic           [  NUM_MSHRS-1:0] chain_same;
 
   // ===========================================================================
   // Lookups for the decide stage
@@ -213,6 +218,7 @@ module iv_mshr
       .rst_n          (rst_n),
       .b3_flit        (b3_flit),
       .b2_set         (b2_set),
+      .b2_line        (b2_line),
       .chain_line     (chain_line),
       .chain_match    (chain_match),
       .chain_valid    (chain_valid),
@@ -226,9 +232,14 @@ module iv_mshr
       .job_kind       (job_kind),
       .job_targets    (job_targets),
       .keep_line      (keep_line),
+      .keep_set       (keep_set),
+      .keep_entry     (pass_clear_entry),
+      .keep_line_in   (keep_line_in),
       .keep_valid     (keep_valid),
       .kind           (kind),
       .line           (line),
+      .line_same      (line_same),
+      .chain_same     (chain_same),
       .lock_match     (lock_match),
       .locked         (locked),
       .lock_walker    (lock_walker),
@@ -242,6 +253,7 @@ module iv_mshr
       .set            (set),
       .token_done     (token_done),
       .token_job      (token_job),
+      .token_same     (token_same),
       .token_outcome  (token_outcome),
       .valid          (valid),
       .victim_line    (victim_line),
@@ -278,8 +290,7 @@ module iv_mshr
   logic                 foreign_leave;
 
   for (genvar e = 0; e < NUM_MSHRS; e++) begin : g_foreign
-    assign list_foreign[e] = chain_valid[e] ? (chain_line[e] != b3_flit.line) :
-        (lock_walker[e] && line[e] != b3_flit.line);
+    assign list_foreign[e] = chain_valid[e] ? !chain_same[e] : (lock_walker[e] && !line_same[e]);
   end
 
   always_comb begin
@@ -303,8 +314,9 @@ module iv_mshr
       .b3_req(park_req),
       .b3_walk(park_walk),
       .b3_replay(b3_flit.replay),
-      .query_line(b3_flit.line),
       .b3_line(park_line),
+      .next_line(b2_line),
+      .b3_line_next(park_line_next),
       .b3_skip(b3_flit.walk.hashing),
       .b3_skip_all(b3_flit.walk.hashing && b3_flit.line == b3_flit.walk.head),
       // A walk does not wait for requests parked on its bucket for lack of an
@@ -546,7 +558,7 @@ module iv_mshr
       .busy          (wb_busy),
       .free_valid    (wb_free_valid),
       .free_index    (wb_free),
-      .query_line    (b3_flit.line),
+      .next_query_line(b2_line),
       .holds         (wb_holds),
       .move_we       (move_we),
       .move_index    (move_index),

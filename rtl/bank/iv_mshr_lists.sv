@@ -21,10 +21,12 @@ module iv_mshr_lists
     input  iv_req_beat_t                   b3_req,
     input  walk_t                          b3_walk,
     input  logic                           b3_replay,
-    // the flit's line, and the line it parks under (another for a walk that
+    // the line the flit parks under (another than its own for a walk that
     // parks to link a new bucket)
-    input  logic         [LINE_ADDR_W-1:0] query_line,
     input  logic         [LINE_ADDR_W-1:0] b3_line,
+    // the line of the flit behind, and the parked line against it
+    input  logic         [LINE_ADDR_W-1:0] next_line,
+    input  logic                           b3_line_next,
     // a walk does not wait for the requests parked on its own entry, nor for
     // any request parked on its head, which all came after it took the chain
     input  logic                           b3_skip,
@@ -133,6 +135,8 @@ module iv_mshr_lists
   logic      [ SLOT_DEPTH-1:0] slot_valid;
   logic      [ SLOT_DEPTH-1:0] slot_tail;
   logic      [LINE_ADDR_W-1:0] slot_line  [SLOT_DEPTH];
+  // slot_line against the decide flit's line
+  logic      [ SLOT_DEPTH-1:0] slot_same;
   list_id_t                    slot_list  [SLOT_DEPTH];
   slot_t                       slot_next  [SLOT_DEPTH];
   // older[i][j]: slot i arrived before slot j
@@ -191,7 +195,7 @@ module iv_mshr_lists
   // reads the bucket before it and never hands the bucket back to it, or it
   // would wait for its own turn.
   for (genvar i = 0; i < SLOT_DEPTH; i++) begin : g_match
-    assign same_line[i] = slot_valid[i] && (slot_line[i] == query_line);
+    assign same_line[i] = slot_valid[i] && slot_same[i];
     assign ahead[i]     = same_line[i] && (!b3_replay || older[i][own_slot]) &&
         !(b3_skip && slot_list[i] == b3_skip_list) && !b3_skip_all &&
         !(b3_skip_res && (slot_list[i].kind == LIST_RES ||
@@ -238,7 +242,7 @@ module iv_mshr_lists
   slot_t                      free_slot;
   slot_t                      push_slot;
   logic                       rb_write;
-  logic                       rb_restore;
+  logic                       rb_free_any;
   logic                       rb_store;
   logic      [SLOT_DEPTH-1:0] push_onehot;
   logic      [SLOT_DEPTH-1:0] new_onehot;
@@ -271,10 +275,12 @@ module iv_mshr_lists
   assign order_leave = do_pop && (cmd.from_list.kind == LIST_ORDER);
   assign push_slot   = cmd.new_slot ? free_slot : own_slot;
   assign rb_write    = cmd.valid && cmd.push_new;
-  // A replayed flit that parks again rewrites its slot, because its walk
-  // state may have moved on.
-  assign rb_restore  = cmd.valid && cmd.slot_valid_replay && (cmd.push || cmd.stay);
-  assign rb_store    = rb_write || rb_restore;
+  assign rb_free_any = !(&slot_valid[RB_SLOTS-1:0]);
+  // The replay RAM is written like the slot fields below, whether or not the
+  // flit parks, because the park is known too late for its write enable. A
+  // replayed flit rewrites its own slot, because its walk state may have
+  // moved on. A full buffer has no free slot to write.
+  assign rb_store    = cmd.valid && (cmd.slot_valid_replay || (cmd.new_slot && rb_free_any));
   assign own_tail    = slot_tail[own_slot] && !tail_hit[own_slot];
 
   // The slot that is the tail of the target list takes the new link a cycle
@@ -481,15 +487,23 @@ module iv_mshr_lists
   end
 
   // A replayed flit that parks again keeps its slot, and rewrites its line
-  // with the one it now parks under.
+  // with the one it now parks under. Each slot's line is compared with the
+  // line of the flit behind and registered, so the decide flit's line meets
+  // no compare. A line written now is compared as it is written.
   for (genvar i = 0; i < SLOT_DEPTH; i++) begin : g_line
     if (i < RB_SLOTS) begin : g_used
       always_ff @(posedge clk) begin
         if (new_onehot[i]) slot_line[i] <= b3_line;
         if (restore_onehot[i]) slot_line[i] <= b3_line;
       end
+
+      always_ff @(posedge clk) begin
+        slot_same[i] <= (new_onehot[i] || restore_onehot[i]) ? b3_line_next :
+            (slot_line[i] == next_line);
+      end
     end else begin : g_unused
       assign slot_line[i] = '0;
+      assign slot_same[i] = 1'b0;
     end
   end
 

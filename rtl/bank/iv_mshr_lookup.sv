@@ -16,6 +16,7 @@ module iv_mshr_lookup
     input  bank_flit_t                       b3_flit,
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic           [      SET_W-1:0] b2_set,
+    input  logic           [LINE_ADDR_W-1:0] b2_line,
     input  logic           [LINE_ADDR_W-1:0] chain_line     [NUM_MSHRS],
     output logic           [  NUM_MSHRS-1:0] chain_match,
     input  logic           [  NUM_MSHRS-1:0] chain_valid,
@@ -32,9 +33,18 @@ module iv_mshr_lookup
     input  iv_snoop_e                        job_kind       [NUM_MSHRS],
     input  logic           [  MAX_PORTS-1:0] job_targets    [NUM_MSHRS],
     input  logic           [LINE_ADDR_W-1:0] keep_line      [NUM_MSHRS],
+    input  logic                             keep_set,
+    // entries are carried at full width, small builds use fewer bits
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  logic           [     MSHR_W-1:0] keep_entry,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic           [LINE_ADDR_W-1:0] keep_line_in,
     input  logic           [  NUM_MSHRS-1:0] keep_valid,
     input  entry_kind_e                      kind           [NUM_MSHRS],
     input  logic           [LINE_ADDR_W-1:0] line           [NUM_MSHRS],
+    // each entry's line and chain line against the decide flit's line
+    output logic           [  NUM_MSHRS-1:0] line_same,
+    output logic           [  NUM_MSHRS-1:0] chain_same,
     output logic           [  NUM_MSHRS-1:0] lock_match,
     input  logic           [  NUM_MSHRS-1:0] locked,
     input  logic           [  NUM_MSHRS-1:0] lock_walker,
@@ -48,6 +58,7 @@ module iv_mshr_lookup
     input  logic           [      SET_W-1:0] set            [NUM_MSHRS],
     output logic                             token_done,
     output iv_snoop_job_t                    token_job,
+    output logic                             token_same,
     output iv_snoop_done_t                   token_outcome,
     input  logic           [  NUM_MSHRS-1:0] valid,
     input  logic           [LINE_ADDR_W-1:0] victim_line    [NUM_MSHRS],
@@ -105,6 +116,47 @@ module iv_mshr_lookup
     assign pass_set_hit[e] = pass_set_written[e] ? last_same_set : pass_set_early[e];
   end
 
+  // The lines are compared with the B2 flit's line and registered too, as
+  // the decide flit's line would otherwise fan out to every compare. A line
+  // written at the end of B2 is compared as it is written: the command's
+  // line, the entry's chain line, the victim line or the hash unit's kept
+  // line.
+  logic [NUM_MSHRS-1:0] victim_same;
+  logic [NUM_MSHRS-1:0] pass_same;
+  logic [NUM_MSHRS-1:0] keep_same;
+  logic                 cmd_line_next;
+  logic                 victim_line_next;
+  logic                 keep_line_next;
+
+  assign cmd_line_next    = (cmd.line == b2_line);
+  assign victim_line_next = (cmd.victim_line == b2_line);
+  assign keep_line_next   = (keep_line_in == b2_line);
+
+  always_ff @(posedge clk) begin
+    for (int e = 0; e < NUM_MSHRS; e++) begin
+      line_same[e]   <= (line[e] == b2_line);
+      victim_same[e] <= (victim_line[e] == b2_line);
+      chain_same[e]  <= (chain_line[e] == b2_line);
+      pass_same[e]   <= (pass_line[e] == b2_line);
+      keep_same[e]   <= (keep_line[e] == b2_line);
+      if (cmd.valid && cmd.alloc && (cmd.entry[ENTRY_BITS-1:0] == ENTRY_BITS'(e))) begin
+        line_same[e]   <= (cmd.own && cmd.kind == KIND_HASH) ? (chain_line[e] == b2_line) :
+            cmd_line_next;
+        victim_same[e] <= victim_line_next;
+      end
+      if (cmd.valid && cmd.alloc && cmd.kind == KIND_HASH && !cmd.own &&
+          (cmd.entry[ENTRY_BITS-1:0] == ENTRY_BITS'(e))) begin
+        chain_same[e] <= cmd_line_next;
+      end
+      if (cmd.valid && cmd.pass_lock && (cmd.pass_entry[ENTRY_BITS-1:0] == ENTRY_BITS'(e))) begin
+        pass_same[e] <= cmd_line_next;
+      end
+      if (keep_set && (keep_entry[ENTRY_BITS-1:0] == ENTRY_BITS'(e))) begin
+        keep_same[e] <= keep_line_next;
+      end
+    end
+  end
+
   for (genvar e = 0; e < NUM_MSHRS; e++) begin : g_holds
     assign holds_way[e] = locked[e] && kind[e] != KIND_HASH;
   end
@@ -123,13 +175,11 @@ module iv_mshr_lookup
 
   for (genvar e = 0; e < NUM_MSHRS; e++) begin : g_walk_side
     assign walk_side[e] = !(b3_flit.walk.hashing && b3_flit.walk.entry == MSHR_W'(e)) && (
-        ((chain_valid[e] || lock_walker[e]) && locked[e] && victim_valid[e] &&
-        victim_line[e] == b3_flit.line) ||
+        ((chain_valid[e] || lock_walker[e]) && locked[e] && victim_valid[e] && victim_same[e]) ||
         (chain_valid[e] && (
-        (locked[e] && kind[e] != KIND_HASH && line[e] == b3_flit.line &&
-        line[e] != chain_line[e]) ||
-        (pass_valid[e] && pass_line[e] == b3_flit.line && pass_line[e] != chain_line[e]) ||
-        (keep_valid[e] && keep_line[e] == b3_flit.line && keep_line[e] != chain_line[e]))));
+        (locked[e] && kind[e] != KIND_HASH && line_same[e] && !chain_same[e]) ||
+        (pass_valid[e] && pass_same[e] && !chain_same[e]) ||
+        (keep_valid[e] && keep_same[e] && !chain_same[e]))));
   end
 
   assign walk_lock = |walk_side;
@@ -141,11 +191,9 @@ module iv_mshr_lookup
     free_valid      = 1'b0;
     free_entry      = '0;
     for (int e = NUM_MSHRS - 1; e >= 0; e--) begin
-      lock_match[e] = (locked[e] && ((line[e] == b3_flit.line) ||
-          (victim_valid[e] && victim_line[e] == b3_flit.line))) ||
-          (pass_valid[e] && pass_line[e] == b3_flit.line);
-      chain_match[e] = (chain_valid[e] && chain_line[e] == b3_flit.line) ||
-          (keep_valid[e] && keep_line[e] == b3_flit.line);
+      lock_match[e] = (locked[e] && (line_same[e] || (victim_valid[e] && victim_same[e]))) ||
+          (pass_valid[e] && pass_same[e]);
+      chain_match[e] = (chain_valid[e] && chain_same[e]) || (keep_valid[e] && keep_same[e]);
       if ((holds_way[e] && set_hit[e]) || (pass_valid[e] && pass_set_hit[e])) begin
         way_owner_valid = 1'b1;
         way_owner       = MSHR_W'(e);
@@ -192,6 +240,7 @@ module iv_mshr_lookup
   assign token_done        = outcome_valid[query_entry];
   assign token_job.entry   = MSHR_W'(query_entry);
   assign token_job.line    = line[query_entry];
+  assign token_same        = line_same[query_entry];
   assign token_job.kind    = job_kind[query_entry];
   assign token_job.targets = job_targets[query_entry];
   assign token_outcome     = outcome[query_entry];

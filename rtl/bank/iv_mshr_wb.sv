@@ -26,8 +26,9 @@ module iv_mshr_wb
     output logic                   free_valid,
     output logic [       WB_W-1:0] free_index,
 
-    // line lookup for the write-back and re-fetch hazard
-    input  logic [LINE_ADDR_W-1:0] query_line,
+    // line lookup for the write-back and re-fetch hazard, against the line
+    // of the flit behind the decide flit a cycle ahead
+    input  logic [LINE_ADDR_W-1:0] next_query_line,
     output logic                   holds,
 
     // victim beats from the data array
@@ -109,6 +110,20 @@ module iv_mshr_wb
   // ---------------------------------------------------------------------------
   // Free slot and line lookup
   // ---------------------------------------------------------------------------
+  // Each line is compared with the next flit's line and registered, and a
+  // line written now is compared as it is written.
+  logic [WB_ENTRIES-1:0] line_same;
+  logic                  alloc_line_next;
+
+  assign alloc_line_next = (alloc_line == next_query_line);
+
+  always_ff @(posedge clk) begin
+    for (int i = 0; i < WB_ENTRIES; i++) begin
+      line_same[i] <= (alloc && alloc_index == WB_W'(i)) ? alloc_line_next :
+          (line[i] == next_query_line);
+    end
+  end
+
   always_comb begin
     free_valid = 1'b0;
     free_index = '0;
@@ -120,7 +135,7 @@ module iv_mshr_wb
       end
     end
     for (int i = 0; i < WB_ENTRIES; i++) begin
-      if (valid[i] && line[i] == query_line) holds = 1'b1;
+      if (valid[i] && line_same[i]) holds = 1'b1;
     end
   end
 

@@ -27,7 +27,8 @@ module iv_ras_inject
     input  logic [    NUM_WAYS-1:0]       tag_valid,
     output logic [tag_row_w(NUM_WAYS, TAG_W)-1:0] tag_flip,
 
-    // state entry write at decide
+    // state entry write at decide, and the flip of its row written a cycle
+    // later
     input  logic                             state_way_we,
     input  logic [     $clog2(NUM_WAYS)-1:0] state_way,
     output logic [NUM_WAYS*STATE_CODE_W-1:0] state_flip,
@@ -107,11 +108,27 @@ module iv_ras_inject
   // ===========================================================================
   // State: the pinned bit of the written entry, and its exclusive bit
   // ===========================================================================
+  // The way is known late at decide, so it is registered as it stands and
+  // decoded beside the row write.
+  logic                state_armed_q;
+  logic                state_double_q;
+  logic [WAY_BITS-1:0] state_way_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) state_armed_q <= 1'b0;
+    else state_armed_q <= armed && target == INJECT_STATE;
+  end
+
+  always_ff @(posedge clk) begin
+    state_double_q <= double_flip;
+    state_way_q    <= state_way;
+  end
+
   always_comb begin
     state_flip = '0;
-    if (armed && target == INJECT_STATE) begin
-      state_flip[state_way*STATE_CODE_W+STATE_BIT_PINNED]    = 1'b1;
-      state_flip[state_way*STATE_CODE_W+STATE_BIT_EXCLUSIVE] = double_flip;
+    if (state_armed_q) begin
+      state_flip[state_way_q*STATE_CODE_W+STATE_BIT_PINNED]    = 1'b1;
+      state_flip[state_way_q*STATE_CODE_W+STATE_BIT_EXCLUSIVE] = state_double_q;
     end
   end
 

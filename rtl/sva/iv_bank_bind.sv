@@ -53,6 +53,17 @@ bind iv_bank iv_bank_chk #(
                          !(u_mshr.cmd.alloc && u_mshr.cmd.entry == b3_flit.entry)),
     .outcome_line_live  (b3_valid && b3_hit && !u_decide.hit_double),
     .outcome_written    (u_decide.state_way_we && WAY_W'(u_decide.state_way) == b3_hit_way),
+    .class_in_step      (u_decide.is_req == (b3_valid && b3_flit.op == BOP_REQ) &&
+                         u_decide.is_lead == (b3_valid && b3_flit.op == BOP_REQ && !b3_flit.follower) &&
+                         u_decide.is_scrub == (b3_valid && b3_flit.op == BOP_SCRUB) &&
+                         u_decide.is_drain == (b3_valid && b3_flit.op == BOP_DRAIN) &&
+                         u_decide.is_snpwr == (b3_valid && b3_flit.op == BOP_SNPWR) &&
+                         u_decide.is_tagfix == (b3_valid && b3_flit.op == BOP_TAGFIX) &&
+                         u_decide.is_probe == (b3_flit.req.opcode == OP_PROBE) &&
+                         u_decide.is_update == (b3_flit.req.opcode == OP_INSERT ||
+                                                b3_flit.req.opcode == OP_UPSERT_ADD ||
+                                                b3_flit.req.opcode == OP_DELETE) &&
+                         u_decide.from_engine == (b3_flit.req.src < SRC_W'(NUM_PORTS))),
     .rsp_push           (rsp_push),
     .rsp_push_beat      (rsp_beat.beat),
     .rsp_push_last      (rsp_beat.last),

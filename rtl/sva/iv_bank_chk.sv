@@ -68,6 +68,9 @@ module iv_bank_chk
     input logic outcome_line_live,
     input logic outcome_written,
 
+    // the flit class registered ahead of decide, against the flit itself
+    input logic class_in_step,
+
     // response queue
     input logic                           rsp_push,
     input logic                           rsp_push_beat,
@@ -176,6 +179,10 @@ module iv_bank_chk
   assert property (@(posedge clk) disable iff (!active)
       outcome_taken && outcome_line_live |-> outcome_written)
   else $error("job outcome taken on a pass that does not write the line state");
+
+  a_class_in_step :
+  assert property (@(posedge clk) disable iff (!active) class_in_step)
+  else $error("decide's registered flit class differs from its flit");
 
   // ---------------------------------------------------------------------------
   // Response queue

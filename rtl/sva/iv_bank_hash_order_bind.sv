@@ -9,6 +9,7 @@ bind iv_bank iv_bank_hash_order_chk #(
     .rst_n        (rst_n),
     .order_check  (u_decide.order_check),
     .order_turn   (u_decide.order_turn),
+    .port_clear   (xbar.clear[b3_flit.req.src[PORT_W-1:0]][b3_flit.req.id]),
     .order_wait   (u_decide.order_wait),
     .guard_take   (u_decide.guard_take),
     .guard_wait   (u_decide.guard_wait),

@@ -14,6 +14,8 @@ module iv_bank_hash_order_chk
     // stage B3
     input logic              order_check,
     input logic              order_turn,
+    // the flit's clear bit as its port shows it now
+    input logic              port_clear,
     input logic              order_wait,
     input logic              guard_take,
     input logic              guard_wait,
@@ -56,7 +58,12 @@ module iv_bank_hash_order_chk
   a_effect_in_turn :
   assert property (@(posedge clk) disable iff (!active)
       order_check && (cmd.alloc || cmd.pass_lock || pass_launch || responds || settle_valid) |->
-      order_turn || guard_take);
+      port_clear || guard_take);
+
+  // the turn is read a cycle early, and is never set once the port has
+  // taken the clear bit back
+  a_turn_still_clear :
+  assert property (@(posedge clk) disable iff (!active) order_check && order_turn |-> port_clear);
 
   a_guard_reads_only :
   assert property (@(posedge clk) disable iff (!active)

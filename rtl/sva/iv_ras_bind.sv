@@ -40,6 +40,6 @@ bind iv_bank iv_ras_chk #(
     .state_we        (state_way_we),
     .data_we         (array_write),
     .tag_flipped     (tag_flip != '0),
-    .state_flipped   (state_flip != '0),
+    .state_flipped   (u_inject.armed && u_inject.target == INJECT_STATE),
     .data_flipped    (data_flip != '0)
 );
