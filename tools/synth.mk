@@ -245,6 +245,8 @@ PNR_FLOW := $(MAKE) --no-print-directory -C $(PNR_DIR) -f $(FLOW_HOME)/Makefile 
 SYN_KEEP_layout   := iv_bank
 SYN_EXPECT_layout  = $(patsubst -GNUM_BANKS=%,iv_bank*=%,$(filter -GNUM_BANKS=%,$(PARAMS_layout)))
 
+synth-layout: SYN_EXTRA = keep_mode=in_place
+
 synth-layout:
 	$(call syn_run,$(TOP)-layout,$(TOP),$(call syn_gparams,$(PARAMS_layout)),$(RTL_LIST),$(SYN_DIR)/layout,$(SYN_KEEP_layout))
 	$(SYN_CHECK) $(SYN_DIR)/layout/netlist.v $(TOP) "$(SYN_LIBS)" "$(SYN_EXPECT_layout)" \

@@ -3,13 +3,14 @@
 # -----------------------------------------------------------------------------
 
 # Words are name=value: top, params, sources (files and .f lists), defines,
-# blackboxes, keep, cache, libs, lefs, sdc, netlist, stages, effort, threads,
+# blackboxes, keep, keep_mode, cache, libs, lefs, sdc, netlist, stages, effort, threads,
 # paths.
 array set option {
   params     {}
   defines    {}
   blackboxes {}
   keep       {}
+  keep_mode  ports
   cache      {}
   lefs       {}
   stages     {}
@@ -94,10 +95,17 @@ foreach box $option(blackboxes) {
 # reference names its boxes.
 lappend read_args -boxes_by_parameters
 
-# Kept modules are built once per parameter set, with the ports of the text,
-# and are timed in place with their cells.
+# Kept modules keep the ports of the text. Under keep_mode=in_place each is
+# built where it stands, with the times of the whole design. Under ports
+# each is built once alone by its own estimate, which met the clock in the
+# banks while the estimate of the whole missed it on the same paths, whose
+# wires are longer on the whole die. The full-size build stays with ports:
+# in place it ran out of memory.
 if {$option(keep) ne ""} {
-  set_keep_hierarchy -ports {*}$option(keep)
+  if {$option(keep_mode) ni {ports in_place}} {
+    error "synth.tcl: keep_mode must be ports or in_place"
+  }
+  set_keep_hierarchy -$option(keep_mode) {*}$option(keep)
 }
 
 # A run that was ended takes the modules it had built from the cache.
