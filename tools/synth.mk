@@ -156,6 +156,12 @@ SYN_CHECK          := python3 tools/syn/netlist_check.py
 
 synth: SYN_EXTRA = cache=$(SYN_DIR)/default/cache
 
+# With eight threads the full-size build was ended by the out-of-memory
+# killer at 24.3 GB on a 24 GB machine, and four threads peaked at 21.2 GB.
+# SYN_THREADS on the command line still counts.
+SYN_FULL_THREADS ?= 4
+synth: SYN_THREADS = $(SYN_FULL_THREADS)
+
 synth:
 	$(call syn_run,$(TOP)-default,$(TOP),$(call syn_gparams,$(PARAMS_default)),$(RTL_LIST),$(SYN_DIR)/default,$(SYN_KEEP_default))
 	$(SYN_CHECK) $(SYN_DIR)/default/netlist.v $(TOP) "$(SYN_LIBS)" "$(SYN_EXPECT_default)" \
