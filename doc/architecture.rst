@@ -236,7 +236,10 @@ holds its port's younger operations until its last bucket is read. The clear mas
 AND-OR term per request ID over the age matrix's row of older operations, so it fits one cycle.
 
 At decide, a hash operation that has not yet taken a HASH entry and is not clear parks on the
-bank's order list before it takes any lock, entry, fill or recall. The list is a set: every
+bank's order list before it takes any lock, entry, fill or recall. The bank reads the clear bit
+at B2, a cycle before decide. A clear bit stays set until its operation settles, and an
+operation settles only after decide, so a bit read a cycle early is never stale. A flit whose
+operation is cleared in that very cycle counts as not clear on that pass. The list is a set: every
 waiter records its port and ID and is launched once its clear bit is set, whatever the other
 waiters wait for. An operation stays clear until it is settled, so a waiter never parks there
 twice, and its later bucket passes are not checked. Every wait is for an older operation of
@@ -355,7 +358,9 @@ The stages are listed below.
    * - B2
      - tag compare, parity check, state bypass and SECDED check, lock check against the
        transaction table,
-       parked requests and older stages, set compares of the transaction table for B3
+       parked requests and older stages, set and line compares of the transaction table,
+       replay buffer, guards and write-back buffer for B3, the flit's class and its port's
+       clear bit for B3
    * - B3
      - per-opcode decision, directory decision, transaction allocation, victim choice, new
        state row, commit of responses to ports, data read issue
@@ -376,7 +381,16 @@ Write-backs and host writes park as two flits. The B2 lock check matches the lin
 requests too, whatever they wait for, and a match parks behind them. A younger request to a line
 therefore never passes an older one. The list that a flit parks on is known late in B3, so its
 slot is linked behind the list's tail a cycle later from registers. The pop of a list's head
-and the fetch of a pair's second flit read a link still pending through a bypass.
+and the fetch of a pair's second flit read a link still pending through a bypass. For the same
+reason the flit is written into the buffer's RAM whether or not it parks: a new flit into the
+free slot and a replayed flit into its own, which a flit that leaves frees.
+
+The line compares of B3 are made a cycle early. Each stored line (the parked requests' lines,
+the transaction entries' lines, victim, chain, pass and kept lines, the guards' lines and the
+write-back buffer's lines) is compared at B2 with the line of the flit that decides next, and
+the result is registered. A line written at the end of that cycle is compared as it is
+written, so the registered flag always equals the compare of the stored line with the B3
+flit's line.
 
 5 Transactions and Locks
 ========================

@@ -151,9 +151,10 @@ error responses, held transfers and per-master statistics.
 
 The results below were measured by the make target named in each row, on the performance build
 (16 ports, 8 banks, 16 ways, 16 entries, 32 sets) unless stated. The RTL of this revision is
-that of commit e8174ca and its layout settings those of commit 15c8a6b, and later commits change
-only documents and test lists, so the synthesis, layout and gate-level rows of those commits
-describe this revision.
+that of commit 692a4c6, its synthesis settings those of commit d7bdfde and its layout settings
+those of commit 15c8a6b, and later commits change only documents, so the synthesis, layout and
+gate-level rows of commit d7bdfde describe this revision. The simulation rows were measured on
+the RTL of commit 692a4c6 with `make test`'s list run alone (`dv/run_top.py --list ci`).
 
 | Result                                          | Make target     | Measured                 | Required                 |
 |-------------------------------------------------|-----------------|--------------------------|--------------------------|
@@ -164,19 +165,19 @@ describe this revision.
 | Streaming, prefetcher on and off                | `make test`     | 95.9% and 99.7%          | at least 90%             |
 | Misses outstanding at once (default build)      | `make test`     | 128                      | 128                      |
 | Worst read or probe of a pinned line, saturated | `make test`     | 69 cycles at 2.86 probes per cycle | at most 160 cycles |
-| The same two with one line of every bank held in E by an L1 | `make test` | 3.21 probes per cycle; worst pinned access 68 cycles at 2.84 probes per cycle | 3.0 per cycle, at most 160 cycles |
+| The same two with one line of every bank held in E by an L1 | `make test` | 3.21 probes per cycle; worst pinned access 72 cycles at 2.81 probes per cycle | 3.0 per cycle, at most 160 cycles |
 | Probe throughput with a line in E in every set of every bank | `make test` | 3.21 probes per cycle | at least 3.0 per cycle |
-| Section 16 load on the default build (memory latency 20, 1,024 keys in 512 heads, 1,500 cycles after 300 of warm-up) | `make test` | chain limit 4: 3.75 probes per cycle, and with 32 pinned heads 3.27 with a worst pinned access of 115 cycles; ports holding one line of each of sets 0 to 31 of every bank in E: 3.75, and 3.27 with a worst of 95 cycles; chain limit 1 with pinned heads, eight rounds: seed 2 a pinned ReadShared of 187 cycles in round 6 (3.27 to 3.55 probes per cycle), seed 23 2.927 probes per cycle in round 1 (worst access 129 cycles); port 0 holding one line of every bank in E, eight rounds: seed 7 3.10 to 3.48 with a worst of 126 cycles, seed 24 a pinned ReadShared of 187 cycles in round 6. Seeds 2, 23 and 24 are known issues; seeds 23 and 24 run in `make test-full` only | at least 3.0 per cycle, at most 160 cycles |
-| Flagged-Probe throughput, every hit unpinned    | `make test`     | 0.230 flagged Probes per cycle (0.405 requests per cycle with the UNPINs); default build, two requests waiting per port: 0.249 to 0.251 over seeds 231 to 233 (known issues) | at least 0.333, the figure stated before the hash turn |
+| Section 16 load on the default build (memory latency 20, 1,024 keys in 512 heads, 1,500 cycles after 300 of warm-up) | `make test` | chain limit 4: 3.75 probes per cycle, and with 32 pinned heads 3.26 with a worst pinned access of 119 cycles; ports holding one line of each of sets 0 to 31 of every bank in E: 3.75, and 3.27 with a worst of 95 cycles; chain limit 1 with pinned heads, eight rounds: seed 2 a pinned ReadShared of 187 cycles in round 6 (3.27 to 3.55 probes per cycle); port 0 holding one line of every bank in E, eight rounds: seed 7 3.10 to 3.48 with a worst of 126 cycles. Seeds 23 and 24 run in `make test-full` only and were not run on this RTL; on commit e8174ca seed 23 gave 2.927 probes per cycle in round 1 (worst access 129 cycles) and seed 24 a pinned ReadShared of 187 cycles in round 6. Seeds 2, 23 and 24 are known issues | at least 3.0 per cycle, at most 160 cycles |
+| Flagged-Probe throughput, every hit unpinned    | `make test`     | 0.225 flagged Probes per cycle; default build, two requests waiting per port: 0.253 on seed 231 (known issues; seeds 232 and 233 were not run on this RTL) | at least 0.333, the figure stated before the hash turn |
 | PIN and UNPIN throughput, one PIN in four missing | `make test`   | 0.437 PINs and UNPINs per cycle | none set |
-| UpsertAdd throughput, single-bucket chains      | `make test`     | 0.206 UpsertAdds per cycle; default build, two requests waiting per port: 0.206 to 0.227 over seeds 231 to 233 (known issues) | at least 0.305, the figure stated before the hash turn |
+| UpsertAdd throughput, single-bucket chains      | `make test`     | 0.206 UpsertAdds per cycle; default build, two requests waiting per port: 0.222 on seed 231 (known issues; seeds 232 and 233 were not run on this RTL) | at least 0.305, the figure stated before the hash turn |
 | Line and branch coverage, CI list               | `make coverage-ci` | 99.51% of lines (4480 of 4502) and 98.42% of branches (1748 of 1776), run by `.ci/run` on commit 76e21e8: the CI list's jobs of the small and waywait builds under Verilator (245 jobs), with the cover points of the CI list's simulator jobs merged, 24 cover points and none with a missed bin beyond the two bins that the test plan excludes (section 6.3) | 90% each |
 | Line and branch coverage, main list             | `make coverage` | commit 8edf83e: 99.52% of lines (4119 of 4139) and 98.76% of branches (1596 of 1616) from 410 main-list jobs under Verilator on the small, mid and layout builds (`COVERAGE_BUILDS="small mid layout"`; the 29 jobs of the other builds run in the simulator only); with the cover points of that revision's `make test-full` run merged, 24 cover points and none with a missed bin; 3,621 s at three jobs per build | 90% each |
 | Deliberate faults caught                        | `make mutants`  | 119 rows, run by `.ci/run` on commit 76e21e8 at 4 jobs: 113 caught, 4 proved equivalent with eqy (3 at reduced sizes), 2 waived with reasons, none survived, no build error and no line gone | at most 2 waived |
 | Crossbar order and arbitration bound, unit proof | `make formal-ci`, `make formal` | complete by k-induction: acceptance order, first beat within 5, 6 and 11 ready cycles at one message, two beat and two message credits | complete proof |
 | Line-lock exclusivity and lock hold, unit proof | `make formal-ci` | complete by k-induction at 4 entries and 8 ways | complete proof |
 | Pin count underflow, unit proof                 | `make formal-ci` | complete by k-induction at depth 8, with 2 ports, 4 ways, 4 entries and 2-bit counts; 196 s on a shared machine | complete proof |
-| Every proof of `make formal`                   | `make formal`   | on the RTL of commit e8174ca: the crossbar, transaction-table and pin-table proofs and their covers all passed, and the planted broken lock variant fails as it must; about 3 min beside the layout run | complete proofs |
+| Every proof of `make formal`                   | `make formal`   | on the RTL of commit 692a4c6: the crossbar, transaction-table and pin-table proofs and their covers all passed, and the planted broken lock variant fails as it must; about 3 min beside the layout run | complete proofs |
 | Protocol and pipeline models                   | `make model`    | on commit b3c1799, whose models and their inputs are unchanged since: the one-line protocol model (9,732,698 states, 127 s), the two-line model (4,567,676 states, 70 s) and the pipeline model (293,216 states, 21 s) pass, and the three planted-fault variants each give their counterexample; 7 min 37 s beside `make test-full` | no invariant or liveness failure |
 | Overflow allocation order, unit proof           | `make formal-alloc` | proved by induction at 4 entries | complete proof |
 | Split of the decide stage and transaction table | `make formal-refactor` | 8,257 and 8,875 matches, all proved, at the small build's sizes | complete proof |
@@ -186,14 +187,14 @@ describe this revision.
 | Memory unit, prefetcher stream update           | `make synth-unit` | +5 ps by the layout estimate, +63.7 ps with ideal clocks | 2.5 ns |
 | Bank ports with logic on both sides, layout build with the banks kept | `make synth-ports` | on the RTL of commit f254a4a: 0 of 8,290 bank pins (801 in fourteen buses before the port registers); layout estimate -31 ps, on three two-cell paths from a register to a bank port (the prefetch offer into a bank, a bank's response beat and request ready toward the crossbar, -19.8 to -22.4 ps); -308.1 ps with ideal clocks, from a bank's lookup valid to the replay-list RAM write enables (36 cells); 325 s at a 6.6 GB peak | none, 2.5 ns |
 | Worst registers by ideal clocks, layout build   | `make synth-worst` | commit 8edf83e, banks kept, no wire estimate: worst +240.3 ps (41 cells, fan-out 51, the same with wide nets buffered), from a write-back buffer valid of bank 1 to its replay-list RAM write enables, no path over the period; 418 s at a 3.2 GB peak on a loaded machine | 2.5 ns |
-| Full-size synthesis, default build              | `make synth`    | commit e8174ca, banks kept: 3,193,470 cells, 661,735 registers, 558 macros, 1,418,999 um2; -203 ps by the layout estimate (a bank's lookup flit into its replay-list links, the path family of earlier runs), -617.5 ps with ideal clocks (a bank's lookup flit into the replay-list RAM write enables, 46 cells); 1,056 s with four threads, the machine otherwise idle, 21.2 GB peak. Commit 3e9b04c gave 2,968,771 cells, -173 ps and -605.2 ps (then the APB address into the register unit's read data), and commit 9487a83 gave 2,569,807 cells and -81 ps | 2.5 ns clock |
-| Layout build synthesis                          | `make synth-layout` | commit e8174ca: 723,438 cells, 170,606 registers, 184 macros, 139,513 um2 with the two banks kept; missed by the layout estimate by 163 ps, whose latest path runs from a bank's request-table kind into a replay-list tail flag; -367.3 ps with ideal clocks (a bank's B4 way select into the replay-list RAM write enables, 42 cells); about 6 min with four threads. Commit 3e9b04c met the estimate with 26 ps to spare and -297.9 ps with ideal clocks. The routed layout below meets setup | 2.5 ns clock |
-| Layout build, routed and timed                  | `make pnr-flow` | RTL of commit e8174ca, settings of commit 15c8a6b: every one of 917,822 signal nets routed, 0 DRC violations, no net over its slew, capacitance or fanout limit; setup +207.58 ps (WC) and +1,001.33 ps (BC), hold +29.52 ps (WC) and +12.97 ps (BC), no failing endpoint; 945,048 cells and 184 macros at 44.8% of a 353,574 um2 core, 90,708 hold buffers; 726 s of stage time (689 s wall with four threads, run alone after a first attempt was stopped by the machine's memory limit while the CI ran beside it), 10.6 GB peak | 2.5 ns, both corners |
-| Routed layout netlist equal to the RTL          | `make pnr-equiv-units` | not run on the layouts of commits 8a8ea9c, 3e9b04c and e8174ca; on commit 7b36a8f every job was accepted but ended without an answer (exit 2) within 900 to 1,200 s, see Known issues | proved, exit 0 |
-| Full lists                                      | `make test-full` | not run on the RTL of commit e8174ca. Of the main list, 31 jobs ran on it (the section 16 load on the default build, the pinned-latency and probe-rate tests of the performance build, and the port-order stress, waiter and order-case tests on the small and default builds): 28 passed and the three known pinned seeds failed as listed; the nine rate-floor jobs failed as listed. The CI list is in the CI row | none set |
+| Full-size synthesis, default build              | `make synth`    | commit d7bdfde, banks built once alone: 3,180,208 cells, 662,727 registers, 558 macros, 1,417,660 um2; -175 ps by the layout estimate (a bank's state-row bypass select into a replay-list link, the path family of earlier runs), -447.8 ps with ideal clocks (the same select into a replay-list tail flag, 59 cells). Plain `make synth` with eight threads was ended by the out-of-memory killer after 21 min 54 s at a 24.3 GB peak; the run then resumed from its build cache with four threads, 6 min 36 s at a 13.1 GB peak. With the banks built in place the run was ended by the memory limit at 23.9 GB after 20 min 21 s. Commit e8174ca gave -203 ps and -617.5 ps, commit 3e9b04c -173 ps and commit 9487a83 -81 ps | 2.5 ns clock |
+| Layout build synthesis                          | `make synth-layout` | commit d7bdfde: 727,119 cells, 171,032 registers, 184 macros, 140,340 um2 with the two banks kept and built in place; the layout estimate met with 8 ps to spare, whose latest path runs in bank 0 from the B2 flit into a state row register of B3; -325.9 ps with ideal clocks (a bank's B4 way select into a write-back buffer dirty flag, 43 cells); about 4.5 min with eight threads inside plain `make pnr`, 7 min 18 s with four threads at an 8.0 GB peak. Commit e8174ca missed the estimate by 163 ps with the banks built once alone, and commit 3e9b04c met it with 26 ps to spare | 2.5 ns clock |
+| Layout build, routed and timed                  | `make pnr`      | plain `make pnr` from a clean clone of commit d7bdfde, layout settings of commit 15c8a6b: every one of 918,615 signal nets routed, 0 DRC violations, no net over its slew, capacitance or fanout limit; setup +240.84 ps (WC) and +1,038.70 ps (BC), hold +38.21 ps (WC) and +15.09 ps (BC), no failing endpoint; 948,998 cells and 184 macros at 44.6% of a 355,568 um2 core, 100,907 hold buffers; 22 min 51 s for the whole target (synthesis, then 1,102 s of layout flow with eight cores), 10.3 GB peak, with the gate-level runs beside it | 2.5 ns, both corners |
+| Routed layout netlist equal to the RTL          | `make pnr-equiv-units` | not run on the layouts of commits 8a8ea9c, 3e9b04c, e8174ca and d7bdfde; on commit 7b36a8f every job was accepted but ended without an answer (exit 2) within 900 to 1,200 s, see Known issues | proved, exit 0 |
+| Full lists                                      | `make test-full` | not run on the RTL of commits e8174ca and 692a4c6. Of the main list, on commit e8174ca, 31 jobs ran on it (the section 16 load on the default build, the pinned-latency and probe-rate tests of the performance build, and the port-order stress, waiter and order-case tests on the small and default builds): 28 passed and the three known pinned seeds failed as listed; the nine rate-floor jobs failed as listed. The CI list is in the CI row | none set |
 | Unit synthesis, every run of the unit list      | `make synth-units` | last full run, before the bank timing changes and the prefetcher fix: all 20 runs met 2.5 ns by the layout estimate, and by ideal clocks all but the three bank builds and the memory unit, whose later runs are given above; 1,117 s at two threads, no run above 2.9 GB | 2.5 ns |
-| Gate-level reset from unknown values, layout netlist | `make gate-reset` | commit e8174ca: all 17 control outputs known for 256 cycles after an 8-cycle reset, first credit 37 cycles after release (at most 48); the test fails on a netlist copy whose `irq` register holds through reset (`make gate-reset-fault`) | every control output known after reset |
-| Gate-level top-level test, layout netlist       | `make gate-top` | commit e8174ca: `FirstCredit` passed without the assertion checkers, 405 s on a loaded machine | passes |
+| Gate-level reset from unknown values, layout netlist | `make gate-reset` | commit d7bdfde: all 17 control outputs known for 256 cycles after an 8-cycle reset, first credit 37 cycles after release (at most 48); the test fails on a netlist copy whose `irq` register holds through reset (`make gate-reset-fault`) | every control output known after reset |
+| Gate-level top-level test, layout netlist       | `make gate-top` | commit d7bdfde: `FirstCredit` passed without the assertion checkers, 231 s beside the layout run | passes |
 | CI run time                                     | `.ci/run`       | 16 min 47 s for 679 checks, all passed (lint with the format check, elaboration, 279 top-level jobs with 14 known issues, the unit benches and model self-tests, the CI proofs, coverage of the CI list under Verilator with 99.51% of lines and 98.42% of branches and 24 cover points none missed, and the 119 rows of the fault table: 113 caught, 4 proved equivalent, 2 waived, none survived) on a clean clone of commit 76e21e8 with an empty HOME, package install included, with nothing else running on the 8-core machine. Commit ad7479b took 20 min 17 s for 673 checks, and commit 4cd9c44 26 min 30 s; the causes of the differences were not looked into | about half an hour, at most 45 minutes |
 
 ## Known issues
@@ -230,11 +231,12 @@ describe this revision.
   24 in `make test-full`): `PinnedLoadLimit1`
   seed 2, a pinned ReadShared took 187 cycles in round 6, and seed 23, 2.927 probes per cycle
   in round 1; `PinnedLoadHeldBanks` seed 24, a pinned ReadShared took 187 cycles in round 6.
+  Seeds 23 and 24 were measured on commit e8174ca and not run on the current RTL.
   The other seeds and variants of the section 16 load pass (figures in the table above). The
   slow reads wait for an order waiter of a pinned head whose port clears it late; where that
   time goes was not traced further. These are listed after the attempts of this revision
   (design review, case H-7).
-- Flagged Probes and UpsertAdds run below the floors stated before the hash turn (0.230 and
+- Flagged Probes and UpsertAdds run below the floors stated before the hash turn (0.225 and
   0.206 per cycle on the performance build against 0.333 and 0.305, figures in the table above),
   because with every port sending them each bank nearly always holds another port's pin or
   update operation that is not yet sampled, so most of them are risky and hold their port's
@@ -278,22 +280,22 @@ describe this revision.
   small build), and a walk that waits for its allocation turn keeps its chain lock. While one
   insert or upsert of a bank is held, every later one of the bank waits behind it, of any
   table, so mixed-table insert traffic waits longer than its own table needs.
-- Full-size synthesis (`make synth`, commit e8174ca) misses 2.5 ns by 203 ps by its layout
-  estimate, against 173 ps on commit 3e9b04c and 81 ps on commit 9487a83. The estimate's latest
-  path runs in bank 2 from the lookup stage's flit into a link of the replay list, the
-  deep-path family below. By reading, the line guards add to that path, because a not-clear
-  Probe's guard test joins the decide stage's wait terms ahead of the list command. Its other
-  misses are two-cell paths from a register to a bank port (up to 32.5 ps) and one path of 51
-  cells into the replay list's links (18.7 ps). The netlist grew by 224,699 cells (7.6%) over
-  commit 3e9b04c; the guard slots and their clear-bit compares are the main RTL addition, but the
-  growth was not broken down by unit. By ideal clocks the
-  worst endpoints are the replay-list RAM write enables of bank 0, loaded from the lookup flit
-  (-617.5 ps, 46 cells); the APB address path of earlier runs is no longer among the worst. The
-  run needs about 21 GB of memory and the whole machine, so it was made once on this revision.
-  The requirement that `make synth` meet 2.5 ns by the layout estimate is not met, and the miss
-  is larger than the 81 ps listed before. Writing the replay RAM without waiting for the park
-  decision and deciding the list command a cycle later are the next steps on this path; neither
-  was tried.
+- Full-size synthesis (`make synth`, commit d7bdfde) misses 2.5 ns by 175 ps by its layout
+  estimate (203 ps on commit e8174ca, 173 ps on commit 3e9b04c, 81 ps on commit 9487a83). The
+  estimate's latest path runs in bank 1 from the B3 state-row bypass select into a link of the
+  replay list, the decide stage's path family that also leads the ideal-clock list (-447.8 ps,
+  59 cells, into a replay-list tail flag). Its other misses are two-cell paths from a register
+  to a bank port (up to 41.3 ps), the APB address into the register unit's read data (17.2 ps)
+  and two decide paths into the replay-list links (36.3 and 8.1 ps). This work wrote the replay
+  RAM without waiting for the park decision, read the clear bit and the flit's class at B2,
+  compared every stored line a cycle ahead and took the B3 tag write apart in the lookup. That
+  removed the RAM write-enable paths (-617.5 ps before) and shortened the ideal-clock worst by
+  170 ps, but the estimate moved by only 28 ps. The layout build met its clock once its banks
+  were built in place (above). The full-size build in place was ended by the machine's memory
+  limit at 23.9 GB, so its banks are still built once alone, each by its own estimate. The
+  requirement that `make synth` meet 2.5 ns by the layout estimate is not met, and `make synth`
+  fails on it. Building the banks in place on a machine with more memory, or deciding the list
+  command a cycle later, are the next steps; neither was tried.
 - The port registers add one cycle to every read and write-back sent to the memory masters,
   and hit latency is unchanged. With the prefetcher on, streaming fell from 99.1% to 95.9% of
   the two ports' bandwidth, because 770 prefetch reads now reach memory in the test's 3,000
@@ -332,20 +334,21 @@ describe this revision.
   ideal-clock timing gives -308.1 ps on a path into the same enables from the lookup valid. The
   cause of the difference between the two timers was not traced (on commit 7b36a8f they
   differed in the same way on the overflow restart, +335.8 ps against -438.5 ps). Routed, every
-  path of the layout build meets setup at WC by at least +223.06 ps. The full-size netlist was
+  path of the layout build of commit d7bdfde meets setup at WC by at least +240.84 ps. The full-size netlist was
   not timed by the open timer.
-- The layout synthesis misses 2.5 ns by its layout estimate on commit e8174ca (-163 ps; +26 ps
-  on commit 3e9b04c), on the decide stage's path into the replay lists that the line guards
-  lengthen. The estimate moves by a hundred picoseconds or more between runs of nearly the same
-  RTL: an intermediate revision of the guards gave -65 ps, and a trial that moved the guard
-  compare a stage earlier gave -268 ps, so that trial was not kept. `make pnr` therefore stops
-  after synthesis on this revision. The layout figures come from `make synth-layout` and then
-  `make pnr-flow`, the two steps of `make pnr`, run one after the other. The layout routes every
-  net with no DRC violation and meets setup and hold at both corners, with +12.97 ps of hold at
-  BC on an input path into the memory unit's read data, so the hold margin at BC is small and
-  depends on placement. From the clock tree on, the output
-  delays count from the same leaf of the clock tree as the input delays. The reset paths are
-  timed from the clock tree on.
+- The layout synthesis meets 2.5 ns by its layout estimate with only 8 ps to spare, and the
+  estimate of the whole design moves by a hundred picoseconds or more between builds of nearly
+  the same RTL. With the banks built once alone, the builds of this work's RTL steps gave -25 to
+  -235 ps, and commit e8174ca -163 ps, while each bank met the clock by its own estimate. The
+  layout build now builds its banks in place, with the times of the whole design. Built that
+  way, the RTL of commit 692a4c6 met it by 8 ps, and a trial with only its replay RAM and
+  clear-bit steps by 9 ps.
+  By ideal clocks the decide stage's paths into the replay lists and the transaction table are
+  still the deepest (-325.9 ps, 43 cells). The layout routes every net with no DRC violation and
+  meets setup and hold at both corners, with +15.09 ps of hold at BC on an input path into a
+  port's key register, so the hold margin at BC is small and depends on placement. From the
+  clock tree on, the output delays count from the same leaf of the clock tree as the input
+  delays. The reset paths are timed from the clock tree on.
 - The routed layout netlist is not proved equal to its RTL. Neither route was run on the layouts
   of commits 8a8ea9c, 3e9b04c and e8174ca, after the three attempts below ended without an
   answer. `make pnr-equiv` checks the whole
